@@ -1,0 +1,26 @@
+// Input buffer state and upstream Xoff requests from the input queues to flow control.
+interface pc_bufstat_if;
+  import pc_pkg::*;
+
+  cell_cnt_t avail_cells;  // neither holding data, committed to an accepted packet, nor reserved
+  logic xoff_req;  // XOFF or XON to send upstream
+  logic xoff_xon;  // 1: XON
+  prefix_t xoff_prefix;
+  logic xoff_ack;  // from flow control, request taken
+
+  modport inq(
+      output avail_cells,
+      output xoff_req,
+      output xoff_xon,
+      output xoff_prefix,
+      input xoff_ack
+  );
+
+  modport fc(
+      input avail_cells,
+      input xoff_req,
+      input xoff_xon,
+      input xoff_prefix,
+      output xoff_ack
+  );
+endinterface

@@ -1,0 +1,69 @@
+// Link state, transmit credits and control-word requests between flow control and the link units.
+interface pc_fclink_if;
+  import pc_pkg::*;
+
+  // LINK STATE
+  logic link_up;  // INIT exchange complete, packets may flow
+  logic seq_restart;  // pulse, sequences restart and the replay buffer is discarded
+  logic resume;  // pulse, retrain with resume, unacknowledged packets are replayed
+  logic retrain_req;  // from the transmitter, too many replays without progress
+
+  // TRANSMIT CREDITS
+  cred_t tx_room;  // cells the transmitter may still start, limit minus charge
+  cred_t tx_charge;  // cumulative charge, carried in START
+  logic charge_valid;  // from the transmitter, a START went out
+  pkt_cells_t charge_cells;
+
+  // CONTROL WORDS TO SEND
+  logic cw_req;
+  cw_type_e cw_type;
+  logic [CW_BODY_W-1:0] cw_body;
+  logic cw_ack;  // from the transmitter, the word went out this cycle
+
+  modport fc(
+      output link_up,
+      output seq_restart,
+      output resume,
+      input retrain_req,
+      output tx_room,
+      output tx_charge,
+      input charge_valid,
+      input charge_cells,
+      output cw_req,
+      output cw_type,
+      output cw_body,
+      input cw_ack
+  );
+
+  modport ltx(
+      input link_up,
+      input seq_restart,
+      input resume,
+      output retrain_req,
+      input tx_room,
+      input tx_charge,
+      output charge_valid,
+      output charge_cells,
+      input cw_req,
+      input cw_type,
+      input cw_body,
+      output cw_ack
+  );
+
+  modport lrx(input link_up, input seq_restart);
+
+  modport mon(
+      input link_up,
+      input seq_restart,
+      input resume,
+      input retrain_req,
+      input tx_room,
+      input tx_charge,
+      input charge_valid,
+      input charge_cells,
+      input cw_req,
+      input cw_type,
+      input cw_body,
+      input cw_ack
+  );
+endinterface
