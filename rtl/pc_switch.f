@@ -1,0 +1,35 @@
+rtl/pc_pkg.sv
+rtl/pc_secded_pkg.sv
+rtl/pc_crc_pkg.sv
+rtl/pc_cfg_if.sv
+rtl/pc_err_if.sv
+rtl/pc_stat_if.sv
+rtl/pc_ras_if.sv
+rtl/pc_rxpkt_if.sv
+rtl/pc_linkctl_if.sv
+rtl/pc_fclink_if.sv
+rtl/pc_bufstat_if.sv
+rtl/pc_txpkt_if.sv
+rtl/pc_req_if.sv
+rtl/pc_room_if.sv
+rtl/pc_beat_if.sv
+rtl/pc_conn_if.sv
+rtl/pc_notify_if.sv
+rtl/pc_fifo.sv
+rtl/pc_rr_arb.sv
+rtl/pc_secded_enc.sv
+rtl/pc_secded_dec.sv
+rtl/pc_ram_2p.sv
+rtl/pc_cam.sv
+rtl/pc_cbuf.sv
+rtl/pc_lrx.sv
+rtl/pc_ltx.sv
+rtl/pc_fc.sv
+rtl/pc_inq.sv
+rtl/pc_outq.sv
+rtl/pc_alloc.sv
+rtl/pc_xbar.sv
+rtl/pc_notify.sv
+rtl/pc_ras.sv
+rtl/pc_csr.sv
+rtl/pc_switch.sv
