@@ -1,0 +1,63 @@
+# Palmchat-SW build, lint and test targets.
+
+SHELL := /bin/bash
+NPROC ?= 2
+BUILD ?= build
+
+include tools/tools.mk
+
+RTL_F := rtl/pc_switch.f
+SVA_F := rtl/pc_sva.f
+SIM_F := dv/sim.f
+
+VERILATOR ?= verilator
+SLANG ?= slang
+VERILATOR_TB := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	--x-assign unique --x-initial unique -j $(NPROC)
+
+.PHONY: all lint elab test model fabric clean units
+
+all: lint elab test
+
+# LINT
+lint:
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(RTL_F) -f $(SIM_F) --top-module pc_switch
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(RTL_F) -f $(SVA_F) -f $(SIM_F) --top-module pc_switch
+	$(SLANG) -q -f $(RTL_F) -f $(SIM_F) --top pc_switch
+	$(SLANG) -q -f $(RTL_F) -f $(SVA_F) -f $(SIM_F) --top pc_switch
+
+# ELABORATION
+elab:
+	$(ELAB_CMD)
+
+# UNIT TESTBENCHES
+# dv/tb/NAME/tb.f lists the sources of testbench NAME_tb.
+$(BUILD)/tb/%/sim: dv/tb/%/tb.f $(shell cat $(RTL_F)) $(wildcard dv/tb/*/*.sv)
+	mkdir -p $(@D)
+	$(VERILATOR_TB) -Mdir $(@D)/obj -f $(SIM_F) -f dv/tb/$*/tb.f -f $(SVA_F) \
+		--top-module $*_tb -o ../sim >$(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+
+units: $(patsubst dv/tb/%/tb.f,$(BUILD)/tb/%/sim,$(wildcard dv/tb/*/tb.f))
+
+# TOP-LEVEL HARNESS
+FABRIC_SRC := $(wildcard dv/fabric/*.cpp)
+obj/pc_fabric: $(shell cat $(RTL_F)) $(FABRIC_SRC) $(wildcard dv/fabric/*.h)
+	mkdir -p obj $(BUILD)/fabric
+	$(VERILATOR) --cc --build -j $(NPROC) -O2 --assert -Wno-fatal -Wno-lint -Wno-style \
+		--x-assign unique --x-initial unique -CFLAGS -O2 \
+		-Mdir $(BUILD)/fabric/obj -f $(RTL_F) -f $(SVA_F) -f $(SIM_F) --top-module pc_switch \
+		$(FABRIC_SRC) -o ../../../obj/pc_fabric >$(BUILD)/fabric/build.log 2>&1 \
+		|| (tail -40 $(BUILD)/fabric/build.log; exit 1)
+
+fabric: obj/pc_fabric
+
+# TESTS
+test: units fabric
+	dv/run_tests.sh dv/tests.list
+
+# PROTOCOL MODELS (outside CI)
+model:
+	dv/model/run.sh
+
+clean:
+	rm -rf $(BUILD) obj

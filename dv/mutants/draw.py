@@ -1,0 +1,109 @@
+#!/usr/bin/env python3
+"""Draws one-line RTL faults and appends them to the mutant table."""
+import argparse
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = Path(__file__).with_name("table.tsv")
+
+# Fixed operator list, tried in this order on the drawn line; the first that applies is taken.
+OPERATORS = [
+    ("eq-to-ne", r"(?<![=!<>])==(?!=)", "!="),
+    ("ne-to-eq", r"!=", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("drop-not", r"!(?=[A-Za-z_(])", ""),
+    ("drop-invert", r"~(?=[A-Za-z_(])", ""),
+    ("plus-to-minus", r"(?<=[\w)\]]) \+ (?=[\w(])", " - "),
+    ("minus-to-plus", r"(?<=[\w)\]]) - (?=[\w(])", " + "),
+    ("lt-to-le", r"(?<=[\w)\]]) < (?=[\w(])", " <= "),
+    ("gt-to-ge", r"(?<=[\w)\]]) > (?=[\w(])", " >= "),
+    ("ge-to-gt", r"(?<=[\w)\]]) >= (?=[\w(])", " > "),
+    ("xor-to-or", r"(?<=[\w)\]]) \^ (?=[\w(])", " | "),
+    ("and-to-or-bit", r"(?<=[\w)\]]) & (?=[\w(~])", " | "),
+    ("or-to-and-bit", r"(?<=[\w)\]]) \| (?=[\w(~])", " & "),
+    ("fill-zero-to-one", r"'0\b", "'1"),
+]
+
+CONTROL_WORDS = re.compile(r"\b(if|case|valid|ready|state|req|grant|enable|start|done|busy|full|empty)\b|==|!=|&&|\|\|")
+SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|logic|assert|assume|cover|a_|$)")
+
+UNITS = {
+    "lrx": ("rtl/pc_lrx*.sv", "unit-link"),
+    "ltx": ("rtl/pc_ltx*.sv", "unit-link"),
+    "fc": ("rtl/pc_fc*.sv", "fabric-single-uniform"),
+    "cbuf": ("rtl/pc_cbuf*.sv", "unit-cbuf"),
+    "inq": ("rtl/pc_inq*.sv", "unit-inq"),
+    "outq": ("rtl/pc_outq*.sv", "unit-outq"),
+    "alloc": ("rtl/pc_alloc*.sv", "unit-alloc"),
+    "xbar": ("rtl/pc_xbar.sv", "fabric-single-uniform"),
+    "ras": ("rtl/pc_ras.sv", "unit-csr"),
+    "csr": ("rtl/pc_csr*.sv", "unit-csr"),
+}
+
+
+def candidates():
+    rows = []
+    for unit, (pattern, test) in UNITS.items():
+        for path in sorted(ROOT.glob(pattern)):
+            for number, text in enumerate(path.read_text().splitlines(), start=1):
+                if SKIP.match(text) or "assert" in text:
+                    continue
+                for name, regex, replacement in OPERATORS:
+                    if re.search(regex, text):
+                        kind = "control" if CONTROL_WORDS.search(text) else "data"
+                        rows.append((unit, str(path.relative_to(ROOT)), number, kind, test))
+                        break
+    return rows
+
+
+def shuf(lines, count, seed):
+    source = ROOT / "build" / "mutants" / f"seed-{seed}"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    source.write_bytes((str(seed) * 4096).encode())
+    out = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
+                         input="\n".join(lines) + "\n", capture_output=True, text=True, check=True)
+    return out.stdout.splitlines()
+
+
+def mutate(text):
+    for name, regex, replacement in OPERATORS:
+        if re.search(regex, text):
+            return name, re.sub(regex, replacement, text, count=1)
+    return None, text
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+
+    existing = TABLE.read_text().splitlines() if TABLE.exists() else []
+    taken = {tuple(line.split("\t")[1:3]) for line in existing[1:]}
+    pool = [row for row in candidates() if (row[1], str(row[2])) not in taken]
+    keyed = [f"{unit}\t{path}\t{number}\t{kind}\t{test}" for unit, path, number, kind, test in pool]
+    half = args.count // 2
+    drawn = shuf([k for k in keyed if k.split("\t")[3] == "control"], half, args.seed)
+    drawn += shuf([k for k in keyed if k.split("\t")[3] == "data"], args.count - half, args.seed)
+    if len(drawn) < args.count:
+        sys.exit(f"only {len(drawn)} lines could be drawn")
+
+    next_id = len(existing)
+    lines = existing or ["id\tfile\tline\tunit\tkind\toperator\told\tnew\ttest"]
+    for key in drawn:
+        unit, path, number, kind, test = key.split("\t")
+        old = (ROOT / path).read_text().splitlines()[int(number) - 1]
+        operator, new = mutate(old)
+        lines.append("\t".join([f"M{next_id:02d}", path, number, unit, kind, operator, old.strip(), new.strip(), test]))
+        next_id += 1
+    TABLE.write_text("\n".join(lines) + "\n")
+
+
+if __name__ == "__main__":
+    main()
