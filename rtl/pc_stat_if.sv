@@ -10,6 +10,7 @@ interface pc_stat_if;
   logic tx_replay;  // replay started
   logic in_drop;  // packet dropped by the input queues
   logic out_drop;  // packet dropped by the output queues
+  logic link_up;  // INIT exchange complete
 
   modport lrx(output rx_pkt, output rx_len, output rx_discard);
 
@@ -19,6 +20,8 @@ interface pc_stat_if;
 
   modport outq(output out_drop);
 
+  modport fc(output link_up);
+
   modport csr(
       input rx_pkt,
       input rx_len,
@@ -27,6 +30,7 @@ interface pc_stat_if;
       input tx_len,
       input tx_replay,
       input in_drop,
-      input out_drop
+      input out_drop,
+      input link_up
   );
 endinterface

@@ -31,5 +31,6 @@ rtl/pc_alloc.sv
 rtl/pc_xbar.sv
 rtl/pc_notify.sv
 rtl/pc_ras.sv
+rtl/pc_csr_port.sv
 rtl/pc_csr.sv
 rtl/pc_switch.sv

@@ -51,6 +51,8 @@ module pc_switch
     pc_bufstat_if bufstat ();
     pc_txpkt_if txpkt ();
 
+    assign stat[p].link_up = fclink.link_up;
+
     pc_lrx #(
         .PORT(p)
     ) u_lrx (
