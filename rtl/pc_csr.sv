@@ -1,0 +1,344 @@
+// APB4 register block: configuration, port control, counters and interrupt.
+module pc_csr
+  import pc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic psel_i,
+    input logic penable_i,
+    input logic pwrite_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [11:0] paddr_i,  // bits 1:0 are ignored
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [31:0] pwdata_i,
+    input logic [3:0] pstrb_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [2:0] pprot_i,  // protection is not checked
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic pready_o,
+    output logic [31:0] prdata_o,
+    output logic pslverr_o,
+    output logic irq_o,
+    pc_cfg_if.csr cfg,
+    pc_ras_if.csr ras,
+    pc_stat_if.csr stat[NPORT]
+);
+
+  // ADDRESS MAP
+  localparam logic [11:0] ADDR_ID = 12'h000;
+  localparam logic [11:0] ADDR_VERSION = 12'h004;
+  localparam logic [11:0] ADDR_CTRL = 12'h008;
+  localparam logic [11:0] ADDR_IN_XOFF = 12'h010;
+  localparam logic [11:0] ADDR_IN_XON = 12'h014;
+  localparam logic [11:0] ADDR_OUT_XOFF = 12'h018;
+  localparam logic [11:0] ADDR_OUT_XON = 12'h01C;
+  localparam logic [11:0] ADDR_CREDIT_WINDOW = 12'h020;
+  localparam logic [11:0] ADDR_REFRESH = 12'h024;
+  localparam logic [11:0] ADDR_ACK_TIMEOUT = 12'h028;
+  localparam logic [11:0] ADDR_HOL_TIMEOUT = 12'h02C;
+  localparam logic [11:0] ADDR_RETRAIN_LIMIT = 12'h030;
+  localparam logic [11:0] ADDR_IRQ_STATUS = 12'h040;
+  localparam logic [11:0] ADDR_IRQ_ENABLE = 12'h044;
+  localparam logic [11:0] ADDR_LINK_STATUS = 12'h048;
+  localparam logic [11:0] ADDR_ERR_CAP = 12'h050;
+  localparam logic [11:0] ADDR_ERR_INFO = 12'h054;
+  localparam logic [6:0] PORT_CTRL_PAGE = 7'h04;  // 0x080 to 0x09C
+
+  localparam logic [31:0] ID_VALUE = 32'h5043_5357;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+
+  localparam int NCOUNT = 8;
+  localparam int COUNT_INDEX_W = 3;
+  localparam int ERRORS_INDEX = 8;
+
+  // IRQ BITS
+  localparam int IRQ_ERR_CAPTURED = 0;
+  localparam int IRQ_ERROR = 1;
+  localparam int IRQ_FENCE_LSB = 8;
+  localparam int IRQ_LINK_DOWN_LSB = 16;
+  localparam logic [31:0] IRQ_MASK = 32'h00FF_FF03;
+
+  // APB PHASES
+  logic setup;
+  logic access;
+  logic [11:0] addr;
+  logic [31:0] write_mask;
+
+  assign setup  = psel_i && !penable_i;
+  assign access = psel_i && penable_i;
+  assign addr   = {paddr_i[11:2], 2'b00};
+
+  always_comb begin
+    for (int b = 0; b < 4; b++) write_mask[b*8+:8] = {8{pstrb_i[b]}};
+  end
+
+  // REGISTERS
+  logic iso_en;
+  cell_cnt_t in_xoff;
+  cell_cnt_t in_xon;
+  cell_cnt_t out_xoff;
+  cell_cnt_t out_xon;
+  logic [7:0] credit_window;
+  logic [15:0] refresh_cycles;
+  logic [15:0] ack_timeout;
+  logic [15:0] hol_timeout;
+  logic [3:0] retrain_limit;
+  logic [31:0] irq_status;
+  logic [31:0] irq_enable;
+  logic [NPORT-1:0] port_rst;
+  logic [NPORT-1:0] port_fence;
+  logic [NPORT-1:0] link_up_q;
+  logic cap_valid_q;
+  logic cap_clear_q;
+
+  logic [NPORT-1:0][NCOUNT-1:0][31:0] count;
+
+  // DECODE
+  logic counter_page;
+  logic port_ctrl_page;
+  port_t page_port;
+  logic [3:0] count_index;
+  logic mapped;
+  logic read_only;
+  logic [31:0] read_value;
+
+  assign counter_page = (addr[11:10] == 2'b00) && (addr[9:8] == 2'b01 || addr[9:8] == 2'b10);
+  assign port_ctrl_page = (addr[11:5] == PORT_CTRL_PAGE);
+  assign page_port = counter_page ? {addr[9], addr[7:6]} : addr[4:2];
+  assign count_index = addr[5:2];
+
+  always_comb begin
+    mapped = 1'b1;
+    read_only = 1'b0;
+    read_value = '0;
+    if (counter_page) begin
+      if (count_index < 4'(NCOUNT)) begin
+        read_value = count[page_port][count_index[COUNT_INDEX_W-1:0]];
+      end else if (count_index == 4'(ERRORS_INDEX)) begin
+        read_value = 32'(ras.err_count[page_port]);
+      end else begin
+        mapped = 1'b0;
+      end
+    end else if (port_ctrl_page) begin
+      read_value[0] = port_rst[page_port];
+      read_value[1] = port_fence[page_port] || ras.fence_req[page_port];
+    end else begin
+      case (addr)
+        ADDR_ID: begin
+          read_value = ID_VALUE;
+          read_only  = 1'b1;
+        end
+        ADDR_VERSION: begin
+          read_value = VERSION_VALUE;
+          read_only  = 1'b1;
+        end
+        ADDR_CTRL: read_value[0] = iso_en;
+        ADDR_IN_XOFF: read_value = 32'(in_xoff);
+        ADDR_IN_XON: read_value = 32'(in_xon);
+        ADDR_OUT_XOFF: read_value = 32'(out_xoff);
+        ADDR_OUT_XON: read_value = 32'(out_xon);
+        ADDR_CREDIT_WINDOW: read_value = 32'(credit_window);
+        ADDR_REFRESH: read_value = 32'(refresh_cycles);
+        ADDR_ACK_TIMEOUT: read_value = 32'(ack_timeout);
+        ADDR_HOL_TIMEOUT: read_value = 32'(hol_timeout);
+        ADDR_RETRAIN_LIMIT: read_value = 32'(retrain_limit);
+        ADDR_IRQ_STATUS: read_value = irq_status;
+        ADDR_IRQ_ENABLE: read_value = irq_enable;
+        ADDR_LINK_STATUS: begin
+          read_value = 32'(link_up_q);
+          read_only  = 1'b1;
+        end
+        ADDR_ERR_CAP: begin
+          if (ras.cap_valid) begin
+            read_value[0] = 1'b1;
+            read_value[12:8] = ras.cap_code;
+            read_value[19:16] = ras.cap_unit;
+            read_value[26:24] = ras.cap_port;
+          end
+        end
+        ADDR_ERR_INFO: begin
+          if (ras.cap_valid) begin
+            read_value[15:0]  = ras.cap_addr;
+            read_value[23:16] = ras.cap_syndrome;
+          end
+          read_only = 1'b1;
+        end
+        default: mapped = 1'b0;
+      endcase
+    end
+  end
+
+  // RESPONSE, SAMPLED IN THE SETUP CYCLE
+  logic [31:0] read_data_q;
+  logic error_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_data_q <= '0;
+      error_q <= 1'b0;
+    end else if (setup) begin
+      read_data_q <= (mapped && !pwrite_i) ? read_value : '0;
+      error_q <= !mapped || (pwrite_i && read_only);
+    end
+  end
+
+  // Transfers wait while the block is in reset.
+  logic ready_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign pready_o  = ready_q;
+  assign prdata_o  = read_data_q;
+  assign pslverr_o = access && error_q;
+
+  // WRITE STROBES
+  logic write_en;
+  logic global_write;
+  logic [NPORT-1:0] port_ctrl_write;
+  logic [NPORT-1:0] counter_write;
+  logic [NPORT-1:0] errors_write;
+
+  // A write keeps the unstrobed bytes of the value it replaces.
+  logic [31:0] write_value;
+
+  assign write_value = (read_value & ~write_mask) | (pwdata_i & write_mask);
+  assign write_en = access && pwrite_i && mapped && !read_only;
+  assign global_write = write_en && !counter_page && !port_ctrl_page;
+
+  always_comb begin
+    for (int p = 0; p < NPORT; p++) begin
+      port_ctrl_write[p] = write_en && port_ctrl_page && page_port == port_t'(p);
+      counter_write[p] = write_en && counter_page && page_port == port_t'(p) &&
+          count_index < 4'(NCOUNT);
+      errors_write[p] = write_en && counter_page && page_port == port_t'(p) &&
+          count_index == 4'(ERRORS_INDEX) && pstrb_i != '0;
+    end
+  end
+
+  assign ras.cap_clear = global_write && addr == ADDR_ERR_CAP && pstrb_i[0] && pwdata_i[0];
+  assign ras.err_count_clear = errors_write;
+
+  // CONFIGURATION
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      iso_en <= 1'b1;
+      in_xoff <= cell_cnt_t'(DEF_XOFF_CELLS);
+      in_xon <= cell_cnt_t'(DEF_XON_CELLS);
+      out_xoff <= cell_cnt_t'(DEF_OUT_XOFF_CELLS);
+      out_xon <= cell_cnt_t'(DEF_OUT_XON_CELLS);
+      credit_window <= 8'(DEF_CREDIT_WINDOW);
+      refresh_cycles <= 16'(DEF_REFRESH_CYCLES);
+      ack_timeout <= 16'(DEF_ACK_TIMEOUT);
+      hol_timeout <= 16'(DEF_HOL_TIMEOUT);
+      retrain_limit <= 4'(DEF_RETRAIN_LIMIT);
+      irq_enable <= '0;
+    end else if (global_write) begin
+      case (addr)
+        ADDR_CTRL: iso_en <= write_value[0];
+        ADDR_IN_XOFF: in_xoff <= write_value[CELL_CNT_W-1:0];
+        ADDR_IN_XON: in_xon <= write_value[CELL_CNT_W-1:0];
+        ADDR_OUT_XOFF: out_xoff <= write_value[CELL_CNT_W-1:0];
+        ADDR_OUT_XON: out_xon <= write_value[CELL_CNT_W-1:0];
+        ADDR_CREDIT_WINDOW: credit_window <= write_value[7:0];
+        ADDR_REFRESH: refresh_cycles <= write_value[15:0];
+        ADDR_ACK_TIMEOUT: ack_timeout <= write_value[15:0];
+        ADDR_HOL_TIMEOUT: hol_timeout <= write_value[15:0];
+        ADDR_RETRAIN_LIMIT: retrain_limit <= write_value[3:0];
+        ADDR_IRQ_ENABLE: irq_enable <= write_value & IRQ_MASK;
+        default: ;
+      endcase
+    end
+  end
+
+  // PORT CONTROL
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      port_rst   <= '0;
+      port_fence <= '0;
+    end else begin
+      for (int p = 0; p < NPORT; p++) begin
+        if (port_ctrl_write[p] && pstrb_i[0]) begin
+          port_rst[p]   <= pwdata_i[0];
+          port_fence[p] <= pwdata_i[1] || ras.fence_req[p];
+        end else begin
+          port_fence[p] <= port_fence[p] || ras.fence_req[p];
+        end
+      end
+    end
+  end
+
+  assign cfg.iso_en = iso_en;
+  assign cfg.xoff_cells = in_xoff;
+  assign cfg.xon_cells = in_xon;
+  assign cfg.out_xoff_cells = out_xoff;
+  assign cfg.out_xon_cells = out_xon;
+  assign cfg.credit_window = credit_window;
+  assign cfg.refresh_cycles = refresh_cycles;
+  assign cfg.ack_timeout = ack_timeout;
+  assign cfg.hol_timeout = hol_timeout;
+  assign cfg.retrain_limit = retrain_limit;
+  assign cfg.port_rst = port_rst;
+  assign cfg.port_fence = port_fence;
+
+  // INTERRUPT EVENTS
+
+  logic [NPORT-1:0] link_up_now;
+  logic [31:0] irq_event;
+  logic [31:0] irq_clear;
+
+  always_comb begin
+    irq_event = '0;
+    irq_event[IRQ_ERR_CAPTURED] = ras.cap_valid && (!cap_valid_q || cap_clear_q);
+    irq_event[IRQ_ERROR] = ras.err_pulse;
+    irq_event[IRQ_FENCE_LSB+:NPORT] = ras.fence_req;
+    irq_event[IRQ_LINK_DOWN_LSB+:NPORT] = link_up_q & ~link_up_now;
+  end
+
+  assign irq_clear = (global_write && addr == ADDR_IRQ_STATUS) ? (pwdata_i & write_mask) : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_status  <= '0;
+      link_up_q   <= '0;
+      cap_valid_q <= 1'b0;
+      cap_clear_q <= 1'b0;
+    end else begin
+      irq_status  <= ((irq_status & ~irq_clear) | irq_event) & IRQ_MASK;
+      link_up_q   <= link_up_now;
+      cap_valid_q <= ras.cap_valid;
+      cap_clear_q <= ras.cap_clear;
+    end
+  end
+
+  assign irq_o = |(irq_status & irq_enable);
+
+  // PORT COUNTERS
+  for (genvar p = 0; p < NPORT; p++) begin : g_port
+    assign link_up_now[p] = stat[p].link_up;
+
+    pc_csr_port u_count (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .rx_pkt     (stat[p].rx_pkt),
+        .rx_len     (stat[p].rx_len),
+        .rx_discard (stat[p].rx_discard),
+        .tx_pkt     (stat[p].tx_pkt),
+        .tx_len     (stat[p].tx_len),
+        .tx_replay  (stat[p].tx_replay),
+        .in_drop    (stat[p].in_drop),
+        .out_drop   (stat[p].out_drop),
+        .write_valid(counter_write[p]),
+        .write_index(count_index[COUNT_INDEX_W-1:0]),
+        .write_data (pwdata_i),
+        .write_mask (write_mask),
+        .count      (count[p])
+    );
+  end
+
+endmodule

@@ -1,0 +1,107 @@
+// First-error capture, per-port error counts and port fencing.
+module pc_ras
+  import pc_pkg::*;
+#(
+    parameter int NERR = 42
+) (
+    input logic clk,
+    input logic rst_n,
+    pc_cfg_if.unit cfg,
+    pc_err_if.ras err[NERR],
+    pc_ras_if.ras ras
+);
+
+  localparam int PORT_UNITS = 5;  // lrx, ltx, fc, inq, outq
+  localparam int PORT_SOURCES = NPORT * PORT_UNITS;
+  localparam int COUNT_W = 16;
+  localparam int INC_W = 3;
+  localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
+
+  // INPUT STAGE
+  err_event_t [NERR-1:0] event_q;
+
+  for (genvar i = 0; i < NERR; i++) begin : g_source
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        event_q[i] <= '0;
+      end else begin
+        event_q[i] <= err[i].ev;
+      end
+    end
+  end
+
+  // FIRST EVENT BY SOURCE NUMBER
+  logic any_event;
+  err_event_t first_event;
+  port_t first_port;
+
+  always_comb begin
+    first_event = '0;
+    first_port  = '0;
+    for (int i = NERR - 1; i >= 0; i--) begin
+      if (event_q[i].valid) begin
+        first_event = event_q[i];
+        first_port  = (i < PORT_SOURCES) ? port_t'(i / PORT_UNITS) : '0;
+      end
+    end
+  end
+
+  assign any_event = first_event.valid;
+
+  // CAPTURE
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ras.cap_valid <= 1'b0;
+      ras.cap_code <= ERR_NONE;
+      ras.cap_unit <= UNIT_LRX;
+      ras.cap_port <= '0;
+      ras.cap_addr <= '0;
+      ras.cap_syndrome <= '0;
+    end else if (!ras.cap_valid || ras.cap_clear) begin
+      ras.cap_valid <= any_event;
+      ras.cap_code <= first_event.code;
+      ras.cap_unit <= first_event.unit;
+      ras.cap_port <= first_port;
+      ras.cap_addr <= first_event.addr;
+      ras.cap_syndrome <= first_event.syndrome;
+    end
+  end
+
+  assign ras.err_pulse = any_event;
+
+  // PER-PORT COUNTS AND FENCES
+  for (genvar p = 0; p < NPORT; p++) begin : g_port
+    logic [INC_W-1:0] increment;
+    logic fence_set;
+    logic [COUNT_W:0] sum;
+
+    always_comb begin
+      increment = '0;
+      fence_set = 1'b0;
+      for (int k = 0; k < PORT_UNITS; k++) begin
+        if (event_q[p*PORT_UNITS+k].valid) begin
+          increment = increment + INC_W'(1);
+          if (event_q[p*PORT_UNITS+k].code == ERR_PTR_DBE ||
+              event_q[p*PORT_UNITS+k].code == ERR_RETRAIN_FAIL) begin
+            fence_set = 1'b1;
+          end
+        end
+      end
+    end
+
+    assign sum = (ras.err_count_clear[p] ? '0 : {1'b0, ras.err_count[p]}) + (COUNT_W + 1)'(increment);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        ras.err_count[p] <= '0;
+        ras.fence_req[p] <= 1'b0;
+      end else begin
+        ras.err_count[p] <= sum[COUNT_W] ? COUNT_MAX : sum[COUNT_W-1:0];
+
+        // The register block latches the fence, so the request drops once it shows there.
+        ras.fence_req[p] <= fence_set || (ras.fence_req[p] && !cfg.port_fence[p]);
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,85 @@
+// Link state, credit and control-word checks for pc_fc.
+module pc_fc_chk
+  import pc_pkg::*;
+(
+    input logic clk,
+    input logic srst,
+    input logic phy_link_up_i,
+    input logic phy_retrain_o,
+    input logic link_up,
+    input logic seq_restart,
+    input logic resume,
+    input logic cw_req,
+    input cw_type_e cw_type,
+    input logic [CW_BODY_W-1:0] cw_body,
+    input logic cw_ack,
+    input logic word_drop,
+    input logic epoch_start,
+    input cred_t tx_limit,
+    input cred_t adv_limit,
+    input logic xoff_req,
+    input logic xoff_ack
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (srst);
+
+  // LINK STATE
+  a_up_needs_phy :
+  assert property (link_up |-> $past(phy_link_up_i));
+  a_pulse_on_up :
+  assert property (seq_restart || resume |-> link_up && !$past(link_up));
+  a_restart_or_resume :
+  assert property (!(seq_restart && resume));
+  a_retrain_not_up :
+  assert property (phy_retrain_o |-> !link_up);
+
+  // WORDS TO SEND
+  logic [CW_TYPE_W+CW_BODY_W-1:0] word;
+
+  assign word = {cw_type, cw_body};
+
+  a_word_held :
+  assert property (cw_req && !cw_ack && !word_drop |=> cw_req && $stable(word));
+  a_ack_needs_req :
+  assert property (cw_ack |-> cw_req);
+  a_credit_gap :
+  assert property (cw_ack && cw_type == CW_CREDIT |=>
+      !(cw_ack && cw_type == CW_CREDIT) [* CTRL_MIN_GAP - 1]);
+  a_xoff_ack :
+  assert property (xoff_ack |-> xoff_req);
+
+  // LIMITS NEVER MOVE BACK
+  cred_t tx_step;
+  cred_t adv_step;
+
+  assign tx_step  = tx_limit - $past(tx_limit);
+  assign adv_step = adv_limit - $past(adv_limit);
+
+  a_tx_limit_forward :
+  assert property (!$past(epoch_start) |-> !tx_step[CRED_W-1]);
+  a_adv_limit_forward :
+  assert property (!$past(epoch_start) |-> !adv_step[CRED_W-1]);
+
+endmodule
+
+bind pc_fc pc_fc_chk u_pc_fc_chk (
+    .clk          (clk),
+    .srst         (srst),
+    .phy_link_up_i(phy_link_up_i),
+    .phy_retrain_o(phy_retrain_o),
+    .link_up      (link.link_up),
+    .seq_restart  (link.seq_restart),
+    .resume       (link.resume),
+    .cw_req       (link.cw_req),
+    .cw_type      (link.cw_type),
+    .cw_body      (link.cw_body),
+    .cw_ack       (link.cw_ack),
+    .word_drop    (word_drop),
+    .epoch_start  (epoch_start),
+    .tx_limit     (tx_limit),
+    .adv_limit    (adv_limit),
+    .xoff_req     (bufstat.xoff_req),
+    .xoff_ack     (bufstat.xoff_ack)
+);

@@ -1,0 +1,62 @@
+// Capture, count and fence checks for pc_ras.
+module pc_ras_chk
+  import pc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic cap_valid,
+    input logic cap_clear,
+    input err_e cap_code,
+    input unit_e cap_unit,
+    input port_t cap_port,
+    input logic [ERR_ADDR_W-1:0] cap_addr,
+    input logic [ERR_SYND_W-1:0] cap_syndrome,
+    input logic err_pulse,
+    input logic [NPORT-1:0][15:0] err_count,
+    input logic [NPORT-1:0] err_count_clear,
+    input logic [NPORT-1:0] fence_req,
+    input logic [NPORT-1:0] port_fence
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // FIRST-ERROR CAPTURE
+  logic [$bits(err_e)+$bits(unit_e)+PORT_W+ERR_ADDR_W+ERR_SYND_W-1:0] capture;
+
+  assign capture = {cap_code, cap_unit, cap_port, cap_addr, cap_syndrome};
+
+  a_capture_held :
+  assert property (cap_valid && !cap_clear |=> cap_valid && $stable(capture));
+  a_capture_taken :
+  assert property ((!cap_valid || cap_clear) && err_pulse |=> cap_valid);
+  a_capture_cleared :
+  assert property ((!cap_valid || cap_clear) && !err_pulse |=> !cap_valid);
+
+  // COUNTS AND FENCES
+  for (genvar p = 0; p < NPORT; p++) begin : g_port
+    a_count_no_loss :
+    assert property (!err_count_clear[p] |=> err_count[p] >= $past(err_count[p]));
+    a_fence_held :
+    assert property (fence_req[p] && !port_fence[p] |=> fence_req[p]);
+  end
+
+endmodule
+
+bind pc_ras pc_ras_chk u_pc_ras_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .cap_valid      (ras.cap_valid),
+    .cap_clear      (ras.cap_clear),
+    .cap_code       (ras.cap_code),
+    .cap_unit       (ras.cap_unit),
+    .cap_port       (ras.cap_port),
+    .cap_addr       (ras.cap_addr),
+    .cap_syndrome   (ras.cap_syndrome),
+    .err_pulse      (ras.err_pulse),
+    .err_count      (ras.err_count),
+    .err_count_clear(ras.err_count_clear),
+    .fence_req      (ras.fence_req),
+    .port_fence     (cfg.port_fence)
+);
