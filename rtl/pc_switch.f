@@ -23,6 +23,7 @@ rtl/pc_ram_2p.sv
 rtl/pc_cam.sv
 rtl/pc_cbuf.sv
 rtl/pc_lrx.sv
+rtl/pc_ltx_rbuf.sv
 rtl/pc_ltx.sv
 rtl/pc_fc.sv
 rtl/pc_inq.sv

@@ -1,0 +1,895 @@
+module link_tb;
+  import pc_pkg::*;
+  import link_tb_pkg::*;
+
+  localparam int LATENCY = 24;  // channel cycles each way
+  localparam int RX_BUF_CELLS = 64;
+  localparam int WINDOW = 32;
+  localparam int REFRESH = 256;
+  localparam int WATCHDOG = 2_000_000;
+  localparam int PORT_A = 2;
+  localparam int PORT_B = 5;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  int   cycle;
+  int   seed;
+  int   trace_from;
+  int   trace_to;
+  int   passed;
+  int   failed;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $display("ERROR watchdog at cycle %0d", cycle);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  function automatic void fail(string message);
+    failed++;
+    if (failed < 30) $display("ERROR %0d: %s", cycle, message);
+  endfunction
+
+  function automatic void check(bit condition, string message);
+    if (condition) passed++;
+    else fail(message);
+  endfunction
+
+  // KNOBS, set by the phases
+  int corrupt_den;  // 1 word in N corrupted, 0 off
+  int drop_den;  // 1 word in N dropped, 0 off
+  int refuse_pct;
+  int bad_pct;
+  int gap_pct;
+  int packets_left[2];
+  int xoff_den;
+  bit strict;  // no errors, NAKs or replays expected
+
+  // LINK STATE, driven by the link process
+  logic link_up_v[2];
+  logic restart_v[2];
+  logic resume_v[2];
+  bit bounce_req;
+  bit bounce_restart;
+  bit bouncing;
+  int reset_side = -1;  // port held in soft reset during the next bounce
+  bit model_rst[2];
+  int retrains;
+
+  // SCOREBOARD, indexed by the sending side
+  packet sent_q[2][$];
+  int loss_ok_below[2];  // packet ids below this may be lost at a sequence restart
+  int next_id[2];
+  int delivered[2];
+  int lost[2];
+  int bad_seen[2];
+  int refused[2];
+  int accepted[2];
+  int rx_pkt_count[2];
+  int nak_words[2];
+  int ack_words[2];
+  int end_words[2];
+  int tx_pkt_count[2];
+  int replays[2];
+  int err_count[2][2][32];  // side, unit (0 lrx, 1 ltx), code
+  logic [43:0] fc_expect[2][$];  // XOFF and XON that entered the channel towards this side
+  int fc_lost[2];
+  int fc_seen[2];
+  int occupancy[2];
+  bit outq_idle[2];
+  int room_words[2];
+  int header_taken[2];
+  int header_latency[2];
+  int min_header_latency[2] = '{1000, 1000};
+
+  // CONFIGURATION
+  pc_cfg_if cfg ();
+
+  initial begin
+    cfg.iso_en = 1'b1;
+    cfg.xoff_cells = 9'(DEF_XOFF_CELLS);
+    cfg.xon_cells = 9'(DEF_XON_CELLS);
+    cfg.out_xoff_cells = 9'(DEF_OUT_XOFF_CELLS);
+    cfg.out_xon_cells = 9'(DEF_OUT_XON_CELLS);
+    cfg.credit_window = 8'(WINDOW);
+    cfg.refresh_cycles = 16'(REFRESH);
+    cfg.ack_timeout = 16'd400;
+    cfg.hol_timeout = 16'(DEF_HOL_TIMEOUT);
+    cfg.retrain_limit = 4'(DEF_RETRAIN_LIMIT);
+    cfg.port_rst = '0;
+    cfg.port_fence = '0;
+  end
+
+  // PORTS
+  logic [WORD_W-1:0] tx_data[2];
+  logic tx_ctrl[2];
+  logic [WORD_W-1:0] rx_data[2];
+  logic rx_ctrl[2];
+  logic rx_valid[2];
+
+  pc_fclink_if fcl[2] ();
+  pc_linkctl_if lc[2] ();
+  pc_rxpkt_if rxp[2] ();
+  pc_txpkt_if txp[2] ();
+  pc_stat_if st[2] ();
+  pc_err_if err_rx[2] ();
+  pc_err_if err_tx[2] ();
+
+  pc_lrx #(
+      .PORT(PORT_A)
+  ) u_lrx_a (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rx_data_i (rx_data[0]),
+      .rx_ctrl_i (rx_ctrl[0]),
+      .rx_valid_i(rx_valid[0]),
+      .cfg       (cfg),
+      .link      (fcl[0]),
+      .ctl       (lc[0]),
+      .pkt       (rxp[0]),
+      .stat      (st[0]),
+      .err       (err_rx[0])
+  );
+
+  pc_ltx #(
+      .PORT(PORT_A)
+  ) u_ltx_a (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .tx_data_o(tx_data[0]),
+      .tx_ctrl_o(tx_ctrl[0]),
+      .cfg      (cfg),
+      .link     (fcl[0]),
+      .ctl      (lc[0]),
+      .pkt      (txp[0]),
+      .stat     (st[0]),
+      .err      (err_tx[0])
+  );
+
+  pc_lrx #(
+      .PORT(PORT_B)
+  ) u_lrx_b (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rx_data_i (rx_data[1]),
+      .rx_ctrl_i (rx_ctrl[1]),
+      .rx_valid_i(rx_valid[1]),
+      .cfg       (cfg),
+      .link      (fcl[1]),
+      .ctl       (lc[1]),
+      .pkt       (rxp[1]),
+      .stat      (st[1]),
+      .err       (err_rx[1])
+  );
+
+  pc_ltx #(
+      .PORT(PORT_B)
+  ) u_ltx_b (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .tx_data_o(tx_data[1]),
+      .tx_ctrl_o(tx_ctrl[1]),
+      .cfg      (cfg),
+      .link     (fcl[1]),
+      .ctl      (lc[1]),
+      .pkt      (txp[1]),
+      .stat     (st[1]),
+      .err      (err_tx[1])
+  );
+
+  for (genvar s = 0; s < 2; s++) begin : g_side
+    localparam int OTHER = 1 - s;
+
+    // CHANNEL FROM THE OTHER SIDE'S TRANSMITTER
+    logic [WORD_W-1:0] line_data[LATENCY];
+    logic line_ctrl[LATENCY];
+    logic line_valid[LATENCY];
+
+    always @(posedge clk) begin
+      logic [WORD_W:0] word;
+      logic up;
+      logic keep;
+      word = {tx_ctrl[OTHER], tx_data[OTHER]};
+      up   = link_up_v[0] && link_up_v[1];
+      keep = up;
+      if (up && tx_ctrl[OTHER] && tx_data[OTHER][47:44] inside {CW_XOFF, CW_XON})
+        fc_expect[s].push_back({tx_data[OTHER][47:44], tx_data[OTHER][39:0]});
+      if (corrupt_den != 0 && $urandom_range(corrupt_den - 1, 0) == 0) begin
+        int flips;
+        flips = $urandom_range(3, 1);
+        for (int f = 0; f < flips; f++) word[$urandom_range(WORD_W, 0)] ^= 1'b1;
+      end
+      if (drop_den != 0 && $urandom_range(drop_den - 1, 0) == 0) keep = 1'b0;
+      for (int i = LATENCY - 1; i > 0; i--) begin
+        line_data[i]  <= line_data[i-1];
+        line_ctrl[i]  <= line_ctrl[i-1];
+        line_valid[i] <= line_valid[i-1] && up;
+      end
+      line_data[0]  <= word[WORD_W-1:0];
+      line_ctrl[0]  <= word[WORD_W];
+      line_valid[0] <= keep && rst_n;
+    end
+
+    assign rx_data[s] = line_data[LATENCY-1];
+    assign rx_ctrl[s] = line_ctrl[LATENCY-1];
+    assign rx_valid[s] = line_valid[LATENCY-1] === 1'b1;
+    assign room_words[s] = int'(txp[s].room_words);
+
+    // FLOW CONTROL MODEL
+    cred_t charge;
+    cred_t limit;
+    cred_t rx_count;
+    cred_t adv_limit;
+    bit credit_owed;
+    int last_credit;
+    int last_refresh;
+    logic [3:0] fc_type_q[$];
+    logic [43:0] fc_body_q[$];
+
+    function automatic bit ahead(cred_t a, cred_t b);
+      return $signed(a - b) > 0;
+    endfunction
+
+    assign fcl[s].link_up = link_up_v[s];
+    assign fcl[s].seq_restart = restart_v[s];
+    assign fcl[s].resume = resume_v[s];
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        charge = '0;
+        limit = '0;
+        rx_count = '0;
+        adv_limit = '0;
+        credit_owed = 1'b0;
+        last_credit = 0;
+        last_refresh = 0;
+        fc_type_q.delete();
+        fc_body_q.delete();
+        fcl[s].tx_room <= '0;
+        fcl[s].tx_charge <= '0;
+        fcl[s].cw_req <= 1'b0;
+        fcl[s].cw_type <= CW_IDLE;
+        fcl[s].cw_body <= '0;
+      end else begin
+        cred_t new_limit;
+        int avail;
+
+        if (fcl[s].seq_restart) begin
+          charge = '0;
+          limit = '0;
+          rx_count = '0;
+          adv_limit = '0;
+        end
+        if (fcl[s].charge_valid) charge = charge + cred_t'(fcl[s].charge_cells);
+
+        // Transmit limit from CREDIT words and ACKs carrying credit
+        if (lc[s].cw_valid && lc[s].cw_type == CW_CREDIT && ahead(lc[s].cw_body[15:0], limit))
+          limit = lc[s].cw_body[15:0];
+        if (lc[s].cw_valid && lc[s].cw_type == CW_ACK && lc[s].cw_body[16] && ahead(
+                lc[s].cw_body[15:0], limit
+            ))
+          limit = lc[s].cw_body[15:0];
+
+        // Receive side count and the limit it advertises
+        if (lc[s].start_valid) rx_count = lc[s].start_charge + cred_t'(lc[s].start_cells);
+        avail = RX_BUF_CELLS - occupancy[s];
+        if (avail < 0) avail = 0;
+        new_limit = rx_count + cred_t'((avail < WINDOW) ? avail : WINDOW);
+        if (ahead(new_limit, adv_limit)) begin
+          adv_limit = new_limit;
+          if (cycle - last_credit >= CTRL_MIN_GAP) credit_owed = 1'b1;
+        end
+        if (cycle - last_refresh >= REFRESH) begin
+          credit_owed  = 1'b1;
+          last_refresh = cycle;
+        end
+
+        // Requests taken by the transmitter
+        if (fcl[s].cw_req && fcl[s].cw_ack) begin
+          if (fcl[s].cw_type == CW_CREDIT) begin
+            credit_owed = 1'b0;
+            last_credit = cycle;
+          end else begin
+            void'(fc_type_q.pop_front());
+            void'(fc_body_q.pop_front());
+          end
+        end
+
+        if (xoff_den != 0 && fc_type_q.size() < 4 && $urandom_range(xoff_den - 1, 0) == 0) begin
+          logic [43:0] body;
+          body = '0;
+          body[33:30] = 4'($urandom_range(10, 1));
+          body[29:0] = 30'($urandom());
+          fc_type_q.push_back($urandom_range(1, 0) ? CW_XOFF : CW_XON);
+          fc_body_q.push_back(body);
+        end
+
+        fcl[s].tx_charge <= charge;
+        fcl[s].tx_room   <= ahead(limit, charge) ? limit - charge : '0;
+        if (credit_owed) begin
+          fcl[s].cw_req  <= 1'b1;
+          fcl[s].cw_type <= CW_CREDIT;
+          fcl[s].cw_body <= 44'(adv_limit);
+        end else if (fc_type_q.size() > 0) begin
+          fcl[s].cw_req  <= 1'b1;
+          fcl[s].cw_type <= cw_type_e'(fc_type_q[0]);
+          fcl[s].cw_body <= fc_body_q[0];
+        end else begin
+          fcl[s].cw_req <= 1'b0;
+        end
+      end
+    end
+
+    // XOFF and XON must arrive in order, and in a clean run all of them
+    always @(posedge clk) begin
+      if (rst_n && lc[s].cw_valid && lc[s].cw_type inside {CW_XOFF, CW_XON}) begin
+        logic [43:0] seen;
+        bit found;
+        seen  = {lc[s].cw_type, lc[s].cw_body[39:0]};
+        found = 1'b0;
+        while (fc_expect[s].size() > 0 && !found) begin
+          if (fc_expect[s][0] == seen) found = 1'b1;
+          else fc_lost[s]++;
+          void'(fc_expect[s].pop_front());
+        end
+        if (found) fc_seen[s]++;
+        else fail($sformatf("side %0d: XOFF/XON word %h was never requested", s, seen));
+      end
+    end
+
+    // OUTPUT QUEUE MODEL, the source of packets on this side
+    packet current;
+    int word_index;
+    int cooldown;
+    int offered_at;
+
+    always @(posedge clk) begin
+      if (!rst_n || model_rst[s]) begin
+        current = null;
+        word_index = 0;
+        cooldown = 0;
+        txp[s].valid <= 1'b0;
+        txp[s].sop   <= 1'b0;
+        txp[s].eop   <= 1'b0;
+        txp[s].bad   <= 1'b0;
+        txp[s].crc   <= '0;
+        txp[s].data  <= '0;
+        txp[s].cells <= '0;
+        outq_idle[s] = 1'b1;
+      end else begin
+        // Word taken at this edge
+        if (txp[s].valid && txp[s].ready) begin
+          if (word_index == 0) begin
+            sent_q[s].push_back(current);
+            if (trace_from > 0 && cycle >= trace_from && cycle <= trace_to)
+              $display("%0d outq%0d taken id %0d bad %0d", cycle, s, current.id, current.bad);
+            header_taken[s]   = cycle;
+            header_latency[s] = cycle + 1 - offered_at;
+            if (header_latency[s] < min_header_latency[s])
+              min_header_latency[s] = header_latency[s];
+          end
+          if (word_index == current.len()) begin
+            current  = null;
+            cooldown = 1;
+          end
+          word_index++;
+        end
+
+        // New head, selected only with room for all of it
+        if (current == null && cooldown == 0 && packets_left[s] > 0) begin
+          int len;
+          len = $urandom_range(MAX_PLEN, 1);
+          if ($urandom_range(3, 0) == 0) len = $urandom_range(2, 1);
+          current = new(next_id[s], len, $urandom_range(99, 0) < bad_pct);
+          next_id[s]++;
+          packets_left[s]--;
+          word_index = -1;
+        end
+        if (cooldown > 0) cooldown--;
+        if (current != null && word_index == -1 && int'(txp[s].room_cells) >= current.cells() &&
+            int'(txp[s].room_words) >= current.len() + 1) begin
+          word_index = 0;
+          offered_at = cycle + 1;
+        end
+
+        // Present the next word, with gaps inside the payload
+        txp[s].valid <= 1'b0;
+        if (current != null && word_index >= 0) begin
+          if (word_index == 0 || $urandom_range(99, 0) >= gap_pct) begin
+            txp[s].valid <= 1'b1;
+            txp[s].sop   <= (word_index == 0);
+            txp[s].cells <= pkt_cells_t'(current.cells());
+            txp[s].data  <= (word_index == 0) ? current.hdr : current.payload[word_index-1];
+            txp[s].eop   <= (word_index == current.len());
+            txp[s].bad   <= current.bad;
+            txp[s].crc   <= current.crc;
+          end
+        end
+        outq_idle[s] = (current == null);
+      end
+    end
+
+    // LATENCY: the header word reached rx_data_i three cycles before hdr_valid
+    logic [WORD_W-1:0] rx_history[3];
+    logic rx_history_data[3];
+
+    always @(posedge clk) begin
+      if (rst_n && rxp[s].hdr_valid) begin
+        check(rx_history_data[2] && rx_history[2][29:0] == rxp[s].route_in, $sformatf(
+              "side %0d: header not 3 cycles after rx_data_i", s));
+      end
+      for (int i = 2; i > 0; i--) begin
+        rx_history[i] = rx_history[i-1];
+        rx_history_data[i] = rx_history_data[i-1];
+      end
+      rx_history[0] = rx_data[s];
+      rx_history_data[0] = rx_valid[s] && !rx_ctrl[s];
+    end
+
+    // RECEIVE SINK, in place of the input queues
+    typedef enum {
+      SINK_IDLE,
+      SINK_PENDING,
+      SINK_OPEN,
+      SINK_REFUSED
+    } sink_state_e;
+
+    sink_state_e sink_state;
+    logic [63:0] got_hdr;
+    logic [29:0] got_route;
+    logic [2:0] got_port;
+    logic [63:0] got_words[$];
+    int release_cycle[$];
+    int release_cells[$];
+
+    function automatic void deliver(logic [31:0] end_crc);
+      bit matched;
+      matched = 1'b0;
+      while (sent_q[OTHER].size() > 0 && !matched) begin
+        packet expected;
+        expected = sent_q[OTHER][0];
+        if (expected.bad) begin
+          void'(sent_q[OTHER].pop_front());
+        end else if (got_route == expected.hdr[29:0] && got_words == expected.payload &&
+                     got_hdr[47:30] == expected.hdr[47:30]) begin
+          logic [29:0] shifted;
+          shifted = {3'b000, expected.hdr[29:3]};
+          matched = 1'b1;
+          void'(sent_q[OTHER].pop_front());
+          delivered[OTHER]++;
+          check(got_hdr[29:0] == shifted, $sformatf("side %0d: route not shifted", s));
+          check(got_port == expected.hdr[2:0], $sformatf("side %0d: wrong out_port", s));
+          check(got_hdr[63:48] == ref_crc16_48(got_hdr[47:0]), $sformatf(
+                "side %0d: header CRC not regenerated", s));
+          check(end_crc == expected.crc, $sformatf("side %0d: END CRC differs", s));
+          check(ref_crc32_words(got_words) == end_crc, $sformatf(
+                "side %0d: delivered with a failing CRC-32", s));
+        end else if (expected.id < loss_ok_below[OTHER]) begin
+          void'(sent_q[OTHER].pop_front());
+          lost[OTHER]++;
+        end else begin
+          int where;
+          where = -1;
+          for (int i = 0; i < sent_q[OTHER].size(); i++)
+          if (where < 0 && sent_q[OTHER][i].hdr[29:0] == got_route) where = i;
+          fail($sformatf(
+               "side %0d: packet %0d expected, got another (len %0d, found at %0d id %0d, payload match %0d, hdr match %0d)",
+               s,
+               expected.id,
+               got_words.size(),
+               where,
+               where >= 0 ? sent_q[OTHER][where].id : -1,
+               where >= 0 ? (sent_q[OTHER][where].payload == got_words) : 0,
+               got_route == expected.hdr[29:0]
+               ));
+          void'(sent_q[OTHER].pop_front());
+          matched = 1'b1;
+        end
+      end
+      if (!matched) fail($sformatf("side %0d: delivery with nothing outstanding", s));
+    endfunction
+
+    always @(posedge clk) begin
+      if (!rst_n || model_rst[s]) begin
+        sink_state   = SINK_IDLE;
+        occupancy[s] = 0;
+        release_cycle.delete();
+        release_cells.delete();
+        rxp[s].hdr_resp_valid <= 1'b0;
+        rxp[s].hdr_accept <= 1'b0;
+      end else begin
+        bit response_cycle;
+        response_cycle = rxp[s].hdr_resp_valid;
+
+        // Cells drain downstream some time after the packet ends
+        while (release_cycle.size() > 0 && release_cycle[0] <= cycle) begin
+          occupancy[s] -= release_cells[0];
+          void'(release_cycle.pop_front());
+          void'(release_cells.pop_front());
+        end
+
+        if (rxp[s].hdr_resp_valid) begin
+          if (sink_state != SINK_PENDING) fail($sformatf("side %0d: response without header", s));
+          sink_state = rxp[s].hdr_accept ? SINK_OPEN : SINK_REFUSED;
+          if (rxp[s].hdr_accept) accepted[s]++;
+        end
+
+        if (rxp[s].data_valid) begin
+          if (sink_state == SINK_OPEN) begin
+            got_words.push_back(rxp[s].data);
+            if (got_words.size() > int'(got_hdr[35:30]))
+              fail($sformatf("side %0d: more payload words than the length", s));
+          end else if (!(sink_state == SINK_REFUSED && response_cycle)) begin
+            fail($sformatf("side %0d: payload word outside an accepted packet", s));
+          end
+        end
+
+        if (rxp[s].end_valid) begin
+          if (sink_state == SINK_OPEN) begin
+            if (rxp[s].end_bad) bad_seen[OTHER]++;
+            else if (got_words.size() != int'(got_hdr[35:30]))
+              fail($sformatf(
+                   "side %0d: good END after %0d of %0d words",
+                   s,
+                   got_words.size(),
+                   int'(got_hdr[35:30])
+                   ));
+            else deliver(rxp[s].end_crc);
+            release_cycle.push_back(cycle + (rxp[s].end_bad ? 1 : $urandom_range(120, 4)));
+            release_cells.push_back((int'(got_hdr[35:30]) + 3) / 4);
+            sink_state = SINK_IDLE;
+          end else if (!(sink_state == SINK_REFUSED && response_cycle)) begin
+            fail($sformatf("side %0d: END outside an accepted packet", s));
+          end
+        end
+
+        rxp[s].hdr_resp_valid <= 1'b0;
+        if (rxp[s].hdr_valid) begin
+          int cells;
+          bit accept;
+          if (sink_state == SINK_OPEN) fail($sformatf("side %0d: header inside a packet", s));
+          sink_state = SINK_PENDING;
+          got_hdr = rxp[s].hdr;
+          got_route = rxp[s].route_in;
+          got_port = rxp[s].out_port;
+          got_words.delete();
+          cells  = (int'(rxp[s].hdr.len) + 3) / 4;
+          accept = (occupancy[s] + cells <= RX_BUF_CELLS) && ($urandom_range(99, 0) >= refuse_pct);
+          if (accept) begin
+            occupancy[s] += cells;
+          end else begin
+            refused[s]++;
+          end
+          rxp[s].hdr_resp_valid <= 1'b1;
+          rxp[s].hdr_accept <= accept;
+        end
+
+
+
+      end
+    end
+
+    // WIRE MONITOR ON THIS SIDE'S TRANSMITTER
+    int last_ack;
+    int last_nak;
+    bit charge_due;
+    cred_t charge_expect;
+    bit in_reset;
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        last_ack   = -100;
+        last_nak   = -100;
+        charge_due = 1'b0;
+      end else begin
+        logic [3:0] word_type;
+        word_type = tx_data[s][47:44];
+        if (tx_ctrl[s]) begin
+          if (tx_data[s][63:48] != ref_crc16_48(tx_data[s][47:0]))
+            fail($sformatf("side %0d: control word sent with a bad CRC-16", s));
+          if (word_type == CW_ACK) begin
+            ack_words[s]++;
+            if (cycle - last_ack < CTRL_MIN_GAP) fail($sformatf("side %0d: ACKs too close", s));
+            last_ack = cycle;
+          end
+          if (word_type == CW_NAK) begin
+            nak_words[s]++;
+            if (cycle - last_nak < CTRL_MIN_GAP) fail($sformatf("side %0d: NAKs too close", s));
+            last_nak = cycle;
+          end
+          if (word_type inside {CW_END, CW_END_NULL}) end_words[s]++;
+        end
+
+        if (trace_from > 0 && cycle >= trace_from && cycle <= trace_to) begin
+          if (tx_ctrl[s] && tx_data[s][47:44] != 0)
+            $display(
+                "%0d tx%0d type %0d seq %0d body %h",
+                cycle,
+                s,
+                tx_data[s][47:44],
+                tx_data[s][43:36],
+                tx_data[s][43:0]
+            );
+          else if (!tx_ctrl[s]) $display("%0d tx%0d data %h", cycle, s, tx_data[s]);
+          if (rx_valid[s]) $display("%0d rx%0d ctrl %0d %h", cycle, s, rx_ctrl[s], rx_data[s]);
+          else $display("%0d rx%0d dropped", cycle, s);
+          if (err_rx[s].ev.valid) $display("%0d lrx%0d err %0d", cycle, s, err_rx[s].ev.code);
+          if (rxp[s].hdr_valid) $display("%0d lrx%0d hdr %h", cycle, s, rxp[s].hdr);
+          if (rxp[s].end_valid) $display("%0d lrx%0d end bad %0d", cycle, s, rxp[s].end_bad);
+          if (txp[s].valid && txp[s].ready && txp[s].sop)
+            $display("%0d outq%0d sop %h", cycle, s, txp[s].data);
+        end
+
+        // START carries the charge from the cycle it was chosen
+        if (charge_due) begin
+          check(tx_ctrl[s] && word_type == CW_START && tx_data[s][35:20] == charge_expect,
+                $sformatf("side %0d: START without the sampled charge", s));
+        end
+        charge_due = fcl[s].charge_valid;
+        charge_expect = fcl[s].tx_charge;
+
+        if (in_reset) begin
+          check(tx_ctrl[s] && tx_data[s] == make_ctrl(CW_IDLE, '0), $sformatf(
+                "side %0d: word other than IDLE sent in port reset", s));
+          check(
+              !rxp[s].hdr_valid && !rxp[s].data_valid && !rxp[s].end_valid &&
+                !lc[s].cw_valid && !lc[s].ack_req && !lc[s].nak_req,
+              $sformatf("side %0d: receiver output in port reset", s));
+        end
+        in_reset = cfg.port_rst[s==0?PORT_A : PORT_B];
+
+        if (st[s].rx_pkt) rx_pkt_count[s]++;
+        if (st[s].tx_pkt) tx_pkt_count[s]++;
+        if (st[s].tx_replay) replays[s]++;
+        if (err_rx[s].ev.valid) err_count[s][0][err_rx[s].ev.code]++;
+        if (err_tx[s].ev.valid) err_count[s][1][err_tx[s].ev.code]++;
+      end
+    end
+  end
+
+  // LINK PROCESS: bounces on request and on a retrain request
+  initial begin
+    link_up_v = '{1'b0, 1'b0};
+    restart_v = '{1'b0, 1'b0};
+    resume_v  = '{1'b0, 1'b0};
+    forever begin
+      @(posedge clk);
+      restart_v <= '{1'b0, 1'b0};
+      resume_v  <= '{1'b0, 1'b0};
+      if (rst_n && (bounce_req || (link_up_v[0] && (fcl[0].retrain_req || fcl[1].retrain_req)))) begin
+        bit restart;
+        restart = bounce_req && bounce_restart;
+        if (!bounce_req) retrains++;
+        bouncing = 1'b1;
+        link_up_v <= '{1'b0, 1'b0};
+
+        // Packets that may have started before the link went down can be lost at a restart
+        if (restart) loss_ok_below = '{next_id[0], next_id[1]};
+        if (bounce_req && reset_side >= 0) begin
+          cfg.port_rst[reset_side==0?PORT_A : PORT_B] <= 1'b1;
+          model_rst[reset_side] <= 1'b1;
+          repeat (20) @(posedge clk);
+          cfg.port_rst <= '0;
+          model_rst <= '{1'b0, 1'b0};
+          reset_side = -1;
+        end
+        repeat (60) @(posedge clk);
+        link_up_v <= '{1'b1, 1'b1};
+        if (restart) restart_v <= '{1'b1, 1'b1};
+        else resume_v <= '{1'b1, 1'b1};
+        bounce_req = 1'b0;
+        bouncing   = 1'b0;
+      end
+    end
+  end
+
+  // PHASES
+  task automatic wait_drain(string name, int limit_cycles);
+    int start;
+    start = cycle;
+    while (cycle - start < limit_cycles) begin
+      bit busy;
+      busy = 1'b0;
+      for (int d = 0; d < 2; d++) begin
+        if (packets_left[d] > 0 || !outq_idle[d]) busy = 1'b1;
+        foreach (sent_q[d][i]) if (!sent_q[d][i].bad) busy = 1'b1;
+        if (room_words[d] != REPLAY_WORDS) busy = 1'b1;
+      end
+      if (!busy && !bouncing) break;
+      @(posedge clk);
+    end
+    repeat (200) @(posedge clk);
+    for (int d = 0; d < 2; d++) begin
+      int pending;
+      pending = 0;
+      foreach (sent_q[d][i]) if (!sent_q[d][i].bad) pending++;
+      check(pending == 0, $sformatf("%s: side %0d has %0d packets never delivered", name, d, pending
+            ));
+      check(room_words[d] == REPLAY_WORDS, $sformatf(
+            "%s: side %0d replay buffer not retired (%0d free)", name, d, room_words[d]));
+      sent_q[d].delete();
+    end
+  endtask
+
+  task automatic run_phase(string name, int count, int limit_cycles);
+    int nak_before[2];
+    int replay_before[2];
+    int errors_before;
+    for (int d = 0; d < 2; d++) begin
+      nak_before[d] = nak_words[d];
+      replay_before[d] = replays[d];
+      packets_left[d] += count;
+    end
+    errors_before = total_errors();
+    wait_drain(name, limit_cycles);
+    if (strict) begin
+      for (int d = 0; d < 2; d++) begin
+        check(nak_words[d] == nak_before[d], $sformatf("%s: side %0d sent a NAK", name, d));
+        check(replays[d] == replay_before[d], $sformatf("%s: side %0d replayed", name, d));
+      end
+      check(total_errors() == errors_before, $sformatf("%s: error events in a clean run", name));
+    end
+    $display(
+        "%-10s cycle %7d delivered %0d/%0d, bad %0d/%0d, lost %0d/%0d, NAK %0d/%0d, replays %0d/%0d, refused %0d/%0d, retrains %0d",
+        name, cycle, delivered[0], delivered[1], bad_seen[0], bad_seen[1], lost[0], lost[1],
+        nak_words[0], nak_words[1], replays[0], replays[1], refused[0], refused[1], retrains);
+  endtask
+
+  function automatic int total_errors();
+    int sum;
+    sum = 0;
+    for (int s = 0; s < 2; s++)
+    for (int u = 0; u < 2; u++) for (int c = 0; c < 32; c++) sum += err_count[s][u][c];
+    return sum;
+  endfunction
+
+  task automatic bounce(bit restart);
+    bounce_restart = restart;
+    bounce_req = 1'b1;
+    @(posedge clk);
+    while (bounce_req || bouncing) @(posedge clk);
+  endtask
+
+  // CRC PACKAGE CHECK VALUES
+  task automatic check_crc_package();
+    logic [15:0] crc16_value;
+    logic [31:0] crc32_value;
+    crc16_value = pc_crc_pkg::crc16_next48(pc_crc_pkg::CRC16_INIT, "123456");
+    crc16_value = pc_crc_pkg::crc16_byte(crc16_value, "7");
+    crc16_value = pc_crc_pkg::crc16_byte(crc16_value, "8");
+    crc16_value = pc_crc_pkg::crc16_byte(crc16_value, "9");
+    check(crc16_value == 16'h29B1, $sformatf("CRC-16 check value %h", crc16_value));
+    crc32_value =
+        pc_crc_pkg::crc32_next64(pc_crc_pkg::CRC32_INIT, {"8", "7", "6", "5", "4", "3", "2", "1"});
+    crc32_value = pc_crc_pkg::crc32_byte(crc32_value, "9") ^ pc_crc_pkg::CRC32_XOROUT;
+    check(crc32_value == 32'hCBF43926, $sformatf("CRC-32 check value %h", crc32_value));
+    check(ref_crc16_bytes('{"1", "2", "3", "4", "5", "6", "7", "8", "9"}) == 16'h29B1,
+          "reference CRC-16 check value");
+    check(ref_crc32_bytes('{"1", "2", "3", "4", "5", "6", "7", "8", "9"}) == 32'hCBF43926,
+          "reference CRC-32 check value");
+    for (int i = 0; i < 200; i++) begin
+      logic [47:0] value48;
+      logic [63:0] value64 [$];
+      logic [31:0] state;
+      value48 = {$urandom(), $urandom()};
+      check(pc_crc_pkg::crc16(value48) == ref_crc16_48(value48), "CRC-16 random word");
+      value64.delete();
+      state = pc_crc_pkg::CRC32_INIT;
+      for (int w = 0; w <= i % 5; w++) begin
+        value64.push_back({$urandom(), $urandom()});
+        state = pc_crc_pkg::crc32_next64(state, value64[w]);
+      end
+      check((state ^ pc_crc_pkg::CRC32_XOROUT) == ref_crc32_words(value64), "CRC-32 random words");
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = 0;
+    if (!$value$plusargs("trace_to=%d", trace_to)) trace_to = 0;
+    void'($urandom(seed));
+    $display("link_tb seed %0d", seed);
+    rst_n = 1'b0;
+    cycle = 0;
+    corrupt_den = 0;
+    drop_den = 0;
+    refuse_pct = 0;
+    bad_pct = 5;
+    gap_pct = 10;
+    xoff_den = 200;
+    strict = 1'b1;
+    packets_left = '{0, 0};
+
+    check_crc_package();
+
+    repeat (10) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+    bounce(1'b1);
+
+    // Clean traffic through more than one sequence wrap
+    run_phase("clean", 700, 200_000);
+    check(fc_lost[0] == 0 && fc_lost[1] == 0, "XOFF/XON words lost on a clean link");
+    check(fc_seen[0] > 0 && fc_seen[1] > 0, "no XOFF/XON words seen");
+    check(min_header_latency[0] == 2 && min_header_latency[1] == 2, $sformatf(
+          "transmit latency from an offered header to its word on the link %0d/%0d",
+          min_header_latency[0],
+          min_header_latency[1]
+          ));
+    check(delivered[0] > 512 && delivered[1] > 512, "sequence did not wrap twice");
+
+    // Refused headers, NAK and replay without channel errors
+    strict = 1'b0;
+    refuse_pct = 5;
+    run_phase("refuse", 400, 200_000);
+    check(refused[0] > 0 && refused[1] > 0, "no header was refused");
+    check(replays[0] > 0 && replays[1] > 0, "refusals caused no replay");
+    refuse_pct = 0;
+
+    // Corrupted and dropped words in both directions
+    corrupt_den = 400;
+    drop_den = 1000;
+    run_phase("errors", 1500, 1_000_000);
+    check(nak_words[0] > 0 && nak_words[1] > 0, "channel errors caused no NAK");
+    check(err_count[1][0][ERR_HDR_CRC] + err_count[0][0][ERR_HDR_CRC] > 0, "no header CRC error");
+    check(err_count[1][0][ERR_PAY_CRC] + err_count[0][0][ERR_PAY_CRC] > 0, "no payload CRC error");
+    check(err_count[1][0][ERR_CW_CRC] + err_count[0][0][ERR_CW_CRC] > 0, "no control CRC error");
+    check(err_count[1][0][ERR_FRAMING] + err_count[0][0][ERR_FRAMING] > 0, "no framing error");
+    corrupt_den = 0;
+    drop_den = 0;
+
+    // Retrain with resume in mid-traffic, nothing lost
+    for (int d = 0; d < 2; d++) packets_left[d] = 300;
+    repeat (3000) @(posedge clk);
+    bounce(1'b0);
+    run_phase("resume", 0, 200_000);
+    check(lost[0] == 0 && lost[1] == 0, "packets lost without a sequence restart");
+
+    // Sequence restart in mid-traffic, loss allowed but no duplicate
+    for (int d = 0; d < 2; d++) packets_left[d] = 300;
+    repeat (3000) @(posedge clk);
+    bounce(1'b1);
+    run_phase("restart", 200, 200_000);
+    check(lost[0] + lost[1] > 0, "sequence restart lost nothing, so it was not exercised");
+
+    // Port soft reset of each side in mid-traffic
+    for (int side = 0; side < 2; side++) begin
+      for (int d = 0; d < 2; d++) packets_left[d] = 300;
+      repeat (3000) @(posedge clk);
+      reset_side = side;
+      bounce(1'b1);
+      run_phase(side == 0 ? "reset A" : "reset B", 200, 200_000);
+    end
+    check(lost[0] + lost[1] > 0, "sequence restart lost nothing, so it was not exercised");
+
+    $display("errors A lrx: cw_crc %0d hdr_crc %0d pay_crc %0d framing %0d gap %0d dup %0d",
+             err_count[0][0][ERR_CW_CRC], err_count[0][0][ERR_HDR_CRC],
+             err_count[0][0][ERR_PAY_CRC], err_count[0][0][ERR_FRAMING],
+             err_count[0][0][ERR_SEQ_GAP], err_count[0][0][ERR_SEQ_DUP]);
+    $display("errors B lrx: cw_crc %0d hdr_crc %0d pay_crc %0d framing %0d gap %0d dup %0d",
+             err_count[1][0][ERR_CW_CRC], err_count[1][0][ERR_HDR_CRC],
+             err_count[1][0][ERR_PAY_CRC], err_count[1][0][ERR_FRAMING],
+             err_count[1][0][ERR_SEQ_GAP], err_count[1][0][ERR_SEQ_DUP]);
+    $display("errors ltx: nak_rx %0d/%0d ack_timeout %0d/%0d", err_count[0][1][ERR_NAK_RX],
+             err_count[1][1][ERR_NAK_RX], err_count[0][1][ERR_ACK_TIMEOUT],
+             err_count[1][1][ERR_ACK_TIMEOUT]);
+
+    // STATISTICS
+    for (int s = 0; s < 2; s++) begin
+      check(tx_pkt_count[s] == end_words[s], $sformatf(
+            "side %0d: tx_pkt %0d, END words %0d", s, tx_pkt_count[s], end_words[s]));
+      check(rx_pkt_count[s] == accepted[s], $sformatf(
+            "side %0d: rx_pkt %0d, accepted %0d", s, rx_pkt_count[s], accepted[s]));
+    end
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "link_tb failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,61 @@
+// CRC-16 of headers and control words, and the payload CRC-32 one word at a time.
+package pc_crc_pkg;
+
+  localparam logic [15:0] CRC16_POLY = 16'h1021;
+  localparam logic [15:0] CRC16_INIT = 16'hFFFF;
+  localparam logic [31:0] CRC32_POLY_REFL = 32'hEDB88320;
+  localparam logic [31:0] CRC32_INIT = 32'hFFFFFFFF;
+  localparam logic [31:0] CRC32_XOROUT = 32'hFFFFFFFF;
+
+  // CRC-16 CCITT, most significant bit first
+  function automatic logic [15:0] crc16_byte(input logic [15:0] crc, input logic [7:0] data);
+    logic [15:0] state;
+    state = crc;
+    for (int i = 7; i >= 0; i--) begin
+      logic feedback;
+      feedback = state[15] ^ data[i];
+      state = {state[14:0], 1'b0};
+      if (feedback) state = state ^ CRC16_POLY;
+    end
+    return state;
+  endfunction
+
+  function automatic logic [15:0] crc16_next48(input logic [15:0] crc, input logic [47:0] data);
+    logic [15:0] state;
+    state = crc;
+    for (int b = 5; b >= 0; b--) begin
+      state = crc16_byte(state, data[b*8+:8]);
+    end
+    return state;
+  endfunction
+
+  // Check field of a header or control word, over bits [47:0]
+  function automatic logic [15:0] crc16(input logic [47:0] data);
+    return crc16_next48(CRC16_INIT, data);
+  endfunction
+
+  // CRC-32 IEEE 802.3, reflected, least significant bit first
+  function automatic logic [31:0] crc32_byte(input logic [31:0] crc, input logic [7:0] data);
+    logic [31:0] state;
+    state = crc;
+    for (int i = 0; i < 8; i++) begin
+      logic feedback;
+      feedback = state[0] ^ data[i];
+      state = {1'b0, state[31:1]};
+      if (feedback) state = state ^ CRC32_POLY_REFL;
+    end
+    return state;
+  endfunction
+
+  // Running state over one payload word, bytes [7:0] first. The value sent
+  // in END is the state after the last word XORed with CRC32_XOROUT.
+  function automatic logic [31:0] crc32_next64(input logic [31:0] crc, input logic [63:0] data);
+    logic [31:0] state;
+    state = crc;
+    for (int b = 0; b < 8; b++) begin
+      state = crc32_byte(state, data[b*8+:8]);
+    end
+    return state;
+  endfunction
+
+endpackage

@@ -1,0 +1,498 @@
+// Link transmitter: control-word priority, packet framing, replay buffer and go-back-N.
+module pc_ltx
+  import pc_pkg::*;
+#(
+    parameter int PORT = 0
+) (
+    input logic clk,
+    input logic rst_n,
+    output logic [WORD_W-1:0] tx_data_o,
+    output logic tx_ctrl_o,
+    pc_cfg_if.unit cfg,
+    pc_fclink_if.ltx link,
+    pc_linkctl_if.ltx ctl,
+    pc_txpkt_if.ltx pkt,
+    pc_stat_if.ltx stat,
+    pc_err_if.src err
+);
+
+  import pc_crc_pkg::*;
+
+  localparam int PTR_W = REPLAY_W + 1;  // replay word pointers with a wrap bit
+  localparam int SLOT_W = REPLAY_W - 1;  // a packet takes two words at least
+  localparam int SLOTS = 2 ** SLOT_W;
+  localparam int GAP_W = $clog2(CTRL_MIN_GAP);
+  localparam int TIMER_W = 16;
+  localparam int ATTEMPT_W = 4;
+  localparam int CHECK_W = pc_secded_pkg::check_bits(WORD_W);
+
+  typedef enum logic [2:0] {
+    TX_IDLE,
+    TX_HDR,   // START sent, header word next
+    TX_PAY,
+    TX_END,   // last word taken, END or END_NULL next
+    TX_DRAIN  // rest of a packet cut off by a sequence restart
+  } tx_state_e;
+
+  typedef enum logic [2:0] {
+    RP_OFF,
+    RP_CHARGE,
+    RP_START,
+    RP_HDR,
+    RP_PAY,
+    RP_END
+  } rp_state_e;
+
+  logic srst;
+  assign srst = !rst_n || cfg.port_rst[PORT];
+
+  logic on_line;
+  assign on_line = link.link_up;
+
+  tx_state_e tx_state;
+  rp_state_e rp_state;
+  lseq_t next_seq;  // sequence of the packet in progress or the next one
+  lseq_t acked_seq;  // oldest unacknowledged sequence
+  logic [PTR_W-1:0] wr_ptr;
+  logic [PTR_W-1:0] resv_ptr;  // end of the words promised to the packet in progress
+  logic [PTR_W-1:0] retire_ptr;
+  logic [PTR_W-1:0] pkt_start_ptr;
+  logic rp_pending;
+
+  // CONTROL WORD PRIORITY
+  logic [GAP_W-1:0] nak_gap;
+  logic [GAP_W-1:0] ack_gap;
+  logic send_nak;
+  logic send_ack;
+  logic merge_credit;
+  logic send_fc;
+  logic slot_free;
+
+  assign send_nak = on_line && ctl.nak_req && (nak_gap == '1);
+  assign send_ack = on_line && !send_nak && ctl.ack_req && (ack_gap == '1);
+  assign merge_credit = send_ack && link.cw_req && (link.cw_type == CW_CREDIT);
+  assign send_fc = !send_nak && !send_ack && link.cw_req;
+  assign slot_free = !send_nak && !send_ack && !send_fc;
+
+  assign ctl.nak_sent = send_nak;
+  assign ctl.ack_sent = send_ack;
+  assign link.cw_ack = send_fc || merge_credit;
+
+  always_ff @(posedge clk) begin
+    if (srst) begin
+      nak_gap <= '1;
+      ack_gap <= '1;
+    end else begin
+      if (send_nak) nak_gap <= '0;
+      else if (nak_gap != '1) nak_gap <= nak_gap + GAP_W'(1);
+      if (send_ack) ack_gap <= '0;
+      else if (ack_gap != '1) ack_gap <= ack_gap + GAP_W'(1);
+    end
+  end
+
+  // FIRST TRANSMISSION
+  plen_t in_len;
+  logic rp_busy;
+  logic start_new;
+  logic in_packet;
+  logic take;
+  logic end_go;
+  logic end_good;
+  logic end_null;
+  logic pkt_bad;
+  logic [CRC32_W-1:0] pkt_crc;
+  plen_t pkt_len;
+
+  assign in_len = pkt.data[ROUTE_W+:PLEN_W];
+  assign rp_busy = (rp_state != RP_OFF) || rp_pending;
+  // Replays charge credits too, so the room that pc_outq saw at head select
+  // is checked again before START.
+  assign start_new = (tx_state == TX_IDLE) && on_line && slot_free && !rp_busy &&
+      pkt.valid && pkt.sop && (cred_t'(pkt.cells) <= link.tx_room);
+
+  // While the link is down the packet in progress keeps filling the replay
+  // buffer without being sent, so a resumed link can replay it whole.
+  assign in_packet = tx_state inside {TX_HDR, TX_PAY, TX_DRAIN};
+  assign pkt.ready = in_packet && (slot_free || !on_line);
+  assign take = pkt.valid && pkt.ready;
+  assign end_go = (tx_state == TX_END) && (slot_free || !on_line);
+  assign end_good = end_go && !pkt_bad;
+  assign end_null = end_go && pkt_bad;
+
+  always_ff @(posedge clk) begin
+    if (srst) begin
+      tx_state <= TX_IDLE;
+    end else if (link.seq_restart) begin
+      tx_state <= (in_packet && !(take && pkt.eop)) ? TX_DRAIN : TX_IDLE;
+    end else begin
+      unique case (tx_state)
+        TX_IDLE:  if (start_new) tx_state <= TX_HDR;
+        TX_HDR:   if (take) tx_state <= TX_PAY;
+        TX_PAY:   if (take && pkt.eop) tx_state <= TX_END;
+        TX_END:   if (end_go) tx_state <= TX_IDLE;
+        TX_DRAIN: if (take && pkt.eop) tx_state <= TX_IDLE;
+        default:  tx_state <= TX_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take && tx_state == TX_HDR) pkt_len <= in_len;
+    if (take && pkt.eop) begin
+      pkt_bad <= pkt.bad;
+      pkt_crc <= pkt.crc;
+    end
+  end
+
+  // REPLAY BUFFER POINTERS
+  logic ack_in;
+  lseq_t ack_in_seq;
+  logic ack_valid_q;
+  logic ack_nak_q;
+  logic ack_read_q;
+  lseq_t ack_seq_q;
+  logic write_word;
+  logic ack_apply;
+  logic [PTR_W-1:0] ack_ptr;
+
+  assign write_word = take && (tx_state inside {TX_HDR, TX_PAY});
+
+  always_ff @(posedge clk) begin
+    if (srst || link.seq_restart) begin
+      wr_ptr <= '0;
+      resv_ptr <= '0;
+      retire_ptr <= '0;
+      pkt_start_ptr <= '0;
+      next_seq <= '0;
+      acked_seq <= '0;
+    end else begin
+      if (write_word) wr_ptr <= wr_ptr + PTR_W'(1);
+      if (write_word && tx_state == TX_HDR) begin
+        pkt_start_ptr <= wr_ptr;
+        resv_ptr <= wr_ptr + PTR_W'(1) + PTR_W'(in_len);
+      end
+
+      // A nullified packet gives its words back and its sequence is reused
+      if (end_null) begin
+        wr_ptr   <= pkt_start_ptr;
+        resv_ptr <= pkt_start_ptr;
+      end else if (end_good) begin
+        resv_ptr <= wr_ptr;
+        next_seq <= next_seq + LSEQ_W'(1);
+      end
+
+      if (ack_apply) retire_ptr <= ack_ptr;
+      if (ack_apply) acked_seq <= ack_seq_q;
+    end
+  end
+
+  logic [PTR_W-1:0] used_words;
+  assign used_words = resv_ptr - retire_ptr;
+  assign pkt.room_words = PTR_W'(REPLAY_WORDS) - used_words;
+  assign pkt.room_cells = link.tx_room;
+
+  // PACKET TABLES
+  // Each sent packet leaves its end pointer, for retiring on a cumulative
+  // ACK, and its CRC-32, for the END of a replay.
+  logic table_write;
+  logic [SLOT_W-1:0] table_slot;
+  logic ack_lookup;
+  logic [SLOT_W-1:0] ack_slot;
+  logic [PTR_W-1:0] end_ptr_read;
+  logic crc_lookup;
+  lseq_t rp_seq;
+  logic [CRC32_W-1:0] rp_crc;
+
+  assign table_write = end_good;
+  assign table_slot  = next_seq[SLOT_W-1:0];
+
+  pc_ram_2p #(
+      .DEPTH(SLOTS),
+      .WIDTH(PTR_W)
+  ) u_end_table (
+      .clk    (clk),
+      .wr_en  (table_write),
+      .wr_addr(table_slot),
+      .wr_data(wr_ptr),
+      .rd_en  (ack_lookup),
+      .rd_addr(ack_slot),
+      .rd_data(end_ptr_read)
+  );
+
+  pc_ram_2p #(
+      .DEPTH(SLOTS),
+      .WIDTH(CRC32_W)
+  ) u_crc_table (
+      .clk    (clk),
+      .wr_en  (table_write),
+      .wr_addr(table_slot),
+      .wr_data(pkt_crc),
+      .rd_en  (crc_lookup),
+      .rd_addr(rp_seq[SLOT_W-1:0]),
+      .rd_data(rp_crc)
+  );
+
+  // RECEIVED ACK AND NAK
+  // The table is read in the cycle the word arrives and the pointers move in
+  // the next one. A lookup that meets a table write on its slot cannot belong
+  // to a valid ACK and is skipped to avoid the RAM's undefined read.
+  lseq_t ack_dist;
+  lseq_t outstanding;
+  logic  ack_in_window;
+  logic  nak_apply;
+  logic  progress;
+
+  assign ack_in = ctl.cw_valid && (ctl.cw_type inside {CW_ACK, CW_NAK});
+  assign ack_in_seq = ctl.cw_body[BODY_SEQ_LSB+:LSEQ_W];
+  assign ack_slot = SLOT_W'(ack_in_seq - LSEQ_W'(1));
+  assign ack_lookup = ack_in && !(table_write && table_slot == ack_slot);
+
+  always_ff @(posedge clk) begin
+    if (srst || link.seq_restart) ack_valid_q <= 1'b0;
+    else ack_valid_q <= ack_in;
+  end
+
+  always_ff @(posedge clk) begin
+    ack_nak_q  <= (ctl.cw_type == CW_NAK);
+    ack_read_q <= ack_lookup;
+    ack_seq_q  <= ack_in_seq;
+  end
+
+  assign ack_dist = ack_seq_q - acked_seq;
+  assign outstanding = next_seq - acked_seq;
+  assign ack_in_window = ack_valid_q && (ack_dist <= outstanding);
+  assign progress = ack_in_window && (ack_dist != '0) && ack_read_q;
+  assign ack_apply = progress;
+  assign ack_ptr = end_ptr_read;
+  assign nak_apply = ack_in_window && ack_nak_q && (ack_dist == '0 || ack_read_q);
+
+  // REPLAY CONTROL
+  logic [TIMER_W-1:0] ack_timer;
+  logic ack_timeout;
+  logic [ATTEMPT_W-1:0] attempts;
+  logic rp_start;
+  logic rp_abort;
+  logic rp_send_start;
+  logic rp_send_end;
+  logic rp_last;
+  logic replay_due;
+  logic retrain_req;
+
+  assign ack_timeout = on_line && (rp_state == RP_OFF) && !rp_pending && (outstanding != '0) &&
+      (ack_timer >= cfg.ack_timeout);
+  assign replay_due = (nak_apply && (ack_seq_q != next_seq || tx_state != TX_IDLE)) ||
+      ack_timeout || (link.resume && outstanding != '0);
+  assign rp_start = (rp_state == RP_OFF) && rp_pending && on_line && (tx_state == TX_IDLE) &&
+      (outstanding != '0) && !ack_valid_q;
+
+  always_ff @(posedge clk) begin
+    if (srst || link.seq_restart) begin
+      rp_pending <= 1'b0;
+      ack_timer <= '0;
+      attempts <= '0;
+      retrain_req <= 1'b0;
+    end else begin
+      if (replay_due || (rp_abort && outstanding != '0)) rp_pending <= 1'b1;
+      else if (rp_start || (rp_state == RP_OFF && tx_state == TX_IDLE && outstanding == '0))
+        rp_pending <= 1'b0;
+
+      if (progress || !on_line || rp_state != RP_OFF || rp_pending || outstanding == '0 ||
+          ack_timeout) begin
+        ack_timer <= '0;
+      end else begin
+        ack_timer <= ack_timer + TIMER_W'(1);
+      end
+
+      if (progress || !on_line) attempts <= '0;
+      else if (rp_start && attempts != '1) attempts <= attempts + ATTEMPT_W'(1);
+
+      if (!on_line) retrain_req <= 1'b0;
+      else if (rp_start && cfg.retrain_limit != '0 && attempts + ATTEMPT_W'(1) >= cfg.retrain_limit)
+        retrain_req <= 1'b1;
+    end
+  end
+
+  assign link.retrain_req = retrain_req;
+
+  // REPLAY SEQUENCER
+  logic [PTR_W-1:0] rp_issue_ptr;
+  plen_t rp_left;
+  plen_t rp_len;
+  logic rb_rd_valid;
+  logic rb_rd_ready;
+  logic rb_head_valid;
+  logic [WORD_W-1:0] rb_head_data;
+  logic rb_head_dbe;
+  logic rb_pop;
+  logic rb_err_sbe;
+  logic rb_err_dbe;
+  logic [REPLAY_W-1:0] rb_err_addr;
+  logic [CHECK_W-1:0] rb_err_syndrome;
+  plen_t rp_hdr_len;
+  logic rp_hdr_bad;
+  logic rp_slot;
+
+  assign rp_hdr_len = rb_head_data[ROUTE_W+:PLEN_W];
+  assign rp_hdr_bad = rb_head_dbe || rp_hdr_len == '0 || rp_hdr_len > PLEN_W'(MAX_PLEN);
+  assign rp_slot = on_line && slot_free;
+  assign rb_rd_valid = (rp_state != RP_OFF) && (rp_issue_ptr != wr_ptr) && rb_rd_ready;
+
+  // A header that cannot be trusted ends the replay, and the ACK timeout retries it
+  assign rp_abort = (rp_state != RP_OFF) &&
+      (!on_line || (rp_state == RP_START && rp_slot && rb_head_valid && rp_hdr_bad));
+  assign rp_send_start = (rp_state == RP_START) && rp_slot && rb_head_valid && !rp_hdr_bad;
+  assign rp_send_end = (rp_state == RP_END) && rp_slot;
+  assign rp_last = (rp_seq + LSEQ_W'(1) == next_seq);
+  assign crc_lookup = rp_send_start;
+  assign rb_pop = rp_slot && rb_head_valid && (rp_state inside {RP_HDR, RP_PAY});
+
+  always_ff @(posedge clk) begin
+    if (srst || link.seq_restart || rp_abort) begin
+      rp_state <= RP_OFF;
+    end else begin
+      unique case (rp_state)
+        RP_OFF: if (rp_start) rp_state <= RP_CHARGE;
+        RP_CHARGE: if (rp_slot) rp_state <= RP_START;
+        RP_START: if (rp_send_start) rp_state <= RP_HDR;
+        RP_HDR: if (rb_pop) rp_state <= RP_PAY;
+        RP_PAY: if (rb_pop && rp_left == PLEN_W'(1)) rp_state <= RP_END;
+        RP_END: if (rp_send_end) rp_state <= rp_last ? RP_OFF : RP_START;
+        default: rp_state <= RP_OFF;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rp_start) begin
+      rp_issue_ptr <= retire_ptr;
+      rp_seq <= acked_seq;
+    end else begin
+      if (rb_rd_valid) rp_issue_ptr <= rp_issue_ptr + PTR_W'(1);
+      if (rp_send_end) rp_seq <= rp_seq + LSEQ_W'(1);
+    end
+    if (rp_send_start) begin
+      rp_left <= rp_hdr_len;
+      rp_len  <= rp_hdr_len;
+    end else if (rb_pop && rp_state == RP_PAY) rp_left <= rp_left - PLEN_W'(1);
+  end
+
+  pc_ltx_rbuf u_rbuf (
+      .clk         (clk),
+      .srst        (srst),
+      .wr_valid    (write_word),
+      .wr_addr     (wr_ptr[REPLAY_W-1:0]),
+      .wr_data     (pkt.data),
+      .flush       (rp_state == RP_OFF),
+      .rd_valid    (rb_rd_valid),
+      .rd_addr     (rp_issue_ptr[REPLAY_W-1:0]),
+      .rd_ready    (rb_rd_ready),
+      .head_valid  (rb_head_valid),
+      .head_data   (rb_head_data),
+      .head_dbe    (rb_head_dbe),
+      .pop         (rb_pop),
+      .err_sbe     (rb_err_sbe),
+      .err_dbe     (rb_err_dbe),
+      .err_addr    (rb_err_addr),
+      .err_syndrome(rb_err_syndrome)
+  );
+
+  // OUTPUT WORD
+  logic out_data;
+  logic [WORD_W-1:0] out_word;
+  cw_type_e out_type;
+  logic [CW_BODY_W-1:0] out_body;
+  logic send_start;
+  pkt_cells_t start_cells;
+
+  assign send_start  = start_new || rp_send_start;
+  assign start_cells = rp_send_start ? cells_of(rp_hdr_len) : pkt.cells;
+
+  always_comb begin
+    out_data = 1'b0;
+    out_word = pkt.data;
+    out_type = CW_IDLE;
+    out_body = '0;
+
+    if (send_nak) begin
+      out_type = CW_NAK;
+      out_body[BODY_SEQ_LSB+:LSEQ_W] = ctl.ack_seq;
+    end else if (send_ack) begin
+      out_type = CW_ACK;
+      out_body[BODY_SEQ_LSB+:LSEQ_W] = ctl.ack_seq;
+      if (merge_credit) begin
+        out_body[BODY_CRVALID_BIT] = 1'b1;
+        out_body[BODY_CREDIT_LSB+:CRED_W] = link.cw_body[BODY_CREDIT_LSB+:CRED_W];
+      end
+    end else if (send_fc) begin
+      out_type = link.cw_type;
+      out_body = link.cw_body;
+    end else if (!on_line) begin
+      out_type = CW_IDLE;
+    end else if (send_start) begin
+      out_type = CW_START;
+      out_body[BODY_SEQ_LSB+:LSEQ_W] = rp_send_start ? rp_seq : next_seq;
+      out_body[BODY_CHARGE_LSB+:CRED_W] = link.tx_charge;
+    end else if (take && tx_state != TX_DRAIN) begin
+      out_data = 1'b1;
+    end else if (end_go) begin
+      out_type = pkt_bad ? CW_END_NULL : CW_END;
+      if (!pkt_bad) out_body[BODY_CRC32_LSB+:CRC32_W] = pkt_crc;
+    end else if (rp_state == RP_CHARGE) begin
+      out_type = CW_CHARGE;
+      out_body[BODY_CHARGE_LSB+:CRED_W] = link.tx_charge;
+    end else if (rb_pop) begin
+      out_data = 1'b1;
+      out_word = rb_head_data;
+    end else if (rp_send_end) begin
+      out_type = CW_END;
+      out_body[BODY_CRC32_LSB+:CRC32_W] = rp_crc;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (srst) begin
+      tx_ctrl_o <= 1'b1;
+      tx_data_o <= {crc16({CW_IDLE, CW_BODY_W'(0)}), CW_IDLE, CW_BODY_W'(0)};
+    end else begin
+      tx_ctrl_o <= !out_data;
+      tx_data_o <= out_data ? out_word : {crc16({out_type, out_body}), out_type, out_body};
+    end
+  end
+
+  // CHARGE TO FLOW CONTROL
+  assign link.charge_valid = send_start;
+  assign link.charge_cells = start_cells;
+
+  // STATISTICS AND ERRORS
+  always_ff @(posedge clk) begin
+    if (srst) begin
+      stat.tx_pkt <= 1'b0;
+      stat.tx_replay <= 1'b0;
+      err.ev.valid <= 1'b0;
+    end else begin
+      stat.tx_pkt <= (end_go && on_line) || rp_send_end;
+      stat.tx_replay <= rp_start;
+      err.ev.valid <= rb_err_dbe || rb_err_sbe || ack_timeout || nak_apply;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stat.tx_len <= rp_send_end ? rp_len : pkt_len;
+    err.ev.unit <= UNIT_LTX;
+    err.ev.syndrome <= ERR_SYND_W'(rb_err_syndrome);
+    if (rb_err_dbe) begin
+      err.ev.code <= ERR_REPLAY_DBE;
+      err.ev.addr <= ERR_ADDR_W'(rb_err_addr);
+    end else if (rb_err_sbe) begin
+      err.ev.code <= ERR_REPLAY_SBE;
+      err.ev.addr <= ERR_ADDR_W'(rb_err_addr);
+    end else if (ack_timeout) begin
+      err.ev.code <= ERR_ACK_TIMEOUT;
+      err.ev.addr <= ERR_ADDR_W'(acked_seq);
+    end else begin
+      err.ev.code <= ERR_NAK_RX;
+      err.ev.addr <= ERR_ADDR_W'(ack_seq_q);
+    end
+  end
+
+endmodule

@@ -1,0 +1,96 @@
+// Protocol checks for pc_lrx.
+module pc_lrx_chk
+  import pc_pkg::*;
+(
+    input logic clk,
+    input logic srst,
+    input logic hdr_valid,
+    input header_t hdr,
+    input route_t route_in,
+    input port_t out_port,
+    input logic hdr_resp_valid,
+    input logic hdr_accept,
+    input logic data_valid,
+    input logic end_valid,
+    input logic start_valid,
+    input lseq_t ack_seq,
+    input logic seq_restart,
+    input logic nak_req,
+    input logic nak_mode,
+    input logic in_payload,
+    input plen_t pkt_len,
+    input logic [PLEN_W:0] pkt_count
+);
+
+  import pc_crc_pkg::*;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (srst);
+
+  // Track the packet that inq accepted and that has not ended yet
+  logic open;
+
+  always_ff @(posedge clk) begin
+    if (srst) open <= 1'b0;
+    else if (end_valid || (hdr_resp_valid && !hdr_accept)) open <= 1'b0;
+    else if (hdr_resp_valid && hdr_accept) open <= 1'b1;
+  end
+
+  // OUTPUT STREAM
+  a_one_event :
+  assert property ($onehot0({hdr_valid, data_valid, end_valid}));
+  a_start_with_hdr :
+  assert property (start_valid == hdr_valid);
+  a_resp_follows :
+  assert property (hdr_valid |=> hdr_resp_valid);
+  a_no_stray_resp :
+  assert property (hdr_resp_valid |-> $past(hdr_valid));
+  a_hdr_after_end :
+  assert property (hdr_valid |-> !open || end_valid);
+  a_beats_bounded :
+  assert property (in_payload |-> pkt_count <= (PLEN_W + 1)'(pkt_len));
+
+  // ROUTE CONSUMPTION
+  a_route_shift :
+  assert property (hdr_valid |->
+      hdr.route == {TURN_W'(0), route_in[ROUTE_W-1:TURN_W]} && out_port == route_in[TURN_W-1:0]);
+  a_hdr_crc :
+  assert property (hdr_valid |-> hdr.crc == crc16(hdr[CRC16_DATA_W-1:0]));
+  a_hdr_len :
+  assert property (hdr_valid |-> hdr.len != '0 && hdr.len <= PLEN_W'(MAX_PLEN));
+
+  // SEQUENCE
+  a_seq_step :
+  assert property (ack_seq == $past(
+      ack_seq
+  ) || ack_seq == $past(
+      ack_seq
+  ) + LSEQ_W'(1) || (ack_seq == '0 && $past(
+      seq_restart
+  )));
+  a_nak_in_mode :
+  assert property (nak_req |-> nak_mode);
+
+endmodule
+
+bind pc_lrx pc_lrx_chk u_pc_lrx_chk (
+    .clk           (clk),
+    .srst          (srst),
+    .hdr_valid     (pkt.hdr_valid),
+    .hdr           (pkt.hdr),
+    .route_in      (pkt.route_in),
+    .out_port      (pkt.out_port),
+    .hdr_resp_valid(pkt.hdr_resp_valid),
+    .hdr_accept    (pkt.hdr_accept),
+    .data_valid    (pkt.data_valid),
+    .end_valid     (pkt.end_valid),
+    .start_valid   (ctl.start_valid),
+    .ack_seq       (ctl.ack_seq),
+    .seq_restart   (link.seq_restart),
+    .nak_req       (ctl.nak_req),
+    .nak_mode      (nak_mode),
+    .in_payload    (state == RX_PAY),
+    .pkt_len       (pkt_len),
+    .pkt_count     (pkt_count)
+);
