@@ -27,6 +27,9 @@ rtl/pc_ltx_rbuf.sv
 rtl/pc_ltx.sv
 rtl/pc_fc.sv
 rtl/pc_inq.sv
+rtl/pc_outq_flags.sv
+rtl/pc_outq_iso.sv
+rtl/pc_outq_notify.sv
 rtl/pc_outq.sv
 rtl/pc_alloc.sv
 rtl/pc_xbar.sv

@@ -1,0 +1,758 @@
+// Unit testbench of the output queues, checked against a flow-order model.
+module outq_tb;
+  import pc_pkg::*;
+
+  localparam int PORT = 5;
+  localparam int WATCHDOG_CYCLES = 300000;
+  localparam int NFLOW = 8;
+  localparam int REFRESH = 64;
+  localparam int MAX_LATENCY = 6;
+
+  typedef struct {
+    header_t hdr;
+    oq_t queue;
+    port_t src;
+    logic bad;
+    logic [CRC32_W-1:0] crc;
+    logic [WORD_W-1:0] words[MAX_PLEN];
+    bit may_drop;  // bad, fenced or caught by a port reset
+    bit reset_loss;
+  } packet_t;
+
+  typedef struct {
+    bit active;
+    prefix_t prefix;
+    int sent;
+    int refreshed;
+  } xoff_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   seed = 1;
+  int   cycle = 0;
+  int   passed = 0;
+  int   failed = 0;
+
+  pc_cfg_if cfg ();
+  pc_beat_if beat ();
+  pc_room_if room ();
+  pc_txpkt_if pkt ();
+  pc_linkctl_if ctl ();
+  pc_notify_if notify ();
+  pc_stat_if stat ();
+  pc_err_if err ();
+
+  pc_outq #(
+      .PORT(PORT)
+  ) dut (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .cfg   (cfg),
+      .beat  (beat),
+      .room  (room),
+      .pkt   (pkt),
+      .ctl   (ctl),
+      .notify(notify),
+      .stat  (stat),
+      .err   (err)
+  );
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("FAIL watchdog at cycle %0d", cycle);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed < 30) $display("FAIL cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // MODEL STATE
+  packet_t packets[int];  // by flow sequence number
+  int flow_order[NFLOW][$];  // sequence numbers in grant order
+  int queue_order[NOQ][$];
+  int xbar_order[$];  // granted, not yet sent on the crossbar
+  int owed[NOQ];  // the allocator's count of cells granted and not yet freed
+  route_t flow_route[NFLOW];
+  int next_seq = 0;
+  int delivered = 0;
+  int dropped = 0;
+  int drop_events = 0;
+  int expected_refused = 0;
+  int refused_events = 0;
+  int other_errors = 0;
+  xoff_t xoffs[$];
+
+  // STIMULUS KNOBS
+  int grant_rate = 50;  // percent per cycle
+  int gap_rate = 20;  // percent of beat cycles left idle
+  int ready_rate = 80;
+  int bad_rate = 10;
+  int max_len = 32;
+  int credit_rate = 30;
+  bit granting = 1'b0;
+  bit ltx_on = 1'b1;
+  bit hold_grants = 1'b0;  // the allocator makes no grant to a port in reset
+  int only_flow = -1;
+
+  // DRIVEN SIGNALS
+  initial begin
+    cfg.iso_en = 1'b1;
+    cfg.xoff_cells = cell_cnt_t'(DEF_XOFF_CELLS);
+    cfg.xon_cells = cell_cnt_t'(DEF_XON_CELLS);
+    cfg.out_xoff_cells = cell_cnt_t'(DEF_OUT_XOFF_CELLS);
+    cfg.out_xon_cells = cell_cnt_t'(DEF_OUT_XON_CELLS);
+    cfg.credit_window = 8'(DEF_CREDIT_WINDOW);
+    cfg.refresh_cycles = 16'(REFRESH);
+    cfg.ack_timeout = 16'(DEF_ACK_TIMEOUT);
+    cfg.hol_timeout = 16'(DEF_HOL_TIMEOUT);
+    cfg.retrain_limit = 4'(DEF_RETRAIN_LIMIT);
+    cfg.port_rst = '0;
+    cfg.port_fence = '0;
+    beat.valid = 1'b0;
+    beat.sop = 1'b0;
+    beat.eop = 1'b0;
+    beat.bad = 1'b0;
+    beat.crc = '0;
+    beat.data = '0;
+    beat.wmask = '0;
+    beat.port = '0;
+    beat.oq = '0;
+    room.grant_valid = 1'b0;
+    room.grant_q = '0;
+    room.grant_src = '0;
+    room.grant_cells = '0;
+    pkt.ready = 1'b0;
+    ctl.cw_valid = 1'b0;
+    ctl.cw_type = CW_IDLE;
+    ctl.cw_body = '0;
+    notify.ready = 1'b0;
+  end
+
+  // FLOWS
+  // Routes share their low turns in pairs so that one prefix covers several flows.
+  initial begin
+    for (int f = 0; f < NFLOW; f++) begin
+      flow_route[f] = route_t'({$urandom(f + 77)} & 30'h3fff_ffff);
+      flow_route[f][2:0] = 3'(f / 2);
+      flow_route[f][5:3] = 3'(f % 2);
+    end
+  end
+
+  function automatic int flow_of(input route_t route);
+    for (int f = 0; f < NFLOW; f++) begin
+      if (flow_route[f] == route) return f;
+    end
+    return -1;
+  endfunction
+
+  function automatic prefix_t make_prefix(input route_t route, input int turns);
+    prefix_t p;
+    p.len = turns_t'(turns);
+    p.prefix = route & prefix_mask(turns_t'(turns));
+    return p;
+  endfunction
+
+  // ALLOCATOR MODEL
+  // The lookup uses the CAM as exported in the cycle before the grant, so a grant is skipped
+  // when the CAM is being written in that cycle.
+  function automatic oq_t lookup(input route_t route);
+    oq_t best = '0;
+    int  best_len = 0;
+    for (int k = 0; k < NSAQ; k++) begin
+      if (room.cam_valid[k] && prefix_match(
+              route, room.cam_entry[k]
+          ) && int'(room.cam_entry[k].len) > best_len) begin
+        best = oq_t'(k + 1);
+        best_len = int'(room.cam_entry[k].len);
+      end
+    end
+    return best;
+  endfunction
+
+  function automatic int allowance(input oq_t q);
+    return (q == 0) ? OUT_NQ_ALLOW_CELLS : OUT_SAQ_ALLOW_CELLS;
+  endfunction
+
+  int pending_grants = 0;  // granted, eop beat not yet sent
+
+  always @(posedge clk) begin
+    room.grant_valid <= 1'b0;
+    if (rst_n && room.free_valid) begin
+      owed[room.free_q] -= int'(room.free_cells);
+      check(owed[room.free_q] >= 0, $sformatf("free of queue %0d below zero", room.free_q));
+    end
+    if (rst_n && granting && !hold_grants && !cfg.port_rst[PORT] && !cfg.port_fence[PORT]
+        && !dut.u_iso.cam_set_valid && !dut.u_iso.cam_free_valid
+        && pending_grants < XBAR_PEND && ($urandom_range(
+            99
+        ) < grant_rate)) begin
+      packet_t p;
+      int f;
+      int seq;
+      f = (only_flow < 0) ? $urandom_range(NFLOW - 1) : only_flow;
+      p.hdr.route = flow_route[f];
+      p.hdr.len = plen_t'($urandom_range(max_len, 1));
+      p.hdr.crc = 16'($urandom);
+      p.queue = lookup(p.hdr.route);
+      if (owed[p.queue] + int'(cells_of(p.hdr.len)) <= allowance(p.queue)) begin
+        seq = next_seq;
+        next_seq = (next_seq + 1) % 4096;
+        check(!packets.exists(seq), "sequence space exhausted");
+        p.hdr.fseq = 12'(seq);
+        p.src = port_t'($urandom_range(NPORT - 1));
+        p.bad = ($urandom_range(99) < bad_rate);
+        p.crc = $urandom;
+        foreach (p.words[w]) p.words[w] = {$urandom, $urandom};
+        p.may_drop   = p.bad;
+        p.reset_loss = 1'b0;
+        packets[seq] = p;
+        flow_order[f].push_back(seq);
+        queue_order[p.queue].push_back(seq);
+        xbar_order.push_back(seq);
+        owed[p.queue] += int'(cells_of(p.hdr.len));
+        pending_grants++;
+        room.grant_valid <= 1'b1;
+        room.grant_q <= p.queue;
+        room.grant_src <= p.src;
+        room.grant_cells <= cells_of(p.hdr.len);
+      end
+    end
+  end
+
+  // CROSSBAR MODEL
+  int beat_seq = -1;
+  int beat_row = 0;
+  int beat_wait = 0;
+  int sop_cycle = -1;
+  bit idle_probe = 1'b0;
+  int latency = -1;
+
+  always @(posedge clk) begin
+    beat.valid <= 1'b0;
+    beat.sop   <= 1'b0;
+    beat.eop   <= 1'b0;
+    if (beat_seq < 0 && xbar_order.size() > 0) begin
+      beat_seq  = xbar_order.pop_front();
+      beat_row  = -1;
+      beat_wait = $urandom_range(6, 3);
+    end
+    if (beat_seq >= 0) begin
+      if (beat_wait > 0) begin
+        beat_wait--;
+      end else if (beat_row >= 0 && $urandom_range(99) < gap_rate) begin
+      end else begin
+        packet_t p;
+        int rows;
+        p = packets[beat_seq];
+        rows = (int'(p.hdr.len) + 1) / 2;
+        beat.valid <= 1'b1;
+        beat.port <= p.src;
+        beat.oq <= p.queue;
+        if (beat_row < 0) begin
+          beat.sop   <= 1'b1;
+          beat.data  <= {64'd0, p.hdr};
+          beat.wmask <= '0;
+          sop_cycle = cycle + 1;
+        end else begin
+          beat.data  <= {p.words[2*beat_row+1], p.words[2*beat_row]};
+          beat.wmask <= (2 * beat_row + 1 < int'(p.hdr.len)) ? 2'b11 : 2'b01;
+          if (beat_row == rows - 1) begin
+            beat.eop <= 1'b1;
+            beat.bad <= p.bad;
+            beat.crc <= p.crc;
+            beat_seq = -1;
+            pending_grants--;
+          end
+        end
+        beat_row++;
+      end
+    end
+  end
+
+  // A packet that reaches the buffer while it rebuilds after a reset may be dropped.
+  always @(posedge clk) begin
+    if (beat.valid && beat.sop && !dut.cbuf_ready) begin
+      header_t h;
+      h = header_t'(beat.data[WORD_W-1:0]);
+      packets[int'(h.fseq)].may_drop = 1'b1;
+      packets[int'(h.fseq)].reset_loss = 1'b1;
+    end
+  end
+
+  // TRANSMITTER MODEL
+  int credit_limit = 24;
+  int charged = 0;
+  int replay_used = 0;
+  int replay_words[$];
+  int replay_age[$];
+
+  assign pkt.room_cells = cred_t'((credit_limit > charged) ? credit_limit - charged : 0);
+  assign pkt.room_words = (REPLAY_W + 1)'(REPLAY_WORDS - replay_used);
+
+  always @(posedge clk) begin
+    pkt.ready <= ltx_on && ($urandom_range(99) < ready_rate);
+    if (pkt.valid && pkt.ready && pkt.sop && !cfg.port_rst[PORT]) begin
+      header_t h;
+      h = header_t'(pkt.data);
+      charged += int'(pkt.cells);
+      replay_used += 1 + int'(h.len);
+      replay_words.push_back(1 + int'(h.len));
+      replay_age.push_back(cycle);
+    end
+    if (credit_limit < charged + 40 && $urandom_range(99) < credit_rate) credit_limit++;
+    if (replay_age.size() > 0 && cycle - replay_age[0] > 40) begin
+      replay_used -= replay_words.pop_front();
+      void'(replay_age.pop_front());
+    end
+  end
+
+  // WORD STREAM CHECK
+  header_t out_hdr;
+  int out_count = 0;
+  bit out_open = 1'b0;
+  logic [WORD_W-1:0] out_words[MAX_PLEN];
+
+  function automatic int held_by(input route_t route);
+    foreach (xoffs[i]) begin
+      if (xoffs[i].active && prefix_match(
+              route, xoffs[i].prefix
+          ) && cycle - xoffs[i].sent > 6 && cycle - xoffs[i].refreshed < 2 * REFRESH) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic retire(input int seq);
+    packet_t p;
+    int f;
+    p = packets[seq];
+    f = flow_of(p.hdr.route);
+    check(p.hdr.fseq == 12'(seq), "packet record");
+    while (flow_order[f].size() > 0 && flow_order[f][0] != seq) begin
+      packet_t skipped;
+      skipped = packets[flow_order[f][0]];
+      check(skipped.may_drop, $sformatf(
+            "flow %0d: packet %0d (queue %0d) overtaken by %0d (queue %0d)",
+            f,
+            flow_order[f][0],
+            skipped.queue,
+            seq,
+            p.queue
+            ));
+      dropped++;
+      packets.delete(flow_order[f][0]);
+      void'(flow_order[f].pop_front());
+    end
+    check(flow_order[f].size() > 0, $sformatf("packet %0d delivered twice or unknown", seq));
+    if (flow_order[f].size() > 0) void'(flow_order[f].pop_front());
+    packets.delete(seq);
+  endtask
+
+  // The hold is checked when a header is first offered, because it may wait for the
+  // transmitter long after it was selected.
+  bit offered = 1'b0;
+  int offers[NFLOW];
+
+  always @(posedge clk) begin
+    if (rst_n && pkt.valid && pkt.sop && !offered && !cfg.port_rst[PORT]) begin
+      header_t h;
+      int x;
+      h = header_t'(pkt.data);
+      x = held_by(h.route);
+      check(x < 0, $sformatf(
+            "packet %0d offered while its route is in Xoff (%0d:%h sent %0d)",
+            h.fseq,
+            (x < 0) ? 0 : xoffs[x].prefix.len,
+            (x < 0) ? 0 : xoffs[x].prefix.prefix,
+            (x < 0) ? 0 : xoffs[x].sent
+            ));
+    end
+    if (rst_n && pkt.valid && pkt.sop && !offered) begin
+      header_t h;
+      h = header_t'(pkt.data);
+      offers[flow_of(h.route)]++;
+    end
+    offered <= pkt.valid && pkt.sop && !pkt.ready;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && pkt.valid && pkt.ready && !cfg.port_rst[PORT]) begin
+      if (pkt.sop) begin
+        out_hdr   = header_t'(pkt.data);
+        out_count = 0;
+        out_open  = 1'b1;
+        check(packets.exists(int'(out_hdr.fseq)), $sformatf("unknown header %h", pkt.data));
+        if (idle_probe && latency < 0) latency = cycle - sop_cycle;
+      end else begin
+        out_words[out_count] = pkt.data;
+        out_count++;
+        if (pkt.eop) begin
+          int seq;
+          packet_t p;
+          seq = int'(out_hdr.fseq);
+          out_open = 1'b0;
+          if (packets.exists(seq)) begin
+            p = packets[seq];
+            check(p.hdr == out_hdr, $sformatf("packet %0d header", seq));
+            check(out_count == int'(p.hdr.len), $sformatf("packet %0d: %0d words", seq, out_count));
+            for (int w = 0; w < out_count && w < int'(p.hdr.len); w++) begin
+              check(out_words[w] == p.words[w], $sformatf("packet %0d word %0d", seq, w));
+            end
+            check(pkt.bad == p.bad, $sformatf("packet %0d bad flag", seq));
+            check(pkt.crc == p.crc, $sformatf("packet %0d crc", seq));
+            retire(seq);
+            delivered++;
+          end
+        end
+      end
+    end
+  end
+
+  // COVERAGE COUNTS
+  int saq_grants = 0;
+  int marker_waits = 0;
+  int overflow_fills = 0;
+  int aborts = 0;
+  int cut_through = 0;
+  int notify_events = 0;
+  int words_taken = 0;
+
+  always @(posedge clk) begin
+    if (room.grant_valid && room.grant_q != 0) saq_grants++;
+    if (dut.u_iso.mark_blocked != '0 && dut.head_valid[NOQ-1:1] != '0) marker_waits++;
+    if (dut.u_iso.ovf_fill) overflow_fills++;
+    if (pkt.valid && pkt.ready && cfg.port_rst[PORT]) aborts++;
+    if (pkt.valid && pkt.ready && pkt.sop && dut.writing) cut_through++;
+    if (notify.valid && notify.ready) notify_events++;
+    if (pkt.valid && pkt.ready) words_taken++;
+  end
+
+  // EVENTS
+  int notify_xoff[string];
+  int notify_balance = 0;
+  int notify_bad = 0;
+
+  always @(posedge clk) begin
+    notify.ready <= ($urandom_range(99) < 50);
+    if (rst_n && stat.out_drop) drop_events++;
+    if (rst_n && err.ev.valid) begin
+      if (err.ev.code == ERR_ALLOC_REFUSED) begin
+        refused_events++;
+      end else begin
+        other_errors++;
+        $display("cycle %0d: error event %s from unit %0d, address %h", cycle, err.ev.code.name(),
+                 err.ev.unit, err.ev.addr);
+      end
+    end
+    if (rst_n && notify.valid && notify.ready) begin
+      string key;
+      key = $sformatf("%0d:%h", notify.prefix.len, notify.prefix.prefix);
+      if (!notify.xon) begin
+        bit known;
+        known = 1'b0;
+        foreach (xoffs[i]) begin
+          if (notify.prefix.len == xoffs[i].prefix.len + 1
+              && notify.prefix.prefix == {xoffs[i].prefix.prefix[ROUTE_W-4:0], port_t'(PORT)}) begin
+            known = 1'b1;
+          end
+        end
+        check(known, $sformatf("internal XOFF %s names no link Xoff prefix", key));
+        check(!notify_xoff.exists(key) || notify_xoff[key] == 0, "second internal XOFF");
+        notify_xoff[key] = 1;
+        notify_balance++;
+      end else begin
+        check(notify_xoff.exists(key) && notify_xoff[key] == 1, "internal XON without XOFF");
+        notify_xoff[key] = 0;
+        notify_balance--;
+      end
+    end
+  end
+
+  // LINK XOFF AND XON
+  task automatic send_cw(input cw_type_e kind, input prefix_t p);
+    @(posedge clk);
+    ctl.cw_valid <= 1'b1;
+    ctl.cw_type <= kind;
+    ctl.cw_body <= '0;
+    ctl.cw_body[BODY_PLEN_LSB+:PLEN_TURNS_W] <= p.len;
+    ctl.cw_body[BODY_PREFIX_LSB+:ROUTE_W] <= p.prefix;
+    @(posedge clk);
+    ctl.cw_valid <= 1'b0;
+  endtask
+
+  task automatic xoff(input prefix_t p);
+    int found = -1;
+    foreach (xoffs[i]) if (xoffs[i].prefix == p) found = i;
+    if (found < 0) begin
+      xoff_t x;
+      x.prefix = p;
+      xoffs.push_back(x);
+      found = xoffs.size() - 1;
+    end
+    send_cw(CW_XOFF, p);
+    // An Xoff that may have aged out counts as new.
+    if (!xoffs[found].active || cycle - xoffs[found].refreshed >= 2 * REFRESH) begin
+      xoffs[found].sent = cycle;
+    end
+    xoffs[found].active = 1'b1;
+    xoffs[found].refreshed = cycle;
+  endtask
+
+  task automatic xon(input prefix_t p);
+    send_cw(CW_XON, p);
+    foreach (xoffs[i]) if (xoffs[i].prefix == p) xoffs[i].active = 1'b0;
+  endtask
+
+  task automatic wait_cycles(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // DRAIN
+  task automatic drain(input string phase);
+    int start;
+    $display("cycle %0d: draining after the %s phase", cycle, phase);
+    granting = 1'b0;
+    start = cycle;
+    while ((xbar_order.size() > 0 || pending_grants > 0 || owed_total() > 0) && cycle - start < 20000) begin
+      @(posedge clk);
+    end
+    wait_cycles(20);
+    check(owed_total() == 0, $sformatf(
+          "%s: allocator count not returned (%0d cells)", phase, owed_total()));
+    for (int f = 0; f < NFLOW; f++) begin
+      while (flow_order[f].size() > 0) begin
+        check(packets[flow_order[f][0]].may_drop, $sformatf(
+              "%s: packet %0d of flow %0d never delivered", phase, flow_order[f][0], f));
+        dropped++;
+        packets.delete(flow_order[f][0]);
+        void'(flow_order[f].pop_front());
+      end
+    end
+  endtask
+
+  function automatic int owed_total();
+    int total = 0;
+    for (int q = 0; q < NOQ; q++) total += owed[q];
+    return total;
+  endfunction
+
+  task automatic all_xon();
+    foreach (xoffs[i]) begin
+      if (xoffs[i].active) xon(xoffs[i].prefix);
+    end
+  endtask
+
+  task automatic port_reset(input int hold);
+    hold_grants = 1'b1;
+    @(posedge clk);
+    cfg.port_rst[PORT] <= 1'b1;
+    foreach (packets[s]) packets[s].may_drop = 1'b1;
+    foreach (xoffs[i]) xoffs[i].active = 1'b0;
+    wait_cycles(hold);
+    cfg.port_rst[PORT] <= 1'b0;
+    hold_grants = 1'b0;
+  endtask
+
+  // PHASES
+  initial begin
+    int drops_before;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    $display("outq_tb seed %0d", seed);
+    wait_cycles(5);
+    rst_n <= 1'b1;
+    wait_cycles(20);
+
+    // Idle latency: one short packet at an idle output, header word from its sop beat
+    idle_probe = 1'b1;
+    ready_rate = 100;
+    bad_rate = 0;
+    max_len = 1;
+    granting = 1'b1;
+    @(posedge clk);
+    while (next_seq == 0) @(posedge clk);
+    granting = 1'b0;
+    drain("latency");
+    idle_probe = 1'b0;
+    $display("idle latency, sop beat to header word: %0d cycles", latency);
+    check(latency >= 0 && latency <= MAX_LATENCY, $sformatf("idle latency %0d cycles", latency));
+
+    // Random traffic with backpressure, room limits and bad packets
+    ready_rate = 70;
+    bad_rate = 10;
+    max_len = 32;
+    drops_before = drop_events;
+    granting = 1'b1;
+    wait_cycles(6000);
+    drain("random");
+    check(drop_events - drops_before == dropped, $sformatf(
+          "drop count %0d, expected %0d", drop_events - drops_before, dropped));
+    $display("random phase: %0d delivered, %0d dropped", delivered, dropped);
+
+    // Link Xoff and Xon with isolation queues and markers
+    for (int round = 0; round < 40; round++) begin
+      int f;
+      int turns;
+      f = $urandom_range(NFLOW - 1);
+      turns = $urandom_range(2, 1);
+      granting = 1'b1;
+      if ($urandom_range(99) < 60) xoff(make_prefix(flow_route[f], turns));
+      else begin
+        foreach (xoffs[i]) begin
+          if (xoffs[i].active && $urandom_range(1)) begin
+            xon(xoffs[i].prefix);
+            break;
+          end
+        end
+      end
+      wait_cycles($urandom_range(120, 20));
+      foreach (xoffs[i]) begin
+        if (xoffs[i].active && cycle - xoffs[i].refreshed > REFRESH) xoff(xoffs[i].prefix);
+      end
+    end
+    all_xon();
+    drain("isolation");
+    wait_cycles(50);
+    check(room.cam_valid == '0, $sformatf("CAM entries left after Xon and drain: %b", room.cam_valid
+          ));
+    $display("isolation phase: %0d delivered, %0d dropped", delivered, dropped);
+
+    // CAM full: more Xoff prefixes than entries go to the overflow table
+    granting = 1'b1;
+    expected_refused = refused_events;
+    for (int f = 0; f < NFLOW; f++) xoff(make_prefix(flow_route[f], 3));
+    wait_cycles(30);
+    check(refused_events - expected_refused == NFLOW - NSAQ, $sformatf(
+          "%0d refused allocations, expected %0d", refused_events - expected_refused, NFLOW - NSAQ
+          ));
+    wait_cycles(60);
+    all_xon();
+    drain("overflow");
+    wait_cycles(50);
+    check(room.cam_valid == '0, "CAM entries left after the overflow phase");
+
+    // Isolation disabled: an unmatched Xoff goes to the overflow table
+    granting = 1'b1;
+    cfg.iso_en <= 1'b0;
+    expected_refused = refused_events;
+    xoff(make_prefix(flow_route[0], 1));
+    wait_cycles(20);
+    check(room.cam_valid == '0, "entry allocated while isolation is disabled");
+    check(refused_events - expected_refused == 1, "Xoff with isolation disabled not refused");
+    xon(make_prefix(flow_route[0], 1));
+    cfg.iso_en <= 1'b1;
+    drain("isolation disabled");
+
+    // CAM and overflow table full: every queue is held until an overflow entry frees.
+    // Ageing is slowed down so that no entry frees by itself meanwhile.
+    granting  = 1'b1;
+    only_flow = NFLOW - 1;
+    cfg.refresh_cycles <= 16'(20 * REFRESH);
+    for (int t = 4; t < 8; t++) xoff(make_prefix(route_t'(t), 1));
+    for (int f = 0; f < NFLOW - 1; f++) xoff(make_prefix(flow_route[f], 3));
+    xoff(make_prefix(route_t'(8'o14), 2));
+    wait_cycles(100);
+    begin
+      int offers_before;
+      offers_before = offers[NFLOW-1];
+      check(dut.u_iso.hold_all == 1'b0, "every queue held before the tables were full");
+      xoff(make_prefix(route_t'(8'o15), 2));
+      wait_cycles(10);
+      offers_before = offers[NFLOW-1];
+      wait_cycles(200);
+      check(offers[NFLOW-1] == offers_before, $sformatf(
+            "flow %0d offered while the CAM and overflow table were full", NFLOW - 1));
+      xon(make_prefix(route_t'(8'o14), 2));
+      wait_cycles(200);
+      check(offers[NFLOW-1] > offers_before, "hold not released when an overflow entry freed");
+    end
+    all_xon();
+    only_flow = -1;
+    cfg.refresh_cycles <= 16'(REFRESH);
+    drain("tables full");
+    wait_cycles(50);
+    check(room.cam_valid == '0, "CAM entries left after the full-table phase");
+
+    // Ageing: an Xoff that is never refreshed clears by itself
+    granting = 1'b1;
+    xoff(make_prefix(flow_route[0], 1));
+    wait_cycles(5 * REFRESH);
+    foreach (xoffs[i]) xoffs[i].active = 1'b0;
+    drain("ageing");
+    wait_cycles(50);
+    check(room.cam_valid == '0, "CAM entry left after ageing");
+
+    // Fence: queued packets are discarded and counted
+    granting = 1'b1;
+    wait_cycles(400);
+    hold_grants = 1'b1;
+    @(posedge clk);
+    cfg.port_fence[PORT] <= 1'b1;
+    foreach (packets[s]) packets[s].may_drop = 1'b1;
+    wait_cycles(300);
+    check(dut.head_valid == '0, "fenced output still holds packets");
+    cfg.port_fence[PORT] <= 1'b0;
+    hold_grants = 1'b0;
+    drain("fence");
+
+    // Port reset under traffic, and a grant in the first cycle after it
+    for (int round = 0; round < 6; round++) begin
+      granting = 1'b1;
+      if (round % 2 == 1) xoff(make_prefix(flow_route[round], 1));
+      wait_cycles($urandom_range(300, 50));
+      port_reset($urandom_range(40, 1));
+      grant_rate = 100;
+      wait_cycles(3);
+      grant_rate = 50;
+      wait_cycles($urandom_range(300, 100));
+      all_xon();
+      drain("reset");
+      check(notify_balance == 0, "internal XOFF without XON after a reset");
+    end
+
+    // Full rate, no backpressure
+    ready_rate = 100;
+    credit_rate = 100;
+    bad_rate = 0;
+    gap_rate = 0;
+    grant_rate = 100;
+    granting = 1'b1;
+    wait_cycles(500);
+    begin
+      int words_before;
+      words_before = words_taken;
+      wait_cycles(3000);
+      $display("full rate: %0d words in 3000 cycles", words_taken - words_before);
+    end
+    drain("full rate");
+    check(notify_balance == 0, "internal XOFF without its XON");
+    check(other_errors == 0, $sformatf("%0d unexpected error events", other_errors));
+
+    $display("%0d packets delivered, %0d dropped, %0d drop events", delivered, dropped,
+             drop_events);
+    $display("%0d isolation queue grants, %0d marker wait cycles, %0d overflow fills", saq_grants,
+             marker_waits, overflow_fills);
+    $display("%0d cut-through starts, %0d internal notifications", cut_through, notify_events);
+    $display("%0d packets ended by a port reset", aborts);
+    check(
+        saq_grants > 0 && marker_waits > 0 && overflow_fills > 0 && cut_through > 0
+          && notify_events > 0 && aborts > 0,
+        "a feature was never exercised");
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "outq_tb failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,26 @@
+rtl/pc_pkg.sv
+rtl/pc_secded_pkg.sv
+rtl/pc_crc_pkg.sv
+rtl/pc_cfg_if.sv
+rtl/pc_err_if.sv
+rtl/pc_stat_if.sv
+rtl/pc_linkctl_if.sv
+rtl/pc_txpkt_if.sv
+rtl/pc_room_if.sv
+rtl/pc_beat_if.sv
+rtl/pc_notify_if.sv
+rtl/pc_fifo.sv
+rtl/pc_rr_arb.sv
+rtl/pc_secded_enc.sv
+rtl/pc_secded_dec.sv
+rtl/pc_ram_2p.sv
+rtl/pc_cam.sv
+rtl/pc_cbuf_free.sv
+rtl/pc_cbuf_queue.sv
+rtl/pc_cbuf_read.sv
+rtl/pc_cbuf.sv
+rtl/pc_outq_flags.sv
+rtl/pc_outq_iso.sv
+rtl/pc_outq_notify.sv
+rtl/pc_outq.sv
+dv/tb/outq/outq_tb.sv

@@ -1,0 +1,361 @@
+// Isolation queue control of one output port.
+module pc_outq_iso
+  import pc_pkg::*;
+#(
+    parameter int NROUTE = NOQ,
+    localparam int IW = $clog2(NSAQ),
+    localparam int OVF_W = $clog2(NOVF),
+    localparam int COUNT_W = 8,  // packets per queue, modulo
+    localparam int AGE_W = 2
+) (
+    input logic clk,
+    input logic rst,
+    input logic iso_en,
+    input logic [15:0] refresh_cycles,
+
+    // LINK XOFF AND XON
+    input logic cw_valid,
+    input cw_type_e cw_type,
+    input logic [BODY_PLEN_LSB+PLEN_TURNS_W-1:0] cw_body,
+
+    // QUEUE EVENTS
+    input logic grant_valid,
+    input oq_t grant_q,
+    input logic deq_valid,
+    input oq_t deq_q,
+    input logic drop_valid,  // a granted packet was dropped on arrival
+    input oq_t drop_q,
+    input logic [NOQ-1:0] queue_empty,  // no cells granted and not yet freed
+    input logic [NSAQ-1:0] notify_busy,  // an XON is still owed for the entry
+
+    // CAM
+    output logic cam_set_valid,
+    output logic [IW-1:0] cam_set_index,
+    output prefix_t cam_set_prefix,
+    output logic cam_free_valid,
+    output logic [IW-1:0] cam_free_index,
+    input logic [NSAQ-1:0] cam_valid,
+    input prefix_t [NSAQ-1:0] cam_entry,
+    output logic cam_change,
+
+    // HEAD STATE
+    input route_t [NROUTE-1:0] head_route,
+    output logic [NROUTE-1:0] held,
+    output logic [NOQ-1:0] blocked,
+    output logic overflow_refused  // an Xoff went to the overflow table or was lost
+);
+
+  typedef logic [COUNT_W-1:0] count_t;
+
+  // Xoff words decoded
+  logic xoff_event;
+  logic xon_event;
+  prefix_t event_prefix;
+
+  // CAM entry state
+  logic [NSAQ-1:0] xoff;
+  logic [AGE_W-1:0] xoff_age[NSAQ];
+  logic [NSAQ-1:0] mark_blocked;
+  logic [NSAQ-1:0] mark_pending;  // tag is taken in the cycle after allocation
+  logic [NSAQ-1:0] parent_blocked;
+  logic [NSAQ-1:0] tag_reached;
+  oq_t mark_parent[NSAQ];
+  count_t mark_tag[NSAQ];
+
+  // Overflow table
+  logic [NOVF-1:0] ovf_valid;
+  prefix_t [NOVF-1:0] ovf_prefix;
+  logic [AGE_W-1:0] ovf_age[NOVF];
+  logic hold_all;
+
+  // Counts in grant order
+  count_t enq_count[NOQ];
+  count_t deq_count[NOQ];
+  count_t enq_count_next[NOQ];
+
+  logic [15:0] refresh_count;
+  logic refresh_tick;
+
+  logic [NSAQ-1:0] cam_exact;
+  logic [NOVF-1:0] ovf_exact;
+  logic cam_hit;
+  logic ovf_hit;
+  logic cam_free_found;
+  logic [IW-1:0] cam_free_slot;
+  logic ovf_free_found;
+  logic [OVF_W-1:0] ovf_free_slot;
+  logic allocate;
+  logic ovf_fill;
+  logic ovf_lost;
+  oq_t parent_q;
+  turns_t parent_len;
+  logic [NSAQ-1:0] release_ok;
+  logic [NOVF-1:0] ovf_expire;
+  logic ovf_freed;
+  logic [NROUTE-1:0] held_next;
+
+  // XOFF AND XON DECODE
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      xoff_event <= 1'b0;
+      xon_event  <= 1'b0;
+    end else begin
+      xoff_event <= cw_valid && (cw_type == CW_XOFF);
+      xon_event  <= cw_valid && (cw_type == CW_XON);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    event_prefix.len <= cw_body[BODY_PLEN_LSB+:PLEN_TURNS_W];
+    event_prefix.prefix <= cw_body[BODY_PREFIX_LSB+:ROUTE_W] & prefix_mask(
+        cw_body[BODY_PLEN_LSB+:PLEN_TURNS_W]
+    );
+  end
+
+  logic event_len_ok;
+  assign event_len_ok = (event_prefix.len != '0) && (event_prefix.len <= turns_t'(NTURN));
+
+  // EXACT MATCHES AND FREE SLOTS
+  always_comb begin
+    cam_hit = 1'b0;
+    cam_free_found = 1'b0;
+    cam_free_slot = '0;
+    for (int k = 0; k < NSAQ; k++) begin
+      cam_exact[k] = cam_valid[k] && (cam_entry[k] == event_prefix);
+      cam_hit |= cam_exact[k];
+      if (!cam_valid[k] && !notify_busy[k] && !cam_free_found) begin
+        cam_free_found = 1'b1;
+        cam_free_slot  = IW'(k);
+      end
+    end
+  end
+
+  always_comb begin
+    ovf_hit = 1'b0;
+    ovf_free_found = 1'b0;
+    ovf_free_slot = '0;
+    for (int i = 0; i < NOVF; i++) begin
+      ovf_exact[i] = ovf_valid[i] && (ovf_prefix[i] == event_prefix);
+      ovf_hit |= ovf_exact[i];
+      if (!ovf_valid[i] && !ovf_free_found) begin
+        ovf_free_found = 1'b1;
+        ovf_free_slot  = OVF_W'(i);
+      end
+    end
+  end
+
+  // ALLOCATION
+  // An unmatched Xoff takes a free entry, else an overflow entry, else it holds every queue.
+  assign allocate = xoff_event && event_len_ok && !cam_hit && !ovf_hit && iso_en && cam_free_found;
+  assign ovf_fill = xoff_event && event_len_ok && !cam_hit && !ovf_hit && !allocate
+      && ovf_free_found;
+  assign ovf_lost = xoff_event && event_len_ok && !cam_hit && !ovf_hit && !allocate
+      && !ovf_free_found;
+  assign overflow_refused = ovf_fill || ovf_lost;
+
+  assign cam_set_valid = allocate;
+  assign cam_set_index = cam_free_slot;
+  assign cam_set_prefix = event_prefix;
+
+  // The marker parent is the queue that the lookup gives for the new prefix without it.
+  always_comb begin
+    parent_q   = '0;
+    parent_len = '0;
+    for (int k = 0; k < NSAQ; k++) begin
+      if (cam_valid[k] && (cam_entry[k].len < event_prefix.len) && prefix_match(
+              event_prefix.prefix, cam_entry[k]
+          ) && (cam_entry[k].len > parent_len)) begin
+        parent_q   = oq_t'(k + 1);
+        parent_len = cam_entry[k].len;
+      end
+    end
+  end
+
+  // RELEASE
+  // An Xoff or a grant for the entry in the same cycle keeps it.
+  always_comb begin
+    cam_free_valid = 1'b0;
+    cam_free_index = '0;
+    for (int k = 0; k < NSAQ; k++) begin
+      release_ok[k] = cam_valid[k] && !xoff[k] && !mark_blocked[k] && !mark_pending[k]
+          && queue_empty[k+1] && !(grant_valid && (grant_q == oq_t'(k + 1)))
+          && !(xoff_event && cam_exact[k]) && !notify_busy[k];
+      if (release_ok[k] && !cam_free_valid) begin
+        cam_free_valid = 1'b1;
+        cam_free_index = IW'(k);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) cam_change <= 1'b0;
+    else cam_change <= cam_set_valid || cam_free_valid;
+  end
+
+  // REFRESH PERIODS
+  assign refresh_tick = (refresh_cycles != '0) && (refresh_count >= refresh_cycles - 16'd1);
+
+  always_ff @(posedge clk) begin
+    if (rst || refresh_tick) refresh_count <= '0;
+    else refresh_count <= refresh_count + 16'd1;
+  end
+
+  // ENTRY XOFF STATE
+  // Ageing clears an Xoff at the third refresh tick without a matching XOFF.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      xoff <= '0;
+      for (int k = 0; k < NSAQ; k++) xoff_age[k] <= '0;
+    end else begin
+      for (int k = 0; k < NSAQ; k++) begin
+        if (allocate && (cam_free_slot == IW'(k))) begin
+          xoff[k] <= 1'b1;
+          xoff_age[k] <= '0;
+        end else if (xoff_event && cam_exact[k]) begin
+          xoff[k] <= 1'b1;
+          xoff_age[k] <= '0;
+        end else if (xon_event && cam_exact[k]) begin
+          xoff[k] <= 1'b0;
+          xoff_age[k] <= '0;
+        end else if (refresh_tick && xoff[k]) begin
+          if (xoff_age[k] == AGE_W'(2)) begin
+            xoff[k] <= 1'b0;
+            xoff_age[k] <= '0;
+          end else begin
+            xoff_age[k] <= xoff_age[k] + AGE_W'(1);
+          end
+        end
+      end
+    end
+  end
+
+  // OVERFLOW TABLE
+  always_comb begin
+    for (int i = 0; i < NOVF; i++) begin
+      ovf_expire[i] = ovf_valid[i] && refresh_tick && (ovf_age[i] == AGE_W'(2))
+          && !(xoff_event && ovf_exact[i]);
+    end
+  end
+
+  assign ovf_freed = (xon_event && ovf_hit) || (|ovf_expire);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ovf_valid <= '0;
+      hold_all  <= 1'b0;
+      for (int i = 0; i < NOVF; i++) ovf_age[i] <= '0;
+    end else begin
+      for (int i = 0; i < NOVF; i++) begin
+        if (ovf_fill && (ovf_free_slot == OVF_W'(i))) begin
+          ovf_valid[i] <= 1'b1;
+          ovf_age[i]   <= '0;
+        end else if (xoff_event && ovf_exact[i]) begin
+          ovf_age[i] <= '0;
+        end else if (xon_event && ovf_exact[i]) begin
+          ovf_valid[i] <= 1'b0;
+        end else if (ovf_expire[i]) begin
+          ovf_valid[i] <= 1'b0;
+        end else if (refresh_tick && ovf_valid[i]) begin
+          ovf_age[i] <= ovf_age[i] + AGE_W'(1);
+        end
+      end
+      if (ovf_lost) hold_all <= 1'b1;
+      else if (ovf_freed) hold_all <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NOVF; i++) begin
+      if (ovf_fill && (ovf_free_slot == OVF_W'(i))) ovf_prefix[i] <= event_prefix;
+    end
+  end
+
+  // GRANT ORDER COUNTS
+  always_comb begin
+    for (int q = 0; q < NOQ; q++) begin
+      enq_count_next[q] = enq_count[q] + count_t'(grant_valid && (grant_q == oq_t'(q)));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int q = 0; q < NOQ; q++) begin
+        enq_count[q] <= '0;
+        deq_count[q] <= '0;
+      end
+    end else begin
+      for (int q = 0; q < NOQ; q++) begin
+        enq_count[q] <= enq_count_next[q];
+        deq_count[q] <= deq_count[q] + count_t'(deq_valid && (deq_q == oq_t'(q)))
+            + count_t'(drop_valid && (drop_q == oq_t'(q)));
+      end
+    end
+  end
+
+  // MARKERS
+  // A marker whose parent is an isolation queue also waits for the parent's own marker,
+  // because older packets of the new prefix can still sit in the grandparent. The tag counts
+  // as reached up to half the count range past it, since fenced discards move the parent's
+  // count while the marker waits.
+  always_comb begin
+    for (int k = 0; k < NSAQ; k++) begin
+      count_t past_tag;
+      past_tag = deq_count[mark_parent[k]] - mark_tag[k];
+      tag_reached[k] = !past_tag[COUNT_W-1];
+      parent_blocked[k] = 1'b0;
+      for (int j = 0; j < NSAQ; j++) begin
+        if (mark_parent[k] == oq_t'(j + 1)) begin
+          parent_blocked[k] = mark_blocked[j] || mark_pending[j];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      mark_blocked <= '0;
+      mark_pending <= '0;
+    end else begin
+      for (int k = 0; k < NSAQ; k++) begin
+        if (allocate && (cam_free_slot == IW'(k))) begin
+          mark_blocked[k] <= 1'b1;
+          mark_pending[k] <= 1'b1;
+        end else if (mark_pending[k]) begin
+          mark_pending[k] <= 1'b0;
+        end else if (mark_blocked[k] && tag_reached[k] && !parent_blocked[k]) begin
+          mark_blocked[k] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // The tag is taken in the cycle after allocation, so that a grant from a lookup of the old
+  // entries in that cycle still counts ahead of the marker.
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < NSAQ; k++) begin
+      if (allocate && (cam_free_slot == IW'(k))) mark_parent[k] <= parent_q;
+      if (mark_pending[k]) mark_tag[k] <= enq_count_next[mark_parent[k]];
+    end
+  end
+
+  // HEAD HOLD
+  always_comb begin
+    for (int q = 0; q < NROUTE; q++) begin
+      held_next[q] = hold_all;
+      for (int k = 0; k < NSAQ; k++) begin
+        held_next[q] |= cam_valid[k] && xoff[k] && prefix_match(head_route[q], cam_entry[k]);
+      end
+      for (int i = 0; i < NOVF; i++) begin
+        held_next[q] |= ovf_valid[i] && prefix_match(head_route[q], ovf_prefix[i]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) held <= '0;
+    else held <= held_next;
+  end
+
+  assign blocked = {mark_blocked | mark_pending, 1'b0};
+
+endmodule

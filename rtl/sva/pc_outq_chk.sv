@@ -1,0 +1,217 @@
+// Protocol and invariant checks for pc_outq.
+module pc_outq_chk
+  import pc_pkg::*;
+#(
+    localparam int GRANT_CNT_W = 4,
+    localparam int FLAG_CNT_W  = 7
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic port_reset,
+
+    // CROSSBAR AND GRANTS
+    input logic beat_valid,
+    input logic beat_sop,
+    input logic beat_eop,
+    input logic [ROW_WORDS-1:0] beat_wmask,
+    input port_t beat_port,
+    input oq_t beat_oq,
+    input plen_t beat_len,
+    input logic in_packet,
+    input logic grant_valid,
+    input logic grant_full,
+    input logic grant_empty,
+    input oq_t grant_head_q,
+    input port_t grant_head_src,
+    input pkt_cells_t grant_head_cells,
+    input logic [GRANT_CNT_W-1:0] stale_count,
+
+    // BUFFER
+    input logic cbuf_ready,
+    input logic enq_valid,
+    input logic [NOQ-1:0] head_valid,
+    input header_t [NOQ-1:0] head_hdr,
+    input logic [NOQ-1:0] head_seen,
+    input cell_cnt_t [NOQ-1:0] queue_pkts,
+    input logic [FLAG_CNT_W-1:0] flag_count[NOQ],
+    input logic deq_valid,
+    input oq_t deq_q,
+    input logic rd_valid,
+    input logic rd_ready,
+    input logic rd_last,
+    input plen_t words_left,
+
+    // TRANSMITTER
+    input logic pkt_valid,
+    input logic pkt_ready,
+    input logic [WORD_W-1:0] pkt_data,
+    input logic pkt_sop,
+    input logic pkt_eop,
+    input logic pkt_bad,
+    input pkt_cells_t pkt_cells,
+    input cred_t room_cells,
+    input logic [REPLAY_W:0] room_words,
+
+    // ALLOCATOR
+    input logic free_valid,
+    input pkt_cells_t free_cells,
+    input logic [NSAQ-1:0] cam_valid,
+    input prefix_t [NSAQ-1:0] cam_entry,
+    input cell_cnt_t [NOQ-1:0] owed,
+    input cell_cnt_t [NOQ-1:0] flush
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  plen_t pkt_len;
+  assign pkt_len = pkt_data[ROUTE_W+:PLEN_W];
+
+  // GRANT ORDER
+  a_grant_no_overflow :
+  assert property (!(grant_valid && grant_full));
+  a_sop_has_grant :
+  assert property (beat_valid && beat_sop |-> !grant_empty);
+  a_sop_queue_order :
+  assert property (beat_valid && beat_sop && !grant_empty
+      |-> beat_oq == grant_head_q && beat_port == grant_head_src);
+  a_sop_cells :
+  assert property (beat_valid && beat_sop && !grant_empty |-> cells_of(
+      beat_len
+  ) == grant_head_cells);
+  a_beat_framing :
+  assert property (beat_valid && beat_sop |-> !in_packet && !beat_eop);
+  a_beat_inside :
+  assert property (beat_valid && !beat_sop |-> in_packet && beat_wmask != '0);
+  a_stale_bound :
+  assert property (stale_count <= GRANT_CNT_W'(XBAR_PEND * 2));
+
+  // BUFFER
+  // The port reset is tested in the sampled expression, not in disable iff, which sees the
+  // reset as it changes at the clock edge.
+  a_enq_ready :
+  assert property (enq_valid |-> cbuf_ready && !port_reset);
+  a_deq_head :
+  assert property (deq_valid |-> head_valid[deq_q] && !port_reset);
+  for (genvar q = 0; q < NOQ; q++) begin : g_queue
+    a_head_stable :
+    assert property (!port_reset && head_valid[q] && head_seen[q] |-> head_hdr[q] == $past(
+        head_hdr[q]
+    ));
+    a_flags_match :
+    assert property (!port_reset && cbuf_ready |-> cell_cnt_t'(flag_count[q]) == queue_pkts[q]);
+    a_flush_bound :
+    assert property (flush[q] <= owed[q]);
+  end
+  a_last_row :
+  assert property (!port_reset && rd_valid && rd_ready && words_left == plen_t'(1) |-> rd_last);
+  a_last_row_early :
+  assert property (!port_reset && rd_valid && rd_ready && rd_last |-> words_left == plen_t'(1));
+
+  // WORD STREAM
+  logic  open;
+  plen_t remaining;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || port_reset) begin
+      open <= 1'b0;
+      remaining <= '0;
+    end else if (pkt_valid && pkt_ready) begin
+      if (pkt_sop) begin
+        open <= 1'b1;
+        remaining <= pkt_len;
+      end else begin
+        remaining <= remaining - plen_t'(1);
+        if (pkt_eop) open <= 1'b0;
+      end
+    end
+  end
+
+  a_pkt_hold :
+  assert property (!port_reset && pkt_valid && !pkt_ready |=> port_reset || (pkt_valid && $stable(
+      pkt_data
+  ) && $stable(
+      pkt_sop
+  ) && $stable(
+      pkt_eop
+  )));
+  a_sop_closed :
+  assert property (!port_reset && pkt_valid && pkt_sop |-> !open && !pkt_eop);
+  a_payload_open :
+  assert property (!port_reset && pkt_valid && !pkt_sop |-> open);
+  a_eop_count :
+  assert property (!port_reset && pkt_valid && !pkt_sop |-> pkt_eop == (remaining == plen_t'(1)));
+  a_bad_eop :
+  assert property (pkt_valid && pkt_bad |-> pkt_eop);
+  a_sop_cells_ok :
+  assert property (pkt_valid && pkt_sop |-> pkt_cells == cells_of(pkt_len));
+  a_sop_room :
+  assert property (!port_reset && pkt_valid && pkt_ready && pkt_sop
+      |-> cred_t'(pkt_cells) <= room_cells
+      && (REPLAY_W + 1)'(pkt_len) + (REPLAY_W + 1)'(1) <= room_words);
+  a_reset_quiet :
+  assert property (port_reset && pkt_valid |-> pkt_eop && pkt_bad && !pkt_sop);
+
+  // ALLOCATOR
+  a_free_cells :
+  assert property (free_valid |-> free_cells != '0 && free_cells <= pkt_cells_t'(MAX_PKT_CELLS));
+  for (genvar k = 0; k < NSAQ; k++) begin : g_entry
+    for (genvar j = 0; j < NSAQ; j++) begin : g_other
+      if (j != k) begin : g_pair
+        a_cam_unique :
+        assert property (cam_valid[k] && cam_valid[j] |-> cam_entry[k] != cam_entry[j]);
+      end
+    end
+  end
+
+endmodule
+
+bind pc_outq pc_outq_chk u_pc_outq_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .port_reset      (port_reset),
+    .beat_valid      (beat.valid),
+    .beat_sop        (beat.sop),
+    .beat_eop        (beat.eop),
+    .beat_wmask      (beat.wmask),
+    .beat_port       (beat.port),
+    .beat_oq         (beat.oq),
+    .beat_len        (beat_hdr.len),
+    .in_packet       (in_packet),
+    .grant_valid     (room.grant_valid),
+    .grant_full      (grant_full),
+    .grant_empty     (grant_empty),
+    .grant_head_q    (grant_head.q),
+    .grant_head_src  (grant_head.src),
+    .grant_head_cells(grant_head.cells),
+    .stale_count     (stale_count),
+    .cbuf_ready      (cbuf_ready),
+    .enq_valid       (enq_valid),
+    .head_valid      (head_valid),
+    .head_hdr        (head_hdr),
+    .head_seen       (head_seen),
+    .queue_pkts      (queue_pkts),
+    .flag_count      (flag_count),
+    .deq_valid       (deq_valid),
+    .deq_q           (deq_q),
+    .rd_valid        (rd_valid),
+    .rd_ready        (rd_ready),
+    .rd_last         (rd_last),
+    .words_left      (words_left),
+    .pkt_valid       (pkt.valid),
+    .pkt_ready       (pkt.ready),
+    .pkt_data        (pkt.data),
+    .pkt_sop         (pkt.sop),
+    .pkt_eop         (pkt.eop),
+    .pkt_bad         (pkt.bad),
+    .pkt_cells       (pkt.cells),
+    .room_cells      (pkt.room_cells),
+    .room_words      (pkt.room_words),
+    .free_valid      (room.free_valid),
+    .free_cells      (room.free_cells),
+    .cam_valid       (room.cam_valid),
+    .cam_entry       (room.cam_entry),
+    .owed            (owed),
+    .flush           (flush)
+);
