@@ -1,0 +1,400 @@
+Architecture
+============
+
+Palmchat-SW is an eight-port switch with buffers at both ends of the
+crossbar. Each port has a link receiver (``pc_lrx``), a link transmitter
+(``pc_ltx``), flow control (``pc_fc``), input queues (``pc_inq``) and output
+queues (``pc_outq``), and each queue unit has its own cell buffer
+(``pc_cbuf``). The allocator (``pc_alloc``), the crossbar (``pc_xbar``), the
+notification bus (``pc_notify``), the RAS block (``pc_ras``) and the register
+block (``pc_csr``) are shared. There is one clock and one synchronous reset,
+and a soft reset per port. The crossbar moves 128 bits per cycle per port,
+twice the link rate.
+
+::
+
+   rx p --> pc_lrx --> pc_inq ---(heads)---> pc_alloc <---(CAM, room)--- pc_outq --> pc_ltx --> tx p
+               |          | pc_cbuf 8 KiB       | grants                  | pc_cbuf 4 KiB  ^
+               |          +------ 128 b ----> pc_xbar ------ 128 b -------+                |
+               |                                                                          |
+               +-- ACK/NAK, CREDIT, CHARGE, INIT --> pc_fc <-- Xoff requests, free cells   |
+               +-- XOFF/XON ------------------------------------> pc_outq                 |
+                                                      pc_fc --- words to send -------------+
+               pc_outq --> pc_notify --> every pc_inq (internal XOFF/XON)
+               pc_csr (APB4, irq) <--> pc_ras <-- error events of every unit
+
+The behaviour seen at the pins is specified in the interface specification.
+These notes describe how the units share the work.
+
+Units and pipelines
+-------------------
+
+``pc_lrx``
+  Three stages from the header word to ``hdr_valid``. Stage 1 registers the
+  word, stage 2 checks the CRC-16 and decodes the type, and stage 3 runs the
+  receive state machine (sequence, framing, discard), shifts the route and
+  writes the new CRC-16. The CRC-32 runs over payload words as they pass and
+  is compared at END. Control words other than IDLE, START, END and END_NULL
+  are passed on once, with a good CRC.
+
+``pc_ltx``
+  One output word per cycle, chosen in the order NAK, ACK, flow-control
+  words, packet words. The START, END, END_NULL and CHARGE words are built
+  here from ``tx_charge`` and the sequence counters, with the CRC-16 in the last stage before the output flop. Header and
+  payload words are written to the replay buffer as they are sent. On a NAK
+  or an ACK timeout the replay pointer goes back to the oldest
+  unacknowledged packet after the current packet ends. The transmitter keeps
+  the 16-cycle gaps for ACK, NAK and credit limits, the ACK timer and the
+  count of replays without progress.
+
+``pc_fc``
+  The link state machine (down, INIT exchange, up) and the four credit
+  counters: the charge and the limit of the transmit side, and the received
+  count and the advertised limit of the receive side. It queues up to four
+  XOFF and XON requests from ``pc_inq`` and sends CREDIT and INIT through
+  ``pc_ltx``.
+
+``pc_inq``
+  The lookup cycle reads the CAM, picks the queue, checks the bound and the
+  buffer room, and commits the packet. The response to ``pc_lrx`` is
+  registered in the next cycle. The allocation unit serves one request per
+  cycle (internal XOFF, then detection). Markers and release are evaluated
+  every cycle against the registered state. Granted packets join a transfer
+  queue of up to four and are read out to the crossbar in grant order, one
+  128-bit row per cycle.
+
+``pc_outq``
+  Beats from the crossbar are written one row per cycle, with a bypass to
+  the read side for cut-through. The output CAM, the overflow table, the
+  markers (counted in grant order) and the owed internal notifications live
+  here. Head select takes two cycles. It picks one of the five queues round
+  robin among those whose head is not held and fits the transmitter's room,
+  and it checks the Xoff hold on the header word until the transmitter takes
+  it.
+
+``pc_alloc``
+  Four stages. Stage 1 picks one eligible queue head per input, round robin
+  over its twelve queues. Stage 2 looks the head's route up in its output's
+  CAM. Stage 3 picks one input per output, round robin, among picks that fit
+  the output queue's allowance against the exact count. Stage 4 registers
+  the grant to the input, the crossbar and the output in the same cycle.
+  An input may have several picks in flight on different queues, and a pick
+  refused for room is parked until that output's room changes.
+
+``pc_xbar``
+  A registered 8 x 8 crossbar of 128-bit beats. Each output has a FIFO of
+  four granted sources, and an input sees ``ready`` only while its
+  destination output is connected to it.
+
+``pc_notify``
+  A round-robin arbiter over the eight outputs that broadcasts one internal
+  XOFF or XON per cycle to every input, registered.
+
+``pc_cbuf``
+  One parameterized buffer for both sides: 32-byte cells on linked lists,
+  a free list, descriptors indexed by the first cell of a packet, SECDED on
+  data, descriptors and pointers, and a background audit in idle read slots.
+  Cells are conserved every cycle: free cells, queued cells and cells in
+  flight add up to the buffer size.
+
+``pc_ras`` and ``pc_csr``
+  First-error capture, error counts and fencing, and the APB4 register block
+  with the interrupt.
+
+Unit boundaries
+---------------
+
+The units talk through SystemVerilog interfaces with modports. The widths and
+encodings are in ``pc_pkg``. These are the rules that each side may rely on.
+
+Reset. Every per-port unit treats ``!rst_n`` or its port's soft reset as its
+synchronous reset. The shared units treat a port in soft reset as absent and
+make no new grant to or from it. Control state is reset and datapath
+registers are not.
+
+Receive path (``pc_rxpkt_if``, ``pc_lrx`` to ``pc_inq``):
+
+- ``hdr_valid`` pulses once per packet that passed the header CRC, the
+  sequence check and framing. It carries the stored header (route shifted,
+  CRC-16 rewritten), the received route and the output port.
+- ``pc_inq`` answers exactly one cycle later on ``hdr_resp_valid`` with
+  ``hdr_accept``. A refused packet gets no more data or end from
+  ``pc_lrx``, which discards the rest and owes a NAK. A data beat in the
+  response cycle of a refused packet is ignored.
+- Then come exactly ``length`` data beats, one per cycle at most, and one
+  ``end_valid`` with ``end_bad`` and ``end_crc``, never in the cycle of a
+  data beat. An aborted packet ends early with ``end_bad``, and ``pc_inq``
+  still passes on ``length`` words with the packet marked bad.
+- The next header never comes before ``end_valid`` of the previous packet.
+- There is no backpressure. ``pc_inq`` refuses a header only when the
+  buffer cannot hold it, the port is fenced, a CAM entry has a parity fault,
+  or the isolation queue bound says so.
+
+Link events (``pc_linkctl_if``, from ``pc_lrx``):
+
+- ``cw_valid`` pulses once per good ACK, NAK, CREDIT, XOFF, XON, INIT or
+  CHARGE, with its type and body. ``pc_ltx`` takes ACK and NAK, ``pc_fc``
+  takes CREDIT, the ACK credit field, INIT and CHARGE, and ``pc_outq`` takes
+  XOFF and XON.
+- ``start_valid`` pulses with ``hdr_valid`` and carries the charge from the
+  START and the packet's cells. ``pc_fc`` sets the received count from them.
+- ``ack_seq`` is the next expected sequence. ``ack_req`` and ``nak_req`` are
+  levels that say a word is owed (NAK first). ``pc_ltx`` pulses ``ack_sent``
+  or ``nak_sent`` when the word goes out, and ``pc_lrx`` drops the request
+  unless something new happened in that cycle. The busy flag of a NAK goes
+  with ``nak_req``.
+
+Link state and credits (``pc_fclink_if``, ``pc_fc`` with ``pc_ltx`` and
+``pc_lrx``):
+
+- ``link_up`` is high once the INIT exchange is done. ``seq_restart`` pulses
+  when the link comes up without resume, and ``resume`` when it comes up with
+  resume.
+- ``tx_room`` is the limit minus ``tx_charge``, clamped at 0. ``pc_ltx``
+  pulses ``charge_valid`` with ``charge_cells`` in the START cycle, and
+  ``tx_room`` reflects it in the next cycle. START and CHARGE carry
+  ``tx_charge`` as sampled in their own cycle.
+- ``pc_fc`` asks for CREDIT, XOFF, XON and INIT words with ``cw_req`` and
+  ``pc_ltx`` pulses ``cw_ack`` when one goes out.
+- ``retrain_req`` from ``pc_ltx`` makes ``pc_fc`` raise ``phy_retrain_o``
+  until the PHY link falls.
+
+Buffer state (``pc_bufstat_if``, ``pc_inq`` to ``pc_fc``):
+
+- ``avail_cells`` counts input cells that hold no data, are not committed to
+  a packet and are not reserved for a SAQ. A packet counts as committed from
+  the cycle after its lookup, and ``pc_fc`` moves the received count in that
+  same cycle, so that the two are always sampled together.
+- ``xoff_req`` asks ``pc_fc`` to send XOFF or XON with a prefix, and
+  ``xoff_ack`` says it was taken.
+
+Queue heads and grants (``pc_req_if``, ``pc_inq`` with ``pc_alloc``):
+
+- Queues 0 to 7 are the DQs and 8 to 11 the SAQs. For each queue
+  ``pc_inq`` shows whether a head is present, its output, its route after
+  this switch's turn, its length, and whether it is eligible.
+- A grant is also the dequeue. The queue's counts drop in the grant cycle
+  and the next head shows from the next cycle. Granted packets go to the
+  crossbar strictly in grant order, and ``xfer_done`` pulses when the last
+  beat of one has been taken.
+- ``pc_alloc`` never picks a queue again while a pick of its head is
+  unresolved, and keeps at most four granted packets per input.
+
+Crossbar (``pc_conn_if`` and ``pc_beat_if``):
+
+- A grant goes to the input, the crossbar and the output in the same cycle,
+  at most one per input and one per output.
+- A packet is a header beat (``sop``), then its payload rows in order, the
+  last with ``eop``, ``bad`` and ``crc``. A row is sent when it is complete
+  or holds the last word, so cut-through works at row granularity, and gaps
+  are allowed.
+- The output side has no ``ready`` and ``pc_outq`` takes a beat every cycle.
+  Outputs receive packets one at a time in grant order. A grant cancelled by
+  a port reset reaches the output as a single beat with ``sop``, ``eop`` and
+  ``bad``, which the output counts as a packet that entered and left its
+  queue.
+
+Output queues and the allocator (``pc_room_if``):
+
+- ``pc_outq`` shows its CAM (entry k is output queue k + 1) and pulses
+  ``cam_change`` in the first cycle that a change is visible. ``pc_alloc``
+  then cancels its lookups in flight and grants nothing from them.
+- ``pc_alloc`` counts the cells granted into each output queue and not yet
+  freed, and ``pc_outq`` reports each packet that leaves with ``free_valid``.
+
+Output queues to the transmitter (``pc_txpkt_if``):
+
+- ``pc_ltx`` offers the credit room and the free replay words. ``pc_outq``
+  starts a packet only if it fits both.
+- The header word comes first with ``sop`` and the packet's cells, then
+  exactly ``length`` payload words, the last with ``eop``, ``bad`` and
+  ``crc``. ``pc_ltx`` sends START in the cycle it takes the header word.
+  ``pc_outq`` may withdraw a header word that has not been taken when the
+  packet becomes held by an Xoff. Payload words may come late, and
+  ``pc_ltx`` then sends IDLE inside the packet.
+- A packet that is known bad before its header is taken is dropped by
+  ``pc_outq``.
+
+Internal notification (``pc_notify_if``):
+
+- An output raises ``valid`` with the extended prefix, XON or XOFF and the
+  sender. ``pc_notify`` picks one output per cycle, pulses its ``ready`` and
+  broadcasts the event for one cycle.
+
+Errors and statistics (``pc_err_if``, ``pc_stat_if``): each unit instance
+reports at most one error event per cycle (the more severe one if two meet)
+and pulses its traffic events for the register block to count.
+
+Latency
+-------
+
+The idle latency from the header word on ``rx_data_i`` to the header word on
+``tx_data_o`` is at most 24 cycles.
+
+===================================== ======
+Unit and step                         Cycles
+===================================== ======
+``pc_lrx`` decode and CRC-16          3
+``pc_inq`` lookup and enqueue         2
+``pc_alloc`` pipeline                 4
+Input RAM read                        2
+``pc_xbar``                           1
+Output write, bypass to the read side 2
+``pc_outq`` head select               2
+Output RAM read                       2
+``pc_ltx`` START, then header         2
+Margin                                4
+Total                                 24
+===================================== ======
+
+RAMs
+----
+
+Every RAM sits behind a ``pc_ram_*`` wrapper. Arrays above 4,096 bits map
+onto the SG13G2 two-port SRAM macros, and smaller ones stay in flops. The
+macros have no read-write conflict handling, so the callers never read and
+write one address in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 14 46
+
+   * - Array
+     - Words x bits
+     - Per port
+     - Use and mapping
+   * - Input data
+     - 512 x 144
+     - 1
+     - Two SECDED (72,64) words a row. The link writes a row every two
+       cycles, the crossbar reads a row per cycle. Four 512 x 32 and one
+       512 x 16 macros.
+   * - Input descriptors
+     - 256 x 113
+     - 1
+     - Header (72 bits) at commit, trailer (CRC-32, bad, poison, 41 bits) at
+       END, with bit-masked writes. Macros.
+   * - Output data
+     - 256 x 144
+     - 1
+     - The crossbar writes a row per cycle, the transmitter reads a row every
+       two cycles. Four 256 x 32 and one 256 x 16 macros.
+   * - Output descriptors
+     - 128 x 113
+     - 1
+     - As at the input, on 256-deep macros.
+   * - Replay
+     - 128 x 72
+     - 1
+     - One word per cycle, written when sent, read when replayed. Macros.
+   * - Next-cell pointers and free list
+     - 256 x 13 and 128 x 12
+     - 1 each
+     - Flops, SECDED per entry, one link and one unlink per cycle.
+
+Protocol models
+---------------
+
+Two Murphi models were checked with rumur (v2025.02.02) before the link and
+queue RTL. ``make model`` runs both through ``dv/model/run.sh``. Each model
+checks its safety properties as assertions and invariants, and checks
+progress as a rumur liveness property: from every reachable state, a state
+in which every packet has been delivered can still be reached. That also
+rules out deadlock. Each model carries constants that turn off one design
+rule at a time, and each of those runs finds the case that the rule fixes.
+
+``link.m`` models one sender and one receiver joined by two FIFO channels of
+two words each, with START, header, END, END_NULL, CHARGE, ACK, NAK and
+CREDIT words. Four packets of one cell each cross a 4-value sequence space
+that starts at 2, with a replay buffer of two packets, so sequence numbers
+wrap and a duplicate can lie two behind. The receiver
+has two cells and a credit window of two. The faults are at most two lost or
+corrupted words in any position of either channel, one nullified packet,
+one refusal for the isolation queue bound, and one retrain with resume. It
+checks exactly-once in-order delivery, that the promised cells always fit the
+free cells, that the sender's charge stays within the limit, that no ACK,
+NAK, CREDIT or count moves backwards, and progress.
+
+``port.m`` models the input side of one port, one rule per cycle: a header
+lookup with commit, an internal XOFF, XON or detection (or an XOFF and a
+detection together), a grant and a packet leaving the input. It has a
+two-entry CAM, the DQ of one output, two flows whose routes share the first
+turn, and the nested prefixes o (by detection) and o.x (by internal XOFF).
+It checks per-flow order where packets leave, that no packet is committed to
+a freed entry, that no entry is released with packets, that a marker's parent
+is never released while the marker waits, and progress.
+
+.. list-table:: Results, one thread each on a shared machine
+   :header-rows: 1
+   :widths: 32 12 13 8 35
+
+   * - Run
+     - States
+     - Rules fired
+     - Time
+     - Result
+   * - ``link.m``
+     - 4,017,666
+     - 17,386,868
+     - 158 s
+     - No error
+   * - ``link.m``, no ACK for a duplicate
+     - 2,917,928
+     - 12,524,048
+     - 101 s
+     - Liveness violated, endless replay (D3)
+   * - ``link.m``, no resynchronization by CHARGE
+     - 3,580,220
+     - 15,433,567
+     - 150 s
+     - Liveness violated, no credits for the replay (D2)
+   * - ``link.m``, no resynchronization by START
+     - 4,247,834
+     - 18,309,166
+     - 166 s
+     - No error, because CHARGE before each replay also writes off the
+       charges (R7)
+   * - ``port.m``
+     - 37,153
+     - 763,648
+     - 14 s
+     - No error
+   * - ``port.m``, commit two cycles after lookup
+     - 58
+     - 102
+     - < 1 s
+     - Entry released with a packet on its way (R1)
+   * - ``port.m``, release wins over a lookup hit
+     - 87
+     - 141
+     - < 1 s
+     - Packet committed to a freed entry
+   * - ``port.m``, new SAQ unblocked under a blocked parent
+     - 15,585
+     - 164,669
+     - 1 s
+     - Flow reordered (D1)
+
+The first version of the receiver rules took the words that follow a skipped
+duplicate START as data outside a packet. The run without the duplicate ACK
+then still passed, because every duplicate raised a framing error and a NAK
+that did the ACK's work. The receiver now skips a duplicate up to its END
+without an error, and the test for this is M1 in the design review. We keep
+the resynchronization by START although the model passes without it,
+because it returns the credits at once instead of at the next replay or
+refresh period.
+
+What the models leave out:
+
+- ``link.m`` has packets of one cell and one payload word, so length
+  mismatches other than a missing header, and multi-cell credit sums, are
+  not covered. Timers (ACK timeout, NAK resend, CREDIT refresh and the
+  periodic CHARGE) fire only when both channels are empty, because they are
+  far longer than the round trip. The INIT exchange is one atomic step, and
+  a retrain does not meet a nullification. Reset without resume, rate limits
+  and the ACK credit field are not modelled.
+- ``port.m`` covers the input side only. The output side uses the same
+  marker rule with counts in grant order and is not modelled. Counts are
+  kept as the number of parent packets ahead of a marker instead of wrapping
+  counters. Link Xoff, the SAQ bound, reserves and isolation enable are not
+  modelled, and a header arrives only if its queue has room.

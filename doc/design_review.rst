@@ -1,0 +1,233 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it and
+reported the faults they could show. A second review of the revised plan
+found six more (D1 to D6). The cases listed as M come from the protocol
+models.
+Every case below has been fixed in the plan and in the interface
+specification. A test marked planned does not exist yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 11 30 17
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A header hits an empty input SAQ, but its first cell is written two
+       cycles later. The SAQ still looks empty in the next cycle and is
+       released, so the packet lands in a freed entry. A marker tag taken in
+       that window misses a packet already looked up into the parent queue.
+     - loss, ordering
+     - The input lookup is the commit point. Counts rise in the lookup cycle,
+       and a tag counts a commit made in its own cycle.
+     - ``port.m``, M4 and M5 (planned)
+   * - R2
+     - An output SAQ drains while its internal XON waits on the bus behind
+       other outputs. It is released, its entry reused, and the XON is lost,
+       so an input SAQ stays in Xoff for good.
+     - deadlock
+     - A SAQ that sent XOFF is released only after its XON has gone out.
+       Owed events carry their own prefix.
+     - planned
+   * - R3
+     - Two 9-cell packets from two inputs both pass the allowance check of an
+       output SAQ holding 7 cells before either is granted. The SAQ reaches
+       25 cells and the output buffer can run out during a crossbar write.
+     - bound, loss
+     - The allowance is checked in the output stage against the exact count,
+       with one admission per output per cycle.
+     - planned
+   * - R4
+     - A spine output gets XOFF p with a free CAM entry but no allowance. The
+       allocation is refused and p is recorded nowhere, so packets for p keep
+       flowing and the downstream SAQ passes its bound on every refresh.
+     - bound
+     - An XOFF that cannot get a CAM entry, for any reason, goes to the
+       overflow table.
+     - planned
+   * - R5
+     - The PHY drops an XOFF. The upstream keeps sending for up to a refresh
+       period and the downstream SAQ passes its bound.
+     - bound
+     - XOFF is also resent with each header that a SAQ in Xoff accepts. The
+       excess is now refused at lookup (D6), so the bound holds.
+     - planned
+   * - R6
+     - Input 0's pointer sits on DQ[3] while output 3 is full. Stage 1 picks
+       DQ[3] every cycle, stage 2 refuses it, and DQ[5] starves.
+     - throughput
+     - A refused or losing pick moves the pointer past it. A pick refused for
+       room is parked until that output's room changes.
+     - planned
+   * - R7
+     - A corrupted header makes the receiver discard three packets that the
+       sender has already charged. The replay charges them again, credits
+       leak on every such event and the links stall.
+     - deadlock
+     - START carries the sender's cumulative charge, and the receiver sets its
+       received count from every accepted START.
+     - ``link.m`` (it passes without this rule too, because CHARGE before a
+       replay also writes off the charges), planned
+   * - R8
+     - Isolation enable is cleared while SAQ k holds packets of flow F. F's
+       next packet goes to its DQ and overtakes them.
+     - ordering
+     - Clearing isolation enable stops new allocations only. Entries in use
+       classify until released.
+     - planned
+   * - R9
+     - Header and trailer stored in cells make a 256 B packet 9 cells. The
+       512 B threshold and 64-cycle round trip then give 47 cells, not 40.
+     - bound
+     - Cells hold payload only, and header and trailer go to a descriptor.
+       Then 15 + 16 + 8 = 39 cells.
+     - planned
+   * - R10
+     - With a four-stage allocator, pointers that move only on a grant and
+       one pending grant, an input gets one grant per four cycles. For
+       one-word payloads that is a speedup of 1.
+     - throughput
+     - Several requests in flight per input and pending-grant queues at
+       inputs and outputs give one grant every two cycles per input.
+     - planned
+   * - R11
+     - ACK and CREDIT sent on every change take a word per packet end and
+       per cell on the reverse link, which needs more than 100% at 70% load
+       with small packets.
+     - throughput
+     - ACK and CREDIT at most once per 16 cycles each, and they may share a
+       word. The replay buffer still covers 64 + 16 + 35 = 115 of 128 words.
+     - planned
+   * - D1
+     - A new input SAQ k is allocated under SAQ Q, which is empty but still
+       blocked behind its own marker. k starts unblocked and its packets
+       overtake older packets of the same flow that wait in Q's parent.
+     - ordering
+     - k starts unblocked only if Q is both empty and unblocked. Otherwise k
+       waits until Q is unblocked and Q's dequeue count reaches the tag. The
+       output CAM uses the same rule.
+     - ``port.m``, M6 (planned)
+   * - D2
+     - Two link errors in a row. The copies discarded after the first use up
+       the credits, so the replay after the second cannot start and the port
+       deadlocks.
+     - deadlock
+     - Before a replay, and every refresh period while it waits for credits,
+       the sender sends CHARGE, which needs no credits. The receiver closes
+       any open packet as bad and moves its received count forward to the
+       charge.
+     - ``link.m``, M3 (planned)
+   * - D3
+     - The ACK for the last packets of a burst is lost. The sender replays
+       on timeout, the receiver discards the duplicates silently, and the
+       replay repeats for ever.
+     - livelock
+     - A discarded duplicate START makes the receiver send its cumulative ACK
+       again, within the ACK rate limit.
+     - ``link.m``, M1 and M2 (planned)
+   * - D4
+     - A port is reset while one of its inputs is sending a packet into
+       another port, which is left holding half a packet.
+     - corruption
+     - Transfers from the reset input end with end-of-packet and bad, its
+       pending grants are cancelled with their counts, transfers into the
+       reset output are drained and discarded, and only ungranted packets
+       for it are held.
+     - planned
+   * - D5
+     - An output SAQ sends its internal XOFF once, naming the last sender.
+       Another input that also feeds it is never named and keeps the queue
+       full.
+     - target miss
+     - While an output SAQ is in Xoff, every packet it admits owes the
+       internal XOFF again, naming that packet's input. Owed XOFFs are
+       merged per input.
+     - planned
+   * - D6
+     - A replay brings the good copy of a packet whose bad copy still holds
+       cells in the input SAQ, which passes 1,280 B with no XOFF lost.
+     - bound
+     - A packet that would take its input SAQ past 40 cells is refused before
+       enqueue and NAKed with the busy bit. It stays in the upstream replay
+       buffer. Busy NAKs do not count towards a retrain.
+     - planned
+
+Model counterexamples
+---------------------
+
+Each protocol model has constants that turn off one design rule, and each
+such run must fail. The traces below are the shortest the models found. They
+are written as tests so that the testbenches check the same cases on the
+RTL. M1 was found against the first version of the receiver rules, which
+took the words after a skipped duplicate START as framing errors.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 35 30
+
+   * - #
+     - Failing case and rule
+     - Stimulus
+     - Expected outcome
+   * - M1
+     - The header and payload of a discarded duplicate are data outside a
+       packet, so every duplicate raises a framing error, a NAK and a
+       discard. Rule: a duplicate is skipped up to its END (Link layer,
+       Receiver). Model: ``link.m``.
+     - Link test. Send packets 0 to 3 and drop the ACK that covers packet 3,
+       so the sender replays packet 3 after its ACK timeout.
+     - The receiver reports ``SEQ_DUP`` once, no ``FRAMING`` and no NAK, and
+       sends ACK 4 within 16 cycles of the replayed START. Packet 3 is
+       delivered once.
+   * - M2
+     - Without the ACK owed for a duplicate, a lost ACK at the end of a
+       burst makes the sender replay for ever (D3). Model: ``link.m`` with
+       ``DUP_ACK`` off fails its liveness property.
+     - As M1, and drop the first ACK 4 as well.
+     - A second ACK 4 follows the next replayed START. The replays stop and
+       the retrain counter does not reach ``RETRAIN_LIMIT``.
+   * - M3
+     - Without CHARGE before a replay, two lost words leave the sender with
+       no credits for its own replay (D2). Model: ``link.m`` with
+       ``CHARGE_RESYNC`` off fails its liveness property.
+     - Link test with ``CREDIT_WINDOW`` 8. Send 8-cell packets and drop the
+       START of packet n and then the START of its first replay.
+     - Every replay begins with CHARGE carrying the sender's charge, the
+       receiver's next CREDIT covers the replay, and every packet is
+       delivered once in order.
+   * - M4
+     - Counts that rise when the first cell is written, two cycles after the
+       lookup, let an empty SAQ be released while a packet is on its way to
+       it (R1). Model: ``port.m`` with ``COMMIT_AT_LOOKUP`` off.
+     - ``pc_inq`` test. Cycle 0: internal XOFF for o.x naming this input (a
+       new SAQ in Xoff). Cycle 1: internal XON for o.x, and a header of
+       route o.x. Cycles 2 and 3: idle.
+     - The header is committed to the new SAQ in cycle 1, and the SAQ stays
+       allocated until that packet has left the input.
+   * - M5
+     - A release that wins over a lookup hit in the same cycle commits the
+       packet to a freed entry. Model: ``port.m`` with
+       ``HIT_WINS_RELEASE`` off.
+     - ``pc_inq`` test. Cycle 0: internal XOFF for o.x naming this input.
+       Cycle 1: internal XON for o.x. Cycle 2: a header of route o.x, in the
+       cycle in which the empty SAQ meets every release condition.
+     - The packet is committed to the SAQ, the SAQ is not released in cycle
+       2, and it is released only after the packet has left.
+   * - M6
+     - A new SAQ that starts unblocked because its parent is empty, while
+       the parent is still blocked, overtakes older packets of its flow (D1).
+       Model: ``port.m`` with ``PARENT_UNBLOCKED`` off.
+     - ``pc_inq`` test with the allocator held off. A packet of route o.x
+       into DQ[o]. Detection on DQ[o] (SAQ for o, blocked behind DQ[o]).
+       Internal XOFF for o.x naming this input (SAQ for o.x under the empty,
+       blocked SAQ for o). Internal XON for o.x and a second packet of route
+       o.x. Then let the allocator grant freely.
+     - The SAQ for o.x stays blocked until the first packet has been
+       granted from DQ[o] and the SAQ for o is unblocked. The two packets
+       leave in order.

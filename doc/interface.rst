@@ -1,0 +1,1030 @@
+pc_switch interface
+===================
+
+``pc_switch`` is an eight-port lossless cut-through packet switch. Each port
+has a receive and a transmit link that carry one 64-bit word and a control
+flag per cycle, so a port runs 6.144 Gb/s in each direction at 96 MHz.
+Packets are source-routed. The switch keeps detection queues per output at
+each input and four isolation queues (SAQs) per input and per output, and it
+moves congested traffic into SAQs keyed by a route prefix. Links are
+lossless through credits and go-back-N retry. Management is an APB4 slave
+with one interrupt.
+
+This document specifies what is seen at the pins and in the registers. It is
+the reference for the testbenches and the transaction-level model. Where it
+says that an order is free, a testbench must accept every order.
+
+Ports
+-----
+
+There is one clock and one reset. Every input is sampled on the rising edge
+of ``clk`` and every output changes only after it. The link outputs
+``tx_data_o`` and ``tx_ctrl_o`` are driven from flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 96 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low, resets the whole switch
+   * - ``rx_data_i[p]``
+     - in
+     - 8 x 64
+     - Receive word of port p
+   * - ``rx_ctrl_i[p]``
+     - in
+     - 8 x 1
+     - 1 for a control word, 0 for a data word
+   * - ``rx_valid_i[p]``
+     - in
+     - 8 x 1
+     - The receive word is present. A cycle with this low carries nothing.
+   * - ``tx_data_o[p]``
+     - out
+     - 8 x 64
+     - Transmit word of port p, one every cycle
+   * - ``tx_ctrl_o[p]``
+     - out
+     - 8 x 1
+     - 1 for a control word
+   * - ``phy_link_up_i[p]``
+     - in
+     - 8 x 1
+     - The PHY of port p is trained and passes words
+   * - ``phy_retrain_o[p]``
+     - out
+     - 8 x 1
+     - Retrain request, held until ``phy_link_up_i[p]`` falls
+   * - ``psel_i``
+     - in
+     - 1
+     - APB4 select
+   * - ``penable_i``
+     - in
+     - 1
+     - APB4 enable
+   * - ``pwrite_i``
+     - in
+     - 1
+     - APB4 write
+   * - ``paddr_i``
+     - in
+     - 12
+     - APB4 byte address
+   * - ``pwdata_i``
+     - in
+     - 32
+     - APB4 write data
+   * - ``pstrb_i``
+     - in
+     - 4
+     - APB4 write strobes
+   * - ``pprot_i``
+     - in
+     - 3
+     - APB4 protection, ignored
+   * - ``pready_o``
+     - out
+     - 1
+     - APB4 ready, always high
+   * - ``prdata_o``
+     - out
+     - 32
+     - APB4 read data
+   * - ``pslverr_o``
+     - out
+     - 1
+     - APB4 error
+   * - ``irq_o``
+     - out
+     - 1
+     - Level interrupt
+
+The transmitter sends a word in every cycle. When it has nothing else to send
+it sends IDLE, which is a control word like any other. The receive side may
+see cycles with ``rx_valid_i`` low, which the PHY model uses to drop words. A
+word with ``rx_valid_i`` low is ignored, whatever ``rx_data_i`` and
+``rx_ctrl_i`` hold.
+
+Packet format
+-------------
+
+A packet is a 64-bit header, 1 to 32 payload words of 64 bits, and a CRC-32
+that travels in the END control word.
+
+.. list-table:: Header
+   :header-rows: 1
+   :widths: 15 12 73
+
+   * - Field
+     - Bits
+     - Use
+   * - CRC-16
+     - [63:48]
+     - Over header bits [47:0]
+   * - flow sequence
+     - [47:36]
+     - End to end, never read or changed by the switch
+   * - length
+     - [35:30]
+     - Payload words, 1 to 32
+   * - route
+     - [29:0]
+     - Ten 3-bit turns, turn 0 in [2:0]. A turn is the output port at that
+       switch.
+
+The switch takes turn 0 of the received route as the output port. Before the
+header is stored it shifts the route right by one turn, which moves turn 1
+into [2:0] and fills turn 9 with zero, and it writes a new CRC-16. The
+payload and its CRC-32 leave the switch unchanged. A route with a turn equal
+to the input port is legal and sends the packet back on its own link.
+
+Payload is kept in cells of 32 bytes (four words), so a packet of length L
+takes ceil(L / 4) cells, 1 to 8. Credits, queue counts, thresholds and bounds
+are all counted in these cells. The header and trailer are not stored in
+cells.
+
+Link words
+----------
+
+A control word has ``tx_ctrl_o`` (or ``rx_ctrl_i``) set and this layout:
+
+========= ======= ============================
+Bits      Field   Use
+========= ======= ============================
+[63:48]   CRC-16  Over bits [47:0]
+[47:44]   type    See the table below
+[43:0]    body    Type-specific, unused bits 0
+========= ======= ============================
+
+.. list-table:: Control words
+   :header-rows: 1
+   :widths: 12 6 82
+
+   * - Type
+     - Code
+     - Body
+   * - IDLE
+     - 0
+     - All zero
+   * - START
+     - 1
+     - [43:36] link sequence of the packet that follows, [35:20] the
+       sender's cumulative charge before this packet
+   * - END
+     - 2
+     - [31:0] CRC-32 of the payload
+   * - END_NULL
+     - 3
+     - [31:0] zero. Ends a nullified packet.
+   * - ACK
+     - 4
+     - [43:36] next expected sequence, [16] credit field valid, [15:0]
+       cumulative credit limit
+   * - NAK
+     - 5
+     - [43:36] first sequence to resend, [17] busy (the packet was refused
+       for an isolation queue bound)
+   * - CREDIT
+     - 6
+     - [15:0] cumulative credit limit
+   * - XOFF
+     - 7
+     - [33:30] prefix length in turns (1 to 10), [29:0] prefix
+   * - XON
+     - 8
+     - As XOFF
+   * - INIT
+     - 9
+     - [0] resume, [1] reply
+   * - CHARGE
+     - 10
+     - [35:20] the sender's cumulative charge
+
+The switch sends unused body bits as zero and ignores them on receive. A
+control word with a type of 11 to 15 is dropped and reported as
+``CW_TYPE``. A control word whose CRC-16 fails is dropped and reported as
+``CW_CRC``. Both are treated as lost words.
+
+A prefix has the layout of a route. Its turns at and above its length are
+zero, and a route matches a prefix when its low ``length`` turns equal those
+of the prefix. A word received with bits set above the prefix length is
+taken with those bits cleared.
+
+CRCs
+~~~~
+
+The CRC-16 of a header or a control word uses the CCITT polynomial 0x1021,
+starts from 0xFFFF, is not reflected and has no final XOR. It covers the 48
+bits [47:0] as six bytes, most significant first, that is [47:40] first and
+[7:0] last. Its check value for the ASCII string "123456789" is 0x29B1.
+
+The CRC-32 is the IEEE 802.3 CRC (reflected polynomial 0xEDB88320, initial
+value 0xFFFFFFFF, final XOR 0xFFFFFFFF). It covers the payload bytes in
+order, and each 64-bit payload word gives its bytes [7:0] first and [63:56]
+last. Its check value for "123456789" is 0xCBF43926.
+
+Reference words for the testbenches:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Content
+     - Word
+   * - IDLE
+     - 0x0E10_0000_0000_0000
+   * - INIT, resume 0, reply 0
+     - 0xC0B4_9000_0000_0000
+   * - START, sequence 5, charge 0x123
+     - 0x32CC_1050_1230_0000
+   * - Header, flow sequence 0xABC, length 3, route turns 5, 2, 7
+     - 0x046F_ABC0_C000_01D5
+   * - The same header as it leaves the switch (route turns 2, 7)
+     - 0x3B9F_ABC0_C000_003A
+   * - END after the payload 0x0706050403020100, 0x0F0E0D0C0B0A0908,
+       0x1716151413121110 (CRC-32 0x8295A696)
+     - 0xCC26_2000_8295_A696
+
+Framing
+~~~~~~~
+
+A packet on the link is START, the header, exactly ``length`` payload words
+and END or END_NULL. Any other control word (IDLE, ACK, NAK, CREDIT, XOFF,
+XON, INIT, CHARGE) may appear between two words of a packet, so flow
+control does not wait for a packet to end. The transmitter sends IDLE
+inside a packet when a cut-through packet runs dry.
+
+Outside the skipping and discarding states, the receiver calls the
+following a framing error:
+
+- a data word outside a packet,
+- a START inside a packet,
+- END or END_NULL before ``length`` payload words, or a data word after
+  them,
+- END or END_NULL outside a packet,
+- a header whose CRC-16 is good but whose length is 0 or above 32.
+
+Link layer
+----------
+
+Each link carries packets under 8-bit link sequence numbers with go-back-N
+retry. The sender keeps every packet it sent in a replay buffer of 128
+words (header and payload words) until it is acknowledged. All comparisons
+of sequence numbers are modular. With E the receiver's next expected
+sequence and d = (s - E) mod 256, a START with sequence s is expected when d
+is 0, ahead (a gap) when d is 1 to 127, and behind (a duplicate) when d is
+128 to 255.
+
+Receiver
+~~~~~~~~
+
+The receiver is in one of four states: waiting for a START, inside a
+packet, skipping a duplicate, or discarding after an error.
+
+- A START with the expected sequence opens a packet. The header is checked
+  before the packet is routed, and the packet is cut through as soon as it is
+  accepted.
+- A good END closes the packet. E advances by one and an ACK is owed.
+- A START that is ahead is discarded, a NAK carrying E is owed, and the
+  receiver starts discarding.
+- A START that is behind is a duplicate. The receiver skips it and the rest
+  of its packet, up to its END or END_NULL or the next START, with no error
+  and no NAK. It owes its current ACK again, so that one lost ACK at the end
+  of a burst cannot cause endless replay. The ACK is owed in every state, and
+  a receiver that is discarding stays in that state.
+- A header whose CRC-16 fails is discarded before it is routed. A NAK is
+  owed and the receiver starts discarding.
+- An END whose CRC-32 fails closes the packet with its trailer marked bad
+  (it has already been cut through). E does not advance, a NAK is owed and
+  the receiver starts discarding.
+- A framing error closes any open packet with its trailer marked bad. A NAK
+  is owed and the receiver starts discarding.
+- END_NULL closes the packet with its trailer marked bad. E does not
+  advance and nothing is owed.
+- While discarding, every word is dropped until a START with sequence E
+  arrives, which opens a packet and ends the discarding. Ahead STARTs owe no
+  new NAK. If no START with sequence E has arrived ``ACK_TIMEOUT`` cycles
+  after the last NAK went out, the NAK is owed again.
+
+An ACK carrying E acknowledges every packet before E. ACKs are cumulative,
+so several owed ACKs go out as one. A NAK carrying E also acknowledges every
+packet before E and asks the sender to resend from E. When both are owed,
+the NAK goes first and the ACK is dropped.
+
+A packet whose trailer is marked bad has been cut through, so it is still
+passed on inside the switch. It is dropped at the first queue head (input or
+output) that holds it once the bad trailer is known, and it is nullified on
+the output link if its header has already left.
+
+A packet can also be refused after a good header check, by the input queues,
+for one of three reasons: it would take its input SAQ past 40 cells, the
+input buffer cannot hold it, or the port is fenced. The receiver then
+discards the rest of the packet, owes a NAK carrying E and starts
+discarding. The NAK for an isolation queue bound has the busy bit set.
+
+Transmitter
+~~~~~~~~~~~
+
+The transmitter numbers packets in the order it starts them and keeps the
+sequence U of the oldest unacknowledged packet.
+
+- A new packet starts only when the credits cover all its cells and the
+  replay buffer has room for its header and payload words.
+- Control words go ahead of packet words. The order is NAK, ACK, the flow
+  control words (CREDIT, XOFF, XON, INIT, CHARGE), then packet words.
+- An ACK or NAK carrying n is accepted when n is in [U, next] (modular) and
+  retires every packet before n. Other values are stale and ignored.
+- A NAK carrying n, with n not equal to next, starts a replay from n. The
+  transmitter first finishes the packet it is sending (with END or END_NULL),
+  then sends CHARGE, then resends packets from n in order. Each replayed
+  packet needs credits for its cells like a new one, and its START carries
+  the charge at that moment.
+- A NAK that arrives during a replay starts the replay again from its
+  sequence.
+- If packets are unacknowledged and no ACK has advanced U for
+  ``ACK_TIMEOUT`` cycles, the transmitter replays from U. The timer restarts
+  when U advances and when a replay starts.
+- After ``RETRAIN_LIMIT`` replays in a row without U advancing, the
+  transmitter asks for a retrain. Replays started by a NAK with the busy bit
+  set are not counted.
+
+Nullification
+~~~~~~~~~~~~~
+
+A packet whose trailer turns out bad after its START went out (its upstream
+copy failed its CRC-32, or its payload had an uncorrectable error) ends with
+END_NULL instead of END. It leaves the replay buffer, and the next packet
+reuses its sequence. A packet that is known to be bad before its START is
+dropped and never sent. The receiver of END_NULL does not advance E, so the
+reused sequence is the expected one. If the END_NULL is lost, the START of
+the next packet arrives inside the open packet, which is a framing error, and
+that START is then taken as the expected one.
+
+Link bring-up and retrain
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A port's link is down while ``phy_link_up_i`` is low or the port is in
+reset. A down link sends IDLE and ignores every received word. When the link
+goes down, the receiver closes any open packet with its trailer marked bad.
+A packet that the transmitter was sending is still taken from the output
+queues into the replay buffer.
+
+When ``phy_link_up_i`` is high and the link is not up, the port sends INIT
+every 64 cycles. Its reply bit says whether it has heard an INIT from the
+partner since this bring-up began, and the first INIT heard is answered at
+once. The link comes up when the port has sent INIT with reply 1 and then
+receives INIT with reply 1 or any control word other than INIT and IDLE. The
+second case covers a lost INIT, because a partner that is up sends CREDIT at
+least once per refresh period. A word that brings the link up is taken after
+the restart of the counters, so the CREDIT in it counts.
+
+The resume flag of a port's INIT is 1 if the link has been up since the
+port's last reset, and 0 otherwise. The link comes up with resume when its
+own flag and the partner's flag are both 1.
+
+- Up without resume: sequences, charges, received counts and credit limits
+  restart at 0 on both sides, and the replay buffer is emptied. Packets may
+  be lost, but none is duplicated.
+- Up with resume (a retrain): both sides keep sequences and credit counters.
+  The transmitter replays from U, starting with CHARGE, and the receiver
+  sends CREDIT with its current limit. The receiver starts waiting for a
+  START with sequence E.
+
+A port that is up ignores INIT with reply 1. INIT with reply 0 means the
+partner has restarted, so the port leaves the up state, answers with reply
+1, and comes up again with or without resume by the same rules.
+
+A retrain is asked for by raising ``phy_retrain_o``, which stays high until
+``phy_link_up_i`` falls. When ``RETRAIN_LIMIT`` retrains in a row pass
+without U advancing, the retrain has failed. It is reported as
+``RETRAIN_FAIL`` and the RAS block fences the port. With ``RETRAIN_LIMIT``
+at 0 the transmitter never asks for a retrain and no link is declared
+failed.
+
+Rate limits
+~~~~~~~~~~~
+
+A link partner must be able to rely on the control word rate, so the
+transmitter keeps these gaps, counted from one word's cycle to the next
+word's cycle:
+
+- ACK at most once per 16 cycles,
+- NAK at most once per 16 cycles,
+- credit limits (CREDIT, or ACK with the credit field valid) at most once per
+  16 cycles.
+
+An ACK and a credit limit that are both due go out as one ACK with the
+credit field valid. A word that is held back by a gap carries the latest
+value when it goes. Other control words have no gap of their own.
+
+Idle latency
+~~~~~~~~~~~~
+
+On an idle switch with credits available, the header word leaves on
+``tx_data_o`` at most 24 cycles after it arrived on ``rx_data_i``.
+
+Credits
+-------
+
+Every link is flow controlled by credits in cells. The sender's cumulative
+charge C, the receiver's received count R and its credit limit L are 16-bit
+counters that wrap, and they are compared modulo 2^16 as signed differences.
+All three start at 0 when the link comes up without resume.
+
+Sender:
+
+- A START adds the packet's cells to C. The START carries C as it was before
+  the add. Replayed packets are charged again.
+- The sender's room is L - C, or 0 if that is negative. A packet starts only
+  when its cells fit in the room.
+- L is taken from every CREDIT and every ACK with the credit field valid,
+  forward only.
+- Before every replay, and once per refresh period while it waits for credits
+  for its next packet, the sender sends CHARGE with C. CHARGE needs no
+  credits.
+
+Receiver:
+
+- On every START it accepts, the receiver sets R to the START's charge plus
+  the packet's cells, also when the input queues then refuse the packet. On
+  CHARGE it sets R to the carried charge. Both move R forward only. In this
+  way the charges of copies that were discarded or lost are written off, and
+  so are the charges that the sender spent on replays.
+- CHARGE that arrives inside a packet closes that packet as a framing error
+  (its END was lost).
+- The receiver advertises L = max(L, R + min(``CREDIT_WINDOW``, A)), where A
+  is the number of input buffer cells that hold no data, are not committed
+  to an accepted packet and are not reserved for a SAQ. L never decreases.
+- CREDIT is sent when L moves and once every refresh period, within the rate
+  limit.
+
+These rules keep L - R no larger than A, so the cells that the receiver has
+promised always fit. The receiver never holds more cells than it has
+advertised, and a packet that would break this (a sender fault) is refused
+and reported as ``CREDIT``.
+
+SAQ reserves. Every input SAQ in use holds a reserve of 40 cells, taken from
+the free space when it is allocated. A packet that lands in a SAQ takes its
+cells from that reserve and not from A, so its credits come back at once. The
+cells go back to the reserve when they are freed, and the whole reserve goes
+back to A when the SAQ is released. A SAQ allocation needs 40 cells of space
+that is neither promised nor reserved, that is A - (L - R) of at least 40,
+and it is refused otherwise.
+
+The credit window default of 32 cells covers the 64-cycle round trip (16
+cells) and one packet (8 cells). Output queues use no credits. The
+allocator admits a packet into an output queue only within that queue's
+allowance (see Isolation queue bounds).
+
+Queue choice and isolation
+--------------------------
+
+Queues
+~~~~~~
+
+Every input has eight detection queues DQ[0] to DQ[7], one per output, and
+four SAQs. Every output has a normal queue and four SAQs. Each side has a
+four-entry CAM. An entry holds a prefix and its length, and the flags
+blocked and Xoff, and entry k names SAQ k.
+
+The key spaces differ by one turn:
+
+- An input CAM is keyed on the route as received, whose turn 0 is this
+  switch's output.
+- An output CAM is keyed on the route after this switch's turn is consumed,
+  which is the route as the next switch receives it.
+- XOFF and XON on a link carry a prefix unchanged from the downstream input
+  to the upstream output.
+- An internal notification from output o to the inputs extends the output
+  prefix P of length n to (P << 3) | o with length n + 1. A prefix of ten
+  turns is extended to ten turns, and the turn that falls off is always zero
+  for any route that can match.
+- Detection on DQ[o] names prefix o with length 1.
+
+Classification
+~~~~~~~~~~~~~~
+
+At an input, every accepted header is looked up in the input CAM in one
+cycle, the lookup cycle. The longest matching valid entry gives the SAQ, and
+if none matches the packet goes to DQ[turn 0]. The lookup cycle is the
+commit point. The packet is counted in its queue's packet count, cell count
+and enqueue count in that cycle, before any payload is written, so that a
+release or a marker tag in any later cycle already sees it. The input also
+decides in that cycle whether it refuses the packet. A refused packet is
+never committed.
+
+At an output, the allocator looks the packet up in the output CAM before it
+grants it, and the grant names the output queue. The grant is the commit
+point at the output. Grants into an output are made in its enqueue order.
+
+Entries in use keep classifying whatever their flags. Clearing ``ISO_EN``
+stops new allocations only, so no flow is reordered. Once every entry has
+been released, every packet goes to its DQ or the normal queue.
+
+Allocation
+~~~~~~~~~~
+
+An entry is allocated only while ``ISO_EN`` is set, and each side of a port
+allocates at most one entry per cycle.
+
+Input triggers:
+
+- Detection. A packet committed to DQ[o] that leaves it at or above the
+  ``IN_XOFF`` threshold raises a detection request for prefix o of length 1,
+  unless an entry holds exactly that prefix. The request is served in a
+  later cycle, and dropped if it is refused.
+- Internal XOFF. An internal XOFF whose prefix no entry holds exactly, and
+  whose sender is this input, allocates an entry for that prefix. Any other
+  internal XOFF with no exact entry is ignored.
+
+When both are present in one cycle, the internal XOFF is served and the
+detection request waits for the next cycle. Pending detection requests are
+served lowest output first.
+
+Output trigger:
+
+- Link XOFF. An XOFF received on this port's link whose prefix no entry holds
+  exactly allocates an entry for that prefix. An XOFF that matches an
+  overflow entry exactly also allocates an entry if it can, and frees the
+  overflow entry in the same cycle. An XOFF that cannot get an entry, for
+  any reason (CAM full, ``ISO_EN`` clear), goes to the overflow table.
+
+An entry made from a notification (internal or link XOFF) starts in Xoff. A
+detection entry starts in Xon. An input allocation also needs its 40-cell
+reserve (see Credits). A refused allocation is reported as
+``ALLOC_REFUSED`` and changes nothing, and packets keep going where the
+lookup sends them.
+
+Markers
+~~~~~~~
+
+A new entry k takes traffic from the queue Q that the lookup would give for
+k's prefix without k. Q is the longest other valid entry whose prefix is a
+prefix of k's, or otherwise DQ[turn 0] at an input and the normal queue at an
+output. To keep flow order, k is blocked until Q has sent every packet that
+was committed to it before k existed. Each side of a port has a marker
+table with one entry {Q, tag} per SAQ. The tag is Q's enqueue count,
+including every packet committed to Q in the allocation cycle.
+
+- k starts unblocked only if, at the start of the allocation cycle, Q is
+  unblocked and its dequeue count already equals the tag. A packet committed
+  to Q in that cycle therefore blocks k, and so does a packet that is granted
+  from Q in that cycle.
+- Otherwise k starts blocked. It is unblocked from the cycle after the first
+  cycle that starts with Q unblocked and Q's dequeue count equal to the tag.
+
+A blocked SAQ is not eligible for the allocator. A queue's dequeue count
+rises when its head packet is granted or discarded. At an output, enqueue and
+dequeue counts follow grant order, and a grant cancelled by a port reset
+(see Reset) counts as both. Markers occupy no cells.
+
+Note that Q may itself be a blocked SAQ. A new SAQ that started unblocked
+because its parent was empty but still blocked would overtake the packets
+that wait in the queue before the parent, so the rule asks for both.
+
+Xoff state
+~~~~~~~~~~
+
+Input SAQ, towards the upstream switch:
+
+- When a commit brings the SAQ to ``IN_XOFF`` cells or more, the input sends
+  XOFF with the SAQ's prefix upstream, and the SAQ is in link Xoff.
+- When the SAQ falls to ``IN_XON`` cells or fewer while in link Xoff, the
+  input sends XON and the SAQ leaves link Xoff.
+- While in link Xoff, the XOFF is sent again every refresh period, for every
+  header that the SAQ accepts and for every packet refused for its bound,
+  at most once per 16 cycles per SAQ.
+
+A SAQ's cell count includes packets that have been granted but whose cells
+are still in the buffer.
+
+Input SAQ, from its own outputs:
+
+- An internal XOFF or XON sets or clears the Xoff flag of the entry that
+  holds exactly its prefix, whatever its sender.
+- A SAQ with the Xoff flag set is not eligible for the allocator.
+- While output o is in reset, fenced or has reported a CAM parity error, every
+  input clears the Xoff flag of each SAQ whose prefix has turn 0 equal to o.
+  Only output o can set those flags, so none is left set by a notification
+  that can no longer come.
+
+Output SAQ, from the downstream switch:
+
+- An XOFF or XON with exactly the entry's prefix sets or clears its Xoff
+  flag.
+- The Xoff flag is soft state. It is cleared at the third refresh tick after
+  the last XOFF for its prefix, that is two to three refresh periods after
+  it, so a lost XON cannot stall the queue. Refresh ticks come from one
+  free-running counter of ``REFRESH`` cycles. With ``REFRESH`` at 0 there are
+  no ticks, so nothing is refreshed and Xoff flags do not age.
+- The overflow table holds eight prefixes that are in Xoff without a CAM
+  entry. An entry is set by XOFF, cleared by XON with exactly its prefix,
+  and ages like a CAM entry. If an XOFF finds both the CAM and the overflow
+  table full, the output holds every queue until an overflow entry frees.
+- A queue head (normal queue or SAQ) is held while its route matches a
+  prefix in Xoff in the CAM or the overflow table. The check is made on the
+  header word until the transmitter takes it, so a packet whose header has
+  not been taken when the Xoff takes effect is not started. This holds back
+  packets queued ahead of a marker and covers the full CAM.
+
+Output SAQ, towards the inputs of this switch:
+
+- When a grant brings the SAQ to ``OUT_XOFF`` cells or more, it enters
+  internal Xoff and owes an internal XOFF naming the input of that grant.
+- While in internal Xoff, every packet it admits owes the internal XOFF again,
+  naming that packet's input. Owed XOFFs are merged per input, so each input
+  is named once however many packets it sent.
+- When it falls to ``OUT_XON`` cells or fewer, it leaves internal Xoff, the
+  owed XOFFs are dropped and one internal XON is owed. If it enters internal
+  Xoff again before the XON is sent, the XON is dropped.
+- The cell count of an output SAQ is its cells granted and not yet freed.
+
+Internal notification bus
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Internal XOFF and XON events travel on one bus that carries one event per
+cycle to every input. Outputs take turns round robin. An event carries its
+own prefix (already extended), XON or XOFF, and the sender input. An
+output's owed events keep their prefix, so they are still correct if the
+SAQ is released and its entry reused.
+
+Release
+~~~~~~~
+
+A SAQ is released in the cycle in which all of these hold:
+
+- it is empty: no packet committed, no cell in the buffer and, at an output,
+  nothing granted and not yet freed,
+- it is unblocked,
+- its Xoff flag is clear,
+- at an input, it is not in link Xoff, and an XOFF that it sent upstream has
+  been followed by its XON,
+- at an output, it is not in internal Xoff and no XON is owed,
+- no lookup commits a packet to it and no XOFF names it in that cycle.
+
+There are no tokens or timers. The entry is invalid from the next cycle, and
+at an input its reserve returns to the free space.
+
+Isolation queue bounds
+----------------------
+
+Input SAQ
+~~~~~~~~~
+
+An input SAQ never holds more than 40 cells (1,280 bytes). The rule that
+enforces this is simple: a packet that would take its SAQ past 40 cells is
+refused in its lookup cycle, discarded, and NAKed with the busy bit set. It
+stays in the upstream replay buffer and comes back with the replay. The bound
+therefore has no exception, and the 40-cell reserve of a SAQ always covers
+its cells.
+
+Without link errors the rule never fires. The XOFF threshold, the round trip
+and one packet add up to the bound:
+
+- Before the packet P0 that crosses the threshold, the SAQ holds at most 15
+  cells.
+- The upstream stops starting matching packets within 64 cycles of the START
+  of P0 on ``rx_data_i``. Every packet takes at least four link words per
+  cell (START, header and END fill a short last cell), so the packets that
+  start and end in those 64 cycles, P0 included, hold at most 16 cells.
+- The packet whose START falls last in that window holds at most 8 cells.
+
+That gives 15 + 16 + 8 = 39 cells. A link error breaks the argument in two
+ways. A dropped XOFF lets the upstream go on sending, and a replay can bring a
+good copy of a packet whose bad copy still holds cells. The refusal rule
+covers both, and the resent XOFF stops the upstream.
+
+The round trip, counted from the START of P0 on ``rx_data_i`` (cycle 0), is
+budgeted as follows. The PHY model's delay from one switch's ``tx_data_o``
+to its partner's ``rx_data_i`` must be at most 20 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 58 12 14
+
+   * - Step
+     - Cycles
+     - Ends at
+   * - START and header of P0 arrive
+     - 2
+     - 1
+   * - Receiver decode and CRC-16, header accepted
+     - 3
+     - 4
+   * - Lookup and commit, SAQ count rises
+     - 1
+     - 5
+   * - Threshold compare, XOFF request
+     - 1
+     - 6
+   * - Flow control takes the request
+     - 1
+     - 7
+   * - Wait behind NAK, ACK, CREDIT and three other XOFFs
+     - 6
+     - 13
+   * - Transmitter CRC-16 and output flop, XOFF on ``tx_data_o``
+     - 1
+     - 14
+   * - PHY to the upstream ``rx_data_i``
+     - 20
+     - 34
+   * - Upstream receiver decode and CRC-16
+     - 3
+     - 37
+   * - Upstream Xoff flag written (the last header taken without it)
+     - 0
+     - 37
+   * - Upstream START of that last packet on ``tx_data_o``
+     - 1
+     - 38
+   * - PHY back to ``rx_data_i``
+     - 20
+     - 58
+   * - Margin
+     - 6
+     - 64
+
+Output SAQ
+~~~~~~~~~~
+
+The allocator admits a packet into an output queue only if the cells
+granted into that queue and not yet freed, plus the packet's cells, fit the
+queue's allowance: 64 cells for the normal queue and 16 cells for each SAQ
+in use. The count is exact because the allocator admits at most one packet
+per output per cycle and counts its own grants in the cycle it makes them. An
+output SAQ therefore never holds more than 16 cells, which is the default
+``OUT_XOFF`` threshold of 8 cells plus one packet, and the four SAQs and the
+normal queue together never need more than the 128 cells of the output
+buffer. A packet refused for room waits at its input and nothing is lost.
+
+Errors
+------
+
+Every error is reported as an event with a code, unit, port, address and
+syndrome. The register block captures the first one and counts them per port
+(see Registers). The outcomes are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Code
+     - Outcome
+   * - ``CW_CRC``
+     - Control word dropped. Treated as a lost word.
+   * - ``CW_TYPE``
+     - Control word dropped. Treated as a lost word.
+   * - ``HDR_CRC``
+     - Packet discarded before routing, NAK, receiver discards until the
+       expected START.
+   * - ``PAY_CRC``
+     - Trailer marked bad, so the packet is nullified downstream. NAK.
+   * - ``FRAMING``
+     - Open packet closed with a bad trailer. NAK.
+   * - ``SEQ_GAP``
+     - START ahead of E discarded, NAK unless already discarding.
+   * - ``SEQ_DUP``
+     - START behind E discarded, ACK owed again.
+   * - ``DATA_SBE``, ``DESC_SBE``, ``PTR_SBE``, ``REPLAY_SBE``
+     - Corrected and counted. Traffic is unaffected.
+   * - ``DATA_DBE``
+     - Packet poisoned. Dropped if its header has not left, otherwise
+       nullified.
+   * - ``DESC_DBE``
+     - The packet whose descriptor failed is poisoned like ``DATA_DBE``.
+   * - ``REPLAY_DBE``
+     - The link is retrained without replaying further, and then comes up
+       without resume (sequences restart, the replay buffer is emptied).
+   * - ``PTR_DBE``
+     - The port is fenced. Its queues on that side are flushed and its free
+       list is rebuilt, one cell per cycle. The fence stays until software
+       clears it.
+   * - ``CAM_PARITY``
+     - The faulty entry takes no new packets. At an input, headers that are
+       looked up while the fault stands are refused with a busy NAK. At an
+       output, the allocator grants nothing into that output. The entry's
+       queue drains, then the entry is freed and normal operation resumes.
+       Its Xoff flag is cleared. No flow is reordered.
+   * - ``HOL_TIMEOUT``
+     - A queue head that has been eligible and not granted (input) or not
+       sent (output) for ``HOL_TIMEOUT`` cycles is discarded and counted. A
+       value of 0 turns the timeout off.
+   * - ``ACK_TIMEOUT``
+     - Replay from U.
+   * - ``NAK_RX``
+     - Replay from the NAK's sequence (reported for every accepted NAK).
+   * - ``RETRAIN``
+     - ``phy_retrain_o`` raised.
+   * - ``RETRAIN_FAIL``
+     - Port fenced.
+   * - ``CREDIT``
+     - Packet refused, discarded and NAKed. Only a faulty sender causes it.
+   * - ``BOUND``
+     - A queue count passed its bound. The design never allows it, so this
+       reports a design or RAM fault.
+   * - ``ALLOC_REFUSED``
+     - Allocation not made. Packets go where the lookup sends them.
+   * - ``FENCED_DROP``
+     - A packet for a fenced output was discarded at its queue head.
+
+The CAM parity of every entry is checked on each lookup and by a background
+scrub that visits every entry at least once per 16 cycles.
+
+The traffic counters of the register block count these events:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Counter
+     - Counts
+   * - ``RX_PKTS``
+     - Packets committed by the input queues, with their payload bytes
+   * - ``RX_DISCARDS``
+     - STARTs whose packet was not committed: duplicates, STARTs ahead of E,
+       STARTs dropped while discarding, failed header CRCs and packets
+       refused by the input queues
+   * - ``TX_PKTS``
+     - Packets ended on the link with END or END_NULL, replays included,
+       with their payload bytes
+   * - ``TX_REPLAYS``
+     - Replays started, by NAK or by ACK timeout
+   * - ``IN_DROPS``
+     - Packets discarded at an input queue head: fenced port, head-of-queue
+       timeout, or a bad trailer known before the grant
+   * - ``OUT_DROPS``
+     - Packets discarded by the output queues: known bad or poisoned before
+       the header left, fenced port, head-of-queue timeout
+
+Packets lost to a flush (port reset, pointer error) are not counted.
+
+Reset and fencing
+-----------------
+
+Chip reset
+~~~~~~~~~~
+
+While ``rst_n`` is low every control state is reset. The transmitters send
+IDLE, ``phy_retrain_o`` and ``irq_o`` are low and the register block reads
+its reset values. No APB access may start while ``rst_n`` is low. In the
+first cycle after ``rst_n`` rises:
+
+- An APB access completes normally and sees the reset values.
+- Each port whose ``phy_link_up_i`` is high starts the INIT exchange, and a
+  received INIT is taken and answered.
+- The input buffers may still be building their free lists. A port sends its
+  first CREDIT only once its input buffer is ready, at most 512 cycles after
+  reset, so no packet can arrive before then.
+
+Port soft reset
+~~~~~~~~~~~~~~~
+
+While ``PORT_CTRL.RESET`` of port p is set, the receiver, transmitter, flow
+control and both queue units of port p are held in reset. Port p sends IDLE,
+ignores its receive link and raises no retrain. Its queues, CAMs, markers,
+replay buffer and link state are flushed. The registers, counters included,
+are not changed. The other ports are affected only where they meet port p:
+
+- Transfers already running from input p end with end-of-packet and a bad
+  trailer, so their outputs nullify or drop them.
+- Grants from input p that have not started are cancelled. Their cells leave
+  the output allowance, and at the output each counts as a packet that
+  entered and left its queue at its place in grant order.
+- Transfers already granted into output p are drained from their inputs and
+  discarded.
+- Packets for output p that have not been granted wait at their input queue
+  heads, and the allocator grants nothing to or from port p.
+- Every input clears the Xoff flag of its SAQs whose turn 0 is p.
+
+In the first cycle after ``RESET`` is cleared, port p starts the INIT
+exchange with resume 0, so its partner restarts its sequences too, and the
+allocator may grant to and from port p. A long port reset looks like a dead
+link to the partner, which may retrain and, after ``RETRAIN_LIMIT``
+retrains, fence its own port.
+
+Fencing
+~~~~~~~
+
+While ``PORT_CTRL.FENCE`` of port p is set:
+
+- The receiver of port p refuses every packet (discarded and NAKed without
+  the busy bit), so its partner keeps them, and after repeated replays
+  retrains and fences its own side. Control words are still taken.
+- The allocator grants nothing from input p. Packets in input p's queues are
+  discarded at their queue heads.
+- Packets at any input for output p are discarded at their queue heads, and
+  so are the packets already in output p's queues.
+- Every input clears the Xoff flag of its SAQs whose turn 0 is p.
+
+Transfers that were running when the fence was set complete. Every discard
+is counted and reported as ``FENCED_DROP``. When the fence is cleared,
+normal operation resumes in the next cycle without a link restart.
+
+Simultaneous requests
+---------------------
+
+Where two requests meet on one entry, count or resource in the same cycle,
+the outcome is as follows. The input CAM, the output CAM and the marker table
+are written at the end of the cycle, and every decision in a cycle uses the
+state at its start together with the bypasses named here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests in one cycle
+     - Outcome
+   * - Input lookup hits entry k, and k meets the release conditions
+     - The lookup wins. The packet is committed to k and k stays.
+   * - Input lookup, and allocation of entry j whose prefix the packet
+       matches
+     - The packet goes where the old CAM sends it (queue Q) and is counted
+       in j's tag. Packets looked up from the next cycle go to j.
+   * - Commit into Q, and allocation of j with parent Q
+     - Q counts as not empty, so j starts blocked with the tag including
+       that packet.
+   * - Release of Q, and allocation of j with parent Q
+     - j starts unblocked (Q was empty and unblocked), and Q is released.
+   * - Q becomes unblocked, and allocation of j with parent Q
+     - j uses Q's state at the start of the cycle, so it starts blocked and
+       waits for Q.
+   * - Internal XOFF names entry k, and k meets the release conditions
+     - The XOFF wins. k stays, in Xoff.
+   * - Link XOFF names output entry k, and k meets the release conditions
+     - The XOFF wins. k stays, in Xoff.
+   * - Two allocations in one input (internal XOFF and detection, or two
+       detections)
+     - The internal XOFF first, then the lowest output. The others wait a
+       cycle.
+   * - Output CAM change (allocation, release) and a grant into that output
+     - The grant uses the old CAM and is counted in the new entry's tag.
+       Lookups made before the change are cancelled, so every later grant
+       uses the new CAM.
+   * - Grant into output SAQ k, and k meets the release conditions
+     - The grant wins. k stays.
+   * - Release of entry k, and an allocation that needs a free entry
+     - k is free only from the next cycle, so the allocation cannot take it
+       in the release cycle.
+   * - Link XOFF for prefix P, and a grant into that output of a packet that
+       matches P
+     - The packet enters the queue the old CAM gives and is held at its head
+       by the Xoff.
+   * - Two inputs pass the allowance check for one output queue
+     - Only one is admitted per output per cycle, checked against the count
+       that includes every earlier grant.
+   * - Grant and head-of-queue timeout on one head
+     - The grant wins and the timer restarts.
+   * - Grant of queue q and commit into q
+     - Both apply. A packet committed in the cycle cannot be granted in it.
+   * - Link XOFF and the third refresh tick of the same output entry or
+       overflow entry
+     - The XOFF wins and the age restarts.
+   * - Link XOFF and link XON for one prefix
+     - They cannot meet. Control words arrive one per cycle and are taken in
+       order.
+   * - SAQ leaves internal Xoff with an XOFF still owed
+     - The XOFF is dropped and the XON is owed.
+   * - Input SAQ owes XON while a refresh XOFF is owed
+     - The XOFF is dropped and only the XON is sent.
+   * - ACK and NAK owed
+     - The NAK goes, the ACK is dropped (the NAK acknowledges the same
+       packets).
+   * - A new ACK or NAK reason in the cycle the owed word goes out
+     - The request stays, so one more word is sent within the rate limit.
+   * - CHARGE or START sets R in the cycle a CREDIT goes out
+     - The CREDIT carries L computed before the change. The next CREDIT
+       carries the new L.
+   * - APB write to a counter that is counting
+     - See Port counters in Registers: the written value plus the event.
+   * - Write of 1 to clear and a new event on the same status bit
+     - The event wins and the bit stays set.
+   * - Two error events in one cycle
+     - The lowest source is captured, and both are counted.
+   * - Capture clear and a new error
+     - The new error is captured.
+   * - Fence set by the RAS block and a software write of 0
+     - The fence stays set.
+   * - Port reset and a transfer in progress
+     - See Port soft reset.
+   * - Fence or port reset written, and a grant in the same cycle
+     - Both take effect from the cycle after the APB write. A grant made in
+       the write's cycle stands and is treated as already running.
+   * - NAK and ACK timeout in the same cycle
+     - One replay, from the NAK's sequence.
+
+Registers
+---------
+
+.. include:: registers.rst
