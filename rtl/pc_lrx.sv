@@ -87,6 +87,7 @@ module pc_lrx
   logic is_start;
   logic is_end;
   logic is_null;
+  logic is_charge;
   logic is_pass;
   logic packet_ok;
 
@@ -101,6 +102,7 @@ module pc_lrx
   assign is_start = cw_good && (word_type == CW_START);
   assign is_end = cw_good && (word_type == CW_END);
   assign is_null = cw_good && (word_type == CW_END_NULL);
+  assign is_charge = cw_good && (word_type == CW_CHARGE);
   assign is_pass = cw_good && (word_type inside {CW_ACK, CW_NAK, CW_CREDIT, CW_XOFF,
                                                         CW_XON, CW_INIT, CW_CHARGE});
   assign packet_ok = link.link_up && !cfg.port_fence[PORT];
@@ -129,6 +131,7 @@ module pc_lrx
   logic discard;
   err_e err_code;
 
+  // A packet opens only with the expected sequence, which holds until it closes
   assign seq_delta = word_seq - expected_seq;
   // Only the packet whose header went out last cycle can still be in RX_PAY here
   assign refused   = resp_expect && !(pkt.hdr_resp_valid && pkt.hdr_accept) && (state == RX_PAY);
@@ -245,7 +248,7 @@ module pc_lrx
       end
 
     end else if (is_end || is_null) begin
-      // END AND END_NULL
+      // END AND END_NULL, each carrying the sequence of the packet it ends
       state_next = RX_IDLE;
       unique case (current)
         RX_IDLE: begin
@@ -254,14 +257,19 @@ module pc_lrx
         end
         RX_HDR: begin
           discard = 1'b1;
-          if (is_end) begin
+          if (is_end || seq_delta != '0) begin
             err_code = ERR_FRAMING;
             owe_nak  = 1'b1;
           end
         end
         RX_PAY: begin
           emit_end = 1'b1;
-          if (is_null) begin
+          if (seq_delta != '0) begin
+            err_code = ERR_FRAMING;
+            owe_nak  = 1'b1;
+            end_bad  = 1'b1;
+            discard  = 1'b1;
+          end else if (is_null) begin
             end_bad = 1'b1;
             discard = 1'b1;
           end else if (pkt_count != COUNT_W'(pkt_len)) begin
@@ -281,6 +289,17 @@ module pc_lrx
         end
         default: ;
       endcase
+
+    end else if (is_charge && current inside {RX_HDR, RX_PAY}) begin
+      // CHARGE is sent between packets only, so the END of this one was lost
+      err_code = ERR_FRAMING;
+      owe_nak = 1'b1;
+      discard = 1'b1;
+      state_next = RX_SKIP;
+      if (current == RX_PAY) begin
+        emit_end = 1'b1;
+        end_bad  = 1'b1;
+      end
     end
   end
 

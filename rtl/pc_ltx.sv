@@ -58,6 +58,8 @@ module pc_ltx
   logic [PTR_W-1:0] retire_ptr;
   logic [PTR_W-1:0] pkt_start_ptr;
   logic rp_pending;
+  logic rb_broken;  // a replay word had a double error, nothing starts until the link drops
+  logic rb_dbe_stop;
 
   // CONTROL WORD PRIORITY
   logic [GAP_W-1:0] nak_gap;
@@ -107,7 +109,7 @@ module pc_ltx
   assign rp_busy = (rp_state != RP_OFF) || rp_pending;
   // Replays charge credits too, so the room that pc_outq saw at head select
   // is checked again before START.
-  assign start_new = (tx_state == TX_IDLE) && on_line && slot_free && !rp_busy &&
+  assign start_new = (tx_state == TX_IDLE) && on_line && slot_free && !rp_busy && !rb_broken &&
       pkt.valid && pkt.sop && (cred_t'(pkt.cells) <= link.tx_room);
 
   // While the link is down the packet in progress keeps filling the replay
@@ -202,6 +204,7 @@ module pc_ltx
   logic crc_lookup;
   lseq_t rp_seq;
   logic [CRC32_W-1:0] rp_crc;
+  logic send_start;
 
   assign table_write = end_good;
   assign table_slot  = next_seq[SLOT_W-1:0];
@@ -278,12 +281,13 @@ module pc_ltx
   logic replay_due;
   logic retrain_req;
 
-  assign ack_timeout = on_line && (rp_state == RP_OFF) && !rp_pending && (outstanding != '0) &&
+  // The timer also runs during a replay, which can wait for credits that never come
+  assign ack_timeout = on_line && !rp_pending && !rb_broken && (outstanding != '0) &&
       (ack_timer >= cfg.ack_timeout);
   assign replay_due = (nak_apply && (ack_seq_q != next_seq || tx_state != TX_IDLE)) ||
       ack_timeout || (link.resume && outstanding != '0);
   assign rp_start = (rp_state == RP_OFF) && rp_pending && on_line && (tx_state == TX_IDLE) &&
-      (outstanding != '0) && !ack_valid_q;
+      (outstanding != '0) && !ack_valid_q && !rb_broken;
 
   always_ff @(posedge clk) begin
     if (srst || link.seq_restart) begin
@@ -296,8 +300,7 @@ module pc_ltx
       else if (rp_start || (rp_state == RP_OFF && tx_state == TX_IDLE && outstanding == '0))
         rp_pending <= 1'b0;
 
-      if (progress || !on_line || rp_state != RP_OFF || rp_pending || outstanding == '0 ||
-          ack_timeout) begin
+      if (progress || !on_line || rp_start || rp_pending || outstanding == '0 || ack_timeout) begin
         ack_timer <= '0;
       end else begin
         ack_timer <= ack_timer + TIMER_W'(1);
@@ -307,9 +310,18 @@ module pc_ltx
       else if (rp_start && attempts != '1) attempts <= attempts + ATTEMPT_W'(1);
 
       if (!on_line) retrain_req <= 1'b0;
+      else if (rb_dbe_stop) retrain_req <= 1'b1;
       else if (rp_start && cfg.retrain_limit != '0 && attempts + ATTEMPT_W'(1) >= cfg.retrain_limit)
         retrain_req <= 1'b1;
     end
+  end
+
+  // A double error stops the replay when the word reaches the head, so the packets ahead of
+  // it still go out. The link is retrained and must then restart its sequences, because the
+  // packet cannot be sent again.
+  always_ff @(posedge clk) begin
+    if (srst || !on_line) rb_broken <= 1'b0;
+    else if (rb_dbe_stop) rb_broken <= 1'b1;
   end
 
   assign link.retrain_req = retrain_req;
@@ -330,21 +342,25 @@ module pc_ltx
   logic [CHECK_W-1:0] rb_err_syndrome;
   plen_t rp_hdr_len;
   logic rp_hdr_bad;
+  pkt_cells_t rp_cells;
   logic rp_slot;
 
   assign rp_hdr_len = rb_head_data[ROUTE_W+:PLEN_W];
-  assign rp_hdr_bad = rb_head_dbe || rp_hdr_len == '0 || rp_hdr_len > PLEN_W'(MAX_PLEN);
+  assign rp_hdr_bad = rp_hdr_len == '0 || rp_hdr_len > PLEN_W'(MAX_PLEN);
+  assign rb_dbe_stop = rb_head_valid && rb_head_dbe && (rp_state inside {RP_START, RP_HDR, RP_PAY});
   assign rp_slot = on_line && slot_free;
   assign rb_rd_valid = (rp_state != RP_OFF) && (rp_issue_ptr != wr_ptr) && rb_rd_ready;
 
   // A header that cannot be trusted ends the replay, and the ACK timeout retries it
-  assign rp_abort = (rp_state != RP_OFF) &&
-      (!on_line || (rp_state == RP_START && rp_slot && rb_head_valid && rp_hdr_bad));
-  assign rp_send_start = (rp_state == RP_START) && rp_slot && rb_head_valid && !rp_hdr_bad;
+  assign rp_abort = (rp_state != RP_OFF) && (!on_line || rb_dbe_stop ||
+      (rp_state == RP_START && rp_slot && rb_head_valid && rp_hdr_bad));
+  assign rp_cells = cells_of(rp_hdr_len);
+  assign rp_send_start = (rp_state == RP_START) && rp_slot && rb_head_valid && !rb_head_dbe &&
+      !rp_hdr_bad && !rp_pending && (cred_t'(rp_cells) <= link.tx_room);
   assign rp_send_end = (rp_state == RP_END) && rp_slot;
   assign rp_last = (rp_seq + LSEQ_W'(1) == next_seq);
   assign crc_lookup = rp_send_start;
-  assign rb_pop = rp_slot && rb_head_valid && (rp_state inside {RP_HDR, RP_PAY});
+  assign rb_pop = rp_slot && rb_head_valid && !rb_head_dbe && (rp_state inside {RP_HDR, RP_PAY});
 
   always_ff @(posedge clk) begin
     if (srst || link.seq_restart || rp_abort) begin
@@ -353,10 +369,12 @@ module pc_ltx
       unique case (rp_state)
         RP_OFF: if (rp_start) rp_state <= RP_CHARGE;
         RP_CHARGE: if (rp_slot) rp_state <= RP_START;
-        RP_START: if (rp_send_start) rp_state <= RP_HDR;
+        RP_START:
+        if (rp_pending) rp_state <= RP_OFF;
+        else if (rp_send_start) rp_state <= RP_HDR;
         RP_HDR: if (rb_pop) rp_state <= RP_PAY;
         RP_PAY: if (rb_pop && rp_left == PLEN_W'(1)) rp_state <= RP_END;
-        RP_END: if (rp_send_end) rp_state <= rp_last ? RP_OFF : RP_START;
+        RP_END: if (rp_send_end) rp_state <= (rp_last || rp_pending) ? RP_OFF : RP_START;
         default: rp_state <= RP_OFF;
       endcase
     end
@@ -396,16 +414,36 @@ module pc_ltx
       .err_syndrome(rb_err_syndrome)
   );
 
+  // CHARGE WHILE SHORT OF CREDITS
+  // The cells of the next new packet are not visible here, so a wait is assumed whenever the
+  // room is below the largest packet. CHARGE is harmless then, because it never moves the
+  // receiver's count past what it will see in the next START.
+  logic [TIMER_W-1:0] charge_timer;
+  logic credit_wait;
+  logic charge_tick;
+  logic send_charge;
+
+  assign credit_wait = on_line && (tx_state == TX_IDLE) && !rb_broken &&
+      ((rp_state == RP_START && rb_head_valid && cred_t'(rp_cells) > link.tx_room) ||
+       (!rp_busy && link.tx_room < CRED_W'(MAX_PKT_CELLS)));
+  assign charge_tick = cfg.refresh_cycles != '0 && charge_timer >= cfg.refresh_cycles;
+  assign send_charge = rp_slot && (tx_state == TX_IDLE) && !send_start &&
+      ((rp_state == RP_CHARGE) || (charge_tick && credit_wait));
+
+  always_ff @(posedge clk) begin
+    if (srst || !credit_wait || send_charge) charge_timer <= '0;
+    else if (!charge_tick) charge_timer <= charge_timer + TIMER_W'(1);
+  end
+
   // OUTPUT WORD
   logic out_data;
   logic [WORD_W-1:0] out_word;
   cw_type_e out_type;
   logic [CW_BODY_W-1:0] out_body;
-  logic send_start;
   pkt_cells_t start_cells;
 
   assign send_start  = start_new || rp_send_start;
-  assign start_cells = rp_send_start ? cells_of(rp_hdr_len) : pkt.cells;
+  assign start_cells = rp_send_start ? rp_cells : pkt.cells;
 
   always_comb begin
     out_data = 1'b0;
@@ -436,8 +474,9 @@ module pc_ltx
       out_data = 1'b1;
     end else if (end_go) begin
       out_type = pkt_bad ? CW_END_NULL : CW_END;
+      out_body[BODY_SEQ_LSB+:LSEQ_W] = next_seq;
       if (!pkt_bad) out_body[BODY_CRC32_LSB+:CRC32_W] = pkt_crc;
-    end else if (rp_state == RP_CHARGE) begin
+    end else if (send_charge) begin
       out_type = CW_CHARGE;
       out_body[BODY_CHARGE_LSB+:CRED_W] = link.tx_charge;
     end else if (rb_pop) begin
@@ -445,6 +484,7 @@ module pc_ltx
       out_word = rb_head_data;
     end else if (rp_send_end) begin
       out_type = CW_END;
+      out_body[BODY_SEQ_LSB+:LSEQ_W] = rp_seq;
       out_body[BODY_CRC32_LSB+:CRC32_W] = rp_crc;
     end
   end

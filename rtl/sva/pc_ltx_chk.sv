@@ -8,6 +8,8 @@ module pc_ltx_chk
     input logic srst,
     input logic start_new,
     input pkt_cells_t cells,
+    input logic replay_start,
+    input pkt_cells_t replay_cells,
     input plen_t start_len,
     input cred_t tx_room,
     input logic [PTR_W-1:0] room_words,
@@ -34,6 +36,8 @@ module pc_ltx_chk
   // ROOM AT PACKET START
   a_room_cells :
   assert property (start_new |-> CRED_W'(cells) <= tx_room);
+  a_room_replay :
+  assert property (replay_start |-> CRED_W'(replay_cells) <= tx_room);
   a_room_words :
   assert property (start_new |-> PTR_W'(start_len) + PTR_W'(1) <= room_words);
 
@@ -68,6 +72,8 @@ bind pc_ltx pc_ltx_chk u_pc_ltx_chk (
     .srst(srst),
     .start_new(start_new),
     .cells(pkt.cells),
+    .replay_start(rp_send_start),
+    .replay_cells(rp_cells),
     .start_len(pkt.data[ROUTE_W+:PLEN_W]),
     .tx_room(link.tx_room),
     .room_words(pkt.room_words),
@@ -85,7 +91,7 @@ bind pc_ltx pc_ltx_chk u_pc_ltx_chk (
       rp_send_start,
       take && on_line && tx_state != TX_DRAIN,
       end_go && on_line,
-      rp_state == RP_CHARGE && rp_slot,
+      send_charge,
       rb_pop,
       rp_send_end
     }),

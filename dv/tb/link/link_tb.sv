@@ -16,6 +16,7 @@ module link_tb;
   int   seed;
   int   trace_from;
   int   trace_to;
+  bit   directed_only;
   int   passed;
   int   failed;
 
@@ -48,7 +49,55 @@ module link_tb;
   int gap_pct;
   int packets_left[2];
   int xoff_den;
+  int fixed_len;  // payload length of every packet, 0 random
   bit strict;  // no errors, NAKs or replays expected
+
+  // DIRECTED CHANNEL FAULTS, indexed by the receiving side
+  bit blackout[2];  // every word dropped
+  bit lift_on_retrain;  // the blackout ends when a retrain is requested
+  int drop_start_seq[2] = '{-1, -1};
+  int drop_start_left[2];
+  int drop_ack_seq[2] = '{-1, -1};
+  int drop_ack_left[2];
+  int burst_from_seq[2] = '{-1, -1};  // every word after this START is dropped ...
+  int burst_to_seq[2];  // ... up to and including this START
+  bit bursting[2];
+  int dropped_words[2];
+
+  function automatic bit channel_keep(int s, logic ctrl, logic [63:0] data);
+    logic [3:0] word_type;
+    int seq;
+    word_type = data[47:44];
+    seq = int'(data[43:36]);
+    if (blackout[s]) return 1'b0;
+    if (bursting[s]) begin
+      if (ctrl && word_type == CW_START && seq == burst_to_seq[s]) bursting[s] = 1'b0;
+      return 1'b0;
+    end
+    if (ctrl && word_type == CW_START && seq == burst_from_seq[s]) begin
+      bursting[s] = 1'b1;
+      burst_from_seq[s] = -1;
+      return 1'b1;
+    end
+    if (ctrl && word_type == CW_START && seq == drop_start_seq[s] && drop_start_left[s] > 0) begin
+      drop_start_left[s]--;
+      return 1'b0;
+    end
+    if (ctrl && word_type == CW_ACK && seq == drop_ack_seq[s] && drop_ack_left[s] > 0) begin
+      drop_ack_left[s]--;
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic clear_faults();
+    blackout = '{1'b0, 1'b0};
+    lift_on_retrain = 1'b0;
+    drop_start_seq = '{-1, -1};
+    drop_ack_seq = '{-1, -1};
+    burst_from_seq = '{-1, -1};
+    bursting = '{1'b0, 1'b0};
+  endtask
 
   // LINK STATE, driven by the link process
   logic link_up_v[2];
@@ -60,6 +109,7 @@ module link_tb;
   int reset_side = -1;  // port held in soft reset during the next bounce
   bit model_rst[2];
   int retrains;
+  bit replay_dbe_pending[2];
 
   // SCOREBOARD, indexed by the sending side
   packet sent_q[2][$];
@@ -76,6 +126,9 @@ module link_tb;
   int end_words[2];
   int tx_pkt_count[2];
   int replays[2];
+  int charge_words[2];
+  int sbe_addr[2][$];
+  int dbe_addr[2][$];
   int err_count[2][2][32];  // side, unit (0 lrx, 1 ltx), code
   logic [43:0] fc_expect[2][$];  // XOFF and XON that entered the channel towards this side
   int fc_lost[2];
@@ -83,6 +136,7 @@ module link_tb;
   int occupancy[2];
   bit outq_idle[2];
   int room_words[2];
+  int room_cells[2];
   int header_taken[2];
   int header_latency[2];
   int min_header_latency[2] = '{1000, 1000};
@@ -205,6 +259,10 @@ module link_tb;
         for (int f = 0; f < flips; f++) word[$urandom_range(WORD_W, 0)] ^= 1'b1;
       end
       if (drop_den != 0 && $urandom_range(drop_den - 1, 0) == 0) keep = 1'b0;
+      if (up && !channel_keep(s, tx_ctrl[OTHER], tx_data[OTHER])) begin
+        keep = 1'b0;
+        dropped_words[s]++;
+      end
       for (int i = LATENCY - 1; i > 0; i--) begin
         line_data[i]  <= line_data[i-1];
         line_ctrl[i]  <= line_ctrl[i-1];
@@ -219,6 +277,7 @@ module link_tb;
     assign rx_ctrl[s] = line_ctrl[LATENCY-1];
     assign rx_valid[s] = line_valid[LATENCY-1] === 1'b1;
     assign room_words[s] = int'(txp[s].room_words);
+    assign room_cells[s] = int'(fcl[s].tx_room);
 
     // FLOW CONTROL MODEL
     cred_t charge;
@@ -276,7 +335,28 @@ module link_tb;
           limit = lc[s].cw_body[15:0];
 
         // Receive side count and the limit it advertises
-        if (lc[s].start_valid) rx_count = lc[s].start_charge + cred_t'(lc[s].start_cells);
+        // Received count from accepted STARTs and from CHARGE, forward only
+        if (lc[s].start_valid) begin
+          if (ahead(rx_count, lc[s].start_charge))
+            fail($sformatf(
+                 "side %0d: START charge %0d behind the received count %0d",
+                 s,
+                 lc[s].start_charge,
+                 rx_count
+                 ));
+          rx_count = lc[s].start_charge + cred_t'(lc[s].start_cells);
+        end
+        if (lc[s].cw_valid && lc[s].cw_type == CW_CHARGE && ahead(lc[s].cw_body[35:20], rx_count))
+          rx_count = lc[s].cw_body[35:20];
+
+        // Every START, first or replayed, needs credits for its cells
+        if (fcl[s].charge_valid && cred_t'(fcl[s].charge_cells) > fcl[s].tx_room)
+          fail($sformatf(
+               "side %0d: START of %0d cells with a room of %0d",
+               s,
+               fcl[s].charge_cells,
+               fcl[s].tx_room
+               ));
         avail = RX_BUF_CELLS - occupancy[s];
         if (avail < 0) avail = 0;
         new_limit = rx_count + cred_t'((avail < WINDOW) ? avail : WINDOW);
@@ -385,6 +465,7 @@ module link_tb;
           int len;
           len = $urandom_range(MAX_PLEN, 1);
           if ($urandom_range(3, 0) == 0) len = $urandom_range(2, 1);
+          if (fixed_len > 0) len = fixed_len;
           current = new(next_id[s], len, $urandom_range(99, 0) < bad_pct);
           next_id[s]++;
           packets_left[s]--;
@@ -580,6 +661,7 @@ module link_tb;
     bit charge_due;
     cred_t charge_expect;
     bit in_reset;
+    int open_seq;
 
     always @(posedge clk) begin
       if (!rst_n) begin
@@ -602,7 +684,18 @@ module link_tb;
             if (cycle - last_nak < CTRL_MIN_GAP) fail($sformatf("side %0d: NAKs too close", s));
             last_nak = cycle;
           end
-          if (word_type inside {CW_END, CW_END_NULL}) end_words[s]++;
+          if (word_type == CW_START) open_seq = int'(tx_data[s][43:36]);
+          if (word_type == CW_CHARGE) charge_words[s]++;
+          if (word_type inside {CW_END, CW_END_NULL}) begin
+            end_words[s]++;
+            if (int'(tx_data[s][43:36]) != open_seq)
+              fail($sformatf(
+                   "side %0d: END carries sequence %0d, its START %0d",
+                   s,
+                   tx_data[s][43:36],
+                   open_seq
+                   ));
+          end
         end
 
         if (trace_from > 0 && cycle >= trace_from && cycle <= trace_to) begin
@@ -648,6 +741,12 @@ module link_tb;
         if (st[s].tx_replay) replays[s]++;
         if (err_rx[s].ev.valid) err_count[s][0][err_rx[s].ev.code]++;
         if (err_tx[s].ev.valid) err_count[s][1][err_tx[s].ev.code]++;
+        if (err_tx[s].ev.valid && err_tx[s].ev.code == ERR_REPLAY_SBE)
+          sbe_addr[s].push_back(int'(err_tx[s].ev.addr));
+        if (err_tx[s].ev.valid && err_tx[s].ev.code == ERR_REPLAY_DBE) begin
+          dbe_addr[s].push_back(int'(err_tx[s].ev.addr));
+          replay_dbe_pending[s] = 1'b1;
+        end
       end
     end
   end
@@ -664,7 +763,15 @@ module link_tb;
       if (rst_n && (bounce_req || (link_up_v[0] && (fcl[0].retrain_req || fcl[1].retrain_req)))) begin
         bit restart;
         restart = bounce_req && bounce_restart;
-        if (!bounce_req) retrains++;
+        if (!bounce_req) begin
+          retrains++;
+          if (lift_on_retrain) blackout = '{1'b0, 1'b0};
+          // After a double error in a replay buffer the link comes up without resume
+          if (replay_dbe_pending[0] || replay_dbe_pending[1]) restart = 1'b1;
+          if (err_tx[0].ev.valid && err_tx[0].ev.code == ERR_REPLAY_DBE) restart = 1'b1;
+          if (err_tx[1].ev.valid && err_tx[1].ev.code == ERR_REPLAY_DBE) restart = 1'b1;
+        end
+        replay_dbe_pending = '{1'b0, 1'b0};
         bouncing = 1'b1;
         link_up_v <= '{1'b0, 1'b0};
 
@@ -734,10 +841,15 @@ module link_tb;
       end
       check(total_errors() == errors_before, $sformatf("%s: error events in a clean run", name));
     end
+    report(name);
+  endtask
+
+  task automatic report(string name);
     $display(
-        "%-10s cycle %7d delivered %0d/%0d, bad %0d/%0d, lost %0d/%0d, NAK %0d/%0d, replays %0d/%0d, refused %0d/%0d, retrains %0d",
+        "%-10s cycle %7d delivered %0d/%0d, bad %0d/%0d, lost %0d/%0d, NAK %0d/%0d, replays %0d/%0d, refused %0d/%0d, retrains %0d, failed %0d",
         name, cycle, delivered[0], delivered[1], bad_seen[0], bad_seen[1], lost[0], lost[1],
-        nak_words[0], nak_words[1], replays[0], replays[1], refused[0], refused[1], retrains);
+        nak_words[0], nak_words[1], replays[0], replays[1], refused[0], refused[1], retrains,
+        failed);
   endtask
 
   function automatic int total_errors();
@@ -753,6 +865,232 @@ module link_tb;
     bounce_req = 1'b1;
     @(posedge clk);
     while (bounce_req || bouncing) @(posedge clk);
+  endtask
+
+  // DIRECTED TESTS
+  // Traffic flows from side A only, and every test starts from a sequence restart, so the
+  // packet with index i carries link sequence i and replay words from address 0.
+  task automatic directed_start();
+    corrupt_den = 0;
+    drop_den = 0;
+    refuse_pct = 0;
+    bad_pct = 0;
+    gap_pct = 0;
+    xoff_den = 0;
+    fixed_len = 0;
+    strict = 1'b0;
+    clear_faults();
+    bounce(1'b1);
+    repeat (100) @(posedge clk);
+  endtask
+
+  task automatic wait_taken(int side, int count, int limit_cycles);
+    int start;
+    start = cycle;
+    while (sent_q[side].size() < count && cycle - start < limit_cycles) @(posedge clk);
+    while (!outq_idle[side] && cycle - start < limit_cycles) @(posedge clk);
+  endtask
+
+  task automatic wait_room(int side, int limit_cycles, string name);
+    int start;
+    start = cycle;
+    while (room_cells[side] != WINDOW && cycle - start < limit_cycles) @(posedge clk);
+    check(room_cells[side] == WINDOW, $sformatf(
+          "%s: side %0d room %0d cells at rest, window %0d", name, side, room_cells[side], WINDOW));
+  endtask
+
+  // Words lost from the header of packet 2 to the START of packet 5
+  task automatic test_end_sequence();
+    int framing_before;
+    int lost_before;
+    directed_start();
+    fixed_len = 2;
+    framing_before = err_count[1][0][ERR_FRAMING];
+    lost_before = lost[0];
+    burst_from_seq[1] = 2;
+    burst_to_seq[1] = 5;
+    packets_left[0] = 10;
+    wait_drain("end seq", 20_000);
+    check(burst_from_seq[1] < 0 && !bursting[1], "end seq: burst was not applied");
+    check(err_count[1][0][ERR_FRAMING] > framing_before,
+          "end seq: END of packet 5 inside packet 2 was not a framing error");
+    check(lost[0] == lost_before, "end seq: packets lost");
+  endtask
+
+  // The START of packet 2 is dropped, and so is the START of its replay
+  task automatic test_charge_writeoff();
+    int replay_before;
+    int charge_before;
+    int lost_before;
+    directed_start();
+    fixed_len = 32;
+    replay_before = replays[0];
+    charge_before = charge_words[0];
+    lost_before = lost[0];
+    drop_start_seq[1] = 2;
+    drop_start_left[1] = 2;
+    packets_left[0] = 8;
+    wait_drain("charge", 30_000);
+    check(drop_start_left[1] == 0, "charge: the replayed START was never sent");
+    check(replays[0] - replay_before >= 2, $sformatf(
+          "charge: %0d replays, expected two at least", replays[0] - replay_before));
+    check(charge_words[0] > charge_before, "charge: no CHARGE word sent");
+    check(lost[0] == lost_before, "charge: packets lost");
+    wait_room(0, 1000, "charge");
+  endtask
+
+  // The ACK of the last packet of a burst is dropped
+  task automatic test_lost_ack();
+    int replay_before;
+    int timeout_before;
+    int dup_before;
+    int retrain_before;
+    directed_start();
+    fixed_len = 32;
+    packets_left[0] = 2;
+    wait_drain("lost ack 1", 5000);
+    replay_before = replays[0];
+    timeout_before = err_count[0][1][ERR_ACK_TIMEOUT];
+    dup_before = err_count[1][0][ERR_SEQ_DUP];
+    retrain_before = retrains;
+    drop_ack_seq[0] = 3;
+    drop_ack_left[0] = 1;
+    packets_left[0] = 1;
+    wait_drain("lost ack 2", 5000);
+    repeat (2000) @(posedge clk);
+    check(drop_ack_left[0] == 0, "lost ack: the ACK was never sent");
+    check(replays[0] - replay_before == 1, $sformatf(
+          "lost ack: %0d replays, expected one", replays[0] - replay_before));
+    check(err_count[0][1][ERR_ACK_TIMEOUT] - timeout_before == 1, "lost ack: no single timeout");
+    check(err_count[1][0][ERR_SEQ_DUP] - dup_before == 1, "lost ack: duplicate not reported once");
+    check(retrains == retrain_before, "lost ack: retrain");
+    packets_left[0] = 1;
+    wait_drain("lost ack 3", 5000);
+    wait_room(0, 1000, "lost ack");
+  endtask
+
+  // Both directions drop every word until a retrain is requested
+  task automatic test_retrain();
+    int replay_before;
+    int retrain_before;
+    int lost_before;
+    int start;
+    directed_start();
+    packets_left[0] = 6;
+    wait_taken(0, 2, 2000);
+    replay_before = replays[0];
+    retrain_before = retrains;
+    lost_before = lost[0];
+    lift_on_retrain = 1'b1;
+    blackout = '{1'b1, 1'b1};
+    start = cycle;
+    while (retrains == retrain_before && cycle - start < 20_000) @(posedge clk);
+    check(retrains == retrain_before + 1, "retrain: no retrain request during the blackout");
+    repeat (2) @(posedge clk);
+    check(replays[0] - replay_before == int'(cfg.retrain_limit), $sformatf(
+          "retrain: requested after %0d replays, limit %0d",
+          replays[0] - replay_before,
+          cfg.retrain_limit
+          ));
+    wait_drain("retrain", 20_000);
+    check(retrains == retrain_before + 1, "retrain: more than one retrain");
+    check(lost[0] == lost_before, "retrain: packets lost across a retrain with resume");
+  endtask
+
+  // Three packets of eight words at 0, 9 and 18 are sent into a dead channel, bits of the
+  // stored copies are flipped and the ACK timeout replays them
+  task automatic test_replay_ecc(bit double_error);
+    int sbe_before;
+    int dbe_before;
+    int retrain_before;
+    int lost_before;
+    int delivered_before;
+    int replay_before;
+    int pay_crc_before;
+    int start;
+    int flipped[3] = '{3, 9, 20};
+    string name;
+    name = double_error ? "replay DBE" : "replay SBE";
+    directed_start();
+    fixed_len = 8;
+    sbe_before = sbe_addr[0].size();
+    dbe_before = dbe_addr[0].size();
+    retrain_before = retrains;
+    lost_before = lost[0];
+    delivered_before = delivered[0];
+    blackout[1] = 1'b1;
+    packets_left[0] = 3;
+    wait_taken(0, 3, 2000);
+    repeat (10) @(posedge clk);
+    if (double_error) begin
+      check(u_ltx_a.u_rbuf.u_ram.pc_ram_flip(11, 4) == 0, "flip refused");
+      check(u_ltx_a.u_rbuf.u_ram.pc_ram_flip(11, 40) == 0, "flip refused");
+    end else begin
+      // a payload bit, a header bit and a check bit
+      check(u_ltx_a.u_rbuf.u_ram.pc_ram_flip(flipped[0], 10) == 0, "flip refused");
+      check(u_ltx_a.u_rbuf.u_ram.pc_ram_flip(flipped[1], 5) == 0, "flip refused");
+      check(u_ltx_a.u_rbuf.u_ram.pc_ram_flip(flipped[2], 70) == 0, "flip refused");
+    end
+    blackout[1] = 1'b0;
+
+    if (!double_error) begin
+      wait_drain(name, 5000);
+      check(lost[0] == lost_before, "replay SBE: packets lost");
+      check(dbe_addr[0].size() == dbe_before, "replay SBE: double error reported");
+      foreach (sbe_addr[0][i])
+      if (i >= sbe_before && !(sbe_addr[0][i] inside {flipped}))
+        fail($sformatf("replay SBE: error reported at %0d", sbe_addr[0][i]));
+      foreach (flipped[a]) begin
+        bit seen;
+        seen = 1'b0;
+        foreach (sbe_addr[0][i]) if (i >= sbe_before && sbe_addr[0][i] == flipped[a]) seen = 1'b1;
+        check(seen, $sformatf("replay SBE: no error reported at %0d", flipped[a]));
+      end
+    end else begin
+      start = cycle;
+      while (dbe_addr[0].size() == dbe_before && cycle - start < 5000) @(posedge clk);
+      check(dbe_addr[0].size() > dbe_before && dbe_addr[0][$] == 11,
+            "replay DBE: not reported at 11");
+      replay_before = replays[0];
+      pay_crc_before = err_count[1][0][ERR_PAY_CRC];
+      start = cycle;
+      while (retrains == retrain_before && cycle - start < 5000) @(posedge clk);
+      check(retrains == retrain_before + 1, "replay DBE: no retrain request");
+      check(cycle - start < 100, $sformatf(
+            "replay DBE: retrain requested %0d cycles after the error", cycle - start));
+      repeat (2) @(posedge clk);
+      check(replays[0] == replay_before, "replay DBE: replayed again before the retrain");
+      check(err_count[1][0][ERR_PAY_CRC] == pay_crc_before,
+            "replay DBE: the corrupted word went out (payload CRC error at the receiver)");
+
+      // The link restarted without resume and carries traffic
+      packets_left[0] = 4;
+      wait_drain(name, 10_000);
+      // The first packet was replayed whole, but the retrain can still catch its words on the
+      // line, so it may be lost as well
+      check(lost[0] - lost_before inside {2, 3}, $sformatf(
+            "replay DBE: %0d packets lost, expected two or three", lost[0] - lost_before));
+      check(delivered[0] - delivered_before + lost[0] - lost_before == 7, $sformatf(
+            "replay DBE: %0d delivered and %0d lost of seven",
+            delivered[0] - delivered_before,
+            lost[0] - lost_before
+            ));
+    end
+  endtask
+
+  task automatic run_directed();
+    test_end_sequence();
+    report("end seq");
+    test_charge_writeoff();
+    report("charge");
+    test_lost_ack();
+    report("lost ack");
+    test_retrain();
+    report("retrain");
+    test_replay_ecc(1'b0);
+    report("replay SBE");
+    test_replay_ecc(1'b1);
+    report("replay DBE");
   endtask
 
   // CRC PACKAGE CHECK VALUES
@@ -792,6 +1130,7 @@ module link_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = 0;
     if (!$value$plusargs("trace_to=%d", trace_to)) trace_to = 0;
+    directed_only = $test$plusargs("directed");
     void'($urandom(seed));
     $display("link_tb seed %0d", seed);
     rst_n = 1'b0;
@@ -812,60 +1151,65 @@ module link_tb;
     repeat (5) @(posedge clk);
     bounce(1'b1);
 
-    // Clean traffic through more than one sequence wrap
-    run_phase("clean", 700, 200_000);
-    check(fc_lost[0] == 0 && fc_lost[1] == 0, "XOFF/XON words lost on a clean link");
-    check(fc_seen[0] > 0 && fc_seen[1] > 0, "no XOFF/XON words seen");
-    check(min_header_latency[0] == 2 && min_header_latency[1] == 2, $sformatf(
-          "transmit latency from an offered header to its word on the link %0d/%0d",
-          min_header_latency[0],
-          min_header_latency[1]
-          ));
-    check(delivered[0] > 512 && delivered[1] > 512, "sequence did not wrap twice");
+    if (!directed_only) begin
+      // Clean traffic through more than one sequence wrap
+      run_phase("clean", 700, 200_000);
+      check(fc_lost[0] == 0 && fc_lost[1] == 0, "XOFF/XON words lost on a clean link");
+      check(fc_seen[0] > 0 && fc_seen[1] > 0, "no XOFF/XON words seen");
+      check(min_header_latency[0] == 2 && min_header_latency[1] == 2, $sformatf(
+            "transmit latency from an offered header to its word on the link %0d/%0d",
+            min_header_latency[0],
+            min_header_latency[1]
+            ));
+      check(delivered[0] > 512 && delivered[1] > 512, "sequence did not wrap twice");
 
-    // Refused headers, NAK and replay without channel errors
-    strict = 1'b0;
-    refuse_pct = 5;
-    run_phase("refuse", 400, 200_000);
-    check(refused[0] > 0 && refused[1] > 0, "no header was refused");
-    check(replays[0] > 0 && replays[1] > 0, "refusals caused no replay");
-    refuse_pct = 0;
+      // Refused headers, NAK and replay without channel errors
+      strict = 1'b0;
+      refuse_pct = 5;
+      run_phase("refuse", 400, 200_000);
+      check(refused[0] > 0 && refused[1] > 0, "no header was refused");
+      check(replays[0] > 0 && replays[1] > 0, "refusals caused no replay");
+      refuse_pct = 0;
 
-    // Corrupted and dropped words in both directions
-    corrupt_den = 400;
-    drop_den = 1000;
-    run_phase("errors", 1500, 1_000_000);
-    check(nak_words[0] > 0 && nak_words[1] > 0, "channel errors caused no NAK");
-    check(err_count[1][0][ERR_HDR_CRC] + err_count[0][0][ERR_HDR_CRC] > 0, "no header CRC error");
-    check(err_count[1][0][ERR_PAY_CRC] + err_count[0][0][ERR_PAY_CRC] > 0, "no payload CRC error");
-    check(err_count[1][0][ERR_CW_CRC] + err_count[0][0][ERR_CW_CRC] > 0, "no control CRC error");
-    check(err_count[1][0][ERR_FRAMING] + err_count[0][0][ERR_FRAMING] > 0, "no framing error");
-    corrupt_den = 0;
-    drop_den = 0;
+      // Corrupted and dropped words in both directions
+      corrupt_den = 400;
+      drop_den = 1000;
+      run_phase("errors", 1500, 1_000_000);
+      check(nak_words[0] > 0 && nak_words[1] > 0, "channel errors caused no NAK");
+      check(err_count[1][0][ERR_HDR_CRC] + err_count[0][0][ERR_HDR_CRC] > 0, "no header CRC error");
+      check(err_count[1][0][ERR_PAY_CRC] + err_count[0][0][ERR_PAY_CRC] > 0,
+            "no payload CRC error");
+      check(err_count[1][0][ERR_CW_CRC] + err_count[0][0][ERR_CW_CRC] > 0, "no control CRC error");
+      check(err_count[1][0][ERR_FRAMING] + err_count[0][0][ERR_FRAMING] > 0, "no framing error");
+      corrupt_den = 0;
+      drop_den = 0;
 
-    // Retrain with resume in mid-traffic, nothing lost
-    for (int d = 0; d < 2; d++) packets_left[d] = 300;
-    repeat (3000) @(posedge clk);
-    bounce(1'b0);
-    run_phase("resume", 0, 200_000);
-    check(lost[0] == 0 && lost[1] == 0, "packets lost without a sequence restart");
-
-    // Sequence restart in mid-traffic, loss allowed but no duplicate
-    for (int d = 0; d < 2; d++) packets_left[d] = 300;
-    repeat (3000) @(posedge clk);
-    bounce(1'b1);
-    run_phase("restart", 200, 200_000);
-    check(lost[0] + lost[1] > 0, "sequence restart lost nothing, so it was not exercised");
-
-    // Port soft reset of each side in mid-traffic
-    for (int side = 0; side < 2; side++) begin
+      // Retrain with resume in mid-traffic, nothing lost
       for (int d = 0; d < 2; d++) packets_left[d] = 300;
       repeat (3000) @(posedge clk);
-      reset_side = side;
+      bounce(1'b0);
+      run_phase("resume", 0, 200_000);
+      check(lost[0] == 0 && lost[1] == 0, "packets lost without a sequence restart");
+
+      // Sequence restart in mid-traffic, loss allowed but no duplicate
+      for (int d = 0; d < 2; d++) packets_left[d] = 300;
+      repeat (3000) @(posedge clk);
       bounce(1'b1);
-      run_phase(side == 0 ? "reset A" : "reset B", 200, 200_000);
+      run_phase("restart", 200, 200_000);
+      check(lost[0] + lost[1] > 0, "sequence restart lost nothing, so it was not exercised");
+
+      // Port soft reset of each side in mid-traffic
+      for (int side = 0; side < 2; side++) begin
+        for (int d = 0; d < 2; d++) packets_left[d] = 300;
+        repeat (3000) @(posedge clk);
+        reset_side = side;
+        bounce(1'b1);
+        run_phase(side == 0 ? "reset A" : "reset B", 200, 200_000);
+      end
+      check(lost[0] + lost[1] > 0, "sequence restart lost nothing, so it was not exercised");
     end
-    check(lost[0] + lost[1] > 0, "sequence restart lost nothing, so it was not exercised");
+
+    run_directed();
 
     $display("errors A lrx: cw_crc %0d hdr_crc %0d pay_crc %0d framing %0d gap %0d dup %0d",
              err_count[0][0][ERR_CW_CRC], err_count[0][0][ERR_HDR_CRC],
