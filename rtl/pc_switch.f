@@ -21,16 +21,23 @@ rtl/pc_secded_enc.sv
 rtl/pc_secded_dec.sv
 rtl/pc_ram_2p.sv
 rtl/pc_cam.sv
+rtl/pc_cbuf_free.sv
+rtl/pc_cbuf_queue.sv
+rtl/pc_cbuf_read.sv
 rtl/pc_cbuf.sv
 rtl/pc_lrx.sv
 rtl/pc_ltx_rbuf.sv
 rtl/pc_ltx.sv
 rtl/pc_fc.sv
+rtl/pc_inq_rx.sv
+rtl/pc_inq_xfer.sv
 rtl/pc_inq.sv
 rtl/pc_outq_flags.sv
 rtl/pc_outq_iso.sv
 rtl/pc_outq_notify.sv
 rtl/pc_outq.sv
+rtl/pc_alloc_input.sv
+rtl/pc_alloc_output.sv
 rtl/pc_alloc.sv
 rtl/pc_xbar.sv
 rtl/pc_notify.sv

@@ -19,7 +19,9 @@ module pc_fifo_chk #(
 
   a_no_overflow : assert property (!(push && full && !pop));
   a_no_underflow : assert property (!(pop && empty));
-  a_count_bound : assert property (count <= CW'(DEPTH));
+  if ((2 ** CW) - 1 > DEPTH) begin : g_bound
+    a_count_bound : assert property (count <= CW'(DEPTH));
+  end
   a_count_step : assert property (count == $past(count) + CW'($past(push)) - CW'($past(pop)) || $past(clear) || !$past(rst_n));
 
 endmodule
