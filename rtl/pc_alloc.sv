@@ -1,0 +1,157 @@
+// Separable input-first allocator of the input queues onto the output queues.
+module pc_alloc
+  import pc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    pc_cfg_if.unit cfg,
+    pc_req_if.alloc req[NPORT],
+    pc_room_if.alloc room[NPORT],
+    pc_conn_if.alloc conn,
+    pc_err_if.src err
+);
+
+  // FLAT VIEW OF THE INTERFACES
+  logic [NPORT-1:0][NIQ-1:0] head_valid;
+  logic [NPORT-1:0][NIQ-1:0] head_eligible;
+  port_t [NPORT-1:0][NIQ-1:0] head_out;
+  route_t [NPORT-1:0][NIQ-1:0] head_route;
+  plen_t [NPORT-1:0][NIQ-1:0] head_len;
+  logic [NPORT-1:0] xfer_done;
+  logic [NPORT-1:0] input_grant_valid;
+  iq_t [NPORT-1:0] input_grant_q;
+
+  logic [NPORT-1:0][NSAQ-1:0] cam_valid;
+  prefix_t [NPORT-1:0][NSAQ-1:0] cam_entry;
+  logic [NPORT-1:0] cam_change;
+  logic [NPORT-1:0] free_valid;
+  oq_t [NPORT-1:0] free_q;
+  pkt_cells_t [NPORT-1:0] free_cells;
+  logic [NPORT-1:0] output_grant_valid;
+  port_t [NPORT-1:0] output_grant_src;
+  oq_t [NPORT-1:0] output_grant_oq;
+  pkt_cells_t [NPORT-1:0] output_grant_cells;
+
+  for (genvar p = 0; p < NPORT; p++) begin : g_flat
+    assign head_valid[p] = req[p].head_valid;
+    assign head_eligible[p] = req[p].head_eligible;
+    assign head_out[p] = req[p].head_out;
+    assign head_route[p] = req[p].head_route;
+    assign head_len[p] = req[p].head_len;
+    assign xfer_done[p] = req[p].xfer_done;
+    assign req[p].grant_valid = input_grant_valid[p];
+    assign req[p].grant_q = input_grant_q[p];
+
+    assign cam_valid[p] = room[p].cam_valid;
+    assign cam_entry[p] = room[p].cam_entry;
+    assign cam_change[p] = room[p].cam_change;
+    assign free_valid[p] = room[p].free_valid;
+    assign free_q[p] = room[p].free_q;
+    assign free_cells[p] = room[p].free_cells;
+    assign room[p].grant_valid = output_grant_valid[p];
+    assign room[p].grant_q = output_grant_oq[p];
+    assign room[p].grant_src = output_grant_src[p];
+    assign room[p].grant_cells = output_grant_cells[p];
+  end
+
+  assign conn.grant_valid = output_grant_valid;
+  assign conn.grant_src = output_grant_src;
+  assign conn.grant_oq = output_grant_oq;
+
+  // The allocator raises no error events of its own.
+  assign err.ev = '0;
+
+  // LONGEST-MATCH ORDER OF EACH CAM
+  // Entry k wins over entry j when both match and k is longer, or as long and lower.
+  logic [NPORT-1:0][NSAQ-1:0][NSAQ-1:0] cam_order;
+
+  always_comb begin
+    for (int o = 0; o < NPORT; o++) begin
+      for (int k = 0; k < NSAQ; k++) begin
+        for (int j = 0; j < NSAQ; j++) begin
+          cam_order[o][k][j] = cam_entry[o][k].len > cam_entry[o][j].len
+              || (cam_entry[o][k].len == cam_entry[o][j].len && k < j);
+        end
+      end
+    end
+  end
+
+  // PORT STATE
+  logic [NPORT-1:0] port_blocked;
+  logic [NPORT-1:0] output_full;
+
+  assign port_blocked = cfg.port_fence | cfg.port_rst;
+
+  // INPUT STAGE
+  logic [NPORT-1:0] request_valid;
+  port_t [NPORT-1:0] request_out;
+  oq_t [NPORT-1:0] request_oq;
+  pkt_cells_t [NPORT-1:0] request_cells;
+  logic [NPORT-1:0] granted;
+  logic [NPORT-1:0] refused_room;
+  logic [NPORT-1:0][NPORT-1:0] no_room;  // [output][input]
+
+  for (genvar i = 0; i < NPORT; i++) begin : g_input
+    always_comb begin
+      granted[i] = 1'b0;
+      refused_room[i] = 1'b0;
+      for (int o = 0; o < NPORT; o++) begin
+        granted[i] |= output_grant_valid[o] && output_grant_src[o] == port_t'(i);
+        refused_room[i] |= no_room[o][i];
+      end
+    end
+
+    pc_alloc_input u_input (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .head_valid    (head_valid[i]),
+        .head_eligible (head_eligible[i]),
+        .head_out      (head_out[i]),
+        .head_route    (head_route[i]),
+        .head_len      (head_len[i]),
+        .xfer_done     (xfer_done[i]),
+        .input_blocked (port_blocked[i]),
+        .output_blocked(port_blocked),
+        .output_full   (output_full),
+        .cam_change    (cam_change),
+        .room_freed    (free_valid),
+        .cam_valid     (cam_valid),
+        .cam_entry     (cam_entry),
+        .cam_order     (cam_order),
+        .request_valid (request_valid[i]),
+        .request_out   (request_out[i]),
+        .request_oq    (request_oq[i]),
+        .request_cells (request_cells[i]),
+        .granted       (granted[i]),
+        .refused_room  (refused_room[i]),
+        .grant_valid   (input_grant_valid[i]),
+        .grant_q       (input_grant_q[i])
+    );
+  end
+
+  // OUTPUT STAGE
+  for (genvar o = 0; o < NPORT; o++) begin : g_output
+    pc_alloc_output #(
+        .PORT(o)
+    ) u_output (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .request_valid(request_valid),
+        .request_out  (request_out),
+        .request_oq   (request_oq),
+        .request_cells(request_cells),
+        .no_room      (no_room[o]),
+        .blocked      (port_blocked[o]),
+        .free_valid   (free_valid[o]),
+        .free_q       (free_q[o]),
+        .free_cells   (free_cells[o]),
+        .done         (conn.done[o]),
+        .full         (output_full[o]),
+        .grant_valid  (output_grant_valid[o]),
+        .grant_src    (output_grant_src[o]),
+        .grant_oq     (output_grant_oq[o]),
+        .grant_cells  (output_grant_cells[o])
+    );
+  end
+
+endmodule

@@ -1,0 +1,72 @@
+// Round-robin merge of the outputs' internal Xoff and Xon requests onto one broadcast.
+module pc_notify
+  import pc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    pc_cfg_if.unit cfg,
+    pc_notify_if.arb req[NPORT],
+    pc_notify_if.bcast bcast
+);
+
+  // FLAT VIEW OF THE REQUESTS
+  logic [NPORT-1:0] request;
+  logic [NPORT-1:0] request_xon;
+  prefix_t [NPORT-1:0] request_prefix;
+  port_t [NPORT-1:0] request_sender;
+  logic [NPORT-1:0] taken;
+
+  for (genvar o = 0; o < NPORT; o++) begin : g_req
+    assign request[o] = req[o].valid;
+    assign request_xon[o] = req[o].xon;
+    assign request_prefix[o] = req[o].prefix;
+    assign request_sender[o] = req[o].sender;
+    assign req[o].ready = taken[o];
+  end
+
+  // ARBITER
+  // Ports in reset are not masked here. A queue unit in reset raises no request, and the Xon
+  // events sent while a port is being reset must still reach every input.
+  logic  winner_valid;
+  port_t winner;
+
+  pc_rr_arb #(
+      .N(NPORT)
+  ) u_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (request),
+      .advance    (1'b1),
+      .grant_valid(winner_valid),
+      .grant      (taken),
+      .grant_index(winner)
+  );
+
+  // BROADCAST
+  logic bcast_valid;
+  logic bcast_xon;
+  prefix_t bcast_prefix;
+  port_t bcast_sender;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bcast_valid <= 1'b0;
+    end else begin
+      bcast_valid <= winner_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (winner_valid) begin
+      bcast_xon <= request_xon[winner];
+      bcast_prefix <= request_prefix[winner];
+      bcast_sender <= request_sender[winner];
+    end
+  end
+
+  assign bcast.valid = bcast_valid;
+  assign bcast.xon = bcast_xon;
+  assign bcast.prefix = bcast_prefix;
+  assign bcast.sender = bcast_sender;
+
+endmodule

@@ -1,0 +1,185 @@
+// Registered 128-bit crossbar that connects each output to its granted inputs in grant order.
+module pc_xbar
+  import pc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    pc_cfg_if.unit cfg,
+    pc_conn_if.xbar conn,
+    pc_beat_if.dst beat_in[NPORT],
+    pc_beat_if.src beat_out[NPORT],
+    pc_err_if.src err
+);
+
+  localparam int SLOT_W = $clog2(XBAR_PEND);
+  localparam int COUNT_W = $clog2(XBAR_PEND + 1);
+
+  // FLAT VIEW OF THE INPUT BEATS
+  logic [NPORT-1:0] in_valid;
+  logic [NPORT-1:0] in_ready;
+  logic [NPORT-1:0][ROW_W-1:0] in_data;
+  logic [NPORT-1:0][ROW_WORDS-1:0] in_wmask;
+  logic [NPORT-1:0] in_sop;
+  logic [NPORT-1:0] in_eop;
+  logic [NPORT-1:0] in_bad;
+  logic [NPORT-1:0][CRC32_W-1:0] in_crc;
+  port_t [NPORT-1:0] in_port;
+
+  for (genvar i = 0; i < NPORT; i++) begin : g_in
+    assign in_valid[i] = beat_in[i].valid;
+    assign in_data[i] = beat_in[i].data;
+    assign in_wmask[i] = beat_in[i].wmask;
+    assign in_sop[i] = beat_in[i].sop;
+    assign in_eop[i] = beat_in[i].eop;
+    assign in_bad[i] = beat_in[i].bad;
+    assign in_crc[i] = beat_in[i].crc;
+    assign in_port[i] = beat_in[i].port;
+    assign beat_in[i].ready = in_ready[i];
+  end
+
+  // The crossbar raises no error events of its own.
+  assign err.ev = '0;
+
+  // GRANT FIFOS
+  // Each output keeps its granted sources in slots rather than in a plain FIFO, because a port
+  // reset must mark every grant of that input that has not started. The input drops those
+  // without a beat, and they may still sit behind other inputs' transfers when the reset ends.
+  port_t [NPORT-1:0][XBAR_PEND-1:0] slot_src;
+  oq_t [NPORT-1:0][XBAR_PEND-1:0] slot_oq;
+  logic [NPORT-1:0][XBAR_PEND-1:0] slot_doomed;  // source input was reset after the grant
+  logic [NPORT-1:0][SLOT_W-1:0] read_slot;
+  logic [NPORT-1:0][SLOT_W-1:0] write_slot;
+  logic [NPORT-1:0][COUNT_W-1:0] slot_count;
+
+  function automatic logic [SLOT_W-1:0] next_slot(input logic [SLOT_W-1:0] slot);
+    return (slot == SLOT_W'(XBAR_PEND - 1)) ? '0 : slot + SLOT_W'(1);
+  endfunction
+
+  logic  [NPORT-1:0] connected;
+  port_t [NPORT-1:0] head_src;
+  oq_t   [NPORT-1:0] head_oq;
+  logic  [NPORT-1:0] head_abort;
+  logic  [NPORT-1:0] started;  // a beat of the head packet has passed
+
+  for (genvar o = 0; o < NPORT; o++) begin : g_fifo
+    assign connected[o] = slot_count[o] != '0;
+    assign head_src[o] = slot_src[o][read_slot[o]];
+    assign head_oq[o] = slot_oq[o][read_slot[o]];
+    assign head_abort[o] = connected[o] && slot_doomed[o][read_slot[o]];
+  end
+
+  // INPUT HANDSHAKE
+  // An input is ready only towards the output whose oldest grant it holds. Readiness stays on
+  // through a port reset, because the input closes its running transfer with its own eop beat.
+  logic [NPORT-1:0] move;  // per output, a beat moves this cycle
+  logic [NPORT-1:0] pop;
+
+  always_comb begin
+    for (int i = 0; i < NPORT; i++) begin
+      in_ready[i] = connected[in_port[i]] && head_src[in_port[i]] == port_t'(i)
+          && !slot_doomed[in_port[i]][read_slot[in_port[i]]];
+    end
+    for (int o = 0; o < NPORT; o++) begin
+      move[o] = connected[o] && !head_abort[o] && in_valid[head_src[o]]
+          && in_port[head_src[o]] == port_t'(o);
+      pop[o] = head_abort[o] || (move[o] && in_eop[head_src[o]]);
+    end
+  end
+
+  // SLOT UPDATE
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_slot <= '0;
+      write_slot <= '0;
+      slot_count <= '0;
+      slot_doomed <= '0;
+      started <= '0;
+    end else begin
+      for (int o = 0; o < NPORT; o++) begin
+        for (int s = 0; s < XBAR_PEND; s++) begin
+          if (cfg.port_rst[slot_src[o][s]] && !(started[o] && SLOT_W'(s) == read_slot[o])) begin
+            slot_doomed[o][s] <= 1'b1;
+          end
+        end
+        if (conn.grant_valid[o]) begin
+          slot_doomed[o][write_slot[o]] <= cfg.port_rst[conn.grant_src[o]];
+          write_slot[o] <= next_slot(write_slot[o]);
+        end
+        if (pop[o]) read_slot[o] <= next_slot(read_slot[o]);
+        slot_count[o] <= slot_count[o] + COUNT_W'(conn.grant_valid[o]) - COUNT_W'(pop[o]);
+        if (pop[o]) started[o] <= 1'b0;
+        else if (move[o]) started[o] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int o = 0; o < NPORT; o++) begin
+      if (conn.grant_valid[o]) begin
+        slot_src[o][write_slot[o]] <= conn.grant_src[o];
+        slot_oq[o][write_slot[o]]  <= conn.grant_oq[o];
+      end
+    end
+  end
+
+  // OUTPUT REGISTERS
+  // A grant dropped by a reset input is sent as one empty beat with sop, eop and bad, so the
+  // output and the grant count both see the packet end.
+  logic [NPORT-1:0] out_valid;
+  logic [NPORT-1:0][ROW_W-1:0] out_data;
+  logic [NPORT-1:0][ROW_WORDS-1:0] out_wmask;
+  logic [NPORT-1:0] out_sop;
+  logic [NPORT-1:0] out_eop;
+  logic [NPORT-1:0] out_bad;
+  logic [NPORT-1:0][CRC32_W-1:0] out_crc;
+  port_t [NPORT-1:0] out_port;
+  oq_t [NPORT-1:0] out_oq;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid <= '0;
+    end else begin
+      out_valid <= move | head_abort;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int o = 0; o < NPORT; o++) begin
+      if (head_abort[o]) begin
+        out_data[o]  <= '0;
+        out_wmask[o] <= '0;
+        out_sop[o]   <= !started[o];
+        out_eop[o]   <= 1'b1;
+        out_bad[o]   <= 1'b1;
+        out_crc[o]   <= '0;
+      end else if (move[o]) begin
+        out_data[o]  <= in_data[head_src[o]];
+        out_wmask[o] <= in_wmask[head_src[o]];
+        out_sop[o]   <= in_sop[head_src[o]];
+        out_eop[o]   <= in_eop[head_src[o]];
+        out_bad[o]   <= in_bad[head_src[o]];
+        out_crc[o]   <= in_crc[head_src[o]];
+      end
+      if (move[o] || head_abort[o]) begin
+        out_port[o] <= head_src[o];
+        out_oq[o]   <= head_oq[o];
+      end
+    end
+  end
+
+  for (genvar o = 0; o < NPORT; o++) begin : g_out
+    assign beat_out[o].valid = out_valid[o];
+    assign beat_out[o].data = out_data[o];
+    assign beat_out[o].wmask = out_wmask[o];
+    assign beat_out[o].sop = out_sop[o];
+    assign beat_out[o].eop = out_eop[o];
+    assign beat_out[o].bad = out_bad[o];
+    assign beat_out[o].crc = out_crc[o];
+    assign beat_out[o].port = out_port[o];
+    assign beat_out[o].oq = out_oq[o];
+  end
+
+  // DONE
+  assign conn.done = out_valid & out_eop;
+
+endmodule

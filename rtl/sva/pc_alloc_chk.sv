@@ -1,0 +1,135 @@
+// Grant consistency, allowance and pending-count checks for pc_alloc.
+module pc_alloc_chk
+  import pc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic [NPORT-1:0][NIQ-1:0] head_valid,
+    input logic [NPORT-1:0][NIQ-1:0] head_eligible,
+    input port_t [NPORT-1:0][NIQ-1:0] head_out,
+    input plen_t [NPORT-1:0][NIQ-1:0] head_len,
+    input logic [NPORT-1:0] xfer_done,
+    input logic [NPORT-1:0] input_grant_valid,
+    input iq_t [NPORT-1:0] input_grant_q,
+    input logic [NPORT-1:0] output_grant_valid,
+    input port_t [NPORT-1:0] output_grant_src,
+    input oq_t [NPORT-1:0] output_grant_oq,
+    input pkt_cells_t [NPORT-1:0] output_grant_cells,
+    input logic [NPORT-1:0] free_valid,
+    input oq_t [NPORT-1:0] free_q,
+    input pkt_cells_t [NPORT-1:0] free_cells,
+    input logic [NPORT-1:0] done,
+    input logic [NPORT-1:0] port_blocked
+);
+
+  localparam int ALLOW_W = $clog2(OUT_NQ_ALLOW_CELLS + 1) + 1;
+  localparam int PEND_W = $clog2(XFER_PEND + XBAR_PEND + 1);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // SHADOW COUNTS
+  // Kept one bit wider than the design so that an overrun shows as a value, not a wrap.
+  logic [NPORT-1:0][NOQ-1:0][ALLOW_W-1:0] admitted;
+  logic [NPORT-1:0][PEND_W-1:0] output_pending;
+  logic [NPORT-1:0][PEND_W-1:0] input_pending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      admitted <= '0;
+      output_pending <= '0;
+      input_pending <= '0;
+    end else begin
+      for (int o = 0; o < NPORT; o++) begin
+        for (int q = 0; q < NOQ; q++) begin
+          admitted[o][q] <= admitted[o][q]
+              + ((output_grant_valid[o] && output_grant_oq[o] == oq_t'(q))
+                 ? ALLOW_W'(output_grant_cells[o]) : '0)
+              - ((free_valid[o] && free_q[o] == oq_t'(q)) ? ALLOW_W'(free_cells[o]) : '0);
+        end
+        output_pending[o] <= output_pending[o] + PEND_W'(output_grant_valid[o]) - PEND_W'(done[o]);
+        input_pending[o] <= input_pending[o] + PEND_W'(input_grant_valid[o])
+            - PEND_W'(xfer_done[o]);
+      end
+    end
+  end
+
+  // PER OUTPUT
+  for (genvar o = 0; o < NPORT; o++) begin : g_output
+    logic [ALLOW_W-1:0] allowance;
+    logic [ALLOW_W-1:0] after_grant;
+    port_t src;
+    iq_t q;
+
+    assign src = output_grant_src[o];
+    assign q = input_grant_q[src];
+    assign allowance = (output_grant_oq[o] == '0) ? ALLOW_W'(OUT_NQ_ALLOW_CELLS)
+                                                 : ALLOW_W'(OUT_SAQ_ALLOW_CELLS);
+    assign after_grant = admitted[o][output_grant_oq[o]] + ALLOW_W'(output_grant_cells[o]);
+
+    a_oq_range :
+    assert property (output_grant_valid[o] |-> output_grant_oq[o] < oq_t'(NOQ));
+    a_allowance :
+    assert property (output_grant_valid[o] |-> after_grant <= allowance);
+    a_free_covered :
+    assert property (free_valid[o] |-> free_q[o] < oq_t'(NOQ)
+                     && ALLOW_W'(free_cells[o]) <= admitted[o][free_q[o]]);
+    a_pending_bound :
+    assert property (output_pending[o] <= PEND_W'(XBAR_PEND));
+    a_done_owed :
+    assert property (done[o] |-> output_pending[o] != '0);
+    a_not_blocked :
+    assert property (output_grant_valid[o] |-> !port_blocked[o] && !port_blocked[src]);
+    a_input_told :
+    assert property (output_grant_valid[o] |-> input_grant_valid[src]);
+    a_head_granted :
+    assert property (output_grant_valid[o] |-> head_valid[src][q] && head_eligible[src][q]
+                     && head_out[src][q] == port_t'(o)
+                     && output_grant_cells[o] == cells_of(
+        head_len[src][q]
+    ));
+  end
+
+  // PER INPUT
+  for (genvar i = 0; i < NPORT; i++) begin : g_input
+    logic [NPORT-1:0] from_here;
+
+    always_comb begin
+      for (int o = 0; o < NPORT; o++) begin
+        from_here[o] = output_grant_valid[o] && output_grant_src[o] == port_t'(i);
+      end
+    end
+
+    a_one_output :
+    assert property ($countones(from_here) <= 1);
+    a_output_told :
+    assert property (input_grant_valid[i] |-> from_here != '0);
+    a_pending_bound :
+    assert property (input_pending[i] <= PEND_W'(XFER_PEND));
+    a_done_owed :
+    assert property (xfer_done[i] |-> input_pending[i] != '0);
+  end
+
+endmodule
+
+bind pc_alloc pc_alloc_chk u_pc_alloc_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .head_valid        (head_valid),
+    .head_eligible     (head_eligible),
+    .head_out          (head_out),
+    .head_len          (head_len),
+    .xfer_done         (xfer_done),
+    .input_grant_valid (input_grant_valid),
+    .input_grant_q     (input_grant_q),
+    .output_grant_valid(output_grant_valid),
+    .output_grant_src  (output_grant_src),
+    .output_grant_oq   (output_grant_oq),
+    .output_grant_cells(output_grant_cells),
+    .free_valid        (free_valid),
+    .free_q            (free_q),
+    .free_cells        (free_cells),
+    .done              (conn.done),
+    .port_blocked      (port_blocked)
+);
