@@ -380,14 +380,26 @@ goes down, the receiver closes any open packet with its trailer marked bad.
 A packet that the transmitter was sending is still taken from the output
 queues into the replay buffer.
 
-When ``phy_link_up_i`` is high and the link is not up, the port sends INIT
-every 64 cycles. Its reply bit says whether it has heard an INIT from the
-partner since this bring-up began, and the first INIT heard is answered at
-once. The link comes up when the port has sent INIT with reply 1 and then
-receives INIT with reply 1 or any control word other than INIT and IDLE. The
-second case covers a lost INIT, because a partner that is up sends CREDIT at
-least once per refresh period. A word that brings the link up is taken after
-the restart of the counters, so the CREDIT in it counts.
+A bring-up begins in the first cycle in which ``phy_link_up_i`` is high and
+the link is down, and an INIT received in that cycle already counts. The port
+sends INIT at once, and again whenever 64 cycles have passed since its last
+INIT. The reply bit of an INIT says whether the port has heard an INIT from
+the partner in this bring-up, and the first INIT heard is answered at once.
+The link comes up when the port has sent INIT with reply 1 and then receives
+INIT with reply 1 or any of ACK, NAK, CREDIT, XOFF, XON and CHARGE. The
+second case covers a lost INIT, because a partner that is up sends CREDIT as
+soon as it comes up and at least once per refresh period.
+
+Until the link is up, the port sends only INIT and IDLE, and of the words it
+receives it takes only INIT and the word that brings the link up. A credit
+limit or charge in that word is taken after the counters restart, so it
+counts. XOFF and XON that the input queues ask for meanwhile are sent once
+the link is up.
+
+Note that a port sends reply 1, and CREDIT, only after it has heard the
+partner, so its INITs with reply 0 reach the partner ahead of every word that
+could bring the partner up. A resent INIT therefore cannot restart a link
+that has just come up, even when the round trip is longer than 64 cycles.
 
 The resume flag of a port's INIT is 1 if the link has been up since the
 port's last reset, and 0 otherwise. The link comes up with resume when its
@@ -402,15 +414,25 @@ own flag and the partner's flag are both 1.
   START with sequence E.
 
 A port that is up ignores INIT with reply 1. INIT with reply 0 means the
-partner has restarted, so the port leaves the up state, answers with reply
-1, and comes up again with or without resume by the same rules.
+partner has begun a new bring-up, so the port leaves the up state and begins
+one too, with the partner already heard. It answers with reply 1 at once and
+comes up again with or without resume by the same rules.
 
 A retrain is asked for by raising ``phy_retrain_o``, which stays high until
-``phy_link_up_i`` falls. When ``RETRAIN_LIMIT`` retrains in a row pass
-without U advancing, the retrain has failed. It is reported as
-``RETRAIN_FAIL`` and the RAS block fences the port. With ``RETRAIN_LIMIT``
-at 0 the transmitter never asks for a retrain and no link is declared
-failed.
+``phy_link_up_i`` falls. While it is high the link is not up, and the port
+sends IDLE and ignores every received word. Each retrain request is reported
+as ``RETRAIN``, and so is a fall of ``phy_link_up_i`` while the link is up.
+
+A port counts its own retrain requests. The count restarts when an ACK or NAK
+advances U, when the link comes up without resume, and after a failure. The
+request that brings the count to ``RETRAIN_LIMIT`` is a failed retrain. It is
+reported as ``RETRAIN_FAIL`` instead of ``RETRAIN``, the RAS block fences the
+port, and the retrain still takes place. Flow control follows U from the
+received words, and an ACK or NAK advances U when its sequence is 1 to 127
+ahead of U. This equals the transmitter's rule for every word that a correct
+partner sends, because the replay buffer never holds more than 64 packets.
+With ``RETRAIN_LIMIT`` at 0 the transmitter never asks for a retrain and no
+link is declared failed.
 
 Rate limits
 ~~~~~~~~~~~
@@ -449,7 +471,7 @@ Sender:
 - The sender's room is L - C, or 0 if that is negative. A packet starts only
   when its cells fit in the room.
 - L is taken from every CREDIT and every ACK with the credit field valid,
-  forward only.
+  forward only. A limit behind L is ignored and reported as ``CREDIT``.
 - Before every replay, and once per refresh period while it waits for credits
   for its next packet, the sender sends CHARGE with C. CHARGE needs no
   credits.
@@ -460,19 +482,21 @@ Receiver:
   the packet's cells, also when the input queues then refuse the packet. On
   CHARGE it sets R to the carried charge. Both move R forward only. In this
   way the charges of copies that were discarded or lost are written off, and
-  so are the charges that the sender spent on replays.
+  so are the charges that the sender spent on replays. A START whose charge
+  is behind R is reported as ``CREDIT``.
 - CHARGE that arrives inside a packet closes that packet as a framing error
   (its END was lost).
 - The receiver advertises L = max(L, R + min(``CREDIT_WINDOW``, A)), where A
   is the number of input buffer cells that hold no data, are not committed
   to an accepted packet and are not reserved for a SAQ. L never decreases.
-- CREDIT is sent when L moves and once every refresh period, within the rate
-  limit.
+- CREDIT is sent when L moves, when the link comes up, and whenever
+  ``REFRESH`` cycles have passed since the last credit limit went out, within
+  the rate limit. It carries L as it stands in the cycle it goes out.
 
 These rules keep L - R no larger than A, so the cells that the receiver has
-promised always fit. The receiver never holds more cells than it has
-advertised, and a packet that would break this (a sender fault) is refused
-and reported as ``CREDIT``.
+promised always fit. A START beyond L can only come from a faulty sender. It
+is reported as ``CREDIT``, and its packet is refused if the input buffer
+cannot hold it.
 
 SAQ reserves. Every input SAQ in use holds a reserve of 40 cells, taken from
 the free space when it is allocated. A packet that lands in a SAQ takes its
@@ -884,9 +908,10 @@ first cycle after ``rst_n`` rises:
 - An APB access completes normally and sees the reset values.
 - Each port whose ``phy_link_up_i`` is high starts the INIT exchange, and a
   received INIT is taken and answered.
-- The input buffers may still be building their free lists. A port sends its
-  first CREDIT only once its input buffer is ready, at most 512 cycles after
-  reset, so no packet can arrive before then.
+- The input buffers may still be building their free lists. The limit that a
+  port advertises stays 0 until its input buffer is ready, and its first
+  nonzero limit goes out at most 512 cycles after reset, so no packet can
+  arrive before then.
 
 Port soft reset
 ~~~~~~~~~~~~~~~
@@ -909,8 +934,9 @@ are not changed. The other ports are affected only where they meet port p:
 - Every input clears the Xoff flag of its SAQs whose turn 0 is p.
 
 In the first cycle after ``RESET`` is cleared, port p starts the INIT
-exchange with resume 0, so its partner restarts its sequences too, and the
-allocator may grant to and from port p. A long port reset looks like a dead
+exchange with resume 0, so its partner restarts its sequences too. The
+allocator may grant from input p at once, and into output p as soon as its
+output buffer has rebuilt its free list, at most 130 cycles later. A long port reset looks like a dead
 link to the partner, which may retrain and, after ``RETRAIN_LIMIT``
 retrains, fence its own port.
 

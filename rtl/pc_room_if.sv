@@ -2,6 +2,7 @@
 interface pc_room_if;
   import pc_pkg::*;
 
+  logic ready;  // the output buffer can take grants
   logic [NSAQ-1:0] cam_valid;
   prefix_t [NSAQ-1:0] cam_entry;  // entry k is output queue k+1
   logic cam_change;  // an entry changed, lookups in flight are cancelled
@@ -14,6 +15,7 @@ interface pc_room_if;
   pkt_cells_t grant_cells;
 
   modport outq(
+      output ready,
       output cam_valid,
       output cam_entry,
       output cam_change,
@@ -27,6 +29,7 @@ interface pc_room_if;
   );
 
   modport alloc(
+      input ready,
       input cam_valid,
       input cam_entry,
       input cam_change,
