@@ -5,7 +5,7 @@ cycle. ``pready`` is low only while ``rst_n`` is low and in the cycle in which
 ``rst_n`` rises, so no transfer completes in reset.
 
 Bus behaviour
--------------
+~~~~~~~~~~~~~
 
 - A write takes effect at the clock edge that ends its access cycle. Byte
   lanes whose ``pstrb`` bit is low are left unchanged, and a write with no
@@ -32,7 +32,7 @@ WC   Read, and any write with a strobe bit set clears the field
 ==== =================================================================
 
 Address map
------------
+~~~~~~~~~~~
 
 =============== ================= ===========================================
 Offset          Name              Contents
@@ -62,7 +62,7 @@ Every other offset is unmapped. That includes 0x124 to 0x13C inside each
 port's counter block.
 
 Identification and configuration
---------------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The thresholds are in 32-byte cells. Configuration registers take effect in
 the cycle after the write and can be changed under traffic, with the
@@ -101,7 +101,7 @@ Notes on the values:
   failed-link fence.
 
 Port control
-------------
+~~~~~~~~~~~~
 
 ``PORT_CTRL`` at 0x080 + 4 p controls port p.
 
@@ -122,7 +122,7 @@ fence raised by the RAS block in the same cycle as a write of 0 wins, so the
 bit stays 1.
 
 Interrupts
-----------
+~~~~~~~~~~
 
 ``irq_o`` is a level interrupt, high while any bit is set in both
 ``IRQ_STATUS`` and ``IRQ_ENABLE``. It is decoded from the two registers
@@ -149,10 +149,10 @@ event wins and the bit stays set.
 that is, whose INIT exchange has completed. ``LINK_DOWN`` is set at the same
 clock edge at which the corresponding ``LINK_STATUS`` bit falls. That happens
 on a loss of the PHY link, a retrain, a soft reset of the port, and an INIT
-from the link partner while the link is up.
+with reply 0 from the link partner while the link is up.
 
 First-error capture
--------------------
+~~~~~~~~~~~~~~~~~~~
 
 The RAS block keeps the first error event after the capture was last cleared.
 Later events are counted but not captured. When several units report an error
@@ -200,7 +200,7 @@ Unit codes: 0 receiver, 1 transmitter, 2 flow control, 3 input queues,
 4 output queues, 5 allocator, 6 crossbar.
 
 Port counters
--------------
+~~~~~~~~~~~~~
 
 Each port has a block of counters at 0x100 + 0x40 p. The traffic counters are
 32 bits wide and wrap. Byte counts are 8 bytes per payload word, so headers,

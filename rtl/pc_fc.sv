@@ -1,4 +1,4 @@
-// Link initialization, credits and flow-control words of one port.
+// Link bring-up, credits and flow-control words of one port.
 module pc_fc
   import pc_pkg::*;
 #(
@@ -15,10 +15,8 @@ module pc_fc
     pc_err_if.src err
 );
 
-  localparam int INIT_RETRY_CYCLES = 128;
-  localparam int INIT_TIMER_W = $clog2(INIT_RETRY_CYCLES);
-  localparam int STABLE_CYCLES = 4096;  // up this long ends a series of retrains
-  localparam int STABLE_W = $clog2(STABLE_CYCLES);
+  localparam int INIT_RESEND_CYCLES = 64;
+  localparam int INIT_TIMER_W = $clog2(INIT_RESEND_CYCLES);
   localparam int GAP_W = $clog2(CTRL_MIN_GAP + 1);
   localparam int REFRESH_W = 16;
   localparam int RETRAIN_W = 4;
@@ -53,73 +51,73 @@ module pc_fc
   // RECEIVED CONTROL WORDS
   logic  rx_init;
   logic  rx_init_request;
-  logic  rx_init_answer;
+  logic  rx_init_reply;
   logic  rx_init_resume;
+  logic  rx_other;
   logic  rx_credit;
   cred_t rx_credit_value;
   logic  rx_charge;
   cred_t rx_charge_value;
+  logic  rx_ack;
+  lseq_t rx_ack_seq;
 
   assign rx_init = ctl.cw_valid && ctl.cw_type == CW_INIT;
   assign rx_init_request = rx_init && !ctl.cw_body[BODY_REPLY_BIT];
-  assign rx_init_answer = rx_init && ctl.cw_body[BODY_REPLY_BIT];
+  assign rx_init_reply = rx_init && ctl.cw_body[BODY_REPLY_BIT];
   assign rx_init_resume = ctl.cw_body[BODY_RESUME_BIT];
+  assign rx_other = ctl.cw_valid && ctl.cw_type != CW_INIT;
   assign rx_credit = ctl.cw_valid &&
       (ctl.cw_type == CW_CREDIT || (ctl.cw_type == CW_ACK && ctl.cw_body[BODY_CRVALID_BIT]));
   assign rx_credit_value = ctl.cw_body[BODY_CREDIT_LSB+:CRED_W];
   assign rx_charge = ctl.cw_valid && ctl.cw_type == CW_CHARGE;
   assign rx_charge_value = ctl.cw_body[BODY_CHARGE_LSB+:CRED_W];
+  assign rx_ack = ctl.cw_valid && (ctl.cw_type == CW_ACK || ctl.cw_type == CW_NAK);
+  assign rx_ack_seq = ctl.cw_body[BODY_SEQ_LSB+:LSEQ_W];
 
   // LINK STATE
   link_state_e state;
   logic own_resume;  // the link has been up since the last reset
-  logic peer_seen;
-  logic peer_resume;
-  logic answered;
+  logic heard;  // an INIT arrived in this bring-up
+  logic peer_resume;  // resume flag of the newest INIT heard
+  logic reply_sent;  // an INIT with reply 1 went out in this bring-up
   logic init_pending;
-  logic reply_pending;
   logic [INIT_TIMER_W-1:0] init_timer;
-  logic [RETRAIN_W-1:0] retrain_count;
-  logic [STABLE_W-1:0] stable_timer;
 
-  logic epoch_start;
+  logic bring_start;
+  logic first_heard;
+  logic init_acked;
+  logic init_resend;
   logic go_up;
   logic up_resume;
+  logic up_restart;
+  logic peer_restart;
   logic retrain_start;
   logic retrain_fail;
   logic phy_drop;
-  logic load_ready;
-  logic load_init;
-  logic load_reply;
-  logic load_xoff;
-  logic load_credit;
 
-  // An INIT without resume on either side starts a new epoch. Every counter restarts, and
-  // credit words are taken again only after the partner's INIT of that epoch.
-  always_comb begin
-    epoch_start = 1'b0;
-    if (state == LINK_INIT) epoch_start = rx_init && !(own_resume && rx_init_resume);
-    if (state == LINK_UP) epoch_start = rx_init_request && !rx_init_resume;
-  end
+  // A bring-up begins in the first cycle with the PHY up, and an INIT received in that cycle
+  // already counts.
+  assign bring_start = state == LINK_DOWN && phy_link_up_i;
+  assign first_heard = rx_init && (bring_start || (state == LINK_INIT && !heard));
+  assign init_acked = link.cw_ack && state == LINK_INIT;
+  assign init_resend = init_timer == INIT_TIMER_W'(INIT_RESEND_CYCLES - 2);
 
-  assign go_up = state == LINK_INIT && answered && peer_seen && phy_link_up_i && !link.retrain_req;
-  assign up_resume = own_resume && peer_resume && !epoch_start;
+  assign go_up = state == LINK_INIT && phy_link_up_i && !link.retrain_req && reply_sent &&
+      (rx_init_reply || rx_other);
+  assign up_resume = own_resume && (rx_init ? rx_init_resume : peer_resume);
+  assign up_restart = go_up && !up_resume;
+  assign peer_restart = state == LINK_UP && phy_link_up_i && !link.retrain_req && rx_init_request;
   assign retrain_start = phy_link_up_i && link.retrain_req &&
       (state == LINK_INIT || state == LINK_UP);
-  assign retrain_fail = retrain_start && cfg.retrain_limit != '0 &&
-      (retrain_count + RETRAIN_W'(1)) >= cfg.retrain_limit;
   assign phy_drop = state == LINK_UP && !phy_link_up_i;
 
   always_ff @(posedge clk) begin
     if (srst) begin
       state <= LINK_DOWN;
       own_resume <= 1'b0;
-      peer_seen <= 1'b0;
+      heard <= 1'b0;
       peer_resume <= 1'b0;
-      answered <= 1'b0;
-      init_pending <= 1'b0;
-      reply_pending <= 1'b0;
-      init_timer <= '0;
+      reply_sent <= 1'b0;
       link.seq_restart <= 1'b0;
       link.resume <= 1'b0;
     end else begin
@@ -132,12 +130,9 @@ module pc_fc
         case (state)
           LINK_DOWN: begin
             state <= LINK_INIT;
-            peer_seen <= 1'b0;
-            peer_resume <= 1'b1;
-            answered <= 1'b0;
-            init_pending <= 1'b1;
-            reply_pending <= 1'b0;
-            init_timer <= '0;
+            heard <= rx_init;
+            peer_resume <= rx_init && rx_init_resume;
+            reply_sent <= 1'b0;
           end
 
           LINK_INIT: begin
@@ -149,37 +144,22 @@ module pc_fc
               link.seq_restart <= !up_resume;
               link.resume <= up_resume;
             end
-
-            // one INIT without resume from the partner decides the whole exchange
             if (rx_init) begin
-              peer_seen   <= 1'b1;
-              peer_resume <= peer_resume && rx_init_resume;
+              heard <= 1'b1;
+              peer_resume <= rx_init_resume;
             end
-            if (rx_init_answer) answered <= 1'b1;
-
-            // resend the own INIT until it is answered
-            if (load_ready && load_init) begin
-              init_pending <= 1'b0;
-              init_timer   <= '0;
-            end else if (!init_pending && !answered) begin
-              init_timer <= init_timer + INIT_TIMER_W'(1);
-              if (init_timer == INIT_TIMER_W'(INIT_RETRY_CYCLES - 1)) init_pending <= 1'b1;
-            end
+            if (init_acked && heard) reply_sent <= 1'b1;
           end
 
-          // An INIT request while up means the partner went through INIT again. With
-          // resume the link drops for one cycle and comes back with resume at once, without
-          // an own INIT, because a second INIT could make the partner restart in turn.
+          // INIT with reply 0 while up means the partner began a new bring-up
           LINK_UP: begin
             if (retrain_start) begin
               state <= LINK_RETRAIN;
-            end else if (rx_init_request) begin
+            end else if (peer_restart) begin
               state <= LINK_INIT;
-              peer_seen <= 1'b1;
+              heard <= 1'b1;
               peer_resume <= rx_init_resume;
-              answered <= rx_init_resume;
-              init_pending <= !rx_init_resume;
-              init_timer <= '0;
+              reply_sent <= 1'b0;
             end
           end
 
@@ -188,57 +168,93 @@ module pc_fc
           default: state <= LINK_DOWN;
         endcase
       end
-
-      // answer every INIT request, the newest one wins over a reply being loaded
-      if (rx_init_request && (state == LINK_INIT || state == LINK_UP)) begin
-        reply_pending <= 1'b1;
-      end else if (load_ready && load_reply) begin
-        reply_pending <= 1'b0;
-      end
     end
   end
 
   assign link.link_up  = state == LINK_UP;
   assign phy_retrain_o = state == LINK_RETRAIN;
 
-  // RETRAIN SERIES
+  // INIT SCHEDULE
+  // The body of a pending INIT is built when it goes out, so an INIT that waits while the
+  // first partner INIT arrives already carries reply 1.
   always_ff @(posedge clk) begin
     if (srst) begin
-      retrain_count <= '0;
-      stable_timer  <= '0;
-    end else begin
-      if (state != LINK_UP) begin
-        stable_timer <= '0;
-      end else if (stable_timer != STABLE_W'(STABLE_CYCLES - 1)) begin
-        stable_timer <= stable_timer + STABLE_W'(1);
+      init_pending <= 1'b0;
+      init_timer   <= '0;
+    end else if (bring_start || peer_restart) begin
+      init_pending <= 1'b1;
+      init_timer   <= '0;
+    end else if (state == LINK_INIT) begin
+      if (init_acked) begin
+        init_timer <= '0;
+      end else if (init_timer != '1) begin
+        init_timer <= init_timer + INIT_TIMER_W'(1);
       end
 
-      if (retrain_fail) begin
+      if (first_heard || (init_resend && !init_acked)) begin
+        init_pending <= 1'b1;
+      end else if (init_acked) begin
+        init_pending <= 1'b0;
+      end
+    end else begin
+      init_pending <= 1'b0;
+    end
+  end
+
+  // RETRAIN SERIES
+  // U is followed from the ACK and NAK words themselves. A valid one is never more than the
+  // replay buffer's packets ahead, so ahead by 1 to 127 is exactly the transmitter's progress.
+  lseq_t acked_seq;
+  lseq_t ack_step;
+  logic progress;
+  logic [RETRAIN_W-1:0] retrain_count;
+
+  assign ack_step = rx_ack_seq - acked_seq;
+  assign progress = rx_ack && ack_step != '0 && !ack_step[LSEQ_W-1];
+  assign retrain_fail = retrain_start && cfg.retrain_limit != '0 &&
+      (retrain_count + RETRAIN_W'(1)) >= cfg.retrain_limit;
+
+  always_ff @(posedge clk) begin
+    if (srst || up_restart) begin
+      acked_seq <= '0;
+      retrain_count <= '0;
+    end else begin
+      if (progress) acked_seq <= rx_ack_seq;
+
+      if (progress || retrain_fail) begin
         retrain_count <= '0;
-      end else if (retrain_start) begin
+      end else if (retrain_start && retrain_count != '1) begin
         retrain_count <= retrain_count + RETRAIN_W'(1);
-      end else if (stable_timer == STABLE_W'(STABLE_CYCLES - 1)) begin
-        retrain_count <= '0;
       end
     end
   end
 
   // TRANSMIT CREDITS
+  // The word that brings the link up is taken after the counters restart.
   cred_t tx_limit;
   cred_t tx_charge;
-  logic  credit_accept;
+  cred_t tx_limit_base;
+  logic  credit_take;
 
-  assign credit_accept = state == LINK_UP || (state == LINK_INIT && peer_seen);
+  assign credit_take   = rx_credit && (state == LINK_UP || go_up);
+  assign tx_limit_base = up_restart ? '0 : tx_limit;
 
   always_ff @(posedge clk) begin
-    if (srst || epoch_start) begin
+    if (srst) begin
       tx_limit  <= '0;
       tx_charge <= '0;
     end else begin
-      if (credit_accept && rx_credit && ahead(rx_credit_value, tx_limit)) begin
+      if (credit_take && ahead(rx_credit_value, tx_limit_base)) begin
         tx_limit <= rx_credit_value;
+      end else begin
+        tx_limit <= tx_limit_base;
       end
-      if (link.charge_valid) tx_charge <= tx_charge + CRED_W'(link.charge_cells);
+
+      if (up_restart) begin
+        tx_charge <= '0;
+      end else if (link.charge_valid) begin
+        tx_charge <= tx_charge + CRED_W'(link.charge_cells);
+      end
     end
   end
 
@@ -247,28 +263,39 @@ module pc_fc
 
   // RECEIVE CREDITS
   cred_t rx_count;
+  cred_t rx_count_base;
   cred_t adv_limit;
   cred_t sent_limit;
   cred_t start_total;
   cred_t candidate;
   cell_cnt_t window;
+  logic charge_take;
 
   assign start_total = ctl.start_charge + CRED_W'(ctl.start_cells);
+  assign charge_take = rx_charge && (state == LINK_UP || go_up);
+  assign rx_count_base = up_restart ? '0 : rx_count;
   assign window = (cell_cnt_t'(cfg.credit_window) < bufstat.avail_cells) ?
       cell_cnt_t'(cfg.credit_window) : bufstat.avail_cells;
   assign candidate = rx_count + CRED_W'(window);
 
   always_ff @(posedge clk) begin
-    if (srst || epoch_start) begin
+    if (srst) begin
       rx_count  <= '0;
       adv_limit <= '0;
     end else begin
-      if (ctl.start_valid) begin
+      if (ctl.start_valid && ahead(start_total, rx_count)) begin
         rx_count <= start_total;
-      end else if (credit_accept && rx_charge && ahead(rx_charge_value, rx_count)) begin
+      end else if (charge_take && ahead(rx_charge_value, rx_count_base)) begin
         rx_count <= rx_charge_value;
+      end else begin
+        rx_count <= rx_count_base;
       end
-      if (ahead(candidate, adv_limit)) adv_limit <= candidate;
+
+      if (up_restart) begin
+        adv_limit <= '0;
+      end else if (ahead(candidate, adv_limit)) begin
+        adv_limit <= candidate;
+      end
     end
   end
 
@@ -280,12 +307,13 @@ module pc_fc
   logic refresh_due;
   logic credit_due;
   logic gap_open;
+  logic word_acked;
   logic credit_acked;
 
+  assign word_acked = link.cw_ack && state == LINK_UP;
   assign refresh_period = (cfg.refresh_cycles < REFRESH_W'(CTRL_MIN_GAP)) ?
       REFRESH_W'(CTRL_MIN_GAP) : cfg.refresh_cycles;
   assign refresh_due = cfg.refresh_cycles != '0 && refresh_timer >= refresh_period;
-  assign credit_acked = link.cw_ack && link.cw_type == CW_CREDIT;
   assign gap_open = gap_count >= GAP_W'(CTRL_MIN_GAP - 1) && !credit_acked;
   assign credit_due = credit_force || refresh_due || adv_limit != sent_limit;
 
@@ -302,7 +330,7 @@ module pc_fc
         gap_count <= gap_count + GAP_W'(1);
       end
 
-      if (load_ready && load_credit) begin
+      if (credit_acked) begin
         refresh_timer <= '0;
       end else if (refresh_timer != '1) begin
         refresh_timer <= refresh_timer + REFRESH_W'(1);
@@ -310,24 +338,26 @@ module pc_fc
 
       if (go_up) begin
         credit_force <= 1'b1;
-      end else if (load_ready && load_credit) begin
+      end else if (credit_acked) begin
         credit_force <= 1'b0;
       end
 
-      if (epoch_start) begin
+      if (up_restart) begin
         sent_limit <= '0;
-      end else if (load_ready && load_credit) begin
+      end else if (credit_acked) begin
         sent_limit <= adv_limit;
       end
     end
   end
 
   // XOFF AND XON QUEUE
+  // Requests are kept while the link is down and go out once it is up again.
   logic xq_full;
   logic xq_empty;
   logic [XQ_W-1:0] xq_head;
   logic xq_xon;
   prefix_t xq_prefix;
+  logic xq_pop;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [XQ_COUNT_W-1:0] xq_count;  // full and empty are enough
   /* verilator lint_on UNUSEDSIGNAL */
@@ -341,64 +371,72 @@ module pc_fc
   ) u_xoff_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .clear    (cfg.port_rst[PORT] || epoch_start),
+      .clear    (cfg.port_rst[PORT]),
       .push     (bufstat.xoff_ack),
       .push_data({bufstat.xoff_xon, bufstat.xoff_prefix}),
       .full     (xq_full),
-      .pop      (load_ready && load_xoff),
+      .pop      (xq_pop),
       .pop_data (xq_head),
       .empty    (xq_empty),
       .count    (xq_count)
   );
 
-  // WORD TO SEND
-  // Priority: own INIT, INIT reply, XOFF and XON, CREDIT. The own INIT goes ahead of a
-  // reply so that a peer which restarts sees it before the reply that brings it up.
+  // WORD TO SEND WHILE UP
+  // XOFF and XON go ahead of CREDIT. A loaded word waits over a link drop instead of being
+  // withdrawn, so a popped XOFF is never lost. A CREDIT takes the limit of the cycle it goes.
   logic word_valid;
   cw_type_e word_type;
-  logic [CW_BODY_W-1:0] word_body;
-  logic word_drop;
+  prefix_t word_prefix;
+  logic load_ready;
+  logic load_open;
+  logic load_xoff;
+  logic load_credit;
 
-  assign load_ready = !word_valid || link.cw_ack;
-  assign load_init = state == LINK_INIT && init_pending;
-  assign load_reply = !load_init && reply_pending && (state == LINK_INIT || state == LINK_UP);
-  assign load_xoff = !load_init && !load_reply && state == LINK_UP && !epoch_start && !xq_empty;
-  assign load_credit = !load_init && !load_reply && !load_xoff && state == LINK_UP &&
-      !epoch_start && credit_due && gap_open;
-
-  // A word not yet taken is withdrawn when the link leaves its state, because it
-  // belongs to the old link or epoch.
-  assign word_drop = !phy_link_up_i || state == LINK_DOWN || state == LINK_RETRAIN ||
-      (epoch_start && word_type != CW_INIT);
+  assign credit_acked = word_acked && word_type == CW_CREDIT;
+  assign load_ready = !word_valid || word_acked;
+  assign load_open = state == LINK_UP && phy_link_up_i && !link.retrain_req && !peer_restart;
+  assign load_xoff = load_open && !xq_empty;
+  assign load_credit = load_open && xq_empty && credit_due && gap_open;
+  assign xq_pop = load_ready && load_xoff;
 
   always_ff @(posedge clk) begin
     if (srst) begin
       word_valid <= 1'b0;
       word_type  <= CW_IDLE;
-      word_body  <= '0;
-    end else if (word_drop && !link.cw_ack) begin
-      word_valid <= 1'b0;
     end else if (load_ready) begin
-      word_valid <= load_init || load_reply || load_xoff || load_credit;
-      word_body  <= '0;
-      if (load_init || load_reply) begin
-        word_type <= CW_INIT;
-        word_body[BODY_RESUME_BIT] <= own_resume;
-        word_body[BODY_REPLY_BIT] <= load_reply;
-      end else if (load_xoff) begin
+      word_valid <= load_xoff || load_credit;
+      if (load_xoff) begin
         word_type <= xq_xon ? CW_XON : CW_XOFF;
-        word_body[BODY_PLEN_LSB+:PLEN_TURNS_W] <= xq_prefix.len;
-        word_body[BODY_PREFIX_LSB+:ROUTE_W] <= xq_prefix.prefix;
-      end else if (load_credit) begin
+      end else begin
         word_type <= CW_CREDIT;
-        word_body[BODY_CREDIT_LSB+:CRED_W] <= adv_limit;
       end
     end
   end
 
-  assign link.cw_req  = word_valid;
-  assign link.cw_type = word_type;
-  assign link.cw_body = word_body;
+  always_ff @(posedge clk) begin
+    if (xq_pop) word_prefix <= xq_prefix;
+  end
+
+  // CONTROL WORD REQUEST
+  always_comb begin
+    link.cw_req  = 1'b0;
+    link.cw_type = word_type;
+    link.cw_body = '0;
+    if (state == LINK_INIT) begin
+      link.cw_req = phy_link_up_i && init_pending;
+      link.cw_type = CW_INIT;
+      link.cw_body[BODY_RESUME_BIT] = own_resume;
+      link.cw_body[BODY_REPLY_BIT] = heard;
+    end else if (state == LINK_UP) begin
+      link.cw_req = phy_link_up_i && word_valid;
+      if (word_type == CW_CREDIT) begin
+        link.cw_body[BODY_CREDIT_LSB+:CRED_W] = adv_limit;
+      end else begin
+        link.cw_body[BODY_PLEN_LSB+:PLEN_TURNS_W] = word_prefix.len;
+        link.cw_body[BODY_PREFIX_LSB+:ROUTE_W] = word_prefix.prefix;
+      end
+    end
+  end
 
   // ERRORS
   err_event_t next_err;
@@ -410,7 +448,7 @@ module pc_fc
       next_err.valid = 1'b1;
       next_err.code  = ERR_RETRAIN_FAIL;
       next_err.addr  = ERR_ADDR_W'(cfg.retrain_limit);
-    end else if (credit_accept && rx_credit && ahead(tx_limit, rx_credit_value)) begin
+    end else if (credit_take && ahead(tx_limit_base, rx_credit_value)) begin
       next_err.valid = 1'b1;
       next_err.code = ERR_CREDIT;
       next_err.addr = rx_credit_value;

@@ -13,8 +13,8 @@ module pc_fc_chk
     input cw_type_e cw_type,
     input logic [CW_BODY_W-1:0] cw_body,
     input logic cw_ack,
-    input logic word_drop,
-    input logic epoch_start,
+    input logic reply_sent,
+    input logic up_restart,
     input cred_t tx_limit,
     input cred_t adv_limit,
     input logic xoff_req,
@@ -28,6 +28,8 @@ module pc_fc_chk
   // LINK STATE
   a_up_needs_phy :
   assert property (link_up |-> $past(phy_link_up_i));
+  a_up_needs_reply :
+  assert property (link_up && !$past(link_up) |-> $past(reply_sent));
   a_pulse_on_up :
   assert property (seq_restart || resume |-> link_up && !$past(link_up));
   a_restart_or_resume :
@@ -36,12 +38,20 @@ module pc_fc_chk
   assert property (phy_retrain_o |-> !link_up);
 
   // WORDS TO SEND
-  logic [CW_TYPE_W+CW_BODY_W-1:0] word;
-
-  assign word = {cw_type, cw_body};
-
+  a_init_not_up :
+  assert property (cw_req && cw_type == CW_INIT |-> !link_up);
+  a_others_up :
+  assert property (cw_req && cw_type != CW_INIT |-> link_up);
   a_word_held :
-  assert property (cw_req && !cw_ack && !word_drop |=> cw_req && $stable(word));
+  assert property (cw_req && !cw_ack && link_up |=>
+      !link_up || !phy_link_up_i || (cw_req && $stable(
+      cw_type
+  )));
+  a_xoff_body_held :
+  assert property (cw_req && !cw_ack && link_up && cw_type inside {CW_XOFF, CW_XON} |=>
+      !link_up || !phy_link_up_i || $stable(
+      cw_body
+  ));
   a_ack_needs_req :
   assert property (cw_ack |-> cw_req);
   a_credit_gap :
@@ -58,9 +68,9 @@ module pc_fc_chk
   assign adv_step = adv_limit - $past(adv_limit);
 
   a_tx_limit_forward :
-  assert property (!$past(epoch_start) |-> !tx_step[CRED_W-1]);
+  assert property (!$past(up_restart) |-> !tx_step[CRED_W-1]);
   a_adv_limit_forward :
-  assert property (!$past(epoch_start) |-> !adv_step[CRED_W-1]);
+  assert property (!$past(up_restart) |-> !adv_step[CRED_W-1]);
 
 endmodule
 
@@ -76,8 +86,8 @@ bind pc_fc pc_fc_chk u_pc_fc_chk (
     .cw_type      (link.cw_type),
     .cw_body      (link.cw_body),
     .cw_ack       (link.cw_ack),
-    .word_drop    (word_drop),
-    .epoch_start  (epoch_start),
+    .reply_sent   (reply_sent),
+    .up_restart   (up_restart),
     .tx_limit     (tx_limit),
     .adv_limit    (adv_limit),
     .xoff_req     (bufstat.xoff_req),

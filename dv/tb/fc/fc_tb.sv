@@ -7,6 +7,9 @@ module fc_tb;
   localparam int BUFFER_CELLS = 256;
   localparam int UP_TIMEOUT = 3000;
   localparam int WATCHDOG_CYCLES = 400000;
+  localparam int INIT_RESEND = 64;
+  localparam int BUILD_CYCLES = 256;  // free list built one cell a cycle
+  localparam int FIRST_CREDIT_CYCLES = 512;
 
   typedef struct {
     int due;
@@ -164,6 +167,45 @@ module fc_tb;
   bit inject_pending = 1'b0;  // a made-up word for side 0, delivered ahead of the wire
   cw_type_e inject_type;
   logic [CW_BODY_W-1:0] inject_body;
+  int charge_wait[NSIDE];
+  int charge_words = 0;
+  int merge_pct = 0;  // share of side 1 CREDIT words sent as ACK with the credit field
+  int merged_words = 0;
+  bit ack1_pending = 1'b0;  // a made-up word for side 1
+  cw_type_e ack1_type;
+  logic [CW_BODY_W-1:0] ack1_body;
+  int drop_init[NSIDE];  // INIT words of side s still to be lost
+  int drop_reply[NSIDE];  // INIT words with reply 1 of side s still to be lost
+  cred_t rx_model[NSIDE];  // cells received by side s, from the STARTs it took
+  int building[NSIDE];  // cycles the receive buffer of side s still reports no room
+  int reset_end[NSIDE];
+  int first_credit[NSIDE];  // cycle of the first nonzero CREDIT after reset_end
+
+  // Bring-up model, stepped with the inputs that each DUT samples at a clock edge.
+  typedef enum int {
+    M_DOWN,
+    M_INIT,
+    M_UP,
+    M_RETRAIN
+  } model_state_e;
+  model_state_e m_state[NSIDE];
+  bit m_heard[NSIDE];
+  bit m_reply_sent[NSIDE];
+  bit m_peer_flag[NSIDE];
+  bit m_been_up[NSIDE];
+  bit m_restart[NSIDE];  // pulse expected after this edge
+  bit m_resume[NSIDE];
+  int m_start_cycle[NSIDE];
+  int m_last_init[NSIDE];
+  int m_first_heard[NSIDE];
+  int m_init_words[NSIDE];
+  bit acked_valid[NSIDE];  // the word that the transmitter model took at this edge
+  cw_type_e acked_type[NSIDE];
+  logic [CW_BODY_W-1:0] acked_body[NSIDE];
+  bit rx_valid[NSIDE];  // the control word delivered at this edge
+  cw_type_e rx_type[NSIDE];
+  logic [CW_BODY_W-1:0] rx_body[NSIDE];
+  logic [NPORT-1:0] port_rst_q = '0;
 
   function automatic logic ahead(cred_t a, cred_t b);
     cred_t diff;
@@ -189,8 +231,154 @@ module fc_tb;
       resumes[s] = 0;
       retrain_errors[s] = 0;
       retrain_fails[s] = 0;
+      drop_init[s] = 0;
+      drop_reply[s] = 0;
+      charge_wait[s] = 0;
+      rx_model[s] = '0;
+      building[s] = 0;
+      reset_end[s] = 0;
+      first_credit[s] = -1;
+      m_state[s] = M_DOWN;
+      m_heard[s] = 1'b0;
+      m_reply_sent[s] = 1'b0;
+      m_peer_flag[s] = 1'b0;
+      m_been_up[s] = 1'b0;
+      m_restart[s] = 1'b0;
+      m_resume[s] = 1'b0;
+      m_last_init[s] = -1;
+      m_first_heard[s] = -1;
+      m_init_words[s] = 0;
+      acked_valid[s] = 1'b0;
+      rx_valid[s] = 1'b0;
     end
   endtask
+
+  // A credit limit reaches side p. It counts while the link is up and in the word that
+  // brings the link up, after the counters restart.
+  function automatic void take_limit(int p, cred_t value);
+    if (ahead(value, model_limit[p])) model_limit[p] = value;
+    synced[p] = 1'b1;
+  endfunction
+
+  function automatic bit is_credit(cw_type_e t, logic [CW_BODY_W-1:0] body);
+    return t == CW_CREDIT || (t == CW_ACK && body[BODY_CRVALID_BIT]);
+  endfunction
+
+  // One clock edge of the bring-up rules for side p.
+  task automatic model_step(int p);
+    bit rx_init;
+    bit rx_reply;
+    bit rx_flag;
+    m_restart[p] = 1'b0;
+    m_resume[p] = 1'b0;
+    rx_init = rx_valid[p] && rx_type[p] == CW_INIT;
+    rx_reply = rx_body[p][BODY_REPLY_BIT];
+    rx_flag = rx_body[p][BODY_RESUME_BIT];
+
+    if (port_rst[p]) begin
+      m_state[p]   = M_DOWN;
+      m_been_up[p] = 1'b0;
+      return;
+    end
+    if (!phy_up[p]) begin
+      m_state[p] = M_DOWN;
+      return;
+    end
+
+    // every INIT says whether the partner was heard and whether the link was ever up
+    if (acked_valid[p] && acked_type[p] == CW_INIT) begin
+      check(m_state[p] == M_INIT, $sformatf("side %0d INIT only while bringing up", p));
+      check(acked_body[p][BODY_REPLY_BIT] == m_heard[p], $sformatf(
+            "side %0d INIT reply bit %0d, heard %0d", p, acked_body[p][BODY_REPLY_BIT], m_heard[p]
+            ));
+      check(acked_body[p][BODY_RESUME_BIT] == m_been_up[p], $sformatf(
+            "side %0d INIT resume bit %0d, expected %0d",
+            p,
+            acked_body[p][BODY_RESUME_BIT],
+            m_been_up[p]
+            ));
+      if (m_last_init[p] < 0) begin
+        check(cycle - m_start_cycle[p] <= 2, $sformatf(
+              "side %0d first INIT %0d cycles into the bring-up", p, cycle - m_start_cycle[p]));
+      end else if (m_first_heard[p] >= m_last_init[p]) begin
+        check(cycle - m_first_heard[p] <= 2 && cycle - m_last_init[p] <= INIT_RESEND, $sformatf(
+              "side %0d INIT answer %0d cycles after the first INIT heard",
+              p,
+              cycle - m_first_heard[p]
+              ));
+      end else begin
+        check(cycle - m_last_init[p] == INIT_RESEND, $sformatf(
+              "side %0d INIT resent after %0d cycles", p, cycle - m_last_init[p]));
+      end
+      m_last_init[p] = cycle;
+      m_init_words[p]++;
+    end
+
+    case (m_state[p])
+      M_DOWN: begin
+        m_state[p] = M_INIT;
+        m_start_cycle[p] = cycle;
+        m_heard[p] = rx_init;
+        m_peer_flag[p] = rx_init && rx_flag;
+        m_reply_sent[p] = 1'b0;
+        m_last_init[p] = -1;
+        m_first_heard[p] = rx_init ? cycle : -1;
+      end
+
+      M_INIT: begin
+        if (m_last_init[p] >= 0 && cycle - m_last_init[p] > INIT_RESEND) begin
+          check(1'b0, $sformatf("side %0d no INIT for %0d cycles", p, cycle - m_last_init[p]));
+          m_last_init[p] = cycle;
+        end
+        if (retrain_req_d[p]) begin
+          m_state[p] = M_RETRAIN;
+        end else if (m_reply_sent[p] && rx_valid[p] && (!rx_init || rx_reply)) begin
+          bit resume;
+          resume = m_been_up[p] && (rx_init ? rx_flag : m_peer_flag[p]);
+          m_state[p] = M_UP;
+          m_been_up[p] = 1'b1;
+          m_restart[p] = !resume;
+          m_resume[p] = resume;
+          if (!resume) begin
+            model_charge[p] = '0;
+            model_limit[p] = '0;
+            rx_model[p] = '0;
+            synced[p] = 1'b0;
+          end
+          if (is_credit(rx_type[p], rx_body[p])) take_limit(p, rx_body[p][15:0]);
+        end
+        if (rx_init) begin
+          if (!m_heard[p]) m_first_heard[p] = cycle;
+          m_heard[p] = 1'b1;
+          m_peer_flag[p] = rx_flag;
+        end
+        if (acked_valid[p] && acked_type[p] == CW_INIT && acked_body[p][BODY_REPLY_BIT]) begin
+          m_reply_sent[p] = 1'b1;
+        end
+      end
+
+      M_UP: begin
+        if (retrain_req_d[p]) begin
+          m_state[p] = M_RETRAIN;
+        end else if (rx_init && !rx_reply) begin
+          m_state[p] = M_INIT;
+          m_heard[p] = 1'b1;
+          m_peer_flag[p] = rx_flag;
+          m_reply_sent[p] = 1'b0;
+          m_first_heard[p] = cycle;
+          m_last_init[p] = cycle;
+        end
+      end
+
+      default: ;
+    endcase
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int s = 0; s < NSIDE; s++) model_step(s);
+    end
+  end
 
   // Transmitter, link and receive buffer of both sides, one cycle at a time.
   // Outputs are sampled just before the edge and drives change just after it.
@@ -213,15 +401,28 @@ module fc_tb;
         if (seq_restart[s]) restarts[s]++;
         if (resume[s]) resumes[s]++;
         if (err_ev[s].valid) begin
-          if (err_ev[s].code == ERR_CREDIT) credit_errors++;
+          if (err_ev[s].code == ERR_CREDIT) begin
+            credit_errors++;
+            if (credit_errors <= 5) begin
+              $display("cycle %0d side %0d ERR_CREDIT syndrome %0d addr %0d", cycle, s,
+                       err_ev[s].syndrome, err_ev[s].addr);
+            end
+          end
           if (err_ev[s].code == ERR_RETRAIN) retrain_errors[s]++;
           if (err_ev[s].code == ERR_RETRAIN_FAIL) retrain_fails[s]++;
         end
-        if (seq_restart[s]) begin
-          model_charge[s] = '0;
-          model_limit[s] = '0;
-          synced[s] = 1'b0;
-        end
+        check(link_up[s] == (m_state[s] == M_UP), $sformatf(
+              "side %0d link_up %0d, model state %s", s, link_up[s], m_state[s].name()));
+        check(seq_restart[s] == m_restart[s] && resume[s] == m_resume[s], $sformatf(
+              "side %0d restart/resume pulse %0d%0d, expected %0d%0d",
+              s,
+              seq_restart[s],
+              resume[s],
+              m_restart[s],
+              m_resume[s]
+              ));
+        check(phy_retrain[s] == (m_state[s] == M_RETRAIN), $sformatf(
+              "side %0d phy_retrain_o %0d", s, phy_retrain[s]));
         if (room_check && link_up[s] && link_up[peer] && synced[s]) begin
           cred_t expected;
           expected = ahead(model_limit[s], model_charge[s]) ? model_limit[s] - model_charge[s] : '0;
@@ -249,17 +450,31 @@ module fc_tb;
         if ($urandom_range(199) == 0) begin
           reserved[s] = (reserved[s] == 0) ? SAQ_BOUND_CELLS : 0;
         end
-        avail_d[s] = (occupied[s] + reserved[s] >= BUFFER_CELLS) ? '0 :
+        if (port_rst_q[s] && !port_rst[s]) begin
+          building[s] = BUILD_CYCLES;
+          reset_end[s] = cycle;
+          first_credit[s] = -1;
+        end
+        port_rst_q[s] = port_rst[s];
+        avail_d[s] = (occupied[s] + reserved[s] >= BUFFER_CELLS || building[s] > 0) ? '0 :
             cell_cnt_t'(BUFFER_CELLS - occupied[s] - reserved[s]);
+        if (building[s] > 0) building[s]--;
         check(occupied[s] <= BUFFER_CELLS, $sformatf("side %0d buffer overrun", s));
 
         // transmitter: one word a cycle, control words first
+        if (link_up[s] && tx_room[s] < cred_t'(MAX_PKT_CELLS)) charge_wait[s]++;
+        else charge_wait[s] = 0;
         cw_ack_d[s] = 1'b0;
         charge_valid_d[s] = 1'b0;
+        acked_valid[s] = 1'b0;
         if (!phy_up[s]) begin
-        end else if (cw_req[s] && $urandom_range(99) < ack_pct) begin
+        end else if (cw_req[s] && (cw_type_q[s] == CW_INIT || $urandom_range(99) < ack_pct)) begin
           flight_t f;
+          bit lose;
           cw_ack_d[s] = 1'b1;
+          acked_valid[s] = 1'b1;
+          acked_type[s] = cw_type_q[s];
+          acked_body[s] = cw_body_q[s];
           f.due = cycle + LINK_LATENCY;
           f.is_start = 1'b0;
           f.cw_type = cw_type_q[s];
@@ -269,10 +484,42 @@ module fc_tb;
               max_credit_interval[s] = cycle - last_credit_cycle[s];
             check(!ahead(last_credit_sent[s], f.body[15:0]) || restarts[s] > 0, $sformatf(
                   "side %0d CREDIT moved back", s));
+            check(!ahead(f.body[15:0], rx_model[s] + cred_t'(credit_window)), $sformatf(
+                  "side %0d CREDIT %0d beyond %0d received plus the window",
+                  s,
+                  f.body[15:0],
+                  rx_model[s]
+                  ));
+            if (first_credit[s] < 0 && f.body[15:0] != 0) first_credit[s] = cycle;
             last_credit_sent[s]  = f.body[15:0];
             last_credit_cycle[s] = cycle;
           end
-          if ($urandom_range(99) >= drop_pct) flight[s].push_back(f);
+          if (s == 1 && f.cw_type == CW_CREDIT && $urandom_range(99) < merge_pct) begin
+            f.cw_type = CW_ACK;
+            f.body[BODY_CRVALID_BIT] = 1'b1;
+            merged_words++;
+          end
+          lose = $urandom_range(99) < drop_pct;
+          if (f.cw_type == CW_INIT && drop_init[s] > 0) begin
+            drop_init[s]--;
+            lose = 1'b1;
+          end
+          if (f.cw_type == CW_INIT && f.body[BODY_REPLY_BIT] && drop_reply[s] > 0) begin
+            drop_reply[s]--;
+            lose = 1'b1;
+          end
+          if (!lose) flight[s].push_back(f);
+        end else if (link_up[s] && charge_wait[s] >= int'(refresh_cycles) && refresh_cycles != 0) begin
+          // short of credits for a refresh period: CHARGE writes off lost STARTs
+          flight_t f;
+          f.due = cycle + LINK_LATENCY;
+          f.is_start = 1'b0;
+          f.cw_type = CW_CHARGE;
+          f.body = '0;
+          f.body[BODY_CHARGE_LSB+:CRED_W] = tx_charge[s];
+          flight[s].push_back(f);
+          charge_wait[s] = 0;
+          charge_words++;
         end else if (link_up[s] && $urandom_range(99) < send_pct) begin
           pkt_cells_t cells;
           cells = pkt_cells_t'(1 + $urandom_range(MAX_PKT_CELLS - 1));
@@ -297,12 +544,27 @@ module fc_tb;
         peer = 1 - s;
         cw_valid_d[peer] = 1'b0;
         start_valid_d[peer] = 1'b0;
+        rx_valid[peer] = 1'b0;
         if (!phy_up[s] || !phy_up[peer]) flight[s].delete();
         if (peer == 0 && inject_pending) begin
           inject_pending   = 1'b0;
           cw_valid_d[peer] = 1'b1;
           cw_type_d[peer]  = inject_type;
           cw_body_d[peer]  = inject_body;
+          rx_valid[peer]   = 1'b1;
+          rx_type[peer]    = inject_type;
+          rx_body[peer]    = inject_body;
+          if (link_up[peer] && is_credit(inject_type, inject_body)) begin
+            if (ahead(inject_body[15:0], model_limit[peer])) model_limit[peer] = inject_body[15:0];
+          end
+        end else if (peer == 1 && ack1_pending) begin
+          ack1_pending = 1'b0;
+          cw_valid_d[peer] = 1'b1;
+          cw_type_d[peer] = ack1_type;
+          cw_body_d[peer] = ack1_body;
+          rx_valid[peer] = 1'b1;
+          rx_type[peer] = ack1_type;
+          rx_body[peer] = ack1_body;
         end else if (flight[s].size() > 0 && flight[s][0].due <= cycle) begin
           flight_t f;
           f = flight[s].pop_front();
@@ -311,6 +573,9 @@ module fc_tb;
               start_valid_d[peer]  = 1'b1;
               start_charge_d[peer] = f.charge;
               start_cells_d[peer]  = f.cells;
+              if (ahead(f.charge + cred_t'(f.cells), rx_model[peer])) begin
+                rx_model[peer] = f.charge + cred_t'(f.cells);
+              end
               occupied[peer] += int'(f.cells);
               held_packets[peer].push_back(int'(f.cells));
             end
@@ -318,10 +583,14 @@ module fc_tb;
             cw_valid_d[peer] = 1'b1;
             cw_type_d[peer]  = f.cw_type;
             cw_body_d[peer]  = f.body;
-            if (link_up[peer] && (f.cw_type == CW_CREDIT ||
-                                  (f.cw_type == CW_ACK && f.body[BODY_CRVALID_BIT]))) begin
-              if (ahead(f.body[15:0], model_limit[peer])) model_limit[peer] = f.body[15:0];
-              synced[peer] = 1'b1;
+            rx_valid[peer]   = 1'b1;
+            rx_type[peer]    = f.cw_type;
+            rx_body[peer]    = f.body;
+            if (link_up[peer] && is_credit(f.cw_type, f.body)) take_limit(peer, f.body[15:0]);
+            if (link_up[peer] && f.cw_type == CW_CHARGE && ahead(
+                    f.body[BODY_CHARGE_LSB+:CRED_W], rx_model[peer]
+                )) begin
+              rx_model[peer] = f.body[BODY_CHARGE_LSB+:CRED_W];
             end
             if (f.cw_type == CW_XOFF || f.cw_type == CW_XON) begin
               prefix_t p;
@@ -345,7 +614,14 @@ module fc_tb;
       charge_valid_d = '0;
       cw_valid_d = '0;
       start_valid_d = '0;
-      for (int s = 0; s < NSIDE; s++) avail_d[s] = cell_cnt_t'(BUFFER_CELLS);
+      for (int s = 0; s < NSIDE; s++) begin
+        avail_d[s] = '0;
+        building[s] = BUILD_CYCLES;
+        reset_end[s] = cycle + 1;
+        first_credit[s] = -1;
+        acked_valid[s] = 1'b0;
+        rx_valid[s] = 1'b0;
+      end
     end
   end
 
@@ -389,8 +665,178 @@ module fc_tb;
     r0 = restarts[0];
     r1 = restarts[1];
     check(link_up == 2'b11, "links stay up");
+    idle(FIRST_CREDIT_CYCLES);
     check(tx_room[0] == 16'(DEF_CREDIT_WINDOW) && tx_room[1] == 16'(DEF_CREDIT_WINDOW), $sformatf(
           "first CREDIT gives the window, %0d %0d", tx_room[0], tx_room[1]));
+    check_first_credit("chip reset");
+  endtask
+
+  task automatic check_first_credit(input string what);
+    for (int s = 0; s < NSIDE; s++) begin
+      check(first_credit[s] >= 0 && first_credit[s] - reset_end[s] <= FIRST_CREDIT_CYCLES,
+            $sformatf(
+            "%s: side %0d first nonzero CREDIT %0d cycles after reset",
+            what,
+            s,
+            first_credit[s] - reset_end[s]
+            ));
+    end
+  endtask
+
+  // Counts restarts and resumes over a bring-up and checks that the link then stays up.
+  task automatic bring_up_outcome(input string what, input int restart_expected,
+                                  input int resume_expected, input int restarts_before[NSIDE],
+                                  input int resumes_before[NSIDE]);
+    wait_up(what);
+    idle(3 * DEF_REFRESH_CYCLES);
+    check(link_up == 2'b11, $sformatf("%s: links stay up", what));
+    for (int s = 0; s < NSIDE; s++) begin
+      check(
+          restarts[s] - restarts_before[s] == restart_expected &&
+                resumes[s] - resumes_before[s] == resume_expected,
+          $sformatf(
+          "%s: side %0d restarts %0d resumes %0d",
+          what,
+          s,
+          restarts[s] - restarts_before[s],
+          resumes[s] - resumes_before[s]
+          ));
+    end
+  endtask
+
+  // Lost INIT words: the first INIT, the first reply, and an INIT sent while the partner
+  // PHY is still down. Each bring-up must end in one restart per side and stay up.
+  task automatic test_lost_init();
+    int restarts_before[NSIDE];
+    int resumes_before [NSIDE];
+    room_check = 1'b0;
+    for (int n = 0; n < 4; n++) begin
+      restarts_before = restarts;
+      resumes_before = resumes;
+      phy_up = '0;
+      idle(20);
+      case (n)
+        0: drop_init[0] = 1;
+        1: drop_reply[1] = 1;
+        2: begin
+          drop_init[0]  = 1;
+          drop_reply[0] = 1;
+        end
+        default: ;
+      endcase
+      if (n == 3) begin
+        phy_up[0] = 1'b1;
+        idle(30 + $urandom_range(40));
+        phy_up[1] = 1'b1;
+      end else begin
+        phy_up = '1;
+      end
+      bring_up_outcome($sformatf("lost INIT case %0d", n), 0, 1, restarts_before, resumes_before);
+      check(drop_init[0] == 0 && drop_reply[0] == 0 && drop_reply[1] == 0, $sformatf(
+            "lost INIT case %0d: the words to lose were sent", n));
+    end
+    room_check = 1'b1;
+  endtask
+
+  // Partner restarts while the link is up: a PHY drop seen on one side only (both resume),
+  // and an INIT with reply 1 that must be ignored.
+  task automatic test_partner_restart();
+    int restarts_before[NSIDE];
+    int resumes_before [NSIDE];
+    restarts_before = restarts;
+    resumes_before = resumes;
+    room_check = 1'b0;
+    send_pct = 30;
+    phy_up[1] = 1'b0;
+    idle(25);
+    phy_up[1] = 1'b1;
+    idle(2);
+    check(link_up[0], "partner PHY drop is not seen before its INIT");
+    send_pct = 0;
+    bring_up_outcome("partner INIT with resume while up", 0, 1, restarts_before, resumes_before);
+
+    restarts_before = restarts;
+    resumes_before = resumes;
+    inject_type = CW_INIT;
+    inject_body = '0;
+    inject_body[BODY_REPLY_BIT] = 1'b1;
+    inject_body[BODY_RESUME_BIT] = 1'($urandom);
+    inject_pending = 1'b1;
+    idle(4);
+    check(link_up == 2'b11, "INIT with reply 1 while up is ignored");
+    check(restarts == restarts_before && resumes == resumes_before, "no pulse for INIT reply 1");
+    room_check = 1'b1;
+  endtask
+
+  // Credit limits of side 1 merged into ACKs, as the transmitter does when both are due, and an
+  // ACK without the credit field, which must leave the limit alone.
+  task automatic test_ack_credit();
+    int merged_before;
+    merged_before = merged_words;
+    merge_pct = 50;
+    test_traffic(1500, "traffic with credits in ACKs");
+    merge_pct = 0;
+    check(merged_words - merged_before > 5, $sformatf(
+          "%0d credit limits went in ACKs", merged_words - merged_before));
+    inject_type = CW_ACK;
+    inject_body = '0;
+    inject_body[15:0] = model_limit[0] + 16'd200;
+    inject_pending = 1'b1;
+    idle(4);
+    check(tx_room[0] <= cred_t'(credit_window), $sformatf(
+          "ACK without the credit field leaves the limit, room %0d", tx_room[0]));
+  endtask
+
+  // Retrains of side 1 in a row. An ACK that advances U in between restarts the series.
+  task automatic retrain_once();
+    @(negedge clk);
+    retrain_req_d[1] = 1'b1;
+    @(negedge clk);
+    retrain_req_d[1] = 1'b0;
+    idle(5);
+    phy_bounce(30);
+    wait_up("INIT after a retrain of a series");
+  endtask
+
+  task automatic inject_ack_side1(input lseq_t seq);
+    @(negedge clk);
+    ack1_type = CW_ACK;
+    ack1_body = '0;
+    ack1_body[BODY_SEQ_LSB+:LSEQ_W] = seq;
+    ack1_pending = 1'b1;
+    idle(3);
+  endtask
+
+  task automatic test_retrain_series();
+    int fails;
+    room_check = 1'b0;
+    retrain_limit = 4'd2;
+    fails = retrain_fails[1];
+    inject_ack_side1(8'd3);
+    retrain_once();
+    inject_ack_side1(8'd3);  // not ahead of U, no progress
+    inject_ack_side1(8'd200);  // behind U, no progress
+    retrain_once();
+    idle(2);
+    check(retrain_fails[1] == fails + 1, "series without progress fails at the limit");
+    retrain_once();
+    inject_ack_side1(8'd4);  // U advances
+    retrain_once();
+    idle(2);
+    check(retrain_fails[1] == fails + 1, "ACK that advances U restarts the series");
+    retrain_once();
+    idle(2);
+    check(retrain_fails[1] == fails + 2, "series fails again without progress");
+    retrain_limit = 4'(DEF_RETRAIN_LIMIT);
+    room_check = 1'b1;
+  endtask
+
+  // With nothing moving, every CREDIT is the cells received plus the window.
+  task automatic check_idle_limit();
+    for (int s = 0; s < NSIDE; s++) begin
+      check(last_credit_sent[s] == rx_model[s] + cred_t'(credit_window), $sformatf(
+            "side %0d idle CREDIT %0d, received %0d", s, last_credit_sent[s], rx_model[s]));
+    end
   endtask
 
   task automatic test_traffic(input int cycles, input string what);
@@ -436,6 +882,7 @@ module fc_tb;
                 max_credit_interval[s] <= DEF_REFRESH_CYCLES + 8,
           $sformatf("side %0d idle CREDIT interval %0d", s, max_credit_interval[s]));
     end
+    check_idle_limit();
     free_pct = 10;
   endtask
 
@@ -522,7 +969,8 @@ module fc_tb;
     idle(2);
     check(restarts[0] > restarts_before, "peer reset restarts this side too");
     check(tx_charge[0] == model_charge[0] && tx_charge[1] == 0, "charges restart at zero");
-    idle(4 * LINK_LATENCY);
+    idle(FIRST_CREDIT_CYCLES);
+    check_first_credit("soft reset");
     room_check = 1'b1;
   endtask
 
@@ -586,13 +1034,20 @@ module fc_tb;
     test_retrain_fail();
     test_soft_reset();
     test_traffic(2000, "traffic after a soft reset");
+    test_lost_init();
+    test_traffic(1000, "traffic after lost INIT words");
+    test_partner_restart();
+    test_traffic(1000, "traffic after a partner restart");
+    test_retrain_series();
+    test_ack_credit();
     test_lossy();
     test_traffic(2000, "traffic after lost control words");
     check(credit_errors == 0, $sformatf("no ERR_CREDIT, saw %0d", credit_errors));
     test_bad_credit();
-    $display("packets %0d %0d, CREDIT words %0d %0d, restarts %0d %0d, resumes %0d %0d",
-             packets[0], packets[1], credit_words[0], credit_words[1], restarts[0], restarts[1],
-             resumes[0], resumes[1]);
+    $display(
+        "packets %0d %0d, CREDIT words %0d %0d, CHARGE words %0d, restarts %0d %0d, resumes %0d %0d",
+        packets[0], packets[1], credit_words[0], credit_words[1], charge_words, restarts[0],
+        restarts[1], resumes[0], resumes[1]);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "fc_tb failed");
