@@ -32,7 +32,7 @@ elab:
 
 # UNIT TESTBENCHES
 # dv/tb/NAME/tb.f lists the sources of testbench NAME_tb, checkers included.
-$(BUILD)/tb/%/sim: dv/tb/%/tb.f $(shell cat $(RTL_F)) $(wildcard dv/tb/*/*.sv)
+$(BUILD)/tb/%/sim: dv/tb/%/tb.f $(shell cat $(RTL_F) $(SVA_F)) $(wildcard dv/tb/*/*.sv)
 	mkdir -p $(@D)
 	$(VERILATOR_TB) -Mdir $(@D)/obj -f $(SIM_F) -f dv/tb/$*/tb.f \
 		--top-module $*_tb -o ../sim >$(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)

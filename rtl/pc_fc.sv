@@ -168,6 +168,9 @@ module pc_fc
           default: state <= LINK_DOWN;
         endcase
       end
+
+      // A replay word the transmitter cannot send again forces the next bring-up without resume
+      if (link.restart_req) own_resume <= 1'b0;
     end
   end
 

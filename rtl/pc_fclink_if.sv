@@ -7,6 +7,7 @@ interface pc_fclink_if;
   logic seq_restart;  // pulse, sequences restart and the replay buffer is discarded
   logic resume;  // pulse, retrain with resume, unacknowledged packets are replayed
   logic retrain_req;  // from the transmitter, too many replays without progress
+  logic restart_req;  // from the transmitter, the next bring-up must be without resume
 
   // TRANSMIT CREDITS
   cred_t tx_room;  // cells the transmitter may still start, limit minus charge
@@ -25,6 +26,7 @@ interface pc_fclink_if;
       output seq_restart,
       output resume,
       input retrain_req,
+      input restart_req,
       output tx_room,
       output tx_charge,
       input charge_valid,
@@ -40,6 +42,7 @@ interface pc_fclink_if;
       input seq_restart,
       input resume,
       output retrain_req,
+      output restart_req,
       input tx_room,
       input tx_charge,
       output charge_valid,
@@ -57,6 +60,7 @@ interface pc_fclink_if;
       input seq_restart,
       input resume,
       input retrain_req,
+      input restart_req,
       input tx_room,
       input tx_charge,
       input charge_valid,

@@ -325,6 +325,7 @@ module pc_ltx
   end
 
   assign link.retrain_req = retrain_req;
+  assign link.restart_req = rb_broken;
 
   // REPLAY SEQUENCER
   logic [PTR_W-1:0] rp_issue_ptr;

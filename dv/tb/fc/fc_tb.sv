@@ -83,6 +83,7 @@ module fc_tb;
 
   for (genvar s = 0; s < NSIDE; s++) begin : g_side
     assign link[s].retrain_req = retrain_req_d[s];
+    assign link[s].restart_req = 1'b0;
     assign link[s].charge_valid = charge_valid_d[s];
     assign link[s].charge_cells = charge_cells_d[s];
     assign link[s].cw_ack = cw_ack_d[s];
