@@ -95,6 +95,7 @@ module pc_ltx
   // FIRST TRANSMISSION
   plen_t in_len;
   logic rp_busy;
+  logic replay_due;
   logic start_new;
   logic in_packet;
   logic take;
@@ -106,7 +107,7 @@ module pc_ltx
   plen_t pkt_len;
 
   assign in_len = pkt.data[ROUTE_W+:PLEN_W];
-  assign rp_busy = (rp_state != RP_OFF) || rp_pending;
+  assign rp_busy = (rp_state != RP_OFF) || rp_pending || replay_due;
   // Replays charge credits too, so the room that pc_outq saw at head select
   // is checked again before START.
   assign start_new = (tx_state == TX_IDLE) && on_line && slot_free && !rp_busy && !rb_broken &&
@@ -278,7 +279,6 @@ module pc_ltx
   logic rp_send_start;
   logic rp_send_end;
   logic rp_last;
-  logic replay_due;
   logic retrain_req;
 
   // The timer also runs during a replay, which can wait for credits that never come
