@@ -1,0 +1,214 @@
+// Commit, grant order and crossbar beat checks for pc_inq.
+module pc_inq_chk
+  import pc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic soft_rst,
+    input logic hdr_valid,
+    input logic hdr_resp_valid,
+    input logic hdr_accept,
+    input logic enq_valid,
+    input iq_t enq_q,
+    input logic wr_valid,
+    input logic writing,
+    input logic deq_valid,
+    input iq_t deq_q,
+    input cell_cnt_t [NIQ-1:0] q_pkts,
+    input logic [NIQ-1:0] head_ready,
+    input logic [NIQ-1:0] head_valid,
+    input header_t [NIQ-1:0] head_hdr,
+    input logic grant_valid,
+    input iq_t grant_q,
+    input logic xfer_done,
+    input logic beat_valid,
+    input logic beat_ready,
+    input logic [ROW_W-1:0] beat_data,
+    input logic [ROW_WORDS-1:0] beat_wmask,
+    input logic beat_sop,
+    input logic beat_eop,
+    input logic beat_bad,
+    input port_t beat_port,
+    input cell_cnt_t used_cells,
+    input cell_cnt_t avail_cells
+);
+
+  localparam int ORDER_DEPTH = XFER_PEND + 1;
+  localparam int ORDER_W = $clog2(ORDER_DEPTH);
+  localparam int COUNT_W = 8;
+
+  logic flush;
+  logic handshake;
+  logic sop_handshake;
+  logic payload_handshake;
+  cell_cnt_t enq_q_pkts;
+  header_t order_hdr[ORDER_DEPTH];
+  logic [ORDER_W-1:0] order_write;
+  logic [ORDER_W-1:0] order_read;
+  logic [ORDER_W:0] order_count;
+  logic [COUNT_W-1:0] outstanding;  // grants not yet reported done
+  logic in_packet;
+  logic cut;
+  logic [PLEN_W-1:0] rows_left;
+  header_t beat_hdr;
+
+  function automatic logic [ORDER_W-1:0] next_slot(input logic [ORDER_W-1:0] slot);
+    return (slot == ORDER_W'(ORDER_DEPTH - 1)) ? '0 : slot + ORDER_W'(1);
+  endfunction
+
+  assign flush = !rst_n || soft_rst;
+  assign handshake = beat_valid && beat_ready;
+  assign sop_handshake = handshake && beat_sop;
+  assign payload_handshake = handshake && !beat_sop;
+  assign enq_q_pkts = q_pkts[enq_q];
+  assign beat_hdr = header_t'(beat_data[WORD_W-1:0]);
+
+  // GRANT ORDER MODEL
+  always_ff @(posedge clk) begin
+    if (flush) begin
+      order_write <= '0;
+      order_read  <= '0;
+      order_count <= '0;
+    end else begin
+      if (grant_valid) begin
+        order_hdr[order_write] <= head_hdr[grant_q];
+        order_write <= next_slot(order_write);
+      end
+      if (sop_handshake) order_read <= next_slot(order_read);
+      order_count <= order_count + (ORDER_W + 1)'(grant_valid) - (ORDER_W + 1)'(sop_handshake);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+    end else begin
+      outstanding <= outstanding + COUNT_W'(grant_valid) - COUNT_W'(xfer_done);
+    end
+  end
+
+  // A packet cut by a port reset stays open in this model until its closing beat.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_packet <= 1'b0;
+      cut <= 1'b0;
+    end else if (sop_handshake) begin
+      in_packet <= 1'b1;
+      rows_left <= (beat_hdr.len + PLEN_W'(1)) >> 1;
+    end else if (payload_handshake) begin
+      in_packet <= !beat_eop;
+      rows_left <= rows_left - PLEN_W'(1);
+      if (beat_eop) cut <= 1'b0;
+    end else if (soft_rst && in_packet) begin
+      cut <= 1'b1;
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // HEADER COMMIT
+  a_resp_follows_header :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> hdr_resp_valid == $past(
+      hdr_valid
+  ));
+  a_accept_with_resp :
+  assert property (@(posedge clk) disable iff (!rst_n) hdr_accept |-> hdr_resp_valid);
+  a_commit_counts :
+  assert property (@(posedge clk) disable iff (flush) enq_valid && !(deq_valid && deq_q == enq_q)
+      |=> soft_rst || q_pkts[$past(
+      enq_q
+  )] == $past(
+      enq_q_pkts
+  ) + cell_cnt_t'(1));
+  a_one_packet_in_progress :
+  assert property (@(posedge clk) disable iff (flush) enq_valid |-> !writing);
+  a_write_in_packet :
+  assert property (@(posedge clk) disable iff (flush) wr_valid |-> writing);
+  a_nothing_in_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) soft_rst |-> !enq_valid && !deq_valid);
+
+  // GRANTS
+  a_grant_on_head :
+  assert property (@(posedge clk) disable iff (flush) grant_valid |-> head_ready[grant_q]);
+  a_grant_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= COUNT_W'(XFER_PEND));
+  a_done_after_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) xfer_done |-> outstanding != '0 || grant_valid);
+  a_order_bound :
+  assert property (@(posedge clk) disable iff (flush) order_count <= (ORDER_W + 1)'(XFER_PEND));
+  a_head_hidden_after_dequeue :
+  assert property (@(posedge clk) disable iff (flush) deq_valid |=> !head_valid[$past(deq_q)]);
+
+  // BEATS
+  a_grant_order :
+  assert property (@(posedge clk) disable iff (flush) sop_handshake
+      |-> order_count != '0 && beat_hdr == order_hdr[order_read]);
+  a_sop_between_packets :
+  assert property (@(posedge clk) disable iff (!rst_n) sop_handshake |-> !in_packet && !soft_rst);
+  a_payload_in_packet :
+  assert property (@(posedge clk) disable iff (!rst_n) payload_handshake |-> in_packet);
+  a_eop_on_last_row :
+  assert property (@(posedge clk) disable iff (!rst_n) payload_handshake && !cut && !soft_rst
+      |-> beat_eop == (rows_left == PLEN_W'(1)));
+  a_close_form :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid && (cut || soft_rst)
+      |-> beat_eop && beat_bad && !beat_sop && in_packet);
+  a_header_form :
+  assert property (@(posedge clk) disable iff (flush) beat_valid && beat_sop
+      |-> beat_wmask == '0 && !beat_eop);
+  a_payload_form :
+  assert property (@(posedge clk) disable iff (flush) beat_valid && !beat_sop |-> beat_wmask != '0);
+  a_beat_held :
+  assert property (@(posedge clk) disable iff (flush) beat_valid && !beat_ready
+      |=> soft_rst || (beat_valid && $stable(
+      beat_data
+  ) && $stable(
+      beat_sop
+  ) && $stable(
+      beat_eop
+  ) && $stable(
+      beat_port
+  )));
+  // CELLS
+  a_used_bound :
+  assert property (@(posedge clk) disable iff (flush) used_cells <= cell_cnt_t'(IN_CELLS));
+  a_avail_bound :
+  assert property (@(posedge clk) disable iff (flush)
+      avail_cells <= cell_cnt_t'(IN_CELLS) - used_cells);
+
+endmodule
+
+bind pc_inq pc_inq_chk u_pc_inq_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .soft_rst      (soft_rst),
+    .hdr_valid     (pkt.hdr_valid),
+    .hdr_resp_valid(pkt.hdr_resp_valid),
+    .hdr_accept    (pkt.hdr_accept),
+    .enq_valid     (enq_valid),
+    .enq_q         (enq_q),
+    .wr_valid      (wr_valid),
+    .writing       (writing),
+    .deq_valid     (deq_valid),
+    .deq_q         (deq_q),
+    .q_pkts        (q_pkts),
+    .head_ready    (head_ready),
+    .head_valid    (req.head_valid),
+    .head_hdr      (buf_head_hdr),
+    .grant_valid   (req.grant_valid),
+    .grant_q       (req.grant_q),
+    .xfer_done     (req.xfer_done),
+    .beat_valid    (beat.valid),
+    .beat_ready    (beat.ready),
+    .beat_data     (beat.data),
+    .beat_wmask    (beat.wmask),
+    .beat_sop      (beat.sop),
+    .beat_eop      (beat.eop),
+    .beat_bad      (beat.bad),
+    .beat_port     (beat.port),
+    .used_cells    (used_cells),
+    .avail_cells   (avail_cells)
+);
