@@ -172,6 +172,8 @@ module pc_inq
   assign lookup_q = lookup_hit ? iq_t'(IQ_SAQ_BASE + int'(lookup_index)) : iq_t'(pkt.out_port);
   assign room_cells = lookup_hit ? avail_cells + reserve_left[lookup_index] : avail_cells;
 
+  assign pkt.hdr_busy = 1'b0;
+
   pc_inq_rx u_rx (
       .clk           (clk),
       .rst_n         (rst_n),

@@ -16,6 +16,7 @@ interface pc_linkctl_if;
   lseq_t ack_seq;  // next expected sequence, the cumulative ACK value
   logic ack_req;  // an ACK carrying ack_seq is owed
   logic nak_req;  // a NAK carrying ack_seq is owed, takes precedence over ack_req
+  logic nak_busy;  // with nak_req, the NAK carries the busy bit
   logic ack_sent;  // from the transmitter, an ACK with ack_seq went out
   logic nak_sent;  // from the transmitter, a NAK with ack_seq went out
 
@@ -29,6 +30,7 @@ interface pc_linkctl_if;
       output ack_seq,
       output ack_req,
       output nak_req,
+      output nak_busy,
       input ack_sent,
       input nak_sent
   );
@@ -40,6 +42,7 @@ interface pc_linkctl_if;
       input ack_seq,
       input ack_req,
       input nak_req,
+      input nak_busy,
       output ack_sent,
       output nak_sent
   );
@@ -65,6 +68,7 @@ interface pc_linkctl_if;
       input ack_seq,
       input ack_req,
       input nak_req,
+      input nak_busy,
       input ack_sent,
       input nak_sent
   );

@@ -369,6 +369,7 @@ module pc_lrx
   assign ctl.ack_seq = expected_seq;
   assign ctl.ack_req = ack_req;
   assign ctl.nak_req = nak_req;
+  assign ctl.nak_busy = 1'b0;
 
   // PACKET OUTPUTS
   always_ff @(posedge clk) begin

@@ -79,6 +79,7 @@ package pc_pkg;
   localparam int BODY_SEQ_LSB = 36;  // START, ACK, NAK: [43:36]
   localparam int BODY_CHARGE_LSB = 20;  // START, CHARGE: [35:20]
   localparam int BODY_CRVALID_BIT = 16;  // ACK: credit field valid
+  localparam int BODY_BUSY_BIT = 17;  // NAK: refused for an isolation queue bound
   localparam int BODY_CREDIT_LSB = 0;  // ACK, CREDIT: [15:0]
   localparam int BODY_CRC32_LSB = 0;  // END: [31:0]
   localparam int BODY_PLEN_LSB = 30;  // XOFF, XON: length [33:30]

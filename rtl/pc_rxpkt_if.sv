@@ -8,6 +8,7 @@ interface pc_rxpkt_if;
   port_t out_port;  // turn 0 of route_in
   logic hdr_resp_valid;  // exactly one cycle after hdr_valid
   logic hdr_accept;  // 0: packet refused, receiver discards and NAKs
+  logic hdr_busy;  // with a refusal, an isolation queue bound, NAK with the busy bit
   logic data_valid;
   logic [WORD_W-1:0] data;
   logic end_valid;  // trailer, may come early on an aborted packet
@@ -21,6 +22,7 @@ interface pc_rxpkt_if;
       output out_port,
       input hdr_resp_valid,
       input hdr_accept,
+      input hdr_busy,
       output data_valid,
       output data,
       output end_valid,
@@ -35,6 +37,7 @@ interface pc_rxpkt_if;
       input out_port,
       output hdr_resp_valid,
       output hdr_accept,
+      output hdr_busy,
       input data_valid,
       input data,
       input end_valid,
@@ -49,6 +52,7 @@ interface pc_rxpkt_if;
       input out_port,
       input hdr_resp_valid,
       input hdr_accept,
+      input hdr_busy,
       input data_valid,
       input data,
       input end_valid,

@@ -583,6 +583,7 @@ module link_tb;
         release_cells.delete();
         rxp[s].hdr_resp_valid <= 1'b0;
         rxp[s].hdr_accept <= 1'b0;
+        rxp[s].hdr_busy <= 1'b0;
       end else begin
         bit response_cycle;
         response_cycle = rxp[s].hdr_resp_valid;
