@@ -1,0 +1,407 @@
+#include "fabric.h"
+
+#include <svdpi.h>
+#include <verilated.h>
+
+#include "Vpc_switch.h"
+#include "Vpc_switch__Dpi.h"
+#include "pc_switch_regs.h"
+
+namespace pc {
+
+namespace {
+
+constexpr int kRetrainCycles = 48;
+
+uint64_t get_word(const VlWide<16>& bus, int port) {
+  return uint64_t(bus[2 * port]) | (uint64_t(bus[2 * port + 1]) << 32);
+}
+
+void set_word(VlWide<16>& bus, int port, uint64_t value) {
+  bus[2 * port] = uint32_t(value);
+  bus[2 * port + 1] = uint32_t(value >> 32);
+}
+
+void trace(uint64_t cycle, int sw, int port, const char* direction, const Word& w) {
+  if (!w.valid || !w.ctrl || ctrl_type(w.data) == kIdle) return;
+  uint64_t body = ctrl_body(w.data);
+  printf("trace %llu switch %d port %d %s %s seq %u limit/crc %llx charge %u%s\n", (unsigned long long)cycle, sw, port,
+         direction, cw_name(ctrl_type(w.data)), body_seq(body), (unsigned long long)(body & 0xFFFFFFFFull),
+         body_charge(body), ctrl_crc_ok(w.data) ? "" : " bad CRC");
+}
+
+}  // namespace
+
+// TOPOLOGY
+
+Fabric::Fabric(const Options& opts, VerilatedContext* context, double corrupt, double drop)
+    : options(opts),
+      model(opts.topo == "single" ? kPorts : 16, opts.topo == "single" ? 1 : 6,
+            [this](int src, int dst, Hop* path, uint32_t* r) { return route(src, dst, path, r); }),
+      rng_(opts.seed * 7919 + 17) {
+  node_count = model.nodes();
+  switch_count = int(model.switches.size());
+  switches.resize(switch_count);
+  for (int s = 0; s < switch_count; s++) {
+    char name[16];
+    snprintf(name, sizeof name, "sw%d", s);
+    switches[s].top = new Vpc_switch(context, name);
+  }
+
+  EndnodeConfig config;
+  for (int n = 0; n < node_count; n++) nodes.push_back(std::make_unique<Endnode>(n, &model, config));
+  sources.resize(node_count);
+  for (auto& src : sources) src.next_len = 1 + int(rng_() % kMaxLen);
+
+  links.reserve(64);
+  if (options.topo == "single")
+    build_single();
+  else
+    build_leaf_spine();
+  uint64_t seed = opts.seed * 1000;
+  for (auto& link : links) {
+    link.ab.configure(options.phy_latency, corrupt, drop, ++seed);
+    link.ba.configure(options.phy_latency, corrupt, drop, ++seed);
+  }
+  wire_events();
+}
+
+Fabric::~Fabric() {
+  for (auto& s : switches) {
+    s.top->final();
+    delete s.top;
+  }
+}
+
+void Fabric::connect(LinkEnd a, LinkEnd b) {
+  links.emplace_back();
+  links.back().a = a;
+  links.back().b = b;
+  if (!a.node) switches[a.index].peer[a.port] = b;
+  if (!b.node) switches[b.index].peer[b.port] = a;
+}
+
+void Fabric::build_single() {
+  for (int p = 0; p < kPorts; p++) connect({true, p, 0}, {false, 0, p});
+}
+
+// Leaf l has endnodes 4l to 4l+3 on ports 0 to 3. Its ports 4 and 5 go to
+// spine 0 (switch 4) and ports 6 and 7 to spine 1 (switch 5), on spine
+// ports 2l and 2l+1.
+void Fabric::build_leaf_spine() {
+  for (int n = 0; n < 16; n++) connect({true, n, 0}, {false, n / 4, n % 4});
+  for (int leaf = 0; leaf < 4; leaf++) {
+    for (int k = 0; k < 4; k++) connect({false, leaf, 4 + k}, {false, 4 + k / 2, 2 * leaf + k % 2});
+  }
+}
+
+// A flow keeps one path: its uplink and spine downlink come from a fixed hash
+// of source and destination.
+int Fabric::route(int src, int dst, Hop* path, uint32_t* r) const {
+  if (options.topo == "single") {
+    path[0] = Hop{0, src, dst};
+    *r = uint32_t(dst);
+    return 1;
+  }
+  int src_leaf = src / 4;
+  int dst_leaf = dst / 4;
+  if (src_leaf == dst_leaf) {
+    path[0] = Hop{src_leaf, src % 4, dst % 4};
+    *r = uint32_t(dst % 4);
+    return 1;
+  }
+  uint64_t hash = mix64(uint64_t(src) * 64 + dst);
+  int up = 4 + int(hash & 3);
+  int spine = (up - 4) / 2;
+  int down = int((hash >> 2) & 1);
+  int spine_in = 2 * src_leaf + (up - 4) % 2;
+  int spine_out = 2 * dst_leaf + down;
+  int leaf_in = 4 + 2 * spine + down;
+  path[0] = Hop{src_leaf, src % 4, up};
+  path[1] = Hop{4 + spine, spine_in, spine_out};
+  path[2] = Hop{dst_leaf, leaf_in, dst % 4};
+  *r = uint32_t(up) | (uint32_t(spine_out) << 3) | (uint32_t(dst % 4) << 6);
+  return 3;
+}
+
+// EVENTS
+
+void Fabric::latency(int sw, uint64_t id) {
+  Switch& s = switches[sw];
+  auto rx = s.rx_header.find(id);
+  auto tx = s.tx_header.find(id);
+  if (rx == s.rx_header.end() || tx == s.tx_header.end()) return;
+  uint64_t cycles = tx->second - rx->second;
+  s.latency_max = std::max(s.latency_max, cycles);
+  s.latency_sum += cycles;
+  s.latency_count++;
+  s.rx_header.erase(rx);
+  s.tx_header.erase(tx);
+}
+
+void Fabric::wire_events() {
+  for (int sw = 0; sw < switch_count; sw++) {
+    for (int p = 0; p < kPorts; p++) {
+      PortMonitor& mon = switches[sw].monitor[p];
+      LinkEnd peer = switches[sw].peer[p];
+
+      mon.rx.on_packet = [this, sw, p, peer](const RxPacket& pkt) {
+        if (!peer.node) model.depart(peer.index, peer.port, pkt, pkt.end_cycle);
+        model.arrive(sw, p, pkt, pkt.end_cycle);
+        if (!pkt.payload.empty()) {
+          uint64_t id = payload_id(pkt.payload[0]);
+          if (!switches[sw].rx_header.count(id)) switches[sw].rx_header[id] = pkt.header_cycle;
+          latency(sw, id);
+        }
+      };
+
+      mon.on_tx_packet = [this, sw](uint64_t id, uint64_t, uint64_t header_cycle) {
+        if (!switches[sw].tx_header.count(id)) switches[sw].tx_header[id] = header_cycle;
+        latency(sw, id);
+      };
+
+      mon.on_violation = [this, sw, p](const char* what, uint64_t at) {
+        model.mismatch(at, "switch %d port %d: %s", sw, p, what);
+      };
+
+      mon.on_restart = [this, sw, p](uint64_t at) { model.excuse_port(sw, p, at); };
+    }
+  }
+
+  for (auto& link : links) {
+    if (!link.a.node) continue;
+    int n = link.a.index;
+    LinkEnd sw = link.b;
+    nodes[n]->on_delivery = [this, sw](int node, const RxPacket& pkt, uint64_t at) {
+      model.depart(sw.index, sw.port, pkt, at);
+      model.deliver(node, pkt, at);
+    };
+  }
+}
+
+// CYCLE
+
+Word Fabric::word_from(const LinkEnd& end, bool up) {
+  if (end.node) {
+    Endnode& node = *nodes[end.index];
+    node.set_phy_up(up, cycle);
+    return up ? node.transmit(cycle) : Word{};
+  }
+  Switch& s = switches[end.index];
+  Word w = s.tx[end.port];
+  if (end.index == options.trace_switch && end.port == options.trace_port) trace(cycle, end.index, end.port, "sends", w);
+  s.monitor[end.port].observe_tx(w, cycle);
+  return up ? w : Word{};
+}
+
+void Fabric::word_to(const LinkEnd& end, const Word& w) {
+  if (end.node) {
+    nodes[end.index]->receive(w, cycle);
+    return;
+  }
+  Switch& s = switches[end.index];
+  if (end.index == options.trace_switch && end.port == options.trace_port) trace(cycle, end.index, end.port, "gets", w);
+  s.rx[end.port] = w;
+  s.monitor[end.port].observe_rx(w, cycle);
+}
+
+void Fabric::generate() {
+  if (packet_limit && model.created() >= packet_limit) return;
+  for (int n = 0; n < node_count; n++) {
+    Source& src = sources[n];
+    if (src.load <= 0) continue;
+    if (nodes[n]->queued() > 256) {
+      src.tokens = 0;
+      continue;
+    }
+    src.tokens += src.load;
+    if (src.tokens < src.next_len + 3) continue;
+    int dst = src.dst;
+    if (dst < 0) {
+      dst = int(rng_() % (node_count - 1));
+      if (dst >= n) dst++;
+    }
+    nodes[n]->enqueue(model.create(n, dst, src.next_len, cycle, src.tag));
+    src.tokens -= src.next_len + 3;
+    src.next_len = 1 + int(rng_() % kMaxLen);
+    if (packet_limit && model.created() >= packet_limit) return;
+  }
+}
+
+void Fabric::clock_switch(int sw) {
+  Switch& s = switches[sw];
+  Vpc_switch* top = s.top;
+
+  // INPUTS
+  top->rst_n = !s.in_reset;
+  for (int p = 0; p < kPorts; p++) {
+    const Word& w = s.rx[p];
+    set_word(top->rx_data_i, p, w.data);
+    top->rx_ctrl_i = (top->rx_ctrl_i & ~(1u << p)) | (uint32_t(w.ctrl) << p);
+    top->rx_valid_i = (top->rx_valid_i & ~(1u << p)) | (uint32_t(w.valid) << p);
+  }
+  uint32_t link_up = 0;
+  for (auto& link : links) {
+    if (!link.a.node && link.a.index == sw) link_up |= uint32_t(link.up) << link.a.port;
+    if (!link.b.node && link.b.index == sw) link_up |= uint32_t(link.up) << link.b.port;
+  }
+  top->phy_link_up_i = link_up;
+
+  // APB
+  Apb& apb = s.apb;
+  bool access = apb.busy && !s.in_reset;
+  top->psel_i = access;
+  top->penable_i = access && apb.phase == 1;
+  top->pwrite_i = apb.write;
+  top->paddr_i = apb.addr;
+  top->pwdata_i = apb.data;
+  top->pstrb_i = apb.strb;
+  top->pprot_i = 0;
+
+  top->clk = 0;
+  top->eval();
+  if (access && apb.phase == 1 && top->pready_o) {
+    apb.rdata = top->prdata_o;
+    apb.error = top->pslverr_o;
+    apb.busy = false;
+
+    // A soft reset restarts the port's link, which its monitor cannot see at the pins.
+    bool port_ctrl = apb.addr >= PC_SW_PORT_CTRL(0) && apb.addr <= PC_SW_PORT_CTRL(kPorts - 1);
+    if (apb.write && port_ctrl && !apb.error && (apb.strb & 1) && (apb.data & PC_SW_PORT_CTRL_RESET))
+      s.monitor[(apb.addr - PC_SW_PORT_CTRL(0)) / 4].link_down(true);
+  }
+  top->clk = 1;
+  top->eval();
+  if (access && apb.phase == 0) {
+    apb.phase = 1;
+    apb.setup_cycle = cycle;
+  }
+
+  // OUTPUTS
+  for (int p = 0; p < kPorts; p++) {
+    s.tx[p] = Word{get_word(top->tx_data_o, p), bool((top->tx_ctrl_o >> p) & 1), true, false};
+    s.retrain[p] = (top->phy_retrain_o >> p) & 1;
+  }
+}
+
+void Fabric::step() {
+  generate();
+
+  // LINKS
+  for (auto& link : links) {
+    bool request = false;
+    for (const LinkEnd* end : {&link.a, &link.b}) {
+      request |= end->node ? nodes[end->index]->retrain_request() : switches[end->index].retrain[end->port];
+    }
+    if (!link.up) {
+      if (--link.down <= 0) link.up = true;
+    } else if (request) {
+      link.up = false;
+      link.down = kRetrainCycles;
+      link.retrains++;
+      link.ab.flush();
+      link.ba.flush();
+      for (const LinkEnd* end : {&link.a, &link.b})
+        if (!end->node) switches[end->index].monitor[end->port].link_down(false);
+    }
+    Word from_a = word_from(link.a, link.up);
+    Word from_b = word_from(link.b, link.up);
+    Word to_b = link.ab.transfer(from_a);
+    Word to_a = link.ba.transfer(from_b);
+    if (!link.up) {
+      to_a = Word{};
+      to_b = Word{};
+    }
+    word_to(link.b, to_b);
+    word_to(link.a, to_a);
+  }
+
+  // SWITCHES
+  for (int sw = 0; sw < switch_count; sw++) clock_switch(sw);
+  cycle++;
+}
+
+bool Fabric::run(uint64_t cycles, const std::function<bool()>& done) {
+  uint64_t end = cycle + cycles;
+  uint64_t progress = cycle;
+  uint64_t delivered = model.delivered;
+  while (cycle < end) {
+    if (done && done()) return true;
+    step();
+    if (model.delivered != delivered || model.pending() == 0) {
+      delivered = model.delivered;
+      progress = cycle;
+    }
+    if (cycle - progress > options.watchdog) {
+      printf("WATCHDOG cycle %llu: no delivery for %llu cycles with %llu packets pending\n",
+             (unsigned long long)cycle, (unsigned long long)options.watchdog,
+             (unsigned long long)model.pending());
+      watchdog_fired = true;
+      return false;
+    }
+  }
+  return done ? done() : true;
+}
+
+// APB
+
+void Fabric::queue_apb(int sw, bool write, uint32_t addr, uint32_t data) {
+  Apb& apb = switches[sw].apb;
+  apb.busy = true;
+  apb.write = write;
+  apb.addr = addr;
+  apb.data = data;
+  apb.phase = 0;
+  apb.error = false;
+}
+
+uint32_t Fabric::apb_read(int sw, uint32_t addr, bool* error) {
+  queue_apb(sw, false, addr, 0);
+  switches[sw].apb.strb = 0xF;
+  for (int i = 0; i < 64 && switches[sw].apb.busy; i++) step();
+  if (error) *error = switches[sw].apb.error;
+  return switches[sw].apb.rdata;
+}
+
+void Fabric::apb_write(int sw, uint32_t addr, uint32_t data, uint8_t strb, bool* error) {
+  queue_apb(sw, true, addr, data);
+  switches[sw].apb.strb = strb;
+  for (int i = 0; i < 64 && switches[sw].apb.busy; i++) step();
+  if (error) *error = switches[sw].apb.error;
+}
+
+// RESET
+
+void Fabric::set_reset(int sw, bool on) {
+  Switch& s = switches[sw];
+  if (on && !s.in_reset) model.reset_switch(sw, cycle);
+  s.in_reset = on;
+  if (on) {
+    for (auto& mon : s.monitor) mon.link_down(true);
+    s.rx_header.clear();
+    s.tx_header.clear();
+  }
+}
+
+bool Fabric::all_links_up() const {
+  for (const auto& link : links) {
+    for (const LinkEnd* end : {&link.a, &link.b}) {
+      if (end->node ? !nodes[end->index]->link_up() : !switches[end->index].monitor[end->port].up()) return false;
+    }
+  }
+  return true;
+}
+
+// SRAM FAULTS
+// The instance is the path of a pc_ram_2p below pc_switch, such as
+// "g_port[2].u_inq.u_cbuf.u_data". Address and bit are the wrapper's word and
+// code bit.
+bool Fabric::flip_ram_bit(int sw, const std::string& instance, int address, int bit) {
+  std::string scope = "sw" + std::to_string(sw) + ".pc_switch." + instance;
+  svScope handle = svGetScopeFromName(scope.c_str());
+  if (!handle) return false;
+  svSetScope(handle);
+  return pc_ram_flip(address, bit) == 0;
+}
+
+}  // namespace pc

@@ -1,0 +1,127 @@
+#pragma once
+
+#include <cstdint>
+#include <functional>
+#include <memory>
+#include <random>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+#include "link.h"
+#include "model.h"
+#include "proto.h"
+
+class Vpc_switch;
+class VerilatedContext;
+
+namespace pc {
+
+struct Options {
+  std::string topo = "single";
+  std::string scenario = "uniform";
+  uint64_t seed = 1;
+  int packets = 0;  // 0 takes the scenario default
+  int port = 5;
+  uint64_t cycles = 0;  // 0 takes the scenario default
+  double load = 0.6;
+  int phy_latency = 8;
+  uint64_t watchdog = 20000;
+  int trace_switch = -1;  // print the control words of one switch port
+  int trace_port = -1;
+};
+
+struct LinkEnd {
+  bool node;
+  int index;  // endnode or switch
+  int port;
+};
+
+struct PhyLink {
+  LinkEnd a;
+  LinkEnd b;
+  Channel ab;
+  Channel ba;
+  bool up = true;
+  int down = 0;
+  uint64_t retrains = 0;
+};
+
+struct Apb {
+  bool busy = false;
+  bool write = false;
+  int phase = 0;
+  uint32_t addr = 0;
+  uint32_t data = 0;
+  uint8_t strb = 0xF;
+  uint32_t rdata = 0;
+  bool error = false;
+  uint64_t setup_cycle = 0;
+};
+
+struct Source {
+  double load = 0;
+  int dst = -1;  // -1 uniform over the other endnodes
+  int tag = 0;
+  double tokens = 0;
+  int next_len = 1;
+};
+
+class Fabric {
+ public:
+  Fabric(const Options& options, VerilatedContext* context, double corrupt, double drop);
+  ~Fabric();
+
+  void step();
+  bool run(uint64_t cycles, const std::function<bool()>& done);
+  uint32_t apb_read(int sw, uint32_t addr, bool* error = nullptr);
+  void apb_write(int sw, uint32_t addr, uint32_t data, uint8_t strb = 0xF, bool* error = nullptr);
+  void queue_apb(int sw, bool write, uint32_t addr, uint32_t data);
+  void set_reset(int sw, bool on);
+  bool all_links_up() const;
+  bool flip_ram_bit(int sw, const std::string& instance, int address, int bit);
+  int route(int src, int dst, Hop* path, uint32_t* route) const;
+
+  uint64_t cycle = 0;
+  int node_count = 0;
+  int switch_count = 0;
+  bool watchdog_fired = false;
+  Options options;
+  Model model;
+  std::vector<std::unique_ptr<Endnode>> nodes;
+  std::vector<Source> sources;
+  std::vector<PhyLink> links;
+  uint64_t packet_limit = 0;
+
+  struct Switch {
+    Vpc_switch* top = nullptr;
+    bool in_reset = true;
+    Apb apb;
+    PortMonitor monitor[kPorts];
+    Word rx[kPorts];
+    Word tx[kPorts];
+    bool retrain[kPorts] = {};
+    LinkEnd peer[kPorts];
+    std::unordered_map<uint64_t, uint64_t> rx_header;  // packet to header cycle, for latency
+    std::unordered_map<uint64_t, uint64_t> tx_header;
+    uint64_t latency_max = 0;
+    uint64_t latency_sum = 0;
+    uint64_t latency_count = 0;
+  };
+  std::vector<Switch> switches;
+
+ private:
+  void build_single();
+  void build_leaf_spine();
+  void connect(LinkEnd a, LinkEnd b);
+  void wire_events();
+  void generate();
+  void latency(int sw, uint64_t id);
+  Word word_from(const LinkEnd& end, bool up);
+  void word_to(const LinkEnd& end, const Word& w);
+  void clock_switch(int sw);
+
+  std::mt19937_64 rng_;
+};
+
+}  // namespace pc

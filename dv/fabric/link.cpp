@@ -1,0 +1,746 @@
+#include "link.h"
+
+#include "model.h"
+
+namespace pc {
+
+// CHANNEL
+
+void Channel::configure(int latency, double corrupt_rate, double drop_rate, uint64_t seed) {
+  pipe_.assign(latency < 1 ? 1 : latency, Word{});
+  head_ = 0;
+  corrupt_rate_ = corrupt_rate;
+  drop_rate_ = drop_rate;
+  rng_.seed(seed);
+}
+
+Word Channel::transfer(const Word& in) {
+  Word out = pipe_[head_];
+  Word next = in;
+  if (next.valid) {
+    words++;
+    if (next.ctrl && drop_rate_ > 0 && uniform_(rng_) < drop_rate_) {
+      next = Word{};
+      dropped++;
+    } else if (corrupt_rate_ > 0 && uniform_(rng_) < corrupt_rate_) {
+      next.data ^= uint64_t(1) << (rng_() & 63);
+      next.corrupt = true;
+      corrupted++;
+    }
+  }
+  pipe_[head_] = next;
+  head_ = (head_ + 1) % pipe_.size();
+  return out;
+}
+
+void Channel::flush() {
+  for (auto& w : pipe_) w = Word{};
+}
+
+// RECEIVER
+
+void LinkRx::restart() {
+  abort();
+  expected = 0;
+  ack_owed = false;
+  nak_owed = false;
+  nak_wait = false;
+}
+
+void LinkRx::abort() {
+  state_ = kWait;
+  packet_ = RxPacket{};
+}
+
+void LinkRx::error_nak() {
+  if (!nak_wait) nak_owed = true;
+  nak_wait = true;
+}
+
+// A packet that ends without its END is a framing error.
+void LinkRx::end_packet_early() {
+  count.framing++;
+  error_nak();
+  state_ = kWait;
+}
+
+void LinkRx::receive(const Word& w, uint64_t cycle) {
+  if (!w.valid) return;
+  bool inside = state_ == kHeader || state_ == kPayload || state_ == kEndWait;
+
+  // CONTROL WORDS
+  if (w.ctrl) {
+    if (!ctrl_crc_ok(w.data)) {
+      count.ctrl_crc++;
+      if (!w.corrupt) count.unexplained++;
+      return;
+    }
+    int type = ctrl_type(w.data);
+    uint64_t body = ctrl_body(w.data);
+    switch (type) {
+      case kIdle:
+        return;
+
+      case kStart: {
+        if (inside) end_packet_early();
+        if (!up) {
+          state_ = kWait;
+          return;
+        }
+        uint8_t seq = body_seq(body);
+        int d = seq_diff(seq, expected);
+        if (d == 0) {
+          packet_ = RxPacket{};
+          packet_.seq = seq;
+          packet_.charge = body_charge(body);
+          packet_.start_cycle = cycle;
+          state_ = kHeader;
+          nak_wait = false;
+          nak_owed = false;
+        } else if (d >= 128) {
+          count.seq_dup++;
+          ack_owed = true;
+          state_ = nak_wait ? kWait : kSkip;
+        } else {
+          count.seq_gap++;
+          error_nak();
+          state_ = kWait;
+        }
+        return;
+      }
+
+      case kEnd:
+      case kEndNull:
+        if (state_ == kEndWait) {
+          if (type == kEndNull) {
+            count.null_ends++;
+          } else if (crc32_final(crc_) == uint32_t(body)) {
+            packet_.end_cycle = cycle;
+            count.accepted++;
+            count.payload_words += packet_.payload.size();
+            expected++;
+            ack_owed = true;
+            if (on_packet) on_packet(packet_);
+          } else {
+            count.payload_crc++;
+            if (!packet_.corrupt && !w.corrupt) count.unexplained++;
+            error_nak();
+          }
+          state_ = kWait;
+        } else if (inside) {
+          end_packet_early();
+        } else if (state_ == kSkip) {
+          state_ = kWait;
+        } else if (up && !nak_wait) {
+          count.framing++;
+          error_nak();
+        }
+        return;
+
+      case kCharge:
+        if (inside) end_packet_early();
+        if (on_control) on_control(type, body, cycle);
+        return;
+
+      default:
+        if (on_control) on_control(type, body, cycle);
+        return;
+    }
+  }
+
+  // DATA WORDS
+  switch (state_) {
+    case kWait:
+      if (up && !nak_wait) {
+        count.framing++;
+        error_nak();
+      }
+      return;
+
+    case kSkip:
+      return;
+
+    case kHeader: {
+      packet_.corrupt |= w.corrupt;
+      if (!header_crc_ok(w.data)) {
+        count.header_crc++;
+        if (!w.corrupt) count.unexplained++;
+        error_nak();
+        state_ = kWait;
+        return;
+      }
+      length_ = header_len(w.data);
+      if (length_ < 1 || length_ > kMaxLen) {
+        end_packet_early();
+        return;
+      }
+      packet_.header = w.data;
+      packet_.header_cycle = cycle;
+      packet_.payload.clear();
+      crc_ = 0xFFFFFFFFu;
+      count.headers++;
+      state_ = kPayload;
+      if (on_header) on_header(packet_);
+      return;
+    }
+
+    case kPayload:
+      packet_.corrupt |= w.corrupt;
+      packet_.payload.push_back(w.data);
+      crc_ = crc32_update(crc_, w.data);
+      if (int(packet_.payload.size()) == length_) state_ = kEndWait;
+      return;
+
+    case kEndWait:
+      end_packet_early();
+      return;
+  }
+}
+
+// ENDNODE
+
+Endnode::Endnode(int node, Model* model, const EndnodeConfig& config)
+    : id(node), model_(model), config_(config), queues_(model->nodes()) {
+  rx.on_control = [this](int type, uint64_t body, uint64_t cycle) { control(type, body, cycle); };
+
+  rx.on_header = [this](const RxPacket& p) {
+    int cells = cells_of(header_len(p.header));
+    received_ = uint16_t(p.charge + cells);
+    if (cred_diff(received_, sent_limit_) > 0) {
+      count.credit_violations++;
+      model_->mismatch(p.header_cycle, "node %d: START charge %u plus %d cells passes the limit %u it advertised",
+                       id, p.charge, cells, sent_limit_);
+    }
+  };
+
+  rx.on_packet = [this](const RxPacket& p) {
+    if (on_delivery) on_delivery(id, p, p.end_cycle);
+  };
+}
+
+void Endnode::enqueue(uint64_t packet_id) {
+  queues_[model_->packet(packet_id).dst].push_back(packet_id);
+  queued_++;
+}
+
+void Endnode::set_phy_up(bool up, uint64_t cycle) {
+  if (!up) {
+    if (state_ != kLinkDown) {
+      state_ = kLinkDown;
+      rx.up = false;
+      rx.abort();
+      in_packet_ = false;
+      reply_owed_ = false;
+    }
+    retrain_req_ = false;
+    return;
+  }
+  if (state_ == kLinkDown) {
+    state_ = kLinkInit;
+    last_init_ = cycle - config_.init_resend;
+  }
+}
+
+void Endnode::reset_link() {
+  session_ = false;
+  state_ = kLinkDown;
+  rx.up = false;
+  rx.abort();
+  in_packet_ = false;
+  reply_owed_ = false;
+}
+
+// Our resume flag is 1 once the link has been up since our last reset.
+void Endnode::come_up(bool remote_resume, uint64_t cycle) {
+  bool resume = session_ && remote_resume;
+  state_ = kLinkUp;
+  rx.up = true;
+  session_ = true;
+  if (resume)
+    resume_session(cycle);
+  else
+    restart_session(cycle);
+}
+
+void Endnode::restart_session(uint64_t cycle) {
+  count.restarts++;
+  for (const auto& e : unacked_) model_->excuse(e.id, cycle);
+  unacked_.clear();
+  next_send_ = 0;
+  replay_words_ = 0;
+  tx_seq_ = 0;
+  charge_ = 0;
+  heard_limit_ = 0;
+  in_packet_ = false;
+  replays_without_progress_ = 0;
+  charge_owed_ = false;
+  xoff_.clear();
+  rx.restart();
+  received_ = 0;
+  limit_ = 0;
+  sent_limit_ = 0;
+  credit_owed_ = true;
+  up_cycle_ = cycle;
+  last_progress_ = cycle;
+}
+
+void Endnode::resume_session(uint64_t cycle) {
+  count.resumes++;
+  in_packet_ = false;
+  next_send_ = 0;
+  charge_owed_ = !unacked_.empty();
+  credit_owed_ = true;
+  rx.abort();
+  up_cycle_ = cycle;
+  last_progress_ = cycle;
+}
+
+void Endnode::retire(uint8_t next, uint64_t cycle) {
+  int retired = 0;
+  while (!unacked_.empty()) {
+    int d = seq_diff(next, unacked_.front().seq);
+    if (d == 0 || d > 128) break;
+    replay_words_ -= 1 + unacked_.front().len;
+    unacked_.pop_front();
+    if (next_send_ > 0) next_send_--;
+    retired++;
+  }
+  if (retired) {
+    last_progress_ = cycle;
+    replays_without_progress_ = 0;
+  }
+}
+
+void Endnode::go_back(size_t index, uint64_t cycle, bool counted) {
+  next_send_ = index;
+  count.replays++;
+  charge_owed_ = true;
+  last_progress_ = cycle;
+  if (!counted) return;
+  if (++replays_without_progress_ >= config_.retrain_limit && config_.retrain_limit > 0) {
+    if (!retrain_req_) count.retrain_requests++;
+    retrain_req_ = true;
+    replays_without_progress_ = 0;
+  }
+}
+
+void Endnode::control(int type, uint64_t body, uint64_t cycle) {
+  switch (type) {
+    case kAck:
+      if (state_ != kLinkUp) return;
+      retire(body_seq(body), cycle);
+      if (body_credit_valid(body) && cred_diff(body_limit(body), heard_limit_) > 0) heard_limit_ = body_limit(body);
+      return;
+
+    case kNak: {
+      if (state_ != kLinkUp) return;
+      count.naks_received++;
+      uint8_t seq = body_seq(body);
+      retire(seq, cycle);
+      for (size_t i = 0; i < unacked_.size(); i++) {
+        if (unacked_[i].seq == seq) {
+          go_back(i, cycle, !body_busy(body));
+          break;
+        }
+      }
+      return;
+    }
+
+    case kCredit:
+      if (state_ == kLinkUp && cred_diff(body_limit(body), heard_limit_) > 0) heard_limit_ = body_limit(body);
+      return;
+
+    case kXoff: {
+      count.xoff_received++;
+      uint32_t prefix = body_prefix(body) & prefix_mask(body_prefix_len(body));
+      int len = body_prefix_len(body);
+      for (auto& e : xoff_) {
+        if (e.prefix == prefix && e.len == len) {
+          e.refreshed = cycle;
+          return;
+        }
+      }
+      xoff_.push_back({prefix, len, cycle});
+      return;
+    }
+
+    case kXon: {
+      count.xon_received++;
+      uint32_t prefix = body_prefix(body) & prefix_mask(body_prefix_len(body));
+      int len = body_prefix_len(body);
+      for (size_t i = 0; i < xoff_.size(); i++) {
+        if (xoff_[i].prefix == prefix && xoff_[i].len == len) {
+          xoff_.erase(xoff_.begin() + i);
+          break;
+        }
+      }
+      return;
+    }
+
+    case kInit:
+      if (!body_reply(body)) reply_owed_ = true;
+      if (state_ == kLinkInit && body_reply(body)) {
+        come_up(body_resume(body), cycle);
+      } else if (state_ == kLinkUp && !body_reply(body)) {
+        // The partner went through INIT on its own, after a reset or a retrain that our PHY did not see.
+        come_up(body_resume(body), cycle);
+      }
+      return;
+
+    case kCharge:
+      if (state_ == kLinkUp && cred_diff(body_charge(body), received_) > 0) received_ = body_charge(body);
+      return;
+
+    default:
+      return;
+  }
+}
+
+bool Endnode::xoff_holds(uint32_t route, uint64_t cycle) {
+  uint64_t age_limit = 3 * uint64_t(config_.refresh);
+  for (size_t i = 0; i < xoff_.size();) {
+    if (cycle - xoff_[i].refreshed > age_limit) {
+      xoff_.erase(xoff_.begin() + i);
+      continue;
+    }
+    if (prefix_match(route, xoff_[i].prefix, xoff_[i].len)) return true;
+    i++;
+  }
+  return false;
+}
+
+uint16_t Endnode::advertised_limit() {
+  if (!freeze_credit) {
+    uint16_t target = uint16_t(received_ + config_.window);
+    if (cred_diff(target, limit_) > 0) limit_ = target;
+  }
+  return limit_;
+}
+
+Word Endnode::packet_word() {
+  const Packet& p = model_->packet(current_.id);
+  Word w{0, false, true, false};
+  if (position_ == 0) {
+    w.data = make_header(p.route, p.len, p.fseq);
+  } else if (position_ <= p.len) {
+    w.data = payload_word(p.id, position_ - 1);
+  } else {
+    w = ctrl_word(kEnd, p.crc);
+    in_packet_ = false;
+  }
+  position_++;
+  return w;
+}
+
+bool Endnode::start_packet(Word& w, uint64_t cycle) {
+  if (cycle - up_cycle_ < uint64_t(config_.settle)) return false;
+  int room = cred_diff(heard_limit_, charge_);
+  if (room < kMaxLen / kCellWords) {
+    if (cycle - credit_wait_ >= uint64_t(config_.refresh)) {
+      credit_wait_ = cycle;
+      charge_owed_ = true;
+    }
+  } else {
+    credit_wait_ = cycle;
+  }
+
+  // replay first
+  if (next_send_ < unacked_.size()) {
+    const TxEntry& e = unacked_[next_send_];
+    if (room < e.cells) return false;
+    current_ = e;
+    next_send_++;
+  } else {
+    if (unacked_.size() >= 127) return false;
+    int n = int(queues_.size());
+    bool held = false;
+    bool found = false;
+    for (int i = 0; i < n && !found; i++) {
+      int d = (next_dest_ + i) % n;
+      if (queues_[d].empty()) continue;
+      const Packet& p = model_->packet(queues_[d].front());
+      if (xoff_holds(p.route, cycle)) {
+        held = true;
+        continue;
+      }
+      int cells = cells_of(p.len);
+      if (room < cells || replay_words_ + 1 + p.len > kReplayWords) continue;
+      current_ = TxEntry{p.id, tx_seq_++, p.len, cells};
+      queues_[d].pop_front();
+      queued_--;
+      next_dest_ = (d + 1) % n;
+      if (unacked_.empty()) last_progress_ = cycle;
+      unacked_.push_back(current_);
+      next_send_ = unacked_.size();
+      replay_words_ += 1 + p.len;
+      count.packets++;
+      model_->sent(p.id, id, cycle);
+      found = true;
+    }
+    if (held) count.xoff_held_cycles++;
+    if (!found) return false;
+  }
+
+  w = ctrl_word(kStart, start_body(current_.seq, charge_));
+  charge_ = uint16_t(charge_ + current_.cells);
+  count.starts++;
+  in_packet_ = true;
+  position_ = 0;
+  return true;
+}
+
+Word Endnode::transmit(uint64_t cycle) {
+  if (state_ == kLinkDown) return Word{};
+
+  // LINK INIT
+  if (state_ == kLinkInit) {
+    if (reply_owed_) {
+      reply_owed_ = false;
+      return ctrl_word(kInit, init_body(session_, true));
+    }
+    if (cycle - last_init_ >= uint64_t(config_.init_resend)) {
+      last_init_ = cycle;
+      return ctrl_word(kInit, init_body(session_, false));
+    }
+    return idle_word();
+  }
+
+  // TIMERS
+  if (rx.nak_wait && !rx.nak_owed && cycle - last_nak_ > uint64_t(config_.ack_timeout)) rx.nak_owed = true;
+  if (!unacked_.empty() && cycle - last_progress_ > uint64_t(config_.ack_timeout)) {
+    count.ack_timeouts++;
+    go_back(0, cycle, true);
+  }
+  uint16_t limit = advertised_limit();
+
+  // CONTROL WORDS
+  if (rx.nak_owed && cycle - last_nak_ >= kCtrlMinGap) {
+    rx.nak_owed = false;
+    rx.ack_owed = false;
+    last_nak_ = cycle;
+    count.naks_sent++;
+    return ctrl_word(kNak, ack_body(rx.expected, false, 0));
+  }
+  bool credit_allowed = cycle - last_credit_ >= kCtrlMinGap && cycle - up_cycle_ >= uint64_t(config_.settle);
+  bool credit_due = credit_owed_ || limit != sent_limit_ || cycle - last_credit_ >= uint64_t(config_.refresh);
+  if (rx.ack_owed && cycle - last_ack_ >= kCtrlMinGap) {
+    rx.ack_owed = false;
+    last_ack_ = cycle;
+    count.acks_sent++;
+    if (credit_allowed && credit_due) {
+      last_credit_ = cycle;
+      sent_limit_ = limit;
+      credit_owed_ = false;
+      return ctrl_word(kAck, ack_body(rx.expected, true, limit));
+    }
+    return ctrl_word(kAck, ack_body(rx.expected, false, 0));
+  }
+  if (credit_allowed && credit_due) {
+    last_credit_ = cycle;
+    sent_limit_ = limit;
+    credit_owed_ = false;
+    count.credits_sent++;
+    return ctrl_word(kCredit, limit);
+  }
+  if (reply_owed_) {
+    reply_owed_ = false;
+    return ctrl_word(kInit, init_body(session_, true));
+  }
+  if (charge_owed_ && !in_packet_) {
+    charge_owed_ = false;
+    count.charges_sent++;
+    return ctrl_word(kCharge, charge_body(charge_));
+  }
+
+  // PACKET DATA
+  if (in_packet_) return packet_word();
+  Word w;
+  if (start_packet(w, cycle)) return w;
+  return idle_word();
+}
+
+void Endnode::receive(const Word& w, uint64_t cycle) {
+  if (state_ == kLinkDown) return;
+  rx.receive(w, cycle);
+}
+
+// PORT MONITOR
+
+PortMonitor::PortMonitor() {
+  rx.on_header = [this](const RxPacket& p) {
+    int cells = cells_of(header_len(p.header));
+    received_ = uint16_t(p.charge + cells);
+    if (limit_valid_ && cred_diff(received_, sent_limit_) > 0 && on_violation)
+      on_violation("a START charge passes the limit the switch advertised", p.header_cycle);
+  };
+
+  rx.on_control = [this](int type, uint64_t body, uint64_t cycle) {
+    switch (type) {
+      case kInit:
+        // The port comes up on an INIT reply, and an INIT request while up is a partner restart.
+        if (body_reply(body) == up_) return;
+        come_up(been_up_ && body_resume(body), cycle);
+        return;
+      case kCharge:
+        if (cred_diff(body_charge(body), received_) > 0) received_ = body_charge(body);
+        return;
+      case kXoff: {
+        int len = body_prefix_len(body);
+        uint32_t prefix = body_prefix(body) & prefix_mask(len);
+        for (auto& e : xoff_) {
+          if (e.prefix == prefix && e.len == len) {
+            e.refreshed = cycle;
+            return;
+          }
+        }
+        xoff_.push_back({prefix, len, cycle, cycle});
+        return;
+      }
+      case kXon:
+        for (size_t i = 0; i < xoff_.size(); i++) {
+          if (xoff_[i].prefix == (body_prefix(body) & prefix_mask(body_prefix_len(body))) &&
+              xoff_[i].len == body_prefix_len(body)) {
+            xoff_.erase(xoff_.begin() + i);
+            break;
+          }
+        }
+        return;
+      default:
+        return;
+    }
+  };
+}
+
+void PortMonitor::come_up(bool resume, uint64_t cycle) {
+  up_ = true;
+  been_up_ = true;
+  rx.up = true;
+  rx.abort();
+  if (resume) return;
+  restarts++;
+  rx.restart();
+  received_ = 0;
+  sent_limit_ = 0;
+  limit_valid_ = false;
+  next_new_seq_ = 0;
+  xoff_.clear();
+  if (on_restart) on_restart(cycle);
+}
+
+void PortMonitor::link_down(bool reset) {
+  up_ = false;
+  if (reset) been_up_ = false;
+  rx.up = false;
+  rx.abort();
+  tx_state_ = 0;
+}
+
+void PortMonitor::observe_rx(const Word& w, uint64_t cycle) {
+  uint8_t before = rx.expected;
+  rx.receive(w, cycle);
+  if (rx.expected != before) accepted_at_[before] = cycle;
+}
+
+void PortMonitor::observe_tx(const Word& w, uint64_t cycle) {
+  if (!w.valid) return;
+  if (!w.ctrl) {
+    if (tx_state_ == 1) {
+      tx_header_ = w.data;
+      if (!header_crc_ok(w.data) && on_violation) on_violation("the switch sent a header with a bad CRC-16", cycle);
+      tx_state_ = 2;
+    } else if (tx_state_ == 2) {
+      tx_payload_words++;
+      tx_state_ = 3;
+      if (tx_replay_) return;
+      uint32_t route = header_route(tx_header_);
+      for (size_t i = 0; i < xoff_.size();) {
+        if (cycle - xoff_[i].refreshed > 3 * uint64_t(refresh)) {
+          xoff_.erase(xoff_.begin() + i);
+          continue;
+        }
+        if (cycle - xoff_[i].heard > uint64_t(xoff_slack) && prefix_match(route, xoff_[i].prefix, xoff_[i].len) &&
+            on_violation)
+          on_violation("a packet matching an active Xoff prefix left the port", cycle);
+        i++;
+      }
+      if (on_tx_packet) on_tx_packet(payload_id(w.data), tx_header_, cycle);
+    } else if (tx_state_ == 3) {
+      tx_payload_words++;
+    }
+    return;
+  }
+
+  if (!ctrl_crc_ok(w.data)) {
+    if (on_violation) on_violation("the switch sent a control word with a bad CRC-16", cycle);
+    return;
+  }
+  uint64_t body = ctrl_body(w.data);
+  switch (ctrl_type(w.data)) {
+    case kStart: {
+      uint8_t seq = body_seq(body);
+      int d = seq_diff(seq, next_new_seq_);
+      tx_replay_ = d >= 128;
+      if (tx_replay_) {
+        tx_replayed_starts++;
+      } else {
+        if (d != 0 && on_violation) on_violation("the switch skipped a link sequence number", cycle);
+        next_new_seq_ = uint8_t(seq + 1);
+      }
+      tx_state_ = 1;
+      return;
+    }
+
+    case kEnd:
+    case kEndNull:
+      tx_ends++;
+      if (ctrl_type(w.data) == kEndNull && !tx_replay_ && tx_state_ != 0) next_new_seq_--;
+      tx_state_ = 0;
+      return;
+
+    case kAck:
+      if (ack_seen_ && cycle - last_ack_ < kCtrlMinGap && on_violation)
+        on_violation("two ACKs less than 16 cycles apart", cycle);
+      ack_seen_ = true;
+      last_ack_ = cycle;
+      if (!body_credit_valid(body)) return;
+      [[fallthrough]];
+
+    case kCredit: {
+      uint16_t limit = body_limit(body);
+      if (credit_seen_ && cycle - last_credit_ < kCtrlMinGap && on_violation)
+        on_violation("two credit limits less than 16 cycles apart", cycle);
+      credit_seen_ = true;
+      last_credit_ = cycle;
+      if (limit_valid_ && cred_diff(limit, sent_limit_) < 0 && on_violation)
+        on_violation("the advertised credit limit decreased", cycle);
+      if (cred_diff(limit, received_) > window && on_violation)
+        on_violation("the advertised limit passes the cells received plus the credit window", cycle);
+      sent_limit_ = limit;
+      limit_valid_ = true;
+      return;
+    }
+
+    case kNak: {
+      tx_naks++;
+      // The receiver takes a few cycles to decode an END, so only a NAK well after the acceptance counts.
+      uint8_t seq = body_seq(body);
+      int behind = seq_diff(rx.expected, seq);
+      if (!body_busy(body) && behind >= 1 && behind < 128 && cycle - accepted_at_[seq] > 8 && on_violation)
+        on_violation("the switch NAKed a packet that arrived intact and within credit", cycle);
+      return;
+    }
+
+    case kXoff:
+      tx_xoff++;
+      return;
+
+    case kXon:
+      tx_xon++;
+      return;
+
+    default:
+      return;
+  }
+}
+
+}  // namespace pc

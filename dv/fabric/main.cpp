@@ -1,0 +1,623 @@
+#include <verilated.h>
+
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <memory>
+#include <string>
+
+#include "Vpc_switch.h"
+#include "fabric.h"
+#include "pc_switch_regs.h"
+
+using namespace pc;
+
+namespace {
+
+VerilatedContext* context_of(const Options& o, int rand_reset) {
+  auto* context = new VerilatedContext;
+  context->fatalOnError(false);
+  context->randReset(rand_reset);
+  context->randSeed(int(o.seed & 0x7FFFFFFF));
+  return context;
+}
+
+// BRING-UP
+bool bring_up(Fabric& f, Checks& checks, int reset_cycles) {
+  for (int s = 0; s < f.switch_count; s++) f.set_reset(s, true);
+  for (int i = 0; i < reset_cycles; i++) f.step();
+  for (int s = 0; s < f.switch_count; s++) f.set_reset(s, false);
+  bool up = f.run(4000, [&] { return f.all_links_up(); });
+  return checks.check(up, "every link up within 4,000 cycles of reset (cycle %llu)", (unsigned long long)f.cycle);
+}
+
+bool drain(Fabric& f, uint64_t cycles) {
+  return f.run(cycles, [&] {
+    if (f.packet_limit && f.model.created() < f.packet_limit) return false;
+    for (auto& n : f.nodes)
+      if (n->queued() || n->unacked()) return false;
+    return f.model.pending() == 0;
+  });
+}
+
+void set_sources(Fabric& f, double load) {
+  for (auto& s : f.sources) {
+    s.load = load;
+    s.dst = -1;
+  }
+}
+
+void stop_sources(Fabric& f) {
+  for (auto& s : f.sources) s.load = 0;
+}
+
+// REPORT
+void print_throughput(Fabric& f, uint64_t start, uint64_t end) {
+  double span = end > start ? double(end - start) : 1.0;
+  printf("\nThroughput per destination, payload words per cycle over cycles %llu to %llu:\n",
+         (unsigned long long)start, (unsigned long long)end);
+  for (int n = 0; n < f.node_count; n++)
+    printf("  node %2d  %6llu packets  %.3f\n", n, (unsigned long long)f.model.delivered_packets[n],
+           f.model.delivered_words[n] / span);
+}
+
+struct PortCounters {
+  uint32_t value[9];
+  bool error;
+};
+
+void report(Fabric& f, Checks& checks, uint64_t start, uint64_t end, bool counters_exact) {
+  print_throughput(f, start, end);
+
+  printf("\nIsolation queues in use per port: n/a, the register map has no isolation queue state\n");
+
+  // ENDNODE COUNTERS
+  EndnodeCounters sum{};
+  RxCounters rx{};
+  for (auto& n : f.nodes) {
+    sum.starts += n->count.starts;
+    sum.replays += n->count.replays;
+    sum.ack_timeouts += n->count.ack_timeouts;
+    sum.naks_sent += n->count.naks_sent;
+    sum.naks_received += n->count.naks_received;
+    sum.charges_sent += n->count.charges_sent;
+    sum.retrain_requests += n->count.retrain_requests;
+    sum.restarts += n->count.restarts;
+    sum.xoff_received += n->count.xoff_received;
+    sum.xon_received += n->count.xon_received;
+    sum.xoff_held_cycles += n->count.xoff_held_cycles;
+    sum.resumes += n->count.resumes;
+    sum.credit_violations += n->count.credit_violations;
+    rx.ctrl_crc += n->rx.count.ctrl_crc;
+    rx.header_crc += n->rx.count.header_crc;
+    rx.payload_crc += n->rx.count.payload_crc;
+    rx.framing += n->rx.count.framing;
+    rx.seq_gap += n->rx.count.seq_gap;
+    rx.seq_dup += n->rx.count.seq_dup;
+    rx.null_ends += n->rx.count.null_ends;
+    rx.unexplained += n->rx.count.unexplained;
+  }
+  uint64_t damaged = 0, dropped = 0, retrains = 0;
+  for (auto& link : f.links) {
+    damaged += link.ab.corrupted + link.ba.corrupted;
+    dropped += link.ab.dropped + link.ba.dropped;
+    retrains += link.retrains;
+  }
+  printf("\nRetry and error counters, endnodes (sum):\n");
+  printf("  STARTs %llu, replays %llu, ACK timeouts %llu, NAKs sent %llu, NAKs received %llu, CHARGEs %llu\n",
+         (unsigned long long)sum.starts, (unsigned long long)sum.replays, (unsigned long long)sum.ack_timeouts,
+         (unsigned long long)sum.naks_sent, (unsigned long long)sum.naks_received,
+         (unsigned long long)sum.charges_sent);
+  printf("  retrain requests %llu, link restarts %llu, resumes %llu, credit violations by the switch %llu\n",
+         (unsigned long long)sum.retrain_requests, (unsigned long long)sum.restarts, (unsigned long long)sum.resumes,
+         (unsigned long long)sum.credit_violations);
+  printf("  XOFFs %llu, XONs %llu, cycles a packet was held by Xoff %llu\n", (unsigned long long)sum.xoff_received,
+         (unsigned long long)sum.xon_received, (unsigned long long)sum.xoff_held_cycles);
+  printf("  received: control CRC %llu, header CRC %llu, payload CRC %llu, framing %llu, gaps %llu, duplicates %llu, "
+         "END_NULL %llu, CRC errors without a PHY error %llu\n",
+         (unsigned long long)rx.ctrl_crc, (unsigned long long)rx.header_crc, (unsigned long long)rx.payload_crc,
+         (unsigned long long)rx.framing, (unsigned long long)rx.seq_gap, (unsigned long long)rx.seq_dup,
+         (unsigned long long)rx.null_ends, (unsigned long long)rx.unexplained);
+  printf("  PHY: words damaged %llu, control words dropped %llu, retrains %llu\n", (unsigned long long)damaged,
+         (unsigned long long)dropped, (unsigned long long)retrains);
+
+  // SWITCH REGISTERS
+  static const char* names[9] = {"RX_PKTS", "RX_BYTES", "TX_PKTS", "TX_BYTES", "RX_DISC",
+                                 "IN_DROP", "OUT_DROP", "REPLAYS", "ERRORS"};
+  printf("\nRetry and error counters, switch registers:\n  sw port");
+  for (auto* name : names) printf(" %9s", name);
+  printf("\n");
+  bool counters_match = true;
+  bool apb_ok = true;
+  uint64_t mon_errors = 0;
+  for (int s = 0; s < f.switch_count; s++) {
+    for (int p = 0; p < kPorts; p++) {
+      PortCounters c{};
+      for (int k = 0; k < 9; k++) {
+        bool error = false;
+        c.value[k] = f.apb_read(s, PC_SW_PORT_CNT_BASE(p) + 4 * k, &error);
+        apb_ok &= !error;
+      }
+      printf("  %2d %4d", s, p);
+      for (auto v : c.value) printf(" %9u", v);
+      printf("\n");
+      PortMonitor& mon = f.switches[s].monitor[p];
+      mon_errors += mon.rx.count.unexplained;
+      if (counters_exact) {
+        bool match = c.value[0] == uint32_t(mon.rx.count.headers) && c.value[2] == uint32_t(mon.tx_ends) &&
+                     c.value[3] == uint32_t(8 * mon.tx_payload_words) && c.value[4] == 0 && c.value[5] == 0 &&
+                     c.value[6] == 0;
+        if (!match && counters_match)
+          printf("  switch %d port %d: monitors saw %llu accepted headers, %llu packet ends, %llu payload words sent\n",
+                 s, p, (unsigned long long)mon.rx.count.headers, (unsigned long long)mon.tx_ends,
+                 (unsigned long long)mon.tx_payload_words);
+        counters_match &= match;
+      }
+    }
+    bool error = false;
+    uint32_t cap = f.apb_read(s, PC_SW_ERR_CAP, &error);
+    uint32_t status = f.apb_read(s, PC_SW_LINK_STATUS, &error);
+    printf("  switch %d: LINK_STATUS %02x, ERR_CAP %08x (code %u, unit %u, port %u)\n", s, status & 0xFF, cap,
+           (cap & PC_SW_ERR_CAP_CODE_MASK) >> PC_SW_ERR_CAP_CODE_SHIFT,
+           (cap & PC_SW_ERR_CAP_UNIT_MASK) >> PC_SW_ERR_CAP_UNIT_SHIFT,
+           (cap & PC_SW_ERR_CAP_PORT_MASK) >> PC_SW_ERR_CAP_PORT_SHIFT);
+  }
+  for (int s = 0; s < f.switch_count; s++) {
+    uint64_t replays = 0, naks = 0, xoff = 0, xon = 0, restarts = 0;
+    for (auto& mon : f.switches[s].monitor) {
+      replays += mon.tx_replayed_starts;
+      naks += mon.tx_naks;
+      xoff += mon.tx_xoff;
+      xon += mon.tx_xon;
+      restarts += mon.restarts;
+    }
+    printf("  switch %d at its pins: replayed STARTs %llu, NAKs %llu, XOFFs %llu, XONs %llu, link restarts %llu\n", s,
+           (unsigned long long)replays, (unsigned long long)naks, (unsigned long long)xoff, (unsigned long long)xon,
+           (unsigned long long)restarts);
+  }
+  checks.check(apb_ok, "counter reads complete without PSLVERR");
+  if (counters_exact)
+    checks.check(counters_match, "switch traffic counters equal what the port monitors saw, no drops or discards");
+
+  // REFERENCE MODEL
+  f.model.finish(f.cycle);
+  printf("\nReference model: %zu packets, %llu delivered, %llu excused by a reset and lost, %llu lost, %llu mismatches\n",
+         f.model.created(), (unsigned long long)f.model.delivered, (unsigned long long)f.model.written_off,
+         (unsigned long long)f.model.lost, (unsigned long long)f.model.mismatches);
+  if (f.model.delivered)
+    printf("Network latency, first START to END at the destination: mean %.1f, max %llu cycles\n",
+           double(f.model.latency_sum) / f.model.delivered, (unsigned long long)f.model.latency_max);
+  for (int s = 0; s < f.switch_count; s++) {
+    auto& sw = f.switches[s];
+    if (sw.latency_count)
+      printf("Switch %d header in to header out: mean %.1f, max %llu cycles over %llu packets\n", s,
+             double(sw.latency_sum) / sw.latency_count, (unsigned long long)sw.latency_max,
+             (unsigned long long)sw.latency_count);
+  }
+  printf("\n");
+  checks.check(f.model.mismatches == 0, "reference model and invariants: %llu mismatches",
+               (unsigned long long)f.model.mismatches);
+  checks.check(f.model.lost == 0, "no packet lost (%llu lost)", (unsigned long long)f.model.lost);
+  checks.check(!f.watchdog_fired, "watchdog: delivery never stalled for %llu cycles",
+               (unsigned long long)f.options.watchdog);
+  checks.check(rx.unexplained == 0 && mon_errors == 0, "no CRC error on a word the PHY left intact");
+  checks.check(sum.credit_violations == 0, "the switch never passed an endnode's credit limit");
+}
+
+// SCENARIOS
+
+uint64_t default_packets(const Options& o, uint64_t single, uint64_t fabric) {
+  if (o.packets) return uint64_t(o.packets);
+  return o.topo == "single" ? single : fabric;
+}
+
+void uniform(Fabric& f, Checks& checks, const Options& o) {
+  if (!bring_up(f, checks, 16)) return;
+  f.packet_limit = default_packets(o, 2000, 3000);
+  uint64_t start = f.cycle;
+  set_sources(f, o.load);
+  bool done = drain(f, o.cycles ? o.cycles : 400000);
+  checks.check(done, "all %llu packets delivered at load %.2f", (unsigned long long)f.packet_limit, o.load);
+  report(f, checks, start, f.cycle, true);
+}
+
+void idle_latency(Fabric& f, Checks& checks, const Options& o) {
+  if (!bring_up(f, checks, 16)) return;
+  f.run(600, nullptr);
+  std::mt19937_64 rng(o.seed);
+  int trials = o.packets ? o.packets : 24;
+  int measured = 0;
+  for (int t = 0; t < trials; t++) {
+    int src = int(rng() % f.node_count);
+    int dst = int(rng() % (f.node_count - 1));
+    if (dst >= src) dst++;
+    int len = t % 3 == 0 ? 1 : t % 3 == 1 ? kMaxLen : 1 + int(rng() % kMaxLen);
+    uint64_t before = 0;
+    for (auto& s : f.switches) before += s.latency_count;
+    f.nodes[src]->enqueue(f.model.create(src, dst, len, f.cycle));
+    bool ok = f.run(2000, [&] { return f.model.pending() == 0; });
+    uint64_t after = 0;
+    for (auto& s : f.switches) after += s.latency_count;
+    measured += ok && after > before;
+    f.run(100, nullptr);
+  }
+  uint64_t worst = 0;
+  for (auto& s : f.switches) worst = std::max(worst, s.latency_max);
+  checks.check(measured == trials, "%d of %d single packets measured at every switch they crossed", measured, trials);
+  checks.check(measured > 0 && worst <= 24, "idle latency, header in to header out, at most 24 cycles (worst %llu)",
+               (unsigned long long)worst);
+  report(f, checks, 0, f.cycle, true);
+}
+
+void backpressure(Fabric& f, Checks& checks, const Options& o) {
+  if (!bring_up(f, checks, 16)) return;
+  f.packet_limit = default_packets(o, 3000, 4000);
+  uint64_t start = f.cycle;
+  set_sources(f, o.load);
+  int victim = 0;
+  f.run(3000, nullptr);
+  f.nodes[victim]->freeze_credit = true;
+  uint64_t words_before = f.model.delivered_words[victim];
+  f.run(4000, nullptr);
+  uint64_t words_frozen = f.model.delivered_words[victim] - words_before;
+  f.nodes[victim]->freeze_credit = false;
+  printf("node %d held its credit limit for 4,000 cycles and took %llu payload words meanwhile\n", victim,
+         (unsigned long long)words_frozen);
+  checks.check(words_frozen <= (32 + 8) * kCellWords,
+               "a node that returns no credit gets at most its window and the packet in flight (%llu words)",
+               (unsigned long long)words_frozen);
+  bool done = drain(f, o.cycles ? o.cycles : 400000);
+  checks.check(done, "all packets delivered after the credits resume");
+  report(f, checks, start, f.cycle, true);
+}
+
+void reset_under_traffic(Fabric& f, Checks& checks, const Options& o, int reset_cycles) {
+  if (!bring_up(f, checks, reset_cycles)) return;
+  f.packet_limit = default_packets(o, 3000, 4000);
+  uint64_t start = f.cycle;
+  set_sources(f, o.load);
+  int victim = o.topo == "single" ? 0 : 4;
+  f.run(4000, nullptr);
+
+  // Hold the reset until a START is about to reach the switch, so that the first
+  // cycle after reset carries a packet as well as an APB read.
+  f.set_reset(victim, true);
+  for (int i = 0; i < 16; i++) f.step();
+  bool start_next = false;
+  for (int i = 0; i < 2000 && !start_next; i++) {
+    for (auto& link : f.links) {
+      const Channel* toward = nullptr;
+      if (!link.b.node && link.b.index == victim) toward = &link.ab;
+      if (!link.a.node && link.a.index == victim) toward = &link.ba;
+      if (toward && toward->peek().valid && toward->peek().ctrl && ctrl_type(toward->peek().data) == kStart)
+        start_next = true;
+    }
+    if (!start_next) f.step();
+  }
+  f.queue_apb(victim, false, PC_SW_ID, 0);
+  uint64_t first = f.cycle;
+  f.set_reset(victim, false);
+  while (f.switches[victim].apb.busy && f.cycle < first + 16) f.step();
+  checks.check(start_next, "a START reached the switch in the first cycle after reset");
+  checks.check(f.switches[victim].apb.setup_cycle == first && f.switches[victim].apb.rdata == PC_SW_ID_VALUE &&
+                   !f.switches[victim].apb.error,
+               "an APB read in the first cycle after reset returns ID %08x", f.switches[victim].apb.rdata);
+
+  bool up = f.run(4000, [&] { return f.all_links_up(); });
+  checks.check(up, "every link up again after the reset");
+  bool done = drain(f, o.cycles ? o.cycles : 400000);
+  checks.check(done, "traffic after the reset delivered");
+  report(f, checks, start, f.cycle, false);
+}
+
+void port_reset(Fabric& f, Checks& checks, const Options& o) {
+  if (!bring_up(f, checks, 16)) return;
+  f.packet_limit = default_packets(o, 3000, 4000);
+  uint64_t start = f.cycle;
+  set_sources(f, o.load);
+  int port = o.port & 7;
+  f.run(4000, nullptr);
+  f.apb_write(0, PC_SW_PORT_CTRL(port), PC_SW_PORT_CTRL_RESET);
+  f.run(200, nullptr);
+  f.apb_write(0, PC_SW_PORT_CTRL(port), 0);
+  bool up = f.run(4000, [&] { return f.all_links_up(); });
+  checks.check(up, "port %d link up again after its soft reset", port);
+  checks.check(f.switches[0].monitor[port].restarts >= 2, "port %d came up without resume after its reset", port);
+  checks.check(false, "markers outstanding at the port reset: n/a, no register shows isolation queue or marker state");
+  bool done = drain(f, o.cycles ? o.cycles : 400000);
+  checks.check(done, "traffic delivered after the port reset, other ports lose nothing");
+  report(f, checks, start, f.cycle, false);
+}
+
+void apb_smoke(Fabric& f, Checks& checks, const Options&) {
+  if (!bring_up(f, checks, 16)) return;
+  bool error = false;
+
+  // RESET VALUES
+  struct Reset {
+    uint32_t addr;
+    uint32_t value;
+    const char* name;
+  };
+  const Reset resets[] = {
+      {PC_SW_ID, PC_SW_ID_VALUE, "ID"},
+      {PC_SW_VERSION, PC_SW_VERSION_VALUE, "VERSION"},
+      {PC_SW_CTRL, PC_SW_CTRL_RESET, "CTRL"},
+      {PC_SW_IN_XOFF, PC_SW_IN_XOFF_RESET, "IN_XOFF"},
+      {PC_SW_IN_XON, PC_SW_IN_XON_RESET, "IN_XON"},
+      {PC_SW_OUT_XOFF, PC_SW_OUT_XOFF_RESET, "OUT_XOFF"},
+      {PC_SW_OUT_XON, PC_SW_OUT_XON_RESET, "OUT_XON"},
+      {PC_SW_CREDIT_WINDOW, PC_SW_CREDIT_WINDOW_RESET, "CREDIT_WINDOW"},
+      {PC_SW_REFRESH, PC_SW_REFRESH_RESET, "REFRESH"},
+      {PC_SW_ACK_TIMEOUT, PC_SW_ACK_TIMEOUT_RESET, "ACK_TIMEOUT"},
+      {PC_SW_HOL_TIMEOUT, PC_SW_HOL_TIMEOUT_RESET, "HOL_TIMEOUT"},
+      {PC_SW_RETRAIN_LIMIT, PC_SW_RETRAIN_LIMIT_RESET, "RETRAIN_LIMIT"},
+      {PC_SW_IRQ_ENABLE, 0, "IRQ_ENABLE"},
+      {PC_SW_ERR_CAP, 0, "ERR_CAP"},
+      {PC_SW_PORT_CTRL(3), 0, "PORT_CTRL(3)"},
+  };
+  for (const auto& r : resets) {
+    uint32_t v = f.apb_read(0, r.addr, &error);
+    checks.check(v == r.value && !error, "%s reads %08x after reset (expected %08x)", r.name, v, r.value);
+  }
+  // The INIT exchange may restart a link once, which sets LINK_DOWN.
+  uint32_t irq_status = f.apb_read(0, PC_SW_IRQ_STATUS, &error);
+  checks.check((irq_status & ~PC_SW_IRQ_LINK_DOWN_MASK) == 0, "IRQ_STATUS holds no bit other than LINK_DOWN (%08x)",
+               irq_status);
+  uint32_t links = f.apb_read(0, PC_SW_LINK_STATUS, &error);
+  checks.check((links & 0xFF) == 0xFF, "LINK_STATUS shows every link up (%02x)", links & 0xFF);
+
+  // READ AND WRITE
+  struct Field {
+    uint32_t addr;
+    uint32_t mask;
+    uint32_t reset;
+    const char* name;
+  };
+  const Field fields[] = {
+      {PC_SW_REFRESH, PC_SW_REFRESH_MASK, PC_SW_REFRESH_RESET, "REFRESH"},
+      {PC_SW_HOL_TIMEOUT, PC_SW_HOL_TIMEOUT_MASK, PC_SW_HOL_TIMEOUT_RESET, "HOL_TIMEOUT"},
+      {PC_SW_IN_XOFF, PC_SW_THRESHOLD_MASK, PC_SW_IN_XOFF_RESET, "IN_XOFF"},
+      {PC_SW_IRQ_ENABLE, 0x00FFFF03u, 0, "IRQ_ENABLE"},
+  };
+  for (const auto& fl : fields) {
+    f.apb_write(0, fl.addr, 0xFFFFFFFFu, 0xF, &error);
+    uint32_t all = f.apb_read(0, fl.addr);
+    f.apb_write(0, fl.addr, 0x5A5A5A5Au & fl.mask, 0x1, &error);
+    uint32_t low = f.apb_read(0, fl.addr);
+    f.apb_write(0, fl.addr, 0, 0x0, &error);
+    uint32_t none = f.apb_read(0, fl.addr);
+    f.apb_write(0, fl.addr, fl.reset);
+    uint32_t back = f.apb_read(0, fl.addr);
+    uint32_t expect_low = (fl.mask & 0xFFFFFF00u) | (0x5Au & fl.mask);
+    checks.check(all == fl.mask && low == expect_low && none == low && back == fl.reset && !error,
+                 "%s: ones read %08x, byte-0 strobe %08x, no strobe %08x, restore %08x", fl.name, all, low, none,
+                 back);
+  }
+
+  // ERRORS
+  f.apb_read(0, 0x00C, &error);
+  checks.check(error, "PSLVERR on a read of unmapped 0x00C");
+  uint32_t v = f.apb_read(0, PC_SW_PORT_CNT_BASE(1) + 0x24, &error);
+  checks.check(error && v == 0, "PSLVERR and zero on a read of unmapped 0x164");
+  f.apb_write(0, PC_SW_ID, 0, 0xF, &error);
+  checks.check(error && f.apb_read(0, PC_SW_ID) == PC_SW_ID_VALUE, "a write to ID is refused and changes nothing");
+
+  // COUNTER WRITES
+  f.apb_write(0, PC_SW_TX_REPLAYS(2), 1234);
+  checks.check(f.apb_read(0, PC_SW_TX_REPLAYS(2)) == 1234, "a traffic counter takes a written value");
+  f.apb_write(0, PC_SW_TX_REPLAYS(2), 0);
+
+  // LINK DOWN INTERRUPT
+  f.apb_write(0, PC_SW_IRQ_ENABLE, PC_SW_IRQ_LINK_DOWN(3));
+  f.apb_write(0, PC_SW_PORT_CTRL(3), PC_SW_PORT_CTRL_RESET);
+  f.run(8, nullptr);
+  uint32_t status = f.apb_read(0, PC_SW_IRQ_STATUS);
+  bool irq = f.switches[0].top->irq_o;
+  checks.check((status & PC_SW_IRQ_LINK_DOWN(3)) && irq, "a port reset sets LINK_DOWN(3) and raises irq_o (%08x)",
+               status);
+  f.apb_write(0, PC_SW_PORT_CTRL(3), 0);
+  f.apb_write(0, PC_SW_IRQ_STATUS, PC_SW_IRQ_LINK_DOWN(3));
+  f.run(4, nullptr);
+  status = f.apb_read(0, PC_SW_IRQ_STATUS);
+  checks.check(!(status & PC_SW_IRQ_LINK_DOWN(3)) && !f.switches[0].top->irq_o,
+               "writing 1 clears LINK_DOWN(3) and drops irq_o (%08x)", status);
+  f.apb_write(0, PC_SW_IRQ_ENABLE, 0);
+  f.run(2000, [&] { return f.all_links_up(); });
+  f.apb_write(0, PC_SW_IRQ_STATUS, 0xFFFFFFFFu);
+  for (int p = 0; p < kPorts; p++)
+    for (int k = 0; k < 8; k++) f.apb_write(0, PC_SW_PORT_CNT_BASE(p) + 4 * k, 0);
+  for (int p = 0; p < kPorts; p++) f.apb_write(0, PC_SW_ERRORS(p), 0);
+
+  // COUNTERS UNDER TRAFFIC
+  // The port monitors restart their counts here, so the counters are compared with
+  // what crossed the pins from now on.
+  Options o = f.options;
+  o.scenario = "apb";
+  uint64_t start = f.cycle;
+  for (int p = 0; p < kPorts; p++) {
+    PortMonitor& mon = f.switches[0].monitor[p];
+    mon.rx.count = RxCounters{};
+    mon.tx_ends = 0;
+    mon.tx_payload_words = 0;
+  }
+  f.packet_limit = f.model.created() + 1000;
+  set_sources(f, 0.5);
+  bool done = drain(f, 200000);
+  checks.check(done, "1,000 packets delivered after the register test");
+  report(f, checks, start, f.cycle, true);
+}
+
+void hotspot(Fabric& f, Checks& checks, const Options& o) {
+  if (!bring_up(f, checks, 16)) return;
+  const int hot = 0;
+  std::vector<int> hot_sources = f.node_count == 16 ? std::vector<int>{4, 8, 12, 1} : std::vector<int>{1, 2, 3, 4};
+  std::vector<bool> is_hot(f.node_count, false);
+  for (int n : hot_sources) is_hot[n] = true;
+
+  for (int n = 0; n < f.node_count; n++) {
+    f.sources[n].load = is_hot[n] || n == hot ? 0 : 0.7;
+    f.sources[n].dst = -1;
+    f.sources[n].tag = 0;
+  }
+  if (f.node_count == 8) f.sources[hot].load = 0.7;
+  auto cold_words = [&] {
+    uint64_t words = 0;
+    for (int n = 0; n < f.node_count; n++)
+      if (n != hot) words += f.model.delivered_words[n];
+    return words;
+  };
+
+  uint64_t window = o.cycles ? o.cycles : 30000;
+  f.run(5000, nullptr);
+  uint64_t before_start = f.cycle;
+  uint64_t before_words = cold_words();
+  f.run(10000, nullptr);
+  double before = double(cold_words() - before_words) / double(f.cycle - before_start);
+
+  for (int n : hot_sources) {
+    f.sources[n].load = 1.0;
+    f.sources[n].dst = hot;
+    f.sources[n].tag = 1;
+  }
+  uint64_t during_start = f.cycle;
+  uint64_t during_words = cold_words();
+  f.run(window, nullptr);
+  double during = double(cold_words() - during_words) / double(f.cycle - during_start);
+  for (int n : hot_sources) f.sources[n].load = 0;
+
+  printf("Throughput to the other destinations: %.3f words per cycle before the hot spot, %.3f during it\n", before,
+         during);
+  checks.check(during >= 0.9 * before, "throughput to the other destinations within 10%% during the hot spot (%.1f%%)",
+               before > 0 ? 100.0 * during / before : 0.0);
+  f.run(5000, nullptr);
+  stop_sources(f);
+  bool done = drain(f, 200000);
+  checks.check(done, "every packet delivered after the hot spot");
+  checks.check(false, "every isolation queue free within 1,000 cycles of the last hot-spot delivery: n/a, no register "
+                      "shows isolation queue state");
+  report(f, checks, before_start, f.cycle, false);
+}
+
+struct Goodput {
+  double words_per_cycle = 0;
+  bool complete = false;
+};
+
+Goodput linkerr_run(const Options& o, Checks& checks, double corrupt, double drop, uint64_t packets, bool full_report) {
+  std::unique_ptr<VerilatedContext> context(context_of(o, 0));
+  Fabric f(o, context.get(), corrupt, drop);
+  Goodput g;
+  if (!bring_up(f, checks, 16)) return g;
+  f.packet_limit = packets;
+  uint64_t start = f.cycle;
+  set_sources(f, 1.0);
+  g.complete = drain(f, o.cycles ? o.cycles : 40 * packets + 100000);
+  uint64_t words = 0;
+  for (auto w : f.model.delivered_words) words += w;
+  g.words_per_cycle = double(words) / double(f.model.last_delivery - start);
+  if (full_report) {
+    checks.check(g.complete, "all %llu packets delivered through the damaging PHYs", (unsigned long long)packets);
+    report(f, checks, start, f.cycle, false);
+    checks.check(context->errorCount() == 0, "no assertion fired (%d)", context->errorCount());
+  } else {
+    printf("Error-free reference run: %llu packets, goodput %.3f payload words per cycle, %s\n",
+           (unsigned long long)packets, g.words_per_cycle, g.complete ? "complete" : "incomplete");
+  }
+  return g;
+}
+
+void linkerr(Checks& checks, const Options& o) {
+  uint64_t packets = default_packets(o, 2000, 3000);
+  uint64_t reference_packets = std::max<uint64_t>(std::min<uint64_t>(packets, 2000), packets / 4);
+  Checks quiet;
+  Goodput clean = linkerr_run(o, quiet, 0, 0, reference_packets, false);
+  checks.check(clean.complete, "error-free reference run complete");
+  Goodput noisy = linkerr_run(o, checks, 1e-4, 1e-3, packets, true);
+  checks.check(clean.complete && noisy.words_per_cycle >= 0.9 * clean.words_per_cycle,
+               "goodput with link errors at least 90%% of error free (%.3f vs %.3f words per cycle)",
+               noisy.words_per_cycle, clean.words_per_cycle);
+}
+
+void usage() {
+  printf("usage: pc_fabric --topo single|leaf4spine2 --scenario NAME [--seed N] [--packets N] [--port P] "
+         "[--cycles N] [--load F] [--trace SWITCH:PORT]\n"
+         "scenarios: idle-latency uniform backpressure reset random-init apb hotspot linkerr port-reset\n");
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Options o;
+  for (int i = 1; i < argc; i++) {
+    std::string arg = argv[i];
+    if (i + 1 >= argc) {
+      usage();
+      return 2;
+    }
+    std::string value = argv[++i];
+    if (arg == "--topo")
+      o.topo = value;
+    else if (arg == "--scenario")
+      o.scenario = value;
+    else if (arg == "--seed")
+      o.seed = strtoull(value.c_str(), nullptr, 0);
+    else if (arg == "--packets")
+      o.packets = atoi(value.c_str());
+    else if (arg == "--port")
+      o.port = atoi(value.c_str());
+    else if (arg == "--cycles")
+      o.cycles = strtoull(value.c_str(), nullptr, 0);
+    else if (arg == "--load")
+      o.load = atof(value.c_str());
+    else if (arg == "--trace")
+      sscanf(value.c_str(), "%d:%d", &o.trace_switch, &o.trace_port);
+    else {
+      usage();
+      return 2;
+    }
+  }
+  if (o.topo != "single" && o.topo != "leaf4spine2") {
+    usage();
+    return 2;
+  }
+  printf("pc_fabric --topo %s --scenario %s --seed %llu\n", o.topo.c_str(), o.scenario.c_str(),
+         (unsigned long long)o.seed);
+
+  Checks checks;
+  if (o.scenario == "linkerr") {
+    linkerr(checks, o);
+    checks.summary();
+    return checks.failed ? 1 : 0;
+  }
+
+  bool random_state = o.scenario == "random-init";
+  std::unique_ptr<VerilatedContext> context(context_of(o, random_state ? 2 : 0));
+  {
+    Fabric f(o, context.get(), 0, 0);
+    if (o.scenario == "uniform")
+      uniform(f, checks, o);
+    else if (o.scenario == "idle-latency")
+      idle_latency(f, checks, o);
+    else if (o.scenario == "backpressure")
+      backpressure(f, checks, o);
+    else if (o.scenario == "reset")
+      reset_under_traffic(f, checks, o, 16);
+    else if (o.scenario == "random-init")
+      reset_under_traffic(f, checks, o, 2);
+    else if (o.scenario == "port-reset")
+      port_reset(f, checks, o);
+    else if (o.scenario == "apb")
+      apb_smoke(f, checks, o);
+    else if (o.scenario == "hotspot")
+      hotspot(f, checks, o);
+    else {
+      usage();
+      return 2;
+    }
+    printf("Simulated %llu cycles\n", (unsigned long long)f.cycle);
+  }
+  checks.check(context->errorCount() == 0, "no assertion fired (%d)", context->errorCount());
+  checks.summary();
+  return checks.failed ? 1 : 0;
+}

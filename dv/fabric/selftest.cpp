@@ -1,0 +1,381 @@
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <memory>
+#include <random>
+
+#include "link.h"
+#include "model.h"
+#include "proto.h"
+
+using namespace pc;
+
+namespace {
+
+// CRC REFERENCES
+// Bit-serial forms written straight from the polynomials, to check the
+// table-driven ones and the standard check values.
+uint16_t crc16_serial(const uint8_t* bytes, int n) {
+  uint16_t crc = 0xFFFF;
+  for (int i = 0; i < n; i++) {
+    crc ^= uint16_t(bytes[i] << 8);
+    for (int b = 0; b < 8; b++) crc = (crc & 0x8000) ? uint16_t((crc << 1) ^ 0x1021) : uint16_t(crc << 1);
+  }
+  return crc;
+}
+
+uint32_t crc32_serial(const uint8_t* bytes, int n) {
+  uint32_t crc = 0xFFFFFFFFu;
+  for (int i = 0; i < n; i++) {
+    crc ^= bytes[i];
+    for (int b = 0; b < 8; b++) crc = (crc & 1) ? (crc >> 1) ^ 0xEDB88320u : (crc >> 1);
+  }
+  return crc ^ 0xFFFFFFFFu;
+}
+
+void test_crc(Checks& checks) {
+  const uint8_t text[] = "123456789";
+  checks.check(crc16_serial(text, 9) == 0x29B1, "CRC-16 check value 0x29B1");
+  checks.check(crc32_serial(text, 9) == 0xCBF43926u, "CRC-32 check value 0xCBF43926");
+
+  std::mt19937_64 rng(1);
+  bool crc16_same = true;
+  bool crc32_same = true;
+  for (int i = 0; i < 1000; i++) {
+    uint64_t v = rng() & 0xFFFFFFFFFFFFull;
+    uint8_t bytes[8];
+    for (int b = 0; b < 6; b++) bytes[b] = uint8_t(v >> (8 * (5 - b)));
+    crc16_same &= crc16_48(v) == crc16_serial(bytes, 6);
+
+    uint64_t words[3] = {rng(), rng(), rng()};
+    uint8_t stream[24];
+    uint32_t state = 0xFFFFFFFFu;
+    for (int w = 0; w < 3; w++) {
+      for (int b = 0; b < 8; b++) stream[8 * w + b] = uint8_t(words[w] >> (8 * b));
+      state = crc32_update(state, words[w]);
+    }
+    crc32_same &= crc32_final(state) == crc32_serial(stream, 24);
+  }
+  checks.check(crc16_same, "CRC-16 over header bits [47:0], most significant byte first");
+  checks.check(crc32_same, "CRC-32 over payload words, byte [7:0] first");
+
+  uint64_t header = make_header(0x12345678 & 0x3FFFFFFF, 17, 0xABC);
+  checks.check(header_crc_ok(header) && header_len(header) == 17 && header_fseq(header) == 0xABC &&
+                   header_route(header) == (0x12345678u & 0x3FFFFFFFu),
+               "header fields round trip");
+  checks.check(!header_crc_ok(header ^ (1ull << 20)), "a flipped header bit fails its CRC-16");
+  uint64_t cw = make_ctrl(kStart, start_body(200, 0xBEEF));
+  checks.check(ctrl_crc_ok(cw) && ctrl_type(cw) == kStart && body_seq(ctrl_body(cw)) == 200 &&
+                   body_charge(ctrl_body(cw)) == 0xBEEF,
+               "START body round trip");
+  uint32_t crc = 0xFFFFFFFFu;
+  for (uint64_t word : {0x0706050403020100ull, 0x0F0E0D0C0B0A0908ull, 0x1716151413121110ull})
+    crc = crc32_update(crc, word);
+  checks.check(make_ctrl(kIdle, 0) == 0x0E10000000000000ull && make_ctrl(kInit, init_body(false, false)) == 0xC0B4900000000000ull &&
+                   make_ctrl(kStart, start_body(5, 0x123)) == 0x32CC105012300000ull &&
+                   make_header(5 | (2 << 3) | (7 << 6), 3, 0xABC) == 0x046FABC0C00001D5ull &&
+                   make_header(2 | (7 << 3), 3, 0xABC) == 0x3B9FABC0C000003Aull &&
+                   make_ctrl(kEnd, crc32_final(crc)) == 0xCC2620008295A696ull,
+               "reference words of the interface specification");
+  checks.check(prefix_match(0x1D5, 0x15, 2) && !prefix_match(0x1D5, 0x15, 3) && prefix_match(0x1D5, 0x1D5, 3),
+               "prefix match by turns");
+}
+
+// REFERENCE MODEL
+// A made-up switch 0 with inputs 0 and 1, the model fed by hand.
+int one_switch_route(int src, int dst, Hop* path, uint32_t* route) {
+  path[0] = Hop{0, src, dst};
+  *route = uint32_t(dst);
+  return 1;
+}
+
+RxPacket rx_of(const Packet& k, int hop) {
+  RxPacket p;
+  p.header = make_header(k.route >> (kTurnBits * hop), k.len, k.fseq);
+  for (int i = 0; i < k.len; i++) p.payload.push_back(payload_word(k.id, i));
+  return p;
+}
+
+uint64_t mismatches_of(const std::function<void(Model&)>& steps) {
+  Model model(8, 1, one_switch_route);
+  model.max_messages = 0;
+  steps(model);
+  return model.mismatches;
+}
+
+void pass_through(Model& m, uint64_t id, uint64_t cycle) {
+  const Packet& k = m.packet(id);
+  m.sent(id, k.src, cycle);
+  m.arrive(0, k.src, rx_of(k, 0), cycle + 1);
+}
+
+void leave(Model& m, uint64_t id, uint64_t cycle) {
+  const Packet& k = m.packet(id);
+  m.depart(0, k.dst, rx_of(k, 1), cycle);
+  m.deliver(k.dst, rx_of(k, 1), cycle);
+}
+
+void test_model(Checks& checks) {
+  checks.check(mismatches_of([](Model& m) {
+                 uint64_t a = m.create(0, 3, 4, 0);
+                 uint64_t b = m.create(0, 3, 9, 0);
+                 uint64_t c = m.create(1, 3, 1, 0);
+                 pass_through(m, a, 1);
+                 pass_through(m, b, 2);
+                 pass_through(m, c, 3);
+                 leave(m, c, 10);
+                 leave(m, a, 11);
+                 leave(m, b, 12);
+                 m.finish(20);
+               }) == 0,
+               "model: in-order delivery across two inputs is clean");
+
+  checks.check(mismatches_of([](Model& m) {
+                 uint64_t a = m.create(0, 3, 4, 0);
+                 uint64_t b = m.create(2, 3, 4, 0);
+                 uint64_t c = m.create(0, 3, 4, 0);
+                 pass_through(m, a, 1);
+                 pass_through(m, b, 2);
+                 pass_through(m, c, 3);
+                 leave(m, c, 10);
+                 leave(m, a, 11);
+                 leave(m, b, 12);
+                 m.finish(20);
+               }) >= 2,
+               "model: an overtake in one detection queue and in one flow is flagged");
+
+  checks.check(mismatches_of([](Model& m) {
+                 uint64_t a = m.create(0, 3, 4, 0);
+                 pass_through(m, a, 1);
+                 leave(m, a, 10);
+                 m.deliver(3, rx_of(m.packet(a), 1), 11);
+                 m.finish(20);
+               }) == 1,
+               "model: a duplicate delivery is flagged");
+
+  checks.check(mismatches_of([](Model& m) {
+                 uint64_t a = m.create(0, 3, 4, 0);
+                 pass_through(m, a, 1);
+                 m.finish(20);
+               }) == 1,
+               "model: a lost packet is flagged at the end");
+
+  checks.check(mismatches_of([](Model& m) {
+                 uint64_t a = m.create(0, 3, 4, 0);
+                 uint64_t b = m.create(0, 3, 4, 0);
+                 pass_through(m, a, 1);
+                 pass_through(m, b, 2);
+                 m.excuse_port(0, 3, 5);
+                 leave(m, b, 10);
+                 m.finish(20);
+               }) == 0,
+               "model: a packet excused by a port reset may be lost");
+
+  checks.check(mismatches_of([](Model& m) {
+                 uint64_t a = m.create(0, 3, 4, 0);
+                 pass_through(m, a, 1);
+                 const Packet& k = m.packet(a);
+                 m.depart(0, 5, rx_of(k, 1), 10);
+                 m.deliver(3, rx_of(k, 0), 10);
+                 m.finish(20);
+               }) == 2,
+               "model: a wrong output and an unconsumed route are flagged");
+
+  checks.check(mismatches_of([](Model& m) {
+                 uint64_t a = m.create(0, 3, 6, 0);
+                 pass_through(m, a, 1);
+                 RxPacket p = rx_of(m.packet(a), 1);
+                 p.payload[4] ^= 1;
+                 m.depart(0, 3, p, 10);
+                 m.finish(20);
+               }) >= 2,
+               "model: a changed payload word is flagged");
+
+  checks.check(mismatches_of([](Model& m) {
+                 uint64_t a = m.create(0, 3, 6, 0);
+                 pass_through(m, a, 1);
+                 m.reset_switch(0, 5);
+                 leave(m, a, 8);
+                 uint64_t b = m.create(0, 3, 6, 0);
+                 pass_through(m, b, 600);
+                 m.reset_switch(0, 601);
+                 leave(m, b, 1000);
+                 m.finish(1100);
+               }) == 1,
+               "model: after a chip reset only words already on the wire may still leave");
+
+  Cam cam;
+  cam.entry[0] = {true, 0x5, 1};
+  cam.entry[2] = {true, 0x1D, 2};
+  checks.check(cam.lookup(0x1DD) == 2 && cam.lookup(0x0D) == 0 && cam.lookup(0x6) == -1,
+               "model: CAM lookup takes the longest matching prefix");
+}
+
+// BACK-TO-BACK LINK
+struct LinkResult {
+  uint64_t cycles = 0;
+  uint64_t delivered = 0;
+  uint64_t mismatches = 0;
+  uint64_t replays = 0;
+  uint64_t retrains = 0;
+  uint64_t corrupted = 0;
+  uint64_t dropped = 0;
+  uint64_t lost = 0;
+  uint64_t pending = 0;
+  uint64_t resumes = 0;
+  bool monitor_ok = false;
+};
+
+int direct_route(int, int, Hop*, uint32_t* route) {
+  *route = 0;
+  return 0;
+}
+
+// Two endnodes joined by two PHY channels. At restart_at the link logic of
+// node 1 is reset, as a switch port reset would do.
+LinkResult run_link(uint64_t seed, int packets, double corrupt, double drop, uint64_t restart_at,
+                    bool print, uint64_t retrain_at = UINT64_MAX) {
+  Model model(2, 0, direct_route);
+  model.max_messages = 10;
+  EndnodeConfig config;
+  std::unique_ptr<Endnode> node[2] = {std::make_unique<Endnode>(0, &model, config),
+                                      std::make_unique<Endnode>(1, &model, config)};
+  bool finished = false;
+  auto deliver = [&](int n, const RxPacket& p, uint64_t cycle) { model.deliver(n, p, cycle); };
+  node[0]->on_delivery = deliver;
+  node[1]->on_delivery = deliver;
+
+  // A port monitor on node 1's pins checks its transmitter and mirrors its receiver.
+  PortMonitor monitor;
+  uint64_t violations = 0;
+  monitor.on_violation = [&](const char* what, uint64_t at) {
+    if (violations++ < 5) printf("monitor, cycle %llu: %s\n", (unsigned long long)at, what);
+  };
+
+  Channel channel[2];
+  channel[0].configure(8, corrupt, drop, seed * 2 + 1);
+  channel[1].configure(8, corrupt, drop, seed * 2 + 2);
+  std::mt19937_64 rng(seed);
+
+  bool up = true;
+  int down_timer = 0;
+  LinkResult r;
+  uint64_t cycle = 0;
+  uint64_t limit = uint64_t(packets) * 40 + 200000;
+  for (; cycle < limit; cycle++) {
+    for (int n = 0; n < 2; n++) {
+      if (int(model.created()) < 2 * packets && node[n]->queued() < 32 && (rng() & 7) == 0)
+        node[n]->enqueue(model.create(n, 1 - n, 1 + int(rng() % kMaxLen), cycle));
+    }
+
+    if (cycle == restart_at) {
+      node[1]->reset_link();
+    }
+
+    // PHY link state and retrain
+    if (!up && --down_timer == 0) up = true;
+    if (cycle == restart_at) monitor.link_down(true);
+    if (up && (node[0]->retrain_request() || node[1]->retrain_request() || cycle == retrain_at)) {
+      monitor.link_down(false);
+      up = false;
+      down_timer = 48;
+      r.retrains++;
+      channel[0].flush();
+      channel[1].flush();
+    }
+    node[0]->set_phy_up(up, cycle);
+    node[1]->set_phy_up(up, cycle);
+
+    Word w0 = up ? node[0]->transmit(cycle) : Word{};
+    Word w1 = up ? node[1]->transmit(cycle) : Word{};
+    Word r1 = channel[0].transfer(w0);
+    Word r0 = channel[1].transfer(w1);
+    if (up) {
+      node[0]->receive(r0, cycle);
+      node[1]->receive(r1, cycle);
+      monitor.observe_rx(r1, cycle);
+      monitor.observe_tx(w1, cycle);
+    }
+
+    bool queues_empty = node[0]->queued() == 0 && node[1]->queued() == 0 && node[0]->unacked() == 0 &&
+                        node[1]->unacked() == 0;
+    if (int(model.created()) == 2 * packets && queues_empty && (restart_at == UINT64_MAX || cycle > restart_at)) {
+      finished = true;
+      break;
+    }
+  }
+  model.finish(cycle);
+  r.cycles = finished ? cycle : UINT64_MAX / 16;
+  r.delivered = model.delivered;
+  r.mismatches = model.mismatches;
+  r.replays = node[0]->count.replays + node[1]->count.replays;
+  r.corrupted = channel[0].corrupted + channel[1].corrupted;
+  r.dropped = channel[0].dropped + channel[1].dropped;
+  r.lost = model.lost;
+  r.resumes = node[0]->count.resumes + node[1]->count.resumes;
+  r.monitor_ok = violations == 0 && monitor.rx.count.accepted == node[1]->rx.count.accepted &&
+                 monitor.rx.count.headers == node[1]->rx.count.headers;
+  if (!r.monitor_ok)
+    printf("monitor: %llu violations, %llu accepted against %llu by the node\n", (unsigned long long)violations,
+           (unsigned long long)monitor.rx.count.accepted, (unsigned long long)node[1]->rx.count.accepted);
+  r.pending = model.written_off;
+  if (print)
+    printf("link seed %llu: %llu cycles, %llu delivered, %llu written off, %llu replays, %llu retrains, "
+           "%llu words damaged, %llu control words dropped, %llu NAKs, %llu unexplained CRC errors\n",
+           (unsigned long long)seed, (unsigned long long)r.cycles, (unsigned long long)r.delivered,
+           (unsigned long long)model.written_off, (unsigned long long)r.replays, (unsigned long long)r.retrains,
+           (unsigned long long)r.corrupted, (unsigned long long)r.dropped,
+           (unsigned long long)(node[0]->count.naks_sent + node[1]->count.naks_sent),
+           (unsigned long long)(node[0]->rx.count.unexplained + node[1]->rx.count.unexplained));
+  return r;
+}
+
+void test_link(Checks& checks, uint64_t seed, int packets) {
+  LinkResult clean = run_link(seed, packets, 0, 0, UINT64_MAX, true);
+  checks.check(clean.monitor_ok, "port monitor: no violation, and it accepts what the receiver accepts");
+  checks.check(clean.mismatches == 0 && clean.delivered == uint64_t(2 * packets) && clean.replays == 0,
+               "back to back, error free: %d packets each way, no replay", packets);
+
+  LinkResult noisy = run_link(seed, packets, 1e-4, 1e-3, UINT64_MAX, true);
+  checks.check(noisy.monitor_ok, "port monitor under link errors: no violation, same acceptances");
+  checks.check(noisy.mismatches == 0 && noisy.delivered == uint64_t(2 * packets),
+               "back to back at the specified error rates: all delivered once and in order");
+  checks.check(noisy.cycles * 9 <= clean.cycles * 10, "goodput with errors at least 90%% of error free (%llu vs %llu cycles)",
+               (unsigned long long)noisy.cycles, (unsigned long long)clean.cycles);
+
+  LinkResult harsh = run_link(seed + 1, packets, 3e-3, 2e-2, UINT64_MAX, true);
+  checks.check(harsh.mismatches == 0 && harsh.delivered == uint64_t(2 * packets) && harsh.replays > 0,
+               "back to back with heavy errors: replays recover every packet");
+
+  LinkResult restart = run_link(seed + 2, packets, 0, 0, 3000, true);
+  checks.check(restart.mismatches == 0 && restart.delivered + restart.pending == uint64_t(2 * packets) &&
+                   restart.pending <= 16,
+               "back to back with one end reset: nothing duplicated or reordered, only excused packets lost");
+
+  LinkResult retrain = run_link(seed + 4, packets, 1e-4, 1e-3, UINT64_MAX, true, 4000);
+  checks.check(retrain.monitor_ok && restart.monitor_ok, "port monitor across a retrain and a restart");
+  checks.check(retrain.mismatches == 0 && retrain.delivered == uint64_t(2 * packets) && retrain.retrains >= 1 &&
+                   retrain.resumes >= 2,
+               "back to back with a PHY retrain: the link resumes and loses nothing");
+
+  LinkResult restart_noisy = run_link(seed + 3, packets, 1e-3, 1e-2, 5000, true);
+  checks.check(restart_noisy.mismatches == 0 && restart_noisy.delivered + restart_noisy.pending == uint64_t(2 * packets),
+               "back to back with errors and one end reset: nothing duplicated or reordered");
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  uint64_t seed = 1;
+  int packets = 3000;
+  for (int i = 1; i + 1 < argc; i += 2) {
+    if (!strcmp(argv[i], "--seed")) seed = strtoull(argv[i + 1], nullptr, 0);
+    if (!strcmp(argv[i], "--packets")) packets = atoi(argv[i + 1]);
+  }
+  Checks checks;
+  test_crc(checks);
+  test_model(checks);
+  test_link(checks, seed, packets);
+  checks.summary();
+  return checks.failed ? 1 : 0;
+}
