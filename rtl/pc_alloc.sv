@@ -21,6 +21,7 @@ module pc_alloc
   logic [NPORT-1:0] input_grant_valid;
   iq_t [NPORT-1:0] input_grant_q;
 
+  logic [NPORT-1:0] output_ready;
   logic [NPORT-1:0][NSAQ-1:0] cam_valid;
   prefix_t [NPORT-1:0][NSAQ-1:0] cam_entry;
   logic [NPORT-1:0] cam_change;
@@ -42,6 +43,7 @@ module pc_alloc
     assign req[p].grant_valid = input_grant_valid[p];
     assign req[p].grant_q = input_grant_q[p];
 
+    assign output_ready[p] = room[p].ready;
     assign cam_valid[p] = room[p].cam_valid;
     assign cam_entry[p] = room[p].cam_entry;
     assign cam_change[p] = room[p].cam_change;
@@ -77,10 +79,14 @@ module pc_alloc
   end
 
   // PORT STATE
+  // An output whose buffer is not ready is treated like one in reset, so nothing is granted
+  // into it while it rebuilds its free list after a reset.
   logic [NPORT-1:0] port_blocked;
+  logic [NPORT-1:0] output_blocked;
   logic [NPORT-1:0] output_full;
 
-  assign port_blocked = cfg.port_fence | cfg.port_rst;
+  assign port_blocked   = cfg.port_fence | cfg.port_rst;
+  assign output_blocked = port_blocked | ~output_ready;
 
   // INPUT STAGE
   logic [NPORT-1:0] request_valid;
@@ -111,7 +117,7 @@ module pc_alloc
         .head_len      (head_len[i]),
         .xfer_done     (xfer_done[i]),
         .input_blocked (port_blocked[i]),
-        .output_blocked(port_blocked),
+        .output_blocked(output_blocked),
         .output_full   (output_full),
         .cam_change    (cam_change),
         .room_freed    (free_valid),
@@ -141,7 +147,7 @@ module pc_alloc
         .request_oq   (request_oq),
         .request_cells(request_cells),
         .no_room      (no_room[o]),
-        .blocked      (port_blocked[o]),
+        .blocked      (output_blocked[o]),
         .free_valid   (free_valid[o]),
         .free_q       (free_q[o]),
         .free_cells   (free_cells[o]),

@@ -15,7 +15,7 @@ module pc_alloc_output
     output logic [NPORT-1:0] no_room,
 
     // OUTPUT STATE
-    input logic blocked,  // fenced or in reset
+    input logic blocked,  // fenced, in reset or not ready
     input logic free_valid,
     input oq_t free_q,
     input pkt_cells_t free_cells,

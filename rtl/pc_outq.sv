@@ -25,6 +25,7 @@ module pc_outq
   localparam int FLAG_CNT_W = $clog2(NQ_FLAG_DEPTH + 1);
   localparam int ROOM_W = REPLAY_W + 1;
   localparam int PICK_AHEAD_WORDS = 2;
+  localparam int ORDER_W = 8;  // grant order counts per queue, modulo
 
   typedef struct packed {
     oq_t q;
@@ -33,18 +34,12 @@ module pc_outq
   } grant_t;
 
   logic port_reset;
-  logic port_reset_q;
   logic unit_rst;
   logic fenced;
 
   assign port_reset = cfg.port_rst[PORT];
   assign unit_rst = !rst_n || port_reset;
   assign fenced = cfg.port_fence[PORT];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) port_reset_q <= 1'b0;
-    else port_reset_q <= port_reset;
-  end
 
   // GRANT ORDER
   // Grants and the crossbar framing are tracked through a port reset, so that packets
@@ -94,16 +89,19 @@ module pc_outq
   end
 
   // ARRIVAL
+  // A grant cancelled at its input arrives as one beat with sop and eop. It carries nothing and
+  // leaves its queue at once.
   header_t beat_hdr;
   logic sop_beat;
+  logic header_beat;
+  logic cancel_beat;
   logic in_packet;
   logic dropping;
   logic packet_stale;
   logic cbuf_ready;
+  logic buffer_ready;
   logic accept;
-  logic arrival_drop;
-  oq_t arrival_q;
-  pkt_cells_t arrival_cells;
+  logic cancel_valid;
   logic enq_valid;
   logic wr_valid;
   logic wr_end;
@@ -112,23 +110,55 @@ module pc_outq
 
   assign beat_hdr = header_t'(beat.data[WORD_W-1:0]);
   assign sop_beat = beat.valid && beat.sop;
+  assign header_beat = sop_beat && !beat.eop;
+  assign cancel_beat = sop_beat && beat.eop;
   assign packet_stale = (stale_count != '0);
-  assign accept = !port_reset && cbuf_ready && !packet_stale;
-  assign enq_valid = sop_beat && accept;
+  assign accept = !port_reset && !packet_stale;
+  assign enq_valid = header_beat && accept;
+  assign cancel_valid = cancel_beat && accept;
   assign wr_valid = beat.valid && !beat.sop && in_packet && !dropping && !port_reset;
   assign wr_end = wr_valid && beat.eop;
 
-  // A packet granted since the reset but arriving before the buffer is ready is dropped
-  // here, and its cells are returned to the allocator with the flushed ones.
-  assign arrival_drop = sop_beat && !accept && !port_reset && !packet_stale;
-  assign arrival_q = grant_empty ? beat.oq : grant_head.q;
-  assign arrival_cells = grant_empty ? cells_of(beat_hdr.len) : grant_head.cells;
+  // Grants per queue still on their way, without the ones made before a port reset
+  logic [NOQ-1:0][GRANT_CNT_W-1:0] queue_pending;
+  logic [NOQ-1:0] queue_granted;
+  logic [NOQ-1:0] queue_arrived;
+  logic [ORDER_W-1:0] cancel_behind;
+
+  always_comb begin
+    for (int q = 0; q < NOQ; q++) begin
+      queue_granted[q] = grant_push && (room.grant_q == oq_t'(q));
+      queue_arrived[q] = sop_beat && accept && (grant_head.q == oq_t'(q));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (unit_rst) begin
+      queue_pending <= '0;
+    end else begin
+      for (int q = 0; q < NOQ; q++) begin
+        queue_pending[q] <= queue_pending[q] + GRANT_CNT_W'(queue_granted[q])
+            - GRANT_CNT_W'(queue_arrived[q]);
+      end
+    end
+  end
+
+  assign cancel_behind = ORDER_W'(queue_pending[grant_head.q] - GRANT_CNT_W'(1));
+
+  // The allocator grants into this output only while ready, which follows the buffer with one
+  // cycle of delay and falls with the port reset at once.
+  always_ff @(posedge clk) begin
+    if (unit_rst) buffer_ready <= 1'b0;
+    else buffer_ready <= cbuf_ready;
+  end
+
+  assign room.ready = buffer_ready && !port_reset;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_packet <= 1'b0;
       dropping  <= 1'b0;
-    end else if (sop_beat) begin
+    end else if (header_beat) begin
       in_packet <= 1'b1;
       dropping  <= !accept;
     end else if (beat.valid && beat.eop) begin
@@ -299,7 +329,8 @@ module pc_outq
   assign head_route[NOQ] = nxt_hdr.route;
 
   pc_outq_iso #(
-      .NROUTE(NOQ + 1)
+      .NROUTE (NOQ + 1),
+      .COUNT_W(ORDER_W)
   ) u_iso (
       .clk             (clk),
       .rst             (unit_rst),
@@ -312,8 +343,9 @@ module pc_outq
       .grant_q         (room.grant_q),
       .deq_valid       (deq_valid),
       .deq_q           (deq_q),
-      .drop_valid      (arrival_drop),
-      .drop_q          (arrival_q),
+      .cancel_valid    (cancel_valid),
+      .cancel_q        (grant_head.q),
+      .cancel_behind   (cancel_behind),
       .queue_empty     (queue_empty),
       .notify_busy     (notify_busy),
       .cam_set_valid   (cam_set_valid),
@@ -332,6 +364,7 @@ module pc_outq
 
   assign room.cam_valid = cam_valid;
   assign room.cam_entry = cam_entry;
+  assign stat.out_saq_valid = cam_valid;
 
   pc_outq_notify #(
       .PORT(PORT)
@@ -509,9 +542,6 @@ module pc_outq
   pkt_cells_t out_cells;
   oq_t cur_q;
   pkt_cells_t cur_cells;
-  logic stream_open;
-  logic abort_owed;
-  logic abort_valid;
   logic word_taken;
 
   assign row_done = word_index || (words_left == plen_t'(1));
@@ -558,37 +588,20 @@ module pc_outq
     end
   end
 
-  // A port reset ends a packet that is partly sent with one bad eop word, offered only
-  // while the reset lasts.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      abort_owed <= 1'b0;
-    end else if (port_reset && !port_reset_q) begin
-      abort_owed <= stream_open;
-    end else if (!port_reset || (pkt.valid && pkt.ready)) begin
-      abort_owed <= 1'b0;
-    end
-  end
-
-  assign abort_valid = abort_owed && port_reset;
-  assign pkt.valid = abort_valid || (out_valid && !port_reset);
-  assign pkt.data = abort_valid ? '0 : out_data;
-  assign pkt.sop = !abort_valid && out_sop;
+  // A port reset flushes the packet being sent together with the transmitter's own copy, so
+  // nothing is offered while it lasts and the next packet starts from its header.
+  assign pkt.valid = out_valid && !port_reset;
+  assign pkt.data = out_data;
+  assign pkt.sop = out_sop;
   assign pkt.cells = out_cells;
-  assign pkt.eop = abort_valid || out_eop;
-  assign pkt.bad = abort_valid || out_bad;
-  assign pkt.crc = abort_valid ? '0 : out_crc;
-  assign word_taken = pkt.valid && pkt.ready && !abort_valid;
+  assign pkt.eop = out_eop;
+  assign pkt.bad = out_bad;
+  assign pkt.crc = out_crc;
+  assign word_taken = pkt.valid && pkt.ready;
 
   always_ff @(posedge clk) begin
-    if (unit_rst) begin
-      sop_taken   <= 1'b0;
-      stream_open <= 1'b0;
-    end else begin
-      sop_taken <= word_taken && out_sop;
-      if (word_taken && out_sop) stream_open <= 1'b1;
-      else if (word_taken && out_eop) stream_open <= 1'b0;
-    end
+    if (unit_rst) sop_taken <= 1'b0;
+    else sop_taken <= word_taken && out_sop;
   end
 
   // FREED CELLS
@@ -597,6 +610,8 @@ module pc_outq
   logic stream_free;
   logic discard_free;
   logic discard_deferred;
+  logic cancel_free;
+  logic cancel_deferred;
   logic engine_free;
   oq_t engine_free_q;
   pkt_cells_t engine_free_cells;
@@ -610,11 +625,14 @@ module pc_outq
   oq_t free_q;
   pkt_cells_t free_cells;
 
-  // A discard that meets the end of a sent packet returns its cells through the flush count.
+  // A discard or a cancelled grant that meets the end of a sent packet returns its cells
+  // through the flush count.
   assign stream_free = word_taken && out_eop;
   assign discard_free = start_taken && nxt_discard;
   assign discard_deferred = discard_free && stream_free;
   assign engine_free = stream_free || discard_free;
+  assign cancel_free = cancel_valid && !engine_free;
+  assign cancel_deferred = cancel_valid && engine_free;
   assign engine_free_q = stream_free ? cur_q : nxt_q;
   assign engine_free_cells = stream_free ? cur_cells : cells_of(nxt_hdr.len);
 
@@ -632,7 +650,7 @@ module pc_outq
     end
   end
 
-  assign flush_take = flush_found && !engine_free;
+  assign flush_take = flush_found && !engine_free && !cancel_valid;
 
   always_comb begin
     for (int q = 0; q < NOQ; q++) begin
@@ -658,7 +676,8 @@ module pc_outq
               - ((flush_take && (flush_q == oq_t'(q))) ? cell_cnt_t'(flush_cells) : '0);
         end else begin
           flush[q] <= flush[q]
-              + ((arrival_drop && (arrival_q == oq_t'(q))) ? cell_cnt_t'(arrival_cells) : '0)
+              + ((cancel_deferred && (grant_head.q == oq_t'(q))) ? cell_cnt_t'(grant_head.cells)
+              : '0)
               + ((discard_deferred && (nxt_q == oq_t'(q))) ? cell_cnt_t'(cells_of(nxt_hdr.len)) :
               '0) - ((flush_take && (flush_q == oq_t'(q))) ? cell_cnt_t'(flush_cells) : '0);
         end
@@ -670,7 +689,7 @@ module pc_outq
     if (!rst_n) begin
       free_valid <= 1'b0;
     end else begin
-      free_valid <= engine_free || flush_take;
+      free_valid <= engine_free || cancel_valid || flush_take;
     end
   end
 
@@ -678,6 +697,9 @@ module pc_outq
     if (engine_free) begin
       free_q <= engine_free_q;
       free_cells <= engine_free_cells;
+    end else if (cancel_free) begin
+      free_q <= grant_head.q;
+      free_cells <= grant_head.cells;
     end else if (flush_take) begin
       free_q <= flush_q;
       free_cells <= flush_cells;
@@ -696,7 +718,7 @@ module pc_outq
 
   always_ff @(posedge clk) begin
     if (unit_rst) stat.out_drop <= 1'b0;
-    else stat.out_drop <= discard_free || arrival_drop;
+    else stat.out_drop <= discard_free;
   end
 
   assign parity_new = cam_parity & ~cam_parity_q;

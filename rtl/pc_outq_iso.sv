@@ -3,9 +3,9 @@ module pc_outq_iso
   import pc_pkg::*;
 #(
     parameter int NROUTE = NOQ,
+    parameter int COUNT_W = 8,  // packets per queue, modulo
     localparam int IW = $clog2(NSAQ),
     localparam int OVF_W = $clog2(NOVF),
-    localparam int COUNT_W = 8,  // packets per queue, modulo
     localparam int AGE_W = 2
 ) (
     input logic clk,
@@ -23,8 +23,9 @@ module pc_outq_iso
     input oq_t grant_q,
     input logic deq_valid,
     input oq_t deq_q,
-    input logic drop_valid,  // a granted packet was dropped on arrival
-    input oq_t drop_q,
+    input logic cancel_valid,  // a cancelled grant arrived
+    input oq_t cancel_q,
+    input logic [COUNT_W-1:0] cancel_behind,  // later grants into its queue not yet arrived
     input logic [NOQ-1:0] queue_empty,  // no cells granted and not yet freed
     input logic [NSAQ-1:0] notify_busy,  // an XON is still owed for the entry
 
@@ -271,9 +272,13 @@ module pc_outq_iso
   end
 
   // GRANT ORDER COUNTS
+  // A cancelled grant is taken out of the counts instead of being dequeued, because it arrives
+  // while older packets of its queue may still wait. Tags that counted it drop by one. Its place
+  // is found from the grants into its queue that are still on their way.
   always_comb begin
     for (int q = 0; q < NOQ; q++) begin
-      enq_count_next[q] = enq_count[q] + count_t'(grant_valid && (grant_q == oq_t'(q)));
+      enq_count_next[q] = enq_count[q] + count_t'(grant_valid && (grant_q == oq_t'(q)))
+          - count_t'(cancel_valid && (cancel_q == oq_t'(q)));
     end
   end
 
@@ -286,8 +291,7 @@ module pc_outq_iso
     end else begin
       for (int q = 0; q < NOQ; q++) begin
         enq_count[q] <= enq_count_next[q];
-        deq_count[q] <= deq_count[q] + count_t'(deq_valid && (deq_q == oq_t'(q)))
-            + count_t'(drop_valid && (drop_q == oq_t'(q)));
+        deq_count[q] <= deq_count[q] + count_t'(deq_valid && (deq_q == oq_t'(q)));
       end
     end
   end
@@ -331,10 +335,21 @@ module pc_outq_iso
 
   // The tag is taken in the cycle after allocation, so that a grant from a lookup of the old
   // entries in that cycle still counts ahead of the marker.
+  logic [NSAQ-1:0] tag_cancelled;
+
+  always_comb begin
+    for (int k = 0; k < NSAQ; k++) begin
+      count_t ahead;
+      ahead = mark_tag[k] - (enq_count[cancel_q] - cancel_behind);
+      tag_cancelled[k] = cancel_valid && (mark_parent[k] == cancel_q) && !ahead[COUNT_W-1];
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int k = 0; k < NSAQ; k++) begin
       if (allocate && (cam_free_slot == IW'(k))) mark_parent[k] <= parent_q;
       if (mark_pending[k]) mark_tag[k] <= enq_count_next[mark_parent[k]];
+      else if (tag_cancelled[k]) mark_tag[k] <= mark_tag[k] - count_t'(1);
     end
   end
 

@@ -13,6 +13,7 @@ module pc_outq_chk
     input logic beat_valid,
     input logic beat_sop,
     input logic beat_eop,
+    input logic beat_bad,
     input logic [ROW_WORDS-1:0] beat_wmask,
     input port_t beat_port,
     input oq_t beat_oq,
@@ -25,10 +26,14 @@ module pc_outq_chk
     input port_t grant_head_src,
     input pkt_cells_t grant_head_cells,
     input logic [GRANT_CNT_W-1:0] stale_count,
+    input logic cancel_valid,
+    input logic [GRANT_CNT_W-1:0] cancel_pending,
 
     // BUFFER
+    input logic room_ready,
     input logic cbuf_ready,
     input logic enq_valid,
+    input logic wr_valid,
     input logic [NOQ-1:0] head_valid,
     input header_t [NOQ-1:0] head_hdr,
     input logic [NOQ-1:0] head_seen,
@@ -77,11 +82,15 @@ module pc_outq_chk
   assert property (beat_valid && beat_sop && !grant_empty
       |-> beat_oq == grant_head_q && beat_port == grant_head_src);
   a_sop_cells :
-  assert property (beat_valid && beat_sop && !grant_empty |-> cells_of(
+  assert property (beat_valid && beat_sop && !beat_eop && !grant_empty |-> cells_of(
       beat_len
   ) == grant_head_cells);
   a_beat_framing :
-  assert property (beat_valid && beat_sop |-> !in_packet && !beat_eop);
+  assert property (beat_valid && beat_sop |-> !in_packet);
+  a_cancel_beat :
+  assert property (beat_valid && beat_sop && beat_eop |-> beat_bad && beat_wmask == '0);
+  a_cancel_counted :
+  assert property (cancel_valid |-> cancel_pending != '0);
   a_beat_inside :
   assert property (beat_valid && !beat_sop |-> in_packet && beat_wmask != '0);
   a_stale_bound :
@@ -92,6 +101,14 @@ module pc_outq_chk
   // reset as it changes at the clock edge.
   a_enq_ready :
   assert property (enq_valid |-> cbuf_ready && !port_reset);
+  a_grant_ready :
+  assert property (grant_valid |-> room_ready);
+  a_room_ready :
+  assert property (room_ready |-> cbuf_ready);
+  a_beat_ready :
+  assert property (beat_valid && beat_sop && !port_reset && stale_count == '0 |-> cbuf_ready);
+  a_write_ready :
+  assert property (wr_valid |-> cbuf_ready);
   a_deq_head :
   assert property (deq_valid |-> head_valid[deq_q] && !port_reset);
   for (genvar q = 0; q < NOQ; q++) begin : g_queue
@@ -151,7 +168,7 @@ module pc_outq_chk
       |-> cred_t'(pkt_cells) <= room_cells
       && (REPLAY_W + 1)'(pkt_len) + (REPLAY_W + 1)'(1) <= room_words);
   a_reset_quiet :
-  assert property (port_reset && pkt_valid |-> pkt_eop && pkt_bad && !pkt_sop);
+  assert property (port_reset |-> !pkt_valid);
 
   // ALLOCATOR
   a_free_cells :
@@ -174,6 +191,7 @@ bind pc_outq pc_outq_chk u_pc_outq_chk (
     .beat_valid      (beat.valid),
     .beat_sop        (beat.sop),
     .beat_eop        (beat.eop),
+    .beat_bad        (beat.bad),
     .beat_wmask      (beat.wmask),
     .beat_port       (beat.port),
     .beat_oq         (beat.oq),
@@ -186,8 +204,12 @@ bind pc_outq pc_outq_chk u_pc_outq_chk (
     .grant_head_src  (grant_head.src),
     .grant_head_cells(grant_head.cells),
     .stale_count     (stale_count),
+    .cancel_valid    (cancel_valid),
+    .cancel_pending  (queue_pending[grant_head.q]),
+    .room_ready      (room.ready),
     .cbuf_ready      (cbuf_ready),
     .enq_valid       (enq_valid),
+    .wr_valid        (wr_valid),
     .head_valid      (head_valid),
     .head_hdr        (head_hdr),
     .head_seen       (head_seen),

@@ -44,6 +44,11 @@ module alloc_tb;
   pkt_cells_t [NPORT-1:0] free_cells;
   logic [NPORT-1:0] port_fence;
   logic [NPORT-1:0] port_rst;
+  logic [NPORT-1:0] buffer_ready;  // the output buffer model has rebuilt its free list
+  logic [NPORT-1:0] ready_off;  // knob: output not ready outside a reset
+  logic [NPORT-1:0] out_ready;
+
+  assign out_ready = buffer_ready & ~port_rst & ~ready_off;
 
   // OBSERVED VALUES
   logic [NPORT-1:0] in_grant;
@@ -63,6 +68,7 @@ module alloc_tb;
     assign in_grant[p] = req[p].grant_valid;
     assign in_grant_q[p] = req[p].grant_q;
 
+    assign room[p].ready = out_ready[p];
     assign room[p].cam_valid = cam_valid[p];
     assign room[p].cam_entry = cam_entry[p];
     assign room[p].cam_change = cam_change[p];
@@ -208,6 +214,8 @@ module alloc_tb;
   int cancel_window_grants;  // grants within a cycle of a CAM change at their output
   int cam_change_cycle[NPORT];
   int discarded;
+  int rebuild_left[NPORT];
+  int ready_cycles;  // cycles in which some output was not ready outside a reset
 
   task automatic clear_metrics();
     for (int i = 0; i < NPORT; i++) begin
@@ -319,6 +327,7 @@ module alloc_tb;
       end
       if (port_fence[o] || port_rst[o] || port_fence[i] || port_rst[i])
         error($sformatf("grant %0d->%0d with a fenced or reset port", i, o));
+      if (!out_ready[o]) error($sformatf("grant %0d->%0d into an output that is not ready", i, o));
       if (!head_valid[i][q] || !head_eligible[i][q] || queue[i][q].size() == 0) begin
         error($sformatf("input %0d queue %0d granted without an eligible head", i, q));
         continue;
@@ -455,6 +464,20 @@ module alloc_tb;
         end
       end
     end
+    // Output buffers rebuild for a few cycles after a reset
+    for (int o = 0; o < NPORT; o++) begin
+      if (!out_ready[o] && !port_rst[o] && buffer_ready[o]) ready_cycles++;
+      if (port_rst[o]) begin
+        rebuild_left[o] = 4 + int'($urandom % 24);
+        buffer_ready[o] <= 1'b0;
+      end else if (rebuild_left[o] > 0) begin
+        rebuild_left[o]--;
+        buffer_ready[o] <= 1'b0;
+      end else begin
+        buffer_ready[o] <= 1'b1;
+      end
+    end
+
     xfer_done  <= next_xfer_done;
     free_valid <= next_free;
     for (int o = 0; o < NPORT; o++) begin
@@ -467,6 +490,8 @@ module alloc_tb;
   // The eligible flag is sampled with the head, so a head visible but not eligible still waits.
   always @(posedge clk) begin
     if (!rst_n) begin
+      for (int o = 0; o < NPORT; o++) rebuild_left[o] = 4 + int'($urandom % 24);
+      buffer_ready <= '0;
       head_valid <= '0;
       head_eligible <= '0;
       xfer_done <= '0;
@@ -516,12 +541,15 @@ module alloc_tb;
     rst_n = 1'b0;
     port_fence = '0;
     port_rst = '0;
+    ready_off = '0;
     cam_valid = '0;
     cam_entry = '0;
     cam_change = '0;
     model_clear();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+    // the output buffers rebuild their free lists before the first grant
+    while (out_ready != '1) @(negedge clk);
   endtask
 
   task automatic run(int cycles);
@@ -890,6 +918,7 @@ module alloc_tb;
 
   task automatic test_port_reset();
     int earlier;
+    int ready_at;
     reset_dut();
     for (int i = 0; i < NPORT; i++) begin
       for (int q = 0; q < NDQ; q++) begin
@@ -908,6 +937,12 @@ module alloc_tb;
     port_rst[3] = 1'b0;
     earlier = grants_out[3];
     feed_on[3][5] = 1'b1;
+    // output 3 takes grants from the first cycle its buffer is ready
+    while (!out_ready[3]) run(1);
+    ready_at = int'(cyc);
+    while (grants_out[3] == earlier && int'(cyc) - ready_at < 50) run(1);
+    check("port_reset_ready", grants_out[3] > earlier && int'(cyc) - ready_at <= 4, $sformatf(
+          "first grant into port 3 %0d cycles after its buffer was ready", int'(cyc) - ready_at));
     run(300);
     check("port_reset_rules", errors == 0, $sformatf(
           "grants to or from port 3 in reset, %0d errors", errors));
@@ -936,9 +971,10 @@ module alloc_tb;
     feed_len_hi = 8;
     while (count < cycles) begin
       int gap = 1 + int'($urandom % 4);
-      case ($urandom % 3)
+      case ($urandom % 4)
         0: port_fence[3] = !port_fence[3];
         1: port_rst[5] = !port_rst[5];
+        2: ready_off[6] = !ready_off[6];
         default: port_fence[0] = !port_fence[0];
       endcase
       run(gap);
@@ -946,8 +982,12 @@ module alloc_tb;
     end
     port_fence = '0;
     port_rst   = '0;
-    check("block_toggle_rules", errors == 0 && grants_out[3] > 0 && grants_in[5] > 0, $sformatf(
-          "fence and reset toggled every 1 to 4 cycles, %0d grants to port 3, %0d errors",
+    ready_off  = '0;
+    check("block_toggle_rules",
+          errors == 0 && grants_out[3] > 0 && grants_in[5] > 0
+          && grants_out[6] > 0 && ready_cycles > 0,
+          $sformatf(
+          "fence, reset and ready toggled every 1 to 4 cycles, %0d grants to port 3, %0d errors",
           grants_out[3],
           errors
           ));
@@ -1036,6 +1076,7 @@ module alloc_tb;
     $display("alloc_tb seed %0d", seed);
     port_fence = '0;
     port_rst   = '0;
+    ready_off  = '0;
     model_clear();
 
     test_idle_latency();

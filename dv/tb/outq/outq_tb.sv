@@ -7,6 +7,8 @@ module outq_tb;
   localparam int NFLOW = 8;
   localparam int REFRESH = 64;
   localparam int MAX_LATENCY = 6;
+  localparam int READY_CYCLES = 130;  // buffer rebuild after a port reset
+  localparam int NOTE_CYCLES = 200;  // owed internal notification to the bus
 
   typedef struct {
     header_t hdr;
@@ -15,8 +17,9 @@ module outq_tb;
     logic bad;
     logic [CRC32_W-1:0] crc;
     logic [WORD_W-1:0] words[MAX_PLEN];
-    bit may_drop;  // bad, fenced or caught by a port reset
-    bit reset_loss;
+    bit cancel;  // ended by the crossbar with one empty bad beat
+    bit may_drop;  // bad, cancelled, fenced or caught by a port reset
+    bit flushed;  // granted before a port reset
   } packet_t;
 
   typedef struct {
@@ -68,14 +71,14 @@ module outq_tb;
     end
   end
 
-  task automatic check(input bit ok, input string what);
+  function automatic void check(input bit ok, input string what);
     if (ok) begin
       passed++;
     end else begin
       failed++;
       if (failed < 30) $display("FAIL cycle %0d: %s", cycle, what);
     end
-  endtask
+  endfunction
 
   // MODEL STATE
   packet_t packets[int];  // by flow sequence number
@@ -85,8 +88,10 @@ module outq_tb;
   int owed[NOQ];  // the allocator's count of cells granted and not yet freed
   route_t flow_route[NFLOW];
   int next_seq = 0;
+  int flow_delivered[NFLOW];
   int delivered = 0;
   int dropped = 0;
+  int cancelled = 0;
   int drop_events = 0;
   int expected_refused = 0;
   int refused_events = 0;
@@ -104,6 +109,10 @@ module outq_tb;
   bit ltx_on = 1'b1;
   bit hold_grants = 1'b0;  // the allocator makes no grant to a port in reset
   int only_flow = -1;
+  int cancel_rate = 0;
+  bit xbar_hold = 1'b0;  // the crossbar starts no new packet
+  int beat_wait_lo = 3;
+  int beat_wait_hi = 6;
 
   // DRIVEN SIGNALS
   initial begin
@@ -186,51 +195,98 @@ module outq_tb;
 
   int pending_grants = 0;  // granted, eop beat not yet sent
 
+  // Books a grant of flow f in the model and returns its sequence number, or -1 if its queue
+  // has no room.
+  function automatic int book_grant(input int f, input int len, input int src, input bit bad,
+                                    input bit cancel);
+    packet_t p;
+    int seq;
+    p.hdr.route = flow_route[f];
+    p.hdr.len = plen_t'(len);
+    p.hdr.crc = 16'($urandom);
+    p.queue = lookup(p.hdr.route);
+    if (owed[p.queue] + int'(cells_of(p.hdr.len)) > allowance(p.queue)) return -1;
+    seq = next_seq;
+    next_seq = (next_seq + 1) % 4096;
+    check(!packets.exists(seq), "sequence space exhausted");
+    p.hdr.fseq = 12'(seq);
+    p.src = port_t'(src);
+    p.bad = bad;
+    p.cancel = cancel;
+    p.crc = $urandom;
+    foreach (p.words[w]) p.words[w] = {$urandom, $urandom};
+    p.may_drop = bad || cancel;
+    p.flushed = 1'b0;
+    packets[seq] = p;
+    flow_order[f].push_back(seq);
+    queue_order[p.queue].push_back(seq);
+    xbar_order.push_back(seq);
+    owed[p.queue] += int'(cells_of(p.hdr.len));
+    pending_grants++;
+    note_grant(p.queue, src);
+    return seq;
+  endfunction
+
   always @(posedge clk) begin
     room.grant_valid <= 1'b0;
     if (rst_n && room.free_valid) begin
       owed[room.free_q] -= int'(room.free_cells);
       check(owed[room.free_q] >= 0, $sformatf("free of queue %0d below zero", room.free_q));
+      note_free(room.free_q);
     end
-    if (rst_n && granting && !hold_grants && !cfg.port_rst[PORT] && !cfg.port_fence[PORT]
-        && !dut.u_iso.cam_set_valid && !dut.u_iso.cam_free_valid
+    if (rst_n && granting && !hold_grants && room.ready && !cfg.port_rst[PORT]
+        && !cfg.port_fence[PORT] && !dut.u_iso.cam_set_valid && !dut.u_iso.cam_free_valid
         && pending_grants < XBAR_PEND && ($urandom_range(
             99
         ) < grant_rate)) begin
-      packet_t p;
       int f;
       int seq;
       f = (only_flow < 0) ? $urandom_range(NFLOW - 1) : only_flow;
-      p.hdr.route = flow_route[f];
-      p.hdr.len = plen_t'($urandom_range(max_len, 1));
-      p.hdr.crc = 16'($urandom);
-      p.queue = lookup(p.hdr.route);
-      if (owed[p.queue] + int'(cells_of(p.hdr.len)) <= allowance(p.queue)) begin
-        seq = next_seq;
-        next_seq = (next_seq + 1) % 4096;
-        check(!packets.exists(seq), "sequence space exhausted");
-        p.hdr.fseq = 12'(seq);
-        p.src = port_t'($urandom_range(NPORT - 1));
-        p.bad = ($urandom_range(99) < bad_rate);
-        p.crc = $urandom;
-        foreach (p.words[w]) p.words[w] = {$urandom, $urandom};
-        p.may_drop   = p.bad;
-        p.reset_loss = 1'b0;
-        packets[seq] = p;
-        flow_order[f].push_back(seq);
-        queue_order[p.queue].push_back(seq);
-        xbar_order.push_back(seq);
-        owed[p.queue] += int'(cells_of(p.hdr.len));
-        pending_grants++;
+      seq = book_grant(
+        f,
+        $urandom_range(
+            max_len, 1
+        ),
+        $urandom_range(
+            NPORT - 1
+        ),
+        $urandom_range(
+            99
+        ) < bad_rate,
+        $urandom_range(
+            99) < cancel_rate
+      );
+      if (seq >= 0) begin
         room.grant_valid <= 1'b1;
-        room.grant_q <= p.queue;
-        room.grant_src <= p.src;
-        room.grant_cells <= cells_of(p.hdr.len);
+        room.grant_q <= packets[seq].queue;
+        room.grant_src <= packets[seq].src;
+        room.grant_cells <= cells_of(packets[seq].hdr.len);
       end
     end
   end
 
+  // A directed grant is made in the first cycle in which the output is ready, as the allocator
+  // does, so it is driven from the falling edge.
+  int last_grant = -1;
+
+  task automatic grant_now(input int f, input int len, input int src, input bit cancel = 1'b0);
+    int seq;
+    do @(negedge clk); while (!room.ready || pending_grants >= XBAR_PEND);
+    seq = book_grant(f, len, src, 1'b0, cancel);
+    last_grant = seq;
+    check(seq >= 0, $sformatf("directed grant of flow %0d over its allowance", f));
+    if (seq >= 0) begin
+      room.grant_valid = 1'b1;
+      room.grant_q = packets[seq].queue;
+      room.grant_src = packets[seq].src;
+      room.grant_cells = cells_of(packets[seq].hdr.len);
+      @(negedge clk);
+      room.grant_valid = 1'b0;
+    end
+  endtask
+
   // CROSSBAR MODEL
+  int cancel_beats = 0;
   int beat_seq = -1;
   int beat_row = 0;
   int beat_wait = 0;
@@ -242,10 +298,10 @@ module outq_tb;
     beat.valid <= 1'b0;
     beat.sop   <= 1'b0;
     beat.eop   <= 1'b0;
-    if (beat_seq < 0 && xbar_order.size() > 0) begin
+    if (beat_seq < 0 && xbar_order.size() > 0 && !xbar_hold) begin
       beat_seq  = xbar_order.pop_front();
       beat_row  = -1;
-      beat_wait = $urandom_range(6, 3);
+      beat_wait = $urandom_range(beat_wait_hi, beat_wait_lo);
     end
     if (beat_seq >= 0) begin
       if (beat_wait > 0) begin
@@ -259,7 +315,17 @@ module outq_tb;
         beat.valid <= 1'b1;
         beat.port <= p.src;
         beat.oq <= p.queue;
-        if (beat_row < 0) begin
+        if (beat_row < 0 && p.cancel) begin
+          beat.sop   <= 1'b1;
+          beat.eop   <= 1'b1;
+          beat.bad   <= 1'b1;
+          beat.crc   <= '0;
+          beat.data  <= '0;
+          beat.wmask <= '0;
+          beat_seq = -1;
+          pending_grants--;
+          cancel_beats++;
+        end else if (beat_row < 0) begin
           beat.sop   <= 1'b1;
           beat.data  <= {64'd0, p.hdr};
           beat.wmask <= '0;
@@ -277,16 +343,6 @@ module outq_tb;
         end
         beat_row++;
       end
-    end
-  end
-
-  // A packet that reaches the buffer while it rebuilds after a reset may be dropped.
-  always @(posedge clk) begin
-    if (beat.valid && beat.sop && !dut.cbuf_ready) begin
-      header_t h;
-      h = header_t'(beat.data[WORD_W-1:0]);
-      packets[int'(h.fseq)].may_drop = 1'b1;
-      packets[int'(h.fseq)].reset_loss = 1'b1;
     end
   end
 
@@ -351,10 +407,14 @@ module outq_tb;
             seq,
             p.queue
             ));
-      dropped++;
+      if (skipped.cancel) cancelled++;
+      else dropped++;
       packets.delete(flow_order[f][0]);
       void'(flow_order[f].pop_front());
     end
+    check(!p.cancel, $sformatf("cancelled packet %0d delivered", seq));
+    check(!p.flushed, $sformatf("packet %0d granted before a port reset delivered", seq));
+    flow_delivered[f]++;
     check(flow_order[f].size() > 0, $sformatf("packet %0d delivered twice or unknown", seq));
     if (flow_order[f].size() > 0) void'(flow_order[f].pop_front());
     packets.delete(seq);
@@ -388,6 +448,15 @@ module outq_tb;
   end
 
   always @(posedge clk) begin
+    if (rst_n && cfg.port_rst[PORT]) begin
+      check(!pkt.valid, "word offered to the transmitter in reset");
+      check(!room.ready, "output ready in reset");
+      out_open = 1'b0;
+    end
+    if (rst_n && pkt.valid && !cfg.port_rst[PORT]) begin
+      check(pkt.sop != out_open, $sformatf("word with sop %0d, packet open %0d", pkt.sop, out_open
+            ));
+    end
     if (rst_n && pkt.valid && pkt.ready && !cfg.port_rst[PORT]) begin
       if (pkt.sop) begin
         out_hdr   = header_t'(pkt.data);
@@ -424,7 +493,6 @@ module outq_tb;
   int saq_grants = 0;
   int marker_waits = 0;
   int overflow_fills = 0;
-  int aborts = 0;
   int cut_through = 0;
   int notify_events = 0;
   int words_taken = 0;
@@ -433,16 +501,79 @@ module outq_tb;
     if (room.grant_valid && room.grant_q != 0) saq_grants++;
     if (dut.u_iso.mark_blocked != '0 && dut.head_valid[NOQ-1:1] != '0) marker_waits++;
     if (dut.u_iso.ovf_fill) overflow_fills++;
-    if (pkt.valid && pkt.ready && cfg.port_rst[PORT]) aborts++;
     if (pkt.valid && pkt.ready && pkt.sop && dut.writing) cut_through++;
     if (notify.valid && notify.ready) notify_events++;
     if (pkt.valid && pkt.ready) words_taken++;
   end
 
+  // INTERNAL NOTIFICATION MODEL
+  // A SAQ enters internal Xoff on a grant that brings it to the output Xoff threshold. While in
+  // Xoff every grant into it owes an XOFF naming its input, and falling to the Xon threshold
+  // drops the owed XOFFs and owes one XON. A bus event meets what was owed before it.
+  typedef struct {
+    bit in_xoff;
+    prefix_t ext;
+    int owe_since[NPORT];  // -1 when no XOFF is owed to the input
+    bit named[NPORT];  // the input sent into the SAQ in this episode
+    int xon_since;  // -1 when no XON is owed
+  } note_t;
+
+  note_t note[NSAQ];
+  int xoff_named[NPORT];
+  int xon_seen = 0;
+
+  function automatic prefix_t extend(input prefix_t p);
+    prefix_t e;
+    e.len = (p.len == turns_t'(NTURN)) ? p.len : p.len + turns_t'(1);
+    e.prefix = {p.prefix[ROUTE_W-TURN_W-1:0], port_t'(PORT)};
+    return e;
+  endfunction
+
+  function automatic void note_leave(input int k);
+    note[k].in_xoff   = 1'b0;
+    note[k].xon_since = cycle;
+    foreach (note[k].owe_since[i]) note[k].owe_since[i] = -1;
+  endfunction
+
+  function automatic void note_grant(input oq_t q, input int src);
+    int k;
+    if (q == 0) return;
+    k = int'(q) - 1;
+    if (!note[k].in_xoff && owed[q] >= int'(cfg.out_xoff_cells)) begin
+      note[k].in_xoff = 1'b1;
+      note[k].ext = extend(room.cam_entry[k]);
+      note[k].xon_since = -1;
+      foreach (note[k].named[i]) begin
+        note[k].named[i] = 1'b0;
+        note[k].owe_since[i] = -1;
+      end
+    end
+    if (note[k].in_xoff) begin
+      note[k].named[src] = 1'b1;
+      if (note[k].owe_since[src] < 0) note[k].owe_since[src] = cycle;
+    end
+  endfunction
+
+  function automatic void note_free(input oq_t q);
+    if (q != 0 && note[q-1].in_xoff && owed[q] <= int'(cfg.out_xon_cells)) note_leave(int'(q) - 1);
+  endfunction
+
+  initial begin
+    foreach (note[k]) begin
+      note[k].in_xoff   = 1'b0;
+      note[k].xon_since = -1;
+      foreach (note[k].owe_since[i]) note[k].owe_since[i] = -1;
+    end
+  end
+
   // EVENTS
-  int notify_xoff[string];
-  int notify_balance = 0;
-  int notify_bad = 0;
+  int notify_xoff[string];  // last event per prefix as the inputs see it
+
+  function automatic int xoff_left();
+    int count = 0;
+    foreach (notify_xoff[key]) count += notify_xoff[key];
+    return count;
+  endfunction
 
   always @(posedge clk) begin
     notify.ready <= ($urandom_range(99) < 50);
@@ -458,24 +589,68 @@ module outq_tb;
     end
     if (rst_n && notify.valid && notify.ready) begin
       string key;
-      key = $sformatf("%0d:%h", notify.prefix.len, notify.prefix.prefix);
+      bit known;
+      key   = $sformatf("%0d:%h", notify.prefix.len, notify.prefix.prefix);
+      known = 1'b0;
       if (!notify.xon) begin
-        bit known;
-        known = 1'b0;
+        bit link_known;
+        link_known = 1'b0;
         foreach (xoffs[i]) begin
-          if (notify.prefix.len == xoffs[i].prefix.len + 1
-              && notify.prefix.prefix == {xoffs[i].prefix.prefix[ROUTE_W-4:0], port_t'(PORT)}) begin
+          if (extend(xoffs[i].prefix) == notify.prefix) link_known = 1'b1;
+        end
+        check(link_known, $sformatf("internal XOFF %s names no link Xoff prefix", key));
+        foreach (note[k]) begin
+          if (note[k].ext == notify.prefix && note[k].named[notify.sender]) begin
             known = 1'b1;
+            if (note[k].owe_since[notify.sender] >= 0 && cycle > note[k].owe_since[notify.sender])
+              note[k].owe_since[notify.sender] = -1;
           end
         end
-        check(known, $sformatf("internal XOFF %s names no link Xoff prefix", key));
-        check(!notify_xoff.exists(key) || notify_xoff[key] == 0, "second internal XOFF");
+        check(known, $sformatf(
+              "internal XOFF %s names input %0d, which sent nothing into the queue",
+              key,
+              notify.sender
+              ));
+        xoff_named[notify.sender]++;
         notify_xoff[key] = 1;
-        notify_balance++;
       end else begin
-        check(notify_xoff.exists(key) && notify_xoff[key] == 1, "internal XON without XOFF");
+        foreach (note[k]) begin
+          if (note[k].ext == notify.prefix) begin
+            known = 1'b1;
+            note[k].xon_since = -1;
+          end
+        end
+        check(known, $sformatf("internal XON %s for no isolation queue", key));
+        xon_seen++;
         notify_xoff[key] = 0;
-        notify_balance--;
+      end
+    end
+  end
+
+  // Every owed event must reach the bus in time.
+  always @(posedge clk) begin
+    foreach (note[k]) begin
+      foreach (note[k].owe_since[i]) begin
+        if (note[k].in_xoff && note[k].owe_since[i] >= 0
+            && cycle - note[k].owe_since[i] > NOTE_CYCLES) begin
+          check(1'b0, $sformatf(
+                "internal XOFF %0d:%h naming input %0d owed since cycle %0d never sent",
+                note[k].ext.len,
+                note[k].ext.prefix,
+                i,
+                note[k].owe_since[i]
+                ));
+          note[k].owe_since[i] = -1;
+        end
+      end
+      if (note[k].xon_since >= 0 && cycle - note[k].xon_since > NOTE_CYCLES) begin
+        check(1'b0, $sformatf(
+              "internal XON %0d:%h owed since cycle %0d never sent",
+              note[k].ext.len,
+              note[k].ext.prefix,
+              note[k].xon_since
+              ));
+        note[k].xon_since = -1;
       end
     end
   end
@@ -535,7 +710,8 @@ module outq_tb;
       while (flow_order[f].size() > 0) begin
         check(packets[flow_order[f][0]].may_drop, $sformatf(
               "%s: packet %0d of flow %0d never delivered", phase, flow_order[f][0], f));
-        dropped++;
+        if (packets[flow_order[f][0]].cancel) cancelled++;
+        else dropped++;
         packets.delete(flow_order[f][0]);
         void'(flow_order[f].pop_front());
       end
@@ -554,26 +730,269 @@ module outq_tb;
     end
   endtask
 
-  task automatic port_reset(input int hold);
+  // Inputs clear their Xoff flags for this output while it is in reset, and the flushed SAQs
+  // leave internal Xoff.
+  int reset_mid_packet = 0;
+  int ready_wait_max = 0;
+
+  // Every packet granted before the reset is lost. The model is updated after the word of the
+  // last cycle before the reset has been checked.
+  task automatic port_reset(input int hold, input bit release_xbar = 1'b0);
     hold_grants = 1'b1;
     @(posedge clk);
     cfg.port_rst[PORT] <= 1'b1;
-    foreach (packets[s]) packets[s].may_drop = 1'b1;
+    @(negedge clk);
+    if (out_open) reset_mid_packet++;
+    foreach (packets[s]) begin
+      packets[s].may_drop = 1'b1;
+      packets[s].flushed  = 1'b1;
+    end
     foreach (xoffs[i]) xoffs[i].active = 1'b0;
-    wait_cycles(hold);
+    foreach (note[k]) if (note[k].in_xoff) note_leave(k);
+    notify_xoff.delete();
+    wait_cycles(hold - 1);
+    @(negedge clk);
+    if (release_xbar) begin
+      beat_wait_lo = 0;
+      beat_wait_hi = 0;
+      xbar_hold = 1'b0;
+    end
+    @(posedge clk);
     cfg.port_rst[PORT] <= 1'b0;
     hold_grants = 1'b0;
   endtask
 
+  // Waits from the first cycle after a port reset until the output is ready, and grants a
+  // packet in the first ready cycle, with its header beat in the next one.
+  task automatic first_grant_after_reset(input int f);
+    int waited = 0;
+    @(negedge clk);
+    check(!room.ready, "output ready in the first cycle after a port reset");
+    while (!room.ready && waited <= READY_CYCLES + 10) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited > ready_wait_max) ready_wait_max = waited;
+    check(waited <= READY_CYCLES, $sformatf("output ready %0d cycles after a port reset", waited));
+    beat_wait_lo = 0;
+    beat_wait_hi = 0;
+    grant_now(f, $urandom_range(max_len, 1), $urandom_range(NPORT - 1));
+    wait_cycles(2);
+    beat_wait_lo = 3;
+    beat_wait_hi = 6;
+  endtask
+
+  // DIRECTED TESTS
+  // Flows 0 and 1 share turn 0, flow 2 and flow 4 have turns of their own.
+  localparam int FLOW_F = 0;
+  localparam int FLOW_G = 2;
+  localparam int FLOW_H = 4;
+
+  // A cancelled grant frees its cells at once, sends nothing and keeps the packets around it.
+  task automatic test_cancel();
+    int  beats_before;
+    int  words_before;
+    oq_t q;
+    $display("cycle %0d: cancelled grants", cycle);
+    beats_before = cancel_beats;
+    words_before = words_taken;
+    grant_now(FLOW_F, 16, 2, 1'b1);
+    q = packets[last_grant].queue;
+    while (cancel_beats == beats_before) @(posedge clk);
+    wait_cycles(4);
+    check(owed[q] == 0, $sformatf("cancelled grant still holds %0d cells", owed[q]));
+    check(words_taken == words_before, "a cancelled grant sent words");
+    for (int n = 0; n < 24; n++) begin
+      grant_now(n % 3 == 0 ? FLOW_G : FLOW_F, $urandom_range(max_len, 1), $urandom_range(NPORT - 1),
+                n % 3 == 1);
+    end
+    drain("cancel");
+  endtask
+
+  // Cancelled grants on both sides of a marker in the normal queue. The SAQ of flow F must wait
+  // until its older packet, stuck behind a packet in Xoff, has left.
+  task automatic test_cancel_marker();
+    prefix_t prefix_f;
+    prefix_t prefix_g;
+    $display("cycle %0d: cancelled grants around a marker", cycle);
+    prefix_f = make_prefix(flow_route[FLOW_F], 1);
+    prefix_g = make_prefix(flow_route[FLOW_G], 1);
+    flow_delivered = '{default: 0};
+    cfg.refresh_cycles <= 16'(20 * REFRESH);
+    ltx_on = 1'b0;
+    wait_cycles(5);
+    grant_now(FLOW_G, 4, 1);
+    grant_now(FLOW_G, 4, 1);
+    grant_now(FLOW_F, 4, 3);
+    wait_cycles(60);
+    xbar_hold = 1'b1;
+    grant_now(FLOW_H, 4, 5, 1'b1);
+    xoff(prefix_g);
+    wait_cycles(10);
+    xoff(prefix_f);
+    wait_cycles(10);
+    xon(prefix_f);
+    for (int n = 0; n < 2; n++) grant_now(FLOW_H, 4, 6, 1'b1);
+    xbar_hold = 1'b0;
+    grant_now(FLOW_H, 4, 6, 1'b1);
+    grant_now(FLOW_F, 4, 3);
+    grant_now(FLOW_F, 4, 3);
+    check(packets[last_grant].queue != 0, "flow F not classified into its SAQ");
+    wait_cycles(20);
+    ltx_on = 1'b1;
+    wait_cycles(300);
+    check(flow_delivered[FLOW_F] == 0, $sformatf(
+          "%0d packets of flow F sent while its older packet waits", flow_delivered[FLOW_F]));
+    xon(prefix_g);
+    cfg.refresh_cycles <= 16'(REFRESH);
+    drain("cancel marker");
+    check(flow_delivered[FLOW_F] == 3, $sformatf(
+          "flow F delivered %0d of 3 packets", flow_delivered[FLOW_F]));
+  endtask
+
+  // A SAQ whose parent is an empty but blocked SAQ must start blocked.
+  task automatic test_nested_marker();
+    prefix_t prefix_g;
+    prefix_t prefix_f1;
+    prefix_t prefix_f2;
+    $display("cycle %0d: nested marker", cycle);
+    prefix_g = make_prefix(flow_route[FLOW_G], 1);
+    prefix_f1 = make_prefix(flow_route[FLOW_F], 1);
+    prefix_f2 = make_prefix(flow_route[FLOW_F], 2);
+    flow_delivered = '{default: 0};
+    cfg.refresh_cycles <= 16'(20 * REFRESH);
+    ltx_on = 1'b0;
+    wait_cycles(5);
+    grant_now(FLOW_G, 4, 1);
+    grant_now(FLOW_G, 4, 1);
+    grant_now(FLOW_F, 4, 3);
+    wait_cycles(60);
+    xoff(prefix_g);
+    wait_cycles(10);
+    xoff(prefix_f1);
+    wait_cycles(10);
+    xon(prefix_f1);
+    wait_cycles(10);
+    xoff(prefix_f2);
+    wait_cycles(10);
+    xon(prefix_f2);
+    grant_now(FLOW_F, 4, 3);
+    grant_now(FLOW_F, 4, 3);
+    check(room.cam_valid != '0 && packets[last_grant].queue != 0,
+          "flow F not classified into the nested SAQ");
+    ltx_on = 1'b1;
+    wait_cycles(300);
+    check(flow_delivered[FLOW_F] == 0, $sformatf(
+          "%0d packets of flow F overtook its packet in the normal queue", flow_delivered[FLOW_F]));
+    xon(prefix_g);
+    cfg.refresh_cycles <= 16'(REFRESH);
+    drain("nested marker");
+    check(flow_delivered[FLOW_F] == 3, $sformatf(
+          "flow F delivered %0d of 3 packets", flow_delivered[FLOW_F]));
+  endtask
+
+  // Input A fills a SAQ in Xoff and is named. Input B keeps sending into it and must be named
+  // too.
+  task automatic test_notify_repeat();
+    localparam int INPUT_A = 1;
+    localparam int INPUT_B = 6;
+    prefix_t prefix_f;
+    int named_b;
+    int waited;
+    $display("cycle %0d: internal XOFF for every sender", cycle);
+    prefix_f = make_prefix(flow_route[FLOW_F], 1);
+    cfg.refresh_cycles <= 16'(20 * REFRESH);
+    xoff(prefix_f);
+    wait_cycles(10);
+    xoff_named = '{default: 0};
+    grant_now(FLOW_F, 16, INPUT_A);
+    grant_now(FLOW_F, 16, INPUT_A);
+    waited = 0;
+    while (xoff_named[INPUT_A] == 0 && waited < NOTE_CYCLES) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(xoff_named[INPUT_A] > 0, "no internal XOFF naming input A");
+    named_b = xoff_named[INPUT_B];
+    grant_now(FLOW_F, 16, INPUT_B);
+    grant_now(FLOW_F, 16, INPUT_B);
+    waited = 0;
+    while (xoff_named[INPUT_B] == named_b && waited < NOTE_CYCLES) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(xoff_named[INPUT_B] > named_b, "input B kept sending and was never named");
+    $display("internal XOFFs naming input A: %0d, input B: %0d", xoff_named[INPUT_A],
+             xoff_named[INPUT_B]);
+    xon(prefix_f);
+    cfg.refresh_cycles <= 16'(REFRESH);
+    drain("notify repeat");
+    wait_cycles(50);
+    check(xoff_left() == 0, "internal XOFF without its XON");
+  endtask
+
+  // A port reset while a packet streams, a packet of the old grants arriving in the first
+  // cycle after the reset, then a grant in the first ready cycle.
+  task automatic test_reset_mid_packet();
+    int waited;
+    $display("cycle %0d: port reset in mid-packet", cycle);
+    ready_rate = 20;
+    grant_now(FLOW_F, 32, 2);
+    waited = 0;
+    while (!(out_open && out_count >= 4) && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(out_open, "no packet streaming before the reset");
+    xbar_hold = 1'b1;
+    grant_now(FLOW_G, 8, 3);
+    grant_now(FLOW_H, 8, 4, 1'b1);
+    grant_now(FLOW_G, 2, 3);
+    port_reset(12, 1'b1);
+    ready_rate = 70;
+    first_grant_after_reset(FLOW_F);
+    grant_now(FLOW_G, 5, 1);
+    drain("reset mid-packet");
+  endtask
+
   // PHASES
+  task automatic finish();
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "outq_tb failed");
+    $finish;
+  endtask
+
+  task automatic run_directed();
+    test_cancel();
+    test_cancel_marker();
+    test_nested_marker();
+    test_notify_repeat();
+    test_reset_mid_packet();
+  endtask
+
   initial begin
     int drops_before;
+    string only;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     $display("outq_tb seed %0d", seed);
     wait_cycles(5);
     rst_n <= 1'b1;
     wait_cycles(20);
+    while (!room.ready) @(posedge clk);
+
+    // One directed test alone, for debugging
+    if ($value$plusargs("test=%s", only)) begin
+      case (only)
+        "cancel": test_cancel();
+        "cancel_marker": test_cancel_marker();
+        "nested_marker": test_nested_marker();
+        "notify_repeat": test_notify_repeat();
+        "reset_mid_packet": test_reset_mid_packet();
+        default: check(1'b0, {"unknown test ", only});
+      endcase
+      finish();
+    end
 
     // Idle latency: one short packet at an idle output, header word from its sop beat
     idle_probe = 1'b1;
@@ -594,6 +1013,7 @@ module outq_tb;
     bad_rate = 10;
     max_len = 32;
     drops_before = drop_events;
+    cancel_rate = 5;
     granting = 1'b1;
     wait_cycles(6000);
     drain("random");
@@ -694,6 +1114,9 @@ module outq_tb;
     wait_cycles(50);
     check(room.cam_valid == '0, "CAM entry left after ageing");
 
+    cancel_rate = 0;
+    run_directed();
+
     // Fence: queued packets are discarded and counted
     granting = 1'b1;
     wait_cycles(400);
@@ -713,13 +1136,14 @@ module outq_tb;
       if (round % 2 == 1) xoff(make_prefix(flow_route[round], 1));
       wait_cycles($urandom_range(300, 50));
       port_reset($urandom_range(40, 1));
-      grant_rate = 100;
-      wait_cycles(3);
-      grant_rate = 50;
+      granting = 1'b0;
+      first_grant_after_reset($urandom_range(NFLOW - 1));
+      granting = 1'b1;
       wait_cycles($urandom_range(300, 100));
       all_xon();
       drain("reset");
-      check(notify_balance == 0, "internal XOFF without XON after a reset");
+      wait_cycles(NOTE_CYCLES);
+      check(xoff_left() == 0, "internal XOFF without XON after a reset");
     end
 
     // Full rate, no backpressure
@@ -737,7 +1161,8 @@ module outq_tb;
       $display("full rate: %0d words in 3000 cycles", words_taken - words_before);
     end
     drain("full rate");
-    check(notify_balance == 0, "internal XOFF without its XON");
+    wait_cycles(NOTE_CYCLES);
+    check(xoff_left() == 0, "internal XOFF without its XON");
     check(other_errors == 0, $sformatf("%0d unexpected error events", other_errors));
 
     $display("%0d packets delivered, %0d dropped, %0d drop events", delivered, dropped,
@@ -745,14 +1170,13 @@ module outq_tb;
     $display("%0d isolation queue grants, %0d marker wait cycles, %0d overflow fills", saq_grants,
              marker_waits, overflow_fills);
     $display("%0d cut-through starts, %0d internal notifications", cut_through, notify_events);
-    $display("%0d packets ended by a port reset", aborts);
+    $display("%0d cancelled grants, %0d port resets in mid-packet, ready at most %0d cycles after",
+             cancelled, reset_mid_packet, ready_wait_max);
     check(
         saq_grants > 0 && marker_waits > 0 && overflow_fills > 0 && cut_through > 0
-          && notify_events > 0 && aborts > 0,
+          && notify_events > 0 && cancelled > 0 && reset_mid_packet > 0,
         "a feature was never exercised");
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "outq_tb failed");
-    $finish;
+    finish();
   end
 
 endmodule

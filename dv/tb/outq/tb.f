@@ -23,4 +23,8 @@ rtl/pc_outq_flags.sv
 rtl/pc_outq_iso.sv
 rtl/pc_outq_notify.sv
 rtl/pc_outq.sv
+rtl/sva/pc_fifo_chk.sv
+rtl/sva/pc_cam_chk.sv
+rtl/sva/pc_cbuf_chk.sv
+rtl/sva/pc_outq_chk.sv
 dv/tb/outq/outq_tb.sv
