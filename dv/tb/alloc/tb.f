@@ -10,4 +10,5 @@ rtl/pc_rr_arb.sv
 rtl/pc_alloc_input.sv
 rtl/pc_alloc_output.sv
 rtl/pc_alloc.sv
+rtl/sva/pc_alloc_chk.sv
 dv/tb/alloc/alloc_tb.sv

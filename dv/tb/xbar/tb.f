@@ -6,4 +6,5 @@ rtl/pc_err_if.sv
 rtl/pc_beat_if.sv
 rtl/pc_conn_if.sv
 rtl/pc_xbar.sv
+rtl/sva/pc_xbar_chk.sv
 dv/tb/xbar/xbar_tb.sv
