@@ -1,0 +1,719 @@
+// One cell buffer under random and directed traffic, checked against cbuf_tb_pkg.
+module cbuf_unit
+  import pc_pkg::*;
+  import cbuf_tb_pkg::*;
+#(
+    parameter int CELLS = IN_CELLS,
+    parameter int NQ = NIQ,
+    parameter int UNIT = 3,
+    parameter int WRITE_GAP = 1,  // idle cycles between two rows at the writer
+    parameter int RANDOM_CYCLES = 20000
+) (
+    input  logic clk,
+    input  int   seed,
+    output int   passed,
+    output int   failed,
+    output logic done
+);
+
+  localparam int CELL_W = $clog2(CELLS);
+  localparam int QW = $clog2(NQ);
+  localparam int HDR_CODE_W = 72;
+  localparam int WORD_CODE_W = 72;
+  localparam int LINK_CODE_W = CELL_W + pc_secded_pkg::check_bits(CELL_W);
+  localparam int TRAILER_DATA_W = 38;
+  localparam int TRAILER_CODE_W = 45;
+
+  // DUT
+  logic rst_n;
+  logic srst;
+  logic ready;
+  logic enq_valid;
+  logic [QW-1:0] enq_q;
+  header_t enq_hdr;
+  logic wr_valid;
+  logic [ROW_W-1:0] wr_row;
+  logic wr_end;
+  logic wr_bad;
+  logic [CRC32_W-1:0] wr_crc;
+  logic [NQ-1:0] head_valid;
+  header_t [NQ-1:0] head_hdr;
+  cell_cnt_t [NQ-1:0] q_cells;
+  cell_cnt_t [NQ-1:0] q_pkts;
+  cell_cnt_t free_cells;
+  logic deq_valid;
+  logic [QW-1:0] deq_q;
+  logic [CELL_W-1:0] deq_cell;
+  logic rd_start;
+  logic [CELL_W-1:0] rd_cell;
+  plen_t rd_len;
+  logic rd_discard;
+  logic rd_start_ready;
+  logic rd_valid;
+  logic rd_ready;
+  logic [ROW_W-1:0] rd_row;
+  logic [ROW_WORDS-1:0] rd_wmask;
+  logic rd_last;
+  logic rd_bad;
+  logic [CRC32_W-1:0] rd_crc;
+  err_event_t err;
+
+  pc_cbuf #(
+      .CELLS(CELLS),
+      .NQ(NQ),
+      .UNIT(UNIT)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .srst(srst),
+      .ready(ready),
+      .enq_valid(enq_valid),
+      .enq_q(enq_q),
+      .enq_hdr(enq_hdr),
+      .wr_valid(wr_valid),
+      .wr_row(wr_row),
+      .wr_end(wr_end),
+      .wr_bad(wr_bad),
+      .wr_crc(wr_crc),
+      .head_valid(head_valid),
+      .head_hdr(head_hdr),
+      .q_cells(q_cells),
+      .q_pkts(q_pkts),
+      .free_cells(free_cells),
+      .deq_valid(deq_valid),
+      .deq_q(deq_q),
+      .deq_cell(deq_cell),
+      .rd_start(rd_start),
+      .rd_cell(rd_cell),
+      .rd_len(rd_len),
+      .rd_discard(rd_discard),
+      .rd_start_ready(rd_start_ready),
+      .rd_valid(rd_valid),
+      .rd_ready(rd_ready),
+      .rd_row(rd_row),
+      .rd_wmask(rd_wmask),
+      .rd_last(rd_last),
+      .rd_bad(rd_bad),
+      .rd_crc(rd_crc),
+      .err(err)
+  );
+
+  // CHECKING
+  cbuf_model model;
+  int test_errors;
+  string test_name;
+
+  function automatic void check(input bit condition, input string message);
+    if (!condition) begin
+      test_errors++;
+      if (test_errors <= 10) begin
+        $display("ERROR t=%0t [%0d/%0d] %s: %s", $time, CELLS, NQ, test_name, message);
+      end
+    end
+  endfunction
+
+  task automatic begin_test(input string name);
+    test_name   = name;
+    test_errors = 0;
+  endtask
+
+  task automatic end_test();
+    if (test_errors == 0) begin
+      passed++;
+      $display("PASS [%0d cells, %0d queues] %s", CELLS, NQ, test_name);
+    end else begin
+      failed++;
+      $display("FAIL [%0d cells, %0d queues] %s (%0d errors)", CELLS, NQ, test_name, test_errors);
+    end
+  endtask
+
+  // STIMULUS KNOBS (percent per cycle)
+  int enqueue_rate;
+  int dequeue_rate;
+  int ready_rate;
+  int abort_rate;
+  int discard_rate;
+  int inject_rate;
+  int bad_rate;
+  int long_rate;  // share of maximum-length packets
+  int start_rate;
+  int head_limit;  // cycles a non-empty queue may show no head
+  bit enqueue_hold;  // stop new packets
+  bit start_hold;  // stop new reads
+  int only_queue;  // -1, or the one queue used
+
+  function automatic int chance(input int percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  // WRITER, READER AND FAULT STATE
+  packet writing;
+  int write_gap_left;
+  int abort_at;
+  int read_row;  // next row of model.reading[0]
+  expected_error_t expected[$];
+  int no_head[NQ];
+  int observed_errors[32];  // by error code
+  int cut_through_reads;
+  int aborted_reads;
+  int discards;
+  int flushes;
+
+  int cycle_count;
+  int handshake_count;
+  int dequeue_cycle[$];
+  bit last_handshake_ready_ok;
+
+  // OBSERVE
+  task automatic observe();
+    // Error events
+    if (err.valid) begin
+      int found;
+      found = -1;
+      foreach (expected[i]) begin
+        if (found < 0 && expected[i].code == err.code && expected[i].addr == int'(err.addr)) begin
+          found = i;
+        end
+      end
+      check(found >= 0, $sformatf("unexpected error event %s addr %h", err.code.name(), err.addr));
+      check(err.unit == unit_e'(UNIT), "error event unit");
+      if (found >= 0) expected.delete(found);
+      observed_errors[int'(err.code)]++;
+    end
+
+    // Counts
+    for (int q = 0; q < NQ; q++) begin
+      check(int'(q_pkts[q]) == model.queues[q].size(), $sformatf(
+            "queue %0d packets %0d, expected %0d", q, q_pkts[q], model.queues[q].size()));
+      check(int'(q_cells[q]) == model.queued_cells(q), $sformatf(
+            "queue %0d cells %0d, expected %0d", q, q_cells[q], model.queued_cells(q)));
+    end
+
+    // A discard is over once the reader takes a new start again.
+    if (model.discarding.size() > 0 && rd_start_ready) model.discarding.delete();
+
+    check(int'(free_cells) >= model.free_low() && int'(free_cells) <= model.free_high(), $sformatf(
+          "free cells %0d outside %0d..%0d", free_cells, model.free_low(), model.free_high()));
+
+    // Heads
+    for (int q = 0; q < NQ; q++) begin
+      if (model.queues[q].size() == 0) begin
+        check(!head_valid[q], $sformatf("queue %0d shows a head while empty", q));
+        no_head[q] = 0;
+      end else if (head_valid[q]) begin
+        check(head_hdr[q] == model.queues[q][0].hdr, $sformatf(
+              "queue %0d head %h, expected %h", q, head_hdr[q], model.queues[q][0].hdr));
+        no_head[q] = 0;
+      end else begin
+        no_head[q]++;
+        check(no_head[q] <= head_limit, $sformatf(
+              "queue %0d without head for %0d cycles", q, no_head[q]));
+      end
+    end
+  endtask
+
+  // FAULT INJECTION
+  task automatic inject();
+    int kind;
+    bit double;
+    packet p;
+    int target;
+    double = chance(40);
+    kind = $urandom % 5;
+    p = null;
+    case (kind)
+      0, 1, 2: begin
+        // Data, trailer or cell link of a dequeued packet not yet started
+        foreach (model.waiting[i]) begin
+          packet c;
+          c = model.waiting[i];
+          if (p == null && c.ended && c.handle_known && !c.poisoned) begin
+            if (kind == 0 && c.rows.size() > 0) p = c;
+            if (kind == 1 && !(double && c.aborted())) p = c;
+            if (kind == 2 && c.rows.size() >= 3) p = c;
+          end
+        end
+        if (p == null) return;
+        if (kind == 0) begin
+          int row;
+          int word;
+          int first;
+          int second;
+          row = (p.rows.size() > 1) ? $urandom % 2 : 0;
+          word = $urandom % 2;
+          first = $urandom % WORD_CODE_W;
+          second = (first + 1 + $urandom % (WORD_CODE_W - 1)) % WORD_CODE_W;
+          target = 2 * p.handle + row;
+          void'(u_dut.u_data.pc_ram_flip(target, word * WORD_CODE_W + first));
+          if (double) void'(u_dut.u_data.pc_ram_flip(target, word * WORD_CODE_W + second));
+          expected.push_back('{double ? ERR_DATA_DBE : ERR_DATA_SBE, target});
+          if (double) begin
+            p.poisoned = 1'b1;
+            p.damaged_row = row;
+          end
+        end else if (kind == 1) begin
+          flip_pair(1, p.handle, TRAILER_CODE_W, TRAILER_DATA_W, double);
+          expected.push_back('{double ? ERR_DESC_DBE : ERR_DESC_SBE, 'h4000 | p.handle});
+          if (double) p.poisoned = 1'b1;
+        end else begin
+          flip_pair(2, p.handle, LINK_CODE_W, CELL_W, double);
+          expected.push_back('{double ? ERR_PTR_DBE : ERR_PTR_SBE, p.handle});
+        end
+        mark_injected(p);
+      end
+      default: begin
+        // Header or packet link of a queued packet that no prefetch can have read yet
+        for (int q = 0; q < NQ && p == null; q++) begin
+          for (int i = 3; i < model.queues[q].size() && p == null; i++) begin
+            if (kind == 3 || i + 1 < model.queues[q].size()) p = model.queues[q][i];
+          end
+        end
+        if (p == null) return;
+        if (kind == 3) begin
+          flip_pair(3, p.first_cell, HDR_CODE_W, 64, double);
+          expected.push_back('{double ? ERR_DESC_DBE : ERR_DESC_SBE, p.first_cell});
+        end else begin
+          flip_pair(4, p.first_cell, LINK_CODE_W, CELL_W, double);
+          expected.push_back('{double ? ERR_PTR_DBE : ERR_PTR_SBE, 'h4000 | p.first_cell});
+        end
+      end
+    endcase
+  endtask
+
+  bit injected_ids[int];
+
+  function automatic void mark_injected(packet p);
+    injected_ids[p.id] = 1'b1;
+  endfunction
+
+  // One bit anywhere, or two check bits so that the data stays intact.
+  task automatic flip_pair(input int ram, input int address, input int code_w, input int data_w,
+                           input bit double);
+    int checks;
+    int offset;
+    int bit_index[2];
+    checks = code_w - data_w;
+    offset = int'($urandom % checks);
+    if (double) begin
+      bit_index[0] = data_w + offset;
+      bit_index[1] = data_w + (offset + 1) % checks;
+    end else begin
+      bit_index[0] = int'($urandom % code_w);
+      bit_index[1] = -1;
+    end
+    for (int n = 0; n < 2; n++) begin
+      if (bit_index[n] >= 0) begin
+        case (ram)
+          1: void'(u_dut.u_trailer.pc_ram_flip(address, bit_index[n]));
+          2: void'(u_dut.u_link.pc_ram_flip(address, bit_index[n]));
+          3: void'(u_dut.u_queue.u_hdr_ram.pc_ram_flip(address, bit_index[n]));
+          default: void'(u_dut.u_queue.u_link_ram.pc_ram_flip(address, bit_index[n]));
+        endcase
+      end
+    end
+  endtask
+
+  // ONE CYCLE
+  // Inputs are driven after the falling edge and the model follows the actions then,
+  // so each observation compares against the state after the rising edge.
+  task automatic step_cycle();
+    bit do_enqueue;
+    bit do_dequeue;
+    int queue_pick;
+    packet p;
+
+    @(negedge clk);
+    cycle_count++;
+    observe();
+
+    enq_valid = 1'b0;
+    wr_valid = 1'b0;
+    wr_end = 1'b0;
+    wr_bad = 1'b0;
+    deq_valid = 1'b0;
+    rd_start = 1'b0;
+    rd_discard = 1'b0;
+    rd_ready = chance(ready_rate);
+
+    if (expected.size() == 0 && chance(inject_rate)) inject();
+
+    // Writer
+    if (writing != null && !writing.ended) begin
+      int after;
+      if (write_gap_left > 0) begin
+        write_gap_left--;
+      end else if (writing.rows.size() < writing.total_rows &&
+                   (abort_at < 0 || writing.rows.size() < abort_at)) begin
+        wr_valid = 1'b1;
+        wr_row = {$urandom, $urandom, $urandom, $urandom};
+        write_gap_left = WRITE_GAP + (chance(10) ? $urandom % 3 : 0);
+      end
+      after = writing.rows.size() + int'(wr_valid);
+      if ((after == writing.total_rows || (abort_at >= 0 && after >= abort_at)) &&
+          (!wr_valid || chance(
+              50
+          ))) begin
+        wr_end = 1'b1;
+        wr_bad = (abort_at >= 0) ? chance(90) : chance(bad_rate);
+        wr_crc = $urandom;
+      end
+    end
+
+    // Enqueue, possibly in the cycle that ends the previous packet
+    do_enqueue = ready && !enqueue_hold && (writing == null || writing.ended || wr_end) &&
+        chance(enqueue_rate);
+    if (do_enqueue) begin
+      header_t hdr;
+      hdr = {$urandom, $urandom};
+      hdr.len = chance(long_rate) ? plen_t'(MAX_PLEN) : plen_t'(1 + $urandom % MAX_PLEN);
+      if (model.free_low() >= int'(cells_of(hdr.len))) begin
+        enq_valid = 1'b1;
+        enq_q = (only_queue >= 0) ? QW'(only_queue) : QW'($urandom % NQ);
+        enq_hdr = hdr;
+      end
+    end
+
+    // Dequeue
+    do_dequeue = chance(dequeue_rate);
+    if (do_dequeue) begin
+      queue_pick = -1;
+      for (int n = 0, q = $urandom % NQ; n < NQ; n++, q = (q + 1) % NQ) begin
+        if (queue_pick < 0 && head_valid[q] && model.queues[q].size() > 0) queue_pick = q;
+      end
+      if (queue_pick >= 0) begin
+        deq_valid = 1'b1;
+        deq_q = QW'(queue_pick);
+      end
+    end
+
+    #1;
+
+    // Read start, possibly of the packet dequeued in this cycle
+    if (rd_start_ready && !start_hold) begin
+      packet next;
+      next = null;
+      if (model.waiting.size() > 0) next = model.waiting[0];
+      if (next == null && deq_valid) next = model.queues[deq_q][0];
+      if (next != null && chance(start_rate)) begin
+        rd_start = 1'b1;
+        rd_cell = (next == model.waiting[0]) ? CELL_W'(next.handle) : deq_cell;
+        rd_len = next.hdr.len;
+        rd_discard = !injected_ids.exists(next.id) && chance(discard_rate);
+      end
+    end
+
+    #1;
+
+    // Model: writer
+    if (writing != null && !writing.ended) begin
+      if (wr_valid) writing.rows.push_back(wr_row);
+      if (wr_end) begin
+        writing.ended = 1'b1;
+        writing.bad_in = wr_bad;
+        writing.crc = wr_crc;
+      end
+    end
+
+    // Model: enqueue
+    if (enq_valid) begin
+      p = model.enqueue(int'(enq_q), enq_hdr);
+      p.first_cell = int'(u_dut.u_free.pop_cells[0]);
+      writing = p;
+      write_gap_left = 0;
+      abort_at = chance(abort_rate) ? $urandom % p.total_rows : -1;
+    end
+
+    // Model: dequeue
+    if (deq_valid) begin
+      p = model.dequeue(int'(deq_q));
+      p.handle = int'(deq_cell);
+      p.handle_known = 1'b1;
+      foreach (model.waiting[i]) begin
+        if (model.waiting[i] != p) check(model.waiting[i].handle != p.handle, "handle in use");
+      end
+      dequeue_cycle.push_back(cycle_count);
+    end
+
+    // Model: output row
+    if (rd_valid && rd_ready) begin
+      check(model.reading.size() > 0, "row with no packet started");
+      if (model.reading.size() > 0) begin
+        logic [ROW_W-1:0] want;
+        p = model.reading[0];
+        want = model.expected_row(p, read_row);
+        if (model.row_defined(p, read_row)) begin
+          check(
+              rd_row == want || (read_row == p.total_rows - 1 && p.hdr.len[0] &&
+                                   rd_row[WORD_W-1:0] == want[WORD_W-1:0]),
+              $sformatf("packet %0d row %0d data %h, expected %h", p.id, read_row, rd_row, want));
+        end
+        check(rd_wmask == model.expected_wmask(p, read_row), $sformatf(
+              "packet %0d row %0d wmask %b", p.id, read_row, rd_wmask));
+        check(rd_last == (read_row == p.total_rows - 1), $sformatf(
+              "packet %0d row %0d last %b", p.id, read_row, rd_last));
+        handshake_count++;
+        if (rd_last) begin
+          check(rd_bad == p.expect_bad(), $sformatf(
+                "packet %0d bad %b, expected %b", p.id, rd_bad, p.expect_bad()));
+          check(rd_bad || rd_crc == p.crc, $sformatf("packet %0d crc %h", p.id, rd_crc));
+          check(rd_start_ready || model.reading.size() > 1 || model.discarding.size() > 0,
+                "no new start taken in the last-row cycle");
+          if (p.aborted()) aborted_reads++;
+          void'(model.reading.pop_front());
+          read_row = 0;
+        end else begin
+          read_row++;
+        end
+      end
+    end
+
+    // Model: read start
+    if (rd_start) begin
+      if (model.waiting.size() > 0 && model.waiting[0].handle == int'(rd_cell)) begin
+        p = model.waiting.pop_front();
+      end else begin
+        p = model.waiting.pop_back();
+      end
+      if (!p.ended) cut_through_reads++;
+      if (rd_discard) discards++;
+      if (rd_discard) model.discarding.push_back(p);
+      else model.reading.push_back(p);
+    end
+  endtask
+
+  // RESETS
+  task automatic flush_model();
+    model.flush();
+    writing = null;
+    expected.delete();
+    read_row = 0;
+    foreach (no_head[q]) no_head[q] = 0;
+  endtask
+
+  task automatic wait_ready(input bit first_cycle_enqueue);
+    int waited;
+    enq_valid = 1'b0;
+    wr_valid = 1'b0;
+    wr_end = 1'b0;
+    deq_valid = 1'b0;
+    rd_start = 1'b0;
+    rd_discard = 1'b0;
+    rd_ready = 1'b0;
+    waited = 0;
+    do begin
+      @(negedge clk);
+      check(!rd_valid && head_valid == '0 && !err.valid, "activity while the free list rebuilds");
+      waited++;
+    end while (!ready && waited < 4 * CELLS);
+    check(ready, "ready never rose");
+    check(int'(free_cells) == CELLS, $sformatf("free cells %0d after rebuild", free_cells));
+    if (first_cycle_enqueue) begin
+      packet p;
+      enq_valid = 1'b1;
+      enq_q = '0;
+      enq_hdr = {$urandom, $urandom};
+      enq_hdr.len = 6'd3;
+      #1;
+      p = model.enqueue(0, enq_hdr);
+      p.first_cell = int'(u_dut.u_free.pop_cells[0]);
+      writing = p;
+      write_gap_left = 0;
+      abort_at = -1;
+      @(negedge clk);
+      enq_valid = 1'b0;
+      check(head_valid[0] && head_hdr[0] == p.hdr, "enqueue in the first ready cycle");
+    end
+  endtask
+
+  task automatic drain();
+    int guard;
+    enqueue_hold = 1'b1;
+    guard = 0;
+    while ((writing != null && !writing.ended) || model.all_queued_cells() != 0 ||
+           model.waiting.size() != 0 || model.reading.size() != 0 ||
+           model.discarding.size() != 0 || expected.size() != 0) begin
+      step_cycle();
+      guard++;
+      if (guard > 20000) begin
+        check(0, $sformatf(
+              "traffic did not drain: writer %0d, queued %0d, waiting %0d, reading %0d, discarding %0d, errors due %0d, head %b, start ready %b",
+              writing != null && !writing.ended,
+              model.all_queued_cells(),
+              model.waiting.size(),
+              model.reading.size(),
+              model.discarding.size(),
+              expected.size(),
+              head_valid,
+              rd_start_ready
+              ));
+        foreach (expected[i])
+        $display("  due: %s at %h", expected[i].code.name(), expected[i].addr);
+        break;
+      end
+    end
+    repeat (4) step_cycle();
+    check(int'(free_cells) == CELLS, $sformatf("free cells %0d after drain", free_cells));
+    enqueue_hold = 1'b0;
+  endtask
+
+  task automatic default_knobs();
+    enqueue_rate = 30;
+    dequeue_rate = 30;
+    ready_rate = 80;
+    abort_rate = 5;
+    discard_rate = 8;
+    inject_rate = 5;
+    bad_rate = 5;
+    long_rate = 20;
+    start_rate = 80;
+    head_limit = NQ + 2;
+    enqueue_hold = 1'b0;
+    start_hold = 1'b0;
+    only_queue = -1;
+  endtask
+
+  // DIRECTED: ROW RATE
+  task automatic read_rate_test();
+    int first;
+    int rows;
+    int packets;
+    begin_test("read rate, one row per cycle over back-to-back packets");
+    default_knobs();
+    inject_rate = 0;
+    abort_rate = 0;
+    discard_rate = 0;
+    dequeue_rate = 0;
+    ready_rate = 100;
+    start_rate = 100;
+    long_rate = 100;
+    only_queue = 0;
+    start_hold = 1'b1;
+    enqueue_rate = 100;
+    packets = (CELLS / MAX_PKT_CELLS < 8) ? CELLS / MAX_PKT_CELLS : 8;
+    while (model.queues[0].size() < packets) step_cycle();
+    enqueue_hold = 1'b1;
+    while (!writing.ended) step_cycle();
+    dequeue_rate = 100;
+    while (model.queues[0].size() != 0) step_cycle();
+    dequeue_rate = 0;
+    start_hold = 1'b0;
+    handshake_count = 0;
+    while (handshake_count == 0) step_cycle();
+    first = cycle_count;
+    while (model.reading.size() != 0 || model.waiting.size() != 0) step_cycle();
+    rows = packets * MAX_PLEN / ROW_WORDS;
+    $display("  read rate: %0d rows in %0d cycles", handshake_count, cycle_count - first + 1);
+    check(handshake_count == rows && cycle_count - first + 1 == rows,
+          "rows did not leave one per cycle");
+    drain();
+    end_test();
+  endtask
+
+  // DIRECTED: DEQUEUE RATE
+  task automatic dequeue_rate_test();
+    int gap;
+    int packets;
+    begin_test("dequeue every two cycles from one queue");
+    default_knobs();
+    inject_rate = 0;
+    abort_rate = 0;
+    discard_rate = 100;
+    dequeue_rate = 0;
+    long_rate = 0;
+    only_queue = NQ - 1;
+    enqueue_rate = 100;
+    packets = 16;
+    while (model.queues[NQ-1].size() < packets) step_cycle();
+    enqueue_hold = 1'b1;
+    while (!writing.ended) step_cycle();
+    repeat (8) step_cycle();
+    head_limit   = 1;
+    dequeue_rate = 100;
+    dequeue_cycle.delete();
+    while (model.queues[NQ-1].size() != 0) step_cycle();
+    gap = 0;
+    for (int i = 1; i < dequeue_cycle.size(); i++) begin
+      if (dequeue_cycle[i] - dequeue_cycle[i-1] > gap) gap = dequeue_cycle[i] - dequeue_cycle[i-1];
+    end
+    $display("  dequeue rate: %0d packets, widest gap %0d cycles", dequeue_cycle.size(), gap);
+    check(dequeue_cycle.size() == packets && gap <= 2, "dequeues slower than one per two cycles");
+    head_limit = NQ + 2;
+    drain();
+    end_test();
+  endtask
+
+  // RANDOM TRAFFIC
+  task automatic random_test(input int cycles, input int resets);
+    int reset_at[$];
+    begin_test(resets > 0 ? "random traffic with flushes" : "random traffic");
+    default_knobs();
+    foreach (observed_errors[i]) observed_errors[i] = 0;
+    cut_through_reads = 0;
+    aborted_reads = 0;
+    discards = 0;
+    flushes = 0;
+    for (int i = 0; i < resets; i++) reset_at.push_back(1000 + $urandom % (cycles - 2000));
+    for (int c = 0; c < cycles; c++) begin
+      if (c % 3000 == 0) begin
+        enqueue_rate = 10 + $urandom % 60;
+        dequeue_rate = 10 + $urandom % 60;
+        ready_rate   = 30 + $urandom % 71;
+      end
+      foreach (reset_at[i]) begin
+        if (reset_at[i] == c) begin
+          srst = 1'b1;
+          repeat (1 + $urandom % 3) @(negedge clk);
+          srst = 1'b0;
+          flushes++;
+          flush_model();
+          wait_ready(1'b1);
+        end
+      end
+      step_cycle();
+    end
+    drain();
+    $display("  errors seen: data %0d/%0d desc %0d/%0d ptr %0d/%0d (single/double)",
+             observed_errors[int'(ERR_DATA_SBE)], observed_errors[int'(ERR_DATA_DBE)],
+             observed_errors[int'(ERR_DESC_SBE)], observed_errors[int'(ERR_DESC_DBE)],
+             observed_errors[int'(ERR_PTR_SBE)], observed_errors[int'(ERR_PTR_DBE)]);
+    $display("  cut-through reads %0d, aborted packets read %0d, discards %0d, flushes %0d",
+             cut_through_reads, aborted_reads, discards, flushes);
+    check(cut_through_reads > 0 && aborted_reads > 0 && discards > 0 && flushes == resets,
+          "traffic missed a case");
+    end_test();
+  endtask
+
+  initial begin
+    passed = 0;
+    failed = 0;
+    done = 1'b0;
+    model = new(CELLS, NQ);
+    rst_n = 1'b0;
+    srst = 1'b0;
+    enq_valid = 1'b0;
+    wr_valid = 1'b0;
+    wr_end = 1'b0;
+    deq_valid = 1'b0;
+    rd_start = 1'b0;
+    rd_ready = 1'b0;
+    rd_discard = 1'b0;
+    wr_bad = 1'b0;
+    cycle_count = 0;
+    read_row = 0;
+    default_knobs();
+    #1;
+    void'($urandom(seed));
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    begin_test("reset and rebuild");
+    wait_ready(1'b0);
+    end_test();
+
+    read_rate_test();
+    dequeue_rate_test();
+    random_test(RANDOM_CYCLES, 0);
+    random_test(RANDOM_CYCLES / 2, 3);
+    done = 1'b1;
+  end
+
+endmodule

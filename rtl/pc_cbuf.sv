@@ -1,0 +1,368 @@
+// Cell buffer: linked packet queues over a SECDED-protected data RAM.
+module pc_cbuf
+  import pc_pkg::*;
+#(
+    parameter int CELLS = IN_CELLS,
+    parameter int NQ = NIQ,
+    parameter int UNIT = 3,  // unit_e code for error events
+    localparam int CELL_W = $clog2(CELLS),
+    localparam int QW = $clog2(NQ)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic srst,  // synchronous flush of every queue, held for one or more cycles
+    output logic ready,  // free list built, enqueue allowed
+    // ENQUEUE, the commit point of a new packet
+    input logic enq_valid,
+    input logic [QW-1:0] enq_q,
+    input header_t enq_hdr,
+    // WRITE, payload rows of the packet last enqueued, in order
+    input logic wr_valid,
+    input logic [ROW_W-1:0] wr_row,
+    input logic wr_end,  // trailer, may come before all rows when the packet was aborted
+    input logic wr_bad,
+    input logic [CRC32_W-1:0] wr_crc,
+    // QUEUE STATE
+    output logic [NQ-1:0] head_valid,
+    output header_t [NQ-1:0] head_hdr,
+    output cell_cnt_t [NQ-1:0] q_cells,
+    output cell_cnt_t [NQ-1:0] q_pkts,
+    output cell_cnt_t free_cells,
+    // DEQUEUE, the head packet of deq_q leaves its queue
+    input logic deq_valid,
+    input logic [QW-1:0] deq_q,
+    output logic [CELL_W-1:0] deq_cell,  // handle of the dequeued packet
+    // READ, stream a dequeued packet and free its cells
+    input logic rd_start,
+    input logic [CELL_W-1:0] rd_cell,
+    input plen_t rd_len,
+    input logic rd_discard,  // with rd_start, free the cells without reading
+    output logic rd_start_ready,
+    output logic rd_valid,
+    input logic rd_ready,
+    output logic [ROW_W-1:0] rd_row,
+    output logic [ROW_WORDS-1:0] rd_wmask,
+    output logic rd_last,
+    output logic rd_bad,  // with rd_last
+    output logic [CRC32_W-1:0] rd_crc,  // with rd_last
+    // ERRORS
+    output err_event_t err
+);
+
+  localparam int ROWS_W = $clog2(MAX_PKT_CELLS * CELL_ROWS + 1);
+  localparam int CODE_WORD_W = WORD_W + pc_secded_pkg::check_bits(WORD_W);
+  localparam int DATA_CODE_W = ROW_WORDS * CODE_WORD_W;
+  localparam int LINK_CODE_W = CELL_W + pc_secded_pkg::check_bits(CELL_W);
+  localparam int TRAILER_W = ROWS_W + 1 + CRC32_W;
+  localparam int TRAILER_CODE_W = TRAILER_W + pc_secded_pkg::check_bits(TRAILER_W);
+  localparam int COUNT_W = CELL_W + 1;
+  localparam int NSOURCE = 6;
+
+  logic reset_n;  // port reset or flush
+  logic ring_ready;
+  logic read_ready;
+
+  // Nothing is taken while the flush is asserted or the ring rebuilds.
+  assign reset_n = rst_n && !srst;
+  assign ready = ring_ready && reset_n;
+  assign rd_start_ready = read_ready && ready;
+
+  // FREE RING
+  pkt_cells_t pop_count;
+  logic [MAX_PKT_CELLS-1:0][CELL_W-1:0] pop_cells;
+  pkt_cells_t push_count;
+  logic [MAX_PKT_CELLS-1:0][CELL_W-1:0] push_cells;
+  // Ring occupancy and dequeued cells are read by the bound checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [COUNT_W-1:0] ring_count;
+  pkt_cells_t deq_cells;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic rebuild_valid;
+  err_event_t ring_err;
+  pkt_cells_t enq_cells;
+
+  assign enq_cells = cells_of(enq_hdr.len);
+  assign pop_count = enq_valid ? enq_cells : '0;
+
+  pc_cbuf_free #(
+      .CELLS(CELLS)
+  ) u_free (
+      .clk(clk),
+      .rst_n(reset_n),
+      .ready(ring_ready),
+      .rebuild_valid(rebuild_valid),
+      .pop_count(pop_count),
+      .pop_cells(pop_cells),
+      .push_count(push_count),
+      .push_cells(push_cells),
+      .count(ring_count),
+      .err(ring_err)
+  );
+
+  // QUEUES
+  err_event_t queue_link_err;
+  err_event_t header_err;
+
+  pc_cbuf_queue #(
+      .CELLS(CELLS),
+      .NQ(NQ)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(reset_n),
+      .enq_valid(enq_valid),
+      .enq_q(enq_q),
+      .enq_hdr(enq_hdr),
+      .enq_cell(pop_cells[0]),
+      .enq_cells(enq_cells),
+      .deq_valid(deq_valid),
+      .deq_q(deq_q),
+      .deq_cell(deq_cell),
+      .deq_cells(deq_cells),
+      .head_valid(head_valid),
+      .head_hdr(head_hdr),
+      .q_cells(q_cells),
+      .q_pkts(q_pkts),
+      .link_err(queue_link_err),
+      .hdr_err(header_err)
+  );
+
+  // WRITER
+  logic write_active;
+  logic [CELL_W-1:0] write_first;
+  logic [MAX_PKT_CELLS-1:0][CELL_W-1:0] write_cells;
+  logic [ROWS_W-1:0] write_rows;
+  logic [ROWS_W-1:0] write_total_rows;
+  pkt_cells_t write_total_cells;
+  logic row_write;
+  logic write_end;
+  logic [ROWS_W-2:0] write_cell_index;
+  logic link_write;
+  logic [ROWS_W-1:0] final_rows;
+  pkt_cells_t kept_cells;
+  logic [TRAILER_W-1:0] trailer;
+  logic [TRAILER_CODE_W-1:0] trailer_code;
+  logic [DATA_CODE_W-1:0] row_code;
+  logic [LINK_CODE_W-1:0] link_code;
+
+  assign row_write = wr_valid && write_active;
+  assign write_end = wr_end && write_active;
+  assign write_cell_index = write_rows[ROWS_W-1:1];
+  assign link_write = row_write && !write_rows[0] &&
+      ({1'b0, write_cell_index} + ROWS_W'(1) < ROWS_W'(write_total_cells));
+
+  // An aborted packet keeps the cells it wrote, and at least its first, which holds the
+  // descriptor. The rest go back to the ring at once.
+  assign final_rows = write_rows + ROWS_W'(row_write);
+  assign kept_cells = (final_rows <= ROWS_W'(CELL_ROWS)) ? pkt_cells_t'(1) :
+      pkt_cells_t'((final_rows + ROWS_W'(1)) >> 1);
+  assign trailer = {final_rows, wr_bad || (final_rows < write_total_rows), wr_crc};
+
+  always_ff @(posedge clk) begin
+    if (!reset_n) begin
+      write_active <= 1'b0;
+    end else begin
+      if (write_end) write_active <= 1'b0;
+      if (enq_valid) write_active <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enq_valid) begin
+      write_first <= pop_cells[0];
+      write_cells <= pop_cells;
+      write_rows <= '0;
+      write_total_rows <= ROWS_W'(({1'b0, enq_hdr.len} + 7'd1) >> 1);
+      write_total_cells <= enq_cells;
+    end else if (row_write) begin
+      write_rows <= write_rows + ROWS_W'(1);
+    end
+  end
+
+  for (genvar index = 0; index < ROW_WORDS; index++) begin : g_row_enc
+    pc_secded_enc #(
+        .DATA_W(WORD_W)
+    ) u_enc (
+        .data(wr_row[index*WORD_W+:WORD_W]),
+        .code(row_code[index*CODE_WORD_W+:CODE_WORD_W])
+    );
+  end
+
+  pc_secded_enc #(
+      .DATA_W(CELL_W)
+  ) u_link_enc (
+      .data(write_cells[write_cell_index+1'b1]),
+      .code(link_code)
+  );
+
+  pc_secded_enc #(
+      .DATA_W(TRAILER_W)
+  ) u_trailer_enc (
+      .data(trailer),
+      .code(trailer_code)
+  );
+
+  // RAMS
+  logic data_rd_en;
+  logic [CELL_W:0] data_rd_addr;
+  logic [DATA_CODE_W-1:0] data_rd_data;
+  logic link_rd_en;
+  logic [CELL_W-1:0] link_rd_addr;
+  logic [LINK_CODE_W-1:0] link_rd_data;
+  logic trailer_rd_en;
+  logic [CELL_W-1:0] trailer_rd_addr;
+  logic [TRAILER_CODE_W-1:0] trailer_rd_data;
+
+  pc_ram_2p #(
+      .DEPTH(CELLS * CELL_ROWS),
+      .WIDTH(DATA_CODE_W)
+  ) u_data (
+      .clk(clk),
+      .wr_en(row_write),
+      .wr_addr({write_cells[write_cell_index], write_rows[0]}),
+      .wr_data(row_code),
+      .rd_en(data_rd_en),
+      .rd_addr(data_rd_addr),
+      .rd_data(data_rd_data)
+  );
+
+  pc_ram_2p #(
+      .DEPTH(CELLS),
+      .WIDTH(LINK_CODE_W)
+  ) u_link (
+      .clk(clk),
+      .wr_en(link_write),
+      .wr_addr(write_cells[write_cell_index]),
+      .wr_data(link_code),
+      .rd_en(link_rd_en),
+      .rd_addr(link_rd_addr),
+      .rd_data(link_rd_data)
+  );
+
+  pc_ram_2p #(
+      .DEPTH(CELLS),
+      .WIDTH(TRAILER_CODE_W)
+  ) u_trailer (
+      .clk(clk),
+      .wr_en(write_end),
+      .wr_addr(write_first),
+      .wr_data(trailer_code),
+      .rd_en(trailer_rd_en),
+      .rd_addr(trailer_rd_addr),
+      .rd_data(trailer_rd_data)
+  );
+
+  // READER
+  logic free_valid;
+  logic [CELL_W-1:0] free_cell;
+  logic free_count;
+  err_event_t data_err;
+  err_event_t trailer_err;
+  err_event_t read_link_err;
+
+  pc_cbuf_read #(
+      .CELLS(CELLS)
+  ) u_read (
+      .clk(clk),
+      .rst_n(reset_n),
+      .rd_start(rd_start && ready),
+      .rd_cell(rd_cell),
+      .rd_len(rd_len),
+      .rd_discard(rd_discard),
+      .rd_start_ready(read_ready),
+      .rd_valid(rd_valid),
+      .rd_ready(rd_ready),
+      .rd_row(rd_row),
+      .rd_wmask(rd_wmask),
+      .rd_last(rd_last),
+      .rd_bad(rd_bad),
+      .rd_crc(rd_crc),
+      .write_active(write_active),
+      .write_first(write_first),
+      .write_rows(write_rows),
+      .write_end(write_end),
+      .write_trailer(trailer_code),
+      .data_rd_en(data_rd_en),
+      .data_rd_addr(data_rd_addr),
+      .data_rd_data(data_rd_data),
+      .link_rd_en(link_rd_en),
+      .link_rd_addr(link_rd_addr),
+      .link_rd_data(link_rd_data),
+      .trailer_rd_en(trailer_rd_en),
+      .trailer_rd_addr(trailer_rd_addr),
+      .trailer_rd_data(trailer_rd_data),
+      .free_valid(free_valid),
+      .free_cell(free_cell),
+      .free_count(free_count),
+      .data_err(data_err),
+      .trailer_err(trailer_err),
+      .link_err(read_link_err)
+  );
+
+  // RETURNS TO THE RING
+  // Lane 0 takes the reader's cell, then the unused cells of an aborted packet follow.
+  pkt_cells_t returned_cells;
+
+  assign returned_cells = write_end ? write_total_cells - kept_cells : '0;
+  assign push_count = pkt_cells_t'(free_valid) + returned_cells;
+
+  always_comb begin
+    for (int lane = 0; lane < MAX_PKT_CELLS; lane++) begin
+      logic [$clog2(MAX_PKT_CELLS)-1:0] source;
+      source = $clog2(MAX_PKT_CELLS)'(32'(kept_cells) + lane - 32'(free_valid));
+      push_cells[lane] = (free_valid && lane == 0) ? free_cell : write_cells[source];
+    end
+  end
+
+  // FREE COUNT
+  always_ff @(posedge clk) begin
+    if (!reset_n) begin
+      free_cells <= '0;
+    end else if (rebuild_valid) begin
+      free_cells <= free_cells + cell_cnt_t'(MAX_PKT_CELLS);
+    end else begin
+      free_cells <= free_cells + cell_cnt_t'(free_count) - cell_cnt_t'(pop_count);
+    end
+  end
+
+  // ERROR EVENTS
+  // One event a cycle, the most severe, with uncorrectable pointer errors first.
+  function automatic int severity(input logic valid, input err_e code);
+    if (!valid) return 0;
+    case (code)
+      ERR_PTR_DBE: return 6;
+      ERR_DESC_DBE: return 5;
+      ERR_DATA_DBE: return 4;
+      ERR_PTR_SBE: return 3;
+      ERR_DESC_SBE: return 2;
+      default: return 1;
+    endcase
+  endfunction
+
+  err_event_t [NSOURCE-1:0] source_err;
+  err_event_t chosen_err;
+
+  assign source_err = {ring_err, queue_link_err, read_link_err, header_err, trailer_err, data_err};
+
+  always_comb begin
+    chosen_err = '0;
+    for (int source = 0; source < NSOURCE; source++) begin
+      if (severity(
+              source_err[source].valid, source_err[source].code
+          ) > severity(
+              chosen_err.valid, chosen_err.code
+          )) begin
+        chosen_err = source_err[source];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!reset_n) begin
+      err <= '0;
+    end else begin
+      err <= chosen_err;
+      err.unit <= unit_e'(UNIT);
+    end
+  end
+
+endmodule

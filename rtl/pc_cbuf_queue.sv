@@ -1,0 +1,284 @@
+// Packet lists of pc_cbuf with the head and next header of every queue held in flops.
+module pc_cbuf_queue
+  import pc_pkg::*;
+#(
+    parameter int CELLS = IN_CELLS,
+    parameter int NQ = NIQ,
+    localparam int CELL_W = $clog2(CELLS),
+    localparam int QW = $clog2(NQ)
+) (
+    input logic clk,
+    input logic rst_n,
+    // ENQUEUE
+    input logic enq_valid,
+    input logic [QW-1:0] enq_q,
+    input header_t enq_hdr,
+    input logic [CELL_W-1:0] enq_cell,
+    input pkt_cells_t enq_cells,
+    // DEQUEUE
+    input logic deq_valid,
+    input logic [QW-1:0] deq_q,
+    output logic [CELL_W-1:0] deq_cell,
+    output pkt_cells_t deq_cells,
+    // QUEUE STATE
+    output logic [NQ-1:0] head_valid,
+    output header_t [NQ-1:0] head_hdr,
+    output cell_cnt_t [NQ-1:0] q_cells,
+    output cell_cnt_t [NQ-1:0] q_pkts,
+    output err_event_t link_err,
+    output err_event_t hdr_err
+);
+
+  localparam int HDR_W = $bits(header_t);
+  localparam int HDR_CHECK_W = pc_secded_pkg::check_bits(HDR_W);
+  localparam int HDR_CODE_W = HDR_W + HDR_CHECK_W;
+  localparam int LINK_CHECK_W = pc_secded_pkg::check_bits(CELL_W);
+  localparam int LINK_CODE_W = CELL_W + LINK_CHECK_W;
+  localparam int SLOTS = 2;
+  localparam logic [1:0] ERR_SPACE_HEADER = 2'b00;
+  localparam logic [1:0] ERR_SPACE_LINK = 2'b01;
+
+  // Per queue: two header slots used as a ring from head_slot. A slot counts in
+  // reserved from the cycle its header is fetched or bypassed until its dequeue.
+  logic [NQ-1:0][1:0] reserved;
+  logic [NQ-1:0] head_slot;
+  logic [NQ-1:0][SLOTS-1:0] loaded;
+  header_t [NQ-1:0][SLOTS-1:0] slot_hdr;
+  logic [NQ-1:0][SLOTS-1:0][CELL_W-1:0] slot_cell;
+  logic [NQ-1:0][CELL_W-1:0] tail_cell;
+  logic [NQ-1:0][CELL_W-1:0] next_cell;  // first packet not yet in a slot
+  logic [NQ-1:0] next_wait;  // next_cell is being read from the link RAM
+  cell_cnt_t [NQ-1:0] unloaded;  // packets behind the slots
+
+  always_comb begin
+    for (int q = 0; q < NQ; q++) begin
+      unloaded[q]   = q_pkts[q] - cell_cnt_t'(reserved[q]);
+      head_valid[q] = loaded[q][head_slot[q]];
+      head_hdr[q]   = slot_hdr[q][head_slot[q]];
+    end
+  end
+
+  assign deq_cell  = slot_cell[deq_q][head_slot[deq_q]];
+  assign deq_cells = cells_of(head_hdr[deq_q].len);
+
+  // FETCH ARBITRATION
+  logic [NQ-1:0] fetch_request;
+  logic fetch_valid;
+  logic [NQ-1:0] fetch_grant;
+  logic [QW-1:0] fetch_q;
+
+  always_comb begin
+    for (int q = 0; q < NQ; q++) begin
+      // A dequeue frees its slot for a fetch in the same cycle, which keeps a queue that is
+      // dequeued back to back within two cycles of a new head.
+      fetch_request[q] = (unloaded[q] != '0) && !next_wait[q] &&
+          ((reserved[q] < 2'd2) || (deq_valid && deq_q == QW'(q)));
+    end
+  end
+
+  pc_rr_arb #(
+      .N(NQ)
+  ) u_fetch_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(fetch_request),
+      .advance(1'b1),
+      .grant_valid(fetch_valid),
+      .grant(fetch_grant),
+      .grant_index(fetch_q)
+  );
+
+  // HEADER AND LINK RAMS
+  logic [HDR_CODE_W-1:0] hdr_write_code;
+  logic [HDR_CODE_W-1:0] hdr_read_code;
+  logic link_write;
+  logic [LINK_CODE_W-1:0] link_write_code;
+  logic [LINK_CODE_W-1:0] link_read_code;
+
+  pc_secded_enc #(
+      .DATA_W(HDR_W)
+  ) u_hdr_enc (
+      .data(enq_hdr),
+      .code(hdr_write_code)
+  );
+
+  pc_ram_2p #(
+      .DEPTH(CELLS),
+      .WIDTH(HDR_CODE_W)
+  ) u_hdr_ram (
+      .clk(clk),
+      .wr_en(enq_valid),
+      .wr_addr(enq_cell),
+      .wr_data(hdr_write_code),
+      .rd_en(fetch_valid),
+      .rd_addr(next_cell[fetch_q]),
+      .rd_data(hdr_read_code)
+  );
+
+  // The link is written only behind a valid tail, never at a stale address.
+  assign link_write = enq_valid && (q_pkts[enq_q] != '0);
+
+  pc_secded_enc #(
+      .DATA_W(CELL_W)
+  ) u_link_enc (
+      .data(enq_cell),
+      .code(link_write_code)
+  );
+
+  pc_ram_2p #(
+      .DEPTH(CELLS),
+      .WIDTH(LINK_CODE_W)
+  ) u_link_ram (
+      .clk(clk),
+      .wr_en(link_write),
+      .wr_addr(tail_cell[enq_q]),
+      .wr_data(link_write_code),
+      .rd_en(fetch_valid),
+      .rd_addr(next_cell[fetch_q]),
+      .rd_data(link_read_code)
+  );
+
+  // FETCH PIPELINE
+  // Stage 1 waits for the macro output, stage 2 holds it a cycle before correction.
+  logic stage1_valid;
+  logic [QW-1:0] stage1_q;
+  logic stage1_slot;
+  logic [CELL_W-1:0] stage1_cell;
+  logic stage1_link;  // a later packet exists, so the link read is real
+  logic stage2_valid;
+  logic [QW-1:0] stage2_q;
+  logic stage2_slot;
+  logic [CELL_W-1:0] stage2_cell;
+  logic [HDR_CODE_W-1:0] stage2_code;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage1_valid <= 1'b0;
+      stage2_valid <= 1'b0;
+    end else begin
+      stage1_valid <= fetch_valid;
+      stage2_valid <= stage1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage1_q <= fetch_q;
+    stage1_slot <= head_slot[fetch_q] ^ reserved[fetch_q][0];
+    stage1_cell <= next_cell[fetch_q];
+    stage1_link <= unloaded[fetch_q] > cell_cnt_t'(1);
+    stage2_q <= stage1_q;
+    stage2_slot <= stage1_slot;
+    stage2_cell <= stage1_cell;
+    stage2_code <= hdr_read_code;
+  end
+
+  header_t fetched_hdr;
+  logic [HDR_CHECK_W-1:0] hdr_syndrome;
+  logic hdr_single;
+  logic hdr_double;
+  logic [CELL_W-1:0] link_cell;
+  logic [LINK_CHECK_W-1:0] link_syndrome;
+  logic link_single;
+  logic link_double;
+
+  pc_secded_dec #(
+      .DATA_W(HDR_W)
+  ) u_hdr_dec (
+      .code(stage2_code),
+      .data(fetched_hdr),
+      .syndrome(hdr_syndrome),
+      .single_error(hdr_single),
+      .double_error(hdr_double)
+  );
+
+  pc_secded_dec #(
+      .DATA_W(CELL_W)
+  ) u_link_dec (
+      .code(link_read_code),
+      .data(link_cell),
+      .syndrome(link_syndrome),
+      .single_error(link_single),
+      .double_error(link_double)
+  );
+
+  // QUEUE UPDATE
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < NQ; q++) begin
+      logic dequeue;
+      logic enqueue;
+      logic fetch;
+      logic bypass;
+      logic [1:0] reserved_next;
+      logic new_slot;
+      dequeue = deq_valid && (deq_q == QW'(q));
+      enqueue = enq_valid && (enq_q == QW'(q));
+      fetch = fetch_grant[q];
+      bypass = enqueue && (unloaded[q] == '0) && (reserved[q] < 2'd2 || dequeue);
+      new_slot = head_slot[q] ^ reserved[q][0];
+
+      if (!rst_n) begin
+        q_pkts[q] <= '0;
+        q_cells[q] <= '0;
+        reserved[q] <= '0;
+        head_slot[q] <= 1'b0;
+        loaded[q] <= '0;
+        next_wait[q] <= 1'b0;
+      end else begin
+        q_pkts[q] <= q_pkts[q] + cell_cnt_t'(enqueue) - cell_cnt_t'(dequeue);
+        q_cells[q] <= q_cells[q] + (enqueue ? cell_cnt_t'(enq_cells) : '0) -
+            (dequeue ? cell_cnt_t'(cells_of(
+            head_hdr[q].len
+        )) : '0);
+        reserved_next = reserved[q] - 2'(dequeue) + 2'(bypass) + 2'(fetch);
+        reserved[q] <= reserved_next;
+
+        if (dequeue) begin
+          loaded[q][head_slot[q]] <= 1'b0;
+          head_slot[q] <= !head_slot[q];
+        end
+        if (bypass) loaded[q][new_slot] <= 1'b1;
+        if (stage2_valid && stage2_q == QW'(q)) loaded[q][stage2_slot] <= 1'b1;
+
+        if (fetch) next_wait[q] <= unloaded[q] > cell_cnt_t'(1);
+        else if (stage1_valid && stage1_q == QW'(q)) next_wait[q] <= 1'b0;
+      end
+
+      // Slot contents
+      if (bypass) begin
+        slot_hdr[q][new_slot]  <= enq_hdr;
+        slot_cell[q][new_slot] <= enq_cell;
+      end
+      if (fetch) slot_cell[q][new_slot] <= next_cell[q];
+      if (stage2_valid && stage2_q == QW'(q)) slot_hdr[q][stage2_slot] <= fetched_hdr;
+      if (enqueue) tail_cell[q] <= enq_cell;
+
+      // Next packet to fetch
+      if (fetch && unloaded[q] == cell_cnt_t'(1) && enqueue) begin
+        next_cell[q] <= enq_cell;
+      end else if (enqueue && !bypass && unloaded[q] == '0) begin
+        next_cell[q] <= enq_cell;
+      end else if (stage1_valid && stage1_q == QW'(q) && stage1_link) begin
+        next_cell[q] <= link_cell;
+      end
+    end
+  end
+
+  // ERRORS
+  always_comb begin
+    link_err = '0;
+    if (stage1_valid && stage1_link && (link_single || link_double)) begin
+      link_err.valid = 1'b1;
+      link_err.code = link_double ? ERR_PTR_DBE : ERR_PTR_SBE;
+      link_err.addr = {ERR_SPACE_LINK, (ERR_ADDR_W - 2)'(stage1_cell)};
+      link_err.syndrome = ERR_SYND_W'(link_syndrome);
+    end
+    hdr_err = '0;
+    if (stage2_valid && (hdr_single || hdr_double)) begin
+      hdr_err.valid = 1'b1;
+      hdr_err.code = hdr_double ? ERR_DESC_DBE : ERR_DESC_SBE;
+      hdr_err.addr = {ERR_SPACE_HEADER, (ERR_ADDR_W - 2)'(stage2_cell)};
+      hdr_err.syndrome = ERR_SYND_W'(hdr_syndrome);
+    end
+  end
+
+endmodule

@@ -1,0 +1,409 @@
+// Read side of pc_cbuf: streams a dequeued packet's rows, or discards it, and frees its cells.
+module pc_cbuf_read
+  import pc_pkg::*;
+#(
+    parameter int CELLS = IN_CELLS,
+    localparam int CELL_W = $clog2(CELLS),
+    localparam int ROWS_W = $clog2(MAX_PKT_CELLS * CELL_ROWS + 1),
+    localparam int DATA_CODE_W = ROW_WORDS * (WORD_W + pc_secded_pkg::check_bits(WORD_W)),
+    localparam int LINK_CODE_W = CELL_W + pc_secded_pkg::check_bits(CELL_W),
+    localparam int TRAILER_W = ROWS_W + 1 + CRC32_W,
+    localparam int TRAILER_CODE_W = TRAILER_W + pc_secded_pkg::check_bits(TRAILER_W)
+) (
+    input logic clk,
+    input logic rst_n,
+    // START
+    input logic rd_start,
+    input logic [CELL_W-1:0] rd_cell,
+    input plen_t rd_len,
+    input logic rd_discard,
+    output logic rd_start_ready,
+    // ROW STREAM
+    output logic rd_valid,
+    input logic rd_ready,
+    output logic [ROW_W-1:0] rd_row,
+    output logic [ROW_WORDS-1:0] rd_wmask,
+    output logic rd_last,
+    output logic rd_bad,
+    output logic [CRC32_W-1:0] rd_crc,
+    // WRITER STATE
+    input logic write_active,
+    input logic [CELL_W-1:0] write_first,
+    input logic [ROWS_W-1:0] write_rows,  // rows already in the RAM
+    input logic write_end,
+    input logic [TRAILER_CODE_W-1:0] write_trailer,
+    // RAM READ PORTS
+    output logic data_rd_en,
+    output logic [CELL_W:0] data_rd_addr,
+    input logic [DATA_CODE_W-1:0] data_rd_data,
+    output logic link_rd_en,
+    output logic [CELL_W-1:0] link_rd_addr,
+    input logic [LINK_CODE_W-1:0] link_rd_data,
+    output logic trailer_rd_en,
+    output logic [CELL_W-1:0] trailer_rd_addr,
+    input logic [TRAILER_CODE_W-1:0] trailer_rd_data,
+    // FREED CELLS
+    output logic free_valid,  // a cell goes back to the ring
+    output logic [CELL_W-1:0] free_cell,
+    output logic free_count,  // a cell of the packet's length is released
+    // ERRORS
+    output err_event_t data_err,
+    output err_event_t trailer_err,
+    output err_event_t link_err
+);
+
+  localparam int CODE_WORD_W = WORD_W + pc_secded_pkg::check_bits(WORD_W);
+  localparam int TRAILER_CHECK_W = pc_secded_pkg::check_bits(TRAILER_W);
+  localparam int LINK_CHECK_W = pc_secded_pkg::check_bits(CELL_W);
+  localparam int WORD_CHECK_W = pc_secded_pkg::check_bits(WORD_W);
+  localparam int FIFO_DEPTH = 3;
+  localparam int FIFO_CW = $clog2(FIFO_DEPTH + 1);
+  localparam int TRAILER_BAD = CRC32_W;
+  localparam int TRAILER_ROWS = CRC32_W + 1;
+  localparam logic [1:0] ERR_SPACE_CELL_LINK = 2'b00;
+  localparam logic [1:0] ERR_SPACE_TRAILER = 2'b01;
+
+  // ISSUE STATE
+  logic busy;
+  logic discard;
+  logic live;  // the writer is still on this packet
+  logic known;  // trailer held in trailer_code
+  logic trailer_landing;  // trailer RAM read issued last cycle
+  logic odd_length;
+  logic [CELL_W-1:0] first_cell;
+  logic [CELL_W-1:0] current_cell;
+  logic [ROWS_W-1:0] next_row;  // next cell when discarding
+  logic [ROWS_W-1:0] total_rows;
+  pkt_cells_t total_cells;
+  logic [TRAILER_CODE_W-1:0] trailer_code;
+
+  logic start;
+  logic view_discard;
+  logic view_live;
+  logic view_known;
+  logic view_odd;
+  logic [CELL_W-1:0] view_first;
+  logic [ROWS_W-1:0] view_row;
+  logic [ROWS_W-1:0] view_total_rows;
+  pkt_cells_t view_total_cells;
+
+  assign rd_start_ready = !busy;
+  assign start = rd_start && rd_start_ready;
+
+  // The start cycle already issues, from the request itself.
+  always_comb begin
+    if (start) begin
+      view_discard = rd_discard;
+      view_live = write_active && (rd_cell == write_first);
+      view_known = 1'b0;
+      view_odd = rd_len[0];
+      view_first = rd_cell;
+      view_row = '0;
+      view_total_rows = ROWS_W'(({1'b0, rd_len} + 7'd1) >> 1);
+      view_total_cells = cells_of(rd_len);
+    end else begin
+      view_discard = discard;
+      view_live = live;
+      view_known = known;
+      view_odd = odd_length;
+      view_first = first_cell;
+      view_row = next_row;
+      view_total_rows = total_rows;
+      view_total_cells = total_cells;
+    end
+  end
+
+  // Rows written, from the held trailer. Its errors are reported once, at the output.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [TRAILER_W-1:0] held_trailer;
+  logic [TRAILER_CHECK_W-1:0] held_syndrome;
+  logic held_single;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic held_double;
+  logic [ROWS_W-1:0] written_rows;
+
+  pc_secded_dec #(
+      .DATA_W(TRAILER_W)
+  ) u_held_dec (
+      .code(trailer_code),
+      .data(held_trailer),
+      .syndrome(held_syndrome),
+      .single_error(held_single),
+      .double_error(held_double)
+  );
+
+  // An uncorrectable trailer counts every row as written.
+  assign written_rows = held_double ? view_total_rows : held_trailer[TRAILER_ROWS+:ROWS_W];
+
+  // Link to the next cell, read when the previous cell was freed
+  logic [CELL_W-1:0] link_cell;
+  logic [LINK_CHECK_W-1:0] link_syndrome;
+  logic link_single;
+  logic link_double;
+
+  pc_secded_dec #(
+      .DATA_W(CELL_W)
+  ) u_link_dec (
+      .code(link_rd_data),
+      .data(link_cell),
+      .syndrome(link_syndrome),
+      .single_error(link_single),
+      .double_error(link_double)
+  );
+
+  // ROW AND CELL DECISION
+  logic stage1_valid;
+  logic [FIFO_CW-1:0] fifo_count;
+  logic [ROWS_W-2:0] cell_index;
+  logic first_row_of_cell;
+  logic last_row;
+  logic last_cell;
+  logic null_row;
+  logic kept;
+  logic allowed;
+  logic credit;
+  logic issue;
+  logic step;
+  logic link_used;
+  logic [CELL_W-1:0] row_cell;
+
+  always_comb begin
+    cell_index = view_discard ? (ROWS_W - 1)'(view_row) : view_row[ROWS_W-1:1];
+    first_row_of_cell = view_discard || !view_row[0];
+    last_row = view_row == view_total_rows - ROWS_W'(1);
+    last_cell = {1'b0, cell_index} == ROWS_W'(view_total_cells) - ROWS_W'(1);
+    null_row = !view_discard && view_known && (view_row >= written_rows);
+
+    // Cell 0 always stays with the packet, since it holds the descriptor.
+    kept = (cell_index == '0) || !view_known || ({cell_index, 1'b0} < written_rows);
+
+    if (view_discard) allowed = !view_live && (cell_index == '0 || view_known);
+    else if (view_live) allowed = (view_row < write_rows) && !last_row;
+    else allowed = view_known || (cell_index == '0);
+
+    credit = (FIFO_CW'(stage1_valid) + fifo_count) < FIFO_CW'(FIFO_DEPTH);
+    issue = (busy || start) && !view_discard && allowed && credit;
+    step = (busy || start) && view_discard && allowed;
+
+    link_used = (issue || step) && (cell_index != '0) && first_row_of_cell && kept && !null_row;
+    if (cell_index == '0) row_cell = view_first;
+    else if (first_row_of_cell) row_cell = link_cell;
+    else row_cell = current_cell;
+  end
+
+  // RAM READS AND FREES
+  logic cell_done;
+
+  assign cell_done = step || (issue && (view_row[0] || last_row));
+
+  assign data_rd_en = issue && !null_row;
+  assign data_rd_addr = {row_cell, view_row[0]};
+  assign trailer_rd_en = start && !view_live;
+  assign trailer_rd_addr = rd_cell;
+  assign link_rd_en = cell_done && kept;
+  assign link_rd_addr = row_cell;
+  assign free_valid = cell_done && kept;
+  assign free_cell = row_cell;
+  assign free_count = cell_done;
+
+  // ISSUE STATE UPDATE
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy <= 1'b0;
+      live <= 1'b0;
+      known <= 1'b0;
+      trailer_landing <= 1'b0;
+    end else begin
+      trailer_landing <= trailer_rd_en;
+      if (start) begin
+        busy  <= 1'b1;
+        live  <= view_live && !write_end;
+        known <= view_live && write_end;
+      end else begin
+        if (live && write_end) begin
+          live  <= 1'b0;
+          known <= 1'b1;
+        end
+        if (trailer_landing) known <= 1'b1;
+      end
+      if ((issue && last_row) || (step && last_cell)) busy <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      discard <= rd_discard;
+      odd_length <= view_odd;
+      first_cell <= rd_cell;
+      total_rows <= view_total_rows;
+      total_cells <= view_total_cells;
+      next_row <= '0;
+    end
+    if (issue || step) begin
+      next_row <= view_row + ROWS_W'(1);
+      current_cell <= row_cell;
+    end
+    if ((start && view_live && write_end) || (!start && live && write_end)) begin
+      trailer_code <= write_trailer;
+    end else if (trailer_landing) begin
+      trailer_code <= trailer_rd_data;
+    end
+  end
+
+  assign link_err.valid = link_used && (link_single || link_double);
+  assign link_err.code = link_double ? ERR_PTR_DBE : ERR_PTR_SBE;
+  assign link_err.unit = unit_e'(0);
+  assign link_err.addr = {ERR_SPACE_CELL_LINK, (ERR_ADDR_W - 2)'(current_cell)};
+  assign link_err.syndrome = ERR_SYND_W'(link_syndrome);
+
+  // LANDING STAGE
+  logic stage1_null;
+  logic stage1_last;
+  logic stage1_attached;  // the trailer travels with the row
+  logic stage1_from_ram;  // that trailer is on the trailer RAM output now
+  logic [ROW_WORDS-1:0] stage1_wmask;
+  logic [ROWS_W-1:0] stage1_row;
+  logic [CELL_W:0] stage1_addr;
+  logic [CELL_W-1:0] stage1_first;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) stage1_valid <= 1'b0;
+    else stage1_valid <= issue;
+  end
+
+  always_ff @(posedge clk) begin
+    stage1_null <= null_row;
+    stage1_last <= last_row;
+    stage1_attached <= !view_live;
+    stage1_from_ram <= start && !view_live;
+    stage1_wmask <= (last_row && view_odd) ? ROW_WORDS'(1) : '1;
+    stage1_row <= view_row;
+    stage1_addr <= data_rd_addr;
+    stage1_first <= view_first;
+  end
+
+  // OUTPUT FIFO
+  // Rows wait here undecoded, so correction lands in the cycle they are shown.
+  typedef struct packed {
+    logic [DATA_CODE_W-1:0] code;
+    logic [TRAILER_CODE_W-1:0] trailer;
+    logic [CELL_W:0] addr;
+    logic [CELL_W-1:0] first;
+    logic [ROWS_W-1:0] row;
+    logic null_row;
+    logic last;
+    logic attached;
+    logic [ROW_WORDS-1:0] wmask;
+  } entry_t;
+
+  entry_t push_entry;
+  entry_t head;
+  logic   fifo_empty;
+  logic   pop;
+  // Issue holds back on count, so full is only watched by the FIFO checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic   fifo_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    push_entry.code = stage1_null ? '0 : data_rd_data;
+    push_entry.trailer = stage1_from_ram ? trailer_rd_data : trailer_code;
+    push_entry.addr = stage1_addr;
+    push_entry.first = stage1_first;
+    push_entry.row = stage1_row;
+    push_entry.null_row = stage1_null;
+    push_entry.last = stage1_last;
+    push_entry.attached = stage1_attached;
+    push_entry.wmask = stage1_wmask;
+  end
+
+  pc_fifo #(
+      .WIDTH($bits(entry_t)),
+      .DEPTH(FIFO_DEPTH)
+  ) u_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .push(stage1_valid),
+      .push_data(push_entry),
+      .full(fifo_full),
+      .pop(pop),
+      .pop_data(head),
+      .empty(fifo_empty),
+      .count(fifo_count)
+  );
+
+  // CORRECTION
+  logic [ROW_WORDS-1:0][WORD_W-1:0] word;
+  logic [ROW_WORDS-1:0][WORD_CHECK_W-1:0] word_syndrome;
+  logic [ROW_WORDS-1:0] word_single;
+  logic [ROW_WORDS-1:0] word_double;
+  logic [TRAILER_W-1:0] trailer;
+  logic [TRAILER_CHECK_W-1:0] trailer_syndrome;
+  logic trailer_single;
+  logic trailer_double;
+
+  for (genvar index = 0; index < ROW_WORDS; index++) begin : g_word
+    pc_secded_dec #(
+        .DATA_W(WORD_W)
+    ) u_dec (
+        .code(head.code[index*CODE_WORD_W+:CODE_WORD_W]),
+        .data(word[index]),
+        .syndrome(word_syndrome[index]),
+        .single_error(word_single[index]),
+        .double_error(word_double[index])
+    );
+  end
+
+  pc_secded_dec #(
+      .DATA_W(TRAILER_W)
+  ) u_trailer_dec (
+      .code(head.trailer),
+      .data(trailer),
+      .syndrome(trailer_syndrome),
+      .single_error(trailer_single),
+      .double_error(trailer_double)
+  );
+
+  // Rows of an aborted packet that were never written carry no data and raise no error.
+  logic empty_row;
+  logic row_single;
+  logic row_double;
+  logic poison;
+
+  assign empty_row = head.null_row || (head.attached && !trailer_double &&
+                                       head.row >= trailer[TRAILER_ROWS+:ROWS_W]);
+  assign row_double = !empty_row && (|word_double);
+  assign row_single = !empty_row && (|word_single);
+
+  assign rd_valid = !fifo_empty;
+  assign pop = rd_valid && rd_ready;
+  assign rd_row = empty_row ? '0 : word;
+  assign rd_wmask = head.wmask;
+  assign rd_last = head.last;
+  assign rd_crc = trailer[CRC32_W-1:0];
+  assign rd_bad = head.last && (trailer[TRAILER_BAD] || trailer_double || poison || row_double);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) poison <= 1'b0;
+    else if (pop) poison <= !head.last && (poison || row_double);
+  end
+
+  // OUTPUT ERRORS
+  always_comb begin
+    logic second;
+    second = !word_double[0] && (word_double[1] || !word_single[0]);
+    data_err = '0;
+    data_err.valid = pop && (row_single || row_double);
+    data_err.code = row_double ? ERR_DATA_DBE : ERR_DATA_SBE;
+    data_err.addr = ERR_ADDR_W'(head.addr);
+    data_err.syndrome = ERR_SYND_W'(word_syndrome[second]);
+
+    trailer_err = '0;
+    trailer_err.valid = pop && head.last && (trailer_single || trailer_double);
+    trailer_err.code = trailer_double ? ERR_DESC_DBE : ERR_DESC_SBE;
+    trailer_err.addr = {ERR_SPACE_TRAILER, (ERR_ADDR_W - 2)'(head.first)};
+    trailer_err.syndrome = ERR_SYND_W'(trailer_syndrome);
+  end
+
+endmodule

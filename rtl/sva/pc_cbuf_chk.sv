@@ -1,0 +1,170 @@
+// Conservation, handshake and FIFO checks for pc_cbuf.
+module pc_cbuf_chk
+  import pc_pkg::*;
+#(
+    parameter int CELLS = IN_CELLS,
+    parameter int NQ = NIQ,
+    parameter int UNIT = 3,
+    localparam int CELL_W = $clog2(CELLS),
+    localparam int QW = $clog2(NQ),
+    localparam int ROWS_W = $clog2(MAX_PKT_CELLS * CELL_ROWS + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic srst,
+    input logic ready,
+    input logic enq_valid,
+    input pkt_cells_t enq_cells,
+    input logic wr_valid,
+    input logic wr_end,
+    input logic [NQ-1:0] head_valid,
+    input cell_cnt_t [NQ-1:0] q_cells,
+    input cell_cnt_t [NQ-1:0] q_pkts,
+    input cell_cnt_t free_cells,
+    input logic deq_valid,
+    input logic [QW-1:0] deq_q,
+    input pkt_cells_t deq_cells,
+    input logic rd_start,
+    input logic rd_discard,
+    input logic rd_start_ready,
+    input logic rd_valid,
+    input logic rd_ready,
+    input logic [ROW_W-1:0] rd_row,
+    input logic [ROW_WORDS-1:0] rd_wmask,
+    input logic rd_last,
+    input logic rd_bad,
+    input logic [CRC32_W-1:0] rd_crc,
+    input logic err_valid,
+    input unit_e err_unit,
+    input logic write_active,
+    input logic [ROWS_W-1:0] write_rows,
+    input logic [ROWS_W-1:0] write_total_rows,
+    input logic [CELL_W:0] ring_count,
+    input logic free_count,
+    input logic free_valid,
+    input pkt_cells_t returned_cells
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || srst);
+
+  // CELL ACCOUNTS
+  // In flight: dequeued and not yet released by the reader. Returned early: cells of an
+  // aborted packet back in the ring before its reader counts them free.
+  cell_cnt_t in_flight;
+  cell_cnt_t returned_early;
+  int queued;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || srst) begin
+      in_flight <= '0;
+      returned_early <= '0;
+    end else begin
+      in_flight <= in_flight + (deq_valid ? cell_cnt_t'(deq_cells) : '0) - cell_cnt_t'(free_count);
+      returned_early <= returned_early + cell_cnt_t'(returned_cells) -
+          cell_cnt_t'(free_count && !free_valid);
+    end
+  end
+
+  always_comb begin
+    queued = 0;
+    for (int q = 0; q < NQ; q++) queued += int'(q_cells[q]);
+  end
+
+  a_cells_conserved :
+  assert property (ready |-> int'(free_cells) + queued + int'(in_flight) == CELLS);
+  a_ring_matches :
+  assert property (int'(ring_count) == int'(free_cells) + int'(returned_early));
+  a_ring_bound :
+  assert property (int'(ring_count) <= CELLS);
+
+  for (genvar q = 0; q < NQ; q++) begin : g_queue
+    a_counts_agree :
+    assert property ((q_pkts[q] == '0) == (q_cells[q] == '0));
+    a_head_has_packet :
+    assert property (head_valid[q] |-> q_pkts[q] != '0);
+  end
+
+  // CALLER RULES
+  a_enqueue_ready :
+  assert property (enq_valid |-> ready);
+  a_enqueue_room :
+  assert property (enq_valid |-> free_cells >= cell_cnt_t'(enq_cells));
+  a_enqueue_writer_done :
+  assert property (enq_valid |-> !write_active || wr_end);
+  a_row_expected :
+  assert property (wr_valid |-> write_active && write_rows < write_total_rows);
+  a_end_expected :
+  assert property (wr_end |-> write_active);
+  a_dequeue_head :
+  assert property (deq_valid |-> head_valid[deq_q]);
+  a_start_ready :
+  assert property (rd_start |-> rd_start_ready);
+  a_discard_start :
+  assert property (rd_discard |-> rd_start);
+
+  // READ HANDSHAKE
+  a_row_held :
+  assert property (rd_valid && !rd_ready |=> rd_valid && $stable(
+      rd_row
+  ) && $stable(
+      rd_wmask
+  ) && $stable(
+      rd_last
+  ));
+  a_trailer_held :
+  assert property (rd_valid && rd_last && !rd_ready |=> $stable(rd_bad) && $stable(rd_crc));
+  a_wmask_shape :
+  assert property (rd_valid |-> rd_wmask == 2'b11 || (rd_wmask == 2'b01 && rd_last));
+
+  // ERRORS
+  a_error_unit :
+  assert property (err_valid |-> err_unit == unit_e'(UNIT));
+
+  // FLUSH
+  a_rebuild_after_flush :
+  assert property (disable iff (!rst_n) $fell(srst) |-> !ready);
+
+endmodule
+
+bind pc_cbuf pc_cbuf_chk #(
+    .CELLS(CELLS),
+    .NQ(NQ),
+    .UNIT(UNIT)
+) u_pc_cbuf_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .srst(srst),
+    .ready(ready),
+    .enq_valid(enq_valid),
+    .enq_cells(enq_cells),
+    .wr_valid(wr_valid),
+    .wr_end(wr_end),
+    .head_valid(head_valid),
+    .q_cells(q_cells),
+    .q_pkts(q_pkts),
+    .free_cells(free_cells),
+    .deq_valid(deq_valid),
+    .deq_q(deq_q),
+    .deq_cells(deq_cells),
+    .rd_start(rd_start),
+    .rd_discard(rd_discard),
+    .rd_start_ready(rd_start_ready),
+    .rd_valid(rd_valid),
+    .rd_ready(rd_ready),
+    .rd_row(rd_row),
+    .rd_wmask(rd_wmask),
+    .rd_last(rd_last),
+    .rd_bad(rd_bad),
+    .rd_crc(rd_crc),
+    .err_valid(err.valid),
+    .err_unit(err.unit),
+    .write_active(write_active),
+    .write_rows(write_rows),
+    .write_total_rows(write_total_rows),
+    .ring_count(ring_count),
+    .free_count(free_count),
+    .free_valid(free_valid),
+    .returned_cells(returned_cells)
+);
