@@ -4,7 +4,7 @@ module pc_cbuf
 #(
     parameter int CELLS = IN_CELLS,
     parameter int NQ = NIQ,
-    parameter int UNIT = 3,  // unit_e code for error events
+    parameter unit_e UNIT = UNIT_INQ,  // source of error events
     localparam int CELL_W = $clog2(CELLS),
     localparam int QW = $clog2(NQ)
 ) (
@@ -361,7 +361,7 @@ module pc_cbuf
       err <= '0;
     end else begin
       err <= chosen_err;
-      err.unit <= unit_e'(UNIT);
+      err.unit <= UNIT;
     end
   end
 

@@ -213,7 +213,7 @@ module pc_outq
   pc_cbuf #(
       .CELLS(OUT_CELLS),
       .NQ   (NOQ),
-      .UNIT (int'(UNIT_OUTQ))
+      .UNIT (UNIT_OUTQ)
   ) u_cbuf (
       .clk           (clk),
       .rst_n         (rst_n),

@@ -4,7 +4,7 @@ module pc_cbuf_chk
 #(
     parameter int CELLS = IN_CELLS,
     parameter int NQ = NIQ,
-    parameter int UNIT = 3,
+    parameter unit_e UNIT = UNIT_INQ,
     localparam int CELL_W = $clog2(CELLS),
     localparam int QW = $clog2(NQ),
     localparam int ROWS_W = $clog2(MAX_PKT_CELLS * CELL_ROWS + 1)
@@ -120,7 +120,7 @@ module pc_cbuf_chk
 
   // ERRORS
   a_error_unit :
-  assert property (err_valid |-> err_unit == unit_e'(UNIT));
+  assert property (err_valid |-> err_unit == UNIT);
 
   // FLUSH
   a_rebuild_after_flush :

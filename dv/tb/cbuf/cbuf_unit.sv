@@ -5,7 +5,7 @@ module cbuf_unit
 #(
     parameter int CELLS = IN_CELLS,
     parameter int NQ = NIQ,
-    parameter int UNIT = 3,
+    parameter unit_e UNIT = UNIT_INQ,
     parameter int WRITE_GAP = 1,  // idle cycles between two rows at the writer
     parameter int RANDOM_CYCLES = 20000
 ) (
