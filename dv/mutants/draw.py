@@ -36,12 +36,12 @@ SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|loc
 UNITS = {
     "lrx": ("rtl/pc_lrx*.sv", "unit-link"),
     "ltx": ("rtl/pc_ltx*.sv", "unit-link"),
-    "fc": ("rtl/pc_fc*.sv", "fabric-single-uniform"),
+    "fc": ("rtl/pc_fc*.sv", "unit-fc"),
     "cbuf": ("rtl/pc_cbuf*.sv", "unit-cbuf"),
     "inq": ("rtl/pc_inq*.sv", "unit-inq"),
     "outq": ("rtl/pc_outq*.sv", "unit-outq"),
     "alloc": ("rtl/pc_alloc*.sv", "unit-alloc"),
-    "xbar": ("rtl/pc_xbar.sv", "fabric-single-uniform"),
+    "xbar": ("rtl/pc_xbar.sv", "unit-xbar"),
     "ras": ("rtl/pc_ras.sv", "unit-csr"),
     "csr": ("rtl/pc_csr*.sv", "unit-csr"),
 }
@@ -85,7 +85,8 @@ def main():
     args = parser.parse_args()
 
     existing = TABLE.read_text().splitlines() if TABLE.exists() else []
-    taken = {tuple(line.split("\t")[1:3]) for line in existing[1:]}
+    rows = [line for line in existing if not line.startswith("#")]
+    taken = {tuple(line.split("\t")[1:3]) for line in rows[1:]}
     pool = [row for row in candidates() if (row[1], str(row[2])) not in taken]
     keyed = [f"{unit}\t{path}\t{number}\t{kind}\t{test}" for unit, path, number, kind, test in pool]
     half = args.count // 2
@@ -94,7 +95,7 @@ def main():
     if len(drawn) < args.count:
         sys.exit(f"only {len(drawn)} lines could be drawn")
 
-    next_id = len(existing)
+    next_id = len(rows) - 1 if rows else 0
     lines = existing or ["id\tfile\tline\tunit\tkind\toperator\told\tnew\ttest"]
     for key in drawn:
         unit, path, number, kind, test = key.split("\t")

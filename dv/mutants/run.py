@@ -70,7 +70,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
 
-    header, *body = TABLE.read_text().splitlines()
+    header, *body = [line for line in TABLE.read_text().splitlines() if not line.startswith("#")]
     keys = header.split("\t")
     rows = [dict(zip(keys, line.split("\t"))) for line in body]
     units = set(args.units.split(",")) if args.units else None
