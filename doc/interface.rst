@@ -331,7 +331,8 @@ A packet can also be refused after a good header check, by the input queues,
 for one of three reasons: it would take its input SAQ past 40 cells, the
 input buffer cannot hold it, or the port is fenced. The receiver then
 discards the rest of the packet, owes a NAK carrying E and starts
-discarding. The NAK for an isolation queue bound has the busy bit set.
+discarding. The NAK for an isolation queue bound has the busy bit set, and so
+has a NAK that is owed again after ``ACK_TIMEOUT`` for the same refusal.
 
 Transmitter
 ~~~~~~~~~~~
@@ -357,7 +358,8 @@ sequence U of the oldest unacknowledged packet.
   when U advances and when a replay starts.
 - After ``RETRAIN_LIMIT`` replays in a row without U advancing, the
   transmitter asks for a retrain. Replays started by a NAK with the busy bit
-  set are not counted.
+  set are not counted, unless an ACK timeout or a NAK without the busy bit
+  also asked for the same replay.
 
 Nullification
 ~~~~~~~~~~~~~
@@ -504,7 +506,10 @@ cells from that reserve and not from A, so its credits come back at once. The
 cells go back to the reserve when they are freed, and the whole reserve goes
 back to A when the SAQ is released. A SAQ allocation needs 40 cells of space
 that is neither promised nor reserved, that is A - (L - R) of at least 40,
-and it is refused otherwise.
+and it is refused otherwise. The input queues do not see L and R, so they take
+L - R at its largest, which is ``CREDIT_WINDOW`` because the limit is never
+set more than the window ahead of R. An allocation therefore needs A of at
+least 40 + ``CREDIT_WINDOW``, which is 72 cells with the default window.
 
 The credit window default of 32 cells covers the 64-cycle round trip (16
 cells) and one packet (8 cells). Output queues use no credits. The
@@ -574,7 +579,11 @@ Input triggers:
 
 When both are present in one cycle, the internal XOFF is served and the
 detection request waits for the next cycle. Pending detection requests are
-served lowest output first.
+served lowest output first. The count compared with the threshold is the
+DQ's cell count at the start of the lookup cycle plus the packet's cells, and
+a DQ's count drops when a packet is granted from it. While ``ISO_EN`` is
+clear no detection request is raised and an internal XOFF allocates nothing,
+and neither is reported.
 
 Output trigger:
 
@@ -588,7 +597,8 @@ An entry made from a notification (internal or link XOFF) starts in Xoff. A
 detection entry starts in Xon. An input allocation also needs its 40-cell
 reserve (see Credits). A refused allocation is reported as
 ``ALLOC_REFUSED`` and changes nothing, and packets keep going where the
-lookup sends them.
+lookup sends them. At an input the event carries prefix bits [15:0] as its
+address and the prefix length as its syndrome.
 
 Markers
 ~~~~~~~
@@ -607,6 +617,9 @@ including every packet committed to Q in the allocation cycle.
   from Q in that cycle.
 - Otherwise k starts blocked. It is unblocked from the cycle after the first
   cycle that starts with Q unblocked and Q's dequeue count equal to the tag.
+  At an input, Q's dequeue count can pass the tag while Q is blocked, when
+  heads for a fenced output are discarded. The input then remembers that the
+  tag was reached, and k is unblocked once Q is unblocked.
 
 A blocked SAQ is not eligible for the allocator. A queue's dequeue count
 rises when its head packet is granted or discarded. At an output, enqueue and
@@ -631,7 +644,14 @@ Input SAQ, towards the upstream switch:
   at most once per 16 cycles per SAQ.
 
 A SAQ's cell count includes packets that have been granted but whose cells
-are still in the buffer.
+are still in the buffer. Both thresholds are compared with the count at the
+start of the cycle, and the commit adds the packet's cells to it.
+
+The 16-cycle gap of a SAQ is counted from the cycle in which flow control
+took its last XOFF. A resend that falls inside the gap is kept and goes out
+when the gap ends, and the first XOFF after entering link Xoff does not wait
+for the gap. The input asks flow control for one word at a time: an owed
+XON before an owed XOFF, and the lowest SAQ first.
 
 Input SAQ, from its own outputs:
 
@@ -697,7 +717,9 @@ A SAQ is released in the cycle in which all of these hold:
 - at an output, it is not in internal Xoff and no XON is owed,
 - no lookup commits a packet to it and no XOFF names it in that cycle.
 
-There are no tokens or timers. The entry is invalid from the next cycle, and
+There are no tokens or timers. When two entries of one side meet the
+conditions in one cycle, the lowest is released and the other can go in a
+later cycle. The entry is invalid from the next cycle, and
 at an input its reserve returns to the free space.
 
 Isolation queue bounds

@@ -55,10 +55,10 @@ Offset          Name              Contents
 0x050           ``ERR_CAP``       First-error capture, code and source
 0x054           ``ERR_INFO``      First-error capture, address and syndrome
 0x080 + 4 p     ``PORT_CTRL``     Soft reset and fence of port p (0 to 7)
-0x100 + 0x40 p  Port counters     Nine counters of port p, listed below
+0x100 + 0x40 p  Port counters     Nine counters and ``ISO_STATUS`` of port p, listed below
 =============== ================= ===========================================
 
-Every other offset is unmapped. That includes 0x124 to 0x13C inside each
+Every other offset is unmapped. That includes 0x128 to 0x13C inside each
 port's counter block.
 
 Identification and configuration
@@ -218,6 +218,7 @@ Offset Name             Access Counts
 0x18   ``OUT_DROPS``    RW     Packets dropped by the output queues
 0x1C   ``TX_REPLAYS``   RW     Replays started by the transmitter
 0x20   ``ERRORS``       WC     Error events of the port's five units, bits 15:0
+0x24   ``ISO_STATUS``   RO     Isolation queues in use, see below
 ====== ================ ====== =========================================================
 
 A counter counts an event in the cycle after the unit reports it. The rules
@@ -230,3 +231,18 @@ where a write meets an event are:
   cycle. A write clears it, and if events count in the same cycle the result
   is their number.
 - Errors of the allocator and the crossbar are counted in no port.
+
+Isolation status
+~~~~~~~~~~~~~~~~
+
+``ISO_STATUS`` at 0x124 + 0x40 p shows which CAM entries of port p are in use.
+Bit k of a field is set while entry k (SAQ k) is valid, from the cycle after
+its allocation to the cycle of its release. A port soft reset clears both
+fields, because it frees every entry.
+
+===== ====== ===== =============================================================
+Bits  Access Reset Field
+===== ====== ===== =============================================================
+3:0   RO     0     ``IN_SAQ``, input SAQs in use (input queues 8 to 11)
+11:8  RO     0     ``OUT_SAQ``, output SAQs in use (output queues 1 to 4)
+===== ====== ===== =============================================================

@@ -35,6 +35,7 @@
 #define PC_SW_OUT_DROPS(p)           (PC_SW_PORT_CNT_BASE(p) + 0x18u)
 #define PC_SW_TX_REPLAYS(p)          (PC_SW_PORT_CNT_BASE(p) + 0x1Cu)
 #define PC_SW_ERRORS(p)              (PC_SW_PORT_CNT_BASE(p) + 0x20u)
+#define PC_SW_ISO_STATUS(p)          (PC_SW_PORT_CNT_BASE(p) + 0x24u)
 
 /* RESET VALUES */
 #define PC_SW_ID_VALUE               0x50435357u
@@ -102,6 +103,12 @@
 
 /* ERRORS */
 #define PC_SW_ERRORS_MASK            0x0000FFFFu
+
+/* ISO_STATUS */
+#define PC_SW_ISO_STATUS_IN_SHIFT    0u
+#define PC_SW_ISO_STATUS_IN_MASK     0x0000000Fu
+#define PC_SW_ISO_STATUS_OUT_SHIFT   8u
+#define PC_SW_ISO_STATUS_OUT_MASK    0x00000F00u
 
 /* ERROR CODES */
 #define PC_SW_ERR_CW_CRC             1u

@@ -50,6 +50,9 @@ module pc_csr
   localparam int NCOUNT = 8;
   localparam int COUNT_INDEX_W = 3;
   localparam int ERRORS_INDEX = 8;
+  localparam int ISO_STATUS_INDEX = 9;
+  localparam int ISO_IN_LSB = 0;
+  localparam int ISO_OUT_LSB = 8;
 
   // IRQ BITS
   localparam int IRQ_ERR_CAPTURED = 0;
@@ -92,6 +95,8 @@ module pc_csr
   logic cap_clear_q;
 
   logic [NPORT-1:0][NCOUNT-1:0][31:0] count;
+  logic [NPORT-1:0][NSAQ-1:0] saq_in_use;
+  logic [NPORT-1:0][NSAQ-1:0] saq_out_use;
 
   // DECODE
   logic counter_page;
@@ -116,6 +121,10 @@ module pc_csr
         read_value = count[page_port][count_index[COUNT_INDEX_W-1:0]];
       end else if (count_index == 4'(ERRORS_INDEX)) begin
         read_value = 32'(ras.err_count[page_port]);
+      end else if (count_index == 4'(ISO_STATUS_INDEX)) begin
+        read_value[ISO_IN_LSB+:NSAQ] = saq_in_use[page_port];
+        read_value[ISO_OUT_LSB+:NSAQ] = saq_out_use[page_port];
+        read_only = 1'b1;
       end else begin
         mapped = 1'b0;
       end
@@ -321,6 +330,8 @@ module pc_csr
   // PORT COUNTERS
   for (genvar p = 0; p < NPORT; p++) begin : g_port
     assign link_up_now[p] = stat[p].link_up;
+    assign saq_in_use[p]  = stat[p].in_saq_valid;
+    assign saq_out_use[p] = stat[p].out_saq_valid;
 
     pc_csr_port u_count (
         .clk        (clk),

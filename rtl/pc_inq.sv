@@ -41,6 +41,15 @@ module pc_inq
   // SLOT STATE
   logic [NSAQ-1:0] saq_blocked;
   logic [NSAQ-1:0] saq_xoff;
+  logic [NPORT-1:0] output_gone;
+  logic bound_full;
+  logic lookup_busy;
+  logic bound_refused;
+  logic alloc_refused;
+  prefix_t refused_prefix;
+  logic refused_pending;
+  prefix_t refused_pending_prefix;
+  logic refused_sent;
 
   // BUFFER
   logic buf_ready;
@@ -98,7 +107,12 @@ module pc_inq
   // ACCOUNTING
   cell_cnt_t used_cells;
   pkt_cells_t xfer_freed;
+  iq_t xfer_freed_q;
   pkt_cells_t discard_freed;
+  iq_t discard_freed_q;
+  cell_cnt_t [NSAQ-1:0] granted_cells;  // granted or discarded, not yet freed
+  cell_cnt_t [NSAQ-1:0] saq_cells;
+  logic [NSAQ-1:0] saq_empty;
   cell_cnt_t [NSAQ-1:0] reserve_left;
   cell_cnt_t reserved_cells;
   cell_cnt_t avail_cells;
@@ -120,23 +134,52 @@ module pc_inq
   assign flush = !rst_n || soft_rst;
 
   // ISOLATION SLOTS
-  // Slots are not allocated or released by this build, so the CAM is written only by its clear.
   assign cam_clear = soft_rst;
-  assign saq_set_valid = 1'b0;
-  assign saq_set_index = '0;
-  assign saq_set_prefix = '0;
-  assign saq_free_valid = 1'b0;
-  assign saq_free_index = '0;
+  assign output_gone = cfg.port_rst | cfg.port_fence;
 
-  always_ff @(posedge clk) begin
-    if (flush) begin
-      saq_blocked <= '0;
-      saq_xoff <= '0;
-    end else if (saq_set_valid) begin
-      saq_blocked[saq_set_index] <= 1'b0;
-      saq_xoff[saq_set_index] <= 1'b0;
-    end
-  end
+  pc_inq_iso #(
+      .PORT(PORT)
+  ) u_iso (
+      .clk           (clk),
+      .flush         (flush),
+      .iso_en        (cfg.iso_en),
+      .xoff_cells    (cfg.xoff_cells),
+      .xon_cells     (cfg.xon_cells),
+      .refresh_cycles(cfg.refresh_cycles),
+      .credit_window (cfg.credit_window),
+      .output_gone   (output_gone),
+      .notify_valid  (notify.valid),
+      .notify_xon    (notify.xon),
+      .notify_prefix (notify.prefix),
+      .notify_sender (notify.sender),
+      .enq_valid     (enq_valid),
+      .enq_q         (enq_q),
+      .enq_cells     (enq_cells),
+      .bound_refused (bound_refused),
+      .bound_index   (lookup_index),
+      .deq_valid     (deq_valid),
+      .deq_q         (deq_q),
+      .dq_cells      (q_cells[NDQ-1:0]),
+      .saq_cells     (saq_cells),
+      .saq_empty     (saq_empty),
+      .avail_cells   (avail_cells),
+      .cam_set_valid (saq_set_valid),
+      .cam_set_index (saq_set_index),
+      .cam_set_prefix(saq_set_prefix),
+      .cam_free_valid(saq_free_valid),
+      .cam_free_index(saq_free_index),
+      .cam_valid     (saq_valid),
+      .cam_entry     (saq_prefix),
+      .cam_fault     (parity_error),
+      .blocked       (saq_blocked),
+      .xoff          (saq_xoff),
+      .xoff_req      (bufstat.xoff_req),
+      .xoff_xon      (bufstat.xoff_xon),
+      .xoff_prefix   (bufstat.xoff_prefix),
+      .xoff_ack      (bufstat.xoff_ack),
+      .alloc_refused (alloc_refused),
+      .refused_prefix(refused_prefix)
+  );
 
   pc_cam #(
       .N(NSAQ)
@@ -157,22 +200,18 @@ module pc_inq
       .parity_error(parity_error)
   );
 
-  // UPSTREAM XOFF
-  assign bufstat.xoff_req = 1'b0;
-  assign bufstat.xoff_xon = 1'b0;
-  assign bufstat.xoff_prefix = '0;
-
-  // Internal notifications and Xoff acknowledgements only matter once slots are allocated.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_notify;
-  assign unused_notify = ^{notify.valid, notify.xon, notify.prefix, notify.sender, bufstat.xoff_ack};
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign stat.in_saq_valid = saq_valid;
 
   // LOOKUP AND COMMIT
   assign lookup_q = lookup_hit ? iq_t'(IQ_SAQ_BASE + int'(lookup_index)) : iq_t'(pkt.out_port);
   assign room_cells = lookup_hit ? avail_cells + reserve_left[lookup_index] : avail_cells;
 
-  assign pkt.hdr_busy = 1'b0;
+  // A packet that would take its SAQ past the bound is refused with the busy bit, and so is
+  // every header while a CAM entry has a parity fault, because the lookup cannot be trusted.
+  assign bound_full = lookup_hit
+      && (saq_cells[lookup_index] + cell_cnt_t'(enq_cells)) > cell_cnt_t'(SAQ_BOUND_CELLS);
+  assign lookup_busy = bound_full || (parity_error != '0);
+  assign bound_refused = pkt.hdr_valid && !flush && !cfg.port_fence[PORT] && bound_full;
 
   pc_inq_rx u_rx (
       .clk           (clk),
@@ -183,8 +222,10 @@ module pc_inq
       .lookup_q      (lookup_q),
       .room_cells    (room_cells),
       .fenced        (cfg.port_fence[PORT]),
+      .busy          (lookup_busy),
       .hdr_resp_valid(pkt.hdr_resp_valid),
       .hdr_accept    (pkt.hdr_accept),
+      .hdr_busy      (pkt.hdr_busy),
       .credit_error  (credit_error),
       .data_valid    (pkt.data_valid),
       .data          (pkt.data),
@@ -331,41 +372,45 @@ module pc_inq
   pc_inq_xfer #(
       .CELL_W(CELL_W)
   ) u_xfer (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .soft_rst      (soft_rst),
-      .push_valid    (req.grant_valid),
-      .push_cell     (deq_cell),
-      .push_hdr      (buf_head_hdr[req.grant_q]),
-      .push_dest     (queue_out[req.grant_q]),
-      .discard_push  (discard_deq),
-      .discard_cell  (deq_cell),
-      .discard_len   (buf_head_hdr[discard_q].len),
-      .discard_busy  (discard_busy),
-      .rd_start      (rd_start),
-      .rd_cell       (rd_cell),
-      .rd_len        (rd_len),
-      .rd_discard    (rd_discard),
-      .rd_start_ready(rd_start_ready),
-      .rd_valid      (rd_valid),
-      .rd_ready      (rd_ready),
-      .rd_row        (rd_row),
-      .rd_wmask      (rd_wmask),
-      .rd_last       (rd_last),
-      .rd_bad        (rd_bad),
-      .rd_crc        (rd_crc),
-      .xfer_freed    (xfer_freed),
-      .discard_freed (discard_freed),
-      .beat_valid    (beat.valid),
-      .beat_ready    (beat.ready),
-      .beat_data     (beat.data),
-      .beat_wmask    (beat.wmask),
-      .beat_sop      (beat.sop),
-      .beat_eop      (beat.eop),
-      .beat_bad      (beat.bad),
-      .beat_crc      (beat.crc),
-      .beat_port     (beat.port),
-      .xfer_done     (req.xfer_done)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .soft_rst       (soft_rst),
+      .push_valid     (req.grant_valid),
+      .push_cell      (deq_cell),
+      .push_hdr       (buf_head_hdr[req.grant_q]),
+      .push_dest      (queue_out[req.grant_q]),
+      .push_q         (req.grant_q),
+      .discard_push   (discard_deq),
+      .discard_cell   (deq_cell),
+      .discard_len    (buf_head_hdr[discard_q].len),
+      .discard_q      (discard_q),
+      .discard_busy   (discard_busy),
+      .rd_start       (rd_start),
+      .rd_cell        (rd_cell),
+      .rd_len         (rd_len),
+      .rd_discard     (rd_discard),
+      .rd_start_ready (rd_start_ready),
+      .rd_valid       (rd_valid),
+      .rd_ready       (rd_ready),
+      .rd_row         (rd_row),
+      .rd_wmask       (rd_wmask),
+      .rd_last        (rd_last),
+      .rd_bad         (rd_bad),
+      .rd_crc         (rd_crc),
+      .xfer_freed     (xfer_freed),
+      .xfer_freed_q   (xfer_freed_q),
+      .discard_freed  (discard_freed),
+      .discard_freed_q(discard_freed_q),
+      .beat_valid     (beat.valid),
+      .beat_ready     (beat.ready),
+      .beat_data      (beat.data),
+      .beat_wmask     (beat.wmask),
+      .beat_sop       (beat.sop),
+      .beat_eop       (beat.eop),
+      .beat_bad       (beat.bad),
+      .beat_crc       (beat.crc),
+      .beat_port      (beat.port),
+      .xfer_done      (req.xfer_done)
   );
 
   assign beat.oq = '0;
@@ -381,12 +426,31 @@ module pc_inq
     end
   end
 
+  // SAQ CELLS
+  // A SAQ keeps the cells of its granted packets until they are freed, so its reserve covers
+  // them and they are not counted twice in the available cells.
+  always_ff @(posedge clk) begin
+    if (flush) begin
+      granted_cells <= '0;
+    end else begin
+      for (int k = 0; k < NSAQ; k++) begin
+        granted_cells[k] <= granted_cells[k]
+            + ((deq_valid && deq_q == iq_t'(IQ_SAQ_BASE + k)) ? cell_cnt_t'(cells_of(
+            buf_head_hdr[deq_q].len)) : '0) -
+            ((xfer_freed_q == iq_t'(IQ_SAQ_BASE + k)) ? cell_cnt_t'(xfer_freed) : '0) -
+            ((discard_freed_q == iq_t'(IQ_SAQ_BASE + k)) ? cell_cnt_t'(discard_freed) : '0);
+      end
+    end
+  end
+
   always_comb begin
     reserved_cells = '0;
     for (int k = 0; k < NSAQ; k++) begin
+      saq_cells[k] = q_cells[NDQ+k] + granted_cells[k];
+      saq_empty[k] = q_pkts[NDQ+k] == '0 && granted_cells[k] == '0;
       reserve_left[k] = '0;
-      if (saq_valid[k] && q_cells[NDQ+k] < cell_cnt_t'(SAQ_BOUND_CELLS)) begin
-        reserve_left[k] = cell_cnt_t'(SAQ_BOUND_CELLS) - q_cells[NDQ+k];
+      if (saq_valid[k] && saq_cells[k] < cell_cnt_t'(SAQ_BOUND_CELLS)) begin
+        reserve_left[k] = cell_cnt_t'(SAQ_BOUND_CELLS) - saq_cells[k];
       end
       reserved_cells = reserved_cells + reserve_left[k];
     end
@@ -430,17 +494,25 @@ module pc_inq
       event_next.unit = UNIT_INQ;
       event_next.addr = credit_addr;
       event_next.syndrome = credit_syndrome;
+    end else if (refused_pending) begin
+      event_next.valid = 1'b1;
+      event_next.code = ERR_ALLOC_REFUSED;
+      event_next.unit = UNIT_INQ;
+      event_next.addr = ERR_ADDR_W'(refused_pending_prefix.prefix);
+      event_next.syndrome = ERR_SYND_W'(refused_pending_prefix.len);
     end
   end
 
-  assign parity_sent = !buf_err.valid && parity_pending;
-  assign credit_sent = !buf_err.valid && !parity_pending && credit_pending;
+  assign parity_sent  = !buf_err.valid && parity_pending;
+  assign credit_sent  = !buf_err.valid && !parity_pending && credit_pending;
+  assign refused_sent = !buf_err.valid && !parity_pending && !credit_pending && refused_pending;
 
   always_ff @(posedge clk) begin
     if (flush) begin
       parity_reported <= '0;
       parity_pending <= 1'b0;
       credit_pending <= 1'b0;
+      refused_pending <= 1'b0;
       err.ev <= '0;
     end else begin
       for (int k = 0; k < NSAQ; k++) begin
@@ -455,6 +527,7 @@ module pc_inq
         parity_reported[parity_index] <= 1'b1;
       end
       credit_pending <= credit_error || (credit_pending && !credit_sent);
+      refused_pending <= alloc_refused || (refused_pending && !refused_sent);
       err.ev <= event_next;
     end
   end
@@ -465,6 +538,8 @@ module pc_inq
       credit_addr <= ERR_ADDR_W'(avail_cells);
       credit_syndrome <= ERR_SYND_W'(enq_cells);
     end
+    if (alloc_refused && (refused_sent || !refused_pending))
+      refused_pending_prefix <= refused_prefix;
   end
 
 endmodule

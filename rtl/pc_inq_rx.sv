@@ -12,8 +12,10 @@ module pc_inq_rx
     input  iq_t       lookup_q,
     input  cell_cnt_t room_cells,      // cells the chosen queue may still take
     input  logic      fenced,
+    input  logic      busy,            // refuse for an isolation queue bound or a CAM fault
     output logic      hdr_resp_valid,
     output logic      hdr_accept,
+    output logic      hdr_busy,
     output logic      credit_error,
 
     // PAYLOAD
@@ -48,19 +50,21 @@ module pc_inq_rx
   // COMMIT
   assign enq_cells = cells_of(hdr.len);
   assign fits = room_cells >= cell_cnt_t'(enq_cells);
-  assign enq_valid = hdr_valid && !flush && !fenced && fits;
+  assign enq_valid = hdr_valid && !flush && !fenced && !busy && fits;
   assign enq_q = lookup_q;
   assign enq_hdr = hdr;
-  assign credit_error = hdr_valid && !flush && !fenced && !fits;
+  assign credit_error = hdr_valid && !flush && !fenced && !busy && !fits;
 
   // The response must follow every header, reset or not, so only rst_n clears it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       hdr_resp_valid <= 1'b0;
       hdr_accept <= 1'b0;
+      hdr_busy <= 1'b0;
     end else begin
       hdr_resp_valid <= hdr_valid;
       hdr_accept <= enq_valid;
+      hdr_busy <= hdr_valid && !flush && !fenced && busy;
     end
   end
 

@@ -16,11 +16,13 @@ module pc_inq_xfer
     input logic    [CELL_W-1:0] push_cell,
     input header_t              push_hdr,
     input port_t                push_dest,
+    input iq_t                  push_q,
 
     // DISCARDS
     input  logic               discard_push,
     input  logic  [CELL_W-1:0] discard_cell,
     input  plen_t              discard_len,
+    input  iq_t                discard_q,
     output logic               discard_busy,
 
     // BUFFER READ
@@ -39,7 +41,9 @@ module pc_inq_xfer
 
     // FREED CELLS
     output pkt_cells_t xfer_freed,
+    output iq_t        xfer_freed_q,
     output pkt_cells_t discard_freed,
+    output iq_t        discard_freed_q,
 
     // CROSSBAR
     output logic                  beat_valid,
@@ -60,6 +64,7 @@ module pc_inq_xfer
   logic [CELL_W-1:0] entry_cell[DEPTH];
   header_t entry_hdr[DEPTH];
   port_t entry_dest[DEPTH];
+  iq_t entry_q[DEPTH];
   logic [PTR_W-1:0] push_ptr;
   logic [PTR_W-1:0] head_ptr;
   logic [PTR_W-1:0] start_ptr;
@@ -82,6 +87,7 @@ module pc_inq_xfer
   logic discard_pending;
   logic [CELL_W-1:0] discard_cell_q;
   plen_t discard_len_q;
+  iq_t discard_queue;
 
   function automatic logic [PTR_W-1:0] next_ptr(input logic [PTR_W-1:0] ptr);
     return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + PTR_W'(1);
@@ -93,8 +99,9 @@ module pc_inq_xfer
   always_ff @(posedge clk) begin
     if (push_valid && !flush) begin
       entry_cell[push_ptr] <= push_cell;
-      entry_hdr[push_ptr]  <= push_hdr;
+      entry_hdr[push_ptr] <= push_hdr;
       entry_dest[push_ptr] <= push_dest;
+      entry_q[push_ptr] <= push_q;
     end
   end
 
@@ -139,11 +146,13 @@ module pc_inq_xfer
     if (discard_push) begin
       discard_cell_q <= discard_cell;
       discard_len_q  <= discard_len;
+      discard_queue  <= discard_q;
     end
   end
 
   assign discard_busy = discard_pending;
   assign discard_freed = discard_taken ? cells_of(discard_len_q) : '0;
+  assign discard_freed_q = discard_queue;
 
   // BEATS
   assign header_beat = !running && (pending != '0);
@@ -152,6 +161,7 @@ module pc_inq_xfer
   assign eop_handshake = normal_handshake && running && rd_last;
   assign rd_ready = !flush && !close_pending && running && beat_ready;
   assign xfer_freed = eop_handshake ? cells_of(entry_hdr[head_ptr].len) : '0;
+  assign xfer_freed_q = entry_q[head_ptr];
 
   always_ff @(posedge clk) begin
     if (flush) begin

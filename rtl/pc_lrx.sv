@@ -336,12 +336,14 @@ module pc_lrx
   // ACK AND NAK REQUESTS
   logic ack_req;
   logic nak_req;
+  logic nak_busy;  // the NAK owed is for a refusal by the isolation queue bound
   logic [TIMER_W-1:0] nak_timer;
 
   always_ff @(posedge clk) begin
     if (srst || link.seq_restart) begin
       ack_req   <= 1'b0;
       nak_req   <= 1'b0;
+      nak_busy  <= 1'b0;
       nak_mode  <= 1'b0;
       nak_timer <= '0;
     end else begin
@@ -354,6 +356,7 @@ module pc_lrx
       end else if (owe_nak) begin
         nak_mode <= 1'b1;
         nak_req  <= 1'b1;
+        nak_busy <= refused && pkt.hdr_resp_valid && pkt.hdr_busy;
       end else if (ctl.nak_sent) begin
         nak_req <= 1'b0;
       end else if (nak_mode && !nak_req && nak_timer >= cfg.ack_timeout) begin
@@ -366,10 +369,10 @@ module pc_lrx
     end
   end
 
-  assign ctl.ack_seq = expected_seq;
-  assign ctl.ack_req = ack_req;
-  assign ctl.nak_req = nak_req;
-  assign ctl.nak_busy = 1'b0;
+  assign ctl.ack_seq  = expected_seq;
+  assign ctl.ack_req  = ack_req;
+  assign ctl.nak_req  = nak_req;
+  assign ctl.nak_busy = nak_busy;
 
   // PACKET OUTPUTS
   always_ff @(posedge clk) begin

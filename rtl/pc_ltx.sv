@@ -152,6 +152,7 @@ module pc_ltx
   lseq_t ack_in_seq;
   logic ack_valid_q;
   logic ack_nak_q;
+  logic ack_busy_q;
   logic ack_read_q;
   lseq_t ack_seq_q;
   logic write_word;
@@ -258,6 +259,7 @@ module pc_ltx
 
   always_ff @(posedge clk) begin
     ack_nak_q  <= (ctl.cw_type == CW_NAK);
+    ack_busy_q <= ctl.cw_body[BODY_BUSY_BIT];
     ack_read_q <= ack_lookup;
     ack_seq_q  <= ack_in_seq;
   end
@@ -280,12 +282,15 @@ module pc_ltx
   logic rp_send_end;
   logic rp_last;
   logic retrain_req;
+  logic rp_busy_only;  // every reason for the pending replay is a busy NAK
+  logic other_due;
 
   // The timer also runs during a replay, which can wait for credits that never come
   assign ack_timeout = on_line && !rp_pending && !rb_broken && (outstanding != '0) &&
       (ack_timer >= cfg.ack_timeout);
   assign replay_due = (nak_apply && (ack_seq_q != next_seq || tx_state != TX_IDLE)) ||
       ack_timeout || (link.resume && outstanding != '0);
+  assign other_due = ack_timeout || (link.resume && outstanding != '0) || (nak_apply && !ack_busy_q);
   assign rp_start = (rp_state == RP_OFF) && rp_pending && on_line && (tx_state == TX_IDLE) &&
       (outstanding != '0) && !ack_valid_q && !rb_broken;
 
@@ -295,6 +300,7 @@ module pc_ltx
       ack_timer <= '0;
       attempts <= '0;
       retrain_req <= 1'b0;
+      rp_busy_only <= 1'b0;
     end else begin
       if (replay_due || (rp_abort && outstanding != '0)) rp_pending <= 1'b1;
       else if (rp_start || (rp_state == RP_OFF && tx_state == TX_IDLE && outstanding == '0))
@@ -306,12 +312,18 @@ module pc_ltx
         ack_timer <= ack_timer + TIMER_W'(1);
       end
 
+      // Replays asked for only by busy NAKs wait for the isolation queue to drain and do not
+      // count towards a retrain.
+      if (other_due) rp_busy_only <= 1'b0;
+      else if (replay_due) rp_busy_only <= !rp_pending || rp_busy_only;
+
       if (progress || !on_line) attempts <= '0;
-      else if (rp_start && attempts != '1) attempts <= attempts + ATTEMPT_W'(1);
+      else if (rp_start && !rp_busy_only && attempts != '1) attempts <= attempts + ATTEMPT_W'(1);
 
       if (!on_line) retrain_req <= 1'b0;
       else if (rb_dbe_stop) retrain_req <= 1'b1;
-      else if (rp_start && cfg.retrain_limit != '0 && attempts + ATTEMPT_W'(1) >= cfg.retrain_limit)
+      else if (rp_start && !rp_busy_only && cfg.retrain_limit != '0
+          && attempts + ATTEMPT_W'(1) >= cfg.retrain_limit)
         retrain_req <= 1'b1;
     end
   end
@@ -455,6 +467,7 @@ module pc_ltx
     if (send_nak) begin
       out_type = CW_NAK;
       out_body[BODY_SEQ_LSB+:LSEQ_W] = ctl.ack_seq;
+      out_body[BODY_BUSY_BIT] = ctl.nak_busy;
     end else if (send_ack) begin
       out_type = CW_ACK;
       out_body[BODY_SEQ_LSB+:LSEQ_W] = ctl.ack_seq;

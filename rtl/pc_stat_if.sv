@@ -11,14 +11,16 @@ interface pc_stat_if;
   logic in_drop;  // packet dropped by the input queues
   logic out_drop;  // packet dropped by the output queues
   logic link_up;  // INIT exchange complete
+  logic [NSAQ-1:0] in_saq_valid;  // input isolation entries in use
+  logic [NSAQ-1:0] out_saq_valid;  // output isolation entries in use
 
   modport lrx(output rx_pkt, output rx_len, output rx_discard);
 
   modport ltx(output tx_pkt, output tx_len, output tx_replay);
 
-  modport inq(output in_drop);
+  modport inq(output in_drop, output in_saq_valid);
 
-  modport outq(output out_drop);
+  modport outq(output out_drop, output out_saq_valid);
 
   modport fc(output link_up);
 
@@ -31,6 +33,8 @@ interface pc_stat_if;
       input tx_replay,
       input in_drop,
       input out_drop,
-      input link_up
+      input link_up,
+      input in_saq_valid,
+      input out_saq_valid
   );
 endinterface

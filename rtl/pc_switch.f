@@ -31,6 +31,7 @@ rtl/pc_ltx.sv
 rtl/pc_fc.sv
 rtl/pc_inq_rx.sv
 rtl/pc_inq_xfer.sv
+rtl/pc_inq_iso.sv
 rtl/pc_inq.sv
 rtl/pc_outq_flags.sv
 rtl/pc_outq_iso.sv

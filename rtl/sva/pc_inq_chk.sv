@@ -1,4 +1,4 @@
-// Commit, grant order and crossbar beat checks for pc_inq.
+// Commit, grant order, crossbar beat and isolation entry checks for pc_inq.
 module pc_inq_chk
   import pc_pkg::*;
 (
@@ -30,7 +30,19 @@ module pc_inq_chk
     input logic beat_bad,
     input port_t beat_port,
     input cell_cnt_t used_cells,
-    input cell_cnt_t avail_cells
+    input cell_cnt_t avail_cells,
+    input logic hdr_busy,
+    input logic [NSAQ-1:0] saq_valid,
+    input prefix_t [NSAQ-1:0] saq_prefix,
+    input cell_cnt_t [NSAQ-1:0] saq_cells,
+    input logic [NSAQ-1:0] saq_empty,
+    input logic [NSAQ-1:0] saq_blocked,
+    input logic [NSAQ-1:0] saq_xoff,
+    input logic saq_set_valid,
+    input logic [SAQ_W-1:0] saq_set_index,
+    input prefix_t saq_set_prefix,
+    input logic saq_free_valid,
+    input logic [SAQ_W-1:0] saq_free_index
 );
 
   localparam int ORDER_DEPTH = XFER_PEND + 1;
@@ -172,6 +184,37 @@ module pc_inq_chk
   ) && $stable(
       beat_port
   )));
+  // ISOLATION ENTRIES
+  logic set_duplicate;
+
+  always_comb begin
+    set_duplicate = 1'b0;
+    for (int k = 0; k < NSAQ; k++) begin
+      if (saq_valid[k] && saq_prefix[k] == saq_set_prefix) set_duplicate = 1'b1;
+    end
+  end
+
+  a_busy_is_refusal :
+  assert property (@(posedge clk) disable iff (!rst_n) hdr_busy |-> hdr_resp_valid && !hdr_accept);
+  a_saq_bound :
+  assert property (@(posedge clk) disable iff (flush)
+      saq_cells[0] <= cell_cnt_t'(SAQ_BOUND_CELLS) && saq_cells[1] <= cell_cnt_t'(SAQ_BOUND_CELLS)
+      && saq_cells[2] <= cell_cnt_t'(SAQ_BOUND_CELLS) && saq_cells[3] <= cell_cnt_t'(SAQ_BOUND_CELLS));
+  a_set_free_slot :
+  assert property (@(posedge clk) disable iff (flush) saq_set_valid |-> !saq_valid[saq_set_index]);
+  a_set_unique :
+  assert property (@(posedge clk) disable iff (flush) saq_set_valid |-> !set_duplicate);
+  a_free_idle_slot :
+  assert property (@(posedge clk) disable iff (flush) saq_free_valid
+      |-> saq_valid[saq_free_index] && saq_empty[saq_free_index] && !saq_blocked[saq_free_index]
+      && !saq_xoff[saq_free_index]);
+  a_commit_keeps_entry :
+  assert property (@(posedge clk) disable iff (flush) enq_valid && enq_q >= iq_t'(IQ_SAQ_BASE)
+      |-> saq_valid[enq_q[SAQ_W-1:0]]
+      && !(saq_free_valid && saq_free_index == enq_q[SAQ_W-1:0]));
+  a_free_entry_empty :
+  assert property (@(posedge clk) disable iff (flush) (~saq_valid & ~saq_empty) == '0);
+
   // CELLS
   a_used_bound :
   assert property (@(posedge clk) disable iff (flush) used_cells <= cell_cnt_t'(IN_CELLS));
@@ -210,5 +253,17 @@ bind pc_inq pc_inq_chk u_pc_inq_chk (
     .beat_bad      (beat.bad),
     .beat_port     (beat.port),
     .used_cells    (used_cells),
-    .avail_cells   (avail_cells)
+    .avail_cells   (avail_cells),
+    .hdr_busy      (pkt.hdr_busy),
+    .saq_valid     (saq_valid),
+    .saq_prefix    (saq_prefix),
+    .saq_cells     (saq_cells),
+    .saq_empty     (saq_empty),
+    .saq_blocked   (saq_blocked),
+    .saq_xoff      (saq_xoff),
+    .saq_set_valid (saq_set_valid),
+    .saq_set_index (saq_set_index),
+    .saq_set_prefix(saq_set_prefix),
+    .saq_free_valid(saq_free_valid),
+    .saq_free_index(saq_free_index)
 );

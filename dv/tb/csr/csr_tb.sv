@@ -96,6 +96,8 @@ module csr_tb;
   logic [NPORT-1:0] tx_replay_drive = '0;
   logic [NPORT-1:0] in_drop_drive = '0;
   logic [NPORT-1:0] out_drop_drive = '0;
+  logic [NPORT-1:0][NSAQ-1:0] in_saq_drive = '0;
+  logic [NPORT-1:0][NSAQ-1:0] out_saq_drive = '0;
   plen_t rx_len_drive[NPORT];
   plen_t tx_len_drive[NPORT];
 
@@ -118,6 +120,8 @@ module csr_tb;
     assign stat[p].in_drop = in_drop_drive[p];
     assign stat[p].out_drop = out_drop_drive[p];
     assign stat[p].link_up = link_drive[p];
+    assign stat[p].in_saq_valid = in_saq_drive[p];
+    assign stat[p].out_saq_valid = out_saq_drive[p];
   end
 
   pc_ras #(
@@ -195,7 +199,10 @@ module csr_tb;
   function automatic int m_kind(logic [11:0] addr);
     logic [11:0] a;
     a = {addr[11:2], 2'b00};
-    if (a >= 12'h100 && a < 12'h300) return ((a & 12'h03F) <= 12'h020) ? 2 : 0;
+    if (a >= 12'h100 && a < 12'h300) begin
+      if ((a & 12'h03F) == 12'h024) return 1;
+      return ((a & 12'h03F) <= 12'h020) ? 2 : 0;
+    end
     if (a >= 12'h080 && a < 12'h0A0) return 2;
     if (rw_index(a) >= 0) return 2;
     if (a == A_IRQ_STATUS || a == A_ERR_CAP) return 2;
@@ -212,6 +219,7 @@ module csr_tb;
     if (a >= 12'h100) begin
       p = (a - 12'h100) / 12'h40;
       index = (a & 12'h03F) / 4;
+      if (index == 9) return {20'b0, out_saq_drive[p], 4'b0, in_saq_drive[p]};
       return (index < NCOUNT) ? m_count[p][index] : 32'(m_errors[p]);
     end
     if (a >= 12'h080) begin
@@ -578,14 +586,14 @@ module csr_tb;
         12'h07C,
         12'h0A0,
         12'h0FC,
-        12'h124,
+        12'h128,
         12'h13C,
-        12'h2E4,
+        12'h2E8,
         12'h300,
         12'h800,
         12'hFFC
     };
-    logic [11:0] read_only[] = '{A_ID, A_VERSION, A_LINK_STATUS, A_ERR_INFO};
+    logic [11:0] read_only[] = '{A_ID, A_VERSION, A_LINK_STATUS, A_ERR_INFO, 12'h124, 12'h2E4};
     foreach (unmapped[i]) begin
       apb(1'b0, unmapped[i], '0, 4'h0, rdata, error);
       check(error && rdata == 0, $sformatf("unmapped read 0x%03h", unmapped[i]));
@@ -867,6 +875,22 @@ module csr_tb;
     check(rdata == 32'h55, "soft reset keeps the counters");
   endtask
 
+  task automatic test_iso_status();
+    for (int round = 0; round < 8; round++) begin
+      for (int p = 0; p < NPORT; p++) begin
+        in_saq_drive[p]  = NSAQ'($urandom());
+        out_saq_drive[p] = NSAQ'($urandom());
+      end
+      for (int p = 0; p < NPORT; p++) begin
+        logic [11:0] a;
+        a = 12'h124 + 12'(p * 'h40);
+        read_reg(a, rdata);
+        check(rdata == {20'b0, out_saq_drive[p], 4'b0, in_saq_drive[p]}, $sformatf(
+              "ISO_STATUS port %0d reads %h", p, rdata));
+      end
+    end
+  endtask
+
   task automatic test_random(int transfers);
     logic [11:0] addr;
     for (int n = 0; n < transfers; n++) begin
@@ -923,6 +947,7 @@ module csr_tb;
     test_capture();
     test_interrupts();
     test_port_reset();
+    test_iso_status();
     test_random(3000);
 
     // reset in mid-traffic, then an access in the first cycle after it

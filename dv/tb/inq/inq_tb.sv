@@ -3,11 +3,14 @@ module inq_tb;
   import pc_pkg::*;
 
   localparam int PORT = 3;
-  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int WATCHDOG_CYCLES = 1000000;
   localparam int DRAIN_CYCLES = 20000;
 
   typedef struct {
     header_t hdr;
+    route_t route_in;
+    port_t out;
+    int flow_seq;
     iq_t queue;
     int cells;
     int sent_words;  // words the link delivered, fewer than hdr.len when aborted
@@ -85,11 +88,83 @@ module inq_tb;
   bit grant_enable = 1;
   int long_percent = 30;
 
-  // CAM FAULT AND SAQ KNOBS
-  bit saq_forced = 0;
-  prefix_t forced_prefix[NSAQ];
-  logic [NSAQ-1:0] forced_valid;
-  logic [NSAQ-1:0] forced_parity;
+  // ISOLATION KNOBS
+  bit iso_traffic = 0;  // routes drawn from a few hot flows
+  bit iso_checks = 0;  // avail_cells compared exactly with the model
+  int notify_percent = 0;
+  int ack_percent = 70;
+  bit order_fault_expected = 0;
+  bit draining = 0;
+  logic cfg_iso_en = 1'b0;  // applied at the start of the next cycle, like the register block
+  cell_cnt_t cfg_xoff_cells = cell_cnt_t'(DEF_XOFF_CELLS);
+  cell_cnt_t cfg_xon_cells = cell_cnt_t'(DEF_XON_CELLS);
+  logic [15:0] cfg_refresh_cycles = 16'(DEF_REFRESH_CYCLES);
+  bit grant_prefer_high = 0;
+  logic [NIQ-1:0] grant_mask = '1;
+  bit quiet = 0;  // a deliberately broken rule runs, mismatches are counted only
+  int quiet_mismatches = 0;
+  bit notify_pending = 0;
+  prefix_t notify_next_prefix;
+  bit notify_next_xon;
+  port_t notify_next_sender;
+  int reorders = 0;
+  bit parity_fault = 0;
+  bit parity_want = 0;  // the fault is forced at the start of a cycle, so the model sees it too
+  int parity_entry = 0;
+  logic [NSAQ-1:0] parity_forced;  // a force may not name an automatic variable
+  int flow_count[longint];
+  int flow_granted[longint];
+
+  // ISOLATION MODEL
+  bit m_valid[NSAQ];
+  prefix_t m_prefix[NSAQ];
+  bit m_blocked[NSAQ];
+  int m_parent[NSAQ];
+  int m_tag[NSAQ];
+  bit m_xoff[NSAQ];
+  bit m_link_xoff[NSAQ];
+  bit m_xoff_owed[NSAQ];
+  bit m_xon_owed[NSAQ];
+  int m_gap[NSAQ];
+  int m_enq[NIQ];
+  int m_deq[NIQ];
+  bit m_detect[NPORT];
+  int m_refresh = 0;
+  prefix_t refusals[$];
+  bit refused_now;  // a refusal in the last cycle, lost if a port reset follows at once
+  bit last_word_xoff[longint];  // per prefix, the last word sent upstream was XOFF
+
+  // Start of cycle
+  int s_qcells[NIQ];
+  int s_qpkts[NIQ];
+  int s_saq_cells[NSAQ];
+  int s_avail;
+  int max_saq_cells = 0;
+
+  // Events of this cycle
+  bit e_commit;
+  iq_t e_commit_q;
+  int e_commit_cells;
+  bit e_bound;
+  int e_bound_k;
+  bit e_deq;
+  iq_t e_deq_q;
+  bit e_notify;
+  bit e_notify_xon;
+  prefix_t e_notify_prefix;
+  port_t e_notify_sender;
+  bit e_ack;
+  bit e_ack_xon;
+  int e_ack_k;
+
+  // Counts for the report
+  int allocations = 0;
+  int releases = 0;
+  int refused_allocs = 0;
+  int xoff_words = 0;
+  int xon_words = 0;
+  int busy_refusals = 0;
+  int seen_refusals = 0;
 
   // RECEIVE DRIVER STATE
   typedef enum {
@@ -108,6 +183,11 @@ module inq_tb;
   bit want_rst = 0;
   logic [NPORT-1:0] want_fence = '0;
   int force_header_len = 32;
+  bit force_route_valid = 0;
+  route_t force_route;
+  bit force_bad = 0;
+  logic [NPORT-1:0] want_other_rst = '0;
+  bit rx_expect_busy;
 
   task automatic fail(input string what);
     failed++;
@@ -116,6 +196,7 @@ module inq_tb;
 
   task automatic check(input bit ok, input string what);
     if (ok) passed++;
+    else if (quiet) quiet_mismatches++;
     else fail(what);
   endtask
 
@@ -127,48 +208,52 @@ module inq_tb;
     return {$urandom(), $urandom()};
   endfunction
 
-  // Longest matching forced entry, or the detection queue of turn 0.
+  // Longest matching model entry, or the detection queue of turn 0.
   function automatic iq_t expected_queue(input route_t route);
     int best;
     int best_len;
     best = -1;
     best_len = 0;
-    if (saq_forced) begin
-      for (int k = 0; k < NSAQ; k++) begin
-        if (forced_valid[k] && prefix_match(
-                route, forced_prefix[k]
-            ) && int'(forced_prefix[k].len) > best_len) begin
-          best = k;
-          best_len = int'(forced_prefix[k].len);
-        end
+    for (int k = 0; k < NSAQ; k++) begin
+      if (m_valid[k] && prefix_match(route, m_prefix[k]) && int'(m_prefix[k].len) > best_len) begin
+        best = k;
+        best_len = int'(m_prefix[k].len);
       end
     end
     if (best >= 0) return iq_t'(IQ_SAQ_BASE + best);
     return iq_t'(route[TURN_W-1:0]);
   endfunction
 
-  function automatic port_t expected_out(input iq_t queue);
-    if (queue < iq_t'(NDQ)) return port_t'(queue);
-    return forced_prefix[queue-iq_t'(NDQ)].prefix[TURN_W-1:0];
-  endfunction
+  localparam port_t HOT_OUT[2] = '{3'd1, 3'd5};
+  localparam port_t HOT_TURN1[3] = '{3'd2, 3'd4, 3'd6};
 
   function automatic route_t random_route();
     route_t route;
     route = route_t'({$urandom(), $urandom()});
-    if (saq_forced && ($urandom_range(0, 99) < 60)) begin
-      int k;
-      k = $urandom_range(0, NSAQ - 1);
-      if (forced_valid[k]) begin
-        route = (route & ~prefix_mask(forced_prefix[k].len)) | forced_prefix[k].prefix;
-      end
+    if (iso_traffic && ($urandom_range(0, 99) < 85)) begin
+      route = '0;
+      route[2:0] = HOT_OUT[$urandom_range(0, 1)];
+      route[5:3] = HOT_TURN1[$urandom_range(0, 2)];
+      route[6] = 1'($urandom_range(0, 1));
     end
     return route;
+  endfunction
+
+  function automatic prefix_t make_prefix(input int len, input route_t route);
+    prefix_t p;
+    p.len = turns_t'(len);
+    p.prefix = route & prefix_mask(turns_t'(len));
+    return p;
   endfunction
 
   function automatic packet_t new_packet(input int len);
     packet_t p;
     route_t  route_in;
-    route_in = random_route();
+    route_in = force_route_valid ? force_route : random_route();
+    p.route_in = route_in;
+    p.out = route_in[TURN_W-1:0];
+    p.flow_seq = flow_count.exists(longint'(route_in)) ? flow_count[longint'(route_in)] : 0;
+    flow_count[longint'(route_in)] = p.flow_seq + 1;
     p.hdr.crc = 16'($urandom());
     p.hdr.fseq = 12'($urandom());
     p.hdr.len = plen_t'(len);
@@ -176,7 +261,7 @@ module inq_tb;
     p.queue = expected_queue(route_in);
     p.cells = cells_for(len);
     p.crc = $urandom();
-    p.bad = ($urandom_range(0, 99) < bad_percent);
+    p.bad = force_bad || ($urandom_range(0, 99) < bad_percent);
     p.sent_words = len;
     for (int w = 0; w < MAX_PLEN; w++) p.words[w] = random_word();
     pkt.route_in = route_in;
@@ -207,6 +292,7 @@ module inq_tb;
     cfg.retrain_limit = 4'(DEF_RETRAIN_LIMIT);
     cfg.port_rst = '0;
     cfg.port_fence = '0;
+    cfg.iso_en = 1'b0;
     notify.valid = 1'b0;
     notify.xon = 1'b0;
     notify.prefix = '0;
@@ -241,30 +327,57 @@ module inq_tb;
             ) < load_percent && int'(bufstat.avail_cells) >= cells_for(
                 len
             ))) begin
+          int room;
+          int k;
           rx_packet = new_packet(len);
           pkt.hdr_valid = 1'b1;
           pkt.hdr = rx_packet.hdr;
-          rx_expect_accept = !cfg.port_rst[PORT] && !cfg.port_fence[PORT]
-              && int'(bufstat.avail_cells) >= rx_packet.cells;
+          k = int'(rx_packet.queue) - IQ_SAQ_BASE;
+          room = int'(bufstat.avail_cells);
+          if (k >= 0 && s_saq_cells[k] < SAQ_BOUND_CELLS) room += SAQ_BOUND_CELLS - s_saq_cells[k];
+          rx_expect_busy = !cfg.port_rst[PORT] && !cfg.port_fence[PORT]
+              && ((parity_fault && m_valid[parity_entry])
+              || (k >= 0 && s_saq_cells[k] + rx_packet.cells > SAQ_BOUND_CELLS));
+          rx_expect_accept = !cfg.port_rst[PORT] && !cfg.port_fence[PORT] && !rx_expect_busy
+              && room >= rx_packet.cells;
+          if (!cfg.port_rst[PORT] && !cfg.port_fence[PORT] && k >= 0
+              && s_saq_cells[k] + rx_packet.cells > SAQ_BOUND_CELLS) begin
+            e_bound   = 1;
+            e_bound_k = k;
+          end
           if (rx_expect_accept) begin
             queues[rx_packet.queue].push_back(rx_packet);
             model_used += rx_packet.cells;
             writing_active = 1;
-          end else if (!cfg.port_rst[PORT] && !cfg.port_fence[PORT]) begin
+            e_commit = 1;
+            e_commit_q = rx_packet.queue;
+            e_commit_cells = rx_packet.cells;
+          end else if (!cfg.port_rst[PORT] && !cfg.port_fence[PORT] && !rx_expect_busy) begin
             expected_credit_errors++;
           end
           rx_abort_after = ($urandom_range(0, 99) < abort_percent) ? $urandom_range(0, len - 1) :
               len;
           rx_words_sent = 0;
           force_header = 0;
+          force_route_valid = 0;
+          force_bad = 0;
           rx_state = RX_RESP;
         end
       end
       RX_RESP: begin
         check(pkt.hdr_resp_valid === 1'b1, "response one cycle after the header");
         check(pkt.hdr_accept === rx_expect_accept, $sformatf(
-              "accept %0b expected %0b (avail rule)", pkt.hdr_accept, rx_expect_accept));
+              "accept %0b expected %0b (avail and bound rules), route %h len %0d queue %0d",
+              pkt.hdr_accept,
+              rx_expect_accept,
+              rx_packet.route_in,
+              rx_packet.hdr.len,
+              rx_packet.queue
+              ));
+        check(pkt.hdr_busy === rx_expect_busy, $sformatf(
+              "busy %0b expected %0b", pkt.hdr_busy, rx_expect_busy));
         if (pkt.hdr_accept === 1'b1) accepted++;
+        if (pkt.hdr_busy === 1'b1) busy_refusals++;
         rx_state = (pkt.hdr_accept === 1'b1) ? RX_WORDS : RX_IDLE;
         rx_gap   = $urandom_range(0, 3);
         if (rx_state == RX_WORDS) drive_words();
@@ -320,15 +433,36 @@ module inq_tb;
     if (!grant_enable || (grants - dones) >= XFER_PEND || cfg.port_rst[PORT]) return;
     if ($urandom_range(0, 99) >= grant_percent) return;
     for (int q = 0; q < NIQ; q++) begin
-      if (req.head_valid[q] && req.head_eligible[q]) choices.push_back(iq_t'(q));
+      if (req.head_valid[q] && req.head_eligible[q] && grant_mask[q]) choices.push_back(iq_t'(q));
     end
     if (choices.size() == 0) return;
-    req.grant_q = choices[$urandom_range(0, choices.size()-1)];
+    req.grant_q = grant_prefer_high ? choices[choices.size()-1] :
+        choices[$urandom_range(0, choices.size()-1)];
     req.grant_valid = 1'b1;
     grants++;
     if (queues[req.grant_q].size() == 0) begin
       fail($sformatf("granted queue %0d is empty in the model", req.grant_q));
       return;
+    end
+    e_deq   = 1;
+    e_deq_q = req.grant_q;
+    begin
+      packet_t p;
+      longint  flow;
+      p = queues[req.grant_q][0];
+      flow = longint'(p.route_in);
+      if (flow_granted.exists(flow) && flow_granted[flow] >= p.flow_seq) begin
+        reorders++;
+        if (!order_fault_expected) begin
+          fail($sformatf(
+               "flow %h packet %0d granted after packet %0d",
+               p.route_in,
+               p.flow_seq,
+               flow_granted[flow]
+               ));
+        end
+      end
+      flow_granted[flow] = p.flow_seq;
     end
     transfers.push_back(queues[req.grant_q].pop_front());
   endtask
@@ -342,8 +476,8 @@ module inq_tb;
         end else begin
           check(
               req.head_route[q] === queues[q][0].hdr.route && req.head_len[q] === queues[q][0].hdr.len
-                && req.head_out[q] === expected_out(
-              iq_t'(q)), $sformatf(
+                && req.head_out[q] === queues[q][0].out,
+              $sformatf(
               "queue %0d head route %h len %0d out %0d, expected %h %0d %0d",
               q,
               req.head_route[q],
@@ -351,14 +485,22 @@ module inq_tb;
               req.head_out[q],
               queues[q][0].hdr.route,
               queues[q][0].hdr.len,
-              expected_out(
-                  iq_t'(q)
-              )
+              queues[q][0].out
               ));
           check(cfg.port_fence[req.head_out[q]] === 1'b0, "head shown for a fenced output");
         end
       end
-      if (q < NDQ) check(req.head_eligible[q] === 1'b1, "detection queue always eligible");
+      if (q < NDQ) begin
+        check(req.head_eligible[q] === 1'b1, "detection queue always eligible");
+      end else if (!cfg.port_rst[PORT]) begin
+        check(req.head_eligible[q] === !(m_blocked[q-NDQ] || m_xoff[q-NDQ]), $sformatf(
+              "SAQ %0d eligible %b, model blocked %b xoff %b",
+              q - NDQ,
+              req.head_eligible[q],
+              m_blocked[q-NDQ],
+              m_xoff[q-NDQ]
+              ));
+      end
     end
   endtask
 
@@ -392,7 +534,7 @@ module inq_tb;
       fail("beat with no granted packet");
       return;
     end
-    check(beat.port === expected_out(transfers[0].queue), "beat port is the destination output");
+    check(beat.port === transfers[0].out, "beat port is the destination output");
     if (!in_packet) begin
       check(
           beat.sop === 1'b1 && beat.wmask === 2'b00 && beat.eop === 1'b0
@@ -463,7 +605,7 @@ module inq_tb;
       int dropped;
       dropped = -1;
       for (int q = 0; q < NIQ; q++) begin
-        if (dropped < 0 && queues[q].size() > 0 && cfg.port_fence[expected_out(iq_t'(q))]) begin
+        if (dropped < 0 && queues[q].size() > 0 && cfg.port_fence[queues[q][0].out]) begin
           dropped = q;
         end
       end
@@ -472,6 +614,7 @@ module inq_tb;
       end else begin
         model_used -= queues[dropped][0].cells;
         void'(queues[dropped].pop_front());
+        m_deq[dropped]++;
         drops++;
       end
     end
@@ -479,65 +622,479 @@ module inq_tb;
       if (trace) $display("[%0d] error event %s", cycle, err.ev.code.name());
       if (err.ev.code == ERR_CREDIT && err.ev.unit == UNIT_INQ) seen_credit_errors++;
       else if (err.ev.code == ERR_CAM_PARITY && err.ev.unit == UNIT_INQ) seen_parity_errors++;
-      else fail($sformatf("unexpected error event code %0d unit %0d", err.ev.code, err.ev.unit));
+      else if (err.ev.code == ERR_ALLOC_REFUSED && err.ev.unit == UNIT_INQ) begin
+        seen_refusals++;
+        if (refusals.size() == 0) begin
+          fail("ALLOC_REFUSED with no refusal in the model");
+        end else begin
+          prefix_t r;
+          r = refusals.pop_front();
+          check(err.ev.addr === ERR_ADDR_W'(r.prefix) && err.ev.syndrome === ERR_SYND_W'(r.len),
+                $sformatf(
+                "refused prefix %h/%0d expected %h/%0d",
+                err.ev.addr,
+                err.ev.syndrome,
+                ERR_ADDR_W'(r.prefix),
+                r.len
+                ));
+        end
+      end else
+        fail($sformatf("unexpected error event code %0d unit %0d", err.ev.code, err.ev.unit));
     end
-    check(bufstat.xoff_req === 1'b0, "no upstream Xoff without isolation");
+  endtask
+
+  // ISOLATION MODEL
+  task automatic model_reset();
+    for (int k = 0; k < NSAQ; k++) begin
+      m_valid[k] = 0;
+      m_blocked[k] = 0;
+      m_xoff[k] = 0;
+      m_link_xoff[k] = 0;
+      m_xoff_owed[k] = 0;
+      m_xon_owed[k] = 0;
+      m_gap[k] = CTRL_MIN_GAP;
+    end
+    for (int q = 0; q < NIQ; q++) begin
+      m_enq[q] = 0;
+      m_deq[q] = 0;
+    end
+    for (int o = 0; o < NPORT; o++) m_detect[o] = 0;
+    m_refresh = 0;
+    last_word_xoff.delete();
+  endtask
+
+  function automatic int sum_cells(input packet_t list[$], input iq_t queue, input bit all);
+    int n;
+    n = 0;
+    foreach (list[i]) if (all || list[i].queue == queue) n += list[i].cells;
+    return n;
+  endfunction
+
+  task automatic snapshot();
+    int reserved;
+    for (int q = 0; q < NIQ; q++) begin
+      s_qcells[q] = sum_cells(queues[q], iq_t'(q), 1);
+      s_qpkts[q]  = queues[q].size();
+    end
+    reserved = 0;
+    for (int k = 0; k < NSAQ; k++) begin
+      s_saq_cells[k] = s_qcells[IQ_SAQ_BASE+k] + sum_cells(transfers, iq_t'(IQ_SAQ_BASE + k), 0);
+      if (m_valid[k] && s_saq_cells[k] < SAQ_BOUND_CELLS)
+        reserved += SAQ_BOUND_CELLS - s_saq_cells[k];
+      if (s_saq_cells[k] > max_saq_cells) max_saq_cells = s_saq_cells[k];
+      check(s_saq_cells[k] <= SAQ_BOUND_CELLS, $sformatf(
+            "SAQ %0d holds %0d cells", k, s_saq_cells[k]));
+    end
+    s_avail = IN_CELLS - model_used - reserved;
+    if (s_avail < 0) s_avail = 0;
+    e_commit = 0;
+    e_bound = 0;
+    e_deq = 0;
+    e_notify = 0;
+    e_ack = 0;
+  endtask
+
+  function automatic bit detect_exact(input int o);
+    for (int k = 0; k < NSAQ; k++) begin
+      if (m_valid[k] && m_prefix[k].len == turns_t'(1) && m_prefix[k].prefix[TURN_W-1:0] == port_t'(o))
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // Upstream word owed at the start of the cycle: XON first, then XOFF past its gap, lowest first.
+  function automatic bit owed_word(output bit xon, output int index);
+    xon   = 0;
+    index = 0;
+    for (int k = 0; k < NSAQ; k++) begin
+      if (m_xon_owed[k]) begin
+        xon   = 1;
+        index = k;
+        return 1;
+      end
+    end
+    for (int k = 0; k < NSAQ; k++) begin
+      if (m_xoff_owed[k] && m_gap[k] >= CTRL_MIN_GAP) begin
+        index = k;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Plays flow control taking the XOFF and XON requests.
+  task automatic drive_ack();
+    bit xon;
+    int index;
+    bit owed;
+    bufstat.xoff_ack = 1'b0;
+    owed = owed_word(xon, index);
+    check(bufstat.xoff_req === owed, $sformatf("xoff_req %b, model owes %b", bufstat.xoff_req, owed
+          ));
+    if (owed) begin
+      check(bufstat.xoff_xon === xon && bufstat.xoff_prefix === m_prefix[index], $sformatf(
+            "upstream word xon %b prefix %h/%0d, expected xon %b for SAQ %0d %h/%0d",
+            bufstat.xoff_xon,
+            bufstat.xoff_prefix.prefix,
+            bufstat.xoff_prefix.len,
+            xon,
+            index,
+            m_prefix[index].prefix,
+            m_prefix[index].len
+            ));
+    end
+    if (bufstat.xoff_req === 1'b1 && $urandom_range(0, 99) < ack_percent) begin
+      bufstat.xoff_ack = 1'b1;
+      if (owed) begin
+        e_ack = 1;
+        e_ack_xon = xon;
+        e_ack_k = index;
+        if (xon) xon_words++;
+        else xoff_words++;
+        last_word_xoff[longint'(m_prefix[index])] = !xon;
+      end
+    end
+  endtask
+
+  // Plays the notification bus with internal XOFF and XON events.
+  task automatic drive_notify();
+    notify.valid = 1'b0;
+    if (notify_pending) begin
+      notify_event(notify_next_prefix, notify_next_xon, notify_next_sender);
+      notify_pending = 0;
+      return;
+    end
+    if (draining) begin
+      for (int k = 0; k < NSAQ; k++) begin
+        if (m_valid[k] && m_xoff[k]) begin
+          notify_event(m_prefix[k], 1, port_t'($urandom_range(0, NPORT - 1)));
+          return;
+        end
+      end
+      return;
+    end
+    if ($urandom_range(0, 99) >= notify_percent) return;
+    notify_event(random_notify_prefix(), $urandom_range(0, 99) < 45, ($urandom_range(0, 99
+                 ) < 70) ? port_t'(PORT) : port_t'($urandom_range(0, NPORT - 1)));
+  endtask
+
+  function automatic prefix_t random_notify_prefix();
+    int choice;
+    route_t route;
+    choice = $urandom_range(0, 99);
+    if (choice < 40) begin
+      for (int k = 0; k < NSAQ; k++) begin
+        int j;
+        j = (k + $urandom_range(0, NSAQ - 1)) % NSAQ;
+        if (m_valid[j] && m_prefix[j].len > 1) return m_prefix[j];
+      end
+    end
+    route = random_route();
+    if (choice >= 97) return make_prefix(0, route);
+    return make_prefix($urandom_range(2, 3), route);
+  endfunction
+
+  task automatic notify_event(input prefix_t prefix, input bit xon, input port_t sender);
+    notify.valid = 1'b1;
+    notify.xon = xon;
+    notify.prefix = prefix;
+    notify.sender = sender;
+    e_notify = 1;
+    e_notify_xon = xon;
+    e_notify_prefix = prefix;
+    e_notify_sender = sender;
+  endtask
+
+  // Compares what the port shows of the isolation state at the start of the cycle.
+  task automatic check_iso();
+    logic [NSAQ-1:0] valid;
+    for (int k = 0; k < NSAQ; k++) valid[k] = m_valid[k];
+    check(stat.in_saq_valid === valid, $sformatf(
+          "SAQs in use %b, model %b", stat.in_saq_valid, valid));
+    if (iso_checks) begin
+      check(int'(bufstat.avail_cells) == s_avail, $sformatf(
+            "avail %0d, model %0d", bufstat.avail_cells, s_avail));
+    end
+  endtask
+
+  // Applies one cycle of allocation, marker, Xoff and release rules to the model.
+  task automatic model_update();
+    bit notify_ok;
+    prefix_t masked;
+    bit exact[NSAQ];
+    bit hit;
+    bit notify_alloc;
+    bit detect_raise;
+    int detect_port;
+    bit want;
+    bit from_notify;
+    prefix_t alloc_prefix;
+    int slot;
+    bit allocate;
+    int parent;
+    int parent_len;
+    bit parent_commit;
+    bit parent_idle;
+    bit commit_hit[NSAQ];
+    int released;
+    bit unblock[NSAQ];
+    bit tick;
+    logic [NPORT-1:0] gone;
+
+    gone = cfg.port_rst | cfg.port_fence;
+    notify_ok = e_notify && e_notify_prefix.len != 0 && e_notify_prefix.len <= turns_t'(NTURN);
+    masked = make_prefix(int'(e_notify_prefix.len), e_notify_prefix.prefix);
+    hit = 0;
+    for (int k = 0; k < NSAQ; k++) begin
+      exact[k] = notify_ok && m_valid[k] && m_prefix[k] == masked;
+      hit |= exact[k];
+      commit_hit[k] = e_commit && e_commit_q == iq_t'(IQ_SAQ_BASE + k);
+    end
+    notify_alloc = notify_ok && !e_notify_xon && !hit && e_notify_sender == port_t'(PORT) && cfg.iso_en;
+
+    // detection
+    detect_raise = e_commit && e_commit_q < iq_t'(NDQ) && cfg.iso_en
+        && s_qcells[e_commit_q] + e_commit_cells >= int'(cfg.xoff_cells)
+        && !detect_exact(int'(e_commit_q));
+    detect_port = -1;
+    for (int o = NPORT - 1; o >= 0; o--) if (m_detect[o]) detect_port = o;
+
+    // allocation
+    want = 0;
+    from_notify = 0;
+    if (notify_alloc) begin
+      want = 1;
+      from_notify = 1;
+      alloc_prefix = masked;
+    end else if (detect_port >= 0) begin
+      alloc_prefix = make_prefix(1, route_t'(detect_port));
+      want = cfg.iso_en && !detect_exact(detect_port);
+    end
+    slot = -1;
+    for (int k = NSAQ - 1; k >= 0; k--) if (!m_valid[k]) slot = k;
+    allocate = want && slot >= 0 && s_avail >= SAQ_BOUND_CELLS + int'(cfg.credit_window);
+    refused_now = 0;
+    if (want && !allocate) begin
+      refusals.push_back(alloc_prefix);
+      refused_allocs++;
+      refused_now = 1;
+    end
+
+    // marker parent
+    parent = 0;
+    parent_len = 0;
+    if (want) begin
+      parent = int'(alloc_prefix.prefix[TURN_W-1:0]);
+      for (int k = 0; k < NSAQ; k++) begin
+        if (m_valid[k] && m_prefix[k].len < alloc_prefix.len && prefix_match(
+                alloc_prefix.prefix, m_prefix[k]
+            ) && int'(m_prefix[k].len) > parent_len) begin
+          parent = IQ_SAQ_BASE + k;
+          parent_len = int'(m_prefix[k].len);
+        end
+      end
+    end
+    parent_commit = e_commit && e_commit_q == iq_t'(parent);
+    parent_idle = m_enq[parent] == m_deq[parent] && !parent_commit
+        && !(parent >= IQ_SAQ_BASE && m_blocked[parent-IQ_SAQ_BASE]);
+
+    // release
+    released = -1;
+    for (int k = NSAQ - 1; k >= 0; k--) begin
+      if (m_valid[k] && s_qpkts[IQ_SAQ_BASE+k] == 0 && s_saq_cells[k] == 0 && !commit_hit[k]
+          && !m_blocked[k] && !m_xoff[k] && !m_link_xoff[k] && !m_xon_owed[k] && !m_xoff_owed[k]
+          && !(exact[k] && !e_notify_xon)) begin
+        released = k;
+      end
+    end
+
+    // markers
+    for (int k = 0; k < NSAQ; k++) begin
+      unblock[k] = m_blocked[k] && m_deq[m_parent[k]] >= m_tag[k]
+          && !(m_parent[k] >= IQ_SAQ_BASE && m_blocked[m_parent[k]-IQ_SAQ_BASE]);
+    end
+
+    // internal Xoff flags
+    for (int k = 0; k < NSAQ; k++) begin
+      if (allocate && slot == k) m_xoff[k] = from_notify;
+      else if (m_valid[k] && (gone[m_prefix[k].prefix[TURN_W-1:0]] || (parity_fault
+          && k == parity_entry)))
+        m_xoff[k] = 0;
+      else if (exact[k]) m_xoff[k] = !e_notify_xon;
+    end
+
+    // link Xoff
+    tick = cfg.refresh_cycles != 0 && m_refresh >= int'(cfg.refresh_cycles) - 1;
+    for (int k = 0; k < NSAQ; k++) begin
+      bit enter;
+      bit leave;
+      bit resend;
+      bit gap_open;
+      enter = commit_hit[k] && !m_link_xoff[k]
+          && s_saq_cells[k] + e_commit_cells >= int'(cfg.xoff_cells);
+      leave = m_link_xoff[k] && !commit_hit[k] && s_saq_cells[k] <= int'(cfg.xon_cells);
+      resend = m_link_xoff[k] && !leave && (tick || commit_hit[k] || (e_bound && e_bound_k == k));
+      gap_open = m_gap[k] >= CTRL_MIN_GAP;
+      if (e_ack && e_ack_k == k) begin
+        if (e_ack_xon) m_xon_owed[k] = 0;
+        else m_xoff_owed[k] = 0;
+      end
+      if (enter) begin
+        m_link_xoff[k] = 1;
+        m_xoff_owed[k] = 1;
+        m_xon_owed[k] = 0;
+        m_gap[k] = CTRL_MIN_GAP;
+      end else if (leave) begin
+        m_link_xoff[k] = 0;
+        m_xoff_owed[k] = 0;
+        m_xon_owed[k]  = 1;
+      end else begin
+        if (resend) m_xoff_owed[k] = 1;
+        if (e_ack && !e_ack_xon && e_ack_k == k) m_gap[k] = 0;
+        else if (!gap_open) m_gap[k]++;
+      end
+    end
+    m_refresh = tick ? 0 : m_refresh + 1;
+
+    // blocking
+    for (int k = 0; k < NSAQ; k++) begin
+      if (allocate && slot == k) begin
+        m_blocked[k] = !parent_idle;
+        m_parent[k] = parent;
+        m_tag[k] = m_enq[parent] + int'(parent_commit);
+      end else if (unblock[k]) begin
+        m_blocked[k] = 0;
+      end
+    end
+
+    // detection requests
+    if (!notify_alloc && detect_port >= 0) m_detect[detect_port] = 0;
+    if (detect_raise) m_detect[e_commit_q] = 1;
+
+    // counts
+    if (e_commit) m_enq[e_commit_q]++;
+    if (e_deq) m_deq[e_deq_q]++;
+
+    // entries
+    if (released >= 0) begin
+      check(!(last_word_xoff.exists(longint'(m_prefix[released])
+            ) && last_word_xoff[longint'(m_prefix[released])]), "released SAQ has sent its XON");
+      m_valid[released] = 0;
+      releases++;
+      if (trace) $display("[%0d] model release SAQ %0d", cycle, released);
+    end
+    if (allocate) begin
+      m_valid[slot]  = 1;
+      m_prefix[slot] = alloc_prefix;
+      allocations++;
+      if (trace) begin
+        $display("[%0d] model allocate SAQ %0d prefix %h/%0d parent %0d blocked %b xoff %b", cycle,
+                 slot, alloc_prefix.prefix, alloc_prefix.len, parent, m_blocked[slot],
+                 m_xoff[slot]);
+      end
+    end
   endtask
 
   // CYCLE LOOP
   // Controls change just after the clock edge, so every check below sees this cycle's values.
-  task automatic step();
-    @(posedge clk);
-    #1;
+  task automatic cycle_body();
     cycle++;
     if (!rst_n) return;
     if (want_rst && !cfg.port_rst[PORT]) reset_model();
+    cfg.port_rst = want_other_rst;
     cfg.port_rst[PORT] = want_rst;
     cfg.port_fence = want_fence;
+    cfg.iso_en = cfg_iso_en;
+    cfg.xoff_cells = cfg_xoff_cells;
+    cfg.xon_cells = cfg_xon_cells;
+    cfg.refresh_cycles = cfg_refresh_cycles;
+    if (parity_want && !parity_fault) force dut.u_cam.parity_q = parity_forced;
+    if (!parity_want && parity_fault) release dut.u_cam.parity_q;
+    parity_fault = parity_want;
     #1;
-    if (!cfg.port_rst[PORT] && !saq_forced) begin
+    snapshot();
+    if (cfg.port_rst[PORT]) model_reset();
+    if (!cfg.port_rst[PORT]) begin
       check(int'(bufstat.avail_cells) <= IN_CELLS - model_used, $sformatf(
             "avail %0d above %0d free in the model", bufstat.avail_cells, IN_CELLS - model_used));
     end
     beat.ready = ($urandom_range(0, 99) < ready_percent);
+    if (!cfg.port_rst[PORT]) drive_notify();
+    else notify.valid = 1'b0;
     drive_rx();
     #1;
     check_heads();
     drive_grant();
+    if (!cfg.port_rst[PORT]) begin
+      drive_ack();
+      check_iso();
+    end else begin
+      bufstat.xoff_ack = 1'b0;
+    end
     #1;
     check_beat();
     check_misc();
+    if (!cfg.port_rst[PORT]) model_update();
+  endtask
+
+  // One process runs every cycle, and the tests wait for it to finish, so the cycle's work is
+  // compiled once.
+  event cycle_done;
+  bit   stepping = 0;
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (stepping) begin
+        #1;
+        cycle_body();
+        ->cycle_done;
+      end
+    end
+  end
+
+  task automatic step();
+    @(cycle_done);
   endtask
 
   task automatic run(input int cycles);
     repeat (cycles) step();
   endtask
 
-  // Stops new traffic and waits until every packet has left or been dropped.
+  // Stops new traffic and waits until every packet has left or been dropped. Internal Xoffs are
+  // lifted, so every isolation entry must then be released.
   task automatic drain(input string phase);
     int waited;
     bit saved_rx;
     saved_rx = rx_enable;
     rx_enable = 0;
+    draining = 1;
     waited = 0;
     while ((rx_state != RX_IDLE || transfers.size() > 0 || grants != dones
-            || model_packets() > 0) && waited < DRAIN_CYCLES) begin
+            || model_packets() > 0 || model_entries() > 0) && waited < DRAIN_CYCLES) begin
       step();
       waited++;
     end
     run(8);
+    draining = 0;
     check(waited < DRAIN_CYCLES && !expect_close, $sformatf(
           "%s drained within %0d cycles", phase, DRAIN_CYCLES));
-    if (!saq_forced) begin
-      check(int'(bufstat.avail_cells) == IN_CELLS - model_used, $sformatf(
-            "%s: avail %0d after drain, expected %0d",
-            phase,
-            bufstat.avail_cells,
-            IN_CELLS - model_used
-            ));
-    end
+    check(model_entries() == 0 && stat.in_saq_valid === '0, $sformatf(
+          "%s: every SAQ released after the drain", phase));
+    check(
+        int'(bufstat.avail_cells) == IN_CELLS - model_used, $sformatf(
+        "%s: avail %0d after drain, expected %0d", phase, bufstat.avail_cells, IN_CELLS - model_used
+        ));
+    check(refusals.size() == 0, $sformatf("%s: %0d refusals not reported", phase, refusals.size()));
     rx_enable = saved_rx;
   endtask
+
+  function automatic int model_entries();
+    int n;
+    n = 0;
+    for (int k = 0; k < NSAQ; k++) n += int'(m_valid[k]);
+    return n;
+  endfunction
 
   function automatic int model_packets();
     int n;
@@ -556,10 +1113,17 @@ module inq_tb;
     end
   endtask
 
+  // A refusal in the cycle before a port reset is still in the error register when the reset
+  // clears it.
   task automatic reset_model();
+    if (refused_now) begin
+      void'(refusals.pop_back());
+      refused_allocs--;
+      refused_now = 0;
+    end
     if (in_packet) begin
       expect_close = 1;
-      close_port   = expected_out(transfers[0].queue);
+      close_port   = transfers[0].out;
     end
     in_packet = 0;
     back_to_back_due = 0;
@@ -698,35 +1262,438 @@ module inq_tb;
     drain("own port fenced");
   endtask
 
-  // DIRECTED: ISOLATION SLOTS FORCED INTO THE CAM
-  // No allocation exists yet, so entries are forced to test the lookup, the queue choice
-  // and the isolation queues' heads.
-  task automatic saq_test();
-    drain("before isolation slots");
-    saq_forced = 1;
-    forced_valid = 4'b1111;
-    forced_prefix[0] = '{len: 4'd1, prefix: route_t'(3'd5)};
-    forced_prefix[1] = '{len: 4'd2, prefix: route_t'({3'd2, 3'd5})};
-    forced_prefix[2] = '{len: 4'd3, prefix: route_t'({3'd7, 3'd2, 3'd5})};
-    forced_prefix[3] = '{len: 4'd2, prefix: route_t'({3'd1, 3'd6})};
-    forced_parity = {^forced_prefix[3], ^forced_prefix[2], ^forced_prefix[1], ^forced_prefix[0]};
-    force dut.u_cam.valid_q = forced_valid;
-    force dut.u_cam.entry_q = {
-      forced_prefix[3], forced_prefix[2], forced_prefix[1], forced_prefix[0]
-    };
-    force dut.u_cam.parity_q = forced_parity;
-    run(4000);
-    drain("isolation slots");
-    force dut.u_cam.parity_q = forced_parity ^ 4'b0100;
-    expected_parity_errors++;
-    run(20);
-    release dut.u_cam.parity_q;
-    release dut.u_cam.entry_q;
-    release dut.u_cam.valid_q;
-    saq_forced = 0;
+  // ISOLATION TEST HELPERS
+  function automatic route_t turns(input int t0, input int t1, input int t2);
+    return route_t'(t0) | (route_t'(t1) << TURN_W) | (route_t'(t2) << (2 * TURN_W));
+  endfunction
+
+  // Sends one packet now, whatever the credit, and waits for its trailer.
+  task automatic send(input route_t route, input int len, input bit bad = 0);
+    while (rx_state != RX_IDLE || rx_gap > 0) step();
+    force_header = 1;
+    force_header_len = len;
+    force_route_valid = 1;
+    force_route = route;
+    force_bad = bad;
+    step();
+    while (rx_state != RX_IDLE) step();
+  endtask
+
+  task automatic notify_now(input prefix_t prefix, input bit xon, input port_t sender);
+    notify_pending = 1;
+    notify_next_prefix = prefix;
+    notify_next_xon = xon;
+    notify_next_sender = sender;
+    step();
+  endtask
+
+  function automatic int entry_of(input prefix_t prefix);
+    for (int k = 0; k < NSAQ; k++) if (m_valid[k] && m_prefix[k] == prefix) return k;
+    return -1;
+  endfunction
+
+  // Starts an isolation phase from a flushed port with the default thresholds.
+  task automatic iso_start(input string phase);
+    drain(phase);
+    iso_checks = 0;
     port_reset(4, 0);
-    run(300);
-    drain("after isolation slots");
+    rx_enable = 0;
+    grant_enable = 0;
+    grant_mask = '1;
+    grant_prefer_high = 0;
+    abort_percent = 0;
+    bad_percent = 0;
+    word_percent = 100;
+    while (int'(bufstat.avail_cells) < IN_CELLS) step();
+    cfg_iso_en = 1'b1;
+    cfg_xoff_cells = cell_cnt_t'(DEF_XOFF_CELLS);
+    cfg_xon_cells = cell_cnt_t'(DEF_XON_CELLS);
+    cfg_refresh_cycles = 16'(DEF_REFRESH_CYCLES);
+    iso_checks = 1;
+    ack_percent = 100;
+    run(4);
+  endtask
+
+  task automatic iso_end(input string phase);
+    grant_enable = 1;
+    grant_mask = '1;
+    grant_prefer_high = 0;
+    grant_percent = 50;
+    drain(phase);
+    iso_checks = 0;
+    abort_percent = 5;
+    bad_percent = 5;
+    word_percent = 80;
+    ack_percent = 70;
+  endtask
+
+  // DIRECTED: ALLOCATION
+  task automatic alloc_test();
+    prefix_t own;
+    int refused_before;
+    iso_start("before allocation");
+
+    // detection on DQ[1] at 16 cells, blocked behind the packets already in DQ[1]
+    for (int n = 0; n < 4; n++) send(turns(1, 2, 0), 16);
+    run(3);
+    check(entry_of(make_prefix(1, turns(1, 0, 0))) >= 0 && stat.in_saq_valid != '0,
+          "detection allocates prefix 1/1");
+    check(m_blocked[entry_of(make_prefix(1, turns(1, 0, 0)))], "new entry waits for DQ[1]");
+    send(turns(1, 4, 0), 4);
+    check(queues[IQ_SAQ_BASE+entry_of(make_prefix(1, turns(1, 0, 0)))].size() == 1,
+          "next packet to output 1 lands in the SAQ");
+
+    // internal XOFF naming another input is ignored, this input's allocates in Xoff
+    own = make_prefix(2, turns(5, 2, 0));
+    notify_now(own, 0, port_t'((PORT + 1) % NPORT));
+    run(2);
+    check(entry_of(own) < 0, "internal XOFF of another sender allocates nothing");
+    notify_now(own, 0, port_t'(PORT));
+    run(2);
+    check(entry_of(own) >= 0 && m_xoff[entry_of(own)], "own internal XOFF allocates in Xoff");
+    notify_now(make_prefix(3, turns(5, 2, 1)), 1, port_t'(PORT));
+    run(2);
+    check(model_entries() == 2, "XON without an entry is ignored");
+
+    // full CAM
+    notify_now(make_prefix(2, turns(5, 4, 0)), 0, port_t'(PORT));
+    notify_now(make_prefix(2, turns(6, 4, 0)), 0, port_t'(PORT));
+    run(2);
+    check(model_entries() == NSAQ, "four entries in use");
+    refused_before = seen_refusals;
+    notify_now(make_prefix(2, turns(7, 4, 0)), 0, port_t'(PORT));
+    run(4);
+    check(seen_refusals == refused_before + 1,
+          "allocation with a full CAM is refused and reported");
+    iso_end("allocation");
+
+    // no reserve: DQ[2] holds 192 cells, so fewer than 40 + CREDIT_WINDOW cells are left
+    iso_start("before reserve");
+    cfg_xoff_cells = 9'd300;
+    for (int n = 0; n < 24; n++) send(turns(2, 0, 0), 32);
+    run(2);
+    check(int'(bufstat.avail_cells) < SAQ_BOUND_CELLS + DEF_CREDIT_WINDOW, "buffer nearly full");
+    refused_before = seen_refusals;
+    notify_now(make_prefix(2, turns(2, 1, 0)), 0, port_t'(PORT));
+    cfg_xoff_cells = cell_cnt_t'(DEF_XOFF_CELLS);
+    send(turns(2, 0, 0), 1);
+    run(6);
+    check(model_entries() == 0 && seen_refusals == refused_before + 2,
+          "internal XOFF and detection refused without the reserve");
+    iso_end("reserve");
+
+    // isolation disabled
+    iso_start("before disabled");
+    cfg_iso_en = 1'b0;
+    notify_now(make_prefix(2, turns(2, 1, 0)), 0, port_t'(PORT));
+    for (int n = 0; n < 6; n++) send(turns(3, 0, 0), 16);
+    run(4);
+    check(model_entries() == 0 && stat.in_saq_valid === '0, "no allocation without ISO_EN");
+    iso_end("disabled");
+    cfg_iso_en = 1'b0;
+  endtask
+
+  // DIRECTED: MARKERS
+  // A nested entry must not overtake older packets of its flow that wait in the parent's own
+  // parent. With broken set, the nested entry is forced to start unblocked, as an empty parent
+  // alone would allow.
+  task automatic marker_test(input bit broken);
+    prefix_t outer;
+    prefix_t inner;
+    route_t flow;
+    int reorders_before;
+    iso_start(broken ? "before marker fault" : "before marker");
+    flow = turns(5, 2, 1);
+    outer = make_prefix(1, flow);
+    inner = make_prefix(2, flow);
+    reorders_before = reorders;
+    order_fault_expected = broken;
+
+    // older packets of the flow fill DQ[5] and allocate the outer entry behind them
+    for (int n = 0; n < 4; n++) send(flow, 16);
+    run(3);
+    check(entry_of(outer) >= 0 && m_blocked[entry_of(outer)], "outer entry blocked behind DQ[5]");
+
+    // the inner entry gets an empty but blocked parent
+    if (broken) begin
+      quiet = 1;
+      force dut.u_iso.parent_idle = 1'b1;
+    end
+    notify_now(inner, 0, port_t'(PORT));
+    if (broken) begin
+      step();
+      release dut.u_iso.parent_idle;
+    end
+    notify_now(inner, 1, port_t'(PORT));
+    check(entry_of(inner) >= 0, "inner entry allocated");
+    if (!broken) check(m_blocked[entry_of(inner)], "inner entry starts blocked");
+
+    // newer packets of the flow go to the inner entry, and grants favour the SAQs
+    for (int n = 0; n < 3; n++) send(flow, 4);
+    grant_prefer_high = 1;
+    grant_enable = 1;
+    grant_percent = 100;
+    while (model_packets() > 0 || transfers.size() > 0) step();
+    run(20);
+    $display("[%0d] marker case %s: %0d packets of the flow reordered", cycle,
+             broken ? "with the nested entry forced unblocked" : "as designed",
+             reorders - reorders_before);
+    if (broken) begin
+      check(reorders > reorders_before, "forced fault reorders the flow, so the test can see it");
+      quiet = 0;
+      order_fault_expected = 0;
+      iso_checks = 0;
+      port_reset(4, 0);
+      run(300);
+      flow_granted.delete();
+    end else begin
+      check(reorders == reorders_before, "nested entry keeps flow order");
+    end
+    iso_end(broken ? "marker fault" : "marker");
+    cfg_iso_en = 1'b0;
+  endtask
+
+  // DIRECTED: UPSTREAM XOFF AND XON
+  task automatic xoff_test();
+    prefix_t entry;
+    int k;
+    int words_before;
+    iso_start("before xoff");
+    entry = make_prefix(2, turns(4, 1, 0));
+    notify_now(entry, 0, port_t'(PORT));
+    notify_now(entry, 1, port_t'(PORT));
+    k = entry_of(entry);
+    check(k >= 0 && !m_blocked[k], "entry ready for the Xoff test");
+
+    // crossing IN_XOFF sends one XOFF at once
+    words_before = xoff_words;
+    for (int n = 0; n < 4; n++) send(turns(4, 1, 0), 16);
+    run(2);
+    check(m_link_xoff[k] && xoff_words == words_before + 1, "XOFF at 16 cells");
+
+    // each accepted header resends it, at most once per 16 cycles
+    words_before = xoff_words;
+    for (int n = 0; n < 12; n++) send(turns(4, 1, 1), 1);
+    run(20);
+    $display("[%0d] xoff: 12 headers gave %0d XOFF resends", cycle, xoff_words - words_before);
+    check(xoff_words > words_before && xoff_words - words_before <= 12,
+          "header resends rate-limited");
+
+    // refresh resends
+    cfg_refresh_cycles = 16'd64;
+    run(70);
+    words_before = xoff_words;
+    run(256);
+    check(xoff_words - words_before == 4, $sformatf(
+          "four refresh XOFFs in 256 cycles, saw %0d", xoff_words - words_before));
+
+    // draining to IN_XON sends XON, and the entry is released after it
+    words_before  = xon_words;
+    grant_enable  = 1;
+    grant_percent = 100;
+    while (model_packets() > 0 || transfers.size() > 0) step();
+    run(10);
+    check(xon_words == words_before + 1 && model_entries() == 0, "XON then release");
+    iso_end("xoff");
+    cfg_iso_en = 1'b0;
+  endtask
+
+  // DIRECTED: RELEASE MEETS A LOOKUP OR AN XOFF
+  task automatic release_test();
+    prefix_t entry;
+    int k;
+    iso_start("before release");
+    entry = make_prefix(2, turns(6, 2, 0));
+
+    // an XON makes the entry free to go in the next cycle, where a header hits it
+    notify_now(entry, 0, port_t'(PORT));
+    k = entry_of(entry);
+    run(4);
+    notify_now(entry, 1, port_t'(PORT));
+    force_header = 1;
+    force_header_len = 4;
+    force_route_valid = 1;
+    force_route = turns(6, 2, 3);
+    step();
+    run(2);
+    check(k >= 0 && m_valid[k] && stat.in_saq_valid[k] === 1'b1, "lookup hit keeps the entry");
+    grant_enable  = 1;
+    grant_percent = 100;
+    while (model_packets() > 0 || transfers.size() > 0) step();
+    grant_enable = 0;
+    run(4);
+    check(model_entries() == 0, "released once empty");
+
+    // the same with an internal XOFF in the release cycle
+    notify_now(entry, 0, port_t'(PORT));
+    k = entry_of(entry);
+    run(4);
+    notify_now(entry, 1, port_t'(PORT));
+    notify_now(entry, 0, port_t'((PORT + 2) % NPORT));
+    run(2);
+    check(k >= 0 && m_valid[k] && m_xoff[k], "XOFF in the release cycle keeps the entry");
+
+    // an output reset lifts the Xoff of its entries
+    want_other_rst[6] = 1'b1;
+    run(2);
+    want_other_rst[6] = 1'b0;
+    run(3);
+    check(model_entries() == 0 && stat.in_saq_valid === '0, "output reset lifts Xoff, entry freed");
+    iso_end("release");
+    cfg_iso_en = 1'b0;
+  endtask
+
+  // DIRECTED: BOUND
+  // A stalled SAQ holds 7 cells, an 8-cell packet with a bad CRC-32 stays queued, 15 one-cell
+  // packets and a 30-word packet follow, then the upstream replays all of them.
+  task automatic bound_test();
+    prefix_t entry;
+    route_t flow;
+    int k;
+    int busy_before;
+    iso_start("before bound");
+    flow  = turns(6, 3, 0);
+    entry = make_prefix(2, flow);
+    notify_now(entry, 0, port_t'(PORT));
+    k = entry_of(entry);
+    check(k >= 0, "stalled entry allocated");
+    max_saq_cells = 0;
+    send(flow, 28);
+    send(flow, 32, 1);
+    for (int n = 0; n < 15; n++) send(flow, 4);
+    send(flow, 30);
+    check(s_saq_cells[k] == 38, $sformatf("SAQ holds %0d cells before the replay", s_saq_cells[k]));
+    busy_before = busy_refusals;
+    send(flow, 32);
+    check(busy_refusals == busy_before + 1, "replayed 8-cell packet refused busy");
+    for (int n = 0; n < 15; n++) send(flow, 4);
+    send(flow, 30);
+    $display("[%0d] bound: %0d busy refusals, largest SAQ %0d cells", cycle,
+             busy_refusals - busy_before, max_saq_cells);
+    check(max_saq_cells == SAQ_BOUND_CELLS && busy_refusals - busy_before == 15,
+          "SAQ filled to its bound and never past it");
+
+    // lifted, drained, and the replay is then taken
+    notify_now(entry, 1, port_t'(PORT));
+    grant_enable  = 1;
+    grant_percent = 100;
+    while (model_packets() > 0 || transfers.size() > 0) step();
+    grant_enable = 0;
+    notify_now(entry, 0, port_t'(PORT));
+    busy_before = busy_refusals;
+    send(flow, 32);
+    check(busy_refusals == busy_before, "replay accepted after the drain");
+    iso_end("bound");
+    cfg_iso_en = 1'b0;
+  endtask
+
+  // DIRECTED: RESERVE ACCOUNTING
+  task automatic credit_reserve_test();
+    prefix_t entry;
+    int avail_before;
+    iso_start("before reserve accounting");
+    check(int'(bufstat.avail_cells) == IN_CELLS, "empty buffer");
+    entry = make_prefix(2, turns(7, 1, 0));
+    notify_now(entry, 0, port_t'(PORT));
+    run(1);
+    check(int'(bufstat.avail_cells) == IN_CELLS - SAQ_BOUND_CELLS, "allocation takes 40 cells");
+    avail_before = int'(bufstat.avail_cells);
+    send(turns(7, 1, 2), 16);
+    run(1);
+    check(int'(bufstat.avail_cells) == avail_before, "packet in a SAQ returns its credits at once");
+    send(turns(7, 2, 2), 16);
+    run(1);
+    check(int'(bufstat.avail_cells) == avail_before - 4, "packet in a DQ holds its credits");
+    notify_now(entry, 1, port_t'(PORT));
+    iso_end("reserve accounting");
+    check(int'(bufstat.avail_cells) == IN_CELLS, "reserve returned on release");
+    cfg_iso_en = 1'b0;
+  endtask
+
+  // DIRECTED: CAM PARITY UNDER ISOLATION
+  task automatic parity_test();
+    prefix_t entry;
+    int busy_before;
+    iso_start("before parity");
+    entry = make_prefix(2, turns(1, 6, 0));
+    notify_now(entry, 0, port_t'(PORT));
+    parity_entry = entry_of(entry);
+    send(turns(1, 6, 2), 8);
+    run(2);
+
+    // the fault lifts the entry's Xoff and refuses every header while the entry is in use
+    parity_forced = dut.u_cam.parity_q ^ (NSAQ'(1) << parity_entry);
+    parity_want   = 1;
+    expected_parity_errors++;
+    busy_before = busy_refusals;
+    rx_enable   = 1;
+    run(200);
+    rx_enable = 0;
+    while (rx_state != RX_IDLE) step();
+    check(busy_refusals > busy_before && !m_xoff[parity_entry],
+          "headers refused under a CAM fault");
+
+    // the entry drains, is released, and headers are taken again
+    grant_enable  = 1;
+    grant_percent = 100;
+    while (m_valid[parity_entry]) step();
+    parity_forced = parity_forced ^ (NSAQ'(1) << parity_entry);
+    step();
+    parity_want = 0;
+    step();
+    busy_before = busy_refusals;
+    rx_enable   = 1;
+    run(100);
+    check(busy_refusals == busy_before, "headers taken once the faulty entry is released");
+    iso_end("parity");
+    cfg_iso_en = 1'b0;
+  endtask
+
+  // RANDOM ISOLATION TRAFFIC
+  task automatic iso_random_test(input int cycles, input int xoff, input int xon);
+    iso_start("before random isolation");
+    cfg_xoff_cells = cell_cnt_t'(xoff);
+    cfg_xon_cells = cell_cnt_t'(xon);
+    cfg_refresh_cycles = 16'd96;
+    iso_traffic = 1;
+    notify_percent = 3;
+    ack_percent = 60;
+    rx_enable = 1;
+    grant_enable = 1;
+    grant_percent = 35;
+    load_percent = 70;
+    abort_percent = 3;
+    bad_percent = 3;
+    word_percent = 90;
+    for (int n = 0; n < cycles / 500; n++) begin
+      int choice;
+      run(500);
+      choice = $urandom_range(0, 99);
+      if (choice < 10) begin
+        want_other_rst[HOT_OUT[$urandom_range(0, 1)]] = 1'b1;
+        run($urandom_range(1, 6));
+        want_other_rst = '0;
+      end else if (choice < 15) begin
+        cfg_iso_en = 1'b0;
+        run(300);
+        cfg_iso_en = 1'b1;
+      end else if (choice < 20) begin
+        // The buffer rebuilds its free list after the reset, which the model does not time.
+        notify_percent = 0;
+        iso_checks = 0;
+        port_reset($urandom_range(1, 6), 0);
+        run(2);
+        while (int'(bufstat.avail_cells) < IN_CELLS - model_used) step();
+        notify_percent = 3;
+        iso_checks = 1;
+      end
+      grant_percent = $urandom_range(10, 80);
+    end
+    notify_percent = 0;
+    iso_traffic = 0;
+    load_percent = 60;
+    iso_end("random isolation");
+    cfg_iso_en = 1'b0;
   endtask
 
   // CAM UNIT TEST
@@ -884,6 +1851,7 @@ module inq_tb;
     #1;
     rst_n = 1'b1;
     cam_test(3000);
+    stepping = 1;
     run(600);
     drain("warm-up");
     latency_test();
@@ -904,7 +1872,22 @@ module inq_tb;
     ready_percent = 70;
     grant_percent = 50;
     drain("backpressure");
-    saq_test();
+    alloc_test();
+    marker_test(1);
+    marker_test(0);
+    xoff_test();
+    release_test();
+    bound_test();
+    credit_reserve_test();
+    parity_test();
+    iso_random_test(20000, DEF_XOFF_CELLS, DEF_XON_CELLS);
+    iso_random_test(10000, 8, 4);
+    check(refused_allocs == seen_refusals, $sformatf(
+          "refusal events %0d expected %0d", seen_refusals, refused_allocs));
+    $display(
+        "isolation: %0d allocations, %0d releases, %0d refused, %0d XOFF and %0d XON words, %0d busy refusals, largest SAQ %0d cells, %0d model mismatches in the forced fault run",
+        allocations, releases, refused_allocs, xoff_words, xon_words, busy_refusals, max_saq_cells,
+        quiet_mismatches);
     check(expected_credit_errors == seen_credit_errors, $sformatf(
           "credit error events %0d expected %0d", seen_credit_errors, expected_credit_errors));
     check(expected_parity_errors == seen_parity_errors, $sformatf(

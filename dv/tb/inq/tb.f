@@ -20,6 +20,7 @@ rtl/pc_cbuf.sv
 rtl/pc_cam.sv
 rtl/pc_inq_rx.sv
 rtl/pc_inq_xfer.sv
+rtl/pc_inq_iso.sv
 rtl/pc_inq.sv
 rtl/sva/pc_fifo_chk.sv
 rtl/sva/pc_cam_chk.sv

@@ -1,0 +1,400 @@
+// Isolation entry control of one input port: allocation, markers, Xoff state and release.
+module pc_inq_iso
+  import pc_pkg::*;
+#(
+    parameter  int PORT    = 0,
+    parameter  int COUNT_W = 10,                       // packets per queue, modulo
+    localparam int IW      = SAQ_W,
+    localparam int GAP_W   = $clog2(CTRL_MIN_GAP + 1)
+) (
+    input logic clk,
+    input logic flush,
+
+    // CONFIGURATION
+    input logic                  iso_en,
+    input cell_cnt_t             xoff_cells,
+    input cell_cnt_t             xon_cells,
+    input logic      [     15:0] refresh_cycles,
+    input logic      [      7:0] credit_window,
+    input logic      [NPORT-1:0] output_gone,     // output in reset or fenced
+
+    // INTERNAL NOTIFICATION
+    input logic    notify_valid,
+    input logic    notify_xon,
+    input prefix_t notify_prefix,
+    input port_t   notify_sender,
+
+    // COMMIT AND DEQUEUE
+    input logic                  enq_valid,
+    input iq_t                   enq_q,
+    input pkt_cells_t            enq_cells,
+    input logic                  bound_refused,
+    input logic       [  IW-1:0] bound_index,
+    input logic                  deq_valid,
+    input iq_t                   deq_q,
+    input cell_cnt_t  [ NDQ-1:0] dq_cells,
+    input cell_cnt_t  [NSAQ-1:0] saq_cells,      // queued and granted, not yet freed
+    input logic       [NSAQ-1:0] saq_empty,
+    input cell_cnt_t             avail_cells,
+
+    // CAM
+    output logic               cam_set_valid,
+    output logic    [  IW-1:0] cam_set_index,
+    output prefix_t            cam_set_prefix,
+    output logic               cam_free_valid,
+    output logic    [  IW-1:0] cam_free_index,
+    input  logic    [NSAQ-1:0] cam_valid,
+    input  prefix_t [NSAQ-1:0] cam_entry,
+    input  logic    [NSAQ-1:0] cam_fault,
+
+    // ENTRY STATE
+    output logic [NSAQ-1:0] blocked,
+    output logic [NSAQ-1:0] xoff,
+
+    // UPSTREAM XOFF AND XON
+    output logic    xoff_req,
+    output logic    xoff_xon,
+    output prefix_t xoff_prefix,
+    input  logic    xoff_ack,
+
+    // EVENTS
+    output logic    alloc_refused,
+    output prefix_t refused_prefix
+);
+
+  typedef logic [COUNT_W-1:0] count_t;
+
+  // Queue counts
+  count_t enq_count[NIQ];
+  count_t deq_count[NIQ];
+
+  // Markers
+  iq_t mark_parent[NSAQ];
+  count_t mark_tag[NSAQ];
+  logic [NSAQ-1:0] mark_reached;  // parent's dequeue count has met the tag
+  logic [NSAQ-1:0] reached_now;
+  logic [NSAQ-1:0] unblock;
+
+  // Internal notification
+  logic notify_len_ok;
+  prefix_t notify_masked;
+  logic [NSAQ-1:0] notify_exact;
+  logic notify_hit;
+  logic notify_alloc;
+
+  // Detection
+  logic [NPORT-1:0] detect_exact;
+  logic [NPORT-1:0] detect_pending;
+  logic detect_raise;
+  logic detect_found;
+  port_t detect_port;
+
+  // Allocation
+  logic alloc_want;
+  logic alloc_from_notify;
+  prefix_t alloc_prefix;
+  logic free_found;
+  logic [IW-1:0] free_slot;
+  logic reserve_ok;
+  logic allocate;
+  iq_t parent_q;
+  turns_t parent_len;
+  logic parent_idle;
+  logic parent_commit;
+
+  // Link Xoff
+  logic [NSAQ-1:0] link_xoff;
+  logic [NSAQ-1:0] xoff_owed;
+  logic [NSAQ-1:0] xon_owed;
+  logic [NSAQ-1:0] enter_xoff;
+  logic [NSAQ-1:0] leave_xoff;
+  logic [NSAQ-1:0] resend;
+  logic [NSAQ-1:0] gap_open;
+  logic [GAP_W-1:0] gap_count[NSAQ];
+  logic [15:0] refresh_count;
+  logic refresh_tick;
+  logic send_found;
+  logic send_xon;
+  logic [IW-1:0] send_index;
+
+  // Release
+  logic [NSAQ-1:0] commit_hit;
+  logic [NSAQ-1:0] release_ok;
+
+  // QUEUE COUNTS
+  always_ff @(posedge clk) begin
+    if (flush) begin
+      for (int q = 0; q < NIQ; q++) begin
+        enq_count[q] <= '0;
+        deq_count[q] <= '0;
+      end
+    end else begin
+      for (int q = 0; q < NIQ; q++) begin
+        if (enq_valid && enq_q == iq_t'(q)) enq_count[q] <= enq_count[q] + COUNT_W'(1);
+        if (deq_valid && deq_q == iq_t'(q)) deq_count[q] <= deq_count[q] + COUNT_W'(1);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < NSAQ; k++) begin
+      commit_hit[k] = enq_valid && enq_q == iq_t'(IQ_SAQ_BASE + k);
+    end
+  end
+
+  // INTERNAL NOTIFICATION
+  assign notify_len_ok = notify_prefix.len != '0 && notify_prefix.len <= turns_t'(NTURN);
+  assign notify_masked.len = notify_prefix.len;
+  assign notify_masked.prefix = notify_prefix.prefix & prefix_mask(notify_prefix.len);
+
+  always_comb begin
+    notify_hit = 1'b0;
+    for (int k = 0; k < NSAQ; k++) begin
+      notify_exact[k] = notify_valid && notify_len_ok && cam_valid[k]
+          && cam_entry[k] == notify_masked;
+      notify_hit |= notify_exact[k];
+    end
+  end
+
+  assign notify_alloc = notify_valid && notify_len_ok && !notify_xon && !notify_hit
+      && notify_sender == port_t'(PORT) && iso_en;
+
+  // DETECTION
+  // A request is raised by a commit that leaves its detection queue at the threshold and is
+  // served in a later cycle, lowest output first.
+  always_comb begin
+    for (int o = 0; o < NPORT; o++) begin
+      detect_exact[o] = 1'b0;
+      for (int k = 0; k < NSAQ; k++) begin
+        if (cam_valid[k] && cam_entry[k].len == turns_t'(1)
+            && cam_entry[k].prefix[TURN_W-1:0] == port_t'(o)) begin
+          detect_exact[o] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign detect_raise = enq_valid && enq_q < iq_t'(NDQ) && iso_en
+      && (dq_cells[enq_q[PORT_W-1:0]] + cell_cnt_t'(enq_cells)) >= xoff_cells
+      && !detect_exact[enq_q[PORT_W-1:0]];
+
+  always_comb begin
+    detect_found = 1'b0;
+    detect_port  = '0;
+    for (int o = NPORT - 1; o >= 0; o--) begin
+      if (detect_pending[o]) begin
+        detect_found = 1'b1;
+        detect_port  = port_t'(o);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flush) begin
+      detect_pending <= '0;
+    end else begin
+      if (!notify_alloc && detect_found) detect_pending[detect_port] <= 1'b0;
+      if (detect_raise) detect_pending[enq_q[PORT_W-1:0]] <= 1'b1;
+    end
+  end
+
+  // ALLOCATION
+  // The reserve is taken against the credit window as well, because up to that many cells can
+  // be promised upstream and not yet received.
+  always_comb begin
+    alloc_from_notify = notify_alloc;
+    alloc_prefix = notify_masked;
+    if (!notify_alloc) begin
+      alloc_prefix.len = turns_t'(1);
+      alloc_prefix.prefix = route_t'(detect_port);
+    end
+    alloc_want = notify_alloc || (detect_found && iso_en && !detect_exact[detect_port]);
+  end
+
+  always_comb begin
+    free_found = 1'b0;
+    free_slot  = '0;
+    for (int k = NSAQ - 1; k >= 0; k--) begin
+      if (!cam_valid[k]) begin
+        free_found = 1'b1;
+        free_slot  = IW'(k);
+      end
+    end
+  end
+
+  assign reserve_ok = avail_cells >= cell_cnt_t'(SAQ_BOUND_CELLS) + cell_cnt_t'(credit_window);
+  assign allocate = alloc_want && free_found && reserve_ok;
+  assign alloc_refused = alloc_want && !(free_found && reserve_ok);
+  assign refused_prefix = alloc_prefix;
+
+  assign cam_set_valid = allocate;
+  assign cam_set_index = free_slot;
+  assign cam_set_prefix = alloc_prefix;
+
+  // MARKERS
+  // The parent is what the lookup gives for the new prefix without the new entry.
+  always_comb begin
+    parent_q   = iq_t'(alloc_prefix.prefix[TURN_W-1:0]);
+    parent_len = '0;
+    for (int k = 0; k < NSAQ; k++) begin
+      if (cam_valid[k] && cam_entry[k].len < alloc_prefix.len && prefix_match(
+              alloc_prefix.prefix, cam_entry[k]
+          ) && cam_entry[k].len > parent_len) begin
+        parent_q   = iq_t'(IQ_SAQ_BASE + k);
+        parent_len = cam_entry[k].len;
+      end
+    end
+  end
+
+  assign parent_commit = enq_valid && enq_q == parent_q;
+  assign parent_idle = enq_count[parent_q] == deq_count[parent_q] && !parent_commit
+      && !(parent_q >= iq_t'(NDQ) && blocked[parent_q[IW-1:0]]);
+
+  // A parent head discarded for a fenced output can pass the tag while the parent is blocked,
+  // so meeting the tag is remembered until the parent unblocks.
+  always_comb begin
+    for (int k = 0; k < NSAQ; k++) begin
+      reached_now[k] = mark_reached[k] || deq_count[mark_parent[k]] == mark_tag[k];
+      unblock[k] = blocked[k] && reached_now[k]
+          && !(mark_parent[k] >= iq_t'(NDQ) && blocked[mark_parent[k][IW-1:0]]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flush) begin
+      blocked <= '0;
+      mark_reached <= '0;
+    end else begin
+      for (int k = 0; k < NSAQ; k++) begin
+        if (allocate && free_slot == IW'(k)) begin
+          blocked[k] <= !parent_idle;
+          mark_reached[k] <= 1'b0;
+        end else if (unblock[k]) begin
+          blocked[k] <= 1'b0;
+        end else if (blocked[k]) begin
+          mark_reached[k] <= reached_now[k];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (allocate) begin
+      mark_parent[free_slot] <= parent_q;
+      mark_tag[free_slot] <= enq_count[parent_q] + COUNT_W'(parent_commit);
+    end
+  end
+
+  // INTERNAL XOFF FLAGS
+  always_ff @(posedge clk) begin
+    if (flush) begin
+      xoff <= '0;
+    end else begin
+      for (int k = 0; k < NSAQ; k++) begin
+        if (allocate && free_slot == IW'(k)) begin
+          xoff[k] <= alloc_from_notify;
+        end else if (cam_valid[k] && (output_gone[cam_entry[k].prefix[TURN_W-1:0]] || cam_fault[k]))
+        begin
+          xoff[k] <= 1'b0;
+        end else if (notify_exact[k]) begin
+          xoff[k] <= !notify_xon;
+        end
+      end
+    end
+  end
+
+  // REFRESH PERIODS
+  assign refresh_tick = refresh_cycles != '0 && refresh_count >= refresh_cycles - 16'd1;
+
+  always_ff @(posedge clk) begin
+    if (flush || refresh_tick) refresh_count <= '0;
+    else refresh_count <= refresh_count + 16'd1;
+  end
+
+  // LINK XOFF
+  // Resent XOFFs keep a gap of CTRL_MIN_GAP cycles per entry. Entering Xoff opens the gap at
+  // once, because the first XOFF is part of the round-trip budget.
+  always_comb begin
+    for (int k = 0; k < NSAQ; k++) begin
+      enter_xoff[k] = commit_hit[k] && !link_xoff[k]
+          && (saq_cells[k] + cell_cnt_t'(enq_cells)) >= xoff_cells;
+      leave_xoff[k] = link_xoff[k] && !commit_hit[k] && saq_cells[k] <= xon_cells;
+      resend[k] = link_xoff[k] && !leave_xoff[k]
+          && (refresh_tick || commit_hit[k] || (bound_refused && bound_index == IW'(k)));
+      gap_open[k] = gap_count[k] == GAP_W'(CTRL_MIN_GAP);
+    end
+  end
+
+  always_comb begin
+    send_found = 1'b0;
+    send_xon   = 1'b0;
+    send_index = '0;
+    for (int k = NSAQ - 1; k >= 0; k--) begin
+      if (xoff_owed[k] && gap_open[k]) begin
+        send_found = 1'b1;
+        send_index = IW'(k);
+      end
+    end
+    for (int k = NSAQ - 1; k >= 0; k--) begin
+      if (xon_owed[k]) begin
+        send_found = 1'b1;
+        send_xon   = 1'b1;
+        send_index = IW'(k);
+      end
+    end
+  end
+
+  assign xoff_req = send_found;
+  assign xoff_xon = send_xon;
+  assign xoff_prefix = cam_entry[send_index];
+
+  always_ff @(posedge clk) begin
+    if (flush) begin
+      link_xoff <= '0;
+      xoff_owed <= '0;
+      xon_owed  <= '0;
+      for (int k = 0; k < NSAQ; k++) gap_count[k] <= GAP_W'(CTRL_MIN_GAP);
+    end else begin
+      for (int k = 0; k < NSAQ; k++) begin
+        if (xoff_ack && send_index == IW'(k)) begin
+          if (send_xon) xon_owed[k] <= 1'b0;
+          else xoff_owed[k] <= 1'b0;
+        end
+        if (enter_xoff[k]) begin
+          link_xoff[k] <= 1'b1;
+          xoff_owed[k] <= 1'b1;
+          xon_owed[k]  <= 1'b0;
+          gap_count[k] <= GAP_W'(CTRL_MIN_GAP);
+        end else if (leave_xoff[k]) begin
+          link_xoff[k] <= 1'b0;
+          xoff_owed[k] <= 1'b0;
+          xon_owed[k]  <= 1'b1;
+        end else begin
+          if (resend[k]) xoff_owed[k] <= 1'b1;
+          if (xoff_ack && !send_xon && send_index == IW'(k)) begin
+            gap_count[k] <= '0;
+          end else if (!gap_open[k]) begin
+            gap_count[k] <= gap_count[k] + GAP_W'(1);
+          end
+        end
+      end
+    end
+  end
+
+  // RELEASE
+  // One entry is freed per cycle, lowest first. A commit or an internal XOFF for it keeps it.
+  always_comb begin
+    cam_free_valid = 1'b0;
+    cam_free_index = '0;
+    for (int k = NSAQ - 1; k >= 0; k--) begin
+      release_ok[k] = cam_valid[k] && saq_empty[k] && !commit_hit[k] && !blocked[k] && !xoff[k]
+          && !link_xoff[k] && !xon_owed[k] && !xoff_owed[k]
+          && !(notify_exact[k] && !notify_xon);
+      if (release_ok[k]) begin
+        cam_free_valid = 1'b1;
+        cam_free_index = IW'(k);
+      end
+    end
+  end
+
+endmodule
