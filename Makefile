@@ -15,7 +15,7 @@ SLANG ?= slang
 VERILATOR_TB := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -j $(NPROC)
 
-.PHONY: all lint elab test model fabric clean units
+.PHONY: all lint elab test mutants model fabric clean units
 
 all: lint elab test
 
@@ -61,6 +61,11 @@ fabric: obj/pc_fabric obj/fabric_selftest
 # TESTS
 test: units fabric
 	dv/run_tests.sh dv/tests.list
+
+# MUTANTS
+# Each row of dv/mutants/table.tsv is applied to a copy of the tree and run against its test.
+mutants:
+	python3 dv/mutants/run.py --jobs $(NPROC)
 
 # PROTOCOL MODELS (outside CI)
 model:
