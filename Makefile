@@ -15,7 +15,7 @@ SLANG ?= slang
 VERILATOR_TB := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -j $(NPROC)
 
-.PHONY: all lint elab test mutants model fabric clean units
+.PHONY: all lint elab test mutants formal model fabric clean units
 
 all: lint elab test
 
@@ -66,6 +66,10 @@ test: units fabric
 # Each row of dv/mutants/table.tsv is applied to a copy of the tree and run against its test.
 mutants:
 	python3 dv/mutants/run.py --jobs $(NPROC)
+
+# FORMAL PROOFS
+formal:
+	dv/formal/run.sh $(BUILD)/formal
 
 # PROTOCOL MODELS (outside CI)
 model:

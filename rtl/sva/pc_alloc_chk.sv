@@ -7,6 +7,7 @@ module pc_alloc_chk
     input logic [NPORT-1:0][NIQ-1:0] head_valid,
     input logic [NPORT-1:0][NIQ-1:0] head_eligible,
     input port_t [NPORT-1:0][NIQ-1:0] head_out,
+    input route_t [NPORT-1:0][NIQ-1:0] head_route,
     input plen_t [NPORT-1:0][NIQ-1:0] head_len,
     input logic [NPORT-1:0] xfer_done,
     input logic [NPORT-1:0] input_grant_valid,
@@ -19,7 +20,9 @@ module pc_alloc_chk
     input oq_t [NPORT-1:0] free_q,
     input pkt_cells_t [NPORT-1:0] free_cells,
     input logic [NPORT-1:0] done,
-    input logic [NPORT-1:0] port_blocked
+    input logic [NPORT-1:0] port_blocked,
+    input logic [NPORT-1:0][NSAQ-1:0] cam_valid,
+    input prefix_t [NPORT-1:0][NSAQ-1:0] cam_entry
 );
 
   localparam int ALLOW_W = $clog2(OUT_NQ_ALLOW_CELLS + 1) + 1;
@@ -68,6 +71,26 @@ module pc_alloc_chk
                                                  : ALLOW_W'(OUT_SAQ_ALLOW_CELLS);
     assign after_grant = admitted[o][output_grant_oq[o]] + ALLOW_W'(output_grant_cells[o]);
 
+    // Queues that hold a longest match of the granted route, queue 0 when nothing matches
+    logic [NOQ-1:0] longest_queue;
+
+    always_comb begin
+      route_t route;
+      logic [NSAQ-1:0] match;
+      turns_t longest;
+      route   = head_route[src][q];
+      longest = '0;
+      for (int k = 0; k < NSAQ; k++) begin
+        match[k] = cam_valid[o][k] && cam_entry[o][k].len != '0 &&
+            (route & prefix_mask(cam_entry[o][k].len)) == cam_entry[o][k].prefix;
+        if (match[k] && cam_entry[o][k].len > longest) longest = cam_entry[o][k].len;
+      end
+      longest_queue[0] = match == '0;
+      for (int k = 0; k < NSAQ; k++) begin
+        longest_queue[k+1] = match[k] && cam_entry[o][k].len == longest;
+      end
+    end
+
     a_oq_range :
     assert property (output_grant_valid[o] |-> output_grant_oq[o] < oq_t'(NOQ));
     a_allowance :
@@ -79,6 +102,8 @@ module pc_alloc_chk
     assert property (output_pending[o] <= PEND_W'(XBAR_PEND));
     a_done_owed :
     assert property (done[o] |-> output_pending[o] != '0);
+    a_longest_queue :
+    assert property (output_grant_valid[o] |-> longest_queue[output_grant_oq[o]]);
     a_not_blocked :
     assert property (output_grant_valid[o] |-> !port_blocked[o] && !port_blocked[src]);
     a_input_told :
@@ -119,6 +144,7 @@ bind pc_alloc pc_alloc_chk u_pc_alloc_chk (
     .head_valid        (head_valid),
     .head_eligible     (head_eligible),
     .head_out          (head_out),
+    .head_route        (head_route),
     .head_len          (head_len),
     .xfer_done         (xfer_done),
     .input_grant_valid (input_grant_valid),
@@ -131,5 +157,7 @@ bind pc_alloc pc_alloc_chk u_pc_alloc_chk (
     .free_q            (free_q),
     .free_cells        (free_cells),
     .done              (conn.done),
-    .port_blocked      (port_blocked)
+    .port_blocked      (port_blocked),
+    .cam_valid         (cam_valid),
+    .cam_entry         (cam_entry)
 );

@@ -7,6 +7,7 @@ module pc_xbar_chk
     input logic clk,
     input logic rst_n,
     input logic [NPORT-1:0] grant_valid,
+    input port_t [NPORT-1:0] grant_src,
     input logic [NPORT-1:0] done,
     input logic [NPORT-1:0] in_valid,
     input logic [NPORT-1:0] in_ready,
@@ -29,6 +30,7 @@ module pc_xbar_chk
   logic [NPORT-1:0] in_packet;
   port_t [NPORT-1:0] packet_src;
   logic [NPORT-1:0][OPEN_W-1:0] open_grants;  // grants whose eop has not left
+  port_t [NPORT-1:0][XBAR_PEND:0] grant_order;  // their sources, oldest first
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -43,6 +45,18 @@ module pc_xbar_chk
         open_grants[o] <= open_grants[o] + OPEN_W'(grant_valid[o])
             - OPEN_W'(out_valid[o] && out_eop[o]);
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int o = 0; o < NPORT; o++) begin
+      int tail;
+      tail = int'(open_grants[o]);
+      if (out_valid[o] && out_eop[o]) begin
+        for (int k = 0; k < XBAR_PEND; k++) grant_order[o][k] <= grant_order[o][k+1];
+        tail = tail - 1;
+      end
+      if (grant_valid[o] && tail >= 0 && tail <= XBAR_PEND) grant_order[o][tail] <= grant_src[o];
     end
   end
 
@@ -63,6 +77,10 @@ module pc_xbar_chk
     assert property (pop[o] |-> slot_count[o] != '0);
     a_open_bound :
     assert property (open_grants[o] <= OPEN_W'(XBAR_PEND));
+    a_beat_granted :
+    assert property (out_valid[o] |-> open_grants[o] != '0);
+    a_grant_order :
+    assert property (out_valid[o] |-> out_port[o] == grant_order[o][0]);
     a_eop_granted :
     assert property (out_valid[o] && out_eop[o] |-> open_grants[o] != '0);
     a_done_is_eop :
@@ -91,6 +109,7 @@ bind pc_xbar pc_xbar_chk u_pc_xbar_chk (
     .clk        (clk),
     .rst_n      (rst_n),
     .grant_valid(conn.grant_valid),
+    .grant_src  (conn.grant_src),
     .done       (conn.done),
     .in_valid   (in_valid),
     .in_ready   (in_ready),

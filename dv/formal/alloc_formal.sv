@@ -1,0 +1,263 @@
+// Formal harness of pc_alloc with a few inputs and outputs in use and the rest tied off.
+module alloc_formal
+  import pc_pkg::*;
+#(
+    parameter int INPUTS  = 3,
+    parameter int OUTPUTS = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // QUEUE HEADS
+    input logic [NPORT-1:0][NIQ-1:0] head_valid_in,
+    input logic [NPORT-1:0][NIQ-1:0] head_eligible,
+    input port_t [NPORT-1:0][NIQ-1:0] head_out,
+    input route_t [NPORT-1:0][NIQ-1:0] head_route,
+    input plen_t [NPORT-1:0][NIQ-1:0] head_len,
+    input logic [NPORT-1:0] xfer_done,
+
+    // OUTPUT STATE
+    input logic [NPORT-1:0][NSAQ-1:0] cam_valid,
+    input prefix_t [NPORT-1:0][NSAQ-1:0] cam_entry,
+    input logic [NPORT-1:0] cam_change,
+    input logic [NPORT-1:0] free_valid,
+    input oq_t [NPORT-1:0] free_q,
+    input pkt_cells_t [NPORT-1:0] free_cells,
+    input logic [NPORT-1:0] done,
+
+    // PORT CONTROL
+    input logic [NPORT-1:0] port_rst,
+    input logic [NPORT-1:0] port_fence
+);
+
+  localparam int ALLOW_W = $clog2(OUT_NQ_ALLOW_CELLS + 1) + 1;
+  localparam int PEND_W = 4;
+
+  // DUT
+  pc_cfg_if cfg ();
+  pc_req_if req[NPORT] ();
+  pc_room_if room[NPORT] ();
+  pc_conn_if conn ();
+  pc_err_if err ();
+
+  logic [NPORT-1:0][NIQ-1:0] head_valid;
+  logic [NPORT-1:0] input_grant_valid;
+  iq_t [NPORT-1:0] input_grant_q;
+  logic [NPORT-1:0] output_grant_valid;
+  port_t [NPORT-1:0] output_grant_src;
+  oq_t [NPORT-1:0] output_grant_oq;
+  pkt_cells_t [NPORT-1:0] output_grant_cells;
+
+  assign cfg.port_rst = port_rst;
+  assign cfg.port_fence = port_fence;
+  assign conn.done = done;
+
+  for (genvar p = 0; p < NPORT; p++) begin : g_port
+    assign head_valid[p] = (p < INPUTS) ? head_valid_in[p] : '0;
+    assign req[p].head_valid = head_valid[p];
+    assign req[p].head_eligible = head_eligible[p];
+    assign req[p].head_out = head_out[p];
+    assign req[p].head_route = head_route[p];
+    assign req[p].head_len = head_len[p];
+    assign req[p].xfer_done = xfer_done[p];
+    assign input_grant_valid[p] = req[p].grant_valid;
+    assign input_grant_q[p] = req[p].grant_q;
+
+    assign room[p].ready = 1'b1;
+    assign room[p].cam_valid = cam_valid[p];
+    assign room[p].cam_entry = cam_entry[p];
+    assign room[p].cam_change = cam_change[p];
+    assign room[p].free_valid = free_valid[p];
+    assign room[p].free_q = free_q[p];
+    assign room[p].free_cells = free_cells[p];
+    assign output_grant_valid[p] = room[p].grant_valid;
+    assign output_grant_src[p] = room[p].grant_src;
+    assign output_grant_oq[p] = room[p].grant_q;
+    assign output_grant_cells[p] = room[p].grant_cells;
+  end
+
+  pc_alloc u_alloc (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cfg  (cfg),
+      .req  (req),
+      .room (room),
+      .conn (conn),
+      .err  (err)
+  );
+
+  // RESET IN THE FIRST CYCLE
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) started <= 1'b1;
+
+  always_comb begin
+    if (!started) assume (!rst_n);
+  end
+
+  // SHADOW COUNTS
+  logic [NPORT-1:0][NOQ-1:0][ALLOW_W-1:0] admitted;  // granted into a queue, not freed
+  logic [NPORT-1:0][PEND_W-1:0] output_pending;  // granted, crossbar not done
+  logic [NPORT-1:0][PEND_W-1:0] input_pending;  // granted, transfer not done
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      admitted <= '0;
+      output_pending <= '0;
+      input_pending <= '0;
+    end else begin
+      for (int o = 0; o < NPORT; o++) begin
+        for (int q = 0; q < NOQ; q++) begin
+          admitted[o][q] <= admitted[o][q]
+              + ((output_grant_valid[o] && output_grant_oq[o] == oq_t'(q))
+                 ? ALLOW_W'(output_grant_cells[o]) : '0)
+              - ((free_valid[o] && free_q[o] == oq_t'(q)) ? ALLOW_W'(free_cells[o]) : '0);
+        end
+        output_pending[o] <= output_pending[o] + PEND_W'(output_grant_valid[o]) - PEND_W'(done[o]);
+      end
+      for (int i = 0; i < NPORT; i++) begin
+        input_pending[i] <= input_pending[i] + PEND_W'(input_grant_valid[i])
+            - PEND_W'(xfer_done[i]);
+      end
+    end
+  end
+
+  // ENVIRONMENT
+  // Heads, CAMs and port control are free. The queue and crossbar units only report the end of
+  // what was granted, and a CAM changes only next to its change pulse or under a port reset.
+  logic [NPORT-1:0][NSAQ-1:0] last_cam_valid;
+  prefix_t [NPORT-1:0][NSAQ-1:0] last_cam_entry;
+  logic [NPORT-1:0] last_cam_change;
+  logic [NPORT-1:0] last_port_rst;
+
+  always_ff @(posedge clk) begin
+    last_cam_valid  <= cam_valid;
+    last_cam_entry  <= cam_entry;
+    last_cam_change <= cam_change;
+    last_port_rst   <= port_rst;
+  end
+
+  always_comb begin
+    for (int p = 0; p < NPORT; p++) begin
+      for (int q = 0; q < NIQ; q++) begin
+        assume (head_out[p][q] < port_t'(OUTPUTS));
+        assume (head_len[p][q] != '0 && head_len[p][q] <= plen_t'(MAX_PLEN));
+      end
+      if (p >= OUTPUTS) assume (!free_valid[p] && !done[p] && !cam_change[p]);
+      if (p >= INPUTS) assume (!xfer_done[p]);
+      if (rst_n) begin
+        assume (!xfer_done[p] || input_pending[p] != '0);
+        assume (!done[p] || output_pending[p] != '0);
+        assume (!free_valid[p] || (free_q[p] < oq_t'(NOQ)
+                                   && ALLOW_W'(free_cells[p]) <= admitted[p][free_q[p]]));
+      end
+      if (started && (cam_valid[p] != last_cam_valid[p] || cam_entry[p] != last_cam_entry[p])) begin
+        assume (cam_change[p] || last_cam_change[p] || last_port_rst[p]);
+      end
+    end
+  end
+
+  // REFERENCE LOOKUP OF THE GRANTED ROUTE
+  logic [NPORT-1:0][NOQ-1:0] fit_queue;  // queues that hold a longest match
+
+  always_comb begin
+    for (int o = 0; o < NPORT; o++) begin
+      port_t src;
+      route_t route;
+      logic [NSAQ-1:0] match;
+      turns_t longest;
+      src = output_grant_src[o];
+      route = head_route[src][input_grant_q[src]];
+      longest = '0;
+      for (int k = 0; k < NSAQ; k++) begin
+        match[k] = cam_valid[o][k] && cam_entry[o][k].len != '0 &&
+            (route & prefix_mask(cam_entry[o][k].len)) == cam_entry[o][k].prefix;
+        if (match[k] && cam_entry[o][k].len > longest) longest = cam_entry[o][k].len;
+      end
+      fit_queue[o][0] = match == '0;
+      for (int k = 0; k < NSAQ; k++) fit_queue[o][k+1] = match[k] && cam_entry[o][k].len == longest;
+    end
+  end
+
+  // PROPERTIES PER OUTPUT
+  logic [NPORT-1:0] allowance_kept;
+  logic [NPORT-1:0] output_pending_kept;
+  logic [NPORT-1:0] input_pending_kept;
+  logic [NPORT-1:0] grant_unblocked;
+  logic [NPORT-1:0] grant_told;
+  logic [NPORT-1:0] grant_head;
+  logic [NPORT-1:0] grant_queue;
+  logic [NPORT-1:0] one_per_input;
+
+  always_comb begin
+    for (int o = 0; o < NPORT; o++) begin
+      port_t src;
+      iq_t   q;
+      src = output_grant_src[o];
+      q = input_grant_q[src];
+
+      allowance_kept[o] = admitted[o][0] <= ALLOW_W'(OUT_NQ_ALLOW_CELLS);
+      for (int k = 1; k < NOQ; k++) begin
+        allowance_kept[o] &= admitted[o][k] <= ALLOW_W'(OUT_SAQ_ALLOW_CELLS);
+      end
+      output_pending_kept[o] = output_pending[o] <= PEND_W'(XBAR_PEND);
+
+      grant_unblocked[o] = !output_grant_valid[o] || (!port_rst[o] && !port_fence[o]
+          && !port_rst[src] && !port_fence[src]);
+      grant_told[o] = !output_grant_valid[o] || input_grant_valid[src];
+      grant_head[o] = !output_grant_valid[o] || (head_valid[src][q] && head_eligible[src][q]
+          && head_out[src][q] == port_t'(o) && output_grant_cells[o] == cells_of(head_len[src][q]));
+      grant_queue[o] = !output_grant_valid[o]
+          || (output_grant_oq[o] < oq_t'(NOQ) && fit_queue[o][output_grant_oq[o]]);
+    end
+
+    for (int i = 0; i < NPORT; i++) begin
+      int grants;
+      grants = 0;
+      for (int o = 0; o < NPORT; o++) begin
+        grants += int'(output_grant_valid[o] && output_grant_src[o] == port_t'(i));
+      end
+      one_per_input[i] = grants <= 1 && input_grant_valid[i] == (grants == 1);
+      input_pending_kept[i] = input_pending[i] <= PEND_W'(XFER_PEND);
+    end
+  end
+
+  // SHADOWS MATCH THE DESIGN COUNTS
+  // These make the count properties inductive.
+  logic [NPORT-1:0] counts_match;
+
+  for (genvar p = 0; p < NPORT; p++) begin : g_match
+    logic admitted_match;
+
+    always_comb begin
+      admitted_match = 1'b1;
+      for (int q = 0; q < NOQ; q++) begin
+        admitted_match &= admitted[p][q] == ALLOW_W'(u_alloc.g_output[p].u_output.admitted[q]);
+      end
+    end
+
+    assign counts_match[p] = admitted_match
+        && output_pending[p] == PEND_W'(u_alloc.g_output[p].u_output.pending)
+        && input_pending[p] == PEND_W'(u_alloc.g_input[p].u_input.outstanding);
+  end
+
+  a_counts_match :
+  assert property (@(posedge clk) !started || !rst_n || counts_match == '1);
+  a_allowance :
+  assert property (@(posedge clk) !started || !rst_n || allowance_kept == '1);
+  a_output_pending :
+  assert property (@(posedge clk) !started || !rst_n || output_pending_kept == '1);
+  a_input_pending :
+  assert property (@(posedge clk) !started || !rst_n || input_pending_kept == '1);
+  a_one_per_input :
+  assert property (@(posedge clk) !started || !rst_n || one_per_input == '1);
+  a_unblocked :
+  assert property (@(posedge clk) !started || !rst_n || grant_unblocked == '1);
+  a_told :
+  assert property (@(posedge clk) !started || !rst_n || grant_told == '1);
+  a_head :
+  assert property (@(posedge clk) !started || !rst_n || grant_head == '1);
+  a_queue :
+  assert property (@(posedge clk) !started || !rst_n || grant_queue == '1);
+
+endmodule
