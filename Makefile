@@ -15,7 +15,7 @@ SLANG ?= slang
 VERILATOR_TB := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -j $(NPROC)
 
-.PHONY: all lint elab test mutants formal model fabric clean units
+.PHONY: all lint elab test mutants formal model fabric clean units synth synth-units pnr
 
 all: lint elab test
 
@@ -66,6 +66,24 @@ test: units fabric
 # Each row of dv/mutants/table.tsv is applied to a copy of the tree and run against its test.
 mutants:
 	python3 dv/mutants/run.py --jobs $(NPROC)
+
+# SYNTHESIS AND LAYOUT (outside CI)
+# Each layout block takes four cores, so pnr runs without -j.
+PNR_BLOCKS ?= pc_lrx pc_ltx pc_fc pc_xbar pc_notify pc_ras pc_csr pc_cbuf_out pc_alloc
+synth:
+	$(call SYNTH_CMD,pc_switch)
+
+synth-units: $(addprefix synth-,$(SYNTH_UNITS))
+
+synth-%:
+	$(call SYNTH_CMD,$*)
+
+pnr: $(addprefix pnr-,$(PNR_BLOCKS))
+
+pnr-%:
+	$(call SYNTH_CMD,$*)
+	$(call PNR_CMD,$*)
+	$(call EQCHECK_CMD,$*)
 
 # FORMAL PROOFS
 formal:

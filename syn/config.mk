@@ -1,0 +1,42 @@
+# Layout of one block on IHP SG13G2 from its synthesized netlist.
+# DESIGN_NAME picks the block; every block shares this file, pc_switch.sdc and pdn.tcl.
+SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+
+export PLATFORM = ihp-sg13g2
+export DESIGN_NAME ?= pc_fc
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+export SYNTH_NETLIST_FILES ?= $(SYN_DIR)/../build/syn/$(DESIGN_NAME)/$(DESIGN_NAME).v
+export SDC_FILE = $(SYN_DIR)/pc_switch.sdc
+
+# CORNERS
+export CORNERS = slow fast
+
+# SRAM MACROS
+SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+SRAM_MACROS = $(foreach size,256x8 256x16 256x32 512x8 512x16 512x32,RM_IHPSG13_2P_$(size)_c2_bm_bist)
+
+export ADDITIONAL_LEFS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_GDS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(macro).gds)
+export ADDITIONAL_SLOW_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_slow_1p08V_125C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_fast_1p32V_m55C.lib)
+export ADDITIONAL_TYP_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_typ_1p20V_25C.lib)
+export PDN_TCL = $(SYN_DIR)/pdn.tcl
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO ?= 20 20
+
+# The allocator and crossbar have thousands of ports, so pins may take every track.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Fill cells only, because the decap cells break rule M1.b of the DRC deck.
+export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
+
+# TIMING REPAIR
+# Hold is repaired to 0.2 ns above zero, so that routed parasitics do not turn it negative.
+export HOLD_SLACK_MARGIN = 0.2
+export SETUP_SLACK_MARGIN = 0.0
+export TNS_END_PERCENT = 100
+
+export NUM_CORES ?= 4
