@@ -12,6 +12,10 @@ set_input_delay -clock clk -min 0.2 $input_ports
 set_output_delay -clock clk -max [expr {$clk_period * 0.33}] [all_outputs]
 set_output_delay -clock clk -min 0.2 [all_outputs]
 
+# The reset comes from the chip's reset synchronizer placed beside the switch, so it
+# leaves most of the period to the buffer tree that reaches every control flop.
+set_input_delay -clock clk -max [expr {$clk_period * 0.10}] [get_ports rst_n]
+
 # PORT LOADS
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X $input_ports
 set_load 0.02 [all_outputs]
