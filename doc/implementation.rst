@@ -21,15 +21,17 @@ Item                     Value
 =======================  =========================================================
 Clock ``clk``            10.417 ns (96 MHz)
 Clock uncertainty        0.25 ns
-Input delay              max 3.44 ns (a third of the period), min 0.2 ns
+Input delay              max 3.44 ns (a third of the period; ``rst_n`` 1.04 ns), min 0.2 ns
 Output delay             max 3.44 ns, min 0.2 ns
 Input drive              ``sg13g2_buf_4``
 Output load              0.02 pF
 =======================  =========================================================
 
 The links and the PHY handshake are registered at both ends, and APB gets the same budget.
-There are no timing exceptions. ``rst_n`` is timed like any other input, because every
-register samples it synchronously.
+There are no timing exceptions. ``rst_n`` has a maximum input delay of a tenth of the period,
+because it comes from the chip's reset synchronizer beside the switch and must then reach
+every control flop through its buffer tree. The figures below were measured before this
+budget was set.
 
 Flow
 ----
