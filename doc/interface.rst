@@ -183,10 +183,12 @@ Bits      Field   Use
        sender's cumulative charge before this packet
    * - END
      - 2
-     - [31:0] CRC-32 of the payload
+     - [43:36] link sequence of the packet it ends, [31:0] CRC-32 of the
+       payload
    * - END_NULL
      - 3
-     - [31:0] zero. Ends a nullified packet.
+     - [43:36] link sequence of the packet it ends, [31:0] zero. Ends a
+       nullified packet.
    * - ACK
      - 4
      - [43:36] next expected sequence, [16] credit field valid, [15:0]
@@ -252,9 +254,9 @@ Reference words for the testbenches:
      - 0x046F_ABC0_C000_01D5
    * - The same header as it leaves the switch (route turns 2, 7)
      - 0x3B9F_ABC0_C000_003A
-   * - END after the payload 0x0706050403020100, 0x0F0E0D0C0B0A0908,
-       0x1716151413121110 (CRC-32 0x8295A696)
-     - 0xCC26_2000_8295_A696
+   * - END of sequence 5 after the payload 0x0706050403020100,
+       0x0F0E0D0C0B0A0908, 0x1716151413121110 (CRC-32 0x8295A696)
+     - 0xD914_2050_8295_A696
 
 Framing
 ~~~~~~~
@@ -273,6 +275,10 @@ following a framing error:
 - END or END_NULL before ``length`` payload words, or a data word after
   them,
 - END or END_NULL outside a packet,
+- END or END_NULL whose sequence differs from the START of its packet.
+  Without this check, words lost from one packet's header up to a later
+  packet's START would let the later packet be taken under the earlier
+  sequence,
 - a header whose CRC-16 is good but whose length is 0 or above 32.
 
 Link layer

@@ -1,5 +1,7 @@
 #include "link.h"
 
+#include <cstdio>
+
 #include "model.h"
 
 namespace pc {
@@ -111,6 +113,10 @@ void LinkRx::receive(const Word& w, uint64_t cycle) {
 
       case kEnd:
       case kEndNull:
+        if (state_ == kEndWait && body_seq(body) != packet_.seq) {
+          end_packet_early();
+          return;
+        }
         if (state_ == kEndWait) {
           if (type == kEndNull) {
             count.null_ends++;
@@ -235,10 +241,18 @@ void Endnode::set_phy_up(bool up, uint64_t cycle) {
     retrain_req_ = false;
     return;
   }
-  if (state_ == kLinkDown) {
-    state_ = kLinkInit;
-    last_init_ = cycle - config_.init_resend;
-  }
+  if (state_ == kLinkDown) begin_bring_up(cycle);
+}
+
+void Endnode::begin_bring_up(uint64_t cycle) {
+  state_ = kLinkInit;
+  rx.up = false;
+  rx.abort();
+  in_packet_ = false;
+  heard_ = false;
+  sent_reply_ = false;
+  reply_owed_ = false;
+  last_init_ = cycle - config_.init_resend;
 }
 
 void Endnode::reset_link() {
@@ -250,9 +264,10 @@ void Endnode::reset_link() {
   reply_owed_ = false;
 }
 
-// Our resume flag is 1 once the link has been up since our last reset.
-void Endnode::come_up(bool remote_resume, uint64_t cycle) {
-  bool resume = session_ && remote_resume;
+// The link resumes only when both resume flags are 1: ours says the link has
+// been up since our last reset, the partner's comes from its last INIT.
+void Endnode::come_up(uint64_t cycle) {
+  bool resume = session_ && partner_resume_;
   state_ = kLinkUp;
   rx.up = true;
   session_ = true;
@@ -325,15 +340,36 @@ void Endnode::go_back(size_t index, uint64_t cycle, bool counted) {
 }
 
 void Endnode::control(int type, uint64_t body, uint64_t cycle) {
+  // BRING-UP
+  // Until the link is up only INIT counts, and the first other link word after
+  // our reply brings the link up and is then taken as usual.
+  if (type == kInit) {
+    if (state_ == kLinkUp) {
+      if (body_reply(body)) return;
+      begin_bring_up(cycle);
+    }
+    if (state_ != kLinkInit) return;
+    if (!heard_) reply_owed_ = true;
+    heard_ = true;
+    partner_resume_ = body_resume(body);
+    if (body_reply(body) && sent_reply_) come_up(cycle);
+    return;
+  }
+  if (state_ == kLinkInit) {
+    bool brings_up = type == kAck || type == kNak || type == kCredit || type == kXoff || type == kXon ||
+                     type == kCharge;
+    if (!brings_up || !sent_reply_) return;
+    come_up(cycle);
+  }
+  if (state_ != kLinkUp) return;
+
   switch (type) {
     case kAck:
-      if (state_ != kLinkUp) return;
       retire(body_seq(body), cycle);
       if (body_credit_valid(body) && cred_diff(body_limit(body), heard_limit_) > 0) heard_limit_ = body_limit(body);
       return;
 
     case kNak: {
-      if (state_ != kLinkUp) return;
       count.naks_received++;
       uint8_t seq = body_seq(body);
       retire(seq, cycle);
@@ -347,7 +383,7 @@ void Endnode::control(int type, uint64_t body, uint64_t cycle) {
     }
 
     case kCredit:
-      if (state_ == kLinkUp && cred_diff(body_limit(body), heard_limit_) > 0) heard_limit_ = body_limit(body);
+      if (cred_diff(body_limit(body), heard_limit_) > 0) heard_limit_ = body_limit(body);
       return;
 
     case kXoff: {
@@ -377,18 +413,8 @@ void Endnode::control(int type, uint64_t body, uint64_t cycle) {
       return;
     }
 
-    case kInit:
-      if (!body_reply(body)) reply_owed_ = true;
-      if (state_ == kLinkInit && body_reply(body)) {
-        come_up(body_resume(body), cycle);
-      } else if (state_ == kLinkUp && !body_reply(body)) {
-        // The partner went through INIT on its own, after a reset or a retrain that our PHY did not see.
-        come_up(body_resume(body), cycle);
-      }
-      return;
-
     case kCharge:
-      if (state_ == kLinkUp && cred_diff(body_charge(body), received_) > 0) received_ = body_charge(body);
+      if (cred_diff(body_charge(body), received_) > 0) received_ = body_charge(body);
       return;
 
     default:
@@ -425,7 +451,7 @@ Word Endnode::packet_word() {
   } else if (position_ <= p.len) {
     w.data = payload_word(p.id, position_ - 1);
   } else {
-    w = ctrl_word(kEnd, p.crc);
+    w = ctrl_word(kEnd, (uint64_t(current_.seq) << 36) | p.crc);
     in_packet_ = false;
   }
   position_++;
@@ -493,14 +519,13 @@ Word Endnode::transmit(uint64_t cycle) {
   if (state_ == kLinkDown) return Word{};
 
   // LINK INIT
+  // The first INIT heard is answered at once, the rest follow the resend timer.
   if (state_ == kLinkInit) {
-    if (reply_owed_) {
+    if (reply_owed_ || cycle - last_init_ >= uint64_t(config_.init_resend)) {
       reply_owed_ = false;
-      return ctrl_word(kInit, init_body(session_, true));
-    }
-    if (cycle - last_init_ >= uint64_t(config_.init_resend)) {
       last_init_ = cycle;
-      return ctrl_word(kInit, init_body(session_, false));
+      sent_reply_ |= heard_;
+      return ctrl_word(kInit, init_body(session_, heard_));
     }
     return idle_word();
   }
@@ -521,7 +546,7 @@ Word Endnode::transmit(uint64_t cycle) {
     count.naks_sent++;
     return ctrl_word(kNak, ack_body(rx.expected, false, 0));
   }
-  bool credit_allowed = cycle - last_credit_ >= kCtrlMinGap && cycle - up_cycle_ >= uint64_t(config_.settle);
+  bool credit_allowed = cycle - last_credit_ >= kCtrlMinGap;
   bool credit_due = credit_owed_ || limit != sent_limit_ || cycle - last_credit_ >= uint64_t(config_.refresh);
   if (rx.ack_owed && cycle - last_ack_ >= kCtrlMinGap) {
     rx.ack_owed = false;
@@ -541,10 +566,6 @@ Word Endnode::transmit(uint64_t cycle) {
     credit_owed_ = false;
     count.credits_sent++;
     return ctrl_word(kCredit, limit);
-  }
-  if (reply_owed_) {
-    reply_owed_ = false;
-    return ctrl_word(kInit, init_body(session_, true));
   }
   if (charge_owed_ && !in_packet_) {
     charge_owed_ = false;
@@ -566,6 +587,40 @@ void Endnode::receive(const Word& w, uint64_t cycle) {
 
 // PORT MONITOR
 
+namespace {
+
+constexpr uint64_t kDecodeSlack = 5;
+
+uint64_t bits(int high, int low) { return ((uint64_t(1) << (high + 1)) - 1) & ~((uint64_t(1) << low) - 1); }
+
+uint64_t used_body_bits(int type) {
+  switch (type) {
+    case kStart:
+      return bits(43, 20);
+    case kEnd:
+      return bits(43, 36) | bits(31, 0);
+    case kEndNull:
+      return bits(43, 36);
+    case kAck:
+      return bits(43, 36) | bits(16, 0);
+    case kNak:
+      return bits(43, 36) | bits(17, 17);
+    case kCredit:
+      return bits(15, 0);
+    case kXoff:
+    case kXon:
+      return bits(33, 0);
+    case kInit:
+      return bits(1, 0);
+    case kCharge:
+      return bits(35, 20);
+    default:
+      return 0;
+  }
+}
+
+}  // namespace
+
 PortMonitor::PortMonitor() {
   rx.on_header = [this](const RxPacket& p) {
     int cells = cells_of(header_len(p.header));
@@ -574,44 +629,66 @@ PortMonitor::PortMonitor() {
       on_violation("a START charge passes the limit the switch advertised", p.header_cycle);
   };
 
-  rx.on_control = [this](int type, uint64_t body, uint64_t cycle) {
-    switch (type) {
-      case kInit:
-        // The port comes up on an INIT reply, and an INIT request while up is a partner restart.
-        if (body_reply(body) == up_) return;
-        come_up(been_up_ && body_resume(body), cycle);
-        return;
-      case kCharge:
-        if (cred_diff(body_charge(body), received_) > 0) received_ = body_charge(body);
-        return;
-      case kXoff: {
-        int len = body_prefix_len(body);
-        uint32_t prefix = body_prefix(body) & prefix_mask(len);
-        for (auto& e : xoff_) {
-          if (e.prefix == prefix && e.len == len) {
-            e.refreshed = cycle;
-            return;
-          }
-        }
-        xoff_.push_back({prefix, len, cycle, cycle});
-        return;
-      }
-      case kXon:
-        for (size_t i = 0; i < xoff_.size(); i++) {
-          if (xoff_[i].prefix == (body_prefix(body) & prefix_mask(body_prefix_len(body))) &&
-              xoff_[i].len == body_prefix_len(body)) {
-            xoff_.erase(xoff_.begin() + i);
-            break;
-          }
-        }
-        return;
-      default:
-        return;
-    }
-  };
+  rx.on_control = [this](int type, uint64_t body, uint64_t cycle) { link_control(type, body, cycle); };
 }
 
-void PortMonitor::come_up(bool resume, uint64_t cycle) {
+// The port's link state is mirrored from the words at its pins by the
+// bring-up rules, with its reply and resume flags checked on the way out.
+void PortMonitor::link_control(int type, uint64_t body, uint64_t cycle) {
+  if (type == kInit) {
+    if (up_) {
+      if (body_reply(body)) return;
+      up_ = false;
+      rx.up = false;
+      rx.abort();
+      sent_reply_ = false;
+      down_at_ = cycle;
+    }
+    if (!heard_) heard_at_ = cycle;
+    heard_ = true;
+    partner_resume_ = body_resume(body);
+    if (body_reply(body) && sent_reply_) come_up(cycle);
+    return;
+  }
+  if (!up_) {
+    bool brings_up = type == kAck || type == kNak || type == kCredit || type == kXoff || type == kXon ||
+                     type == kCharge;
+    if (!brings_up || !sent_reply_) return;
+    come_up(cycle);
+  }
+
+  switch (type) {
+    case kCharge:
+      if (cred_diff(body_charge(body), received_) > 0) received_ = body_charge(body);
+      return;
+    case kXoff: {
+      int len = body_prefix_len(body);
+      uint32_t prefix = body_prefix(body) & prefix_mask(len);
+      for (auto& e : xoff_) {
+        if (e.prefix == prefix && e.len == len) {
+          e.refreshed = cycle;
+          return;
+        }
+      }
+      xoff_.push_back({prefix, len, cycle, cycle});
+      return;
+    }
+    case kXon:
+      for (size_t i = 0; i < xoff_.size(); i++) {
+        if (xoff_[i].prefix == (body_prefix(body) & prefix_mask(body_prefix_len(body))) &&
+            xoff_[i].len == body_prefix_len(body)) {
+          xoff_.erase(xoff_.begin() + i);
+          break;
+        }
+      }
+      return;
+    default:
+      return;
+  }
+}
+
+void PortMonitor::come_up(uint64_t cycle) {
+  bool resume = been_up_ && partner_resume_;
   up_ = true;
   been_up_ = true;
   rx.up = true;
@@ -630,12 +707,15 @@ void PortMonitor::come_up(bool resume, uint64_t cycle) {
 void PortMonitor::link_down(bool reset) {
   up_ = false;
   if (reset) been_up_ = false;
+  heard_ = false;
+  sent_reply_ = false;
   rx.up = false;
   rx.abort();
   tx_state_ = 0;
 }
 
 void PortMonitor::observe_rx(const Word& w, uint64_t cycle) {
+  if (held_) return;
   uint8_t before = rx.expected;
   rx.receive(w, cycle);
   if (rx.expected != before) accepted_at_[before] = cycle;
@@ -643,6 +723,32 @@ void PortMonitor::observe_rx(const Word& w, uint64_t cycle) {
 
 void PortMonitor::observe_tx(const Word& w, uint64_t cycle) {
   if (!w.valid) return;
+
+  // BRING-UP
+  // The receiver decode and the output flop take four cycles, so words sent that
+  // soon after the port left the up state were already on their way out.
+  bool settled = cycle > down_at_ + kDecodeSlack;
+  if (!up_ && !held_) {
+    int type = w.ctrl ? ctrl_type(w.data) : -1;
+    if (type == kInit && ctrl_crc_ok(w.data)) {
+      uint64_t body = ctrl_body(w.data);
+      if (body_reply(body) && !heard_ && on_violation)
+        on_violation("INIT with reply 1 before the partner's INIT was heard", cycle);
+      if (!body_reply(body) && heard_ && cycle > heard_at_ + kDecodeSlack && on_violation)
+        on_violation("INIT with reply 0 after the partner's INIT was heard", cycle);
+      if (body_resume(body) != been_up_ && settled && on_violation)
+        on_violation("INIT resume flag differs from whether the link has been up since the port's reset", cycle);
+      if (body_reply(body)) sent_reply_ = true;
+      return;
+    }
+    if (type != kIdle && settled && on_violation) {
+      char text[96];
+      snprintf(text, sizeof text, "the switch sent %s before its link was up", type < 0 ? "a data word" : cw_name(type));
+      on_violation(text, cycle);
+    }
+    if (type != kIdle && !settled) return;
+  }
+
   if (!w.ctrl) {
     if (tx_state_ == 1) {
       tx_header_ = w.data;
@@ -653,12 +759,14 @@ void PortMonitor::observe_tx(const Word& w, uint64_t cycle) {
       tx_state_ = 3;
       if (tx_replay_) return;
       uint32_t route = header_route(tx_header_);
+      // The port may clear an Xoff at the third refresh tick after its last XOFF,
+      // which can come just over two refresh periods after it.
       for (size_t i = 0; i < xoff_.size();) {
-        if (cycle - xoff_[i].refreshed > 3 * uint64_t(refresh)) {
+        if (cycle - xoff_[i].refreshed > 2 * uint64_t(refresh)) {
           xoff_.erase(xoff_.begin() + i);
           continue;
         }
-        if (cycle - xoff_[i].heard > uint64_t(xoff_slack) && prefix_match(route, xoff_[i].prefix, xoff_[i].len) &&
+        if (tx_taken_ > xoff_[i].heard + uint64_t(xoff_slack) && prefix_match(route, xoff_[i].prefix, xoff_[i].len) &&
             on_violation)
           on_violation("a packet matching an active Xoff prefix left the port", cycle);
         i++;
@@ -675,6 +783,12 @@ void PortMonitor::observe_tx(const Word& w, uint64_t cycle) {
     return;
   }
   uint64_t body = ctrl_body(w.data);
+  if ((body & ~used_body_bits(ctrl_type(w.data))) && on_violation) {
+    char text[96];
+    snprintf(text, sizeof text, "the switch sent %s with unused body bits set (%016llx)", cw_name(ctrl_type(w.data)),
+             (unsigned long long)w.data);
+    on_violation(text, cycle);
+  }
   switch (ctrl_type(w.data)) {
     case kStart: {
       uint8_t seq = body_seq(body);
@@ -682,9 +796,15 @@ void PortMonitor::observe_tx(const Word& w, uint64_t cycle) {
       tx_replay_ = d >= 128;
       if (tx_replay_) {
         tx_replayed_starts++;
+        replay_since_new_ = true;
       } else {
         if (d != 0 && on_violation) on_violation("the switch skipped a link sequence number", cycle);
         next_new_seq_ = uint8_t(seq + 1);
+        // The transmitter finishes its packet before a replay and may already hold the
+        // next header, so after a replay that header counts as taken when the last
+        // new packet ended.
+        tx_taken_ = replay_since_new_ ? new_end_ : cycle;
+        replay_since_new_ = false;
       }
       tx_state_ = 1;
       return;
@@ -693,6 +813,7 @@ void PortMonitor::observe_tx(const Word& w, uint64_t cycle) {
     case kEnd:
     case kEndNull:
       tx_ends++;
+      if (!tx_replay_) new_end_ = cycle;
       if (ctrl_type(w.data) == kEndNull && !tx_replay_ && tx_state_ != 0) next_new_seq_--;
       tx_state_ = 0;
       return;

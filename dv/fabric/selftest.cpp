@@ -75,7 +75,7 @@ void test_crc(Checks& checks) {
                    make_ctrl(kStart, start_body(5, 0x123)) == 0x32CC105012300000ull &&
                    make_header(5 | (2 << 3) | (7 << 6), 3, 0xABC) == 0x046FABC0C00001D5ull &&
                    make_header(2 | (7 << 3), 3, 0xABC) == 0x3B9FABC0C000003Aull &&
-                   make_ctrl(kEnd, crc32_final(crc)) == 0xCC2620008295A696ull,
+                   make_ctrl(kEnd, (5ull << 36) | crc32_final(crc)) == 0xD91420508295A696ull,
                "reference words of the interface specification");
   checks.check(prefix_match(0x1D5, 0x15, 2) && !prefix_match(0x1D5, 0x15, 3) && prefix_match(0x1D5, 0x1D5, 3),
                "prefix match by turns");
