@@ -41,9 +41,19 @@ Endnode
 The endnode implements both sides of the link layer as the interface
 specification gives them:
 
-- INIT every 64 cycles until an INIT reply arrives, a reply to every INIT
-  request, resume only when both flags are set, and a restart when an INIT
-  request arrives while the link is up.
+- Bring-up: INIT as soon as the PHY is up and every 64 cycles after it, with
+  the reply bit set once the partner's INIT has been heard in this bring-up,
+  and the first INIT heard answered at once. The link comes up when the
+  endnode has sent INIT with reply 1 and then receives INIT with reply 1 or
+  any of ACK, NAK, CREDIT, XOFF, XON and CHARGE, and that word is then taken
+  as usual. Until then only INIT and IDLE are sent and only INIT is taken.
+- The resume flag is 1 once the link has been up since the endnode's last
+  reset, and the link resumes only when its own flag and the partner's last
+  flag are both 1. INIT with reply 0 while up starts a new bring-up with the
+  partner already heard. CREDIT goes out as soon as the link is up. Packets
+  wait 16 cycles more, because on a resumed link the old credit limit still
+  holds and a word that brings the partner up must go ahead of the first
+  START.
 - Framing, link sequence numbers, cumulative ACK, NAK with discarding until
   the expected START, NAK resend after ``ACK_TIMEOUT``, and duplicate
   STARTs that owe the ACK again.
@@ -67,11 +77,17 @@ Port monitor
 ~~~~~~~~~~~~
 
 Every switch port has a monitor at its pins. It runs the same receiver as the
-endnode on what the port receives, with the link state mirrored from the
-INIT words, so it knows which packets the port accepted. On what the port
-sends it checks:
+endnode on what the port receives, and it follows the port's link state by
+the bring-up rules from the INIT words in both directions, so it knows which
+packets the port accepted. While a chip or port reset holds the port, the
+monitor ignores what the port receives. On what the port sends it checks:
 
-- every control word and header has a good CRC-16,
+- every control word and header has a good CRC-16, and unused body bits are
+  zero,
+- the INIT reply bit says whether the partner's INIT has been heard, and the
+  resume flag whether the link has been up since the port's last reset,
+- only INIT and IDLE go out while the link is not up, allowing 5 cycles for
+  the receiver decode and the output flop after the port leaves the up state,
 - link sequence numbers of new packets have no gap (a replay or the reuse
   after END_NULL is allowed),
 - no NAK without the busy bit names a packet that arrived intact more than
@@ -79,29 +95,34 @@ sends it checks:
 - ACKs and credit limits are at least 16 cycles apart,
 - the credit limit never decreases and never passes the cells received plus
   ``CREDIT_WINDOW``,
-- no new packet whose route matches a prefix in Xoff leaves more than 16
-  cycles after the XOFF arrived.
+- no new packet whose route matches a prefix in Xoff starts more than 16
+  cycles after the XOFF arrived, while less than two refresh periods have
+  passed since the last XOFF for that prefix (the port may age it out at the
+  third refresh tick). After a replay, the next new packet's header may have
+  been taken before the replay, so it counts as started at the END of the
+  last new packet.
 
 Reference model
 ~~~~~~~~~~~~~~~
 
 The model keeps every packet with its path, expected route at each hop and
 flow sequence. Monitors report an arrival when a switch input accepts a
-packet and a departure when the next receiver accepts it. For every switch
-the model keeps the packets in flight with their input queue and output queue,
-chosen by a longest-prefix lookup in its copy of each CAM. It checks:
+packet and a departure when the next receiver accepts it. It checks:
 
 - a packet arrives only on its path, with the expected route and an unchanged
   payload, and is accepted once at each hop,
 - it leaves on the output named by its turn,
-- packets that share an input, a detection queue and the normal queue of one
-  output leave in the order they arrived,
+- packets that share an input and a route leave a switch in the order they
+  arrived,
 - each flow is delivered exactly once and in order,
 - at the end every packet is delivered or was excused by a reset.
 
-Isolation is not in the design yet, so the CAM copies stay empty and every
-packet goes to its DQ and the normal queue. The CAM copies are where entries
-made from observed XOFF words and detections will go.
+The CAMs are not visible at the pins. ``ISO_STATUS`` shows which entries are
+valid but not their prefixes, so the model does not check each packet's queue
+choice. Order inside a switch is therefore checked only between packets with
+the same input and route, which every lookup sends to the same queue or whose
+markers keep in order. Packets of different routes may pass each other when
+one of them is isolated.
 
 A reset excuses packets that it may lose. A chip reset excuses everything the
 switch holds, and a packet of that set may still leave only while its words
@@ -115,9 +136,11 @@ Invariants checked every cycle
 - Exactly-once, in-order delivery per flow.
 - No switch START passes the credit limit its partner advertised.
 - The link rules above at every switch transmitter.
-- No Verilator assertion fires (``$error`` is counted, not fatal).
+- No Verilator assertion fires. A failure is counted and printed with its
+  cycle, and the run ends after 200 of them.
 - A watchdog ends the run when no packet has been delivered for 20,000
-  cycles while packets are pending.
+  cycles while packets are pending, and the run also ends after 200
+  reference model mismatches.
 
 Cell conservation and the isolation queue bounds are checked by the bound
 checker modules inside the RTL, and fire as assertions here.
@@ -150,7 +173,8 @@ words against one word per cycle.
      - Stimulus
      - Checks beyond the common ones
    * - ``idle-latency``
-     - 24 single packets (1, 32 and random lengths) on an idle fabric
+     - 24 single packets (1, 32 and random lengths) on an idle fabric, each
+       delivered within 1,000 cycles
      - Header in to header out at most 24 cycles at every switch crossed
    * - ``uniform``
      - Every endnode at ``--load`` (default 0.6) to random destinations,
@@ -169,13 +193,15 @@ words against one word per cycle.
        (seeded) and a two-cycle reset
      - As ``reset``
    * - ``apb``
-     - Register reset values, strobes, unmapped addresses, a read-only
-       write, a counter write, the ``LINK_DOWN`` interrupt, then 1,000
-       packets
+     - Register reset values, strobes, unmapped addresses, writes to read-only
+       ``ID`` and ``ISO_STATUS``, a counter write, the ``LINK_DOWN``
+       interrupt, then 1,000 packets
      - Register map as in the register description, counters exact
    * - ``hotspot``
-     - Twelve endnodes uniform at 70% and four at full rate to endnode 0 for
-       30,000 cycles (``--cycles``)
+     - Every endnode but four uniform at 70%, and those four at full rate to
+       endnode 0 for 30,000 cycles (``--cycles``), each with at most 16
+       packets queued. The uniform traffic goes on until 1,500 cycles after
+       the last hot-spot delivery.
      - Throughput to the other destinations within 10% of before, every SAQ
        free within 1,000 cycles of the last hot-spot delivery
    * - ``linkerr``
@@ -185,27 +211,40 @@ words against one word per cycle.
      - None lost, duplicated or reordered, goodput at least 90% of the
        reference run
    * - ``port-reset``
-     - Uniform traffic, soft reset of port ``--port`` of switch 0 for 200
-       cycles
-     - Port comes up without resume, other ports lose nothing
+     - Uniform traffic, then four endnodes at full rate to the endnode on port
+       ``--port`` of switch 0 for 1,000 cycles, so that the other inputs hold
+       SAQs with markers, then a soft reset of that port for 200 cycles
+     - SAQs in use at the reset, ``ISO_STATUS`` of the port 0 while it is
+       held, the port comes up without resume, other ports lose nothing, every
+       SAQ released after the drain
+   * - ``sram``
+     - Uniform traffic. The endnode after port ``--port`` holds its credit
+       limit and the endnode on that port sends only to it, so packets wait
+       in the port's input buffer. Then one bit is flipped in both SECDED
+       words of every row of that input data RAM.
+     - No loss and no END_NULL, ``ERRORS`` of the port counts the corrected
+       errors, the first error captured is ``DATA_SBE`` of its input queues
 
 Common checks in every run: the reference model reports no mismatch, no packet
 is lost, the watchdog never fires, no CRC fails on a word the PHY left
 intact, the switch never passes an endnode's credit limit, and no assertion
 fires.
 
-The SAQ release check of ``hotspot`` and the marker check of ``port-reset``
-need the isolation queue state, which no register shows. Until one does,
-they fail, and each run prints "n/a" for the isolation queues in use.
+The isolation queues in use are read from ``ISO_STATUS`` of every port of
+every switch, every 1,000 cycles (500 in ``hotspot`` and ``port-reset``, and
+50 while ``hotspot`` waits for the release). A sample reads one port per
+switch at a time and takes about 24 cycles.
 
-SRAM faults are injected through the RAM wrappers' DPI-C entry (``pc_ram_flip``), which
-``Fabric::flip_ram_bit`` calls by instance path. No scenario uses it yet.
+SRAM faults are injected through the RAM wrappers' DPI-C entry
+(``pc_ram_flip``), which ``Fabric::flip_ram_bit`` calls by instance path,
+such as ``g_port[2].u_inq.u_cbuf.u_data`` below ``pc_switch``.
 
 Output
 ------
 
 Each run prints the payload throughput per destination, the isolation
-queues in use (or the reason they are not shown), the endnode retry and
+queues in use per port whenever they change and their peak per port (or the
+reason they are not shown), the endnode retry and
 error counters, every switch port's counters read over APB, the first
 reference model mismatches, the latency per switch, one line per check and
 the final line ``N passed, N failed``. The exit code is nonzero when any
@@ -226,7 +265,8 @@ test with a plain C++ compiler:
    ./obj/fabric_selftest
 
 Other options are ``--cycles N`` (run length or hot-spot window),
-``--load F`` (offered load of ``uniform`` and the reset scenarios) and
+``--load F`` (offered load of ``uniform`` and the reset scenarios),
+``--port P`` (the port of ``port-reset`` and ``sram``) and
 ``--trace S:P``, which prints every control word other than IDLE that port P
 of switch S sends and receives.
 
@@ -255,3 +295,66 @@ through PHY channels:
      - Only excused packets lost, nothing duplicated or reordered
    * - A PHY retrain mid-traffic
      - Both ends resume, nothing lost
+
+Results
+-------
+
+The fabric lines of the test list and one ``linkerr`` run of 200,000 packets
+were run on the RTL as it stands. With the endnode as specified, every run
+fails on framing NAKs. The switch sends a link sequence in bits [43:36] of END
+and END_NULL, where the interface specification has unused bits, and its
+receiver takes a mismatch there as a framing error, so each packet from an
+endnode is NAKed and a cut-through copy ends with END_NULL. To exercise the
+rest, we ran the same lines with the endnode sending that sequence (a local
+change, not in the harness) and with the monitor accepting it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - Run
+     - Result
+     - Figures
+   * - ``idle-latency``, single and leaf4spine2
+     - pass
+     - Header in to header out 15 cycles at every switch (limit 24)
+   * - ``uniform``, single, seed 1
+     - pass
+     - 2,000 packets, network latency mean 68.5, max 221 cycles
+   * - ``uniform``, leaf4spine2, seed 2
+     - pass
+     - 3,000 packets, network latency mean 127.6, max 398 cycles
+   * - ``backpressure``, single
+     - pass
+     - 133 payload words taken while the limit was held (at most 160)
+   * - ``reset``, single seed 1 and leaf4spine2 seed 4
+     - pass
+     - 19 and 12 packets excused by the reset, none duplicated
+   * - ``random-init``, single, seed 3
+     - pass
+     - 20 packets excused by the reset
+   * - ``apb``, single
+     - pass
+     - 39 register and counter checks
+   * - ``linkerr``, single seed 1 and leaf4spine2 seed 4
+     - pass
+     - Goodput 99.8% and 91.2% of error free
+   * - ``port-reset``, single, port 5
+     - pass
+     - 4 input SAQs in use at the reset, all released after
+   * - ``sram``, single, port 2
+     - fail
+     - 60 corrected errors counted, ``DATA_SBE`` captured, no loss. The
+       output queue checker's ``a_sop_room`` fails at cycle 2203 on port 3,
+       at the first START after its endnode held its credit limit.
+   * - ``hotspot``, leaf4spine2, seed 11
+     - pass
+     - Throughput to other destinations 98.5% of before, every SAQ free
+       111 cycles after the last hot-spot delivery
+   * - ``linkerr``, leaf4spine2, 200,000 packets, seed 4
+     - fail
+     - All 200,000 delivered, none lost, duplicated or reordered, goodput
+       10.84 payload words per cycle against 10.31 error free (a 50,000-packet
+       run), 1,968 words damaged and 6,733 control words dropped. The
+       ``a_sop_room`` check fails three times (cycles 16,762, 211,607 and
+       295,824).

@@ -12,6 +12,8 @@ namespace pc {
 namespace {
 
 constexpr int kRetrainCycles = 48;
+constexpr int kAssertionLimit = 200;
+constexpr uint64_t kMismatchLimit = 200;
 
 uint64_t get_word(const VlWide<16>& bus, int port) {
   return uint64_t(bus[2 * port]) | (uint64_t(bus[2 * port + 1]) << 32);
@@ -38,6 +40,7 @@ Fabric::Fabric(const Options& opts, VerilatedContext* context, double corrupt, d
     : options(opts),
       model(opts.topo == "single" ? kPorts : 16, opts.topo == "single" ? 1 : 6,
             [this](int src, int dst, Hop* path, uint32_t* r) { return route(src, dst, path, r); }),
+      context_(context),
       rng_(opts.seed * 7919 + 17) {
   node_count = model.nodes();
   switch_count = int(model.switches.size());
@@ -210,7 +213,7 @@ void Fabric::generate() {
   for (int n = 0; n < node_count; n++) {
     Source& src = sources[n];
     if (src.load <= 0) continue;
-    if (nodes[n]->queued() > 256) {
+    if (nodes[n]->queued() > src.queue_limit) {
       src.tokens = 0;
       continue;
     }
@@ -267,8 +270,12 @@ void Fabric::clock_switch(int sw) {
 
     // A soft reset restarts the port's link, which its monitor cannot see at the pins.
     bool port_ctrl = apb.addr >= PC_SW_PORT_CTRL(0) && apb.addr <= PC_SW_PORT_CTRL(kPorts - 1);
-    if (apb.write && port_ctrl && !apb.error && (apb.strb & 1) && (apb.data & PC_SW_PORT_CTRL_RESET))
-      s.monitor[(apb.addr - PC_SW_PORT_CTRL(0)) / 4].link_down(true);
+    if (apb.write && port_ctrl && !apb.error && (apb.strb & 1)) {
+      PortMonitor& mon = s.monitor[(apb.addr - PC_SW_PORT_CTRL(0)) / 4];
+      bool reset = apb.data & PC_SW_PORT_CTRL_RESET;
+      if (reset) mon.link_down(true);
+      mon.hold(reset);
+    }
   }
   top->clk = 1;
   top->eval();
@@ -317,7 +324,13 @@ void Fabric::step() {
   }
 
   // SWITCHES
+  context_->time(cycle);
   for (int sw = 0; sw < switch_count; sw++) clock_switch(sw);
+  if (!first_assertion && context_->errorCount()) {
+    first_assertion = cycle;
+    printf("ASSERTION cycle %llu: first assertion failure, see the simulator message above\n",
+           (unsigned long long)cycle);
+  }
   cycle++;
 }
 
@@ -325,12 +338,26 @@ bool Fabric::run(uint64_t cycles, const std::function<bool()>& done) {
   uint64_t end = cycle + cycles;
   uint64_t progress = cycle;
   uint64_t delivered = model.delivered;
+  if (assertion_stop || mismatch_stop) return false;
   while (cycle < end) {
     if (done && done()) return true;
+    if (model.mismatches >= kMismatchLimit) {
+      printf("MISMATCH cycle %llu: run ended after %llu mismatches\n", (unsigned long long)cycle,
+             (unsigned long long)model.mismatches);
+      mismatch_stop = true;
+      return false;
+    }
+    if (iso_period && iso_readable && cycle % iso_period == 0) sample_isolation();
     step();
     if (model.delivered != delivered || model.pending() == 0) {
       delivered = model.delivered;
       progress = cycle;
+    }
+    if (context_->errorCount() >= kAssertionLimit) {
+      printf("ASSERTION cycle %llu: run ended after %d assertion failures\n", (unsigned long long)cycle,
+             context_->errorCount());
+      assertion_stop = true;
+      return false;
     }
     if (cycle - progress > options.watchdog) {
       printf("WATCHDOG cycle %llu: no delivery for %llu cycles with %llu packets pending\n",
@@ -370,12 +397,38 @@ void Fabric::apb_write(int sw, uint32_t addr, uint32_t data, uint8_t strb, bool*
   if (error) *error = switches[sw].apb.error;
 }
 
+// ISOLATION STATUS
+// Every switch reads one port's ISO_STATUS at a time, all switches together, so
+// a sample takes about 24 cycles.
+bool Fabric::sample_isolation() {
+  for (auto& s : switches)
+    if (s.apb.busy || s.in_reset) return false;
+  IsoSample sample{cycle, std::vector<uint32_t>(switch_count * kPorts, 0)};
+  for (int p = 0; p < kPorts; p++) {
+    for (int sw = 0; sw < switch_count; sw++) queue_apb(sw, false, PC_SW_ISO_STATUS(p), 0);
+    for (int i = 0; i < 64; i++) {
+      bool busy = false;
+      for (auto& s : switches) busy |= s.apb.busy;
+      if (!busy) break;
+      step();
+    }
+    for (int sw = 0; sw < switch_count; sw++) {
+      if (switches[sw].apb.error || switches[sw].apb.busy) iso_readable = false;
+      sample.status[sw * kPorts + p] = switches[sw].apb.rdata;
+    }
+  }
+  if (!iso_readable) return false;
+  iso_history.push_back(std::move(sample));
+  return true;
+}
+
 // RESET
 
 void Fabric::set_reset(int sw, bool on) {
   Switch& s = switches[sw];
   if (on && !s.in_reset) model.reset_switch(sw, cycle);
   s.in_reset = on;
+  for (auto& mon : s.monitor) mon.hold(on);
   if (on) {
     for (auto& mon : s.monitor) mon.link_down(true);
     s.rx_header.clear();

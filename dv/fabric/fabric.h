@@ -65,6 +65,7 @@ struct Source {
   int tag = 0;
   double tokens = 0;
   int next_len = 1;
+  size_t queue_limit = 256;  // packets waiting at the endnode before the source pauses
 };
 
 class Fabric {
@@ -80,12 +81,25 @@ class Fabric {
   void set_reset(int sw, bool on);
   bool all_links_up() const;
   bool flip_ram_bit(int sw, const std::string& instance, int address, int bit);
+
+  // ISOLATION STATUS
+  struct IsoSample {
+    uint64_t cycle;
+    std::vector<uint32_t> status;  // ISO_STATUS per switch and port
+  };
+  bool sample_isolation();
+  uint64_t iso_period = 0;  // sample every iso_period cycles inside run(), 0 for never
+  bool iso_readable = true;
+  std::vector<IsoSample> iso_history;
   int route(int src, int dst, Hop* path, uint32_t* route) const;
 
   uint64_t cycle = 0;
   int node_count = 0;
   int switch_count = 0;
   bool watchdog_fired = false;
+  uint64_t first_assertion = 0;  // cycle of the first failed assertion, 0 for none
+  bool assertion_stop = false;
+  bool mismatch_stop = false;
   Options options;
   Model model;
   std::vector<std::unique_ptr<Endnode>> nodes;
@@ -121,6 +135,7 @@ class Fabric {
   void word_to(const LinkEnd& end, const Word& w);
   void clock_switch(int sw);
 
+  VerilatedContext* context_;
   std::mt19937_64 rng_;
 };
 

@@ -99,7 +99,7 @@ struct EndnodeConfig {
   int ack_timeout = kDefaultAckTimeout;
   int retrain_limit = kDefaultRetrainLimit;
   int init_resend = 64;
-  int settle = 16;  // cycles after link up before the first packet or CREDIT
+  int settle = 16;  // cycles after link up before the first packet
 };
 
 struct EndnodeCounters {
@@ -160,7 +160,8 @@ class Endnode {
   };
 
   void control(int type, uint64_t body, uint64_t cycle);
-  void come_up(bool remote_resume, uint64_t cycle);
+  void begin_bring_up(uint64_t cycle);
+  void come_up(uint64_t cycle);
   void restart_session(uint64_t cycle);
   void resume_session(uint64_t cycle);
   void retire(uint8_t next, uint64_t cycle);
@@ -176,6 +177,9 @@ class Endnode {
   // link state
   State state_ = kLinkDown;
   bool session_ = false;  // up since the last reset, our resume flag
+  bool heard_ = false;    // partner INIT heard in this bring-up, our reply bit
+  bool sent_reply_ = false;
+  bool partner_resume_ = false;
   bool reply_owed_ = false;
   uint64_t last_init_ = 0;
   uint64_t up_cycle_ = 0;
@@ -221,6 +225,7 @@ class PortMonitor {
   void observe_rx(const Word& w, uint64_t cycle);
   void observe_tx(const Word& w, uint64_t cycle);
   void link_down(bool reset);
+  void hold(bool on) { held_ = on; }  // the port ignores its receive link while in reset
   bool up() const { return up_; }
 
   // events
@@ -248,16 +253,26 @@ class PortMonitor {
     uint64_t refreshed;
   };
 
-  void come_up(bool resume, uint64_t cycle);
+  void come_up(uint64_t cycle);
+  void link_control(int type, uint64_t body, uint64_t cycle);
 
   bool up_ = false;
-  bool been_up_ = false;
+  bool been_up_ = false;  // the port's own resume flag
+  bool held_ = false;
+  bool heard_ = false;
+  uint64_t heard_at_ = 0;
+  bool sent_reply_ = false;
+  bool partner_resume_ = false;
+  uint64_t down_at_ = 0;
   uint16_t received_ = 0;
   uint16_t sent_limit_ = 0;
   bool limit_valid_ = false;
   uint8_t next_new_seq_ = 0;
   int tx_state_ = 0;  // 0 outside, 1 header next, 2 first payload word next, 3 in payload
   bool tx_replay_ = false;
+  bool replay_since_new_ = false;
+  uint64_t new_end_ = 0;   // END of the last new packet
+  uint64_t tx_taken_ = 0;  // earliest cycle the current header can have been taken
   uint64_t tx_header_ = 0;
   uint64_t last_ack_ = 0;
   uint64_t last_credit_ = 0;

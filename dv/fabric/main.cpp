@@ -1,5 +1,6 @@
 #include <verilated.h>
 
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -17,6 +18,7 @@ namespace {
 VerilatedContext* context_of(const Options& o, int rand_reset) {
   auto* context = new VerilatedContext;
   context->fatalOnError(false);
+  context->errorLimit(1 << 30);
   context->randReset(rand_reset);
   context->randSeed(int(o.seed & 0x7FFFFFFF));
   return context;
@@ -28,6 +30,7 @@ bool bring_up(Fabric& f, Checks& checks, int reset_cycles) {
   for (int i = 0; i < reset_cycles; i++) f.step();
   for (int s = 0; s < f.switch_count; s++) f.set_reset(s, false);
   bool up = f.run(4000, [&] { return f.all_links_up(); });
+  f.iso_period = 1000;
   return checks.check(up, "every link up within 4,000 cycles of reset (cycle %llu)", (unsigned long long)f.cycle);
 }
 
@@ -61,6 +64,46 @@ void print_throughput(Fabric& f, uint64_t start, uint64_t end) {
            f.model.delivered_words[n] / span);
 }
 
+int saqs_in_use(uint32_t status) {
+  return __builtin_popcount(status & PC_SW_ISO_STATUS_IN_MASK) + __builtin_popcount(status & PC_SW_ISO_STATUS_OUT_MASK);
+}
+
+void print_isolation(Fabric& f) {
+  if (!f.iso_readable || f.iso_history.empty()) {
+    printf("\nIsolation queues in use per port: n/a, %s\n",
+           f.iso_readable ? "no sample taken" : "ISO_STATUS could not be read (PSLVERR)");
+    return;
+  }
+  printf("\nIsolation queues in use per port over time, input/output SAQs, printed when they change:\n");
+  const int max_lines = 60;
+  int lines = 0;
+  const std::vector<uint32_t>* last = nullptr;
+  std::vector<int> peak(f.iso_history.front().status.size(), 0);
+  for (const auto& sample : f.iso_history) {
+    for (size_t i = 0; i < peak.size(); i++) peak[i] = std::max(peak[i], saqs_in_use(sample.status[i]));
+    if (last && *last == sample.status) continue;
+    last = &sample.status;
+    if (++lines > max_lines) continue;
+    printf("  %8llu ", (unsigned long long)sample.cycle);
+    for (int sw = 0; sw < f.switch_count; sw++) {
+      printf(" sw%d", sw);
+      for (int p = 0; p < kPorts; p++) {
+        uint32_t v = sample.status[sw * kPorts + p];
+        printf(" %d/%d", __builtin_popcount(v & PC_SW_ISO_STATUS_IN_MASK),
+               __builtin_popcount(v & PC_SW_ISO_STATUS_OUT_MASK));
+      }
+    }
+    printf("\n");
+  }
+  if (lines > max_lines) printf("  (%d more changes)\n", lines - max_lines);
+  printf("  peak SAQs in use per port:");
+  for (int sw = 0; sw < f.switch_count; sw++) {
+    printf(" sw%d", sw);
+    for (int p = 0; p < kPorts; p++) printf(" %d", peak[sw * kPorts + p]);
+  }
+  printf("\n");
+}
+
 struct PortCounters {
   uint32_t value[9];
   bool error;
@@ -69,7 +112,7 @@ struct PortCounters {
 void report(Fabric& f, Checks& checks, uint64_t start, uint64_t end, bool counters_exact) {
   print_throughput(f, start, end);
 
-  printf("\nIsolation queues in use per port: n/a, the register map has no isolation queue state\n");
+  print_isolation(f);
 
   // ENDNODE COUNTERS
   EndnodeCounters sum{};
@@ -235,7 +278,7 @@ void idle_latency(Fabric& f, Checks& checks, const Options& o) {
     uint64_t before = 0;
     for (auto& s : f.switches) before += s.latency_count;
     f.nodes[src]->enqueue(f.model.create(src, dst, len, f.cycle));
-    bool ok = f.run(2000, [&] { return f.model.pending() == 0; });
+    bool ok = f.run(1000, [&] { return f.model.pending() == 0; });
     uint64_t after = 0;
     for (auto& s : f.switches) after += s.latency_count;
     measured += ok && after > before;
@@ -310,22 +353,55 @@ void reset_under_traffic(Fabric& f, Checks& checks, const Options& o, int reset_
   report(f, checks, start, f.cycle, false);
 }
 
+// Four endnodes send to the endnode on the reset port at full rate, so that the
+// other inputs allocate SAQs for it and hold markers when the reset comes.
 void port_reset(Fabric& f, Checks& checks, const Options& o) {
   if (!bring_up(f, checks, 16)) return;
+  int port = o.port & 7;
+  int victim_node = f.node_count == 8 ? port : port % 4;  // the endnode on that port of switch 0
   f.packet_limit = default_packets(o, 3000, 4000);
+  f.iso_period = 500;
   uint64_t start = f.cycle;
   set_sources(f, o.load);
-  int port = o.port & 7;
-  f.run(4000, nullptr);
+  f.run(3000, nullptr);
+  int hot = 0;
+  for (int n = 0; n < f.node_count && hot < 4; n++) {
+    if (n == victim_node) continue;
+    f.sources[n].load = 1.0;
+    f.sources[n].dst = victim_node;
+    hot++;
+  }
+  f.run(1000, nullptr);
+
+  // RESET WITH SAQS IN USE
+  bool sampled = f.sample_isolation();
+  int in_use = 0;
+  if (sampled)
+    for (int p = 0; p < kPorts; p++) in_use += saqs_in_use(f.iso_history.back().status[p]);
+  checks.check(sampled && in_use > 0, "SAQs in use in switch 0 when port %d is reset (%s)", port,
+               sampled ? std::to_string(in_use).c_str() : "ISO_STATUS unreadable");
   f.apb_write(0, PC_SW_PORT_CTRL(port), PC_SW_PORT_CTRL_RESET);
-  f.run(200, nullptr);
+  f.run(100, nullptr);
+  bool error = false;
+  uint32_t held = f.apb_read(0, PC_SW_ISO_STATUS(port), &error);
+  checks.check(!error && held == 0, "ISO_STATUS of port %d reads 0 while the port is held in reset (%08x%s)", port,
+               held, error ? ", PSLVERR" : "");
+  f.run(100, nullptr);
   f.apb_write(0, PC_SW_PORT_CTRL(port), 0);
+  set_sources(f, o.load);
+
   bool up = f.run(4000, [&] { return f.all_links_up(); });
   checks.check(up, "port %d link up again after its soft reset", port);
   checks.check(f.switches[0].monitor[port].restarts >= 2, "port %d came up without resume after its reset", port);
-  checks.check(false, "markers outstanding at the port reset: n/a, no register shows isolation queue or marker state");
   bool done = drain(f, o.cycles ? o.cycles : 400000);
   checks.check(done, "traffic delivered after the port reset, other ports lose nothing");
+  f.run(1000, nullptr);
+  sampled = f.sample_isolation();
+  in_use = 0;
+  if (sampled)
+    for (int p = 0; p < kPorts; p++) in_use += saqs_in_use(f.iso_history.back().status[p]);
+  checks.check(sampled && in_use == 0, "every SAQ released once the traffic has drained (%s in use)",
+               sampled ? std::to_string(in_use).c_str() : "ISO_STATUS unreadable");
   report(f, checks, start, f.cycle, false);
 }
 
@@ -355,6 +431,7 @@ void apb_smoke(Fabric& f, Checks& checks, const Options&) {
       {PC_SW_IRQ_ENABLE, 0, "IRQ_ENABLE"},
       {PC_SW_ERR_CAP, 0, "ERR_CAP"},
       {PC_SW_PORT_CTRL(3), 0, "PORT_CTRL(3)"},
+      {PC_SW_ISO_STATUS(3), 0, "ISO_STATUS(3)"},
   };
   for (const auto& r : resets) {
     uint32_t v = f.apb_read(0, r.addr, &error);
@@ -398,10 +475,12 @@ void apb_smoke(Fabric& f, Checks& checks, const Options&) {
   // ERRORS
   f.apb_read(0, 0x00C, &error);
   checks.check(error, "PSLVERR on a read of unmapped 0x00C");
-  uint32_t v = f.apb_read(0, PC_SW_PORT_CNT_BASE(1) + 0x24, &error);
-  checks.check(error && v == 0, "PSLVERR and zero on a read of unmapped 0x164");
+  uint32_t v = f.apb_read(0, PC_SW_PORT_CNT_BASE(1) + 0x28, &error);
+  checks.check(error && v == 0, "PSLVERR and zero on a read of unmapped 0x168");
   f.apb_write(0, PC_SW_ID, 0, 0xF, &error);
   checks.check(error && f.apb_read(0, PC_SW_ID) == PC_SW_ID_VALUE, "a write to ID is refused and changes nothing");
+  f.apb_write(0, PC_SW_ISO_STATUS(3), 0xF0F, 0xF, &error);
+  checks.check(error && f.apb_read(0, PC_SW_ISO_STATUS(3)) == 0, "a write to ISO_STATUS is refused and changes nothing");
 
   // COUNTER WRITES
   f.apb_write(0, PC_SW_TX_REPLAYS(2), 1234);
@@ -455,30 +534,43 @@ void hotspot(Fabric& f, Checks& checks, const Options& o) {
   std::vector<bool> is_hot(f.node_count, false);
   for (int n : hot_sources) is_hot[n] = true;
 
+  // The hot destination is one of the uniform senders.
   for (int n = 0; n < f.node_count; n++) {
-    f.sources[n].load = is_hot[n] || n == hot ? 0 : 0.7;
+    f.sources[n].load = is_hot[n] ? 0 : 0.7;
     f.sources[n].dst = -1;
     f.sources[n].tag = 0;
   }
-  if (f.node_count == 8) f.sources[hot].load = 0.7;
   auto cold_words = [&] {
     uint64_t words = 0;
     for (int n = 0; n < f.node_count; n++)
       if (n != hot) words += f.model.delivered_words[n];
     return words;
   };
+  auto all_free = [&](const Fabric::IsoSample& sample) {
+    for (uint32_t v : sample.status)
+      if (saqs_in_use(v)) return false;
+    return true;
+  };
 
+  // BEFORE THE WINDOW
   uint64_t window = o.cycles ? o.cycles : 30000;
+  f.iso_period = 500;
   f.run(5000, nullptr);
   uint64_t before_start = f.cycle;
   uint64_t before_words = cold_words();
   f.run(10000, nullptr);
   double before = double(cold_words() - before_words) / double(f.cycle - before_start);
+  int busy_before = 0;
+  for (const auto& sample : f.iso_history) busy_before += sample.cycle >= before_start && !all_free(sample);
 
+  // HOT SPOT
+  // A short injection queue keeps the hot sources busy without a backlog that
+  // would take tens of thousands of cycles to drain after the window.
   for (int n : hot_sources) {
     f.sources[n].load = 1.0;
     f.sources[n].dst = hot;
     f.sources[n].tag = 1;
+    f.sources[n].queue_limit = 16;
   }
   uint64_t during_start = f.cycle;
   uint64_t during_words = cold_words();
@@ -490,13 +582,85 @@ void hotspot(Fabric& f, Checks& checks, const Options& o) {
          during);
   checks.check(during >= 0.9 * before, "throughput to the other destinations within 10%% during the hot spot (%.1f%%)",
                before > 0 ? 100.0 * during / before : 0.0);
-  f.run(5000, nullptr);
+
+  // RELEASE
+  // The uniform traffic goes on while the hot-spot backlog drains and for 1,500
+  // cycles after its last delivery, with ISO_STATUS sampled every 50 cycles.
+  f.iso_period = 50;
+  bool hot_drained = f.run(200000, [&] { return f.model.delivered_tag[1] == f.model.created_tag[1]; });
+  uint64_t last_hot = f.model.last_delivery_tag[1];
+  f.run(1500, nullptr);
+  uint64_t free_at = 0;
+  for (const auto& sample : f.iso_history) {
+    if (sample.cycle >= last_hot && all_free(sample)) {
+      free_at = sample.cycle;
+      break;
+    }
+  }
+  printf("Samples with a SAQ in use before the hot spot: %d. Last hot-spot delivery at cycle %llu, every SAQ free at "
+         "%s\n",
+         busy_before, (unsigned long long)last_hot, free_at ? std::to_string(free_at).c_str() : "no sample");
+  checks.check(hot_drained, "every hot-spot packet delivered after the window");
+  checks.check(f.iso_readable && free_at && free_at - last_hot <= 1000,
+               "every isolation queue free within 1,000 cycles of the last hot-spot delivery (%s)",
+               !f.iso_readable ? "ISO_STATUS unreadable"
+               : free_at       ? (std::to_string(free_at - last_hot) + " cycles").c_str()
+                               : "never free");
+  f.iso_period = 500;
   stop_sources(f);
   bool done = drain(f, 200000);
   checks.check(done, "every packet delivered after the hot spot");
-  checks.check(false, "every isolation queue free within 1,000 cycles of the last hot-spot delivery: n/a, no register "
-                      "shows isolation queue state");
   report(f, checks, before_start, f.cycle, false);
+}
+
+// SRAM FAULTS
+// The endnode after the chosen port stops returning credit and the endnode on
+// that port sends only to it, so packets wait in the port's input buffer. Then
+// one bit is flipped in both SECDED words of every row of that input data RAM,
+// and every word read before it is rewritten carries exactly one error.
+void sram_fault(Fabric& f, Checks& checks, const Options& o) {
+  const int rows = 512;
+  if (!bring_up(f, checks, 16)) return;
+  int port = o.port & 7;
+  int target = (port + 1) % f.node_count;
+  f.packet_limit = default_packets(o, 2000, 3000);
+  uint64_t start = f.cycle;
+  set_sources(f, o.load);
+  f.run(2000, nullptr);
+  f.apb_write(0, PC_SW_ERR_CAP, PC_SW_ERR_CAP_VALID);
+  f.apb_write(0, PC_SW_ERRORS(port), 0);
+
+  f.nodes[target]->freeze_credit = true;
+  f.sources[port].dst = target;
+  f.run(2000, nullptr);
+  int waiting = 0;
+  for (const auto& [id, flight] : f.model.switches[0].inflight) waiting += flight.in == port;
+
+  std::string ram = "g_port[" + std::to_string(port) + "].u_inq.u_cbuf.u_data";
+  int flipped = 0;
+  for (int row = 0; row < rows; row++) flipped += f.flip_ram_bit(0, ram, row, 3) + f.flip_ram_bit(0, ram, row, 72 + 40);
+  checks.check(flipped == 2 * rows, "%d of %d single-bit flips made in %s", flipped, 2 * rows, ram.c_str());
+  checks.check(waiting > 0, "packets from input %d waiting in the switch when the bits flipped (%d)", port, waiting);
+  f.nodes[target]->freeze_credit = false;
+  f.sources[port].dst = -1;
+
+  bool done = drain(f, o.cycles ? o.cycles : 400000);
+  checks.check(done, "all %llu packets delivered through the flipped RAM", (unsigned long long)f.packet_limit);
+  uint32_t errors = f.apb_read(0, PC_SW_ERRORS(port));
+  uint32_t cap = f.apb_read(0, PC_SW_ERR_CAP);
+  uint32_t info = f.apb_read(0, PC_SW_ERR_INFO);
+  uint32_t code = (cap & PC_SW_ERR_CAP_CODE_MASK) >> PC_SW_ERR_CAP_CODE_SHIFT;
+  uint32_t unit = (cap & PC_SW_ERR_CAP_UNIT_MASK) >> PC_SW_ERR_CAP_UNIT_SHIFT;
+  uint32_t cap_port = (cap & PC_SW_ERR_CAP_PORT_MASK) >> PC_SW_ERR_CAP_PORT_SHIFT;
+  printf("Port %d after the flips: ERRORS %u, ERR_CAP %08x, ERR_INFO %08x\n", port, errors, cap, info);
+  checks.check(errors > 0, "the corrected errors are counted in ERRORS of port %d (%u)", port, errors);
+  checks.check((cap & PC_SW_ERR_CAP_VALID) && code == PC_SW_ERR_DATA_SBE && unit == 3 && cap_port == uint32_t(port),
+               "first error captured is DATA_SBE of the input queues of port %d (code %u, unit %u, port %u)", port, code,
+               unit, cap_port);
+  uint64_t null_ends = 0;
+  for (auto& n : f.nodes) null_ends += n->rx.count.null_ends;
+  checks.check(null_ends == 0, "no packet nullified (%llu END_NULL at the endnodes)", (unsigned long long)null_ends);
+  report(f, checks, start, f.cycle, true);
 }
 
 struct Goodput {
@@ -542,12 +706,13 @@ void linkerr(Checks& checks, const Options& o) {
 void usage() {
   printf("usage: pc_fabric --topo single|leaf4spine2 --scenario NAME [--seed N] [--packets N] [--port P] "
          "[--cycles N] [--load F] [--trace SWITCH:PORT]\n"
-         "scenarios: idle-latency uniform backpressure reset random-init apb hotspot linkerr port-reset\n");
+         "scenarios: idle-latency uniform backpressure reset random-init apb hotspot linkerr port-reset sram\n");
 }
 
 }  // namespace
 
 int main(int argc, char** argv) {
+  setvbuf(stdout, nullptr, _IOLBF, 0);
   Options o;
   for (int i = 1; i < argc; i++) {
     std::string arg = argv[i];
@@ -611,6 +776,8 @@ int main(int argc, char** argv) {
       apb_smoke(f, checks, o);
     else if (o.scenario == "hotspot")
       hotspot(f, checks, o);
+    else if (o.scenario == "sram")
+      sram_fault(f, checks, o);
     else {
       usage();
       return 2;

@@ -25,6 +25,12 @@ int Cam::used() const {
 
 // MODEL
 
+namespace {
+
+uint64_t order_key(const SwitchModel::InFlight& f) { return (uint64_t(f.in) << 32) | f.route; }
+
+}  // namespace
+
 Model::Model(int nodes, int switch_count, RouteFn route)
     : switches(switch_count),
       nodes_(nodes),
@@ -61,6 +67,7 @@ uint64_t Model::create(int src, int dst, int len, uint64_t cycle, int tag) {
   uint32_t crc = 0xFFFFFFFFu;
   for (int i = 0; i < len; i++) crc = crc32_update(crc, payload_word(k.id, i));
   k.crc = crc32_final(crc);
+  created_tag[tag & 1]++;
   flows_[src * nodes_ + dst].push_back(k.id);
   packets_.push_back(k);
   return k.id;
@@ -133,9 +140,10 @@ void Model::arrive(int sw, int port, const RxPacket& p, uint64_t cycle) {
   f.in_queue = in_entry >= 0 ? 8 + in_entry : f.out;
   int out_entry = s.out_cam[f.out].lookup(route >> kTurnBits);
   f.out_queue = out_entry >= 0 ? 1 + out_entry : 0;
+  f.route = route;
   f.arrived = cycle;
   s.inflight[id] = f;
-  if (f.in_queue < 8 && f.out_queue == 0) s.order[f.in][f.out].push_back(id);
+  s.order[order_key(f)].push_back(id);
 }
 
 void Model::depart(int sw, int port, const RxPacket& p, uint64_t cycle) {
@@ -161,9 +169,12 @@ void Model::depart(int sw, int port, const RxPacket& p, uint64_t cycle) {
     mismatch(cycle, "%s: packet %llu from input %d left on output %d, its route names output %d", where,
              (unsigned long long)id, f.in, port, f.out);
 
-  // FIFO ORDER OF THE DETECTION AND NORMAL QUEUES
-  if (f.in_queue < 8 && f.out_queue == 0) {
-    auto& order = s.order[f.in][f.out];
+  // ORDER PER INPUT AND ROUTE
+  // The CAMs are not visible at the pins, so order is checked only between
+  // packets that every lookup sends to the same queues, or whose markers
+  // keep them in order: those with the same input and route.
+  {
+    auto& order = s.order[order_key(f)];
     while (!order.empty() && order.front() != id) {
       uint64_t front = order.front();
       auto other = s.inflight.find(front);
@@ -173,7 +184,7 @@ void Model::depart(int sw, int port, const RxPacket& p, uint64_t cycle) {
         s.inflight.erase(other);
         order.pop_front();
       } else {
-        mismatch(cycle, "%s: packet %llu overtook packet %llu from input %d in the same queues", where,
+        mismatch(cycle, "%s: packet %llu overtook packet %llu from input %d with the same route", where,
                  (unsigned long long)id, (unsigned long long)front, f.in);
         break;
       }
@@ -232,6 +243,8 @@ void Model::deliver(int node, const RxPacket& p, uint64_t cycle) {
   k.delivered = cycle;
   delivered++;
   last_delivery = cycle;
+  delivered_tag[k.tag & 1]++;
+  last_delivery_tag[k.tag & 1] = cycle;
   delivered_words[node] += k.len;
   delivered_packets[node]++;
   uint64_t latency = cycle - k.sent;
@@ -258,8 +271,7 @@ void Model::reset_switch(int sw, uint64_t cycle) {
     s.ghosts[id] = cycle;
   }
   s.inflight.clear();
-  for (auto& row : s.order)
-    for (auto& q : row) q.clear();
+  s.order.clear();
   for (auto& c : s.in_cam) c = Cam{};
   for (auto& c : s.out_cam) c = Cam{};
 }

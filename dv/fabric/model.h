@@ -60,6 +60,7 @@ struct SwitchModel {
     int out;
     int in_queue;   // 0..7 DQ, 8..11 SAQ
     int out_queue;  // 0 normal, 1..4 SAQ
+    uint32_t route;
     uint64_t arrived;
   };
 
@@ -67,7 +68,7 @@ struct SwitchModel {
   Cam out_cam[kPorts];
   std::unordered_map<uint64_t, InFlight> inflight;
   std::unordered_map<uint64_t, uint64_t> ghosts;  // dropped by a chip reset, with its cycle
-  std::deque<uint64_t> order[kPorts][kPorts];     // per input and output, for the queues in FIFO order
+  std::unordered_map<uint64_t, std::deque<uint64_t>> order;  // per input and route, in arrival order
 };
 
 class Model {
@@ -101,6 +102,9 @@ class Model {
   uint64_t lost = 0;          // not delivered and not excused
   uint64_t written_off = 0;   // excused and never delivered
   uint64_t last_delivery = 0;
+  uint64_t created_tag[2] = {};    // per traffic class
+  uint64_t delivered_tag[2] = {};
+  uint64_t last_delivery_tag[2] = {};
   uint64_t pending() const { return packets_.size() - delivered - written_off - lost; }
   std::vector<uint64_t> delivered_words;  // per destination
   std::vector<uint64_t> delivered_packets;
