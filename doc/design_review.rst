@@ -7,7 +7,8 @@ reported the faults they could show. A second review of the revised plan
 found six more (D1 to D6). The cases listed as M come from the protocol
 models.
 Every case below has been fixed in the plan and in the interface
-specification. A test marked planned does not exist yet.
+specification. The last column names the protocol model runs and the tests
+of ``make test`` that cover each case.
 
 .. list-table::
    :header-rows: 1
@@ -26,7 +27,8 @@ specification. A test marked planned does not exist yet.
      - loss, ordering
      - The input lookup is the commit point. Counts rise in the lookup cycle,
        and a tag counts a commit made in its own cycle.
-     - ``port.m``, M4 and M5 (planned)
+     - ``port.m`` (M4, M5); ``unit-inq``: commit-cycle assertion in
+       ``pc_inq_chk`` and the release-cycle tests
    * - R2
      - An output SAQ drains while its internal XON waits on the bus behind
        other outputs. It is released, its entry reused, and the XON is lost,
@@ -34,7 +36,8 @@ specification. A test marked planned does not exist yet.
      - deadlock
      - A SAQ that sent XOFF is released only after its XON has gone out.
        Owed events carry their own prefix.
-     - planned
+     - ``unit-inq`` (XON before release), ``unit-outq`` (owed XON reaches
+       the bus)
    * - R3
      - Two 9-cell packets from two inputs both pass the allowance check of an
        output SAQ holding 7 cells before either is granted. The SAQ reaches
@@ -42,7 +45,8 @@ specification. A test marked planned does not exist yet.
      - bound, loss
      - The allowance is checked in the output stage against the exact count,
        with one admission per output per cycle.
-     - planned
+     - ``unit-alloc`` (two inputs race for one SAQ), formal proof
+       ``alloc``
    * - R4
      - A spine output gets XOFF p with a free CAM entry but no allowance. The
        allocation is refused and p is recorded nowhere, so packets for p keep
@@ -50,21 +54,24 @@ specification. A test marked planned does not exist yet.
      - bound
      - An XOFF that cannot get a CAM entry, for any reason, goes to the
        overflow table.
-     - planned
+     - ``unit-outq`` (CAM and overflow table full). The case of a free
+       entry without allowance is not tested yet
    * - R5
      - The PHY drops an XOFF. The upstream keeps sending for up to a refresh
        period and the downstream SAQ passes its bound.
      - bound
      - XOFF is also resent with each header that a SAQ in Xoff accepts. The
        excess is now refused at lookup (D6), so the bound holds.
-     - planned
+     - ``unit-inq`` (XOFF resent with accepted headers), ``unit-inq``
+       bound test (D6)
    * - R6
      - Input 0's pointer sits on DQ[3] while output 3 is full. Stage 1 picks
        DQ[3] every cycle, stage 2 refuses it, and DQ[5] starves.
      - throughput
      - A refused or losing pick moves the pointer past it. A pick refused for
        room is parked until that output's room changes.
-     - planned
+     - ``unit-alloc`` (four outputs full, a fifth still served at one
+       grant per two cycles)
    * - R7
      - A corrupted header makes the receiver discard three packets that the
        sender has already charged. The replay charges them again, credits
@@ -72,22 +79,24 @@ specification. A test marked planned does not exist yet.
      - deadlock
      - START carries the sender's cumulative charge, and the receiver sets its
        received count from every accepted START.
-     - ``link.m`` (it passes without this rule too, because CHARGE before a
-       replay also writes off the charges), planned
+     - ``link.m``; ``unit-link`` (START charge checked), ``unit-fc``,
+       ``fabric-linkerr-single``, ``fabric-linkerr-fabric``
    * - R8
      - Isolation enable is cleared while SAQ k holds packets of flow F. F's
        next packet goes to its DQ and overtakes them.
      - ordering
      - Clearing isolation enable stops new allocations only. Entries in use
        classify until released.
-     - planned
+     - ``unit-inq`` (random isolation traffic with isolation enable
+       toggled, flow order checked at every grant)
    * - R9
      - Header and trailer stored in cells make a 256 B packet 9 cells. The
        512 B threshold and 64-cycle round trip then give 47 cells, not 40.
      - bound
      - Cells hold payload only, and header and trailer go to a descriptor.
        Then 15 + 16 + 8 = 39 cells.
-     - planned
+     - ``unit-cbuf`` (payload-only cells), ``unit-inq`` bound test (peak
+       40 cells)
    * - R10
      - With a four-stage allocator, pointers that move only on a grant and
        one pending grant, an input gets one grant per four cycles. For
@@ -95,7 +104,8 @@ specification. A test marked planned does not exist yet.
      - throughput
      - Several requests in flight per input and pending-grant queues at
        inputs and outputs give one grant every two cycles per input.
-     - planned
+     - ``unit-alloc`` (0.5 grants per cycle per input from one queue and
+       from twelve, crossbar busy every cycle)
    * - R11
      - ACK and CREDIT sent on every change take a word per packet end and
        per cell on the reverse link, which needs more than 100% at 70% load
@@ -103,7 +113,8 @@ specification. A test marked planned does not exist yet.
      - throughput
      - ACK and CREDIT at most once per 16 cycles each, and they may share a
        word. The replay buffer still covers 64 + 16 + 35 = 115 of 128 words.
-     - planned
+     - ``unit-link`` (at least 16 cycles between ACKs and between NAKs),
+       ``unit-fc`` (CREDIT gap)
    * - D1
      - A new input SAQ k is allocated under SAQ Q, which is empty but still
        blocked behind its own marker. k starts unblocked and its packets
@@ -112,7 +123,8 @@ specification. A test marked planned does not exist yet.
      - k starts unblocked only if Q is both empty and unblocked. Otherwise k
        waits until Q is unblocked and Q's dequeue count reaches the tag. The
        output CAM uses the same rule.
-     - ``port.m``, M6 (planned)
+     - ``port.m`` (M6); ``unit-inq`` and ``unit-outq`` nested-marker
+       tests
    * - D2
      - Two link errors in a row. The copies discarded after the first use up
        the credits, so the replay after the second cannot start and the port
@@ -122,7 +134,7 @@ specification. A test marked planned does not exist yet.
        the sender sends CHARGE, which needs no credits. The receiver closes
        any open packet as bad and moves its received count forward to the
        charge.
-     - ``link.m``, M3 (planned)
+     - ``link.m`` (M3); ``unit-link`` directed test of two lost STARTs
    * - D3
      - The ACK for the last packets of a burst is lost. The sender replays
        on timeout, the receiver discards the duplicates silently, and the
@@ -130,7 +142,8 @@ specification. A test marked planned does not exist yet.
      - livelock
      - A discarded duplicate START makes the receiver send its cumulative ACK
        again, within the ACK rate limit.
-     - ``link.m``, M1 and M2 (planned)
+     - ``link.m`` (M1, M2); ``unit-link`` directed test of a lost last
+       ACK
    * - D4
      - A port is reset while one of its inputs is sending a packet into
        another port, which is left holding half a packet.
@@ -139,7 +152,9 @@ specification. A test marked planned does not exist yet.
        pending grants are cancelled with their counts, transfers into the
        reset output are drained and discarded, and only ungranted packets
        for it are held.
-     - planned
+     - ``unit-inq`` and ``unit-outq`` port resets under traffic,
+       ``unit-outq`` cancelled grants, formal proof ``xbar``,
+       ``fabric-port-reset``
    * - D5
      - An output SAQ sends its internal XOFF once, naming the last sender.
        Another input that also feeds it is never named and keeps the queue
@@ -148,7 +163,7 @@ specification. A test marked planned does not exist yet.
      - While an output SAQ is in Xoff, every packet it admits owes the
        internal XOFF again, naming that packet's input. Owed XOFFs are
        merged per input.
-     - planned
+     - ``unit-outq`` test of two inputs feeding one output SAQ
    * - D6
      - A replay brings the good copy of a packet whose bad copy still holds
        cells in the input SAQ, which passes 1,280 B with no XOFF lost.
@@ -156,7 +171,7 @@ specification. A test marked planned does not exist yet.
      - A packet that would take its input SAQ past 40 cells is refused before
        enqueue and NAKed with the busy bit. It stays in the upstream replay
        buffer. Busy NAKs do not count towards a retrain.
-     - planned
+     - ``unit-inq`` bound test (the SAQ peaks at 40 cells)
 
 Model counterexamples
 ---------------------
