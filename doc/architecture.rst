@@ -73,13 +73,25 @@ Units and pipelines
   it.
 
 ``pc_alloc``
-  Four stages. Stage 1 picks one eligible queue head per input, round robin
-  over its twelve queues. Stage 2 looks the head's route up in its output's
-  CAM. Stage 3 picks one input per output, round robin, among picks that fit
-  the output queue's allowance against the exact count. Stage 4 registers
-  the grant to the input, the crossbar and the output in the same cycle.
-  An input may have several picks in flight on different queues, and a pick
-  refused for room is parked until that output's room changes.
+  Three stages, with the grant registered. Stage 1 picks one eligible queue
+  per input, round robin over its twelve queues, and registers only the
+  queue number. Stage 2 reads that queue's head as it is shown in this
+  cycle. Every output matches the routes of all eight inputs against its own
+  CAM, and picks one input, round robin, among the requests that fit the
+  output queue's allowance against the exact count. The decision is
+  registered, and stage 3 gives it to the input, the crossbar and the output
+  in the same cycle.
+
+  A queue may be picked again in the cycle its grant is shown, for the head
+  that follows, so one queue can be granted every second cycle. Each input
+  has one pick in stage 2 at a time. The counts hold the grants shown, and
+  stage 2 adds the held grant to them from registers. A pick refused for
+  room is parked until that output's room changes.
+
+  Stage 3 withdraws the held grant when the queue no longer shows the same
+  head, the head is not eligible, either port is blocked, or the output's
+  CAM changes. That check is the only logic from the queue heads to the
+  grant outputs.
 
 ``pc_xbar``
   A registered 8 x 8 crossbar of 128-bit beats. Each output has a FIFO of
@@ -236,14 +248,14 @@ Unit and step                         Cycles
 ===================================== ======
 ``pc_lrx`` decode and CRC-16          3
 ``pc_inq`` lookup and enqueue         2
-``pc_alloc`` pipeline                 4
+``pc_alloc`` pipeline                 3
 Input RAM read                        2
 ``pc_xbar``                           1
 Output write, bypass to the read side 2
 ``pc_outq`` head select               2
 Output RAM read                       2
 ``pc_ltx`` START, then header         2
-Margin                                4
+Margin                                5
 Total                                 24
 ===================================== ======
 

@@ -90,19 +90,21 @@ module pc_alloc
 
   // INPUT STAGE
   logic [NPORT-1:0] request_valid;
-  port_t [NPORT-1:0] request_out;
-  oq_t [NPORT-1:0] request_oq;
+  logic [NPORT-1:0][NPORT-1:0] request_out;  // [input], one-hot output
+  route_t [NPORT-1:0] request_route;
   pkt_cells_t [NPORT-1:0] request_cells;
+  logic [NPORT-1:0][NPORT-1:0] winner_onehot;  // [output][input]
+  logic [NPORT-1:0][NPORT-1:0] no_room;  // [output][input]
   logic [NPORT-1:0] granted;
   logic [NPORT-1:0] refused_room;
-  logic [NPORT-1:0][NPORT-1:0] no_room;  // [output][input]
+  logic [NPORT-1:0] room_changed;
 
   for (genvar i = 0; i < NPORT; i++) begin : g_input
     always_comb begin
       granted[i] = 1'b0;
       refused_room[i] = 1'b0;
       for (int o = 0; o < NPORT; o++) begin
-        granted[i] |= output_grant_valid[o] && output_grant_src[o] == port_t'(i);
+        granted[i] |= winner_onehot[o][i];
         refused_room[i] |= no_room[o][i];
       end
     end
@@ -120,13 +122,10 @@ module pc_alloc
         .output_blocked(output_blocked),
         .output_full   (output_full),
         .cam_change    (cam_change),
-        .room_freed    (free_valid),
-        .cam_valid     (cam_valid),
-        .cam_entry     (cam_entry),
-        .cam_order     (cam_order),
+        .room_changed  (room_changed),
         .request_valid (request_valid[i]),
         .request_out   (request_out[i]),
-        .request_oq    (request_oq[i]),
+        .request_route (request_route[i]),
         .request_cells (request_cells[i]),
         .granted       (granted[i]),
         .refused_room  (refused_room[i]),
@@ -136,27 +135,43 @@ module pc_alloc
   end
 
   // OUTPUT STAGE
+  // A held grant goes out only if its input still shows the granted head.
+  logic [NPORT-1:0] output_held;
+  logic [NPORT-1:0][NPORT-1:0] output_src_onehot;
+  logic [NPORT-1:0] output_kept;
+
   for (genvar o = 0; o < NPORT; o++) begin : g_output
+    assign output_kept[o] = (output_src_onehot[o] & input_grant_valid) != '0;
+    assign output_grant_valid[o] = output_held[o] && output_kept[o];
+    assign room_changed[o] = free_valid[o] || cam_change[o] || (output_held[o] && !output_kept[o]);
+
     pc_alloc_output #(
         .PORT(o)
     ) u_output (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .request_valid(request_valid),
-        .request_out  (request_out),
-        .request_oq   (request_oq),
-        .request_cells(request_cells),
-        .no_room      (no_room[o]),
-        .blocked      (output_blocked[o]),
-        .free_valid   (free_valid[o]),
-        .free_q       (free_q[o]),
-        .free_cells   (free_cells[o]),
-        .done         (conn.done[o]),
-        .full         (output_full[o]),
-        .grant_valid  (output_grant_valid[o]),
-        .grant_src    (output_grant_src[o]),
-        .grant_oq     (output_grant_oq[o]),
-        .grant_cells  (output_grant_cells[o])
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .request_valid   (request_valid),
+        .request_out     (request_out),
+        .request_route   (request_route),
+        .request_cells   (request_cells),
+        .winner_onehot   (winner_onehot[o]),
+        .no_room         (no_room[o]),
+        .blocked         (output_blocked[o]),
+        .cam_valid       (cam_valid[o]),
+        .cam_entry       (cam_entry[o]),
+        .cam_order       (cam_order[o]),
+        .cam_change      (cam_change[o]),
+        .free_valid      (free_valid[o]),
+        .free_q          (free_q[o]),
+        .free_cells      (free_cells[o]),
+        .done            (conn.done[o]),
+        .full            (output_full[o]),
+        .kept            (output_kept[o]),
+        .grant_held      (output_held[o]),
+        .grant_src_onehot(output_src_onehot[o]),
+        .grant_src       (output_grant_src[o]),
+        .grant_oq        (output_grant_oq[o]),
+        .grant_cells     (output_grant_cells[o])
     );
   end
 

@@ -1,4 +1,4 @@
-// Output stage of the allocator: admission against the queue allowance and the input pick.
+// Output side of the allocator: CAM lookup, admission and the input pick.
 module pc_alloc_output
   import pc_pkg::*;
 #(
@@ -9,21 +9,28 @@ module pc_alloc_output
 
     // REQUESTS FROM EVERY INPUT
     input logic [NPORT-1:0] request_valid,
-    input port_t [NPORT-1:0] request_out,
-    input oq_t [NPORT-1:0] request_oq,
+    input logic [NPORT-1:0][NPORT-1:0] request_out,  // [input], one-hot output
+    input route_t [NPORT-1:0] request_route,
     input pkt_cells_t [NPORT-1:0] request_cells,
+    output logic [NPORT-1:0] winner_onehot,
     output logic [NPORT-1:0] no_room,
 
     // OUTPUT STATE
     input logic blocked,  // fenced, in reset or not ready
+    input logic [NSAQ-1:0] cam_valid,
+    input prefix_t [NSAQ-1:0] cam_entry,
+    input logic [NSAQ-1:0][NSAQ-1:0] cam_order,  // [k][j]: entry k wins over j
+    input logic cam_change,
     input logic free_valid,
     input oq_t free_q,
     input pkt_cells_t free_cells,
     input logic done,  // a granted packet left the crossbar
     output logic full,
 
-    // GRANT
-    output logic grant_valid,
+    // HELD GRANT
+    input logic kept,  // the source still holds the granted head
+    output logic grant_held,
+    output logic [NPORT-1:0] grant_src_onehot,
     output port_t grant_src,
     output oq_t grant_oq,
     output pkt_cells_t grant_cells
@@ -36,30 +43,63 @@ module pc_alloc_output
   logic [PEND_W-1:0] pending;  // granted, eop not yet through the crossbar
 
   // HEADROOM PER QUEUE
+  // The counts hold the grants shown so far, and the held grant is added here from registers.
+  // That keeps the adders off the path behind the input arbiter.
+  logic [NOQ-1:0][ALLOW_W-1:0] committed;
   logic [NOQ-1:0][ALLOW_W-1:0] headroom;
+  logic [NOQ-1:0] grant_queue;  // one-hot, of the held grant
 
   always_comb begin
     for (int q = 0; q < NOQ; q++) begin
-      headroom[q] = (q == 0) ? ALLOW_W'(OUT_NQ_ALLOW_CELLS) - admitted[q]
-                             : ALLOW_W'(OUT_SAQ_ALLOW_CELLS) - admitted[q];
+      committed[q] = admitted[q] + ((grant_held && grant_queue[q]) ? ALLOW_W'(grant_cells) : '0);
+      headroom[q] = (q == 0) ? ALLOW_W'(OUT_NQ_ALLOW_CELLS) - committed[q]
+                             : ALLOW_W'(OUT_SAQ_ALLOW_CELLS) - committed[q];
     end
   end
 
-  assign full = pending == PEND_W'(XBAR_PEND);
+  assign full = {1'b0, pending} + (PEND_W + 1)'(grant_held) == (PEND_W + 1)'(XBAR_PEND);
+
+  // CAM LOOKUP PER INPUT
+  // Every input's route is matched against this output's own CAM, which keeps the CAM select
+  // off the request path.
+  route_t [NSAQ-1:0] cam_mask;
+  logic [NPORT-1:0][NOQ-1:0] lookup_queue;  // one-hot output queue
+
+  always_comb begin
+    for (int k = 0; k < NSAQ; k++) cam_mask[k] = prefix_mask(cam_entry[k].len);
+  end
+
+  always_comb begin
+    for (int i = 0; i < NPORT; i++) begin
+      logic [NSAQ-1:0] match;
+      for (int k = 0; k < NSAQ; k++) begin
+        match[k] = cam_valid[k] && cam_entry[k].len != '0
+            && (request_route[i] & cam_mask[k]) == cam_entry[k].prefix;
+      end
+      lookup_queue[i][0] = match == '0;
+      for (int k = 0; k < NSAQ; k++) begin
+        lookup_queue[i][k+1] = match[k];
+        for (int j = 0; j < NSAQ; j++) begin
+          if (j != k) lookup_queue[i][k+1] &= !match[j] || cam_order[k][j];
+        end
+      end
+    end
+  end
 
   // CANDIDATES
-  // The count seen here already holds every earlier grant, and one admission per cycle keeps it
-  // exact. A free in this cycle is only taken into account from the next one.
+  // The count seen here already holds every earlier decision, and one admission per cycle keeps
+  // it exact. A free in this cycle is only taken into account from the next one. A CAM change
+  // cancels the lookups of its cycle.
   logic [NPORT-1:0] aimed;
   logic [NPORT-1:0] fits;
   logic [NPORT-1:0] candidate;
 
   always_comb begin
     for (int i = 0; i < NPORT; i++) begin
-      aimed[i] = request_valid[i] && request_out[i] == port_t'(PORT) && !blocked;
+      aimed[i] = request_valid[i] && request_out[i][PORT] && !blocked && !cam_change;
       fits[i]  = 1'b0;
       for (int q = 0; q < NOQ; q++) begin
-        fits[i] |= request_oq[i] == oq_t'(q) && ALLOW_W'(request_cells[i]) <= headroom[q];
+        fits[i] |= lookup_queue[i][q] && ALLOW_W'(request_cells[i]) <= headroom[q];
       end
       candidate[i] = aimed[i] && fits[i] && !full;
       no_room[i]   = aimed[i] && !fits[i];
@@ -67,48 +107,78 @@ module pc_alloc_output
   end
 
   // INPUT ARBITER
-  logic [NPORT-1:0] winner_onehot;
-  port_t winner;
+  // Round robin with the priority kept as the last winner, from which the mask of the inputs
+  // after it is formed in the next cycle. The winner then goes to registers with no logic
+  // behind it.
+  logic [NPORT-1:0] last_winner;
+  logic [NPORT-1:0] first;  // inputs after the last winner, served before the others
+  logic [NPORT-1:0] first_candidate;
+  logic [NPORT-1:0] first_lowest;
+  logic [NPORT-1:0] any_lowest;
+  logic winner_valid;
 
-  pc_rr_arb #(
-      .N(NPORT)
-  ) u_input_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (candidate),
-      .advance    (1'b1),
-      .grant_valid(grant_valid),
-      .grant      (winner_onehot),
-      .grant_index(winner)
-  );
+  function automatic logic [NPORT-1:0] ones_below(input logic [NPORT-1:0] bits);
+    logic [NPORT-1:0] span;
+    span = bits << 1;
+    for (int shift = 1; shift < NPORT; shift = shift * 2) span = span | (span << shift);
+    return span;
+  endfunction
+
+  assign first = ones_below(last_winner);
+  assign first_candidate = candidate & first;
+  assign first_lowest = first_candidate & ~ones_below(first_candidate);
+  assign any_lowest = candidate & ~ones_below(candidate);
+  assign winner_onehot = (first_candidate != '0) ? first_lowest : any_lowest;
+  assign winner_valid = candidate != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_winner <= '0;
+    end else if (winner_valid) begin
+      last_winner <= winner_onehot;
+    end
+  end
+
+  // GRANT REGISTER
+  // The lookup and the cells of every input are held, and the winner selects them after the
+  // register.
+  logic [NPORT-1:0][NOQ-1:0] held_queue;
+  pkt_cells_t [NPORT-1:0] held_cells;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      grant_held <= 1'b0;
+    end else begin
+      grant_held <= winner_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    grant_src_onehot <= winner_onehot;
+    held_queue <= lookup_queue;
+    held_cells <= request_cells;
+  end
+
+  always_comb begin
+    grant_src   = '0;
+    grant_queue = '0;
+    grant_cells = '0;
+    for (int i = 0; i < NPORT; i++) begin
+      grant_src |= grant_src_onehot[i] ? port_t'(i) : '0;
+      grant_queue |= grant_src_onehot[i] ? held_queue[i] : '0;
+      grant_cells |= grant_src_onehot[i] ? held_cells[i] : '0;
+    end
+  end
 
   always_comb begin
     grant_oq = '0;
-    grant_cells = '0;
-    for (int i = 0; i < NPORT; i++) begin
-      grant_oq |= winner_onehot[i] ? request_oq[i] : '0;
-      grant_cells |= winner_onehot[i] ? request_cells[i] : '0;
-    end
+    for (int q = 0; q < NOQ; q++) grant_oq |= grant_queue[q] ? oq_t'(q) : '0;
   end
-
-  assign grant_src = winner;
 
   // COUNTS
-  // The grant adds its cells through the winner mask directly, which keeps the decode of the
-  // granted queue off the path behind the arbiter.
-  logic [NOQ-1:0][ALLOW_W-1:0] added;
-  logic [NOQ-1:0][ALLOW_W-1:0] after_free;
+  logic grant_valid;
 
-  always_comb begin
-    for (int q = 0; q < NOQ; q++) begin
-      added[q] = '0;
-      for (int i = 0; i < NPORT; i++) begin
-        if (winner_onehot[i] && request_oq[i] == oq_t'(q)) added[q] |= ALLOW_W'(request_cells[i]);
-      end
-      after_free[q] = admitted[q];
-      if (free_valid && free_q == oq_t'(q)) after_free[q] = admitted[q] - ALLOW_W'(free_cells);
-    end
-  end
+  assign grant_valid = grant_held && kept;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -116,7 +186,11 @@ module pc_alloc_output
       admitted <= '0;
     end else begin
       pending <= pending + PEND_W'(grant_valid) - PEND_W'(done);
-      for (int q = 0; q < NOQ; q++) admitted[q] <= after_free[q] + added[q];
+      for (int q = 0; q < NOQ; q++) begin
+        admitted[q] <= admitted[q]
+            + ((grant_valid && grant_queue[q]) ? ALLOW_W'(grant_cells) : '0)
+            - ((free_valid && free_q == oq_t'(q)) ? ALLOW_W'(free_cells) : '0);
+      end
     end
   end
 

@@ -223,26 +223,46 @@ module alloc_formal
   end
 
   // SHADOWS MATCH THE DESIGN COUNTS
-  // These make the count properties inductive.
+  // These make the count properties inductive. The design counts the grants shown, and its
+  // limits also hold with the grant it holds for the next cycle and the pick in flight.
   logic [NPORT-1:0] counts_match;
+  logic [NPORT-1:0] held_within;
 
   for (genvar p = 0; p < NPORT; p++) begin : g_match
     logic admitted_match;
+    logic committed_within;
+    logic held;
+    logic [NOQ-1:0] held_queue;
+    logic [ALLOW_W-1:0] held_cells;
+
+    assign held = u_alloc.g_output[p].u_output.grant_held;
+    assign held_queue = u_alloc.g_output[p].u_output.grant_queue;
+    assign held_cells = ALLOW_W'(u_alloc.g_output[p].u_output.grant_cells);
 
     always_comb begin
-      admitted_match = 1'b1;
+      admitted_match   = 1'b1;
+      committed_within = 1'b1;
       for (int q = 0; q < NOQ; q++) begin
         admitted_match &= admitted[p][q] == ALLOW_W'(u_alloc.g_output[p].u_output.admitted[q]);
+        committed_within &= admitted[p][q] + ((held && held_queue[q]) ? held_cells : '0)
+            <= ALLOW_W'((q == 0) ? OUT_NQ_ALLOW_CELLS : OUT_SAQ_ALLOW_CELLS);
       end
     end
 
     assign counts_match[p] = admitted_match
         && output_pending[p] == PEND_W'(u_alloc.g_output[p].u_output.pending)
         && input_pending[p] == PEND_W'(u_alloc.g_input[p].u_input.outstanding);
+    assign held_within[p] = committed_within && $countones(
+        held_queue
+    ) <= 1 && output_pending[p] + PEND_W'(held) <= PEND_W'(XBAR_PEND) &&
+        input_pending[p] + PEND_W'(u_alloc.g_input[p].u_input.grant_held) +
+        PEND_W'(u_alloc.g_input[p].u_input.pick_valid) <= PEND_W'(XFER_PEND);
   end
 
   a_counts_match :
   assert property (@(posedge clk) !started || !rst_n || counts_match == '1);
+  a_held_within :
+  assert property (@(posedge clk) !started || !rst_n || held_within == '1);
   a_allowance :
   assert property (@(posedge clk) !started || !rst_n || allowance_kept == '1);
   a_output_pending :

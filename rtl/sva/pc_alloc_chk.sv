@@ -12,6 +12,7 @@ module pc_alloc_chk
     input logic [NPORT-1:0] xfer_done,
     input logic [NPORT-1:0] input_grant_valid,
     input iq_t [NPORT-1:0] input_grant_q,
+    input logic [NPORT-1:0] output_held,
     input logic [NPORT-1:0] output_grant_valid,
     input port_t [NPORT-1:0] output_grant_src,
     input oq_t [NPORT-1:0] output_grant_oq,
@@ -91,6 +92,13 @@ module pc_alloc_chk
       end
     end
 
+    // A held grant fits even if it is shown
+    a_held_allowance :
+    assert property (output_held[o] |-> output_grant_oq[o] < oq_t'(NOQ)
+                     && after_grant <= allowance);
+    a_held_pending :
+    assert property (output_held[o] |-> output_pending[o] < PEND_W'(XBAR_PEND));
+
     a_oq_range :
     assert property (output_grant_valid[o] |-> output_grant_oq[o] < oq_t'(NOQ));
     a_allowance :
@@ -149,6 +157,7 @@ bind pc_alloc pc_alloc_chk u_pc_alloc_chk (
     .xfer_done         (xfer_done),
     .input_grant_valid (input_grant_valid),
     .input_grant_q     (input_grant_q),
+    .output_held       (output_held),
     .output_grant_valid(output_grant_valid),
     .output_grant_src  (output_grant_src),
     .output_grant_oq   (output_grant_oq),
