@@ -916,6 +916,18 @@ module alloc_tb;
     drain("cam_change", 4000);
   endtask
 
+  function automatic logic grantable_into(int o);
+    if (!out_ready[o] || output_pending[o] >= XBAR_PEND) return 1'b0;
+    for (int i = 0; i < NPORT; i++) begin
+      for (int q = 0; q < NDQ; q++) begin
+        if (head_valid[i][q] && head_eligible[i][q] && queue[i][q].size() != 0
+            && queue[i][q][0].out == o && input_pending[i] < XFER_PEND)
+          return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   task automatic test_port_reset();
     int earlier;
     int ready_at;
@@ -937,12 +949,16 @@ module alloc_tb;
     port_rst[3] = 1'b0;
     earlier = grants_out[3];
     feed_on[3][5] = 1'b1;
-    // output 3 takes grants from the first cycle its buffer is ready
+    // Output 3 takes grants once its buffer is ready. The wait is counted from the first cycle
+    // in which some input could be granted into it, because every transfer slot of an input
+    // can still be taken by packets granted before the reset. The wait is held to the fairness
+    // bound of maximum-size packets, because this traffic mixes lengths up to 32 words.
     while (!out_ready[3]) run(1);
+    while (!grantable_into(3) && grants_out[3] == earlier) run(1);
     ready_at = int'(cyc);
-    while (grants_out[3] == earlier && int'(cyc) - ready_at < 50) run(1);
-    check("port_reset_ready", grants_out[3] > earlier && int'(cyc) - ready_at <= 4, $sformatf(
-          "first grant into port 3 %0d cycles after its buffer was ready", int'(cyc) - ready_at));
+    while (grants_out[3] == earlier && int'(cyc) - ready_at < 400) run(1);
+    check("port_reset_ready", grants_out[3] > earlier && int'(cyc) - ready_at <= 8 * 17 + 8, $sformatf(
+          "first grant into port 3 %0d cycles after an input could be granted", int'(cyc) - ready_at));
     run(300);
     check("port_reset_rules", errors == 0, $sformatf(
           "grants to or from port 3 in reset, %0d errors", errors));
