@@ -128,7 +128,7 @@ module pc_lrx
   logic owe_ack;
   logic owe_nak;
   logic leave_nak;
-  logic discard;
+  logic discard;  // a START whose packet is not committed
   err_e err_code;
 
   // A packet opens only with the expected sequence, which holds until it closes
@@ -174,7 +174,7 @@ module pc_lrx
         emit_end = 1'b1;
         end_bad  = 1'b1;
       end
-      if (current inside {RX_HDR, RX_PAY}) discard = 1'b1;
+      if (current == RX_HDR) discard = 1'b1;
       state_next = RX_IDLE;
 
     end else if (is_data) begin
@@ -207,7 +207,6 @@ module pc_lrx
             owe_nak = 1'b1;
             emit_end = 1'b1;
             end_bad = 1'b1;
-            discard = 1'b1;
             state_next = RX_SKIP;
           end else begin
             emit_data = 1'b1;
@@ -221,7 +220,7 @@ module pc_lrx
       if (current inside {RX_HDR, RX_PAY}) begin
         err_code = ERR_FRAMING;
         owe_nak  = 1'b1;
-        discard  = 1'b1;
+        discard  = current == RX_HDR;
         if (current == RX_PAY) begin
           emit_end = 1'b1;
           end_bad  = 1'b1;
@@ -268,20 +267,16 @@ module pc_lrx
             err_code = ERR_FRAMING;
             owe_nak  = 1'b1;
             end_bad  = 1'b1;
-            discard  = 1'b1;
           end else if (is_null) begin
             end_bad = 1'b1;
-            discard = 1'b1;
           end else if (pkt_count != COUNT_W'(pkt_len)) begin
             err_code = ERR_FRAMING;
             owe_nak  = 1'b1;
             end_bad  = 1'b1;
-            discard  = 1'b1;
           end else if ((crc_state ^ CRC32_XOROUT) != word_body[BODY_CRC32_LSB+:CRC32_W]) begin
             err_code = ERR_PAY_CRC;
             owe_nak  = 1'b1;
             end_bad  = 1'b1;
-            discard  = 1'b1;
           end else begin
             advance = 1'b1;
             owe_ack = 1'b1;
@@ -294,7 +289,7 @@ module pc_lrx
       // CHARGE is sent between packets only, so the END of this one was lost
       err_code = ERR_FRAMING;
       owe_nak = 1'b1;
-      discard = 1'b1;
+      discard = current == RX_HDR;
       state_next = RX_SKIP;
       if (current == RX_PAY) begin
         emit_end = 1'b1;

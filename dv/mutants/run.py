@@ -49,6 +49,14 @@ def run_one(row, test_table):
             shutil.copy2(source, tree / part)
     if not apply(row, tree):
         return row["id"], "line gone"
+    # A mutant that is not legal SystemVerilog does not build, even where one simulator takes it.
+    legal = subprocess.run(["slang", "-q", "-f", "rtl/pc_switch.f", "-f", "dv/sim.f", "--top", "pc_switch"],
+                           cwd=tree, capture_output=True, text=True)
+    if legal.returncode != 0:
+        return row["id"], "no build"
+    if row["test"].startswith("equivalent"):
+        import equivalence.prove as prove
+        return row["id"], prove.prove(row)
     target, command = test_table[row["test"]]
     build = subprocess.run(["make", "-s", target, "NPROC=1", "BUILD=build"], cwd=tree,
                            capture_output=True, text=True)
@@ -81,7 +89,7 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for mutant, outcome in pool.map(lambda row: run_one(row, test_table), rows):
             results[mutant] = outcome
-    killed = sum(1 for outcome in results.values() if outcome == "killed")
+    killed = sum(1 for outcome in results.values() if outcome in ("killed", "equivalent"))
     for row in rows:
         print(f"{row['id']}  {row['unit']:6} {row['test']:28} {results[row['id']]}")
     survivors = len(rows) - killed

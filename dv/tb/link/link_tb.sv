@@ -63,6 +63,9 @@ module link_tb;
   int burst_to_seq[2];  // ... up to and including this START
   bit bursting[2];
   int dropped_words[2];
+  int corrupt_header_seq[2] = '{-1, -1};  // one bit of the header after this START is flipped
+  bit corrupt_armed[2];
+  int corrupted_at[2];
 
   function automatic bit channel_keep(int s, logic ctrl, logic [63:0] data);
     logic [3:0] word_type;
@@ -97,6 +100,8 @@ module link_tb;
     drop_ack_seq = '{-1, -1};
     burst_from_seq = '{-1, -1};
     bursting = '{1'b0, 1'b0};
+    corrupt_header_seq = '{-1, -1};
+    corrupt_armed = '{1'b0, 1'b0};
   endtask
 
   // LINK STATE, driven by the link process
@@ -257,6 +262,15 @@ module link_tb;
         int flips;
         flips = $urandom_range(3, 1);
         for (int f = 0; f < flips; f++) word[$urandom_range(WORD_W, 0)] ^= 1'b1;
+      end
+      if (up && tx_ctrl[OTHER] && tx_data[OTHER][47:44] == CW_START
+          && int'(tx_data[OTHER][43:36]) == corrupt_header_seq[s]) begin
+        corrupt_armed[s] = 1'b1;
+        corrupt_header_seq[s] = -1;
+      end else if (up && corrupt_armed[s] && !tx_ctrl[OTHER]) begin
+        word[40] ^= 1'b1;
+        corrupt_armed[s] = 1'b0;
+        corrupted_at[s]  = cycle;
       end
       if (drop_den != 0 && $urandom_range(drop_den - 1, 0) == 0) keep = 1'b0;
       if (up && !channel_keep(s, tx_ctrl[OTHER], tx_data[OTHER])) begin
@@ -918,6 +932,43 @@ module link_tb;
     check(lost[0] == lost_before, "end seq: packets lost");
   endtask
 
+  // The header of the last packet of a burst fails its CRC-16. Its NAK must go out at once,
+  // because no later START would reveal the gap and the ACK timeout is far longer.
+  task automatic test_header_crc();
+    localparam int NAK_BOUND = LATENCY + CTRL_MIN_GAP + 16;
+    int nak_before;
+    int hdr_crc_before;
+    int timeout_before;
+    int lost_before;
+    int delivered_before;
+    int start;
+    directed_start();
+    fixed_len = 4;
+    packets_left[0] = 3;
+    wait_drain("header crc 1", 5000);
+    nak_before = nak_words[1];
+    hdr_crc_before = err_count[1][0][ERR_HDR_CRC];
+    timeout_before = err_count[0][1][ERR_ACK_TIMEOUT];
+    lost_before = lost[0];
+    delivered_before = delivered[0];
+    corrupt_header_seq[1] = 3;
+    corrupted_at[1] = -1;
+    packets_left[0] = 1;
+    start = cycle;
+    while (corrupted_at[1] < 0 && cycle - start < 2000) @(posedge clk);
+    check(corrupted_at[1] >= 0, "header crc: the header was never corrupted");
+    while (nak_words[1] == nak_before && cycle - corrupted_at[1] <= NAK_BOUND) @(posedge clk);
+    check(nak_words[1] > nak_before, $sformatf(
+          "header crc: no NAK within %0d cycles of the corrupted header", NAK_BOUND));
+    wait_drain("header crc 2", 5000);
+    check(err_count[1][0][ERR_HDR_CRC] - hdr_crc_before == 1,
+          "header crc: error not reported once");
+    check(err_count[0][1][ERR_ACK_TIMEOUT] == timeout_before,
+          "header crc: recovered by the ACK timeout");
+    check(lost[0] == lost_before && delivered[0] - delivered_before == 1,
+          "header crc: packet not delivered exactly once");
+  endtask
+
   // The START of packet 2 is dropped, and so is the START of its replay
   task automatic test_charge_writeoff();
     int replay_before;
@@ -1082,6 +1133,8 @@ module link_tb;
   task automatic run_directed();
     test_end_sequence();
     report("end seq");
+    test_header_crc();
+    report("header crc");
     test_charge_writeoff();
     report("charge");
     test_lost_ack();

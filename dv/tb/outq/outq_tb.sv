@@ -353,14 +353,34 @@ module outq_tb;
   int replay_words[$];
   int replay_age[$];
 
-  assign pkt.room_cells = cred_t'((credit_limit > charged) ? credit_limit - charged : 0);
-  assign pkt.room_words = (REPLAY_W + 1)'(REPLAY_WORDS - replay_used);
+  int credit_cap = (1 << CRED_W) - 1;  // room limits set by directed tests
+  int replay_cap = REPLAY_WORDS;
+  int room_cells;
+  int room_words;
+
+  always_comb begin
+    room_cells = (credit_limit > charged) ? credit_limit - charged : 0;
+    if (room_cells > credit_cap) room_cells = credit_cap;
+    room_words = REPLAY_WORDS - replay_used;
+    if (room_words > replay_cap) room_words = replay_cap;
+  end
+
+  assign pkt.room_cells = cred_t'(room_cells);
+  assign pkt.room_words = (REPLAY_W + 1)'(room_words);
 
   always @(posedge clk) begin
     pkt.ready <= ltx_on && ($urandom_range(99) < ready_rate);
     if (pkt.valid && pkt.ready && pkt.sop && !cfg.port_rst[PORT]) begin
       header_t h;
       h = header_t'(pkt.data);
+      check(int'(pkt.cells) <= room_cells && 1 + int'(h.len) <= room_words, $sformatf(
+            "packet %0d of %0d cells and %0d words started with room for %0d cells and %0d words",
+            h.fseq,
+            pkt.cells,
+            1 + int'(h.len),
+            room_cells,
+            room_words
+            ));
       charged += int'(pkt.cells);
       replay_used += 1 + int'(h.len);
       replay_words.push_back(1 + int'(h.len));
@@ -955,6 +975,37 @@ module outq_tb;
     drain("reset mid-packet");
   endtask
 
+  // A head that fits the credits but not the replay room, or the other way round, must wait.
+  // Each one starts when its room is given, exactly as large as the packet.
+  task automatic test_room();
+    int offers_before;
+    $display("cycle %0d: transmitter room", cycle);
+    ready_rate  = 100;
+    credit_rate = 100;
+    for (int round = 0; round < 2; round++) begin
+      if (round == 0) replay_cap = 8;
+      else credit_cap = 3;
+      wait_cycles(60);
+      offers_before = offers[FLOW_G];
+      grant_now(FLOW_G, 16, 1);
+      wait_cycles(200);
+      check(offers[FLOW_G] == offers_before, $sformatf(
+            "packet of 4 cells and 17 words offered with room for %0d cells and %0d words",
+            room_cells,
+            room_words
+            ));
+      replay_cap = 17;
+      credit_cap = 4;
+      wait_cycles(100);
+      check(offers[FLOW_G] == offers_before + 1, "packet not started when its room was given");
+      replay_cap = REPLAY_WORDS;
+      credit_cap = (1 << CRED_W) - 1;
+      drain("room");
+    end
+    ready_rate  = 70;
+    credit_rate = 30;
+  endtask
+
   // PHASES
   task automatic finish();
     $display("%0d passed, %0d failed", passed, failed);
@@ -968,6 +1019,7 @@ module outq_tb;
     test_nested_marker();
     test_notify_repeat();
     test_reset_mid_packet();
+    test_room();
   endtask
 
   initial begin
@@ -989,6 +1041,7 @@ module outq_tb;
         "nested_marker": test_nested_marker();
         "notify_repeat": test_notify_repeat();
         "reset_mid_packet": test_reset_mid_packet();
+        "room": test_room();
         default: check(1'b0, {"unknown test ", only});
       endcase
       finish();
