@@ -497,6 +497,9 @@ Receiver:
 - The receiver advertises L = max(L, R + min(``CREDIT_WINDOW``, A)), where A
   is the number of input buffer cells that hold no data, are not committed
   to an accepted packet and are not reserved for a SAQ. L never decreases.
+  A is registered, so freed cells raise L one cycle later. The cells of a
+  header leave A in the cycle after the header, the same cycle in which R
+  moves.
 - CREDIT is sent when L moves, when the link comes up, and whenever
   ``REFRESH`` cycles have passed since the last credit limit went out, within
   the rate limit. It carries L as it stands in the cycle it goes out.

@@ -57,6 +57,7 @@ module pc_cbuf
   localparam int TRAILER_CODE_W = TRAILER_W + pc_secded_pkg::check_bits(TRAILER_W);
   localparam int COUNT_W = CELL_W + 1;
   localparam int NSOURCE = 6;
+  localparam int CELL_INDEX_W = $clog2(MAX_PKT_CELLS);
 
   logic reset_n;  // port reset or flush
   logic ring_ready;
@@ -136,6 +137,8 @@ module pc_cbuf
   logic row_write;
   logic write_end;
   logic [ROWS_W-2:0] write_cell_index;
+  logic [CELL_INDEX_W-1:0] link_cell_index;  // wraps only where no link is written
+  logic [CELL_INDEX_W-1:0] row_cell_index;  // rows past the last cell are never written
   logic link_write;
   logic [ROWS_W-1:0] final_rows;
   pkt_cells_t kept_cells;
@@ -147,6 +150,8 @@ module pc_cbuf
   assign row_write = wr_valid && write_active;
   assign write_end = wr_end && write_active;
   assign write_cell_index = write_rows[ROWS_W-1:1];
+  assign link_cell_index = CELL_INDEX_W'(write_cell_index + 1'b1);
+  assign row_cell_index = write_cell_index[CELL_INDEX_W-1:0];
   assign link_write = row_write && !write_rows[0] &&
       ({1'b0, write_cell_index} + ROWS_W'(1) < ROWS_W'(write_total_cells));
 
@@ -190,7 +195,7 @@ module pc_cbuf
   pc_secded_enc #(
       .DATA_W(CELL_W)
   ) u_link_enc (
-      .data(write_cells[write_cell_index+1'b1]),
+      .data(write_cells[link_cell_index]),
       .code(link_code)
   );
 
@@ -218,7 +223,7 @@ module pc_cbuf
   ) u_data (
       .clk(clk),
       .wr_en(row_write),
-      .wr_addr({write_cells[write_cell_index], write_rows[0]}),
+      .wr_addr({write_cells[row_cell_index], write_rows[0]}),
       .wr_data(row_code),
       .rd_en(data_rd_en),
       .rd_addr(data_rd_addr),
@@ -231,7 +236,7 @@ module pc_cbuf
   ) u_link (
       .clk(clk),
       .wr_en(link_write),
-      .wr_addr(write_cells[write_cell_index]),
+      .wr_addr(write_cells[row_cell_index]),
       .wr_data(link_code),
       .rd_en(link_rd_en),
       .rd_addr(link_rd_addr),

@@ -58,23 +58,55 @@ module pc_cbuf_queue
     end
   end
 
-  assign deq_cell  = slot_cell[deq_q][head_slot[deq_q]];
-  assign deq_cells = cells_of(head_hdr[deq_q].len);
-
   // FETCH ARBITRATION
   logic [NQ-1:0] fetch_request;
   logic fetch_valid;
   logic [NQ-1:0] fetch_grant;
   logic [QW-1:0] fetch_q;
 
+  // A dequeue frees its slot for a fetch only from the next cycle, which keeps the dequeue
+  // out of the path to the RAM addresses. The other slot already holds the next head.
   always_comb begin
     for (int q = 0; q < NQ; q++) begin
-      // A dequeue frees its slot for a fetch in the same cycle, which keeps a queue that is
-      // dequeued back to back within two cycles of a new head.
-      fetch_request[q] = (unloaded[q] != '0) && !next_wait[q] &&
-          ((reserved[q] < 2'd2) || (deq_valid && deq_q == QW'(q)));
+      fetch_request[q] = (unloaded[q] != '0) && !next_wait[q] && (reserved[q] < 2'd2);
     end
   end
+
+  // SELECTED QUEUES
+  // Each queue is picked by comparison, so a number past NQ reads nothing.
+  plen_t deq_len;
+  logic [CELL_W-1:0] enq_tail;
+  cell_cnt_t enq_pkts;
+  logic [CELL_W-1:0] fetch_cell;
+  logic fetch_slot;
+  logic fetch_link;
+
+  always_comb begin
+    deq_cell = '0;
+    deq_len = '0;
+    enq_tail = '0;
+    enq_pkts = '0;
+    fetch_cell = '0;
+    fetch_slot = 1'b0;
+    fetch_link = 1'b0;
+    for (int q = 0; q < NQ; q++) begin
+      if (deq_q == QW'(q)) begin
+        deq_cell = slot_cell[q][head_slot[q]];
+        deq_len  = head_hdr[q].len;
+      end
+      if (enq_q == QW'(q)) begin
+        enq_tail = tail_cell[q];
+        enq_pkts = q_pkts[q];
+      end
+      if (fetch_q == QW'(q)) begin
+        fetch_cell = next_cell[q];
+        fetch_slot = head_slot[q] ^ reserved[q][0];
+        fetch_link = unloaded[q] > cell_cnt_t'(1);
+      end
+    end
+  end
+
+  assign deq_cells = cells_of(deq_len);
 
   pc_rr_arb #(
       .N(NQ)
@@ -111,12 +143,12 @@ module pc_cbuf_queue
       .wr_addr(enq_cell),
       .wr_data(hdr_write_code),
       .rd_en(fetch_valid),
-      .rd_addr(next_cell[fetch_q]),
+      .rd_addr(fetch_cell),
       .rd_data(hdr_read_code)
   );
 
   // The link is written only behind a valid tail, never at a stale address.
-  assign link_write = enq_valid && (q_pkts[enq_q] != '0);
+  assign link_write = enq_valid && (enq_pkts != '0);
 
   pc_secded_enc #(
       .DATA_W(CELL_W)
@@ -131,45 +163,36 @@ module pc_cbuf_queue
   ) u_link_ram (
       .clk(clk),
       .wr_en(link_write),
-      .wr_addr(tail_cell[enq_q]),
+      .wr_addr(enq_tail),
       .wr_data(link_write_code),
       .rd_en(fetch_valid),
-      .rd_addr(next_cell[fetch_q]),
+      .rd_addr(fetch_cell),
       .rd_data(link_read_code)
   );
 
   // FETCH PIPELINE
-  // Stage 1 waits for the macro output, stage 2 holds it a cycle before correction.
+  // Stage 1 takes the macro output and corrects it into the slot. The fetch is requested a
+  // cycle after the dequeue, so this stage has no hold register, which keeps a new head within
+  // two cycles of a dequeue.
   logic stage1_valid;
   logic [QW-1:0] stage1_q;
   logic stage1_slot;
   logic [CELL_W-1:0] stage1_cell;
   logic stage1_link;  // a later packet exists, so the link read is real
-  logic stage2_valid;
-  logic [QW-1:0] stage2_q;
-  logic stage2_slot;
-  logic [CELL_W-1:0] stage2_cell;
-  logic [HDR_CODE_W-1:0] stage2_code;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stage1_valid <= 1'b0;
-      stage2_valid <= 1'b0;
     end else begin
       stage1_valid <= fetch_valid;
-      stage2_valid <= stage1_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     stage1_q <= fetch_q;
-    stage1_slot <= head_slot[fetch_q] ^ reserved[fetch_q][0];
-    stage1_cell <= next_cell[fetch_q];
-    stage1_link <= unloaded[fetch_q] > cell_cnt_t'(1);
-    stage2_q <= stage1_q;
-    stage2_slot <= stage1_slot;
-    stage2_cell <= stage1_cell;
-    stage2_code <= hdr_read_code;
+    stage1_slot <= fetch_slot;
+    stage1_cell <= fetch_cell;
+    stage1_link <= fetch_link;
   end
 
   header_t fetched_hdr;
@@ -184,7 +207,7 @@ module pc_cbuf_queue
   pc_secded_dec #(
       .DATA_W(HDR_W)
   ) u_hdr_dec (
-      .code(stage2_code),
+      .code(hdr_read_code),
       .data(fetched_hdr),
       .syndrome(hdr_syndrome),
       .single_error(hdr_single),
@@ -237,7 +260,7 @@ module pc_cbuf_queue
           head_slot[q] <= !head_slot[q];
         end
         if (bypass) loaded[q][new_slot] <= 1'b1;
-        if (stage2_valid && stage2_q == QW'(q)) loaded[q][stage2_slot] <= 1'b1;
+        if (stage1_valid && stage1_q == QW'(q)) loaded[q][stage1_slot] <= 1'b1;
 
         if (fetch) next_wait[q] <= unloaded[q] > cell_cnt_t'(1);
         else if (stage1_valid && stage1_q == QW'(q)) next_wait[q] <= 1'b0;
@@ -249,7 +272,7 @@ module pc_cbuf_queue
         slot_cell[q][new_slot] <= enq_cell;
       end
       if (fetch) slot_cell[q][new_slot] <= next_cell[q];
-      if (stage2_valid && stage2_q == QW'(q)) slot_hdr[q][stage2_slot] <= fetched_hdr;
+      if (stage1_valid && stage1_q == QW'(q)) slot_hdr[q][stage1_slot] <= fetched_hdr;
       if (enqueue) tail_cell[q] <= enq_cell;
 
       // Next packet to fetch
@@ -273,10 +296,10 @@ module pc_cbuf_queue
       link_err.syndrome = ERR_SYND_W'(link_syndrome);
     end
     hdr_err = '0;
-    if (stage2_valid && (hdr_single || hdr_double)) begin
+    if (stage1_valid && (hdr_single || hdr_double)) begin
       hdr_err.valid = 1'b1;
       hdr_err.code = hdr_double ? ERR_DESC_DBE : ERR_DESC_SBE;
-      hdr_err.addr = {ERR_SPACE_HEADER, (ERR_ADDR_W - 2)'(stage2_cell)};
+      hdr_err.addr = {ERR_SPACE_HEADER, (ERR_ADDR_W - 2)'(stage1_cell)};
       hdr_err.syndrome = ERR_SYND_W'(hdr_syndrome);
     end
   end

@@ -210,7 +210,7 @@ module pc_csr
   logic write_en;
   logic global_write;
   logic [NPORT-1:0] port_ctrl_write;
-  logic [NPORT-1:0] counter_write;
+  logic [NPORT-1:0][NCOUNT-1:0] counter_write;
   logic [NPORT-1:0] errors_write;
 
   // A write keeps the unstrobed bytes of the value it replaces.
@@ -223,12 +223,53 @@ module pc_csr
   always_comb begin
     for (int p = 0; p < NPORT; p++) begin
       port_ctrl_write[p] = write_en && port_ctrl_page && page_port == port_t'(p);
-      counter_write[p] = write_en && counter_page && page_port == port_t'(p) &&
-          count_index < 4'(NCOUNT);
-      errors_write[p] = write_en && counter_page && page_port == port_t'(p) &&
+    end
+  end
+
+  // COUNTER WRITES
+  // A counter write is decoded in the setup cycle, or in an access cycle that waits, and is
+  // applied in the next cycle from the registered decode. No APB input then reaches the
+  // counter adders, and the write still lands on the edge that completes the access.
+  logic transfer_write;
+  logic [NPORT-1:0][NCOUNT-1:0] counter_hit;
+  logic [NPORT-1:0] errors_hit;
+  logic [NPORT-1:0][NCOUNT-1:0] counter_hit_q;
+  logic [NPORT-1:0] errors_hit_q;
+  logic [NPORT-1:0][31:0] count_data_q;  // one copy per port, placed with its counters
+  logic [NPORT-1:0][31:0] count_mask_q;
+
+  assign transfer_write = psel_i && (!penable_i || !ready_q) && pwrite_i && mapped && !read_only;
+
+  always_comb begin
+    for (int p = 0; p < NPORT; p++) begin
+      for (int i = 0; i < NCOUNT; i++) begin
+        counter_hit[p][i] = transfer_write && counter_page && page_port == port_t'(p) &&
+            count_index == 4'(i);
+      end
+      errors_hit[p] = transfer_write && counter_page && page_port == port_t'(p) &&
           count_index == 4'(ERRORS_INDEX) && pstrb_i != '0;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      counter_hit_q <= '0;
+      errors_hit_q  <= '0;
+    end else begin
+      counter_hit_q <= counter_hit;
+      errors_hit_q  <= errors_hit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NPORT; p++) begin
+      count_data_q[p] <= pwdata_i;
+      count_mask_q[p] <= write_mask;
+    end
+  end
+
+  assign counter_write = counter_hit_q;
+  assign errors_write = errors_hit_q;
 
   assign ras.cap_clear = global_write && addr == ADDR_ERR_CAP && pstrb_i[0] && pwdata_i[0];
   assign ras.err_count_clear = errors_write;
@@ -345,9 +386,8 @@ module pc_csr
         .in_drop    (stat[p].in_drop),
         .out_drop   (stat[p].out_drop),
         .write_valid(counter_write[p]),
-        .write_index(count_index[COUNT_INDEX_W-1:0]),
-        .write_data (pwdata_i),
-        .write_mask (write_mask),
+        .write_data (count_data_q[p]),
+        .write_mask (count_mask_q[p]),
         .count      (count[p])
     );
   end

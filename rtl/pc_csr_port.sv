@@ -2,8 +2,7 @@
 module pc_csr_port
   import pc_pkg::*;
 #(
-    localparam int NCOUNT  = 8,
-    localparam int INDEX_W = 3
+    localparam int NCOUNT = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,8 +18,7 @@ module pc_csr_port
     input logic  out_drop,
 
     // WRITE
-    input logic write_valid,
-    input logic [INDEX_W-1:0] write_index,
+    input logic [NCOUNT-1:0] write_valid,  // one counter at most
     input logic [31:0] write_data,
     input logic [31:0] write_mask,  // byte strobes expanded to bits
 
@@ -86,17 +84,23 @@ module pc_csr_port
   end
 
   // COUNTERS
+  // Both sums are formed from registers, so the write strobe only selects between them.
   for (genvar i = 0; i < NCOUNT; i++) begin : g_count
-    logic [31:0] base;
+    logic [31:0] written;
+    logic [31:0] counted;
+    logic [31:0] rewritten;
 
-    assign base = (write_valid && write_index == INDEX_W'(i)) ?
-        ((count[i] & ~write_mask) | (write_data & write_mask)) : count[i];
+    assign written   = (count[i] & ~write_mask) | (write_data & write_mask);
+    assign counted   = count[i] + increment[i];
+    assign rewritten = written + increment[i];
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         count[i] <= '0;
+      end else if (write_valid[i]) begin
+        count[i] <= rewritten;
       end else begin
-        count[i] <= base + increment[i];
+        count[i] <= counted;
       end
     end
   end

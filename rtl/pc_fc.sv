@@ -234,34 +234,44 @@ module pc_fc
 
   // TRANSMIT CREDITS
   // The word that brings the link up is taken after the counters restart.
+  // The room is a register built from the next limit and charge, so it still shows a START's
+  // charge in the following cycle while the transmitter sees no arithmetic in front of it.
   cred_t tx_limit;
   cred_t tx_charge;
+  cred_t tx_room;
   cred_t tx_limit_base;
+  cred_t tx_limit_next;
+  cred_t tx_charge_next;
   logic  credit_take;
 
-  assign credit_take   = rx_credit && (state == LINK_UP || go_up);
+  assign credit_take = rx_credit && (state == LINK_UP || go_up);
   assign tx_limit_base = up_restart ? '0 : tx_limit;
+  assign tx_limit_next = (credit_take && ahead(
+      rx_credit_value, tx_limit_base
+  )) ? rx_credit_value : tx_limit_base;
+
+  always_comb begin
+    tx_charge_next = tx_charge;
+    if (up_restart) begin
+      tx_charge_next = '0;
+    end else if (link.charge_valid) begin
+      tx_charge_next = tx_charge + CRED_W'(link.charge_cells);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (srst) begin
       tx_limit  <= '0;
       tx_charge <= '0;
+      tx_room   <= '0;
     end else begin
-      if (credit_take && ahead(rx_credit_value, tx_limit_base)) begin
-        tx_limit <= rx_credit_value;
-      end else begin
-        tx_limit <= tx_limit_base;
-      end
-
-      if (up_restart) begin
-        tx_charge <= '0;
-      end else if (link.charge_valid) begin
-        tx_charge <= tx_charge + CRED_W'(link.charge_cells);
-      end
+      tx_limit  <= tx_limit_next;
+      tx_charge <= tx_charge_next;
+      tx_room   <= ahead(tx_limit_next, tx_charge_next) ? tx_limit_next - tx_charge_next : '0;
     end
   end
 
-  assign link.tx_room   = ahead(tx_limit, tx_charge) ? tx_limit - tx_charge : '0;
+  assign link.tx_room   = tx_room;
   assign link.tx_charge = tx_charge;
 
   // RECEIVE CREDITS

@@ -115,7 +115,9 @@ module pc_inq
   logic [NSAQ-1:0] saq_empty;
   cell_cnt_t [NSAQ-1:0] reserve_left;
   cell_cnt_t reserved_cells;
-  cell_cnt_t avail_cells;
+  cell_cnt_t avail_now;  // from this cycle's counts
+  cell_cnt_t avail_taken;
+  cell_cnt_t avail_cells;  // registered, used for every decision
 
   // ERRORS
   logic [NSAQ-1:0] parity_reported;
@@ -354,6 +356,28 @@ module pc_inq
     end
   end
 
+  // SELECTED QUEUES
+  // Each queue is picked by comparison, so a number past the last queue reads nothing.
+  header_t grant_hdr;
+  port_t   grant_dest;
+  plen_t   discard_len;
+  plen_t   deq_len;
+
+  always_comb begin
+    grant_hdr = '0;
+    grant_dest = '0;
+    discard_len = '0;
+    deq_len = '0;
+    for (int q = 0; q < NIQ; q++) begin
+      if (req.grant_q == iq_t'(q)) begin
+        grant_hdr  = buf_head_hdr[q];
+        grant_dest = queue_out[q];
+      end
+      if (discard_q == iq_t'(q)) discard_len = buf_head_hdr[q].len;
+      if (deq_q == iq_t'(q)) deq_len = buf_head_hdr[q].len;
+    end
+  end
+
   // DEQUEUE
   assign grant_take = req.grant_valid && !flush;
   assign discard_deq = discard_found && !grant_take && !discard_busy && !flush;
@@ -377,12 +401,12 @@ module pc_inq
       .soft_rst       (soft_rst),
       .push_valid     (req.grant_valid),
       .push_cell      (deq_cell),
-      .push_hdr       (buf_head_hdr[req.grant_q]),
-      .push_dest      (queue_out[req.grant_q]),
+      .push_hdr       (grant_hdr),
+      .push_dest      (grant_dest),
       .push_q         (req.grant_q),
       .discard_push   (discard_deq),
       .discard_cell   (deq_cell),
-      .discard_len    (buf_head_hdr[discard_q].len),
+      .discard_len    (discard_len),
       .discard_q      (discard_q),
       .discard_busy   (discard_busy),
       .rd_start       (rd_start),
@@ -435,9 +459,8 @@ module pc_inq
     end else begin
       for (int k = 0; k < NSAQ; k++) begin
         granted_cells[k] <= granted_cells[k]
-            + ((deq_valid && deq_q == iq_t'(IQ_SAQ_BASE + k)) ? cell_cnt_t'(cells_of(
-            buf_head_hdr[deq_q].len)) : '0) -
-            ((xfer_freed_q == iq_t'(IQ_SAQ_BASE + k)) ? cell_cnt_t'(xfer_freed) : '0) -
+            + ((deq_valid && deq_q == iq_t'(IQ_SAQ_BASE + k)) ? cell_cnt_t'(cells_of(deq_len)) :
+            '0) - ((xfer_freed_q == iq_t'(IQ_SAQ_BASE + k)) ? cell_cnt_t'(xfer_freed) : '0) -
             ((discard_freed_q == iq_t'(IQ_SAQ_BASE + k)) ? cell_cnt_t'(discard_freed) : '0);
       end
     end
@@ -460,10 +483,26 @@ module pc_inq
   always_comb begin
     cell_cnt_t by_count;
     cell_cnt_t by_buffer;
-    by_count = cell_cnt_t'(IN_CELLS) - used_cells;
-    by_count = (by_count > reserved_cells) ? by_count - reserved_cells : '0;
+    by_count  = cell_cnt_t'(IN_CELLS) - used_cells;
+    by_count  = (by_count > reserved_cells) ? by_count - reserved_cells : '0;
     by_buffer = (free_cells > reserved_cells) ? free_cells - reserved_cells : '0;
-    avail_cells = !buf_ready ? '0 : (by_buffer < by_count) ? by_buffer : by_count;
+    avail_now = !buf_ready ? '0 : (by_buffer < by_count) ? by_buffer : by_count;
+  end
+
+  // AVAILABLE CELLS REGISTER
+  // Flow control raises its received count in the cycle after a header, so the register takes
+  // the header's cells and a new SAQ's reserve off at once. Otherwise the limit would run ahead
+  // of the buffer for one cycle. A refused header is taken off too and comes back a cycle later.
+  assign avail_taken = ((pkt.hdr_valid && !flush) ? cell_cnt_t'(cells_of(
+      pkt.hdr.len
+  )) : '0) + (saq_set_valid ? cell_cnt_t'(SAQ_BOUND_CELLS) : '0);
+
+  always_ff @(posedge clk) begin
+    if (flush) begin
+      avail_cells <= '0;
+    end else begin
+      avail_cells <= (avail_now > avail_taken) ? avail_now - avail_taken : '0;
+    end
   end
 
   assign bufstat.avail_cells = avail_cells;

@@ -246,15 +246,34 @@ module pc_inq_iso
     end
   end
 
+  // Queues are picked by comparison, so a number past the last queue reads nothing.
+  count_t parent_enq_count;
+  count_t parent_deq_count;
+  count_t [NSAQ-1:0] mark_parent_deq_count;
+
+  always_comb begin
+    parent_enq_count = '0;
+    parent_deq_count = '0;
+    mark_parent_deq_count = '0;
+    for (int q = 0; q < NIQ; q++) begin
+      if (parent_q == iq_t'(q)) begin
+        parent_enq_count = enq_count[q];
+        parent_deq_count = deq_count[q];
+      end
+      for (int k = 0; k < NSAQ; k++) begin
+        if (mark_parent[k] == iq_t'(q)) mark_parent_deq_count[k] = deq_count[q];
+      end
+    end
+  end
+
   assign parent_commit = enq_valid && enq_q == parent_q;
-  assign parent_idle = enq_count[parent_q] == deq_count[parent_q] && !parent_commit
-      && !(parent_q >= iq_t'(NDQ) && blocked[parent_q[IW-1:0]]);
+  assign parent_idle = parent_enq_count == parent_deq_count && !parent_commit && !(parent_q >= iq_t'(NDQ) && blocked[parent_q[IW-1:0]]);
 
   // A parent head discarded for a fenced output can pass the tag while the parent is blocked,
   // so meeting the tag is remembered until the parent unblocks.
   always_comb begin
     for (int k = 0; k < NSAQ; k++) begin
-      reached_now[k] = mark_reached[k] || deq_count[mark_parent[k]] == mark_tag[k];
+      reached_now[k] = mark_reached[k] || mark_parent_deq_count[k] == mark_tag[k];
       unblock[k] = blocked[k] && reached_now[k]
           && !(mark_parent[k] >= iq_t'(NDQ) && blocked[mark_parent[k][IW-1:0]]);
     end
@@ -281,7 +300,7 @@ module pc_inq_iso
   always_ff @(posedge clk) begin
     if (allocate) begin
       mark_parent[free_slot] <= parent_q;
-      mark_tag[free_slot] <= enq_count[parent_q] + COUNT_W'(parent_commit);
+      mark_tag[free_slot] <= parent_enq_count + COUNT_W'(parent_commit);
     end
   end
 

@@ -108,6 +108,7 @@ module pc_outq
   logic writing;
   oq_t writing_q;
 
+  assign beat.ready = 1'b1;
   assign beat_hdr = header_t'(beat.data[WORD_W-1:0]);
   assign sop_beat = beat.valid && beat.sop;
   assign header_beat = sop_beat && !beat.eop;
@@ -143,7 +144,17 @@ module pc_outq
     end
   end
 
-  assign cancel_behind = ORDER_W'(queue_pending[grant_head.q] - GRANT_CNT_W'(1));
+  // The queue is picked by comparison, so a number past the last queue reads nothing.
+  logic [GRANT_CNT_W-1:0] head_pending;
+
+  always_comb begin
+    head_pending = '0;
+    for (int q = 0; q < NOQ; q++) begin
+      if (grant_head.q == oq_t'(q)) head_pending = queue_pending[q];
+    end
+  end
+
+  assign cancel_behind = ORDER_W'(head_pending - GRANT_CNT_W'(1));
 
   // The allocator grants into this output only while ready, which follows the buffer with one
   // cycle of delay and falls with the port reset at once.
@@ -464,10 +475,25 @@ module pc_outq
 
   // DEQUEUE
   // A send is cancelled if its head became held in the cycle after the pick.
-  assign sel_cancel = !sel_discard && (held[sel_q] || blocked[sel_q] || fenced);
+  logic sel_held;
+  logic sel_blocked;
+
+  always_comb begin
+    sel_held = 1'b0;
+    sel_blocked = 1'b0;
+    deq_hdr = '0;
+    for (int q = 0; q < NOQ; q++) begin
+      if (sel_q == oq_t'(q)) begin
+        sel_held = held[q];
+        sel_blocked = blocked[q];
+        deq_hdr = head_hdr[q];
+      end
+    end
+  end
+
+  assign sel_cancel = !sel_discard && (sel_held || sel_blocked || fenced);
   assign deq_valid = sel_valid && !sel_cancel && !port_reset;
   assign deq_q = sel_q;
-  assign deq_hdr = head_hdr[sel_q];
 
   // PACKET BEING STARTED
   logic [CELL_W-1:0] nxt_cell;

@@ -296,6 +296,27 @@ module pc_outq_iso
     end
   end
 
+  // MARKER PARENTS
+  // Queues are picked by comparison, so a number past the last queue reads nothing.
+  count_t [NSAQ-1:0] parent_deq_count;
+  count_t [NSAQ-1:0] parent_enq_next;
+  count_t cancel_enq_count;
+
+  always_comb begin
+    parent_deq_count = '0;
+    parent_enq_next  = '0;
+    cancel_enq_count = '0;
+    for (int q = 0; q < NOQ; q++) begin
+      for (int k = 0; k < NSAQ; k++) begin
+        if (mark_parent[k] == oq_t'(q)) begin
+          parent_deq_count[k] = deq_count[q];
+          parent_enq_next[k]  = enq_count_next[q];
+        end
+      end
+      if (cancel_q == oq_t'(q)) cancel_enq_count = enq_count[q];
+    end
+  end
+
   // MARKERS
   // A marker whose parent is an isolation queue also waits for the parent's own marker,
   // because older packets of the new prefix can still sit in the grandparent. The tag counts
@@ -304,7 +325,7 @@ module pc_outq_iso
   always_comb begin
     for (int k = 0; k < NSAQ; k++) begin
       count_t past_tag;
-      past_tag = deq_count[mark_parent[k]] - mark_tag[k];
+      past_tag = parent_deq_count[k] - mark_tag[k];
       tag_reached[k] = !past_tag[COUNT_W-1];
       parent_blocked[k] = 1'b0;
       for (int j = 0; j < NSAQ; j++) begin
@@ -340,7 +361,7 @@ module pc_outq_iso
   always_comb begin
     for (int k = 0; k < NSAQ; k++) begin
       count_t ahead;
-      ahead = mark_tag[k] - (enq_count[cancel_q] - cancel_behind);
+      ahead = mark_tag[k] - (cancel_enq_count - cancel_behind);
       tag_cancelled[k] = cancel_valid && (mark_parent[k] == cancel_q) && !ahead[COUNT_W-1];
     end
   end
@@ -348,7 +369,7 @@ module pc_outq_iso
   always_ff @(posedge clk) begin
     for (int k = 0; k < NSAQ; k++) begin
       if (allocate && (cam_free_slot == IW'(k))) mark_parent[k] <= parent_q;
-      if (mark_pending[k]) mark_tag[k] <= enq_count_next[mark_parent[k]];
+      if (mark_pending[k]) mark_tag[k] <= parent_enq_next[k];
       else if (tag_cancelled[k]) mark_tag[k] <= mark_tag[k] - count_t'(1);
     end
   end

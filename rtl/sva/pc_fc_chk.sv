@@ -16,6 +16,8 @@ module pc_fc_chk
     input logic reply_sent,
     input logic up_restart,
     input cred_t tx_limit,
+    input cred_t tx_charge,
+    input cred_t tx_room,
     input cred_t adv_limit,
     input logic xoff_req,
     input logic xoff_ack
@@ -60,6 +62,14 @@ module pc_fc_chk
   a_xoff_ack :
   assert property (xoff_ack |-> xoff_req);
 
+  // TRANSMIT ROOM
+  cred_t room_gap;
+
+  assign room_gap = tx_limit - tx_charge;
+
+  a_room_matches :
+  assert property (tx_room == ((room_gap != '0 && !room_gap[CRED_W-1]) ? room_gap : '0));
+
   // LIMITS NEVER MOVE BACK
   cred_t tx_step;
   cred_t adv_step;
@@ -89,6 +99,8 @@ bind pc_fc pc_fc_chk u_pc_fc_chk (
     .reply_sent   (reply_sent),
     .up_restart   (up_restart),
     .tx_limit     (tx_limit),
+    .tx_charge    (tx_charge),
+    .tx_room      (link.tx_room),
     .adv_limit    (adv_limit),
     .xoff_req     (bufstat.xoff_req),
     .xoff_ack     (bufstat.xoff_ack)

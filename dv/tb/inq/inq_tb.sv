@@ -4,6 +4,7 @@ module inq_tb;
 
   localparam int PORT = 3;
   localparam int WATCHDOG_CYCLES = 1000000;
+  localparam int FAIL_LIMIT = 100;
   localparam int DRAIN_CYCLES = 20000;
 
   typedef struct {
@@ -138,10 +139,13 @@ module inq_tb;
   int s_qcells[NIQ];
   int s_qpkts[NIQ];
   int s_saq_cells[NSAQ];
-  int s_avail;
+  int s_avail;  // the registered figure the port shows
+  int s_avail_now;  // from this cycle's counts
+  int s_avail_next = 0;
   int max_saq_cells = 0;
 
   // Events of this cycle
+  bit e_alloc;
   bit e_commit;
   iq_t e_commit_q;
   int e_commit_cells;
@@ -189,9 +193,14 @@ module inq_tb;
   logic [NPORT-1:0] want_other_rst = '0;
   bit rx_expect_busy;
 
+  // A fault that fails every packet would otherwise run into the watchdog
   task automatic fail(input string what);
     failed++;
     $display("[%0d] FAIL %s", cycle, what);
+    if (failed >= FAIL_LIMIT) begin
+      $display("%0d passed, %0d failed", passed, failed);
+      $fatal(1, "stopped after %0d failures", failed);
+    end
   endtask
 
   task automatic check(input bit ok, input string what);
@@ -685,8 +694,11 @@ module inq_tb;
       check(s_saq_cells[k] <= SAQ_BOUND_CELLS, $sformatf(
             "SAQ %0d holds %0d cells", k, s_saq_cells[k]));
     end
-    s_avail = IN_CELLS - model_used - reserved;
-    if (s_avail < 0) s_avail = 0;
+    // The port shows last cycle's figure less a header or a new reserve taken in that cycle.
+    s_avail_now = IN_CELLS - model_used - reserved;
+    if (s_avail_now < 0) s_avail_now = 0;
+    s_avail = s_avail_next;
+    e_alloc = 0;
     e_commit = 0;
     e_bound = 0;
     e_deq = 0;
@@ -873,6 +885,7 @@ module inq_tb;
     slot = -1;
     for (int k = NSAQ - 1; k >= 0; k--) if (!m_valid[k]) slot = k;
     allocate = want && slot >= 0 && s_avail >= SAQ_BOUND_CELLS + int'(cfg.credit_window);
+    e_alloc = allocate;
     refused_now = 0;
     if (want && !allocate) begin
       refusals.push_back(alloc_prefix);
@@ -1035,6 +1048,12 @@ module inq_tb;
     check_beat();
     check_misc();
     if (!cfg.port_rst[PORT]) model_update();
+
+    // next value of the available cells register
+    s_avail_next = s_avail_now;
+    if (pkt.hdr_valid === 1'b1) s_avail_next -= cells_for(int'(pkt.hdr.len));
+    if (e_alloc) s_avail_next -= SAQ_BOUND_CELLS;
+    if (s_avail_next < 0 || cfg.port_rst[PORT]) s_avail_next = 0;
   endtask
 
   // One process runs every cycle, and the tests wait for it to finish, so the cycle's work is
