@@ -27,7 +27,13 @@ module pc_fifo #(
 
   assign full = (count == CW'(DEPTH));
   assign empty = (count == '0);
-  assign pop_data = mem[read_ptr];
+  // Select by compare, so a depth that is not a power of two never reads past the array
+  always_comb begin
+    pop_data = mem[0];
+    for (int k = 1; k < DEPTH; k++) begin
+      if (read_ptr == AW'(k)) pop_data = mem[k];
+    end
+  end
 
   // POINTERS
   always_ff @(posedge clk) begin

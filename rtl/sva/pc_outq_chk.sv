@@ -54,8 +54,6 @@ module pc_outq_chk
     input logic pkt_eop,
     input logic pkt_bad,
     input pkt_cells_t pkt_cells,
-    input cred_t room_cells,
-    input logic [REPLAY_W:0] room_words,
 
     // ALLOCATOR
     input logic free_valid,
@@ -163,10 +161,8 @@ module pc_outq_chk
   assert property (pkt_valid && pkt_bad |-> pkt_eop);
   a_sop_cells_ok :
   assert property (pkt_valid && pkt_sop |-> pkt_cells == cells_of(pkt_len));
-  a_sop_room :
-  assert property (!port_reset && pkt_valid && pkt_ready && pkt_sop
-      |-> cred_t'(pkt_cells) <= room_cells
-      && (REPLAY_W + 1)'(pkt_len) + (REPLAY_W + 1)'(1) <= room_words);
+  // The room rule is asserted at START in pc_ltx_chk (a_room_cells, a_room_words). By the
+  // header handshake the START has already charged the room, so it is not checked here.
   a_reset_quiet :
   assert property (port_reset |-> !pkt_valid);
 
@@ -228,8 +224,6 @@ bind pc_outq pc_outq_chk u_pc_outq_chk (
     .pkt_eop         (pkt.eop),
     .pkt_bad         (pkt.bad),
     .pkt_cells       (pkt.cells),
-    .room_cells      (pkt.room_cells),
-    .room_words      (pkt.room_words),
     .free_valid      (room.free_valid),
     .free_cells      (room.free_cells),
     .cam_valid       (room.cam_valid),
