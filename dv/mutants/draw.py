@@ -82,6 +82,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--kind", choices=("both", "control", "data"), default="both",
+                        help="draw only one kind, to replace rows of that kind that left the table")
     args = parser.parse_args()
 
     existing = TABLE.read_text().splitlines() if TABLE.exists() else []
@@ -89,13 +91,13 @@ def main():
     taken = {tuple(line.split("\t")[1:3]) for line in rows[1:]}
     pool = [row for row in candidates() if (row[1], str(row[2])) not in taken]
     keyed = [f"{unit}\t{path}\t{number}\t{kind}\t{test}" for unit, path, number, kind, test in pool]
-    half = args.count // 2
+    half = {"both": args.count // 2, "control": args.count, "data": 0}[args.kind]
     drawn = shuf([k for k in keyed if k.split("\t")[3] == "control"], half, args.seed)
     drawn += shuf([k for k in keyed if k.split("\t")[3] == "data"], args.count - half, args.seed)
     if len(drawn) < args.count:
         sys.exit(f"only {len(drawn)} lines could be drawn")
 
-    next_id = len(rows) - 1 if rows else 0
+    next_id = max((int(line.split("\t")[0][1:]) for line in rows[1:]), default=-1) + 1
     lines = existing or ["id\tfile\tline\tunit\tkind\toperator\told\tnew\ttest"]
     for key in drawn:
         unit, path, number, kind, test = key.split("\t")
