@@ -36,7 +36,8 @@ SYNTH_CMD = mkdir -p $(call synth_dir,$(1)) && SYNTH_THREADS=$(NPROC) \
 	$(GATESYN) tools/synth.tcl $(call synth_top,$(1)) $(RTL_F) $(call synth_dir,$(1)) \
 	$(SYNTH_PARAMETERS_$(1)) >$(call synth_dir,$(1))/synth.log 2>&1 \
 	|| (grep -v SV-276 $(call synth_dir,$(1))/synth.log | tail -20; exit 1); \
-	grep -h 'FLOW-040' $(call synth_dir,$(1))/synth.log
+	grep -h 'FLOW-040' $(call synth_dir,$(1))/synth.log; \
+	! grep -q 'FLOW-040.*is missed' $(call synth_dir,$(1))/synth.log
 
 # LAYOUT AND EQUIVALENCE
 # $(1): block, synthesized first by SYNTH_CMD
