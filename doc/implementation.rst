@@ -108,19 +108,20 @@ Open issues
 The switch does not yet meet 96 MHz, so ``make synth`` and ``make pnr`` fail. We keep the
 clock and fix the paths in the RTL.
 
-- The whole switch misses the clock by 7.8 ns in synthesis. Its worst paths cross units
-  within one cycle: an input queue head through the allocator's pick, CAM lookup, admission
-  and grant back into the dequeue of ``pc_cbuf`` and its next-cell read, the transmit credit of
-  ``pc_fc`` into the transmit word of ``pc_ltx``, the free space of ``pc_inq`` into the
-  credit limit of ``pc_fc``, the APB address into every port counter of ``pc_csr``, and
-  ``rst_n`` into all 207,568 flops. Every unit but ``pc_alloc`` meets the clock on its own.
-  Synthesis builds the rest of the design for the period it can reach, so the slacks behind
-  the worst path are not final until that path is fixed.
-- ``pc_alloc`` misses by 1.45 ns in synthesis and by 0.92 ns after layout, on the paths from
-  its queue-head and fence inputs through the input pick and the output CAM lookup, which share one
-  cycle.
+- After the first round of fixes (registered grants in ``pc_alloc``, a registered transmit
+  room in ``pc_fc``, a registered available-cell count in ``pc_inq``, registered APB writes
+  in ``pc_csr``, a later header fetch in ``pc_cbuf`` and the reset budget), ``make synth``
+  gives 1,293,696 cells with 216,283 flops and misses the clock by 3.54 ns, down from
+  7.84 ns. The worst path now runs from the input CAM of ``pc_inq`` through the lookup into
+  the queue cell counts of its ``pc_cbuf``, which is the commit made in the lookup cycle. The
+  table above was measured before these fixes.
+- ``make synth-pc_alloc`` now meets the clock with 0.11 ns to spare. Its layout has not been
+  run again since the change, and it missed by 0.92 ns before.
 - ``pc_inq``, ``pc_outq``, ``pc_cbuf_in`` and ``pc_alloc`` are above 40,000 cells. Of these,
   only ``pc_alloc`` has been laid out. ``pc_cbuf_out`` is the input buffer at half its size
   and with 5 queues in place of 12.
+- The layout and equivalence results above predate the timing fixes of ``pc_fc``,
+  ``pc_csr`` and ``pc_cbuf``.
 - The free lists and next-cell pointers of the eight ``pc_cbuf`` pairs are flops and make up
   about 60% of the gates of the switch, by the count that synthesis prints.
+- The synthesized netlist has not been run in the simulator from unknown values.
