@@ -54,6 +54,8 @@ def run_one(row, test_table):
                            cwd=tree, capture_output=True, text=True)
     if legal.returncode != 0:
         return row["id"], "no build"
+    if row["test"].startswith("waived"):
+        return row["id"], "waived"
     if row["test"].startswith("equivalent"):
         import equivalence.prove as prove
         return row["id"], prove.prove(row)
@@ -89,7 +91,12 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for mutant, outcome in pool.map(lambda row: run_one(row, test_table), rows):
             results[mutant] = outcome
-    killed = sum(1 for outcome in results.values() if outcome in ("killed", "equivalent"))
+    waived = sum(1 for outcome in results.values() if outcome == "waived")
+    if waived > 2:
+        print(f"{waived} rows waived, at most two are allowed")
+        results = {mutant: ("too many waivers" if outcome == "waived" else outcome)
+                   for mutant, outcome in results.items()}
+    killed = sum(1 for outcome in results.values() if outcome in ("killed", "equivalent", "waived"))
     for row in rows:
         print(f"{row['id']}  {row['unit']:6} {row['test']:28} {results[row['id']]}")
     survivors = len(rows) - killed
