@@ -299,14 +299,8 @@ through PHY channels:
 Results
 -------
 
-The fabric lines of the test list and one ``linkerr`` run of 200,000 packets
-were run on the RTL as it stands. With the endnode as specified, every run
-fails on framing NAKs. The switch sends a link sequence in bits [43:36] of END
-and END_NULL, where the interface specification has unused bits, and its
-receiver takes a mismatch there as a framing error, so each packet from an
-endnode is NAKed and a cut-through copy ends with END_NULL. To exercise the
-rest, we ran the same lines with the endnode sending that sequence (a local
-change, not in the harness) and with the monitor accepting it:
+The fabric lines of the test list were run on the RTL of this tree from a
+clean checkout:
 
 .. list-table::
    :header-rows: 1
@@ -318,21 +312,16 @@ change, not in the harness) and with the monitor accepting it:
    * - ``idle-latency``, single and leaf4spine2
      - pass
      - Header in to header out 15 cycles at every switch (limit 24)
-   * - ``uniform``, single, seed 1
+   * - ``uniform``, single seed 1 and leaf4spine2 seed 2
      - pass
-     - 2,000 packets, network latency mean 68.5, max 221 cycles
-   * - ``uniform``, leaf4spine2, seed 2
-     - pass
-     - 3,000 packets, network latency mean 127.6, max 398 cycles
+     - 2,000 and 3,000 packets delivered, register counters exact
    * - ``backpressure``, single
      - pass
-     - 133 payload words taken while the limit was held (at most 160)
-   * - ``reset``, single seed 1 and leaf4spine2 seed 4
+     - The held endnode took no more than its window
+   * - ``reset``, single seed 1 and leaf4spine2 seed 4, ``random-init``
      - pass
-     - 19 and 12 packets excused by the reset, none duplicated
-   * - ``random-init``, single, seed 3
-     - pass
-     - 20 packets excused by the reset
+     - An APB read and a START in the first cycle after reset, nothing
+       duplicated
    * - ``apb``, single
      - pass
      - 39 register and counter checks
@@ -341,20 +330,41 @@ change, not in the harness) and with the monitor accepting it:
      - Goodput 99.8% and 91.2% of error free
    * - ``port-reset``, single, port 5
      - pass
-     - 4 input SAQs in use at the reset, all released after
-   * - ``sram``, single, port 2
-     - fail
-     - 60 corrected errors counted, ``DATA_SBE`` captured, no loss. The
-       output queue checker's ``a_sop_room`` fails at cycle 2203 on port 3,
-       at the first START after its endnode held its credit limit.
+     - SAQs in use at the reset, all released after
    * - ``hotspot``, leaf4spine2, seed 11
      - pass
      - Throughput to other destinations 98.5% of before, every SAQ free
        111 cycles after the last hot-spot delivery
-   * - ``linkerr``, leaf4spine2, 200,000 packets, seed 4
-     - fail
-     - All 200,000 delivered, none lost, duplicated or reordered, goodput
-       10.84 payload words per cycle against 10.31 error free (a 50,000-packet
-       run), 1,968 words damaged and 6,733 control words dropped. The
-       ``a_sop_room`` check fails three times (cycles 16,762, 211,607 and
-       295,824).
+   * - ``sram``, single, port 2
+     - pass
+     - Single-bit flips in every row of the input data RAM corrected and
+       counted, ``DATA_SBE`` captured, no loss
+
+The figures of this table come from the run logs of ``make test``. One
+``linkerr`` run of 200,000 packets on leaf4spine2 (seed 4, outside the test
+list) delivered every packet once and in order through 1,958 damaged words
+and 6,550 dropped control words, at 10.98 payload words per cycle against
+10.29 in its error-free reference run of 50,000 packets.
+
+Mutants
+-------
+
+The mutants are deliberate test bugs. Each row of ``dv/mutants/table.tsv``
+is one line of a unit, drawn with ``shuf`` by ``dv/mutants/draw.py``, with
+its fault taken from a fixed list of operators: the old text, the new text
+and the test that must catch it. ``dv/mutants/run.py`` applies every row to
+a copy of the tree, never to the design, builds the copy (a copy that
+slang refuses counts as no build) and runs the row's test. Thirty rows were
+drawn across the units, half in control logic, and committed before the
+first run.
+
+- Four rows have left the table: three whose line went away when the design
+  changed (M15, M18, M20) and one that is not legal SystemVerilog (M29, a
+  generate loop past the last queue). Four data rows were drawn to replace
+  them (M30 to M33).
+- Three rows are proved equivalent with eqy (M21, M26, M32). Their configs
+  are in ``dv/mutants/equivalence``, each with the reason in its header.
+- Two rows are waived, with the reason in the table: M16 writes one entry
+  past the end of an array, and M31 changes a default that is used only for
+  a queue number that grants never carry.
+- Every other row is killed by its test. ``make mutants`` runs them all.
