@@ -44,7 +44,7 @@ SYNTH_CMD = mkdir -p $(call synth_dir,$(1)) && SYNTH_THREADS=$(NPROC) \
 PNR_CMD = PNR_CORES=4 LAYPNR=$(LAYPNR) tools/layout.sh $(1) $(call synth_top,$(1)) \
 	$(call synth_dir,$(1))/$(call synth_top,$(1)).v $(BUILD)/syn/pnr/$(1)
 
-EQCHECK_CMD = EQCHECK_THREADS=$(NPROC) tools/eqcheck.sh $(call synth_top,$(1)) \
+EQUIV_CMD = EQCHECK_THREADS=$(NPROC) tools/eqcheck.sh $(call synth_top,$(1)) \
 	$(call synth_dir,$(1))/$(call synth_top,$(1)).v \
 	$(BUILD)/syn/pnr/$(1)/results/ihp-sg13g2/$(1)/base/6_final.v $(call synth_dir,$(1))/stages \
 	$(BUILD)/syn/eqcheck/$(1) $(RTL_F) $(SYNTH_PARAMETERS_$(1))
