@@ -83,7 +83,7 @@ pnr: $(addprefix pnr-,$(PNR_BLOCKS))
 pnr-%:
 	$(call SYNTH_CMD,$*)
 	$(call PNR_CMD,$*)
-	$(call EQCHECK_CMD,$*)
+	$(call EQUIV_CMD,$*)
 
 # FORMAL PROOFS
 formal:
