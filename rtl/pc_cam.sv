@@ -1,4 +1,4 @@
-// Longest-prefix-match CAM of route prefixes, with a parity bit per entry.
+// Longest-prefix-match CAM of route prefixes, each entry held in two parity-checked copies.
 module pc_cam #(
     parameter  int N  = pc_pkg::NSAQ,
     localparam int IW = $clog2(N)
@@ -12,35 +12,106 @@ module pc_cam #(
     input logic free_valid,
     input logic [IW-1:0] free_index,
     input pc_pkg::route_t lookup_route,
+    output logic [N-1:0] lookup_match,  // valid, not lost and matching
     output logic lookup_hit,
-    output logic [IW-1:0] lookup_index,
+    output logic [IW-1:0] lookup_index,  // longest match
     output logic [N-1:0] entry_valid,
-    output pc_pkg::prefix_t [N-1:0] entry,
-    output logic [N-1:0] parity_error
+    output pc_pkg::prefix_t [N-1:0] entry,  // from a copy with good parity
+    output logic [N-1:0] entry_lost,  // both copies failed, held until freed
+    output logic repair_valid,  // one copy rewritten from the other this cycle
+    output logic [IW-1:0] repair_index,
+    output logic lost_valid,  // an entry became lost this cycle
+    output logic [IW-1:0] lost_index
 );
 
   import pc_pkg::*;
 
+  localparam int NCOPY = 2;
+
+  typedef struct packed {
+    logic parity;
+    prefix_t prefix;
+  } copy_t;
+
   logic [N-1:0] valid_q;
-  prefix_t [N-1:0] entry_q;
-  logic [N-1:0] parity_q;
-  logic [N-1:0] match;
+  logic [N-1:0] lost_q;
+  copy_t [NCOPY-1:0][N-1:0] copy_q;  // testbenches flip bits here
+  logic [NCOPY-1:0][N-1:0] copy_bad;
+  logic [NCOPY-1:0][N-1:0] copy_match;
+  logic [N-1:0] use_second;
+  logic [N-1:0] both_bad;
+  logic [N-1:0] one_bad;
+
+  // PARITY OF EVERY COPY
+  always_comb begin
+    for (int c = 0; c < NCOPY; c++) begin
+      for (int k = 0; k < N; k++) begin
+        copy_bad[c][k] = (^copy_q[c][k].prefix) != copy_q[c][k].parity;
+        copy_match[c][k] = prefix_match(lookup_route, copy_q[c][k].prefix);
+      end
+    end
+    for (int k = 0; k < N; k++) begin
+      use_second[k] = copy_bad[0][k];
+      both_bad[k] = valid_q[k] && copy_bad[0][k] && copy_bad[1][k];
+      one_bad[k] = valid_q[k] && !lost_q[k] && !both_bad[k] && (copy_bad[0][k] || copy_bad[1][k]);
+    end
+  end
+
+  // SCRUB
+  // One failing copy is repaired per cycle, lowest entry first. A set or free of that entry
+  // in the same cycle takes precedence.
+  always_comb begin
+    repair_valid = 1'b0;
+    repair_index = '0;
+    for (int k = N - 1; k >= 0; k--) begin
+      if (one_bad[k]) begin
+        repair_valid = 1'b1;
+        repair_index = IW'(k);
+      end
+    end
+    lost_valid = 1'b0;
+    lost_index = '0;
+    for (int k = N - 1; k >= 0; k--) begin
+      if (both_bad[k] && !lost_q[k]) begin
+        lost_valid = 1'b1;
+        lost_index = IW'(k);
+      end
+    end
+  end
 
   // ENTRY STATE
   // A set and a free of the same entry in one cycle leave it valid with the new prefix.
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       valid_q <= '0;
+      lost_q  <= '0;
     end else begin
-      if (free_valid) valid_q[free_index] <= 1'b0;
-      if (set_valid) valid_q[set_index] <= 1'b1;
+      for (int k = 0; k < N; k++) begin
+        if (both_bad[k]) lost_q[k] <= 1'b1;
+      end
+      if (free_valid) begin
+        valid_q[free_index] <= 1'b0;
+        lost_q[free_index]  <= 1'b0;
+      end
+      if (set_valid) begin
+        valid_q[set_index] <= 1'b1;
+        lost_q[set_index]  <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
+    if (repair_valid) begin
+      if (copy_bad[0][repair_index]) begin
+        copy_q[0][repair_index] <= copy_q[1][repair_index];
+      end else begin
+        copy_q[1][repair_index] <= copy_q[0][repair_index];
+      end
+    end
     if (set_valid) begin
-      entry_q[set_index]  <= set_prefix;
-      parity_q[set_index] <= ^set_prefix;
+      for (int c = 0; c < NCOPY; c++) begin
+        copy_q[c][set_index] <= '{parity: ^set_prefix, prefix: set_prefix};
+      end
     end
   end
 
@@ -49,22 +120,19 @@ module pc_cam #(
     lookup_hit   = 1'b0;
     lookup_index = '0;
     for (int k = 0; k < N; k++) begin
-      match[k] = valid_q[k] && prefix_match(lookup_route, entry_q[k]);
-      if (match[k] && (!lookup_hit || entry_q[k].len > entry_q[lookup_index].len)) begin
+      entry[k] = use_second[k] ? copy_q[1][k].prefix : copy_q[0][k].prefix;
+      lookup_match[k] = valid_q[k] && !lost_q[k] && !both_bad[k]
+          && (use_second[k] ? copy_match[1][k] : copy_match[0][k]);
+    end
+    for (int k = 0; k < N; k++) begin
+      if (lookup_match[k] && (!lookup_hit || entry[k].len > entry[lookup_index].len)) begin
         lookup_hit   = 1'b1;
         lookup_index = IW'(k);
       end
     end
   end
 
-  // PARITY
-  always_comb begin
-    for (int k = 0; k < N; k++) begin
-      parity_error[k] = valid_q[k] && ((^entry_q[k]) != parity_q[k]);
-    end
-  end
-
   assign entry_valid = valid_q;
-  assign entry = entry_q;
+  assign entry_lost  = lost_q | both_bad;
 
 endmodule

@@ -13,6 +13,7 @@ module pc_inq
     pc_bufstat_if.inq bufstat,
     pc_notify_if.sink notify,
     pc_stat_if.inq stat,
+    pc_obs_if.inq obs,
     pc_err_if.src err
 );
 
@@ -199,7 +200,12 @@ module pc_inq
       .lookup_index(lookup_index),
       .entry_valid (saq_valid),
       .entry       (saq_prefix),
-      .parity_error(parity_error)
+      .entry_lost  (parity_error),
+      .lookup_match(),
+      .repair_valid(),
+      .repair_index(),
+      .lost_valid  (),
+      .lost_index  ()
   );
 
   assign stat.in_saq_valid = saq_valid;

@@ -13,6 +13,7 @@ module pc_outq
     pc_linkctl_if.outq ctl,
     pc_notify_if.src notify,
     pc_stat_if.outq stat,
+    pc_obs_if.outq obs,
     pc_err_if.src err
 );
 
@@ -329,7 +330,12 @@ module pc_outq
       .lookup_index(cam_lookup_index),
       .entry_valid (cam_valid),
       .entry       (cam_entry),
-      .parity_error(cam_parity)
+      .entry_lost  (cam_parity),
+      .lookup_match(),
+      .repair_valid(),
+      .repair_index(),
+      .lost_valid  (),
+      .lost_index  ()
   );
 
   for (genvar q = 0; q < NOQ; q++) begin : g_route

@@ -127,7 +127,7 @@ package pc_pkg;
   localparam int DEF_REFRESH_CYCLES = 256;
   localparam int CTRL_MIN_GAP = 16;  // ACK and CREDIT rate limit
   localparam int DEF_ACK_TIMEOUT = 512;
-  localparam int DEF_HOL_TIMEOUT = 65535;
+  localparam int DEF_HOL_TIMEOUT = 65535;  // 0 disables the timeout
   localparam int DEF_RETRAIN_LIMIT = 4;
 
   // ERRORS AND RAS
@@ -158,7 +158,7 @@ package pc_pkg;
     ERR_PTR_DBE     = 5'd11,  // port fenced, free list rebuilt
     ERR_DESC_SBE    = 5'd12,
     ERR_DESC_DBE    = 5'd13,
-    ERR_CAM_PARITY  = 5'd14,
+    ERR_CAM_PARITY  = 5'd14,  // one copy of a CAM entry failed parity, repaired
     ERR_HOL_TIMEOUT = 5'd15,
     ERR_ACK_TIMEOUT = 5'd16,
     ERR_NAK_RX      = 5'd17,
@@ -169,7 +169,13 @@ package pc_pkg;
     ERR_ALLOC_REFUSED = 5'd22,
     ERR_FENCED_DROP = 5'd23,
     ERR_REPLAY_SBE  = 5'd24,
-    ERR_REPLAY_DBE  = 5'd25
+    ERR_REPLAY_DBE  = 5'd25,
+    ERR_CAM_LOST    = 5'd26,  // both copies of a CAM entry failed, entry retired
+    ERR_AUDIT_POP   = 5'd27,  // a cell popped while owned
+    ERR_AUDIT_PUSH  = 5'd28,  // a cell pushed while free
+    ERR_AUDIT_LOST  = 5'd29,  // a cell neither free nor owned at a sweep
+    ERR_FREE_LINK   = 5'd30,  // double error in a free cell's link entry, rewritten
+    ERR_FLUSH_DROP  = 5'd31   // packet dropped by a buffer flush
   } err_e;
 
   localparam int ERR_ADDR_W = 16;

@@ -15,6 +15,7 @@ rtl/pc_room_if.sv
 rtl/pc_beat_if.sv
 rtl/pc_conn_if.sv
 rtl/pc_notify_if.sv
+rtl/pc_obs_if.sv
 rtl/pc_fifo.sv
 rtl/pc_rr_arb.sv
 rtl/pc_secded_enc.sv

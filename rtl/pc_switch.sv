@@ -41,6 +41,7 @@ module pc_switch
   pc_beat_if beat_out[NPORT] ();
   pc_notify_if notify_req[NPORT] ();
   pc_stat_if stat[NPORT] ();
+  pc_obs_if obs[NPORT] ();
   pc_err_if err[NERR] ();
 
   // PORTS
@@ -110,6 +111,7 @@ module pc_switch
         .bufstat(bufstat),
         .notify (notify_bcast),
         .stat   (stat[p]),
+        .obs    (obs[p]),
         .err    (err[p*5+3])
     );
 
@@ -125,6 +127,7 @@ module pc_switch
         .ctl   (linkctl),
         .notify(notify_req[p]),
         .stat  (stat[p]),
+        .obs   (obs[p]),
         .err   (err[p*5+4])
     );
   end

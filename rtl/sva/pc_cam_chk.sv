@@ -1,4 +1,4 @@
-// Entry and lookup checks for pc_cam.
+// Entry, lookup and copy checks for pc_cam.
 module pc_cam_chk
   import pc_pkg::*;
 #(
@@ -14,11 +14,15 @@ module pc_cam_chk
     input logic free_valid,
     input logic [IW-1:0] free_index,
     input route_t lookup_route,
+    input logic [N-1:0] lookup_match,
     input logic lookup_hit,
     input logic [IW-1:0] lookup_index,
     input logic [N-1:0] entry_valid,
     input prefix_t [N-1:0] entry,
-    input logic [N-1:0] parity_error
+    input logic [N-1:0] entry_lost,
+    input logic repair_valid,
+    input logic [IW-1:0] repair_index,
+    input logic lost_valid
 );
 
   logic [N-1:0] match;
@@ -31,16 +35,18 @@ module pc_cam_chk
     longer_match = 1'b0;
     malformed = 1'b0;
     for (int i = 0; i < N; i++) begin
-      match[i] = entry_valid[i] && prefix_match(lookup_route, entry[i]);
+      match[i] = entry_valid[i] && !entry_lost[i] && prefix_match(lookup_route, entry[i]);
       if (match[i] && entry[i].len > entry[lookup_index].len) longer_match = 1'b1;
-      if (entry_valid[i] && (entry[i].len == '0 || entry[i].len > turns_t'(NTURN)
-          || (entry[i].prefix & ~prefix_mask(
-              entry[i].len
-          )) != '0)) begin
+      if (entry_valid[i] && !entry_lost[i] && (entry[i].len == '0
+          || entry[i].len > turns_t'(NTURN)
+          || (entry[i].prefix & ~prefix_mask(entry[i].len)) != '0)) begin
         malformed = 1'b1;
       end
       for (int j = i + 1; j < N; j++) begin
-        if (entry_valid[i] && entry_valid[j] && entry[i] == entry[j]) duplicate = 1'b1;
+        if (entry_valid[i] && entry_valid[j] && !entry_lost[i] && !entry_lost[j]
+            && entry[i] == entry[j]) begin
+          duplicate = 1'b1;
+        end
       end
     end
   end
@@ -50,6 +56,8 @@ module pc_cam_chk
   default disable iff (!rst_n);
 
   // LOOKUP
+  a_match :
+  assert property (lookup_match == match);
   a_one_longest :
   assert property (!duplicate);
   a_hit :
@@ -62,6 +70,8 @@ module pc_cam_chk
   // WRITES
   a_set :
   assert property (set_valid && !clear |=> entry_valid[$past(
+      set_index
+  )] && !entry_lost[$past(
       set_index
   )] && entry[$past(
       set_index
@@ -76,11 +86,13 @@ module pc_cam_chk
   a_clear :
   assert property (clear |=> entry_valid == '0);
 
-  // PARITY
-  a_parity_written :
-  assert property (set_valid && !clear |=> !parity_error[$past(set_index)]);
-  a_parity_valid_only :
-  assert property ((parity_error & ~entry_valid) == '0);
+  // COPIES
+  a_lost_valid_only :
+  assert property ((entry_lost & ~entry_valid) == '0);
+  a_repair_valid_only :
+  assert property (repair_valid |-> entry_valid[repair_index] && !entry_lost[repair_index]);
+  a_lost_event :
+  assert property (lost_valid |-> entry_lost != '0);
 
 endmodule
 
@@ -96,9 +108,13 @@ bind pc_cam pc_cam_chk #(
     .free_valid  (free_valid),
     .free_index  (free_index),
     .lookup_route(lookup_route),
+    .lookup_match(lookup_match),
     .lookup_hit  (lookup_hit),
     .lookup_index(lookup_index),
     .entry_valid (entry_valid),
     .entry       (entry),
-    .parity_error(parity_error)
+    .entry_lost  (entry_lost),
+    .repair_valid(repair_valid),
+    .repair_index(repair_index),
+    .lost_valid  (lost_valid)
 );
