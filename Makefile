@@ -40,14 +40,16 @@ $(BUILD)/tb/%/sim: dv/tb/%/tb.f $(shell cat $(RTL_F) $(SVA_F)) $(wildcard dv/tb/
 units: $(patsubst dv/tb/%/tb.f,$(BUILD)/tb/%/sim,$(wildcard dv/tb/*/tb.f))
 
 # TOP-LEVEL HARNESS
-FABRIC_SRC := dv/fabric/proto.cpp dv/fabric/link.cpp dv/fabric/model.cpp dv/fabric/fabric.cpp dv/fabric/main.cpp
+# Every C++ file of dv/fabric but the self-test, with the monitors and the access list.
+FABRIC_SRC := $(filter-out dv/fabric/selftest.cpp,$(wildcard dv/fabric/*.cpp))
+FABRIC_SV := $(wildcard dv/fabric/*.sv) $(wildcard dv/fabric/*.vlt)
 FABRIC_CFLAGS ?= -std=c++17 -O1
-obj/pc_fabric: $(shell cat $(RTL_F) $(SVA_F) $(SIM_F)) $(FABRIC_SRC) $(wildcard dv/fabric/*.h)
+obj/pc_fabric: $(shell cat $(RTL_F) $(SVA_F) $(SIM_F)) $(FABRIC_SRC) $(FABRIC_SV) $(wildcard dv/fabric/*.h)
 	mkdir -p obj $(BUILD)/fabric
 	$(VERILATOR) --cc --exe --build -j $(NPROC) -O2 --assert -Wno-fatal -Wno-lint -Wno-style \
 		--x-assign unique --x-initial unique -CFLAGS "$(FABRIC_CFLAGS)" \
 		-CFLAGS -I$(CURDIR)/include -CFLAGS -I$(CURDIR)/dv/fabric \
-		-Mdir $(BUILD)/fabric/obj -f $(RTL_F) -f $(SVA_F) -f $(SIM_F) --top-module pc_switch \
+		-Mdir $(BUILD)/fabric/obj -f $(RTL_F) -f $(SVA_F) -f $(SIM_F) $(FABRIC_SV) --top-module pc_switch \
 		$(FABRIC_SRC) -o pc_fabric >$(BUILD)/fabric/build.log 2>&1 \
 		|| (tail -40 $(BUILD)/fabric/build.log; exit 1)
 	cp $(BUILD)/fabric/obj/pc_fabric obj/pc_fabric
