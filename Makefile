@@ -87,6 +87,10 @@ pnr-%:
 	$(call PNR_CMD,$*)
 	$(call EQUIV_CMD,$*)
 
+# FOUR-STATE RUN OF A UNIT TESTBENCH
+sim4-%:
+	$(call SIM4_CMD,$*,$(or $(SEED),1))
+
 # FORMAL PROOFS
 formal:
 	dv/formal/run.sh $(BUILD)/formal
