@@ -1,4 +1,4 @@
-// Formal harness of pc_cam: the lookup returns the longest matching valid entry.
+// Formal harness of pc_cam: the lookup returns the longest matching usable entry.
 module cam_formal
   import pc_pkg::*;
 #(
@@ -21,7 +21,8 @@ module cam_formal
   logic [IW-1:0] lookup_index;
   logic [N-1:0] entry_valid;
   prefix_t [N-1:0] entry;
-  logic [N-1:0] parity_error;
+  logic [N-1:0] entry_lost;
+  logic [N-1:0] lookup_match;
 
   pc_cam #(
       .N(N)
@@ -35,16 +36,21 @@ module cam_formal
       .free_valid  (free_valid),
       .free_index  (free_index),
       .lookup_route(lookup_route),
+      .lookup_match(lookup_match),
       .lookup_hit  (lookup_hit),
       .lookup_index(lookup_index),
       .entry_valid (entry_valid),
       .entry       (entry),
-      .parity_error(parity_error)
+      .entry_lost  (entry_lost),
+      .repair_valid(),
+      .repair_index(),
+      .lost_valid  (),
+      .lost_index  ()
   );
 
   // REFERENCE LOOKUP
-  // Any valid entry whose prefix covers the route matches, and none may be longer than the one
-  // returned.
+  // Any valid entry that is not lost and whose prefix covers the route matches, and none may be
+  // longer than the one returned.
   logic [N-1:0] match;
   logic any_match;
   turns_t longest;
@@ -52,7 +58,7 @@ module cam_formal
   always_comb begin
     longest = '0;
     for (int k = 0; k < N; k++) begin
-      match[k] = entry_valid[k] && entry[k].len != '0 &&
+      match[k] = entry_valid[k] && !entry_lost[k] && entry[k].len != '0 &&
           (lookup_route & prefix_mask(entry[k].len)) == entry[k].prefix;
       if (match[k] && entry[k].len > longest) longest = entry[k].len;
     end
@@ -62,6 +68,8 @@ module cam_formal
   // PROPERTIES
   a_hit :
   assert property (@(posedge clk) lookup_hit == any_match);
+  a_match :
+  assert property (@(posedge clk) lookup_match == match);
   a_longest :
   assert property (@(posedge clk)
       !lookup_hit || (match[lookup_index] && entry[lookup_index].len == longest));
