@@ -15,7 +15,7 @@ SLANG ?= slang
 VERILATOR_TB := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -j $(NPROC)
 
-.PHONY: all lint elab test mutants formal model fabric clean units synth synth-units pnr
+.PHONY: all lint elab test coverage mutants formal model fabric clean units synth synth-units pnr
 
 all: lint elab test
 
@@ -63,6 +63,11 @@ fabric: obj/pc_fabric obj/fabric_selftest
 # TESTS
 test: units fabric
 	dv/run_tests.sh dv/tests.list
+
+# COVERAGE
+# Builds a copy of the tree with line and branch coverage and runs the whole test list on it.
+coverage:
+	NPROC=$(NPROC) dv/coverage/run.sh $(BUILD)/coverage
 
 # MUTANTS
 # Each row of dv/mutants/table.tsv is applied to a copy of the tree and run against its test.
