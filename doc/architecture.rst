@@ -314,6 +314,8 @@ progress as a rumur liveness property: from every reachable state, a state
 in which every packet has been delivered can still be reached. That also
 rules out deadlock. Each model carries constants that turn off one design
 rule at a time, and each of those runs finds the case that the rule fixes.
+``make model`` also runs every ``port.m`` variant and fails if one of them
+passes, times out or stops on a modelling error.
 
 ``link.m`` models one sender and one receiver joined by two FIFO channels of
 two words each, with START, header, END, END_NULL, CHARGE, ACK, NAK and
@@ -327,16 +329,39 @@ checks exactly-once in-order delivery, that the promised cells always fit the
 free cells, that the sender's charge stays within the limit, that no ACK,
 NAK, CREDIT or count moves backwards, and progress.
 
-``port.m`` models the input side of one port, one rule per cycle: a header
-lookup with commit, an internal XOFF, XON or detection (or an XOFF and a
-detection together), a grant and a packet leaving the input. It has a
-two-entry CAM, the DQ of one output, two flows whose routes share the first
-turn, and the nested prefixes o (by detection) and o.x (by internal XOFF).
-It checks per-flow order where packets leave, that no packet is committed to
-a freed entry, that no entry is released with packets, that a marker's parent
-is never released while the marker waits, and progress.
+``port.m`` models the input side of one port with one rule per clock cycle.
+A header takes two cycles through the lookup. Stage 1 registers the match of
+every CAM entry, and stage 2 selects the longest match, checks queue room and
+the SAQ bound, and commits the packet or refuses it. The model has these
+bypasses, which the specification gives for this pipeline, and no others:
 
-.. list-table:: Results, one thread each on a shared machine
+- stage 2 recomputes the match of an entry allocated in the stage-1 cycle,
+- a marker allocated in the commit cycle counts that cycle's commit to its
+  parent, both in its tag and in its empty test,
+- an entry that the header in either stage matches is not released.
+
+Around the lookup it keeps allocation on detection and on internal XOFF,
+markers and blocking, Xoff flags, link Xoff with the owed XON, and an upstream
+that stops sending a prefix some cycles after its XOFF. Each cycle the
+allocator may pick one eligible head and resolve the request in flight by a
+grant, a grant to a fenced output or a refusal. A head-of-queue timeout
+holds the head out of the pick for two cycles and discards it only when no
+request for it is in flight.
+
+The size is the smallest at which these requests collide: a two-entry CAM,
+the DQ of one output, and two flows of two packets whose routes o.x and o.y
+share turn 0, with the nested prefixes o (by detection) and o.x (by internal
+XOFF). A packet of o.x takes 2 cells and one of o.y takes 1. A queue holds 3
+packets, the SAQ bound is 3 cells with XOFF at 2 and XON at 1, detection
+fires at 2 cells, two granted packets can still be leaving, and at most one
+timeout or fenced grant happens per run. The model checks per-flow order at the
+grant (transfers leave in grant order), that no packet is committed to a
+freed entry and no stage-2 match names one, that every packet in a SAQ
+matches its entry's prefix, that no two entries hold one prefix, that no SAQ
+passes its bound, that a grant finds the head it was requested for, that a
+marker's parent is not released while the marker waits, and progress.
+
+.. list-table:: Results on a shared machine
    :header-rows: 1
    :widths: 32 12 13 8 35
 
@@ -348,7 +373,7 @@ is never released while the marker waits, and progress.
    * - ``link.m``
      - 4,017,666
      - 17,386,868
-     - 158 s
+     - 95 s
      - No error
    * - ``link.m``, no ACK for a duplicate
      - 2,917,928
@@ -367,25 +392,70 @@ is never released while the marker waits, and progress.
      - No error, because CHARGE before each replay also writes off the
        charges (R7)
    * - ``port.m``
-     - 37,153
-     - 763,648
-     - 14 s
+     - 91,384
+     - 1,429,936
+     - 50 s
      - No error
-   * - ``port.m``, commit two cycles after lookup
-     - 58
-     - 102
+   * - ``port.m``, counts raised a cycle after the commit
+       (``COMMIT_AT_LOOKUP``)
+     - 1,134
+     - 3,471
      - < 1 s
-     - Entry released with a packet on its way (R1)
-   * - ``port.m``, release wins over a lookup hit
-     - 87
-     - 141
+     - Packet committed to a freed entry (R1)
+   * - ``port.m``, no recompute of an entry allocated in the stage-1 cycle
+       (``RECOMPUTE_NEW_ENTRY``)
+     - 10,598
+     - 68,416
+     - 2 s
+     - Flow reordered, the header goes to the parent on its stale match
+   * - ``port.m``, marker without the commit of its own cycle
+       (``TAG_SEES_COMMIT``)
+     - 20,777
+     - 202,936
+     - 3 s
+     - Flow reordered (C3)
+   * - ``port.m``, release of an entry the stage-1 header matches
+       (``STAGE1_HOLDS_ENTRY``)
+     - 17
+     - 46
+     - < 1 s
+     - Stage-2 match names a freed entry
+   * - ``port.m``, release wins over the stage-2 header
+       (``HIT_WINS_RELEASE``)
+     - 17
+     - 51
      - < 1 s
      - Packet committed to a freed entry
    * - ``port.m``, new SAQ unblocked under a blocked parent
-     - 15,585
-     - 164,669
-     - 1 s
+       (``PARENT_UNBLOCKED``)
+     - 24,771
+     - 237,195
+     - 5 s
      - Flow reordered (D1)
+   * - ``port.m``, release with an XON owed (``XON_BEFORE_RELEASE``)
+     - 117,395
+     - 1,760,899
+     - 77 s
+     - Liveness violated, the XON is lost and the upstream holds the
+       prefix for good
+   * - ``port.m``, discard of a head with a request in flight
+       (``BUSY_HOLDS_DISCARD``)
+     - 956
+     - 4,620
+     - < 1 s
+     - The grant finds no head (C2)
+
+``make model`` measured the ``link.m`` and ``port.m`` rows with two threads
+per verifier, 4 min 50 s in all. The ``link.m`` variants were run by hand
+with one thread. A run that stops on an error reports the states it had
+explored by then, which vary from run to run with two threads.
+
+We also ran two looser forms of the release rule by hand. When stage 2 masks
+its registered match vector with the current valid bits and the stage-1
+header holds no entry, the model finds no error, and the same holds when the
+stage-2 header holds only the entry it commits to. The specification keeps
+the stricter rule. With three packets per flow the run had not finished
+after seven minutes, so the model has two.
 
 The first version of the receiver rules took the words that follow a skipped
 duplicate START as data outside a packet. The run without the duplicate ACK
@@ -408,5 +478,14 @@ What the models leave out:
 - ``port.m`` covers the input side only. The output side uses the same
   marker rule with counts in grant order and is not modelled. Counts are
   kept as the number of parent packets ahead of a marker instead of wrapping
-  counters. Link Xoff, the SAQ bound, reserves and isolation enable are not
-  modelled, and a header arrives only if its queue has room.
+  counters.
+- In ``port.m`` at most one header is in the lookup at a time, because a
+  packet takes at least four link words. One request is in the allocator at
+  a time, and it can be resolved from the cycle after its pick. The
+  two-cycle hold before a discard also applies to a head that was already
+  ineligible, and a discarded packet frees its cells at once.
+- ``port.m`` leaves out reserves, buffer room other than the queue capacity
+  (a refusal can come in any commit cycle instead), CAM parity and lost
+  entries, flushes, fencing other than a grant to a fenced output, isolation
+  enable, XOFF resends and the aging of Xoff at the upstream output. Without
+  the aging, a lost XON shows as a deadlock.
