@@ -56,10 +56,11 @@ Offset          Name              Contents
 0x054           ``ERR_INFO``      First-error capture, address and syndrome
 0x080 + 4 p     ``PORT_CTRL``     Soft reset and fence of port p (0 to 7)
 0x100 + 0x40 p  Port counters     Nine counters and ``ISO_STATUS`` of port p, listed below
+0x300 + 0x20 p  RAS counts        Five RAS event counts of port p, listed below
 =============== ================= ===========================================
 
 Every other offset is unmapped. That includes 0x128 to 0x13C inside each
-port's counter block.
+port's counter block and offsets 0x14 to 0x1C of each port's RAS block.
 
 Identification and configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -82,7 +83,7 @@ OUT_XON       8:0     RW     4             Output SAQ Xon threshold
 CREDIT_WINDOW 7:0     RW     32            Cells advertised beyond the cells received
 REFRESH       15:0    RW     256           Refresh period in cycles
 ACK_TIMEOUT   15:0    RW     512           Cycles without an ACK before a replay
-HOL_TIMEOUT   15:0    RW     65535         Cycles a queue head may wait before it is discarded
+HOL_TIMEOUT   15:0    RW     65535         Cycles a queue head may wait before it is discarded, 0 for never
 RETRAIN_LIMIT 3:0     RW     4             Replays in a row before a retrain, retrains in a row before a fence
 ============= ======= ====== ============= =====================================
 
@@ -99,6 +100,7 @@ Notes on the values:
   16-cycle gap whatever the period.
 - A ``RETRAIN_LIMIT`` of 0 turns off both the retrain request and the
   failed-link fence.
+- A ``HOL_TIMEOUT`` of 0 turns the head-of-queue timeout off.
 
 Port control
 ~~~~~~~~~~~~
@@ -181,19 +183,22 @@ Error codes:
 ==== ==================== ==== ====================
 Code Name                 Code Name
 ==== ==================== ==== ====================
-1    ``CW_CRC``           14   ``CAM_PARITY``
-2    ``CW_TYPE``          15   ``HOL_TIMEOUT``
-3    ``HDR_CRC``          16   ``ACK_TIMEOUT``
-4    ``PAY_CRC``          17   ``NAK_RX``
-5    ``FRAMING``          18   ``RETRAIN``
-6    ``SEQ_GAP``          19   ``RETRAIN_FAIL``
-7    ``SEQ_DUP``          20   ``CREDIT``
-8    ``DATA_SBE``         21   ``BOUND``
-9    ``DATA_DBE``         22   ``ALLOC_REFUSED``
-10   ``PTR_SBE``          23   ``FENCED_DROP``
-11   ``PTR_DBE``          24   ``REPLAY_SBE``
-12   ``DESC_SBE``         25   ``REPLAY_DBE``
-13   ``DESC_DBE``
+1    ``CW_CRC``           17   ``NAK_RX``
+2    ``CW_TYPE``          18   ``RETRAIN``
+3    ``HDR_CRC``          19   ``RETRAIN_FAIL``
+4    ``PAY_CRC``          20   ``CREDIT``
+5    ``FRAMING``          21   ``BOUND``
+6    ``SEQ_GAP``          22   ``ALLOC_REFUSED``
+7    ``SEQ_DUP``          23   ``FENCED_DROP``
+8    ``DATA_SBE``         24   ``REPLAY_SBE``
+9    ``DATA_DBE``         25   ``REPLAY_DBE``
+10   ``PTR_SBE``          26   ``CAM_LOST``
+11   ``PTR_DBE``          27   ``AUDIT_POP``
+12   ``DESC_SBE``         28   ``AUDIT_PUSH``
+13   ``DESC_DBE``         29   ``AUDIT_LOST``
+14   ``CAM_PARITY``       30   ``FREE_LINK``
+15   ``HOL_TIMEOUT``      31   ``FLUSH_DROP``
+16   ``ACK_TIMEOUT``
 ==== ==================== ==== ====================
 
 Unit codes: 0 receiver, 1 transmitter, 2 flow control, 3 input queues,
@@ -231,6 +236,29 @@ where a write meets an event are:
   cycle. A write clears it, and if events count in the same cycle the result
   is their number.
 - Errors of the allocator and the crossbar are counted in no port.
+
+RAS counts
+~~~~~~~~~~
+
+Each port has five RAS event counts at 0x300 + 0x20 p. Each counts the
+events of its codes from the port's five units, so such an event is counted
+there and in ``ERRORS``. The counts are 16 bits wide and follow the rules of
+``ERRORS``: they saturate at 0xFFFF, up to five events count in one cycle, and
+a write with a strobe bit set clears the count, leaving the number of events
+counted in the same cycle.
+
+====== ================ ====== =========================================================
+Offset Name             Access Counts
+====== ================ ====== =========================================================
+0x00   ``HOL_TIMEOUTS`` WC     ``HOL_TIMEOUT``, queue heads discarded by the timeout
+0x04   ``CAM_REPAIRS``  WC     ``CAM_PARITY``, CAM entry copies repaired
+0x08   ``CAM_LOST``     WC     ``CAM_LOST``, CAM entries with both copies failed
+0x0C   ``FLUSHES``      WC     ``FLUSH_DROP``, buffer flushes
+0x10   ``AUDIT_FAILS``  WC     ``AUDIT_POP``, ``AUDIT_PUSH`` and ``AUDIT_LOST``
+====== ================ ====== =========================================================
+
+``FREE_LINK`` is counted in ``ERRORS`` only, because a rewritten link entry of
+a free cell does not disturb traffic.
 
 Isolation status
 ~~~~~~~~~~~~~~~~

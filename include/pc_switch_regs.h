@@ -36,6 +36,12 @@
 #define PC_SW_TX_REPLAYS(p)          (PC_SW_PORT_CNT_BASE(p) + 0x1Cu)
 #define PC_SW_ERRORS(p)              (PC_SW_PORT_CNT_BASE(p) + 0x20u)
 #define PC_SW_ISO_STATUS(p)          (PC_SW_PORT_CNT_BASE(p) + 0x24u)
+#define PC_SW_PORT_RAS_BASE(p)       (0x300u + 0x20u * (uint32_t)(p))
+#define PC_SW_HOL_TIMEOUTS(p)        (PC_SW_PORT_RAS_BASE(p) + 0x00u)
+#define PC_SW_CAM_REPAIRS(p)         (PC_SW_PORT_RAS_BASE(p) + 0x04u)
+#define PC_SW_CAM_LOST(p)            (PC_SW_PORT_RAS_BASE(p) + 0x08u)
+#define PC_SW_FLUSHES(p)             (PC_SW_PORT_RAS_BASE(p) + 0x0Cu)
+#define PC_SW_AUDIT_FAILS(p)         (PC_SW_PORT_RAS_BASE(p) + 0x10u)
 
 /* RESET VALUES */
 #define PC_SW_ID_VALUE               0x50435357u
@@ -66,6 +72,7 @@
 #define PC_SW_REFRESH_MASK           0x0000FFFFu
 #define PC_SW_ACK_TIMEOUT_MASK       0x0000FFFFu
 #define PC_SW_HOL_TIMEOUT_MASK       0x0000FFFFu
+#define PC_SW_HOL_TIMEOUT_OFF        0u
 #define PC_SW_RETRAIN_LIMIT_MASK     0x0000000Fu
 
 /* IRQ_STATUS AND IRQ_ENABLE */
@@ -101,8 +108,9 @@
 #define PC_SW_PORT_CTRL_RESET        0x00000001u
 #define PC_SW_PORT_CTRL_FENCE        0x00000002u
 
-/* ERRORS */
+/* ERRORS AND RAS COUNTS */
 #define PC_SW_ERRORS_MASK            0x0000FFFFu
+#define PC_SW_RAS_COUNT_MASK         0x0000FFFFu
 
 /* ISO_STATUS */
 #define PC_SW_ISO_STATUS_IN_SHIFT    0u
@@ -136,6 +144,12 @@
 #define PC_SW_ERR_FENCED_DROP        23u
 #define PC_SW_ERR_REPLAY_SBE         24u
 #define PC_SW_ERR_REPLAY_DBE         25u
+#define PC_SW_ERR_CAM_LOST           26u
+#define PC_SW_ERR_AUDIT_POP          27u
+#define PC_SW_ERR_AUDIT_PUSH         28u
+#define PC_SW_ERR_AUDIT_LOST         29u
+#define PC_SW_ERR_FREE_LINK          30u
+#define PC_SW_ERR_FLUSH_DROP         31u
 
 /* UNIT CODES */
 #define PC_SW_UNIT_LRX               0u

@@ -51,6 +51,9 @@ module pc_csr
   localparam int COUNT_INDEX_W = 3;
   localparam int ERRORS_INDEX = 8;
   localparam int ISO_STATUS_INDEX = 9;
+  localparam logic [3:0] RAS_COUNT_PAGE = 4'h3;  // 0x300 + 0x20 p
+  localparam int RAS_COUNTS = 5;
+  localparam int RAS_COUNT_W = 3;
   localparam int ISO_IN_LSB = 0;
   localparam int ISO_OUT_LSB = 8;
 
@@ -103,14 +106,19 @@ module pc_csr
   logic port_ctrl_page;
   port_t page_port;
   logic [3:0] count_index;
+  logic ras_count_page;
+  logic [RAS_COUNT_W-1:0] ras_count_index;
   logic mapped;
   logic read_only;
   logic [31:0] read_value;
 
   assign counter_page = (addr[11:10] == 2'b00) && (addr[9:8] == 2'b01 || addr[9:8] == 2'b10);
   assign port_ctrl_page = (addr[11:5] == PORT_CTRL_PAGE);
-  assign page_port = counter_page ? {addr[9], addr[7:6]} : addr[4:2];
+  assign page_port = counter_page ? {addr[9], addr[7:6]} :
+      ras_count_page ? addr[7:5] : addr[4:2];
   assign count_index = addr[5:2];
+  assign ras_count_page = addr[11:8] == RAS_COUNT_PAGE && addr[4:2] < RAS_COUNT_W'(RAS_COUNTS);
+  assign ras_count_index = addr[4:2];
 
   always_comb begin
     mapped = 1'b1;
@@ -128,6 +136,8 @@ module pc_csr
       end else begin
         mapped = 1'b0;
       end
+    end else if (ras_count_page) begin
+      read_value = 32'(ras.event_count[page_port][ras_count_index]);
     end else if (port_ctrl_page) begin
       read_value[0] = port_rst[page_port];
       read_value[1] = port_fence[page_port] || ras.fence_req[page_port];
@@ -218,7 +228,7 @@ module pc_csr
 
   assign write_value = (read_value & ~write_mask) | (pwdata_i & write_mask);
   assign write_en = access && pwrite_i && mapped && !read_only;
-  assign global_write = write_en && !counter_page && !port_ctrl_page;
+  assign global_write = write_en && !counter_page && !port_ctrl_page && !ras_count_page;
 
   always_comb begin
     for (int p = 0; p < NPORT; p++) begin
@@ -235,6 +245,8 @@ module pc_csr
   logic [NPORT-1:0] errors_hit;
   logic [NPORT-1:0][NCOUNT-1:0] counter_hit_q;
   logic [NPORT-1:0] errors_hit_q;
+  logic [NPORT-1:0][RAS_COUNTS-1:0] ras_count_hit;
+  logic [NPORT-1:0][RAS_COUNTS-1:0] ras_count_hit_q;
   logic [NPORT-1:0][31:0] count_data_q;  // one copy per port, placed with its counters
   logic [NPORT-1:0][31:0] count_mask_q;
 
@@ -248,16 +260,22 @@ module pc_csr
       end
       errors_hit[p] = transfer_write && counter_page && page_port == port_t'(p) &&
           count_index == 4'(ERRORS_INDEX) && pstrb_i != '0;
+      for (int k = 0; k < RAS_COUNTS; k++) begin
+        ras_count_hit[p][k] = transfer_write && ras_count_page && page_port == port_t'(p) &&
+            ras_count_index == RAS_COUNT_W'(k) && pstrb_i != '0;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       counter_hit_q <= '0;
-      errors_hit_q  <= '0;
+      errors_hit_q <= '0;
+      ras_count_hit_q <= '0;
     end else begin
       counter_hit_q <= counter_hit;
-      errors_hit_q  <= errors_hit;
+      errors_hit_q <= errors_hit;
+      ras_count_hit_q <= ras_count_hit;
     end
   end
 
@@ -273,6 +291,7 @@ module pc_csr
 
   assign ras.cap_clear = global_write && addr == ADDR_ERR_CAP && pstrb_i[0] && pwdata_i[0];
   assign ras.err_count_clear = errors_write;
+  assign ras.event_count_clear = ras_count_hit_q;
 
   // CONFIGURATION
   always_ff @(posedge clk) begin

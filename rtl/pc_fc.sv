@@ -23,6 +23,7 @@ module pc_fc
   localparam int XQ_DEPTH = 4;
   localparam int XQ_W = 1 + $bits(prefix_t);
   localparam int XQ_COUNT_W = $clog2(XQ_DEPTH + 1);
+  localparam int PROMISE_LAG = 6;  // header accepted to available count updated, with margin
 
   // ERR_CREDIT syndromes
   localparam logic [ERR_SYND_W-1:0] SYND_LIMIT_BACK = 8'd1;
@@ -308,6 +309,32 @@ module pc_fc
         adv_limit <= '0;
       end else if (ahead(candidate, adv_limit)) begin
         adv_limit <= candidate;
+      end
+    end
+  end
+
+  // PROMISED CELLS
+  // The received count is taken PROMISE_LAG cycles late, so a packet's cells stay promised
+  // until the input queues have committed it and taken its cells out of the available count.
+  cred_t rx_lag[PROMISE_LAG];
+  cred_t promised;
+
+  assign promised = adv_limit - rx_lag[PROMISE_LAG-1];
+
+  always_ff @(posedge clk) begin
+    if (srst || up_restart) begin
+      rx_lag <= '{default: '0};
+      bufstat.promised_cells <= '0;
+    end else begin
+      rx_lag[0] <= rx_count;
+      for (int i = 1; i < PROMISE_LAG; i++) rx_lag[i] <= rx_lag[i-1];
+
+      if (!ahead(adv_limit, rx_lag[PROMISE_LAG-1])) begin
+        bufstat.promised_cells <= '0;
+      end else if (promised[CRED_W-1:CELL_CNT_W] != '0) begin
+        bufstat.promised_cells <= '1;
+      end else begin
+        bufstat.promised_cells <= promised[CELL_CNT_W-1:0];
       end
     end
   end

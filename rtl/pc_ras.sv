@@ -16,6 +16,25 @@ module pc_ras
   localparam int COUNT_W = 16;
   localparam int INC_W = 3;
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
+  localparam int RAS_COUNTS = 5;
+
+  // RAS EVENT KINDS
+  localparam int KIND_HOL_TIMEOUT = 0;
+  localparam int KIND_CAM_REPAIR = 1;
+  localparam int KIND_CAM_LOST = 2;
+  localparam int KIND_FLUSH = 3;
+  localparam int KIND_AUDIT = 4;
+
+  function automatic logic is_kind(input err_e code, input int kind);
+    case (kind)
+      KIND_HOL_TIMEOUT: return code == ERR_HOL_TIMEOUT;
+      KIND_CAM_REPAIR: return code == ERR_CAM_PARITY;
+      KIND_CAM_LOST: return code == ERR_CAM_LOST;
+      KIND_FLUSH: return code == ERR_FLUSH_DROP;
+      KIND_AUDIT: return code inside {ERR_AUDIT_POP, ERR_AUDIT_PUSH, ERR_AUDIT_LOST};
+      default: return 1'b0;
+    endcase
+  endfunction
 
   // INPUT STAGE
   err_event_t [NERR-1:0] event_q;
@@ -100,6 +119,32 @@ module pc_ras
 
         // The register block latches the fence, so the request drops once it shows there.
         ras.fence_req[p] <= fence_set || (ras.fence_req[p] && !cfg.port_fence[p]);
+      end
+    end
+
+    // RAS EVENT COUNTS
+    for (genvar k = 0; k < RAS_COUNTS; k++) begin : g_kind
+      logic [INC_W-1:0] kind_increment;
+      logic [COUNT_W:0] kind_sum;
+
+      always_comb begin
+        kind_increment = '0;
+        for (int u = 0; u < PORT_UNITS; u++) begin
+          if (event_q[p*PORT_UNITS+u].valid && is_kind(event_q[p*PORT_UNITS+u].code, k)) begin
+            kind_increment = kind_increment + INC_W'(1);
+          end
+        end
+      end
+
+      assign kind_sum = (ras.event_count_clear[p][k] ? '0 : {1'b0, ras.event_count[p][k]}) +
+          (COUNT_W + 1)'(kind_increment);
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          ras.event_count[p][k] <= '0;
+        end else begin
+          ras.event_count[p][k] <= kind_sum[COUNT_W] ? COUNT_MAX : kind_sum[COUNT_W-1:0];
+        end
       end
     end
   end

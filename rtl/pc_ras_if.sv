@@ -2,6 +2,8 @@
 interface pc_ras_if;
   import pc_pkg::*;
 
+  localparam int RAS_COUNTS = 5;  // timeouts, CAM repairs, CAM entries lost, flushes, audits
+
   logic cap_valid;
   err_e cap_code;
   unit_e cap_unit;
@@ -13,6 +15,8 @@ interface pc_ras_if;
   logic [NPORT-1:0] err_count_clear;  // from the register block
   logic err_pulse;  // any error event this cycle
   logic [NPORT-1:0] fence_req;  // fence set by an error, cleared by software
+  logic [NPORT-1:0][RAS_COUNTS-1:0][15:0] event_count;  // saturating, by RAS event kind
+  logic [NPORT-1:0][RAS_COUNTS-1:0] event_count_clear;  // from the register block
 
   modport ras(
       output cap_valid,
@@ -25,7 +29,9 @@ interface pc_ras_if;
       output err_count,
       input err_count_clear,
       output err_pulse,
-      output fence_req
+      output fence_req,
+      output event_count,
+      input event_count_clear
   );
 
   modport csr(
@@ -39,6 +45,8 @@ interface pc_ras_if;
       input err_count,
       output err_count_clear,
       input err_pulse,
-      input fence_req
+      input fence_req,
+      input event_count,
+      output event_count_clear
   );
 endinterface

@@ -20,7 +20,9 @@ module pc_fc_chk
     input cred_t tx_room,
     input cred_t adv_limit,
     input logic xoff_req,
-    input logic xoff_ack
+    input logic xoff_ack,
+    input cred_t rx_count,
+    input cell_cnt_t promised_cells
 );
 
   default clocking cb @(posedge clk);
@@ -82,26 +84,43 @@ module pc_fc_chk
   a_adv_limit_forward :
   assert property (!$past(up_restart) |-> !adv_step[CRED_W-1]);
 
+  // PROMISED CELLS
+  // The figure is taken from a received count that is never ahead of the current one, so it
+  // covers L - R of the cycle before.
+  cred_t promise_gap;
+  logic promise_positive;
+
+  assign promise_gap = adv_limit - rx_count;
+  assign promise_positive = promise_gap != '0 && !promise_gap[CRED_W-1];
+
+  a_promised_cleared :
+  assert property (seq_restart |-> promised_cells == '0);
+  a_promised_covers :
+  assert property (!up_restart && promise_positive && promise_gap < cred_t'(2 ** CELL_CNT_W) |=>
+      promised_cells >= cell_cnt_t'($past(promise_gap)));
+
 endmodule
 
 bind pc_fc pc_fc_chk u_pc_fc_chk (
-    .clk          (clk),
-    .srst         (srst),
-    .phy_link_up_i(phy_link_up_i),
-    .phy_retrain_o(phy_retrain_o),
-    .link_up      (link.link_up),
-    .seq_restart  (link.seq_restart),
-    .resume       (link.resume),
-    .cw_req       (link.cw_req),
-    .cw_type      (link.cw_type),
-    .cw_body      (link.cw_body),
-    .cw_ack       (link.cw_ack),
-    .reply_sent   (reply_sent),
-    .up_restart   (up_restart),
-    .tx_limit     (tx_limit),
-    .tx_charge    (tx_charge),
-    .tx_room      (link.tx_room),
-    .adv_limit    (adv_limit),
-    .xoff_req     (bufstat.xoff_req),
-    .xoff_ack     (bufstat.xoff_ack)
+    .clk           (clk),
+    .srst          (srst),
+    .phy_link_up_i (phy_link_up_i),
+    .phy_retrain_o (phy_retrain_o),
+    .link_up       (link.link_up),
+    .seq_restart   (link.seq_restart),
+    .resume        (link.resume),
+    .cw_req        (link.cw_req),
+    .cw_type       (link.cw_type),
+    .cw_body       (link.cw_body),
+    .cw_ack        (link.cw_ack),
+    .reply_sent    (reply_sent),
+    .up_restart    (up_restart),
+    .tx_limit      (tx_limit),
+    .tx_charge     (tx_charge),
+    .tx_room       (link.tx_room),
+    .adv_limit     (adv_limit),
+    .xoff_req      (bufstat.xoff_req),
+    .xoff_ack      (bufstat.xoff_ack),
+    .rx_count      (rx_count),
+    .promised_cells(bufstat.promised_cells)
 );

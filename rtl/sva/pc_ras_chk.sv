@@ -15,7 +15,9 @@ module pc_ras_chk
     input logic [NPORT-1:0][15:0] err_count,
     input logic [NPORT-1:0] err_count_clear,
     input logic [NPORT-1:0] fence_req,
-    input logic [NPORT-1:0] port_fence
+    input logic [NPORT-1:0] port_fence,
+    input logic [NPORT-1:0][4:0][15:0] event_count,
+    input logic [NPORT-1:0][4:0] event_count_clear
 );
 
   default clocking cb @(posedge clk);
@@ -40,23 +42,31 @@ module pc_ras_chk
     assert property (!err_count_clear[p] |=> err_count[p] >= $past(err_count[p]));
     a_fence_held :
     assert property (fence_req[p] && !port_fence[p] |=> fence_req[p]);
+
+    for (genvar k = 0; k < 5; k++) begin : g_kind
+      a_event_count_no_loss :
+      assert property (!event_count_clear[p][k] |=>
+          event_count[p][k] >= $past(event_count[p][k]));
+    end
   end
 
 endmodule
 
 bind pc_ras pc_ras_chk u_pc_ras_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .cap_valid      (ras.cap_valid),
-    .cap_clear      (ras.cap_clear),
-    .cap_code       (ras.cap_code),
-    .cap_unit       (ras.cap_unit),
-    .cap_port       (ras.cap_port),
-    .cap_addr       (ras.cap_addr),
-    .cap_syndrome   (ras.cap_syndrome),
-    .err_pulse      (ras.err_pulse),
-    .err_count      (ras.err_count),
-    .err_count_clear(ras.err_count_clear),
-    .fence_req      (ras.fence_req),
-    .port_fence     (cfg.port_fence)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .cap_valid        (ras.cap_valid),
+    .cap_clear        (ras.cap_clear),
+    .cap_code         (ras.cap_code),
+    .cap_unit         (ras.cap_unit),
+    .cap_port         (ras.cap_port),
+    .cap_addr         (ras.cap_addr),
+    .cap_syndrome     (ras.cap_syndrome),
+    .err_pulse        (ras.err_pulse),
+    .err_count        (ras.err_count),
+    .err_count_clear  (ras.err_count_clear),
+    .fence_req        (ras.fence_req),
+    .port_fence       (cfg.port_fence),
+    .event_count      (ras.event_count),
+    .event_count_clear(ras.event_count_clear)
 );

@@ -7,6 +7,7 @@ module csr_tb;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int NCOUNT = 8;
   localparam int ERRORS_MAX = 65535;
+  localparam int NRAS = 5;  // HOL_TIMEOUTS, CAM_REPAIRS, CAM_LOST, FLUSHES, AUDIT_FAILS
 
   // REGISTER OFFSETS
   localparam logic [11:0] A_ID = 12'h000;
@@ -34,6 +35,10 @@ module csr_tb;
 
   function automatic logic [11:0] a_count(int p, int index);
     return 12'(12'h100 + 12'h40 * p + 4 * index);
+  endfunction
+
+  function automatic logic [11:0] a_ras(int p, int index);
+    return 12'(12'h300 + 12'h20 * p + 4 * index);
   endfunction
 
   // RW registers with their writable bits and reset values
@@ -170,6 +175,7 @@ module csr_tb;
   logic [NPORT-1:0] m_port_fence;
   logic [31:0] m_count[NPORT][NCOUNT];
   int m_errors[NPORT];
+  int m_ras[NPORT][NRAS];
   logic [NPORT-1:0] m_fence_req;
   logic m_cap_valid;
   err_event_t m_cap;
@@ -203,6 +209,7 @@ module csr_tb;
       if ((a & 12'h03F) == 12'h024) return 1;
       return ((a & 12'h03F) <= 12'h020) ? 2 : 0;
     end
+    if (a >= 12'h300 && a < 12'h400) return ((a & 12'h01F) < 12'h014) ? 2 : 0;
     if (a >= 12'h080 && a < 12'h0A0) return 2;
     if (rw_index(a) >= 0) return 2;
     if (a == A_IRQ_STATUS || a == A_ERR_CAP) return 2;
@@ -216,6 +223,7 @@ module csr_tb;
     int index;
     a = {addr[11:2], 2'b00};
     if (m_kind(a) == 0) return '0;
+    if (a >= 12'h300) return 32'(m_ras[(a-12'h300)/12'h20][(a&12'h01F)/4]);
     if (a >= 12'h100) begin
       p = (a - 12'h100) / 12'h40;
       index = (a & 12'h03F) / 4;
@@ -240,6 +248,18 @@ module csr_tb;
     endcase
   endfunction
 
+  // RAS count that an error code advances, -1 for none
+  function automatic int ras_kind(err_e code);
+    case (code)
+      ERR_HOL_TIMEOUT: return 0;
+      ERR_CAM_PARITY: return 1;
+      ERR_CAM_LOST: return 2;
+      ERR_FLUSH_DROP: return 3;
+      ERR_AUDIT_POP, ERR_AUDIT_PUSH, ERR_AUDIT_LOST: return 4;
+      default: return -1;
+    endcase
+  endfunction
+
   task automatic m_reset();
     for (int i = 0; i < NRW; i++) m_rw[i] = RW_RESET[i];
     m_irq_status = '0;
@@ -256,6 +276,7 @@ module csr_tb;
     m_read_error = 1'b0;
     for (int p = 0; p < NPORT; p++) begin
       m_errors[p] = 0;
+      for (int k = 0; k < NRAS; k++) m_ras[p][k] = 0;
       m_stat_q[p] = '0;
       for (int i = 0; i < NCOUNT; i++) m_count[p][i] = '0;
     end
@@ -273,6 +294,7 @@ module csr_tb;
     logic [31:0] events;
     logic [NPORT-1:0] fence_next;
     logic [NPORT-1:0] errors_clear;
+    bit ras_clear[NPORT][NRAS];
     bit cap_clear;
     int first;
     int n;
@@ -287,6 +309,7 @@ module csr_tb;
     clear_bits = '0;
     cap_clear = 1'b0;
     errors_clear = '0;
+    ras_clear = '{default: 0};
 
     // read response sampled in the setup cycle
     if (setup) begin
@@ -304,7 +327,9 @@ module csr_tb;
     // writes
     fence_next = m_port_fence | m_fence_req;
     if (write) begin
-      if (a >= 12'h100) begin
+      if (a >= 12'h300) begin
+        if (pstrb != 0) ras_clear[(a-12'h300)/12'h20][(a&12'h01F)/4] = 1'b1;
+      end else if (a >= 12'h100) begin
         int p;
         int index;
         p = (a - 12'h100) / 12'h40;
@@ -377,6 +402,14 @@ module csr_tb;
       end
       m_errors[p] = (errors_clear[p] ? 0 : m_errors[p]) + n;
       if (m_errors[p] > ERRORS_MAX) m_errors[p] = ERRORS_MAX;
+      for (int r = 0; r < NRAS; r++) begin
+        n = 0;
+        for (int k = 0; k < 5; k++) begin
+          if (m_err_q[p*5+k].valid && ras_kind(m_err_q[p*5+k].code) == r) n++;
+        end
+        m_ras[p][r] = (ras_clear[p][r] ? 0 : m_ras[p][r]) + n;
+        if (m_ras[p][r] > ERRORS_MAX) m_ras[p][r] = ERRORS_MAX;
+      end
       m_fence_req[p] = fence_set || (m_fence_req[p] && !m_port_fence[p]);
     end
     m_port_fence = fence_next;
@@ -483,7 +516,7 @@ module csr_tb;
   function automatic err_event_t random_event(int source);
     err_event_t ev;
     ev.valid = 1'b1;
-    ev.code = err_e'(1 + $urandom_range(24));
+    ev.code = err_e'(1 + $urandom_range(30));
     ev.unit = (source < PORT_SOURCES) ? unit_e'(source % 5) : unit_e'(5 + source - PORT_SOURCES);
     ev.addr = 16'($urandom);
     ev.syndrome = 8'($urandom);
@@ -551,6 +584,10 @@ module csr_tb;
         read_reg(a_count(p, i), rdata);
         check(rdata == 0, "counter reset value");
       end
+      for (int i = 0; i < NRAS; i++) begin
+        read_reg(a_ras(p, i), rdata);
+        check(rdata == 0, "RAS count reset value");
+      end
     end
   endtask
 
@@ -589,7 +626,11 @@ module csr_tb;
         12'h128,
         12'h13C,
         12'h2E8,
-        12'h300,
+        12'h2FC,
+        12'h314,
+        12'h33C,
+        12'h3FC,
+        12'h400,
         12'h800,
         12'hFFC
     };
@@ -862,6 +903,148 @@ module csr_tb;
     write_reg(A_IRQ_ENABLE, 32'h0);
   endtask
 
+  function automatic err_event_t make_event(err_e code, unit_e unit, int addr, int syndrome);
+    err_event_t ev;
+    ev.valid = 1'b1;
+    ev.code = code;
+    ev.unit = unit;
+    ev.addr = 16'(addr);
+    ev.syndrome = 8'(syndrome);
+    return ev;
+  endfunction
+
+  // Every new RAS code is captured with its source and raises the interrupt.
+  task automatic test_ras_capture();
+    err_e codes[] = '{
+        ERR_HOL_TIMEOUT,
+        ERR_CAM_PARITY,
+        ERR_CAM_LOST,
+        ERR_AUDIT_POP,
+        ERR_AUDIT_PUSH,
+        ERR_AUDIT_LOST,
+        ERR_FREE_LINK,
+        ERR_FLUSH_DROP
+    };
+    write_reg(A_IRQ_ENABLE, 32'h1);
+    foreach (codes[i]) begin
+      int p;
+      int k;
+      p = $urandom_range(NPORT - 1);
+      k = 3 + i % 2;  // input queues, then output queues
+      apb(1'b1, A_ERR_CAP, 32'h1, 4'h1, rdata, error);
+      write_reg(A_IRQ_STATUS, 32'hFFFF_FFFF);
+      check(!irq, "irq low before the event");
+      @(negedge clk);
+      err_drive[p*5+k] = make_event(codes[i], unit_e'(k), 4 + i, 16 * i + 1);
+      @(negedge clk);
+      clear_events();
+      idle(3);
+      check(irq, $sformatf("%s raises the interrupt", codes[i].name()));
+      read_reg(A_ERR_CAP, rdata);
+      check(rdata == {5'b0, 3'(p), 4'b0, 4'(k), 3'b0, 5'(codes[i]), 8'h01}, $sformatf(
+            "%s captured as %h", codes[i].name(), rdata));
+      read_reg(A_ERR_INFO, rdata);
+      check(rdata == {8'b0, 8'(16 * i + 1), 16'(4 + i)}, $sformatf(
+            "%s ERR_INFO %h", codes[i].name(), rdata));
+      read_reg(A_IRQ_STATUS, rdata);
+      check(rdata[1:0] == 2'b11, $sformatf("%s status %h", codes[i].name(), rdata));
+    end
+    apb(1'b1, A_ERR_CAP, 32'h1, 4'h1, rdata, error);
+    write_reg(A_IRQ_STATUS, 32'hFFFF_FFFF);
+    write_reg(A_IRQ_ENABLE, 32'h0);
+  endtask
+
+  // Per-port RAS counts: one kind at a time, both queue units, then clear and saturation.
+  task automatic test_ras_counts();
+    err_e kind_code[NRAS] = '{
+        ERR_HOL_TIMEOUT, ERR_CAM_PARITY, ERR_CAM_LOST, ERR_FLUSH_DROP, ERR_AUDIT_POP
+    };
+    err_e audit_codes[3] = '{ERR_AUDIT_POP, ERR_AUDIT_PUSH, ERR_AUDIT_LOST};
+    int expected;
+
+    for (int p = 0; p < NPORT; p++) begin
+      for (int r = 0; r < NRAS; r++) begin
+        read_reg(a_ras(p, r), rdata);
+        expected = int'(rdata);
+        repeat (5 + $urandom_range(10)) begin
+          @(negedge clk);
+          clear_events();
+          for (int k = 3; k <= 4; k++) begin
+            if ($urandom_range(1)) begin
+              err_e code;
+              code = (r == 4) ? audit_codes[$urandom_range(2)] : kind_code[r];
+              err_drive[p*5+k] = make_event(code, unit_e'(k), $urandom, $urandom);
+              expected++;
+            end
+          end
+          // an unrelated event of the same port counts in ERRORS only
+          if ($urandom_range(3) == 0) err_drive[p*5+1] = make_event(ERR_NAK_RX, UNIT_LTX, 0, 0);
+        end
+        @(negedge clk);
+        clear_events();
+        idle(3);
+        for (int q = 0; q < NRAS; q++) begin
+          read_reg(a_ras(p, q), rdata);
+          if (q == r) begin
+            check(rdata == 32'(expected), $sformatf(
+                  "port %0d RAS count %0d is %0d, expected %0d", p, q, rdata, expected));
+          end
+        end
+        apb(1'b1, a_ras(p, r), 32'h0, 4'h2, rdata, error);
+        check(!error, "RAS count write accepted");
+        read_reg(a_ras(p, r), rdata);
+        check(rdata == 0, $sformatf("port %0d RAS count %0d cleared, %0d", p, r, rdata));
+      end
+    end
+
+    // a clear that meets two events leaves 2, a write without strobes keeps the count
+    fork
+      apb(1'b1, a_ras(4, 2), 32'h0, 4'h1, rdata, error);
+      begin
+        @(negedge clk);
+        err_drive[4*5+3] = make_event(ERR_CAM_LOST, UNIT_INQ, 1, 0);
+        err_drive[4*5+4] = make_event(ERR_CAM_LOST, UNIT_OUTQ, 2, 0);
+        @(negedge clk);
+        clear_events();
+      end
+    join
+    read_reg(a_ras(4, 2), rdata);
+    check(rdata == 2, $sformatf("CAM_LOST clear meeting two events gives 2, %0d", rdata));
+    apb(1'b1, a_ras(4, 2), 32'h0, 4'h0, rdata, error);
+    read_reg(a_ras(4, 2), rdata);
+    check(rdata == 2, "CAM_LOST write without strobes keeps the count");
+
+    // saturation at 0xFFFF with five events a cycle
+    for (int n = 0; n < ERRORS_MAX / 5 + 10; n++) begin
+      @(negedge clk);
+      for (int k = 0; k < 5; k++) begin
+        err_drive[7*5+k] = make_event(ERR_HOL_TIMEOUT, unit_e'(k), k, 0);
+      end
+    end
+    @(negedge clk);
+    clear_events();
+    idle(3);
+    read_reg(a_ras(7, 0), rdata);
+    check(rdata == ERRORS_MAX, $sformatf("HOL_TIMEOUTS saturates, %0d", rdata));
+    write_reg(a_ras(7, 0), 32'h0);
+    read_reg(a_ras(7, 0), rdata);
+    check(rdata == 0, "HOL_TIMEOUTS cleared after saturation");
+    write_reg(a_count(7, 8), 32'h0);
+    apb(1'b1, A_ERR_CAP, 32'h1, 4'h1, rdata, error);
+    write_reg(A_IRQ_STATUS, 32'hFFFF_FFFF);
+  endtask
+
+  // A timeout of 0 is stored and reaches the units, since it turns the timeout off.
+  task automatic test_hol_timeout();
+    write_reg(A_HOL_TIMEOUT, 32'h0);
+    read_reg(A_HOL_TIMEOUT, rdata);
+    check(rdata == 0 && cfg.hol_timeout == 0, "HOL_TIMEOUT of 0 stored");
+    write_reg(A_HOL_TIMEOUT, 32'h0001_0001);
+    read_reg(A_HOL_TIMEOUT, rdata);
+    check(rdata == 1 && cfg.hol_timeout == 1, "HOL_TIMEOUT keeps 16 bits");
+    write_reg(A_HOL_TIMEOUT, 32'(DEF_HOL_TIMEOUT));
+  endtask
+
   task automatic test_port_reset();
     write_reg(a_count(2, 0), 32'h55);
     write_reg(a_port_ctrl(2), 32'h1);
@@ -900,7 +1083,8 @@ module csr_tb;
               9
           ))
             0: addr = 12'($urandom) & 12'hFFC;
-            1, 2: addr = a_count($urandom_range(NPORT - 1), $urandom_range(NCOUNT));
+            1: addr = a_count($urandom_range(NPORT - 1), $urandom_range(NCOUNT + 1));
+            2: addr = a_ras($urandom_range(NPORT - 1), $urandom_range(NRAS));
             3: addr = a_port_ctrl($urandom_range(NPORT - 1));
             4: addr = 12'h040 + 12'(4 * $urandom_range(5));
             default: addr = RW_ADDR[$urandom_range(NRW-1)];
@@ -948,6 +1132,9 @@ module csr_tb;
     test_interrupts();
     test_port_reset();
     test_iso_status();
+    test_ras_capture();
+    test_ras_counts();
+    test_hol_timeout();
     test_random(3000);
 
     // reset in mid-traffic, then an access in the first cycle after it

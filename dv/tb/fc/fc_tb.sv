@@ -124,6 +124,7 @@ module fc_tb;
   cred_t tx_room[NSIDE];
   cred_t tx_charge[NSIDE];
   err_event_t err_ev[NSIDE];
+  cell_cnt_t promised_cells[NSIDE];
 
   for (genvar s = 0; s < NSIDE; s++) begin : g_out
     assign link_up[s] = link[s].link_up;
@@ -136,6 +137,7 @@ module fc_tb;
     assign tx_charge[s] = link[s].tx_charge;
     assign xoff_ack[s] = bufstat[s].xoff_ack;
     assign err_ev[s] = err[s].ev;
+    assign promised_cells[s] = bufstat[s].promised_cells;
   end
 
   // MODEL STATE
@@ -181,6 +183,24 @@ module fc_tb;
   int building[NSIDE];  // cycles the receive buffer of side s still reports no room
   int reset_end[NSIDE];
   int first_credit[NSIDE];  // cycle of the first nonzero CREDIT after reset_end
+
+  // Promised cells: the advertised limit less the received count of PROMISE_LAG edges before
+  localparam int PROMISE_LAG = 6;
+  cred_t p_received[NSIDE];
+  cred_t p_limit[NSIDE];
+  cred_t p_lag[NSIDE][PROMISE_LAG];
+  cell_cnt_t p_expect[NSIDE];
+  bit p_up[NSIDE];  // link up before the edge just taken
+  int p_checked = 0;
+  int p_nonzero = 0;
+  int p_wraps[NSIDE];
+  logic [7:0] p_window;  // register settings as the last edge saw them
+  logic [NPORT-1:0] p_port_rst;
+
+  always @(posedge clk) begin
+    p_window = credit_window;
+    p_port_rst = port_rst;
+  end
 
   // Bring-up model, stepped with the inputs that each DUT samples at a clock edge.
   typedef enum int {
@@ -239,6 +259,12 @@ module fc_tb;
       building[s] = 0;
       reset_end[s] = 0;
       first_credit[s] = -1;
+      p_received[s] = '0;
+      p_limit[s] = '0;
+      p_lag[s] = '{default: '0};
+      p_expect[s] = '0;
+      p_up[s] = 1'b0;
+      p_wraps[s] = 0;
       m_state[s] = M_DOWN;
       m_heard[s] = 1'b0;
       m_reply_sent[s] = 1'b0;
@@ -264,6 +290,74 @@ module fc_tb;
   function automatic bit is_credit(cw_type_e t, logic [CW_BODY_W-1:0] body);
     return t == CW_CREDIT || (t == CW_ACK && body[BODY_CRVALID_BIT]);
   endfunction
+
+  // The promised count after the edge just taken, from the inputs applied at that edge.
+  // Called before the drives of the next edge are changed.
+  task automatic promise_step(int p);
+    cred_t window;
+    cred_t start_total;
+    cred_t candidate;
+    cred_t received_base;
+    cred_t received_next;
+    cred_t difference;
+    bit restart;
+    restart = seq_restart[p];
+    if (p_port_rst[p]) begin
+      p_received[p] = '0;
+      p_limit[p] = '0;
+      p_lag[p] = '{default: '0};
+      p_expect[p] = '0;
+      p_up[p] = 1'b0;
+      return;
+    end
+
+    window = (cred_t'(p_window) < cred_t'(avail_d[p])) ? cred_t'(p_window) :
+        cred_t'(avail_d[p]);
+    candidate = p_received[p] + window;
+    start_total = start_charge_d[p] + cred_t'(start_cells_d[p]);
+    received_base = restart ? '0 : p_received[p];
+    received_next = received_base;
+    if (start_valid_d[p] && ahead(start_total, p_received[p])) begin
+      received_next = start_total;
+    end else if (cw_valid_d[p] && cw_type_d[p] == CW_CHARGE && (p_up[p] || restart || resume[p])
+                 && ahead(cw_body_d[p][BODY_CHARGE_LSB+:CRED_W], received_base)) begin
+      received_next = cw_body_d[p][BODY_CHARGE_LSB+:CRED_W];
+    end
+
+    difference = p_limit[p] - p_lag[p][PROMISE_LAG-1];
+    if (restart) begin
+      p_expect[p] = '0;
+    end else if (!ahead(p_limit[p], p_lag[p][PROMISE_LAG-1])) begin
+      p_expect[p] = '0;
+    end else if (difference >= cred_t'(2 ** CELL_CNT_W)) begin
+      p_expect[p] = '1;
+    end else begin
+      p_expect[p] = cell_cnt_t'(difference);
+    end
+
+    if (restart) begin
+      p_lag[p] = '{default: '0};
+      p_limit[p] = '0;
+    end else begin
+      for (int i = PROMISE_LAG - 1; i > 0; i--) p_lag[p][i] = p_lag[p][i-1];
+      p_lag[p][0] = p_received[p];
+      if (ahead(candidate, p_limit[p])) p_limit[p] = candidate;
+    end
+    if (received_next < p_received[p] && !restart) p_wraps[p]++;
+    p_received[p] = received_next;
+    p_up[p] = link_up[p];
+
+    check(promised_cells[p] == p_expect[p], $sformatf(
+          "side %0d promised_cells %0d, expected %0d (limit %0d, received %0d lagged)",
+          p,
+          promised_cells[p],
+          p_expect[p],
+          p_limit[p],
+          p_lag[p][PROMISE_LAG-1]
+          ));
+    p_checked++;
+    if (p_expect[p] != 0) p_nonzero++;
+  endtask
 
   // One clock edge of the bring-up rules for side p.
   task automatic model_step(int p);
@@ -394,6 +488,7 @@ module fc_tb;
 
   always @(negedge clk) begin
     if (rst_n) begin
+      for (int s = 0; s < NSIDE; s++) promise_step(s);
       for (int s = 0; s < NSIDE; s++) begin
         int peer;
         peer = 1 - s;
@@ -992,6 +1087,41 @@ module fc_tb;
     idle(4 * LINK_LATENCY + 2 * DEF_REFRESH_CYCLES);
   endtask
 
+  // Full load with a wide window until the received counts wrap, then a restart.
+  task automatic test_promised_wrap();
+    int wraps_before[NSIDE];
+    int waited;
+    wraps_before = p_wraps;
+    credit_window = 8'd255;
+    free_pct = 100;
+    send_pct = 100;
+    waited = 0;
+    while ((p_wraps[0] == wraps_before[0] || p_wraps[1] == wraps_before[1]) && waited < 150000) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(p_wraps[0] > wraps_before[0] && p_wraps[1] > wraps_before[1], $sformatf(
+          "received counts wrapped %0d %0d times", p_wraps[0] - wraps_before[0],
+          p_wraps[1] - wraps_before[1]));
+    idle(500);
+
+    // The window goes back to its default in a reset of both ports, because a limit never
+    // moves back.
+    room_check = 1'b0;
+    send_pct = 0;
+    port_rst[1:0] = 2'b11;
+    idle(30);
+    credit_window = 8'(DEF_CREDIT_WINDOW);
+    port_rst[1:0] = 2'b00;
+    wait_up("restart after a wrap");
+    send_pct = 100;
+    idle(1000);
+    send_pct = 0;
+    free_pct = 10;
+    idle(4 * LINK_LATENCY + 2 * DEF_REFRESH_CYCLES);
+    room_check = 1'b1;
+  endtask
+
   // A CREDIT behind the current limit is reported and ignored.
   task automatic test_bad_credit();
     cred_t room;
@@ -1043,7 +1173,11 @@ module fc_tb;
     test_ack_credit();
     test_lossy();
     test_traffic(2000, "traffic after lost control words");
+    test_promised_wrap();
+    test_traffic(1000, "traffic after the wrap");
     check(credit_errors == 0, $sformatf("no ERR_CREDIT, saw %0d", credit_errors));
+    check(p_nonzero > p_checked / 4, $sformatf(
+          "promised cells nonzero in %0d of %0d checks", p_nonzero, p_checked));
     test_bad_credit();
     $display(
         "packets %0d %0d, CREDIT words %0d %0d, CHARGE words %0d, restarts %0d %0d, resumes %0d %0d",

@@ -17,6 +17,7 @@ module link_tb;
   int   trace_from;
   int   trace_to;
   bit   directed_only;
+  bit   flag_flip_only;
   int   passed;
   int   failed;
 
@@ -45,11 +46,13 @@ module link_tb;
   int corrupt_den;  // 1 word in N corrupted, 0 off
   int drop_den;  // 1 word in N dropped, 0 off
   int refuse_pct;
+  bit busy_refuse[2];  // every header refused for an isolation queue bound, by receiving side
   int bad_pct;
   int gap_pct;
   int packets_left[2];
   int xoff_den;
-  int fixed_len;  // payload length of every packet, 0 random
+  int fixed_len;  // payload length of every packet, 0 random, -1 alternately 1 and 32
+  int release_max = 120;  // cycles until a received packet's cells are freed, at most
   bit strict;  // no errors, NAKs or replays expected
 
   // DIRECTED CHANNEL FAULTS, indexed by the receiving side
@@ -66,6 +69,9 @@ module link_tb;
   int corrupt_header_seq[2] = '{-1, -1};  // one bit of the header after this START is flipped
   bit corrupt_armed[2];
   int corrupted_at[2];
+  bit flag_flip_armed[2];  // the control flag of the next header word is flipped
+  int flag_flipped_at[2];
+  int header_type_top = -1;  // when set, every new header carries this in bits 47:44
 
   function automatic bit channel_keep(int s, logic ctrl, logic [63:0] data);
     logic [3:0] word_type;
@@ -102,9 +108,15 @@ module link_tb;
     bursting = '{1'b0, 1'b0};
     corrupt_header_seq = '{-1, -1};
     corrupt_armed = '{1'b0, 1'b0};
+    flag_flip_armed = '{1'b0, 1'b0};
+    header_type_top = -1;
   endtask
 
-  // LINK STATE, driven by the link process
+  // LINK STATE, driven by the link process, or by flow control and the PHY process
+  bit use_real_fc;  // the ports' own flow control units in place of the model
+  logic phy_up[2];
+  logic phy_retrain[2];
+  int phy_retrains;
   logic link_up_v[2];
   logic restart_v[2];
   logic resume_v[2];
@@ -134,7 +146,7 @@ module link_tb;
   int charge_words[2];
   int sbe_addr[2][$];
   int dbe_addr[2][$];
-  int err_count[2][2][32];  // side, unit (0 lrx, 1 ltx), code
+  int err_count[2][3][32];  // side, unit (0 lrx, 1 ltx, 2 fc), code
   logic [43:0] fc_expect[2][$];  // XOFF and XON that entered the channel towards this side
   int fc_lost[2];
   int fc_seen[2];
@@ -145,6 +157,23 @@ module link_tb;
   int header_taken[2];
   int header_latency[2];
   int min_header_latency[2] = '{1000, 1000};
+
+  // WIRE COUNTS while the link is up, indexed by the sending side
+  int wire_payload[2];
+  int wire_headers[2];
+  int wire_idle[2];
+  int wire_starts[2];
+  int wire_ends[2];
+  int wire_acks[2];
+  int wire_credits[2];  // CREDIT words and ACKs carrying a limit
+  int wire_other[2];
+  int retrain_asked[2];  // cycles with a retrain request
+  int busy_naks[2];
+  int restart_pulses[2];
+  int resume_pulses[2];
+  bit first_start_due[2];  // the next START is the first after a sequence restart
+  int first_start_seq[2];
+  int first_start_charge[2];
 
   // CONFIGURATION
   pc_cfg_if cfg ();
@@ -254,7 +283,7 @@ module link_tb;
       logic up;
       logic keep;
       word = {tx_ctrl[OTHER], tx_data[OTHER]};
-      up   = link_up_v[0] && link_up_v[1];
+      up   = use_real_fc ? (phy_up[0] && phy_up[1]) : (link_up_v[0] && link_up_v[1]);
       keep = up;
       if (up && tx_ctrl[OTHER] && tx_data[OTHER][47:44] inside {CW_XOFF, CW_XON})
         fc_expect[s].push_back({tx_data[OTHER][47:44], tx_data[OTHER][39:0]});
@@ -271,6 +300,10 @@ module link_tb;
         word[40] ^= 1'b1;
         corrupt_armed[s] = 1'b0;
         corrupted_at[s]  = cycle;
+      end else if (up && flag_flip_armed[s] && !tx_ctrl[OTHER]) begin
+        word[WORD_W] ^= 1'b1;
+        flag_flip_armed[s] = 1'b0;
+        flag_flipped_at[s] = cycle;
       end
       if (drop_den != 0 && $urandom_range(drop_den - 1, 0) == 0) keep = 1'b0;
       if (up && !channel_keep(s, tx_ctrl[OTHER], tx_data[OTHER])) begin
@@ -308,9 +341,57 @@ module link_tb;
       return $signed(a - b) > 0;
     endfunction
 
-    assign fcl[s].link_up = link_up_v[s];
-    assign fcl[s].seq_restart = restart_v[s];
-    assign fcl[s].resume = resume_v[s];
+    // FLOW CONTROL, the model or the port's own unit
+    cred_t m_tx_room;
+    cred_t m_tx_charge;
+    logic m_cw_req;
+    cw_type_e m_cw_type;
+    logic [CW_BODY_W-1:0] m_cw_body;
+    cell_cnt_t avail_q;
+
+    pc_fclink_if fcr ();
+    pc_bufstat_if bst ();
+    pc_err_if err_fc ();
+
+    assign fcl[s].link_up = use_real_fc ? fcr.link_up : link_up_v[s];
+    assign fcl[s].seq_restart = use_real_fc ? fcr.seq_restart : restart_v[s];
+    assign fcl[s].resume = use_real_fc ? fcr.resume : resume_v[s];
+    assign fcl[s].tx_room = use_real_fc ? fcr.tx_room : m_tx_room;
+    assign fcl[s].tx_charge = use_real_fc ? fcr.tx_charge : m_tx_charge;
+    assign fcl[s].cw_req = use_real_fc ? fcr.cw_req : m_cw_req;
+    assign fcl[s].cw_type = use_real_fc ? fcr.cw_type : m_cw_type;
+    assign fcl[s].cw_body = use_real_fc ? fcr.cw_body : m_cw_body;
+    assign fcr.retrain_req = fcl[s].retrain_req;
+    assign fcr.restart_req = fcl[s].restart_req;
+    assign fcr.charge_valid = fcl[s].charge_valid;
+    assign fcr.charge_cells = fcl[s].charge_cells;
+    assign fcr.cw_ack = fcl[s].cw_ack && use_real_fc;
+    assign bst.avail_cells = avail_q;
+    assign bst.xoff_req = 1'b0;
+    assign bst.xoff_xon = 1'b0;
+    assign bst.xoff_prefix = '0;
+
+    always @(posedge clk) begin
+      avail_q <= (occupancy[s] >= RX_BUF_CELLS) ? '0 : cell_cnt_t'(RX_BUF_CELLS - occupancy[s]);
+    end
+
+    pc_fc #(
+        .PORT(s == 0 ? PORT_A : PORT_B)
+    ) u_fc (
+        .clk          (clk),
+        .rst_n        (rst_n && use_real_fc),
+        .phy_link_up_i(phy_up[s]),
+        .phy_retrain_o(phy_retrain[s]),
+        .cfg          (cfg),
+        .link         (fcr),
+        .ctl          (lc[s]),
+        .bufstat      (bst),
+        .err          (err_fc)
+    );
+
+    always @(posedge clk) begin
+      if (rst_n && use_real_fc && err_fc.ev.valid) err_count[s][2][err_fc.ev.code]++;
+    end
 
     always @(posedge clk) begin
       if (!rst_n) begin
@@ -323,12 +404,12 @@ module link_tb;
         last_refresh = 0;
         fc_type_q.delete();
         fc_body_q.delete();
-        fcl[s].tx_room <= '0;
-        fcl[s].tx_charge <= '0;
-        fcl[s].cw_req <= 1'b0;
-        fcl[s].cw_type <= CW_IDLE;
-        fcl[s].cw_body <= '0;
-      end else begin
+        m_tx_room <= '0;
+        m_tx_charge <= '0;
+        m_cw_req <= 1'b0;
+        m_cw_type <= CW_IDLE;
+        m_cw_body <= '0;
+      end else if (!use_real_fc) begin
         cred_t new_limit;
         int avail;
 
@@ -403,18 +484,18 @@ module link_tb;
           fc_body_q.push_back(body);
         end
 
-        fcl[s].tx_charge <= charge;
-        fcl[s].tx_room   <= ahead(limit, charge) ? limit - charge : '0;
+        m_tx_charge <= charge;
+        m_tx_room   <= ahead(limit, charge) ? limit - charge : '0;
         if (credit_owed) begin
-          fcl[s].cw_req  <= 1'b1;
-          fcl[s].cw_type <= CW_CREDIT;
-          fcl[s].cw_body <= 44'(adv_limit);
+          m_cw_req  <= 1'b1;
+          m_cw_type <= CW_CREDIT;
+          m_cw_body <= 44'(adv_limit);
         end else if (fc_type_q.size() > 0) begin
-          fcl[s].cw_req  <= 1'b1;
-          fcl[s].cw_type <= cw_type_e'(fc_type_q[0]);
-          fcl[s].cw_body <= fc_body_q[0];
+          m_cw_req  <= 1'b1;
+          m_cw_type <= cw_type_e'(fc_type_q[0]);
+          m_cw_body <= fc_body_q[0];
         end else begin
-          fcl[s].cw_req <= 1'b0;
+          m_cw_req <= 1'b0;
         end
       end
     end
@@ -480,7 +561,12 @@ module link_tb;
           len = $urandom_range(MAX_PLEN, 1);
           if ($urandom_range(3, 0) == 0) len = $urandom_range(2, 1);
           if (fixed_len > 0) len = fixed_len;
+          if (fixed_len < 0) len = (next_id[s] % 2 == 0) ? 1 : MAX_PLEN;
           current = new(next_id[s], len, $urandom_range(99, 0) < bad_pct);
+          if (header_type_top >= 0) begin
+            current.hdr[47:44] = 4'(header_type_top);
+            current.hdr[63:48] = ref_crc16_48(current.hdr[47:0]);
+          end
           next_id[s]++;
           packets_left[s]--;
           word_index = -1;
@@ -636,7 +722,7 @@ module link_tb;
                    int'(got_hdr[35:30])
                    ));
             else deliver(rxp[s].end_crc);
-            release_cycle.push_back(cycle + (rxp[s].end_bad ? 1 : $urandom_range(120, 4)));
+            release_cycle.push_back(cycle + (rxp[s].end_bad ? 1 : $urandom_range(release_max, 4)));
             release_cells.push_back((int'(got_hdr[35:30]) + 3) / 4);
             sink_state = SINK_IDLE;
           end else if (!(sink_state == SINK_REFUSED && response_cycle)) begin
@@ -655,7 +741,8 @@ module link_tb;
           got_port = rxp[s].out_port;
           got_words.delete();
           cells  = (int'(rxp[s].hdr.len) + 3) / 4;
-          accept = (occupancy[s] + cells <= RX_BUF_CELLS) && ($urandom_range(99, 0) >= refuse_pct);
+          accept = (occupancy[s] + cells <= RX_BUF_CELLS) && ($urandom_range(99, 0) >= refuse_pct) &&
+              !busy_refuse[s];
           if (accept) begin
             occupancy[s] += cells;
           end else begin
@@ -663,6 +750,7 @@ module link_tb;
           end
           rxp[s].hdr_resp_valid <= 1'b1;
           rxp[s].hdr_accept <= accept;
+          rxp[s].hdr_busy <= !accept && busy_refuse[s];
         end
 
 
@@ -671,6 +759,7 @@ module link_tb;
     end
 
     // WIRE MONITOR ON THIS SIDE'S TRANSMITTER
+    bit header_next;
     int last_ack;
     int last_nak;
     bit charge_due;
@@ -686,6 +775,27 @@ module link_tb;
       end else begin
         logic [3:0] word_type;
         word_type = tx_data[s][47:44];
+        if (fcl[s].retrain_req) retrain_asked[s]++;
+        if (fcl[s].link_up && !tx_ctrl[s]) begin
+          if (header_next) wire_headers[s]++;
+          else wire_payload[s]++;
+          header_next = 1'b0;
+        end else if (fcl[s].link_up) begin
+          case (word_type)
+            CW_IDLE: wire_idle[s]++;
+            CW_START: begin
+              wire_starts[s]++;
+              header_next = 1'b1;
+            end
+            CW_END, CW_END_NULL: wire_ends[s]++;
+            CW_ACK: begin
+              wire_acks[s]++;
+              if (tx_data[s][BODY_CRVALID_BIT]) wire_credits[s]++;
+            end
+            CW_CREDIT: wire_credits[s]++;
+            default: wire_other[s]++;
+          endcase
+        end
         if (tx_ctrl[s]) begin
           if (tx_data[s][63:48] != ref_crc16_48(tx_data[s][47:0]))
             fail($sformatf("side %0d: control word sent with a bad CRC-16", s));
@@ -696,10 +806,18 @@ module link_tb;
           end
           if (word_type == CW_NAK) begin
             nak_words[s]++;
+            if (tx_data[s][BODY_BUSY_BIT]) busy_naks[s]++;
             if (cycle - last_nak < CTRL_MIN_GAP) fail($sformatf("side %0d: NAKs too close", s));
             last_nak = cycle;
           end
-          if (word_type == CW_START) open_seq = int'(tx_data[s][43:36]);
+          if (word_type == CW_START) begin
+            open_seq = int'(tx_data[s][43:36]);
+            if (first_start_due[s]) begin
+              first_start_seq[s] = int'(tx_data[s][43:36]);
+              first_start_charge[s] = int'(tx_data[s][35:20]);
+              first_start_due[s] = 1'b0;
+            end
+          end
           if (word_type == CW_CHARGE) charge_words[s]++;
           if (word_type inside {CW_END, CW_END_NULL}) begin
             end_words[s]++;
@@ -751,6 +869,11 @@ module link_tb;
         end
         in_reset = cfg.port_rst[s==0?PORT_A : PORT_B];
 
+        if (fcl[s].seq_restart) begin
+          restart_pulses[s]++;
+          first_start_due[s] = 1'b1;
+        end
+        if (fcl[s].resume) resume_pulses[s]++;
         if (st[s].rx_pkt) rx_pkt_count[s]++;
         if (st[s].tx_pkt) tx_pkt_count[s]++;
         if (st[s].tx_replay) replays[s]++;
@@ -775,7 +898,8 @@ module link_tb;
       @(posedge clk);
       restart_v <= '{1'b0, 1'b0};
       resume_v  <= '{1'b0, 1'b0};
-      if (rst_n && (bounce_req || (link_up_v[0] && (fcl[0].retrain_req || fcl[1].retrain_req)))) begin
+      if (rst_n && !use_real_fc &&
+          (bounce_req || (link_up_v[0] && (fcl[0].retrain_req || fcl[1].retrain_req)))) begin
         bit restart;
         restart = bounce_req && bounce_restart;
         if (!bounce_req) begin
@@ -806,6 +930,32 @@ module link_tb;
         else resume_v <= '{1'b1, 1'b1};
         bounce_req = 1'b0;
         bouncing   = 1'b0;
+      end
+    end
+  end
+
+  // PHY PROCESS, with the ports' own flow control: a retrain request takes both PHYs down
+  // for a while, and a sequence restart makes the packets sent before it losable.
+  always @(posedge clk) begin
+    if (use_real_fc && fcl[0].seq_restart) loss_ok_below[0] = next_id[0];
+    if (use_real_fc && fcl[1].seq_restart) loss_ok_below[1] = next_id[1];
+  end
+
+  initial begin
+    phy_up = '{1'b0, 1'b0};
+    phy_retrains = 0;
+    forever begin
+      @(posedge clk);
+      if (rst_n && use_real_fc && (phy_retrain[0] === 1'b1 || phy_retrain[1] === 1'b1)) begin
+        phy_retrains++;
+        if (lift_on_retrain) blackout = '{1'b0, 1'b0};
+        bouncing = 1'b1;
+        phy_up <= '{1'b0, 1'b0};
+        repeat (60) @(posedge clk);
+        phy_up <= '{1'b1, 1'b1};
+        while (!(fcl[0].link_up && fcl[1].link_up)) @(posedge clk);
+        repeat (2) @(posedge clk);
+        bouncing = 1'b0;
       end
     end
   end
@@ -876,6 +1026,17 @@ module link_tb;
   endfunction
 
   task automatic bounce(bit restart);
+    // Flow control decides on resume by itself, and after a PHY drop it resumes
+    if (use_real_fc) begin
+      bouncing = 1'b1;
+      phy_up = '{1'b0, 1'b0};
+      repeat (60) @(posedge clk);
+      phy_up = '{1'b1, 1'b1};
+      while (!(fcl[0].link_up && fcl[1].link_up)) @(posedge clk);
+      repeat (2) @(posedge clk);
+      bouncing = 1'b0;
+      return;
+    end
     bounce_restart = restart;
     bounce_req = 1'b1;
     @(posedge clk);
@@ -895,6 +1056,7 @@ module link_tb;
     fixed_len = 0;
     strict = 1'b0;
     clear_faults();
+    busy_refuse = '{1'b0, 1'b0};
     bounce(1'b1);
     repeat (100) @(posedge clk);
   endtask
@@ -1130,6 +1292,240 @@ module link_tb;
     end
   endtask
 
+  // Side B refuses every header for an isolation queue bound for a long time. The NAKs carry
+  // the busy bit, side A replays from E each time, and no number of them may lead to a retrain.
+  task automatic test_busy_nak();
+    int busy_before;
+    int retrain_before;
+    int asked_before;
+    int timeout_before;
+    int delivered_before;
+    int lost_before;
+    directed_start();
+    fixed_len = 4;
+    busy_before = busy_naks[1];
+    retrain_before = retrains;
+    asked_before = retrain_asked[0];
+    timeout_before = err_count[0][1][ERR_ACK_TIMEOUT];
+    delivered_before = delivered[0];
+    lost_before = lost[0];
+    busy_refuse[1] = 1'b1;
+    packets_left[0] = 12;
+    repeat (6000) @(posedge clk);
+    check(busy_naks[1] - busy_before >= 8 * int'(cfg.retrain_limit), $sformatf(
+          "busy NAK: %0d busy NAKs, expected many more than the retrain limit",
+          busy_naks[1] - busy_before));
+    check(delivered[0] == delivered_before, "busy NAK: a refused packet was delivered");
+    busy_refuse[1] = 1'b0;
+    wait_drain("busy NAK", 20_000);
+    check(retrain_asked[0] == asked_before && retrains == retrain_before,
+          "busy NAK: repeated busy NAKs asked for a retrain");
+    check(delivered[0] - delivered_before == 12 && lost[0] == lost_before, $sformatf(
+          "busy NAK: %0d of 12 packets delivered", delivered[0] - delivered_before));
+    check(err_count[0][1][ERR_ACK_TIMEOUT] == timeout_before, "busy NAK: ACK timeout");
+  endtask
+
+  // WITH THE PORTS' OWN FLOW CONTROL
+  // A chip reset hands the link to the flow control units, which then run the INIT exchange
+  // over the channel. Sequences, charges and limits start at 0.
+  task automatic real_fc_start();
+    int start;
+    corrupt_den = 0;
+    drop_den = 0;
+    refuse_pct = 0;
+    bad_pct = 0;
+    gap_pct = 0;
+    xoff_den = 0;
+    fixed_len = 0;
+    strict = 1'b0;
+    clear_faults();
+    busy_refuse = '{1'b0, 1'b0};
+    @(negedge clk);
+    rst_n = 1'b0;
+    use_real_fc = 1'b1;
+    phy_up = '{1'b0, 1'b0};
+    repeat (10) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(negedge clk);
+    phy_up = '{1'b1, 1'b1};
+    start = cycle;
+    while (!(fcl[0].link_up && fcl[1].link_up) && cycle - start < 2000) @(posedge clk);
+    check(fcl[0].link_up && fcl[1].link_up, "flow control: INIT exchange did not bring the link up");
+    repeat (200) @(posedge clk);
+    check(room_cells[0] == WINDOW && room_cells[1] == WINDOW, $sformatf(
+          "flow control: room %0d/%0d after bring-up, window %0d", room_cells[0], room_cells[1],
+          WINDOW));
+  endtask
+
+  // A double error in side A's replay buffer, with flow control in the loop. The retrain that
+  // follows must come up without resume on both sides, with sequences and credits restarted,
+  // and nothing may be delivered twice.
+  task automatic test_real_fc_dbe();
+    int dbe_before;
+    int retrain_before;
+    int restart_before[2];
+    int resume_before[2];
+    int lost_before;
+    int delivered_before;
+    int start;
+    real_fc_start();
+    fixed_len = 8;
+    dbe_before = dbe_addr[0].size();
+    retrain_before = phy_retrains;
+    restart_before = restart_pulses;
+    resume_before = resume_pulses;
+    lost_before = lost[0];
+    delivered_before = delivered[0];
+    blackout[1] = 1'b1;
+    packets_left[0] = 3;
+    wait_taken(0, 3, 2000);
+    repeat (10) @(posedge clk);
+    check(u_ltx_a.u_rbuf.u_ram.pc_ram_flip(11, 4) == 0, "flip refused");
+    check(u_ltx_a.u_rbuf.u_ram.pc_ram_flip(11, 40) == 0, "flip refused");
+    blackout[1] = 1'b0;
+
+    start = cycle;
+    while (phy_retrains == retrain_before && cycle - start < 5000) @(posedge clk);
+    check(dbe_addr[0].size() > dbe_before && dbe_addr[0][$] == 11,
+          "flow control DBE: not reported at 11");
+    check(phy_retrains == retrain_before + 1, "flow control DBE: no retrain");
+    start = cycle;
+    while (bouncing && cycle - start < 5000) @(posedge clk);
+    check(restart_pulses[0] == restart_before[0] + 1 && restart_pulses[1] == restart_before[1] + 1,
+          "flow control DBE: the link did not restart its sequences on both sides");
+    check(resume_pulses == resume_before, "flow control DBE: the link came up with resume");
+    repeat (200) @(posedge clk);
+    check(room_cells[0] == WINDOW && room_cells[1] == WINDOW, $sformatf(
+          "flow control DBE: room %0d/%0d after the restart, window %0d", room_cells[0],
+          room_cells[1], WINDOW));
+
+    packets_left[0] = 4;
+    wait_drain("fc DBE", 10_000);
+    check(first_start_seq[0] == 0 && first_start_charge[0] == 0, $sformatf(
+          "flow control DBE: first START after the restart carries sequence %0d, charge %0d",
+          first_start_seq[0], first_start_charge[0]));
+    check(lost[0] - lost_before inside {2, 3}, $sformatf(
+          "flow control DBE: %0d packets lost, expected two or three", lost[0] - lost_before));
+    check(delivered[0] - delivered_before + lost[0] - lost_before == 7, $sformatf(
+          "flow control DBE: %0d delivered and %0d lost of seven", delivered[0] - delivered_before,
+          lost[0] - lost_before));
+    wait_room(0, 1000, "flow control DBE");
+  endtask
+
+  // Busy NAKs with flow control in the loop: no retrain and no failed link (fence).
+  task automatic test_real_fc_busy();
+    int retrain_before;
+    int fail_before;
+    int busy_before;
+    int delivered_before;
+    retrain_before = phy_retrains;
+    fail_before = err_count[0][2][ERR_RETRAIN_FAIL] + err_count[1][2][ERR_RETRAIN_FAIL];
+    busy_before = busy_naks[1];
+    delivered_before = delivered[0];
+    fixed_len = 4;
+    busy_refuse[1] = 1'b1;
+    packets_left[0] = 12;
+    repeat (6000) @(posedge clk);
+    check(busy_naks[1] - busy_before >= 8 * int'(cfg.retrain_limit), $sformatf(
+          "flow control busy NAK: only %0d busy NAKs", busy_naks[1] - busy_before));
+    busy_refuse[1] = 1'b0;
+    wait_drain("fc busy", 20_000);
+    check(phy_retrains == retrain_before, "flow control busy NAK: retrain");
+    check(err_count[0][2][ERR_RETRAIN_FAIL] + err_count[1][2][ERR_RETRAIN_FAIL] == fail_before,
+          "flow control busy NAK: failed link reported");
+    check(delivered[0] - delivered_before == 12, $sformatf(
+          "flow control busy NAK: %0d of 12 packets delivered", delivered[0] - delivered_before));
+  endtask
+
+  // The control flag of a header word is flipped on the line. The header carries its own
+  // CRC-16 over the same 48 bits as a control word, so the receiver must not take it as one
+  // (here an XOFF). Expected: the packet is discarded and NAKed, then delivered once.
+  task automatic test_header_flag_flip();
+    int delivered_before;
+    int lost_before;
+    int xoff_before;
+    int start;
+    directed_start();
+    fixed_len = 4;
+    header_type_top = CW_XOFF;
+    delivered_before = delivered[0];
+    lost_before = lost[0];
+    xoff_before = fc_seen[1] + failed;
+    packets_left[0] = 2;
+    wait_drain("flag flip 1", 5000);
+    flag_flipped_at[1] = -1;
+    flag_flip_armed[1] = 1'b1;
+    packets_left[0] = 3;
+    start = cycle;
+    while (flag_flipped_at[1] < 0 && cycle - start < 2000) @(posedge clk);
+    check(flag_flipped_at[1] >= 0, "flag flip: no header was hit");
+    wait_drain("flag flip 2", 10_000);
+    check(fc_seen[1] + failed == xoff_before, "flag flip: the header was taken as an XOFF");
+    check(delivered[0] - delivered_before == 5 && lost[0] == lost_before, $sformatf(
+          "flag flip: %0d of 5 packets delivered", delivered[0] - delivered_before));
+  endtask
+
+  // LINE RATE
+  // Both directions at full load with credits to spare. Every link cycle must carry a packet
+  // word or a control word, and the payload words per cycle must reach the figure that the
+  // framing (START, header, END) and the ACK and CREDIT rate limits leave:
+  // (1 - 2/16) * n / (n + 3) for a mean payload of n words.
+  localparam int RATE_WINDOW = 20_000;
+
+  task automatic test_line_rate(int len_mode, string name);
+    int payload_before[2];
+    int idle_before[2];
+    int starts_before[2];
+    int ends_before[2];
+    int acks_before[2];
+    int credits_before[2];
+    int other_before[2];
+    int release_before;
+    real mean_len;
+    real target;
+    real measured;
+    directed_start();
+    fixed_len = len_mode;
+    strict = 1'b1;
+    release_before = release_max;
+    release_max = 8;
+    mean_len = (len_mode > 0) ? real'(len_mode) : (1.0 + MAX_PLEN) / 2.0;
+    target = (1.0 - 2.0 / CTRL_MIN_GAP) * mean_len / (mean_len + 3.0);
+    packets_left = '{1_000_000, 1_000_000};
+    repeat (2000) @(posedge clk);
+    for (int d = 0; d < 2; d++) begin
+      payload_before[d] = wire_payload[d];
+      idle_before[d] = wire_idle[d];
+      starts_before[d] = wire_starts[d];
+      ends_before[d] = wire_ends[d];
+      acks_before[d] = wire_acks[d];
+      credits_before[d] = wire_credits[d];
+      other_before[d] = wire_other[d];
+    end
+    repeat (RATE_WINDOW) @(posedge clk);
+    for (int d = 0; d < 2; d++) begin
+      int payload;
+      payload = wire_payload[d] - payload_before[d];
+      measured = real'(payload) / RATE_WINDOW;
+      $display(
+          "%-10s side %0d payload %0.4f words/cycle (bound %0.4f), packets %0d, ACK %0d, credit %0d, other %0d, IDLE %0d",
+          name, d, measured, target, wire_starts[d] - starts_before[d],
+          wire_acks[d] - acks_before[d], wire_credits[d] - credits_before[d],
+          wire_other[d] - other_before[d], wire_idle[d] - idle_before[d]);
+      check(wire_idle[d] == idle_before[d], $sformatf(
+            "%s: side %0d sent %0d IDLE words under full load", name, d,
+            wire_idle[d] - idle_before[d]));
+      // one packet of slack for the window edges
+      check(real'(payload) >= target * RATE_WINDOW - MAX_PLEN, $sformatf(
+            "%s: side %0d payload %0.4f words per cycle, below %0.4f", name, d, measured, target));
+      check(wire_other[d] == other_before[d], $sformatf(
+            "%s: side %0d sent control words other than ACK and CREDIT", name, d));
+    end
+    packets_left = '{0, 0};
+    wait_drain(name, 50_000);
+    release_max = release_before;
+  endtask
+
   task automatic run_directed();
     test_end_sequence();
     report("end seq");
@@ -1145,6 +1541,22 @@ module link_tb;
     report("replay SBE");
     test_replay_ecc(1'b1);
     report("replay DBE");
+    test_busy_nak();
+    report("busy NAK");
+    test_line_rate(1, "rate 1");
+    test_line_rate(MAX_PLEN, "rate 32");
+    test_line_rate(-1, "rate mix");
+
+    test_real_fc_dbe();
+    report("fc DBE");
+    strict = 1'b1;
+    fixed_len = 0;
+    run_phase("fc clean", 300, 200_000);
+    test_real_fc_busy();
+    report("fc busy");
+    test_line_rate(1, "fc rate 1");
+    test_line_rate(MAX_PLEN, "fc rate 32");
+    test_line_rate(-1, "fc rate mix");
   endtask
 
   // CRC PACKAGE CHECK VALUES
@@ -1185,6 +1597,7 @@ module link_tb;
     if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = 0;
     if (!$value$plusargs("trace_to=%d", trace_to)) trace_to = 0;
     directed_only = $test$plusargs("directed");
+    flag_flip_only = $test$plusargs("header_flag_flip");
     void'($urandom(seed));
     $display("link_tb seed %0d", seed);
     rst_n = 1'b0;
@@ -1204,6 +1617,14 @@ module link_tb;
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
     bounce(1'b1);
+
+    if (flag_flip_only) begin
+      test_header_flag_flip();
+      report("flag flip");
+      $display("%0d passed, %0d failed", passed, failed);
+      if (failed != 0) $fatal(1, "link_tb failed");
+      $finish;
+    end
 
     if (!directed_only) begin
       // Clean traffic through more than one sequence wrap
