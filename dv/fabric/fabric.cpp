@@ -67,9 +67,11 @@ Fabric::Fabric(const Options& opts, VerilatedContext* context, double corrupt, d
     link.ba.configure(options.phy_latency, corrupt, drop, ++seed);
   }
   wire_events();
+  set_monitor_model(&model);
 }
 
 Fabric::~Fabric() {
+  if (monitor_model == &model) set_monitor_model(nullptr);
   for (auto& s : switches) {
     s.top->final();
     delete s.top;
@@ -129,17 +131,11 @@ int Fabric::route(int src, int dst, Hop* path, uint32_t* r) const {
 
 // EVENTS
 
-void Fabric::latency(int sw, uint64_t id) {
+void Fabric::latency(int sw) {
   Switch& s = switches[sw];
-  auto rx = s.rx_header.find(id);
-  auto tx = s.tx_header.find(id);
-  if (rx == s.rx_header.end() || tx == s.tx_header.end()) return;
-  uint64_t cycles = tx->second - rx->second;
-  s.latency_max = std::max(s.latency_max, cycles);
-  s.latency_sum += cycles;
-  s.latency_count++;
-  s.rx_header.erase(rx);
-  s.tx_header.erase(tx);
+  s.latency_max = s.header_latency.max;
+  s.latency_sum = s.header_latency.sum;
+  s.latency_count = s.header_latency.count;
 }
 
 void Fabric::wire_events() {
@@ -152,15 +148,21 @@ void Fabric::wire_events() {
         if (!peer.node) model.depart(peer.index, peer.port, pkt, pkt.end_cycle);
         model.arrive(sw, p, pkt, pkt.end_cycle);
         if (!pkt.payload.empty()) {
-          uint64_t id = payload_id(pkt.payload[0]);
-          if (!switches[sw].rx_header.count(id)) switches[sw].rx_header[id] = pkt.header_cycle;
-          latency(sw, id);
+          switches[sw].header_latency.header_in(payload_id(pkt.payload[0]), pkt.header_cycle);
+          latency(sw);
         }
       };
 
-      mon.on_tx_packet = [this, sw](uint64_t id, uint64_t, uint64_t header_cycle) {
-        if (!switches[sw].tx_header.count(id)) switches[sw].tx_header[id] = header_cycle;
-        latency(sw, id);
+      auto header = mon.rx.on_header;
+      mon.rx.on_header = [this, sw, p, header](const RxPacket& pkt) {
+        if (header) header(pkt);
+        model.header_seen(sw, p, pkt.header, pkt.header_cycle);
+      };
+
+      mon.on_tx_packet = [this, sw, p](uint64_t id, uint64_t header, uint64_t header_cycle) {
+        model.tx_packet(sw, p, id, header);
+        switches[sw].header_latency.header_out(id, header_cycle);
+        latency(sw);
       };
 
       mon.on_violation = [this, sw, p](const char* what, uint64_t at) {
@@ -193,7 +195,9 @@ Word Fabric::word_from(const LinkEnd& end, bool up) {
   Switch& s = switches[end.index];
   Word w = s.tx[end.port];
   if (end.index == options.trace_switch && end.port == options.trace_port) trace(cycle, end.index, end.port, "sends", w);
-  s.monitor[end.port].observe_tx(w, cycle);
+  PortMonitor& mon = s.monitor[end.port];
+  mon.observe_tx(w, cycle);
+  if (up && mon.up()) model.link_tx(end.index, end.port, w);
   return up ? w : Word{};
 }
 
@@ -205,7 +209,11 @@ void Fabric::word_to(const LinkEnd& end, const Word& w) {
   Switch& s = switches[end.index];
   if (end.index == options.trace_switch && end.port == options.trace_port) trace(cycle, end.index, end.port, "gets", w);
   s.rx[end.port] = w;
-  s.monitor[end.port].observe_rx(w, cycle);
+  PortMonitor& mon = s.monitor[end.port];
+  uint64_t restarts = mon.restarts;
+  mon.observe_rx(w, cycle);
+  if (mon.restarts != restarts) model.link_restart(end.index, end.port);
+  if (mon.up()) model.link_rx(end.index, end.port, w);
 }
 
 void Fabric::generate() {
@@ -292,6 +300,7 @@ void Fabric::clock_switch(int sw) {
 }
 
 void Fabric::step() {
+  model.now = cycle;
   generate();
 
   // LINKS
@@ -326,6 +335,7 @@ void Fabric::step() {
   // SWITCHES
   context_->time(cycle);
   for (int sw = 0; sw < switch_count; sw++) clock_switch(sw);
+  model.tick();
   if (!first_assertion && context_->errorCount()) {
     first_assertion = cycle;
     printf("ASSERTION cycle %llu: first assertion failure, see the simulator message above\n",
@@ -431,8 +441,7 @@ void Fabric::set_reset(int sw, bool on) {
   for (auto& mon : s.monitor) mon.hold(on);
   if (on) {
     for (auto& mon : s.monitor) mon.link_down(true);
-    s.rx_header.clear();
-    s.tx_header.clear();
+    s.header_latency.clear();
   }
 }
 

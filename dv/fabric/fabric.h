@@ -17,6 +17,9 @@ class VerilatedContext;
 
 namespace pc {
 
+extern Model* monitor_model;  // receives the events of the monitors bound into every switch
+void set_monitor_model(Model* model);
+
 struct Options {
   std::string topo = "single";
   std::string scenario = "uniform";
@@ -116,8 +119,7 @@ class Fabric {
     Word tx[kPorts];
     bool retrain[kPorts] = {};
     LinkEnd peer[kPorts];
-    std::unordered_map<uint64_t, uint64_t> rx_header;  // packet to header cycle, for latency
-    std::unordered_map<uint64_t, uint64_t> tx_header;
+    HeaderLatency header_latency;
     uint64_t latency_max = 0;
     uint64_t latency_sum = 0;
     uint64_t latency_count = 0;
@@ -130,7 +132,7 @@ class Fabric {
   void connect(LinkEnd a, LinkEnd b);
   void wire_events();
   void generate();
-  void latency(int sw, uint64_t id);
+  void latency(int sw);
   Word word_from(const LinkEnd& end, bool up);
   void word_to(const LinkEnd& end, const Word& w);
   void clock_switch(int sw);

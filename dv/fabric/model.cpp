@@ -132,6 +132,16 @@ void Model::arrive(int sw, int port, const RxPacket& p, uint64_t cycle) {
   }
   k.next_hop++;
 
+  // COPY AT THE INPUT
+  PortQueues& q = s.port[port];
+  if (q.last_commit && q.last_commit->id == UINT64_MAX && q.last_commit->route == route &&
+      q.last_commit->fseq == k.fseq && q.last_commit->committed > p.header_cycle) {
+    q.last_commit->id = id;
+  } else {
+    q.arrivals.push_back({id, route, k.fseq, p.header_cycle});
+    if (q.arrivals.size() > 32) q.arrivals.pop_front();
+  }
+
   // QUEUE CHOICE
   SwitchModel::InFlight f;
   f.in = port;
@@ -193,6 +203,16 @@ void Model::depart(int sw, int port, const RxPacket& p, uint64_t cycle) {
     if (pos != order.end()) order.erase(pos);
   }
   s.inflight.erase(it);
+}
+
+void Model::take_back(int sw, uint64_t id) {
+  SwitchModel& s = switches[sw];
+  auto it = s.inflight.find(id);
+  if (it == s.inflight.end()) return;
+  auto& order = s.order[order_key(it->second)];
+  order.erase(std::remove(order.begin(), order.end(), id), order.end());
+  s.inflight.erase(it);
+  packets_[id].next_hop--;
 }
 
 void Model::close_flow(const Packet& k, uint64_t cycle) {
@@ -274,9 +294,50 @@ void Model::reset_switch(int sw, uint64_t cycle) {
   s.order.clear();
   for (auto& c : s.in_cam) c = Cam{};
   for (auto& c : s.out_cam) c = Cam{};
+  for (auto& p : s.port) {
+    PortQueues fresh;
+    fresh.count = p.count;
+    p = std::move(fresh);
+  }
+  for (auto& g : s.granted) g.clear();
+  for (auto& g : s.room_waiting) g.clear();
+  s.bcast.clear();
+  s.quiet_until = std::max(s.quiet_until, cycle + 400);
 }
 
 void Model::finish(uint64_t cycle) {
+  bool granted = false;
+  for (int sw = 0; sw < int(switches.size()); sw++) {
+    QueueCounts total;
+    for (const auto& q : switches[sw].port) {
+      const QueueCounts& c = q.count;
+      total.commits += c.commits;
+      total.grants += c.grants;
+      total.out_saq_grants += c.out_saq_grants;
+      total.departures += c.departures;
+      total.allocations += c.allocations;
+      total.releases += c.releases;
+      total.out_allocations += c.out_allocations;
+      total.out_releases += c.out_releases;
+      total.markers += c.markers;
+      total.drops += c.drops;
+      total.credit_checks += c.credit_checks;
+    }
+    if (!total.grants && !total.commits && !total.credit_checks) continue;
+    granted |= total.grants > 0;
+    printf("Queue model, switch %d: %llu commits, %llu grants (%llu into output SAQs), %llu departures, allocations "
+           "%llu in and %llu out, releases %llu in and %llu out, %llu markers cleared, %llu drops, %llu credit words\n",
+           sw,
+           (unsigned long long)total.commits, (unsigned long long)total.grants,
+           (unsigned long long)total.out_saq_grants, (unsigned long long)total.departures,
+           (unsigned long long)total.allocations, (unsigned long long)total.out_allocations,
+           (unsigned long long)total.releases, (unsigned long long)total.out_releases,
+           (unsigned long long)total.markers, (unsigned long long)total.drops,
+           (unsigned long long)total.credit_checks);
+  }
+  if (!queue_model_ran() && granted)
+    printf("Queue model: the monitors reported no commit, so the input queues, input CAMs and markers were not "
+           "checked, and the output side ran from the allocator's view\n");
   for (auto& flow : flows_) {
     for (uint64_t id : flow) {
       Packet& k = packets_[id];
@@ -308,5 +369,854 @@ bool Checks::check(bool ok, const char* fmt, ...) {
 }
 
 void Checks::summary() const { printf("%d passed, %d failed\n", passed, failed); }
+
+}  // namespace pc
+
+namespace pc {
+
+// HEADER LATENCY
+
+void HeaderLatency::header_in(uint64_t id, uint64_t cycle) {
+  in[id] = cycle;
+  pair(id);
+}
+
+void HeaderLatency::header_out(uint64_t id, uint64_t cycle) {
+  out[id] = cycle;
+  pair(id);
+}
+
+void HeaderLatency::pair(uint64_t id) {
+  auto rx = in.find(id);
+  auto tx = out.find(id);
+  if (rx == in.end() || tx == out.end()) return;
+  if (tx->second < rx->second) {
+    out.erase(tx);
+    return;
+  }
+  uint64_t cycles = tx->second - rx->second;
+  max = std::max(max, cycles);
+  sum += cycles;
+  count++;
+  in.erase(rx);
+  out.erase(tx);
+}
+
+void HeaderLatency::clear() {
+  in.clear();
+  out.clear();
+}
+
+// QUEUE MODEL
+
+namespace {
+
+constexpr uint64_t kSettle = 400;       // cycles after a reset or fence before missing packets count
+constexpr uint64_t kXoffSlack = 8;      // grant pipeline behind an Xoff flag
+constexpr uint64_t kXonSlack = 8;       // flow control to the transmit pins
+constexpr uint64_t kHeaderWindow = 64;  // receive pins to the commit stage, with margin
+
+uint64_t prefix_key(uint32_t prefix, int len) { return (uint64_t(len) << 32) | (prefix & prefix_mask(len)); }
+
+// An output prefix as its internal notification names it at the inputs.
+uint64_t extended_key(int out, uint32_t prefix, int len) {
+  int n = std::min(len + 1, kTurns);
+  return prefix_key((prefix << kTurnBits) | uint32_t(out), n);
+}
+
+bool covers(const QueueEntry& parent, const QueueEntry& child) {
+  return parent.valid && parent.len < child.len && prefix_match(child.prefix, parent.prefix, parent.len);
+}
+
+int longest(const QueueEntry* entry, uint32_t route) {
+  int best = -1;
+  for (int k = 0; k < kSaqs; k++) {
+    const QueueEntry& e = entry[k];
+    if (e.valid && !e.lost && prefix_match(route, e.prefix, e.len) && (best < 0 || e.len > entry[best].len)) best = k;
+  }
+  return best;
+}
+
+bool outstanding(std::vector<CopyRef>& ahead, bool output) {
+  while (!ahead.empty() && (output ? ahead.back()->out_gone : ahead.back()->in_gone)) ahead.pop_back();
+  for (const auto& c : ahead)
+    if (!(output ? c->out_gone : c->in_gone)) return true;
+  return false;
+}
+
+const char* side_name(int side) { return side == kSideIn ? "input" : side == kSideOut ? "output" : "overflow"; }
+
+}  // namespace
+
+bool Model::queue_model_ran() const {
+  for (const auto& s : switches)
+    if (s.observed) return true;
+  return false;
+}
+
+void Model::obs_config(int sw, const SwitchConfig& config) {
+  SwitchModel& s = switches[sw];
+  uint32_t rising = (config.port_rst | config.port_fence) & ~(s.config.port_rst | s.config.port_fence);
+  uint32_t falling = (s.config.port_rst | s.config.port_fence) & ~(config.port_rst | config.port_fence);
+  s.iso_was_on = s.config.iso_en;
+  s.config = config;
+  if (rising || falling || config.port_rst || config.port_fence) s.quiet_until = std::max(s.quiet_until, now + kSettle);
+
+  // A port reset flushes its queues, CAMs and markers without reporting each packet.
+  for (int p = 0; p < kPorts; p++) {
+    if (!((rising >> p) & 1) || !((config.port_rst >> p) & 1)) continue;
+    PortQueues& q = s.port[p];
+    for (auto& queue : q.in_q) {
+      for (auto& c : queue) {
+        c->in_gone = true;
+        write_off(s, *c);
+      }
+      queue.clear();
+    }
+    for (auto& queue : q.out_q) {
+      for (auto& c : queue) {
+        c->out_gone = true;
+        write_off(s, *c);
+      }
+      queue.clear();
+    }
+    for (auto& d : q.detect) d = false;
+    q.internal.clear();
+
+    // Grants from the reset input that have not started leave the output allowance.
+    for (int o = 0; o < kPorts; o++) {
+      PortQueues& out = s.port[o];
+      for (int k = 0; k < kOutQueues; k++) {
+        auto& fifo = out.out_q[k];
+        for (auto it = fifo.begin(); it != fifo.end();) {
+          if ((*it)->in != p) {
+            ++it;
+            continue;
+          }
+          (*it)->out_gone = true;
+          write_off(s, **it);
+          out.out_cells[k] = std::max(0, out.out_cells[k] - cells_of((*it)->len));
+          it = fifo.erase(it);
+        }
+      }
+      s.granted[o].erase(std::remove_if(s.granted[o].begin(), s.granted[o].end(),
+                                        [p](const SwitchModel::Placed& g) { return g.src == p; }),
+                         s.granted[o].end());
+    }
+    q.tx_xoff.clear();
+    q.xon_due.clear();
+  }
+}
+
+void Model::write_off(SwitchModel& s, const Copy& c) {
+  if (c.id == UINT64_MAX) return;
+  excuse(c.id, now);
+  s.inflight.erase(c.id);
+}
+
+bool Model::drop_allowed(SwitchModel& s, const Copy& c, int out, const char** why) {
+  const SwitchConfig& cfg = s.config;
+  uint32_t held = cfg.port_rst | cfg.port_fence;
+  *why = "";
+  if (c.id == UINT64_MAX) return true;  // a copy whose trailer was not seen intact
+  if (((held >> c.in) & 1) || ((held >> out) & 1)) return true;
+  if (quiet(s)) return true;
+  bool head = c.head_since != UINT64_MAX;
+  if (cfg.hol_timeout && head && now + 2 >= c.head_since + uint64_t(cfg.hol_timeout)) return true;
+  *why = "the packet arrived intact, its ports are neither fenced nor in reset and its head timer has not expired";
+  return false;
+}
+
+// ENTRIES
+
+void Model::obs_entry(int sw, int port, int side, int entry, bool set, uint32_t prefix, int len, bool blocked,
+                      bool xoff, int cells, bool lost, int extra) {
+  SwitchModel& s = switches[sw];
+  PortQueues& q = s.port[port];
+  if (side == kSideOverflow) {
+    QueueEntry& e = q.overflow[entry];
+    if (set && !quiet(s)) {
+      auto heard = q.rx_xoff.find(prefix_key(prefix, len));
+      if (heard == q.rx_xoff.end() || !heard->second.xoff)
+        mismatch(now, "switch %d output %d: overflow entry %d set for prefix %x/%d without a link XOFF for it", sw, port,
+                 entry, prefix, len);
+    }
+    e.valid = set;
+    e.prefix = prefix;
+    e.len = len;
+    return;
+  }
+
+  // Until the observation interface is live, the output CAM is taken from what
+  // the output queues offer the allocator, whose flags and counts are not known.
+  bool room = side == kSideRoom;
+  if (room == s.observed) return;
+  if (room) side = kSideOut;
+  if (!set) {
+    release(sw, port, side, entry, blocked, xoff, cells, !room);
+    return;
+  }
+  allocate(sw, port, side, entry, prefix, len, blocked, xoff, extra, !room);
+  (side == kSideIn ? q.in_entry : q.out_entry)[entry].lost = lost;
+}
+
+void Model::allocate(int sw, int port, int side, int entry, uint32_t prefix, int len, bool blocked, bool xoff,
+                     int extra, bool flags_known) {
+  SwitchModel& s = switches[sw];
+  PortQueues& q = s.port[port];
+  bool input = side == kSideIn;
+  QueueEntry* table = input ? q.in_entry : q.out_entry;
+  char where[64];
+  snprintf(where, sizeof where, "switch %d %s %d entry %d, prefix %x/%d", sw, side_name(side), port, entry, prefix, len);
+  uint64_t key = prefix_key(prefix, len);
+  bool checked = (s.observed || !flags_known) && !quiet(s);
+  (input ? q.count.allocations : q.count.out_allocations)++;
+
+  // TRIGGER
+  if (checked) {
+    if (!s.config.iso_en && !s.iso_was_on) mismatch(now, "%s: allocated while ISO_EN is clear", where);
+    uint64_t& last = input ? q.in_alloc_cycle : q.out_alloc_cycle;
+    if (last == now) mismatch(now, "%s: a second allocation on this side in one cycle", where);
+    last = now;
+    for (int k = 0; k < kSaqs; k++)
+      if (k != entry && table[k].valid && prefix_key(table[k].prefix, table[k].len) == key)
+        mismatch(now, "%s: entry %d already holds this prefix", where, k);
+    if (input) {
+      if (len == 1) {
+        if (!q.detect[prefix & 7])
+          mismatch(now, "%s: detection entry without a commit that left DQ[%u] at or above IN_XOFF", where, prefix & 7);
+        if (xoff) mismatch(now, "%s: a detection entry starts in Xoff", where);
+      } else {
+        if (!q.internal.count(key))
+          mismatch(now, "%s: no internal XOFF naming this input carried this prefix", where);
+        if (!xoff) mismatch(now, "%s: an entry made from an internal XOFF starts in Xon", where);
+      }
+
+      // Buffer space: A is at most the cells not committed to DQs and not reserved,
+      // and L - R is at least what the link words show.
+      int reserved = 0;
+      for (int k = 0; k < kSaqs; k++) reserved += (k != entry && table[k].valid) ? kSaqBound : 0;
+      int promised = q.sent_limit_valid ? std::max(0, int(cred_diff(q.sent_limit, q.received))) : 0;
+      int space = kInCells - extra - reserved - promised;
+      if (space < kSaqBound)
+        mismatch(now, "%s: allocated with at most %d cells of unpromised, unreserved space (DQ cells %d, reserved %d, "
+                 "promised %d)", where, space, extra, reserved, promised);
+    } else {
+      auto heard = q.rx_xoff.find(key);
+      if (heard == q.rx_xoff.end() || !heard->second.xoff)
+        mismatch(now, "%s: output entry allocated without a link XOFF for its prefix", where);
+      if (!xoff && flags_known) mismatch(now, "%s: an output entry made from a link XOFF starts in Xon", where);
+    }
+  }
+  if (input) {
+    if (len == 1) q.detect[prefix & 7] = false;
+    q.internal.erase(key);
+  }
+
+  // MARKER
+  QueueEntry& e = table[entry];
+  e = QueueEntry{};
+  e.valid = true;
+  e.prefix = prefix & prefix_mask(len);
+  e.len = len;
+  e.blocked = blocked;
+  e.xoff = xoff;
+  e.xoff_since = now;
+  int parent = -1;
+  for (int k = 0; k < kSaqs; k++)
+    if (k != entry && covers(table[k], e) && (parent < 0 || table[k].len > table[parent].len)) parent = k;
+  std::deque<CopyRef>* from;
+  if (input)
+    from = parent >= 0 ? &q.in_q[kPorts + parent] : &q.in_q[prefix & 7];
+  else
+    from = parent >= 0 ? &q.out_q[1 + parent] : &q.out_q[0];
+  for (const auto& c : *from)
+    if (!(input ? c->in_gone : c->out_gone)) e.ahead.push_back(c);
+  if (parent >= 0)
+    for (const auto& c : table[parent].ahead)
+      if (!(input ? c->in_gone : c->out_gone)) e.ahead.push_back(c);
+  std::reverse(e.ahead.begin(), e.ahead.end());
+  if (checked && flags_known && !blocked && !e.ahead.empty())
+    mismatch(now, "%s: starts unblocked while %zu packets of its parent queue committed before it have not left",
+             where, e.ahead.size());
+  if (!input) {
+    q.out_internal[entry] = false;
+    q.out_xon_owed[entry] = false;
+  }
+}
+
+void Model::release(int sw, int port, int side, int entry, bool blocked, bool xoff, int cells, bool flags_known) {
+  SwitchModel& s = switches[sw];
+  PortQueues& q = s.port[port];
+  bool input = side == kSideIn;
+  QueueEntry& e = input ? q.in_entry[entry] : q.out_entry[entry];
+  char where[64];
+  snprintf(where, sizeof where, "switch %d %s %d entry %d, prefix %x/%d", sw, side_name(side), port, entry, e.prefix,
+           e.len);
+  bool reset = ((s.config.port_rst >> port) & 1) != 0;
+  bool checked = (s.observed || !flags_known) && !reset && !quiet(s) && e.valid;
+  (input ? q.count.releases : q.count.out_releases)++;
+
+  if (checked) {
+    auto& queue = input ? q.in_q[kPorts + entry] : q.out_q[1 + entry];
+    if (input && !queue.empty())
+      mismatch(now, "%s: released with %zu packets committed to it", where, queue.size());
+    if (!input && q.out_cells[1 + entry] != 0)
+      mismatch(now, "%s: released with %d cells granted and not freed", where, q.out_cells[1 + entry]);
+    if (cells) mismatch(now, "%s: released while its count shows %d cells", where, cells);
+    if (blocked) mismatch(now, "%s: released while blocked", where);
+    if (xoff) mismatch(now, "%s: released with its Xoff flag set", where);
+    if (input) {
+      auto sent = q.tx_xoff.find(prefix_key(e.prefix, e.len));
+      if (sent != q.tx_xoff.end() && sent->second) q.xon_due[prefix_key(e.prefix, e.len)] = now + kXonSlack;
+    } else {
+      if (q.out_internal[entry]) mismatch(now, "%s: released in internal Xoff", where);
+      if (q.out_xon_owed[entry]) mismatch(now, "%s: released before its internal XON went out", where);
+    }
+  }
+  if (!input) {
+    for (auto& c : q.out_q[1 + entry]) c->out_gone = true;
+    q.out_q[1 + entry].clear();
+    q.out_internal[entry] = false;
+    q.out_xon_owed[entry] = false;
+  } else if (reset) {
+    q.in_q[kPorts + entry].clear();
+  }
+  e = QueueEntry{};
+}
+
+void Model::obs_flag(int sw, int port, int side, int entry, int kind, int value) {
+  SwitchModel& s = switches[sw];
+  PortQueues& q = s.port[port];
+  bool input = side == kSideIn;
+  QueueEntry& e = input ? q.in_entry[entry] : q.out_entry[entry];
+  char where[64];
+  snprintf(where, sizeof where, "switch %d %s %d entry %d, prefix %x/%d", sw, side_name(side), port, entry, e.prefix,
+           e.len);
+  bool checked = s.observed && !quiet(s);
+  uint64_t key = prefix_key(e.prefix, e.len);
+
+  switch (kind) {
+    case kFlagCells:
+      if (input && value > kSaqBound) mismatch(now, "%s: input SAQ holds %d cells, past its bound of 40", where, value);
+      if (!input && value > kOutSaqAllowance)
+        mismatch(now, "%s: output SAQ holds %d cells, past its allowance of 16", where, value);
+      return;
+
+    case kFlagLost:
+      e.lost = value;
+      return;
+
+    case kFlagBlocked:
+      if (value && checked) mismatch(now, "%s: marker set on an entry already in use", where);
+      // At an output the packets ahead count as gone only once their START shows on
+      // the link, a few cycles after the transmitter took them.
+      if (!value && input && checked && outstanding(e.ahead, false))
+        mismatch(now, "%s: unblocked while %zu packets ahead of its marker have not left", where, e.ahead.size());
+      if (!value) q.count.markers++;
+      e.blocked = value;
+      return;
+
+    case kFlagXoff:
+      if (checked && input) {
+        auto last = s.bcast.find(key);
+        bool by_xoff = last != s.bcast.end() && last->second.xoff;
+        int out = int(e.prefix & 7);
+        bool out_held = ((s.config.port_rst | s.config.port_fence) >> out) & 1;
+        for (const auto& oe : s.port[out].out_entry) out_held |= oe.valid && oe.lost;
+        if (value && !by_xoff) mismatch(now, "%s: Xoff flag set without an internal XOFF for its prefix", where);
+        if (!value && by_xoff && !out_held)
+          mismatch(now, "%s: Xoff flag cleared without an internal XON, and output %d is neither reset, fenced nor "
+                   "faulty", where, out);
+      }
+      if (checked && !input) {
+        auto last = q.rx_xoff.find(key);
+        bool by_xoff = last != q.rx_xoff.end() && last->second.xoff;
+        if (value && !by_xoff) mismatch(now, "%s: Xoff flag set without a link XOFF for its prefix", where);
+        bool aged = by_xoff && s.config.refresh && now >= last->second.cycle + 2 * uint64_t(s.config.refresh);
+        if (!value && by_xoff && !aged && !(((s.config.port_rst | s.config.port_fence) >> port) & 1))
+          mismatch(now, "%s: Xoff flag cleared %llu cycles after its last XOFF, without an XON", where,
+                   (unsigned long long)(now - last->second.cycle));
+      }
+      e.xoff = value;
+      e.xoff_since = now;
+      return;
+
+    default:
+      return;
+  }
+}
+
+// PACKETS
+
+// The queue checks of a switch start with its first commit that matches a
+// header accepted at its pins, so an observation interface that is not driven
+// yet stays silent instead of reporting noise.
+void Model::header_seen(int sw, int port, uint64_t header, uint64_t cycle) {
+  auto& headers = switches[sw].port[port].headers;
+  headers.push_back({0, header_route(header), header_fseq(header), cycle});
+  while (headers.size() > 16 || (!headers.empty() && headers.front().header_cycle + kHeaderWindow < cycle))
+    headers.pop_front();
+}
+
+void Model::obs_commit(int sw, int port, int queue, uint32_t route, int fseq, int len, int cells_before) {
+  SwitchModel& s = switches[sw];
+  PortQueues& q = s.port[port];
+  auto header = std::find_if(q.headers.begin(), q.headers.end(),
+                             [&](const PortQueues::Arrival& h) { return h.route == route && h.fseq == fseq; });
+  if (header == q.headers.end()) {
+    if (s.observed && !quiet(s))
+      mismatch(now, "switch %d input %d: commit of route %08x flow sequence %d, which the port did not receive", sw,
+               port, route, fseq);
+    if (!s.observed) return;
+  } else {
+    q.headers.erase(q.headers.begin(), header + 1);
+  }
+  s.observed = true;
+  q.count.commits++;
+  int cells = cells_of(len);
+
+  // QUEUE CHOICE
+  int k = longest(q.in_entry, route);
+  int expected = k >= 0 ? kPorts + k : int(route & 7);
+  if (queue != expected)
+    mismatch(now, "switch %d input %d: route %08x, flow sequence %d committed to queue %d, the CAM gives %s%d", sw,
+             port, route, fseq, queue, k >= 0 ? "SAQ " : "DQ ", k >= 0 ? k : int(route & 7));
+  if (queue >= kPorts && cells_before + cells > kSaqBound)
+    mismatch(now, "switch %d input %d: commit of %d cells takes SAQ %d from %d past 40 cells", sw, port, cells,
+             queue - kPorts, cells_before);
+
+  // DETECTION REQUEST
+  if (queue < kPorts && s.config.iso_en && cells_before + cells >= s.config.xoff_cells) {
+    bool held = false;
+    for (const auto& e : q.in_entry) held |= e.valid && e.len == 1 && e.prefix == uint32_t(queue);
+    if (!held) q.detect[queue] = true;
+  }
+
+  auto c = std::make_shared<Copy>();
+  c->route = route;
+  c->fseq = fseq;
+  c->len = len;
+  c->in = port;
+  c->out = int(route & 7);
+  c->committed = now;
+  c->head_since = now;
+  auto& fifo = q.in_q[queue < kInQueues ? queue : 0];
+  if (!fifo.empty()) c->head_since = UINT64_MAX;
+  fifo.push_back(c);
+
+  // The intact END may already have passed the pins for a short packet.
+  for (auto it = q.arrivals.begin(); it != q.arrivals.end(); ++it) {
+    if (it->route == route && it->fseq == fseq && it->header_cycle < now) {
+      c->id = it->id;
+      q.arrivals.erase(it);
+      break;
+    }
+  }
+  q.last_commit = c;
+}
+
+void Model::obs_refuse(int sw, int port) {
+  auto& headers = switches[sw].port[port].headers;
+  if (!headers.empty()) headers.pop_front();
+}
+
+void Model::in_dequeue(PortQueues& q, int queue) {
+  auto& fifo = q.in_q[queue];
+  fifo.front()->in_gone = true;
+  fifo.pop_front();
+  if (!fifo.empty()) fifo.front()->head_since = now;
+}
+
+void Model::obs_drop(int sw, int port, int side, int queue, uint32_t route, int fseq) {
+  SwitchModel& s = switches[sw];
+  PortQueues& q = s.port[port];
+  if (!s.observed) return;
+  q.count.drops++;
+  char where[64];
+  snprintf(where, sizeof where, "switch %d %s %d queue %d", sw, side_name(side), port, queue);
+  bool input = side == kSideIn;
+  auto& fifo = input ? q.in_q[queue % kInQueues] : q.out_q[queue % kOutQueues];
+  auto match = [&](const CopyRef& c) {
+    return c->fseq == fseq && (input ? c->route : c->route >> kTurnBits) == route;
+  };
+  auto it = std::find_if(fifo.begin(), fifo.end(), match);
+  if (it == fifo.end()) {
+    if (input) {
+      auto d = std::find_if(q.discarded.begin(), q.discarded.end(), match);
+      if (d != q.discarded.end()) {
+        q.discarded.erase(d);
+        return;
+      }
+    }
+    if (!quiet(s)) mismatch(now, "%s: dropped route %08x flow sequence %d, which the queue does not hold", where, route, fseq);
+    return;
+  }
+  CopyRef c = *it;
+  const char* why;
+  if (!drop_allowed(s, *c, input ? c->out : port, &why))
+    mismatch(now, "%s: dropped packet %llu (route %08x, flow sequence %d): %s", where, (unsigned long long)c->id, route,
+             fseq, why);
+  write_off(s, *c);
+  if (input) {
+    if (it == fifo.begin()) {
+      in_dequeue(q, queue);
+    } else {
+      c->in_gone = true;
+      fifo.erase(it);
+    }
+  } else {
+    out_dequeue(sw, port, c, false);
+  }
+}
+
+void Model::obs_grant(int sw, int port, int queue, bool discard, int head_out, uint32_t head_route, int head_len) {
+  SwitchModel& s = switches[sw];
+  PortQueues& q = s.port[port];
+  q.count.grants++;
+  char where[64];
+  snprintf(where, sizeof where, "switch %d input %d queue %d", sw, port, queue);
+
+  // Without commits the granted packet is known only from the head the input offers.
+  if (!s.observed) {
+    auto c = std::make_shared<Copy>();
+    c->route = (head_route << kTurnBits) | uint32_t(head_out & 7);
+    c->fseq = -1;
+    c->len = head_len;
+    c->in = port;
+    c->out = head_out & 7;
+      c->committed = now;
+    c->in_gone = true;
+    place(sw, port, c);
+    return;
+  }
+
+  if (queue >= kInQueues || q.in_q[queue].empty()) {
+    if (!quiet(s)) mismatch(now, "%s: granted with no packet committed to it", where);
+    return;
+  }
+  CopyRef c = q.in_q[queue].front();
+  if (!quiet(s) && ((c->route >> kTurnBits) != head_route || c->out != head_out || c->len != head_len))
+    mismatch(now, "%s: granted head has route %08x and length %d, the first packet committed to the queue has route "
+             "%08x and length %d", where, (head_route << kTurnBits) | uint32_t(head_out), head_len, c->route, c->len);
+
+  // MARKERS AND FLAGS
+  if (queue >= kPorts && !quiet(s)) {
+    QueueEntry& e = q.in_entry[queue - kPorts];
+    if (!e.valid) mismatch(now, "%s: granted from a SAQ whose entry is free", where);
+    if (e.blocked) mismatch(now, "%s: granted while its marker is outstanding", where);
+    if (outstanding(e.ahead, false))
+      mismatch(now, "%s: granted route %08x before the packets ahead of its marker left", where, c->route);
+    if (e.xoff && now > e.xoff_since + kXoffSlack)
+      mismatch(now, "%s: granted while in Xoff since cycle %llu", where, (unsigned long long)e.xoff_since);
+  }
+  in_dequeue(q, queue);
+
+  if (discard) {
+    uint32_t held = s.config.port_rst | s.config.port_fence;
+    bool refusing = false;
+    for (const auto& e : s.port[c->out].out_entry) refusing |= e.valid && e.lost;
+    if (!((held >> c->out) & 1) && !refusing && !quiet(s))
+      mismatch(now, "%s: head discarded for output %d, which is neither fenced nor refusing grants", where, c->out);
+    write_off(s, *c);
+    q.discarded.push_back(c);
+    if (q.discarded.size() > 16) q.discarded.pop_front();
+    return;
+  }
+
+  place(sw, port, c);
+}
+
+void Model::place(int sw, int port, const CopyRef& c) {
+  SwitchModel& s = switches[sw];
+  auto& waiting = s.room_waiting[c->out];
+  for (auto it = waiting.begin(); it != waiting.end(); ++it) {
+    if (it->src == port) {
+      SwitchModel::RoomGrant g = *it;
+      waiting.erase(it);
+      out_enqueue(sw, c->out, g.queue, port, g.cells, c);
+      return;
+    }
+  }
+  s.granted[c->out].push_back({port, c, now});
+}
+
+void Model::obs_room(int sw, int port, bool free, int queue, int src, int cells) {
+  SwitchModel& s = switches[sw];
+  PortQueues& q = s.port[port];
+  queue %= kOutQueues;
+  if (free) {
+    q.out_cells[queue] -= cells;
+    if (q.out_cells[queue] < 0) {
+      if (!quiet(s))
+        mismatch(now, "switch %d output %d queue %d: %d cells freed, more than were granted", sw, port, queue, cells);
+      q.out_cells[queue] = 0;
+    }
+    if (queue > 0 && q.out_internal[queue - 1] && q.out_cells[queue] <= s.config.out_xon_cells) {
+      q.out_internal[queue - 1] = false;
+      q.out_xon_owed[queue - 1] = true;
+    }
+    // With every cell freed, whatever the model still lists has left without a
+    // new START, for example into the replay buffer while the link was down.
+    if (q.out_cells[queue] == 0) {
+      for (auto& c : q.out_q[queue]) c->out_gone = true;
+      q.out_q[queue].clear();
+    }
+    return;
+  }
+
+  // The discard flag is not trusted before the observation interface is live,
+  // so an input grant with no output grant in its own cycle is forgotten.
+  auto& granted = s.granted[port];
+  if (!s.observed)
+    while (!granted.empty() && granted.front().cycle + 1 < now) granted.pop_front();
+  for (auto it = granted.begin(); it != granted.end(); ++it) {
+    if (it->src == src) {
+      CopyRef c = it->copy;
+      granted.erase(it);
+      out_enqueue(sw, port, queue, src, cells, c);
+      return;
+    }
+  }
+  s.room_waiting[port].push_back({queue, src, cells});
+  if (s.room_waiting[port].size() > 8) {
+    if (!quiet(s))
+      mismatch(now, "switch %d output %d: grant from input %d has no matching grant at the input", sw, port, src);
+    s.room_waiting[port].pop_front();
+  }
+}
+
+void Model::out_enqueue(int sw, int out, int queue, int src, int cells, const CopyRef& c) {
+  SwitchModel& s = switches[sw];
+  PortQueues& q = s.port[out];
+  char where[64];
+  snprintf(where, sizeof where, "switch %d output %d", sw, out);
+  uint32_t key = c->route >> kTurnBits;
+  int k = longest(q.out_entry, key);
+  int expected = k >= 0 ? 1 + k : 0;
+  bool checked = !quiet(s);
+  if (checked && queue != expected)
+    mismatch(now, "%s: grant from input %d (route %08x, flow sequence %d) into queue %d, the output CAM gives %d", where,
+             src, c->route, c->fseq, queue, expected);
+  if (checked && cells != cells_of(c->len))
+    mismatch(now, "%s: grant of %d cells for a packet of %d", where, cells, cells_of(c->len));
+  int allowance = queue == 0 ? kOutNormalAllowance : kOutSaqAllowance;
+  if (checked && q.out_cells[queue] + cells > allowance)
+    mismatch(now, "%s: grant of %d cells into queue %d, which already holds %d of its %d", where, cells, queue,
+             q.out_cells[queue], allowance);
+  c->out_queue = queue;
+  c->granted = ++q.grant_order;
+  if (queue > 0) q.count.out_saq_grants++;
+  q.out_cells[queue] += cells;
+  q.out_q[queue].push_back(c);
+  if (queue > 0 && q.out_cells[queue] >= s.config.out_xoff_cells) {
+    q.out_internal[queue - 1] = true;
+    q.out_xon_owed[queue - 1] = false;
+  }
+}
+
+void Model::out_dequeue(int sw, int out, const CopyRef& c, bool departed) {
+  SwitchModel& s = switches[sw];
+  PortQueues& q = s.port[out];
+  if (c->out_queue < 0) return;
+  auto& fifo = q.out_q[c->out_queue];
+  auto it = std::find(fifo.begin(), fifo.end(), c);
+  if (it == fifo.end()) return;
+  if (departed) {
+    for (auto ahead = fifo.begin(); ahead != it; ++ahead) {
+      (*ahead)->out_gone = true;
+      q.overtaken.push_back(*ahead);
+    }
+    while (q.overtaken.size() > 64) q.overtaken.pop_front();
+    fifo.erase(fifo.begin(), it + 1);
+  } else {
+    fifo.erase(it);
+  }
+  c->out_gone = true;
+}
+
+// A new packet's first payload word left the switch on this port.
+void Model::tx_packet(int sw, int port, uint64_t id, uint64_t header) {
+  SwitchModel& s = switches[sw];
+  PortQueues& q = s.port[port];
+  uint32_t route = header_route(header);
+  int fseq = header_fseq(header);
+  CopyRef found;
+  for (auto& fifo : q.out_q) {
+    for (auto& c : fifo) {
+      if ((c->fseq == fseq || c->fseq < 0) && (c->route >> kTurnBits) == route &&
+          (c->id == id || c->id == UINT64_MAX) && (!found || c->granted < found->granted)) {
+        found = c;
+        break;
+      }
+    }
+  }
+  if (!found) {
+    for (auto it = q.overtaken.begin(); it != q.overtaken.end(); ++it) {
+      const Copy& c = **it;
+      if ((c.fseq == fseq || c.fseq < 0) && (c.route >> kTurnBits) == route && (c.id == id || c.id == UINT64_MAX)) {
+        if (!quiet(s))
+          mismatch(now, "switch %d output %d queue %d: packet %llu left after a later packet of its queue", sw, port,
+                   c.out_queue, (unsigned long long)id);
+        q.overtaken.erase(it);
+        break;
+      }
+    }
+    return;
+  }
+  q.count.departures++;
+  char where[64];
+  snprintf(where, sizeof where, "switch %d output %d queue %d", sw, port, found->out_queue);
+  if (found->out_queue > 0 && !quiet(s)) {
+    QueueEntry& e = q.out_entry[found->out_queue - 1];
+    if (e.valid && outstanding(e.ahead, true))
+      mismatch(now, "%s: packet %llu left before the packets ahead of its marker", where, (unsigned long long)id);
+  }
+  out_dequeue(sw, port, found, true);
+}
+
+void Model::obs_notify(int sw, int port, bool xon, uint32_t prefix, int len, int sender) {
+  SwitchModel& s = switches[sw];
+  uint64_t key = prefix_key(prefix, len);
+
+  // An owed XON counts as sent once the notification bus takes it.
+  auto clear_owed = [&](int out) {
+    PortQueues& q = s.port[out];
+    for (int k = 0; k < kSaqs; k++)
+      if (q.out_entry[k].valid && extended_key(out, q.out_entry[k].prefix, q.out_entry[k].len) == key)
+        q.out_xon_owed[k] = false;
+  };
+  if (port != kBroadcast) {
+    if (xon) clear_owed(port);
+    return;
+  }
+  if (xon) clear_owed(int(prefix & 7));
+  s.bcast[key] = {!xon, now};
+  if (xon || sender < 0 || sender >= kPorts || !s.config.iso_en) return;
+  PortQueues& q = s.port[sender];
+  for (const auto& e : q.in_entry)
+    if (e.valid && prefix_key(e.prefix, e.len) == key) return;
+  q.internal[key] = now;
+}
+
+// LINK WORDS
+
+void Model::link_restart(int sw, int port) {
+  PortQueues& q = switches[sw].port[port];
+  q.sent_limit = 0;
+  q.sent_limit_valid = false;
+  q.heard_limit = 0;
+  q.heard_limit_valid = false;
+  q.received = 0;
+  q.rx_after_start = false;
+  q.tx_after_start = false;
+}
+
+void Model::link_rx(int sw, int port, const Word& w) {
+  PortQueues& q = switches[sw].port[port];
+  if (!w.valid) return;
+  if (!w.ctrl) {
+    if (q.rx_after_start && header_crc_ok(w.data)) {
+      uint16_t r = uint16_t(q.rx_start_charge + cells_of(header_len(w.data)));
+      if (cred_diff(r, q.received) > 0) q.received = r;
+    }
+    q.rx_after_start = false;
+    return;
+  }
+  if (!ctrl_crc_ok(w.data)) return;
+  uint64_t body = ctrl_body(w.data);
+  switch (ctrl_type(w.data)) {
+    case kStart:
+      q.rx_after_start = true;
+      q.rx_start_charge = body_charge(body);
+      return;
+    case kCharge:
+      if (cred_diff(body_charge(body), q.received) > 0) q.received = body_charge(body);
+      return;
+    case kAck:
+      if (!body_credit_valid(body)) return;
+      [[fallthrough]];
+    case kCredit:
+      if (!q.heard_limit_valid || cred_diff(body_limit(body), q.heard_limit) > 0) q.heard_limit = body_limit(body);
+      q.heard_limit_valid = true;
+      return;
+    case kXoff:
+    case kXon: {
+      int len = body_prefix_len(body);
+      if (len < 1 || len > kTurns) return;
+      q.rx_xoff[prefix_key(body_prefix(body), len)] = {ctrl_type(w.data) == kXoff, now};
+      return;
+    }
+    default:
+      return;
+  }
+}
+
+void Model::link_tx(int sw, int port, const Word& w) {
+  SwitchModel& s = switches[sw];
+  PortQueues& q = s.port[port];
+  if (!w.valid) return;
+  char where[48];
+  snprintf(where, sizeof where, "switch %d port %d", sw, port);
+  if (!w.ctrl) {
+    if (q.tx_after_start && header_crc_ok(w.data)) {
+      q.count.credit_checks++;
+      uint16_t end = uint16_t(q.tx_start_charge + cells_of(header_len(w.data)));
+      if (!q.heard_limit_valid || cred_diff(end, q.heard_limit) > 0)
+        mismatch(now, "%s: START with charge %u and %d cells passes the partner's limit %u", where, q.tx_start_charge,
+                 cells_of(header_len(w.data)), q.heard_limit);
+    }
+    q.tx_after_start = false;
+    return;
+  }
+  if (!ctrl_crc_ok(w.data)) return;
+  uint64_t body = ctrl_body(w.data);
+  switch (ctrl_type(w.data)) {
+    case kStart:
+      q.tx_after_start = true;
+      q.tx_start_charge = body_charge(body);
+      return;
+    case kAck:
+      if (!body_credit_valid(body)) return;
+      [[fallthrough]];
+    case kCredit:
+      q.count.credit_checks++;
+      if (q.sent_limit_valid && cred_diff(body_limit(body), q.sent_limit) < 0)
+        mismatch(now, "%s: advertised limit went back from %u to %u", where, q.sent_limit, body_limit(body));
+      q.sent_limit = body_limit(body);
+      q.sent_limit_valid = true;
+      return;
+    case kXoff:
+    case kXon: {
+      int len = body_prefix_len(body);
+      if (len < 1 || len > kTurns) return;
+      uint64_t key = prefix_key(body_prefix(body), len);
+      bool xoff = ctrl_type(w.data) == kXoff;
+      q.tx_xoff[key] = xoff;
+      if (!xoff) q.xon_due.erase(key);
+      return;
+    }
+    default:
+      return;
+  }
+}
+
+void Model::tick() {
+  for (int sw = 0; sw < int(switches.size()); sw++) {
+    for (int p = 0; p < kPorts; p++) {
+      auto& due = switches[sw].port[p].xon_due;
+      for (auto it = due.begin(); it != due.end();) {
+        if (now <= it->second) {
+          ++it;
+          continue;
+        }
+        if (!quiet(switches[sw]))
+          mismatch(now, "switch %d input %d: SAQ for prefix %llx/%llu released before its XON went upstream", sw, p,
+                   (unsigned long long)(it->first & 0x3FFFFFFFull), (unsigned long long)(it->first >> 32));
+        it = due.erase(it);
+      }
+    }
+  }
+}
 
 }  // namespace pc

@@ -4,6 +4,8 @@
 #include <cstdint>
 #include <deque>
 #include <functional>
+#include <map>
+#include <memory>
 #include <string>
 #include <unordered_map>
 #include <vector>
@@ -54,6 +56,126 @@ struct Cam {
   int used() const;
 };
 
+// QUEUE MODEL
+// Mirrors of the queues, CAMs, markers and Xoff state of one switch, fed by
+// the monitor bound into pc_switch and by the link words at its pins.
+constexpr int kSaqs = 4;
+constexpr int kInQueues = kPorts + kSaqs;  // 0..7 DQ, 8..11 SAQ
+constexpr int kOutQueues = 1 + kSaqs;      // 0 normal, 1..4 SAQ
+constexpr int kOverflow = 8;
+constexpr int kSaqBound = 40;
+constexpr int kOutSaqAllowance = 16;
+constexpr int kOutNormalAllowance = 64;
+constexpr int kInCells = 256;
+
+enum Side { kSideIn = 0, kSideOut = 1, kSideOverflow = 2, kSideRoom = 3 };  // room: output CAM as the allocator sees it
+enum Flag { kFlagBlocked = 0, kFlagXoff = 1, kFlagCells = 2, kFlagLost = 3 };
+constexpr int kBroadcast = -1;
+
+struct SwitchConfig {
+  bool iso_en = false;
+  int xoff_cells = 16;
+  int xon_cells = 8;
+  int out_xoff_cells = 8;
+  int out_xon_cells = 4;
+  int hol_timeout = 0;
+  int refresh = kDefaultRefresh;
+  uint32_t port_rst = 0;
+  uint32_t port_fence = 0;
+};
+
+// One committed copy of a packet. A replay brings a new copy of the same packet.
+struct Copy {
+  uint32_t route = 0;  // as received, the input CAM key
+  int fseq = 0;
+  int len = 0;
+  int in = 0;
+  int out = 0;
+  int out_queue = -1;
+  uint64_t committed = 0;
+  uint64_t head_since = 0;
+  uint64_t granted = 0;  // order of the grants into its output
+  uint64_t id = UINT64_MAX;  // known once its END arrived intact
+  bool in_gone = false;      // granted or dropped at the input
+  bool out_gone = false;     // started on the link or dropped at the output
+};
+using CopyRef = std::shared_ptr<Copy>;
+
+struct QueueEntry {
+  bool valid = false;
+  uint32_t prefix = 0;
+  int len = 0;
+  bool blocked = false;
+  bool xoff = false;
+  bool lost = false;
+  uint64_t xoff_since = 0;
+  std::vector<CopyRef> ahead;  // packets that must leave before any of this SAQ
+};
+
+// Events checked, per port.
+struct QueueCounts {
+  uint64_t commits = 0;
+  uint64_t grants = 0;
+  uint64_t out_saq_grants = 0;
+  uint64_t departures = 0;  // new STARTs matched to an output queue
+  uint64_t allocations = 0;
+  uint64_t releases = 0;
+  uint64_t out_allocations = 0;
+  uint64_t out_releases = 0;
+  uint64_t markers = 0;
+  uint64_t drops = 0;
+  uint64_t credit_checks = 0;
+};
+
+struct PortQueues {
+  QueueEntry in_entry[kSaqs];
+  QueueEntry out_entry[kSaqs];
+  QueueEntry overflow[kOverflow];
+  std::deque<CopyRef> in_q[kInQueues];
+  std::deque<CopyRef> out_q[kOutQueues];
+  int out_cells[kOutQueues] = {};  // granted and not yet freed, from the grants and frees
+  bool out_internal[kSaqs] = {};   // in internal Xoff
+  bool out_xon_owed[kSaqs] = {};
+  bool detect[kPorts] = {};        // detection requests not yet served
+  std::map<uint64_t, uint64_t> internal;  // internal XOFFs naming this input, by prefix key
+  uint64_t grant_order = 0;
+  uint64_t in_alloc_cycle = UINT64_MAX;
+  uint64_t out_alloc_cycle = UINT64_MAX;
+
+  // link words at the pins
+  struct Heard {
+    bool xoff;
+    uint64_t cycle;
+  };
+  std::map<uint64_t, Heard> rx_xoff;   // last XOFF or XON received per prefix key
+  std::map<uint64_t, bool> tx_xoff;    // an XOFF sent and not yet followed by its XON
+  std::map<uint64_t, uint64_t> xon_due;  // released input SAQs whose XON has not been seen, with a deadline
+  uint16_t sent_limit = 0;
+  bool sent_limit_valid = false;
+  uint16_t heard_limit = 0;
+  bool heard_limit_valid = false;
+  uint16_t received = 0;  // R as the pins show it
+  bool rx_after_start = false;
+  uint16_t rx_start_charge = 0;
+  bool tx_after_start = false;
+  uint16_t tx_start_charge = 0;
+
+  // intact arrivals not yet matched to a commit
+  struct Arrival {
+    uint64_t id;
+    uint32_t route;
+    int fseq;
+    uint64_t header_cycle;
+  };
+  std::deque<Arrival> arrivals;
+  std::deque<Arrival> headers;  // accepted at the pins and not yet committed or refused
+  CopyRef last_commit;
+  std::deque<CopyRef> discarded;  // heads discarded by a fenced grant
+  std::deque<CopyRef> overtaken;  // passed in their output queue by a later packet
+
+  QueueCounts count;
+};
+
 struct SwitchModel {
   struct InFlight {
     int in;
@@ -69,6 +191,43 @@ struct SwitchModel {
   std::unordered_map<uint64_t, InFlight> inflight;
   std::unordered_map<uint64_t, uint64_t> ghosts;  // dropped by a chip reset, with its cycle
   std::unordered_map<uint64_t, std::deque<uint64_t>> order;  // per input and route, in arrival order
+
+  PortQueues port[kPorts];
+  SwitchConfig config;
+  bool iso_was_on = false;
+  bool observed = false;             // the monitor has reported a commit
+  uint64_t quiet_until = 0;          // a reset or fence is settling
+  std::map<uint64_t, PortQueues::Heard> bcast;  // last internal XOFF or XON per prefix key
+  struct Placed {
+    int src;
+    CopyRef copy;
+    uint64_t cycle;
+  };
+  std::deque<Placed> granted[kPorts];  // input grants waiting for their output grant, per output
+  struct RoomGrant {
+    int queue;
+    int src;
+    int cells;
+  };
+  std::deque<RoomGrant> room_waiting[kPorts];
+};
+
+// Header in to header out of one packet at one switch. A replay can send a
+// copy's header out before the harness sees the header of the intact copy
+// arrive, so a header out that precedes the header in is dropped and the
+// next one is used.
+struct HeaderLatency {
+  std::unordered_map<uint64_t, uint64_t> in;
+  std::unordered_map<uint64_t, uint64_t> out;
+  uint64_t max = 0;
+  uint64_t sum = 0;
+  uint64_t count = 0;
+  void header_in(uint64_t id, uint64_t cycle);
+  void header_out(uint64_t id, uint64_t cycle);
+  void clear();
+
+ private:
+  void pair(uint64_t id);
 };
 
 class Model {
@@ -87,6 +246,7 @@ class Model {
   void arrive(int sw, int port, const RxPacket& p, uint64_t cycle);
   void depart(int sw, int port, const RxPacket& p, uint64_t cycle);
   void deliver(int node, const RxPacket& p, uint64_t cycle);
+  void take_back(int sw, uint64_t id);  // an arrival that the input queues refused after its END
 
   // resets
   void excuse(uint64_t id, uint64_t cycle);
@@ -94,6 +254,28 @@ class Model {
   void reset_switch(int sw, uint64_t cycle);
 
   void finish(uint64_t cycle);
+
+  // QUEUE OBSERVATIONS, at cycle now
+  void obs_entry(int sw, int port, int side, int entry, bool set, uint32_t prefix, int len, bool blocked, bool xoff,
+                 int cells, bool lost, int extra);
+  void obs_flag(int sw, int port, int side, int entry, int kind, int value);
+  void obs_commit(int sw, int port, int queue, uint32_t route, int fseq, int len, int cells_before);
+  void obs_refuse(int sw, int port);
+  void obs_drop(int sw, int port, int side, int queue, uint32_t route, int fseq);
+  void obs_grant(int sw, int port, int queue, bool discard, int head_out, uint32_t head_route, int head_len);
+  void obs_room(int sw, int port, bool free, int queue, int src, int cells);
+  void obs_notify(int sw, int port, bool xon, uint32_t prefix, int len, int sender);
+  void obs_config(int sw, const SwitchConfig& config);
+
+  // LINK WORDS AT A SWITCH PORT
+  void link_rx(int sw, int port, const Word& w);
+  void link_tx(int sw, int port, const Word& w);
+  void link_restart(int sw, int port);
+  void tx_packet(int sw, int port, uint64_t id, uint64_t header);
+  void header_seen(int sw, int port, uint64_t header, uint64_t cycle);
+  void tick();
+  bool queue_model_ran() const;
+  uint64_t now = 0;
   void mismatch(uint64_t cycle, const char* fmt, ...) __attribute__((format(printf, 3, 4)));
 
   // results
@@ -118,6 +300,16 @@ class Model {
   uint64_t packet_id(const RxPacket& p, uint64_t cycle, const char* where);
   bool check_payload(const Packet& k, const RxPacket& p, uint64_t cycle, const char* where);
   void close_flow(const Packet& k, uint64_t cycle);
+  bool quiet(const SwitchModel& s) const { return now < s.quiet_until; }
+  bool drop_allowed(SwitchModel& s, const Copy& c, int out, const char** why);
+  void write_off(SwitchModel& s, const Copy& c);
+  void out_enqueue(int sw, int out, int queue, int src, int cells, const CopyRef& copy);
+  void out_dequeue(int sw, int out, const CopyRef& copy, bool departed);
+  void in_dequeue(PortQueues& q, int queue);
+  void place(int sw, int port, const CopyRef& copy);
+  void allocate(int sw, int port, int side, int entry, uint32_t prefix, int len, bool blocked, bool xoff, int extra,
+                bool flags_known);
+  void release(int sw, int port, int side, int entry, bool blocked, bool xoff, int cells, bool flags_known);
 
   int nodes_;
   RouteFn route_;

@@ -2,6 +2,8 @@
 #include <cstdlib>
 #include <cstring>
 #include <memory>
+#include <deque>
+#include <map>
 #include <random>
 
 #include "link.h"
@@ -204,11 +206,369 @@ void test_model(Checks& checks) {
                }) == 1,
                "model: after a chip reset only words already on the wire may still leave");
 
+  checks.check(mismatches_of([](Model& m) {
+                 uint64_t a = m.create(0, 3, 4, 0);
+                 pass_through(m, a, 1);
+                 m.take_back(0, a);
+                 pass_through(m, a, 40);
+                 leave(m, a, 50);
+                 m.finish(60);
+               }) == 0,
+               "model: an arrival taken back after a refusal may arrive again");
+
   Cam cam;
   cam.entry[0] = {true, 0x5, 1};
   cam.entry[2] = {true, 0x1D, 2};
   checks.check(cam.lookup(0x1DD) == 2 && cam.lookup(0x0D) == 0 && cam.lookup(0x6) == -1,
                "model: CAM lookup takes the longest matching prefix");
+}
+
+
+// QUEUE MODEL
+// Synthetic monitor streams for one switch, each one clean or breaking one rule.
+struct Stream {
+  Model m{8, 1, one_switch_route};
+
+  Stream() {
+    m.max_messages = 0;
+    SwitchConfig c;
+    c.iso_en = true;
+    m.now = 1;
+    m.obs_config(0, c);
+  }
+  Stream& at(uint64_t cycle) {
+    m.now = cycle;
+    return *this;
+  }
+  std::map<int, std::deque<std::pair<uint32_t, int>>> heads;  // per input and queue
+
+  void commit(int in, int queue, uint32_t route, int len, int before = 0, int fseq = 1) {
+    heads[in * 16 + queue].push_back({route, len});
+    m.header_seen(0, in, make_header(route, len, fseq), m.now - 4);
+    m.obs_commit(0, in, queue, route, fseq, len, before);
+  }
+  void grant(int in, int queue, int out, int out_queue, int cells) {
+    auto& fifo = heads[in * 16 + queue];
+    std::pair<uint32_t, int> head = fifo.empty() ? std::make_pair(uint32_t(out), 1) : fifo.front();
+    if (!fifo.empty()) fifo.pop_front();
+    m.obs_grant(0, in, queue, false, int(head.first & 7), head.first >> kTurnBits, head.second);
+    m.obs_room(0, out, false, out_queue, in, cells);
+  }
+  void entry(int port, int side, int k, bool set, uint32_t prefix, int len, bool blocked, bool xoff, int extra = 0) {
+    m.obs_entry(0, port, side, k, set, prefix, len, blocked, xoff, 0, false, extra);
+  }
+  void link_in(int port, int type, uint64_t body) { m.link_rx(0, port, ctrl_word(type, body)); }
+  void link_out(int port, int type, uint64_t body) { m.link_tx(0, port, ctrl_word(type, body)); }
+  void header_out(int port, int len) { m.link_tx(0, port, Word{make_header(0, len, 0), false, true, false}); }
+  uint64_t mismatches() const { return m.mismatches; }
+};
+
+// Input 0 fills DQ[5] past IN_XOFF, which allocates SAQ 0 for prefix 5. The
+// next packet for output 5 goes to the SAQ and leaves after the DQ packet.
+void detection_flow(Stream& s, bool unblock = true) {
+  s.at(10).commit(0, 5, 0x5, 32, 14);
+  s.at(14).entry(0, kSideIn, 0, true, 0x5, 1, true, false, 16);
+  s.at(15).commit(0, 8, 0x2D, 4);
+  s.at(20).grant(0, 5, 5, 0, 8);
+  if (unblock) s.at(22).m.obs_flag(0, 0, kSideIn, 0, kFlagBlocked, 0);
+}
+
+void test_queue_model(Checks& checks) {
+  {
+    Stream s;
+    detection_flow(s);
+    s.at(25).grant(0, 8, 5, 0, 1);
+    s.at(40).m.obs_room(0, 5, true, 0, 0, 8);
+    s.at(41).m.obs_room(0, 5, true, 0, 0, 1);
+    s.at(50).entry(0, kSideIn, 0, false, 0x5, 1, false, false);
+    checks.check(s.mismatches() == 0, "queue model: detection, marker, SAQ grant and release are clean");
+  }
+  {
+    Stream s;
+    detection_flow(s);
+    s.at(24).commit(0, 5, 0x2D, 4);
+    checks.check(s.mismatches() == 1, "queue model: a packet that skips its longest CAM match is flagged");
+  }
+  {
+    Stream s;
+    s.at(10).commit(0, 6, 0x6, 4, 0);
+    s.at(14).entry(0, kSideIn, 0, true, 0x6, 1, true, false);
+    checks.check(s.mismatches() == 1, "queue model: a detection entry without a DQ at IN_XOFF is flagged");
+  }
+  {
+    Stream s, t;
+    s.at(10).commit(0, 2, 0x2, 4);
+    s.at(12).entry(0, kSideIn, 1, true, 0x1A, 2, true, true);
+    t.at(10).commit(0, 2, 0x2, 4);
+    t.at(11).m.obs_notify(0, kBroadcast, false, 0x1A, 2, 0);
+    t.at(12).entry(0, kSideIn, 1, true, 0x1A, 2, true, true);
+    checks.check(s.mismatches() == 1 && t.mismatches() == 0,
+                 "queue model: an internal allocation needs an internal XOFF naming its input");
+  }
+  {
+    Stream s;
+    s.at(10).commit(0, 5, 0x5, 32, 14);
+    s.at(14).entry(0, kSideIn, 0, true, 0x5, 1, true, false, 230);
+    checks.check(s.mismatches() == 1, "queue model: an allocation without its 40-cell reserve is flagged");
+  }
+  {
+    Stream s, t;
+    s.at(10).commit(0, 5, 0x5, 32, 14);
+    s.at(14).entry(0, kSideIn, 0, true, 0x5, 1, true, false, 16);
+    s.at(15).commit(0, 8, 0x2D, 4);
+    s.at(18).grant(0, 8, 5, 0, 1);
+    t.at(10).commit(0, 5, 0x5, 32, 14);
+    t.at(14).entry(0, kSideIn, 0, true, 0x5, 1, false, false, 16);
+    checks.check(s.mismatches() == 2 && t.mismatches() == 1,
+                 "queue model: a SAQ granted ahead of its marker, or starting unblocked, is flagged");
+  }
+  {
+    Stream s;
+    detection_flow(s);
+    s.at(30).commit(0, 8, 0x2D, 32, 36);
+    s.at(31).m.obs_flag(0, 0, kSideIn, 0, kFlagCells, 41);
+    s.at(31).m.obs_flag(0, 3, kSideOut, 1, kFlagCells, 17);
+    checks.check(s.mismatches() == 3, "queue model: input SAQ past 40 cells and output SAQ past 16 are flagged");
+  }
+  {
+    Stream s, t;
+    s.at(4).commit(0, 3, 0x13, 4);
+    s.at(5).link_in(3, kXoff, xoff_body(0x2, 1));
+    s.at(8).entry(3, kSideOut, 0, true, 0x2, 1, false, true);
+    s.at(12).grant(0, 3, 3, 0, 1);
+    t.at(10).commit(0, 3, 0x13, 4);
+    t.at(11).entry(3, kSideOut, 0, true, 0x2, 1, false, true);
+    checks.check(s.mismatches() == 1 && t.mismatches() == 1,
+                 "queue model: a grant past the output CAM match and an output entry without a link XOFF are flagged");
+  }
+  {
+    Stream s;
+    for (int i = 0; i < 9; i++) {
+      s.at(10 + 2 * i).commit(i % 8, 3, 0x3, 32);
+      s.at(11 + 2 * i).grant(i % 8, 3, 3, 0, 8);
+    }
+    checks.check(s.mismatches() == 1, "queue model: a grant past the normal queue allowance is flagged");
+  }
+  {
+    Stream s, t, u;
+    detection_flow(s);
+    s.at(30).entry(0, kSideIn, 0, false, 0x5, 1, false, true);
+    detection_flow(t);
+    t.at(21).link_out(0, kXoff, xoff_body(0x5, 1));
+    t.at(25).grant(0, 8, 5, 0, 1);
+    t.at(30).entry(0, kSideIn, 0, false, 0x5, 1, false, false);
+    t.at(60).m.tick();
+    detection_flow(u);
+    u.at(21).link_out(0, kXoff, xoff_body(0x5, 1));
+    u.at(25).grant(0, 8, 5, 0, 1);
+    u.at(30).entry(0, kSideIn, 0, false, 0x5, 1, false, false);
+    u.at(32).link_out(0, kXon, xoff_body(0x5, 1));
+    u.at(60).m.tick();
+    checks.check(s.mismatches() == 2 && t.mismatches() == 1 && u.mismatches() == 0,
+                 "queue model: input release with a packet, in Xoff or before its XON is flagged");
+  }
+  {
+    Stream s, t;
+    for (Stream* x : {&s, &t}) {
+      x->at(4).commit(0, 3, 0x13, 32);
+      x->at(5).link_in(3, kXoff, xoff_body(0x2, 1));
+      x->at(8).entry(3, kSideOut, 0, true, 0x2, 1, false, true);
+      x->at(9).m.obs_flag(0, 3, kSideOut, 0, kFlagXoff, 0);
+      x->at(12).grant(0, 3, 3, 1, 8);
+      x->at(30).m.obs_room(0, 3, true, 1, 0, 8);
+    }
+    s.at(9).link_in(3, kXon, xoff_body(0x2, 1));
+    t.at(9).link_in(3, kXon, xoff_body(0x2, 1));
+    t.at(35).m.obs_notify(0, 3, true, 0x13, 2, 0);
+    s.at(40).entry(3, kSideOut, 0, false, 0x2, 1, false, false);
+    t.at(40).entry(3, kSideOut, 0, false, 0x2, 1, false, false);
+    checks.check(s.mismatches() == 2 && t.mismatches() == 1,
+                 "queue model: an output SAQ released before its internal XON is flagged, and so is an Xoff flag "
+                 "cleared without an XON");
+  }
+  {
+    Stream s, t;
+    s.at(5).link_out(2, kCredit, 40);
+    s.at(25).link_out(2, kCredit, 30);
+    t.at(5).link_in(2, kCredit, 10);
+    t.at(8).link_out(2, kStart, start_body(0, 8));
+    t.at(9).header_out(2, 8);
+    t.at(20).link_out(2, kStart, start_body(1, 10));
+    t.at(21).header_out(2, 1);
+    checks.check(s.mismatches() == 1 && t.mismatches() == 1,
+                 "queue model: a falling credit limit and a START past the partner's limit are flagged");
+  }
+  {
+    uint64_t lost = 0;
+    auto drop = [&lost](bool fenced) {
+      Stream s;
+      uint64_t a = s.m.create(0, 3, 4, 0);
+      s.m.sent(a, 0, 0);
+      s.at(3).m.arrive(0, 0, rx_of(s.m.packet(a), 0), 3);
+      s.at(5).commit(0, 3, 0x3, 4, 0, s.m.packet(a).fseq);
+      if (fenced) {
+        SwitchConfig c;
+        c.iso_en = true;
+        c.port_fence = 1u << 3;
+        s.at(6).m.obs_config(0, c);
+      }
+      s.at(700).m.obs_drop(0, 0, kSideIn, 3, 0x3, s.m.packet(a).fseq);
+      s.m.finish(800);
+      lost += s.m.lost;
+      return s.mismatches();
+    };
+    uint64_t plain = drop(false);
+    uint64_t fenced = drop(true);
+    checks.check(plain == 1 && fenced == 0 && lost == 0,
+                 "queue model: dropping an intact packet is flagged unless its output is fenced, and the drop is "
+                 "written off");
+  }
+  {
+    // One rule broken per stream, each flagged exactly once.
+    struct Broken {
+      const char* rule;
+      std::function<void(Stream&)> steps;
+    };
+    const Broken broken[] = {
+        {"allocation with ISO_EN clear",
+         [](Stream& s) {
+           s.at(10).commit(0, 5, 0x5, 32, 14);
+           s.at(11).m.obs_config(0, SwitchConfig{});
+           s.at(12).m.obs_config(0, SwitchConfig{});
+           s.at(14).entry(0, kSideIn, 0, true, 0x5, 1, true, false, 16);
+         }},
+        {"second entry for one prefix",
+         [](Stream& s) {
+           s.at(4).commit(0, 3, 0x13, 4);
+           s.at(5).link_in(3, kXoff, xoff_body(0x2, 1));
+           s.at(8).entry(3, kSideOut, 0, true, 0x2, 1, false, true);
+           s.at(9).entry(3, kSideOut, 1, true, 0x2, 1, false, true);
+         }},
+        {"two input allocations in one cycle",
+         [](Stream& s) {
+           s.at(10).commit(0, 5, 0x5, 32, 14);
+           s.at(11).commit(0, 6, 0x6, 32, 14);
+           s.at(14).entry(0, kSideIn, 0, true, 0x5, 1, true, false, 16);
+           s.at(14).entry(0, kSideIn, 1, true, 0x6, 1, true, false, 16);
+         }},
+        {"marker cleared with a packet ahead",
+         [](Stream& s) {
+           s.at(10).commit(0, 5, 0x5, 32, 14);
+           s.at(14).entry(0, kSideIn, 0, true, 0x5, 1, true, false, 16);
+           s.at(16).m.obs_flag(0, 0, kSideIn, 0, kFlagBlocked, 0);
+         }},
+        {"marker set on an entry in use",
+         [](Stream& s) {
+           detection_flow(s);
+           s.at(30).m.obs_flag(0, 0, kSideIn, 0, kFlagBlocked, 1);
+         }},
+        {"input Xoff flag without an internal XOFF",
+         [](Stream& s) {
+           detection_flow(s);
+           s.at(30).m.obs_flag(0, 0, kSideIn, 0, kFlagXoff, 1);
+         }},
+        {"grant from an empty queue", [](Stream& s) { s.at(10).commit(0, 3, 0x3, 4); s.at(12).grant(0, 4, 4, 0, 1); }},
+        {"grant of a packet that is not the head",
+         [](Stream& s) {
+           s.at(10).commit(0, 3, 0x3, 4);
+           s.at(12).m.obs_grant(0, 0, 3, false, 3, 0, 9);
+         }},
+        {"discard for an output that is not fenced",
+         [](Stream& s) {
+           s.at(10).commit(0, 3, 0x3, 4);
+           s.at(12).m.obs_grant(0, 0, 3, true, 3, 0, 4);
+         }},
+        {"output grant of the wrong size", [](Stream& s) { s.at(10).commit(0, 3, 0x3, 4); s.at(12).grant(0, 3, 3, 0, 2); }},
+        {"more cells freed than granted",
+         [](Stream& s) {
+           s.at(10).commit(0, 3, 0x3, 4);
+           s.at(12).grant(0, 3, 3, 0, 1);
+           s.at(20).m.obs_room(0, 3, true, 0, 0, 2);
+         }},
+        {"packet leaves after a later one of its queue",
+         [](Stream& s) {
+           s.at(10).commit(0, 3, 0x3, 4, 0, 1);
+           s.at(11).commit(1, 3, 0x3, 4, 0, 2);
+           s.at(12).grant(0, 3, 3, 0, 1);
+           s.at(13).grant(1, 3, 3, 0, 1);
+           s.at(20).m.tx_packet(0, 3, 7, make_header(0, 4, 2));
+           s.at(25).m.tx_packet(0, 3, 8, make_header(0, 4, 1));
+         }},
+        {"output SAQ packet leaves ahead of its marker",
+         [](Stream& s) {
+           s.at(4).commit(0, 3, 0x13, 4, 0, 1);
+           s.at(5).grant(0, 3, 3, 0, 1);
+           s.at(6).link_in(3, kXoff, xoff_body(0x2, 1));
+           s.at(8).entry(3, kSideOut, 0, true, 0x2, 1, true, true);
+           s.at(10).commit(0, 3, 0x13, 4, 0, 2);
+           s.at(12).grant(0, 3, 3, 1, 1);
+           s.at(20).m.tx_packet(0, 3, 7, make_header(0x2, 4, 2));
+         }},
+        {"overflow entry without a link XOFF",
+         [](Stream& s) {
+           s.at(10).commit(0, 3, 0x3, 4);
+           s.at(12).entry(3, kSideOverflow, 0, true, 0x2, 1, false, false);
+         }},
+        {"input release while blocked",
+         [](Stream& s) {
+           s.at(10).commit(0, 5, 0x5, 32, 14);
+           s.at(14).entry(0, kSideIn, 0, true, 0x5, 1, true, false, 16);
+           s.at(20).entry(0, kSideIn, 0, false, 0x5, 1, true, false);
+         }},
+    };
+    int flagged = 0;
+    for (const auto& b : broken) {
+      Stream s;
+      b.steps(s);
+      if (s.mismatches() == 1)
+        flagged++;
+      else
+        printf("  %s: %llu mismatches\n", b.rule, (unsigned long long)s.mismatches());
+    }
+    int total = int(sizeof broken / sizeof broken[0]);
+    checks.check(flagged == total, "queue model: %d of %d streams that break one rule flagged exactly once", flagged,
+                 total);
+  }
+  {
+    // The allocator's view alone: output CAM from the room interface, packets
+    // from the heads the inputs offer.
+    Stream s, t;
+    for (Stream* x : {&s, &t}) {
+      x->at(5).link_in(3, kXoff, xoff_body(0x2, 1));
+      x->at(8).entry(3, kSideRoom, 0, true, 0x2, 1, false, false);
+      x->at(12).m.obs_grant(0, 0, 3, false, 3, 0x2, 32);
+      x->at(12).m.obs_room(0, 3, false, 1, 0, 8);
+      x->at(30).m.obs_room(0, 3, true, 1, 0, 8);
+    }
+    s.at(13).m.obs_grant(0, 1, 3, false, 3, 0x2, 4);
+    s.at(13).m.obs_room(0, 3, false, 0, 1, 1);
+    t.at(35).m.obs_notify(0, 3, true, 0x13, 2, 0);
+    s.at(40).entry(3, kSideRoom, 0, false, 0x2, 1, false, false);
+    t.at(40).entry(3, kSideRoom, 0, false, 0x2, 1, false, false);
+    checks.check(s.mismatches() == 2 && t.mismatches() == 0,
+                 "queue model: without commits, the output side still checks queue choice and release before XON");
+  }
+  {
+    Stream s, t;
+    s.at(10).m.obs_commit(0, 0, 3, 0x3, 1, 4, 0);
+    s.at(11).grant(0, 3, 3, 0, 1);
+    t.at(10).commit(0, 3, 0x3, 4);
+    t.at(12).m.obs_commit(0, 0, 3, 0x3, 2, 4, 0);
+    checks.check(s.mismatches() == 0 && !s.m.queue_model_ran() && t.mismatches() == 1 && t.m.queue_model_ran(),
+                 "queue model: silent until a commit matches a received header, then a commit without one is "
+                 "flagged");
+  }
+  {
+    HeaderLatency l;
+    l.header_out(1, 100);
+    l.header_in(1, 150);
+    l.header_out(1, 171);
+    l.header_in(2, 200);
+    l.header_out(2, 215);
+    checks.check(l.count == 2 && l.max == 21 && l.sum == 36,
+                 "header latency: a copy's header out ahead of the intact header in is not measured (max %llu)",
+                 (unsigned long long)l.max);
+  }
 }
 
 // BACK-TO-BACK LINK
@@ -375,6 +735,7 @@ int main(int argc, char** argv) {
   Checks checks;
   test_crc(checks);
   test_model(checks);
+  test_queue_model(checks);
   test_link(checks, seed, packets);
   checks.summary();
   return checks.failed ? 1 : 0;
