@@ -5,6 +5,7 @@ module pc_cbuf
     parameter int CELLS = IN_CELLS,
     parameter int NQ = NIQ,
     parameter unit_e UNIT = UNIT_INQ,  // source of error events
+    parameter bit LINK_MACRO = 1'b1,  // links and free list on macros, not flops
     localparam int CELL_W = $clog2(CELLS),
     localparam int QW = $clog2(NQ)
 ) (
@@ -46,74 +47,88 @@ module pc_cbuf
     output logic rd_bad,  // with rd_last
     output logic [CRC32_W-1:0] rd_crc,  // with rd_last
     // ERRORS
-    output err_event_t err
+    output err_event_t err,
+    output logic fault  // pointer or audit failure, answered by a flush
 );
 
   localparam int ROWS_W = $clog2(MAX_PKT_CELLS * CELL_ROWS + 1);
   localparam int CODE_WORD_W = WORD_W + pc_secded_pkg::check_bits(WORD_W);
   localparam int DATA_CODE_W = ROW_WORDS * CODE_WORD_W;
   localparam int LINK_CODE_W = CELL_W + pc_secded_pkg::check_bits(CELL_W);
-  localparam int TRAILER_W = ROWS_W + 1 + CRC32_W;
+  localparam int TRAILER_W = ROWS_W + PKT_CELLS_W + 1 + CRC32_W;
   localparam int TRAILER_CODE_W = TRAILER_W + pc_secded_pkg::check_bits(TRAILER_W);
   localparam int COUNT_W = CELL_W + 1;
-  localparam int NSOURCE = 6;
-  localparam int CELL_INDEX_W = $clog2(MAX_PKT_CELLS);
+  localparam int NSOURCE = 8;
+  localparam int RELEASE_DELAY = 3;
 
   logic reset_n;  // port reset or flush
-  logic ring_ready;
+  logic list_ready;
   logic read_ready;
 
-  // Nothing is taken while the flush is asserted or the ring rebuilds.
+  // Nothing is taken while the flush is asserted or the free list rebuilds.
   assign reset_n = rst_n && !srst;
-  assign ready = ring_ready && reset_n;
+  assign ready = list_ready && reset_n;
   assign rd_start_ready = read_ready && ready;
 
-  // FREE RING
-  pkt_cells_t pop_count;
-  logic [MAX_PKT_CELLS-1:0][CELL_W-1:0] pop_cells;
-  pkt_cells_t push_count;
-  logic [MAX_PKT_CELLS-1:0][CELL_W-1:0] push_cells;
-  // Ring occupancy and dequeued cells are read by the bound checker only.
+  // FREE LIST
+  logic pop;
+  logic [CELL_W-1:0] pop_cell;
+  // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [COUNT_W-1:0] ring_count;
+  logic pop_cell_valid;
+  logic [COUNT_W-1:0] list_count;
   pkt_cells_t deq_cells;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic push;
+  logic [CELL_W-1:0] push_cell;
   logic rebuild_valid;
-  err_event_t ring_err;
+  logic [CELL_W-1:0] rebuild_cell;
+  logic [CELLS-1:0] owned;
+  err_event_t list_err;
+  logic list_fault;
   pkt_cells_t enq_cells;
+  logic pop_ahead;
 
   assign enq_cells = cells_of(enq_hdr.len);
-  assign pop_count = enq_valid ? enq_cells : '0;
+  assign pop = enq_valid || pop_ahead;
 
   pc_cbuf_free #(
-      .CELLS(CELLS)
+      .CELLS(CELLS),
+      .MACRO(LINK_MACRO)
   ) u_free (
       .clk(clk),
       .rst_n(reset_n),
-      .ready(ring_ready),
+      .ready(list_ready),
       .rebuild_valid(rebuild_valid),
-      .pop_count(pop_count),
-      .pop_cells(pop_cells),
-      .push_count(push_count),
-      .push_cells(push_cells),
-      .count(ring_count),
-      .err(ring_err)
+      .rebuild_cell(rebuild_cell),
+      .pop(pop),
+      .pop_cell_valid(pop_cell_valid),
+      .pop_cell(pop_cell),
+      .push(push),
+      .push_cell(push_cell),
+      .count(list_count),
+      .owned(owned),
+      .err(list_err),
+      .fault(list_fault)
   );
 
   // QUEUES
   err_event_t queue_link_err;
   err_event_t header_err;
+  err_event_t packet_scrub_err;
+  logic packet_scrub_fault;
 
   pc_cbuf_queue #(
       .CELLS(CELLS),
-      .NQ(NQ)
+      .NQ(NQ),
+      .MACRO(LINK_MACRO)
   ) u_queue (
       .clk(clk),
       .rst_n(reset_n),
       .enq_valid(enq_valid),
       .enq_q(enq_q),
       .enq_hdr(enq_hdr),
-      .enq_cell(pop_cells[0]),
+      .enq_cell(pop_cell),
       .enq_cells(enq_cells),
       .deq_valid(deq_valid),
       .deq_q(deq_q),
@@ -124,24 +139,29 @@ module pc_cbuf
       .q_cells(q_cells),
       .q_pkts(q_pkts),
       .link_err(queue_link_err),
-      .hdr_err(header_err)
+      .hdr_err(header_err),
+      .rebuild_valid(rebuild_valid),
+      .rebuild_cell(rebuild_cell),
+      .owned(owned),
+      .scrub_err(packet_scrub_err),
+      .scrub_fault(packet_scrub_fault)
   );
 
   // WRITER
+  // The next cell is popped with the first row of the current one and linked behind it,
+  // so a commit and a pop for rows never fall in one cycle.
   logic write_active;
   logic [CELL_W-1:0] write_first;
-  logic [MAX_PKT_CELLS-1:0][CELL_W-1:0] write_cells;
+  logic [CELL_W-1:0] write_cell;  // cell of the next row
+  logic [CELL_W-1:0] write_next;  // cell popped for the row after the current cell
   logic [ROWS_W-1:0] write_rows;
   logic [ROWS_W-1:0] write_total_rows;
   pkt_cells_t write_total_cells;
+  pkt_cells_t write_taken;
   logic row_write;
   logic write_end;
   logic [ROWS_W-2:0] write_cell_index;
-  logic [CELL_INDEX_W-1:0] link_cell_index;  // wraps only where no link is written
-  logic [CELL_INDEX_W-1:0] row_cell_index;  // rows past the last cell are never written
-  logic link_write;
   logic [ROWS_W-1:0] final_rows;
-  pkt_cells_t kept_cells;
   logic [TRAILER_W-1:0] trailer;
   logic [TRAILER_CODE_W-1:0] trailer_code;
   logic [DATA_CODE_W-1:0] row_code;
@@ -150,17 +170,13 @@ module pc_cbuf
   assign row_write = wr_valid && write_active;
   assign write_end = wr_end && write_active;
   assign write_cell_index = write_rows[ROWS_W-1:1];
-  assign link_cell_index = CELL_INDEX_W'(write_cell_index + 1'b1);
-  assign row_cell_index = write_cell_index[CELL_INDEX_W-1:0];
-  assign link_write = row_write && !write_rows[0] &&
+  assign pop_ahead = row_write && !write_rows[0] && !write_end &&
       ({1'b0, write_cell_index} + ROWS_W'(1) < ROWS_W'(write_total_cells));
 
-  // An aborted packet keeps the cells it wrote, and at least its first, which holds the
-  // descriptor. The rest go back to the ring at once.
   assign final_rows = write_rows + ROWS_W'(row_write);
-  assign kept_cells = (final_rows <= ROWS_W'(CELL_ROWS)) ? pkt_cells_t'(1) :
-      pkt_cells_t'((final_rows + ROWS_W'(1)) >> 1);
-  assign trailer = {final_rows, wr_bad || (final_rows < write_total_rows), wr_crc};
+  assign trailer = {
+    final_rows, write_taken, wr_bad || (final_rows < write_total_rows), wr_crc
+  };
 
   always_ff @(posedge clk) begin
     if (!reset_n) begin
@@ -173,13 +189,19 @@ module pc_cbuf
 
   always_ff @(posedge clk) begin
     if (enq_valid) begin
-      write_first <= pop_cells[0];
-      write_cells <= pop_cells;
+      write_first <= pop_cell;
+      write_cell <= pop_cell;
       write_rows <= '0;
       write_total_rows <= ROWS_W'(({1'b0, enq_hdr.len} + 7'd1) >> 1);
       write_total_cells <= enq_cells;
+      write_taken <= pkt_cells_t'(1);
     end else if (row_write) begin
       write_rows <= write_rows + ROWS_W'(1);
+      if (write_rows[0]) write_cell <= write_next;
+    end
+    if (pop_ahead) begin
+      write_next  <= pop_cell;
+      write_taken <= write_taken + pkt_cells_t'(1);
     end
   end
 
@@ -195,7 +217,7 @@ module pc_cbuf
   pc_secded_enc #(
       .DATA_W(CELL_W)
   ) u_link_enc (
-      .data(write_cells[link_cell_index]),
+      .data(pop_cell),
       .code(link_code)
   );
 
@@ -223,24 +245,82 @@ module pc_cbuf
   ) u_data (
       .clk(clk),
       .wr_en(row_write),
-      .wr_addr({write_cells[row_cell_index], write_rows[0]}),
+      .wr_addr({write_cell, write_rows[0]}),
       .wr_data(row_code),
       .rd_en(data_rd_en),
       .rd_addr(data_rd_addr),
       .rd_data(data_rd_data)
   );
 
+  // CELL LINKS
+  // The rebuild has the ports first, then the writer and the reader. The scrub takes the rest.
+  logic [LINK_CODE_W-1:0] null_code;
+  logic scrub_rd_en;
+  logic [CELL_W-1:0] scrub_rd_addr;
+  logic scrub_wr_en;
+  logic [CELL_W-1:0] scrub_wr_addr;
+  logic [LINK_CODE_W-1:0] scrub_wr_data;
+  logic link_wr_en;
+  logic [CELL_W-1:0] link_wr_addr;
+  logic [LINK_CODE_W-1:0] link_wr_data;
+  err_event_t cell_scrub_err;
+  logic cell_scrub_fault;
+
+  pc_secded_enc #(
+      .DATA_W(CELL_W)
+  ) u_null_enc (
+      .data('0),
+      .code(null_code)
+  );
+
+  always_comb begin
+    link_wr_en = rebuild_valid || pop_ahead || scrub_wr_en;
+    if (rebuild_valid) begin
+      link_wr_addr = rebuild_cell;
+      link_wr_data = null_code;
+    end else if (pop_ahead) begin
+      link_wr_addr = write_cell;
+      link_wr_data = link_code;
+    end else begin
+      link_wr_addr = scrub_wr_addr;
+      link_wr_data = scrub_wr_data;
+    end
+  end
+
   pc_ram_2p #(
       .DEPTH(CELLS),
-      .WIDTH(LINK_CODE_W)
+      .WIDTH(LINK_CODE_W),
+      .MACRO(LINK_MACRO)
   ) u_link (
       .clk(clk),
-      .wr_en(link_write),
-      .wr_addr(write_cells[row_cell_index]),
-      .wr_data(link_code),
-      .rd_en(link_rd_en),
-      .rd_addr(link_rd_addr),
+      .wr_en(link_wr_en),
+      .wr_addr(link_wr_addr),
+      .wr_data(link_wr_data),
+      .rd_en(link_rd_en || scrub_rd_en),
+      .rd_addr(link_rd_en ? link_rd_addr : scrub_rd_addr),
       .rd_data(link_rd_data)
+  );
+
+  pc_cbuf_scrub #(
+      .CELLS(CELLS),
+      .SPACE(2'b00)
+  ) u_scrub (
+      .clk(clk),
+      .rst_n(reset_n),
+      .enable(!rebuild_valid),
+      .user_rd_en(link_rd_en),
+      .user_rd_addr(link_rd_addr),
+      .user_wr_en(rebuild_valid || pop_ahead),
+      .user_wr_addr(rebuild_valid ? rebuild_cell : write_cell),
+      .rd_en(scrub_rd_en),
+      .rd_addr(scrub_rd_addr),
+      .rd_data(link_rd_data),
+      .wr_en(scrub_wr_en),
+      .wr_addr(scrub_wr_addr),
+      .wr_data(scrub_wr_data),
+      .owned(owned),
+      .err(cell_scrub_err),
+      .fault(cell_scrub_fault)
   );
 
   pc_ram_2p #(
@@ -303,29 +383,31 @@ module pc_cbuf
       .link_err(read_link_err)
   );
 
-  // RETURNS TO THE RING
-  // Lane 0 takes the reader's cell, then the unused cells of an aborted packet follow.
-  pkt_cells_t returned_cells;
+  // RETURNS TO THE FREE LIST
+  assign push = free_valid;
+  assign push_cell = free_cell;
 
-  assign returned_cells = write_end ? write_total_cells - kept_cells : '0;
-  assign push_count = pkt_cells_t'(free_valid) + returned_cells;
+  // FREE AND RESERVED COUNTS
+  // A released cell is counted free only once the prefetch can hand it out, so a commit
+  // that the count allows never waits for the free-list RAM.
+  logic [RELEASE_DELAY-1:0] release_line;
+  cell_cnt_t reserved_cells;  // committed by count, not yet popped
 
-  always_comb begin
-    for (int lane = 0; lane < MAX_PKT_CELLS; lane++) begin
-      logic [$clog2(MAX_PKT_CELLS)-1:0] source;
-      source = $clog2(MAX_PKT_CELLS)'(32'(kept_cells) + lane - 32'(free_valid));
-      push_cells[lane] = (free_valid && lane == 0) ? free_cell : write_cells[source];
-    end
-  end
-
-  // FREE COUNT
   always_ff @(posedge clk) begin
     if (!reset_n) begin
       free_cells <= '0;
-    end else if (rebuild_valid) begin
-      free_cells <= free_cells + cell_cnt_t'(MAX_PKT_CELLS);
+      release_line <= '0;
+      reserved_cells <= '0;
     end else begin
-      free_cells <= free_cells + cell_cnt_t'(free_count) - cell_cnt_t'(pop_count);
+      release_line <= {release_line[RELEASE_DELAY-2:0], free_count};
+      if (rebuild_valid) begin
+        free_cells <= free_cells + cell_cnt_t'(1);
+      end else begin
+        free_cells <= free_cells + cell_cnt_t'(release_line[RELEASE_DELAY-1]) -
+            (enq_valid ? cell_cnt_t'(enq_cells) : '0);
+      end
+      reserved_cells <= reserved_cells + (enq_valid ? cell_cnt_t'(enq_cells) : '0) -
+          cell_cnt_t'(pop) - cell_cnt_t'(free_count && !free_valid);
     end
   end
 
@@ -334,7 +416,7 @@ module pc_cbuf
   function automatic int severity(input logic valid, input err_e code);
     if (!valid) return 0;
     case (code)
-      ERR_PTR_DBE: return 6;
+      ERR_PTR_DBE, ERR_AUDIT_POP, ERR_AUDIT_PUSH, ERR_AUDIT_LOST: return 6;
       ERR_DESC_DBE: return 5;
       ERR_DATA_DBE: return 4;
       ERR_PTR_SBE: return 3;
@@ -346,7 +428,16 @@ module pc_cbuf
   err_event_t [NSOURCE-1:0] source_err;
   err_event_t chosen_err;
 
-  assign source_err = {ring_err, queue_link_err, read_link_err, header_err, trailer_err, data_err};
+  assign source_err = {
+    list_err,
+    cell_scrub_err,
+    packet_scrub_err,
+    queue_link_err,
+    read_link_err,
+    header_err,
+    trailer_err,
+    data_err
+  };
 
   always_comb begin
     chosen_err = '0;
@@ -363,10 +454,14 @@ module pc_cbuf
 
   always_ff @(posedge clk) begin
     if (!reset_n) begin
-      err <= '0;
+      err   <= '0;
+      fault <= 1'b0;
     end else begin
       err <= chosen_err;
       err.unit <= UNIT;
+      fault <= list_fault || cell_scrub_fault || packet_scrub_fault ||
+          (queue_link_err.valid && queue_link_err.code == ERR_PTR_DBE) ||
+          (read_link_err.valid && read_link_err.code == ERR_PTR_DBE);
     end
   end
 

@@ -1,182 +1,332 @@
-// Free-cell ring of pc_cbuf, banked so that a packet's cells leave in one cycle.
+// Free list of pc_cbuf, a FIFO of cell indices on a RAM, with the ownership audit.
 module pc_cbuf_free
   import pc_pkg::*;
 #(
     parameter  int CELLS   = IN_CELLS,
+    parameter  bit MACRO   = 1'b1,
     localparam int CELL_W  = $clog2(CELLS),
     localparam int COUNT_W = CELL_W + 1
 ) (
     input logic clk,
     input logic rst_n,  // also the flush, which starts a rebuild
     output logic ready,  // rebuild finished
-    output logic rebuild_valid,  // BANKS cells joined the ring this cycle
-    // POP, the next cells in ring order
-    input pkt_cells_t pop_count,
-    output logic [MAX_PKT_CELLS-1:0][CELL_W-1:0] pop_cells,
-    // PUSH, lanes below push_count in ring order
-    input pkt_cells_t push_count,
-    input logic [MAX_PKT_CELLS-1:0][CELL_W-1:0] push_cells,
+    output logic rebuild_valid,  // rebuild_cell joins the list this cycle
+    output logic [CELL_W-1:0] rebuild_cell,
+    // POP, the oldest free cell
+    input logic pop,
+    output logic pop_cell_valid,
+    output logic [CELL_W-1:0] pop_cell,
+    // PUSH
+    input logic push,
+    input logic [CELL_W-1:0] push_cell,
     output logic [COUNT_W-1:0] count,
-    output err_event_t err
+    output logic [CELLS-1:0] owned,
+    output err_event_t err,
+    output logic fault
 );
 
-  localparam int BANKS = MAX_PKT_CELLS;
-  localparam int BANK_W = $clog2(BANKS);
-  localparam int SLOTS = CELLS / BANKS;
-  localparam int SLOT_W = $clog2(SLOTS);
   localparam int CHECK_W = pc_secded_pkg::check_bits(CELL_W);
   localparam int CODE_W = CELL_W + CHECK_W;
+  localparam int HELD = 2;
   localparam logic [1:0] ERR_SPACE = 2'b10;
 
-  logic [CODE_W-1:0] bank_memory[BANKS][SLOTS];
-  logic [COUNT_W-1:0] read_pointer;
+  // POINTERS AND REBUILD
+  logic [COUNT_W-1:0] read_pointer;  // next slot to fetch
   logic [COUNT_W-1:0] write_pointer;
+  logic [COUNT_W-1:0] stored;  // entries still in the RAM
   logic rebuilding;
-  logic [SLOT_W-1:0] rebuild_slot;
+  logic fetch;
+  logic landing;  // fetched entry on the RAM output
+  logic [CELL_W-1:0] landing_slot;
+  logic [1:0] held_count;
+  logic [HELD-1:0][CELL_W-1:0] held;
 
+  assign stored = write_pointer - read_pointer;
   assign ready = !rebuilding;
   assign rebuild_valid = rebuilding;
-  assign count = write_pointer - read_pointer;
+  assign count = stored + COUNT_W'(held_count) + COUNT_W'(landing);
 
-  // POP READ
-  logic [BANK_W-1:0] read_bank;
-  logic [SLOT_W-1:0] read_slot;
-  logic [BANKS-1:0][CODE_W-1:0] bank_read;
-  logic [MAX_PKT_CELLS-1:0][CODE_W-1:0] lane_code;
-  logic [MAX_PKT_CELLS-1:0][CHECK_W-1:0] lane_syndrome;
-  logic [MAX_PKT_CELLS-1:0] lane_single;
-  logic [MAX_PKT_CELLS-1:0] lane_double;
+  // The fetch counts this cycle's pop, so one pop per cycle is sustained with two held cells.
+  assign fetch = (stored != '0) && ({1'b0, held_count} + 3'(landing) - 3'(pop) < 3'd2);
 
-  assign read_bank = read_pointer[BANK_W-1:0];
-  assign read_slot = read_pointer[BANK_W+:SLOT_W];
-
-  always_comb begin
-    for (int bank = 0; bank < BANKS; bank++) begin
-      logic [SLOT_W-1:0] slot;
-      slot = read_slot + SLOT_W'(BANK_W'(bank) < read_bank);
-      bank_read[bank] = bank_memory[bank][slot];
-    end
-    for (int lane = 0; lane < MAX_PKT_CELLS; lane++) begin
-      lane_code[lane] = bank_read[read_bank+BANK_W'(lane)];
-    end
-  end
-
-  for (genvar lane = 0; lane < MAX_PKT_CELLS; lane++) begin : g_pop
-    pc_secded_dec #(
-        .DATA_W(CELL_W)
-    ) u_dec (
-        .code(lane_code[lane]),
-        .data(pop_cells[lane]),
-        .syndrome(lane_syndrome[lane]),
-        .single_error(lane_single[lane]),
-        .double_error(lane_double[lane])
-    );
-  end
-
-  // PUSH ENCODE
-  logic [MAX_PKT_CELLS-1:0][CODE_W-1:0] push_code;
-  logic [BANK_W-1:0] write_bank;
-  logic [SLOT_W-1:0] write_slot;
-
-  for (genvar lane = 0; lane < MAX_PKT_CELLS; lane++) begin : g_push
-    pc_secded_enc #(
-        .DATA_W(CELL_W)
-    ) u_enc (
-        .data(push_cells[lane]),
-        .code(push_code[lane])
-    );
-  end
-
-  assign write_bank = write_pointer[BANK_W-1:0];
-  assign write_slot = write_pointer[BANK_W+:SLOT_W];
-
-  // Identity codes for the rebuild
-  logic [BANKS-1:0][CELL_W-1:0] rebuild_cells;
-  logic [BANKS-1:0][CODE_W-1:0] rebuild_code;
-
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_rebuild
-    assign rebuild_cells[bank] = {rebuild_slot, BANK_W'(bank)};
-
-    pc_secded_enc #(
-        .DATA_W(CELL_W)
-    ) u_enc (
-        .data(rebuild_cells[bank]),
-        .code(rebuild_code[bank])
-    );
-  end
-
-  // STORAGE
-  // Plain always, because fault injection writes the array too.
-  always @(posedge clk) begin
-    for (int bank = 0; bank < BANKS; bank++) begin
-      logic [BANK_W-1:0] lane;
-      logic [SLOT_W-1:0] slot;
-      lane = BANK_W'(bank) - write_bank;
-      slot = write_slot + SLOT_W'(BANK_W'(bank) < write_bank);
-      if (rebuilding) begin
-        bank_memory[bank][rebuild_slot] <= rebuild_code[bank];
-      end else if ({1'b0, lane} < push_count) begin
-        bank_memory[bank][slot] <= push_code[lane];
-      end
-    end
-  end
-
-  // POINTERS AND REBUILD
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_pointer <= '0;
       write_pointer <= '0;
       rebuilding <= 1'b1;
-      rebuild_slot <= '0;
-    end else if (rebuilding) begin
-      write_pointer <= write_pointer + COUNT_W'(BANKS);
-      rebuild_slot  <= rebuild_slot + SLOT_W'(1);
-      if (rebuild_slot == SLOT_W'(SLOTS - 1)) rebuilding <= 1'b0;
+      rebuild_cell <= '0;
     end else begin
-      read_pointer  <= read_pointer + COUNT_W'(pop_count);
-      write_pointer <= write_pointer + COUNT_W'(push_count);
+      if (fetch) read_pointer <= read_pointer + COUNT_W'(1);
+      if (rebuilding) begin
+        write_pointer <= write_pointer + COUNT_W'(1);
+        rebuild_cell  <= rebuild_cell + CELL_W'(1);
+        if (rebuild_cell == CELL_W'(CELLS - 1)) rebuilding <= 1'b0;
+      end else if (push) begin
+        write_pointer <= write_pointer + COUNT_W'(1);
+      end
     end
   end
 
-  // POP ERRORS
-  // Only the lanes taken are checked, so stale entries past the packet stay quiet.
+  // SWEEP STATE
+  typedef enum logic [1:0] {
+    SWEEP_START,
+    SWEEP_WALK,
+    SWEEP_SETTLE,
+    SWEEP_COMPARE
+  } sweep_e;
+
+  sweep_e sweep_state;
+  logic [COUNT_W-1:0] walk_slot;
+  logic [COUNT_W-1:0] walk_end;
+  logic [COUNT_W-1:0] walk_ahead;  // slots from the fetch pointer to the end
+  logic [COUNT_W-1:0] walk_remaining;
+  logic walk_done;
+  logic walk_read;
+  logic [COUNT_W-1:0] walk_address;
+  logic walk_landing;
+  logic [COUNT_W-1:0] walk_landing_slot;
+  logic fix_valid;
+  logic [COUNT_W-1:0] fix_slot;
+  logic [CELL_W-1:0] fix_cell;
+  logic fix_live;
+  logic fix_write;
+
+  assign walk_ahead = walk_end - read_pointer;
+  assign walk_remaining = walk_end - walk_slot;
+  assign walk_done = (walk_remaining == '0) || (walk_ahead == '0) ||
+      (walk_ahead > COUNT_W'(CELLS));
+
+  // Slots already fetched are skipped, because the landing marks their cells.
+  assign walk_address = (walk_ahead < walk_remaining) ? read_pointer : walk_slot;
+  assign walk_read = (sweep_state == SWEEP_WALK) && !walk_done && !fetch && !fix_valid &&
+      !rebuilding;
+
+  // RAM
+  logic ram_wr_en;
+  logic [CELL_W-1:0] ram_wr_addr;
+  logic [CELL_W-1:0] ram_wr_cell;
+  logic [CODE_W-1:0] ram_wr_data;
+  logic ram_rd_en;
+  logic [CELL_W-1:0] ram_rd_addr;
+  logic [CODE_W-1:0] ram_rd_data;
+
+  assign fix_live = (fix_slot - read_pointer) < stored;
+  assign fix_write = fix_valid && fix_live && !rebuilding && !push &&
+      !(fetch && read_pointer[CELL_W-1:0] == fix_slot[CELL_W-1:0]);
+
+  assign ram_wr_en = rebuilding || push || fix_write;
   always_comb begin
-    int   pick;
-    logic found;
-    err   = '0;
-    pick  = 0;
-    found = 1'b0;
-    for (int lane = 0; lane < MAX_PKT_CELLS; lane++) begin
-      if (!found && lane < 32'(pop_count) && lane_double[lane]) begin
-        found = 1'b1;
-        pick  = lane;
-      end
-    end
-    for (int lane = 0; lane < MAX_PKT_CELLS; lane++) begin
-      if (!found && lane < 32'(pop_count) && lane_single[lane]) begin
-        found = 1'b1;
-        pick  = lane;
-      end
-    end
-    if (found && !rebuilding) begin
-      err.valid = 1'b1;
-      err.code = lane_double[pick] ? ERR_PTR_DBE : ERR_PTR_SBE;
-      err.addr = {ERR_SPACE, (ERR_ADDR_W - 2)'(CELL_W'(read_pointer[CELL_W-1:0] + CELL_W'(pick)))};
-      err.syndrome = ERR_SYND_W'(lane_syndrome[pick]);
+    if (rebuilding) begin
+      ram_wr_addr = rebuild_cell;
+      ram_wr_cell = rebuild_cell;
+    end else if (push) begin
+      ram_wr_addr = write_pointer[CELL_W-1:0];
+      ram_wr_cell = push_cell;
+    end else begin
+      ram_wr_addr = fix_slot[CELL_W-1:0];
+      ram_wr_cell = fix_cell;
     end
   end
 
-  // FAULT INJECTION
-`ifndef SYNTHESIS
-  export "DPI-C" function pc_ram_flip;
+  assign ram_rd_en   = fetch || walk_read;
+  assign ram_rd_addr = fetch ? read_pointer[CELL_W-1:0] : walk_address[CELL_W-1:0];
 
-  // Flips one bit of a ring entry. Returns 0, or -1 when the entry or bit is out of range.
-  function automatic int pc_ram_flip(input int address, input int bit_index);
-    if (address < 0 || address >= CELLS || bit_index < 0 || bit_index >= CODE_W) return -1;
-    bank_memory[address%BANKS][address/BANKS][bit_index] =
-        !bank_memory[address%BANKS][address/BANKS][bit_index];
-    return 0;
-  endfunction
-`endif
+  pc_secded_enc #(
+      .DATA_W(CELL_W)
+  ) u_enc (
+      .data(ram_wr_cell),
+      .code(ram_wr_data)
+  );
+
+  pc_ram_2p #(
+      .DEPTH(CELLS),
+      .WIDTH(CODE_W),
+      .MACRO(MACRO)
+  ) u_ram (
+      .clk(clk),
+      .wr_en(ram_wr_en),
+      .wr_addr(ram_wr_addr),
+      .wr_data(ram_wr_data),
+      .rd_en(ram_rd_en),
+      .rd_addr(ram_rd_addr),
+      .rd_data(ram_rd_data)
+  );
+
+  logic [CELL_W-1:0] read_cell;
+  logic [CHECK_W-1:0] read_syndrome;
+  logic read_single;
+  logic read_double;
+
+  pc_secded_dec #(
+      .DATA_W(CELL_W)
+  ) u_dec (
+      .code(ram_rd_data),
+      .data(read_cell),
+      .syndrome(read_syndrome),
+      .single_error(read_single),
+      .double_error(read_double)
+  );
+
+  // PREFETCH
+  logic [HELD-1:0][CELL_W-1:0] held_next;
+
+  always_comb begin
+    held_next = held;
+    if (pop) held_next[0] = held[1];
+    if (landing) held_next[1'(held_count-2'(pop))] = read_cell;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_count <= '0;
+      landing <= 1'b0;
+    end else begin
+      held_count <= held_count - 2'(pop) + 2'(landing);
+      landing <= fetch;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    held <= held_next;
+    landing_slot <= read_pointer[CELL_W-1:0];
+  end
+
+  assign pop_cell_valid = held_count != '0;
+  assign pop_cell = held[0];
+
+  // OWNERSHIP
+  logic audit_pop;
+  logic audit_push;
+
+  assign audit_pop  = pop && owned[pop_cell];
+  assign audit_push = push && !owned[push_cell];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owned <= '0;
+    end else begin
+      if (push) owned[push_cell] <= 1'b0;
+      if (pop) owned[pop_cell] <= 1'b1;
+    end
+  end
+
+  // SWEEP
+  // A mark says the cell was seen in the list since the sweep began: in the RAM by the walk,
+  // held or landing, or pushed. At the end every cell must be marked or owned, not both.
+  logic [CELLS-1:0] mark;
+  logic [CELLS-1:0] mark_next;
+  logic [CELLS-1:0] mismatch;
+  logic lost_found;
+  logic [CELL_W-1:0] lost_cell;
+
+  always_comb begin
+    mark_next = mark;
+    if (sweep_state == SWEEP_START) begin
+      mark_next = '0;
+      for (int slot = 0; slot < HELD; slot++) begin
+        if (2'(slot) < held_count) mark_next[held[slot]] = 1'b1;
+      end
+    end
+    if (landing) mark_next[read_cell] = 1'b1;
+    if (walk_landing) mark_next[read_cell] = 1'b1;
+    if (push) mark_next[push_cell] = 1'b1;
+    if (pop) mark_next[pop_cell] = 1'b0;
+  end
+
+  assign mismatch = ~(mark ^ owned);
+
+  always_comb begin
+    lost_found = 1'b0;
+    lost_cell  = '0;
+    for (int index = CELLS - 1; index >= 0; index--) begin
+      if (mismatch[index]) begin
+        lost_found = 1'b1;
+        lost_cell  = CELL_W'(index);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_state <= SWEEP_START;
+      walk_landing <= 1'b0;
+      fix_valid <= 1'b0;
+    end else begin
+      walk_landing <= walk_read;
+      case (sweep_state)
+        SWEEP_START: if (!rebuilding) sweep_state <= SWEEP_WALK;
+        SWEEP_WALK: if (walk_done) sweep_state <= SWEEP_SETTLE;
+        SWEEP_SETTLE: if (!walk_landing) sweep_state <= SWEEP_COMPARE;
+        default: sweep_state <= SWEEP_START;
+      endcase
+      if (walk_landing && read_single && !read_double) begin
+        fix_valid <= 1'b1;
+      end else if (fix_valid && (fix_write || !fix_live)) begin
+        fix_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    mark <= mark_next;
+    if (sweep_state == SWEEP_START) begin
+      walk_slot <= read_pointer;
+      walk_end  <= write_pointer;
+    end else if (walk_read) begin
+      walk_slot <= walk_address + COUNT_W'(1);
+    end
+    walk_landing_slot <= walk_address;
+    if (walk_landing) begin
+      fix_slot <= walk_landing_slot;
+      fix_cell <= read_cell;
+    end
+  end
+
+  // ERRORS
+  // One event per cycle, the fault first. Any fault raises the port's flush.
+  logic read_checked;
+  logic [CELL_W-1:0] read_slot;
+  logic audit_lost;
+
+  assign read_checked = landing || walk_landing;
+  assign read_slot = landing ? landing_slot : walk_landing_slot[CELL_W-1:0];
+  assign audit_lost = (sweep_state == SWEEP_COMPARE) && lost_found;
+  assign fault = !rebuilding && ((read_checked && read_double) || audit_pop || audit_push ||
+                                 audit_lost);
+
+  always_comb begin
+    err = '0;
+    if (read_checked && (read_single || read_double)) begin
+      err.valid = 1'b1;
+      err.code = read_double ? ERR_PTR_DBE : ERR_PTR_SBE;
+      err.addr = {ERR_SPACE, (ERR_ADDR_W - 2)'(read_slot)};
+      err.syndrome = ERR_SYND_W'(read_syndrome);
+    end
+    if (audit_lost) begin
+      err = '0;
+      err.valid = 1'b1;
+      err.code = ERR_AUDIT_LOST;
+      err.addr = ERR_ADDR_W'(lost_cell);
+    end
+    if (audit_push) begin
+      err = '0;
+      err.valid = 1'b1;
+      err.code = ERR_AUDIT_PUSH;
+      err.addr = ERR_ADDR_W'(push_cell);
+    end
+    if (audit_pop) begin
+      err = '0;
+      err.valid = 1'b1;
+      err.code = ERR_AUDIT_POP;
+      err.addr = ERR_ADDR_W'(pop_cell);
+    end
+    if (read_checked && read_double) begin
+      err.valid = 1'b1;
+      err.code = ERR_PTR_DBE;
+      err.addr = {ERR_SPACE, (ERR_ADDR_W - 2)'(read_slot)};
+      err.syndrome = ERR_SYND_W'(read_syndrome);
+    end
+    if (rebuilding) err = '0;
+  end
 
 endmodule

@@ -4,6 +4,7 @@ module pc_cbuf_queue
 #(
     parameter int CELLS = IN_CELLS,
     parameter int NQ = NIQ,
+    parameter bit MACRO = 1'b1,  // packet links on a macro
     localparam int CELL_W = $clog2(CELLS),
     localparam int QW = $clog2(NQ)
 ) (
@@ -26,7 +27,13 @@ module pc_cbuf_queue
     output cell_cnt_t [NQ-1:0] q_cells,
     output cell_cnt_t [NQ-1:0] q_pkts,
     output err_event_t link_err,
-    output err_event_t hdr_err
+    output err_event_t hdr_err,
+    // REBUILD AND SCRUB OF THE PACKET LINKS
+    input logic rebuild_valid,
+    input logic [CELL_W-1:0] rebuild_cell,
+    input logic [CELLS-1:0] owned,
+    output err_event_t scrub_err,
+    output logic scrub_fault
 );
 
   localparam int HDR_W = $bits(header_t);
@@ -157,17 +164,72 @@ module pc_cbuf_queue
       .code(link_write_code)
   );
 
+  // The rebuild has the ports first, then enqueue and fetch. The scrub takes the rest.
+  logic scrub_rd_en;
+  logic [CELL_W-1:0] scrub_rd_addr;
+  logic scrub_wr_en;
+  logic [CELL_W-1:0] scrub_wr_addr;
+  logic [LINK_CODE_W-1:0] scrub_wr_data;
+  logic [LINK_CODE_W-1:0] null_code;
+  logic link_ram_wr_en;
+  logic [CELL_W-1:0] link_ram_wr_addr;
+  logic [LINK_CODE_W-1:0] link_ram_wr_data;
+
+  pc_secded_enc #(
+      .DATA_W(CELL_W)
+  ) u_null_enc (
+      .data('0),
+      .code(null_code)
+  );
+
+  always_comb begin
+    link_ram_wr_en = rebuild_valid || link_write || scrub_wr_en;
+    if (rebuild_valid) begin
+      link_ram_wr_addr = rebuild_cell;
+      link_ram_wr_data = null_code;
+    end else if (link_write) begin
+      link_ram_wr_addr = enq_tail;
+      link_ram_wr_data = link_write_code;
+    end else begin
+      link_ram_wr_addr = scrub_wr_addr;
+      link_ram_wr_data = scrub_wr_data;
+    end
+  end
+
   pc_ram_2p #(
       .DEPTH(CELLS),
-      .WIDTH(LINK_CODE_W)
+      .WIDTH(LINK_CODE_W),
+      .MACRO(MACRO)
   ) u_link_ram (
       .clk(clk),
-      .wr_en(link_write),
-      .wr_addr(enq_tail),
-      .wr_data(link_write_code),
-      .rd_en(fetch_valid),
-      .rd_addr(fetch_cell),
+      .wr_en(link_ram_wr_en),
+      .wr_addr(link_ram_wr_addr),
+      .wr_data(link_ram_wr_data),
+      .rd_en(fetch_valid || scrub_rd_en),
+      .rd_addr(fetch_valid ? fetch_cell : scrub_rd_addr),
       .rd_data(link_read_code)
+  );
+
+  pc_cbuf_scrub #(
+      .CELLS(CELLS),
+      .SPACE(ERR_SPACE_LINK)
+  ) u_scrub (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(!rebuild_valid),
+      .user_rd_en(fetch_valid),
+      .user_rd_addr(fetch_cell),
+      .user_wr_en(link_write || rebuild_valid),
+      .user_wr_addr(rebuild_valid ? rebuild_cell : enq_tail),
+      .rd_en(scrub_rd_en),
+      .rd_addr(scrub_rd_addr),
+      .rd_data(link_read_code),
+      .wr_en(scrub_wr_en),
+      .wr_addr(scrub_wr_addr),
+      .wr_data(scrub_wr_data),
+      .owned(owned),
+      .err(scrub_err),
+      .fault(scrub_fault)
   );
 
   // FETCH PIPELINE

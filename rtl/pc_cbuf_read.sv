@@ -7,7 +7,7 @@ module pc_cbuf_read
     localparam int ROWS_W = $clog2(MAX_PKT_CELLS * CELL_ROWS + 1),
     localparam int DATA_CODE_W = ROW_WORDS * (WORD_W + pc_secded_pkg::check_bits(WORD_W)),
     localparam int LINK_CODE_W = CELL_W + pc_secded_pkg::check_bits(CELL_W),
-    localparam int TRAILER_W = ROWS_W + 1 + CRC32_W,
+    localparam int TRAILER_W = ROWS_W + PKT_CELLS_W + 1 + CRC32_W,
     localparam int TRAILER_CODE_W = TRAILER_W + pc_secded_pkg::check_bits(TRAILER_W)
 ) (
     input logic clk,
@@ -59,7 +59,8 @@ module pc_cbuf_read
   localparam int FIFO_DEPTH = 3;
   localparam int FIFO_CW = $clog2(FIFO_DEPTH + 1);
   localparam int TRAILER_BAD = CRC32_W;
-  localparam int TRAILER_ROWS = CRC32_W + 1;
+  localparam int TRAILER_TAKEN = CRC32_W + 1;
+  localparam int TRAILER_ROWS = CRC32_W + 1 + PKT_CELLS_W;
   localparam logic [1:0] ERR_SPACE_CELL_LINK = 2'b00;
   localparam logic [1:0] ERR_SPACE_TRAILER = 2'b01;
 
@@ -121,6 +122,7 @@ module pc_cbuf_read
   /* verilator lint_on UNUSEDSIGNAL */
   logic held_double;
   logic [ROWS_W-1:0] written_rows;
+  pkt_cells_t taken_cells;  // cells popped for the packet, the rest were never taken
 
   pc_secded_dec #(
       .DATA_W(TRAILER_W)
@@ -134,8 +136,13 @@ module pc_cbuf_read
 
   // An uncorrectable trailer counts every row as written.
   assign written_rows = held_double ? view_total_rows : held_trailer[TRAILER_ROWS+:ROWS_W];
+  assign taken_cells = held_double ? view_total_cells : held_trailer[TRAILER_TAKEN+:PKT_CELLS_W];
 
-  // Link to the next cell, read when the previous cell was freed
+  // Link to the next cell, read when the previous cell was freed. The scrub shares the read
+  // port, so the word is held here rather than on the RAM output.
+  logic link_landing;
+  logic [LINK_CODE_W-1:0] link_held;
+  logic [LINK_CODE_W-1:0] link_code;
   logic [CELL_W-1:0] link_cell;
   logic [LINK_CHECK_W-1:0] link_syndrome;
   logic link_single;
@@ -144,12 +151,23 @@ module pc_cbuf_read
   pc_secded_dec #(
       .DATA_W(CELL_W)
   ) u_link_dec (
-      .code(link_rd_data),
+      .code(link_code),
       .data(link_cell),
       .syndrome(link_syndrome),
       .single_error(link_single),
       .double_error(link_double)
   );
+
+  assign link_code = link_landing ? link_rd_data : link_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) link_landing <= 1'b0;
+    else link_landing <= link_rd_en;
+  end
+
+  always_ff @(posedge clk) begin
+    if (link_landing) link_held <= link_rd_data;
+  end
 
   // ROW AND CELL DECISION
   logic stage1_valid;
@@ -175,7 +193,7 @@ module pc_cbuf_read
     null_row = !view_discard && view_known && (view_row >= written_rows);
 
     // Cell 0 always stays with the packet, since it holds the descriptor.
-    kept = (cell_index == '0) || !view_known || ({cell_index, 1'b0} < written_rows);
+    kept = (cell_index == '0) || !view_known || ({1'b0, cell_index} < ROWS_W'(taken_cells));
 
     if (view_discard) allowed = !view_live && (cell_index == '0 || view_known);
     else if (view_live) allowed = (view_row < write_rows) && !last_row;
@@ -185,7 +203,7 @@ module pc_cbuf_read
     issue = (busy || start) && !view_discard && allowed && credit;
     step = (busy || start) && view_discard && allowed;
 
-    link_used = (issue || step) && (cell_index != '0) && first_row_of_cell && kept && !null_row;
+    link_used = (issue || step) && (cell_index != '0) && first_row_of_cell && kept;
     if (cell_index == '0) row_cell = view_first;
     else if (first_row_of_cell) row_cell = link_cell;
     else row_cell = current_cell;

@@ -2,6 +2,7 @@
 module pc_ram_2p #(
     parameter int DEPTH = 512,
     parameter int WIDTH = 144,
+    parameter bit MACRO = 1'b0,  // macro even at or below the flop limit
     localparam int AW = $clog2(DEPTH)
 ) (
     input  logic             clk,
@@ -14,7 +15,7 @@ module pc_ram_2p #(
 );
 
   localparam int FLOP_MAX_BITS = 4096;
-  localparam bit USE_MACRO = DEPTH * WIDTH > FLOP_MAX_BITS;
+  localparam bit USE_MACRO = MACRO || DEPTH * WIDTH > FLOP_MAX_BITS;
 
   // MACRO GEOMETRY
   localparam int MACRO_DEPTH = (DEPTH <= 256) ? 256 : 512;

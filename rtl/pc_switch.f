@@ -23,6 +23,7 @@ rtl/pc_secded_dec.sv
 rtl/pc_ram_2p.sv
 rtl/pc_cam.sv
 rtl/pc_cbuf_free.sv
+rtl/pc_cbuf_scrub.sv
 rtl/pc_cbuf_queue.sv
 rtl/pc_cbuf_read.sv
 rtl/pc_cbuf.sv
@@ -30,7 +31,10 @@ rtl/pc_lrx.sv
 rtl/pc_ltx_rbuf.sv
 rtl/pc_ltx.sv
 rtl/pc_fc.sv
+rtl/pc_inq_lookup.sv
 rtl/pc_inq_rx.sv
+rtl/pc_inq_head.sv
+rtl/pc_inq_events.sv
 rtl/pc_inq_xfer.sv
 rtl/pc_inq_iso.sv
 rtl/pc_inq.sv

@@ -39,10 +39,18 @@ module pc_cbuf_chk
     input logic write_active,
     input logic [ROWS_W-1:0] write_rows,
     input logic [ROWS_W-1:0] write_total_rows,
-    input logic [CELL_W:0] ring_count,
+    input logic [CELL_W:0] list_count,
     input logic free_count,
     input logic free_valid,
-    input pkt_cells_t returned_cells
+    input logic [2:0] release_line,
+    input cell_cnt_t reserved_cells,
+    input logic [CELLS-1:0] owned,
+    input logic pop,
+    input logic pop_cell_valid,
+    input logic push,
+    input logic enq_pop,
+    input logic pop_ahead,
+    input logic fault
 );
 
   default clocking cb @(posedge clk);
@@ -50,34 +58,50 @@ module pc_cbuf_chk
   default disable iff (!rst_n || srst);
 
   // CELL ACCOUNTS
-  // In flight: dequeued and not yet released by the reader. Returned early: cells of an
-  // aborted packet back in the ring before its reader counts them free.
+  // In flight: dequeued and not yet released by the reader. Releases reach free_cells a few
+  // cycles late, so the undelayed free count adds those still in the line.
   cell_cnt_t in_flight;
-  cell_cnt_t returned_early;
   int queued;
+  int free_now;
+  int owned_count;
 
   always_ff @(posedge clk) begin
     if (!rst_n || srst) begin
       in_flight <= '0;
-      returned_early <= '0;
     end else begin
       in_flight <= in_flight + (deq_valid ? cell_cnt_t'(deq_cells) : '0) - cell_cnt_t'(free_count);
-      returned_early <= returned_early + cell_cnt_t'(returned_cells) -
-          cell_cnt_t'(free_count && !free_valid);
     end
   end
 
   always_comb begin
     queued = 0;
     for (int q = 0; q < NQ; q++) queued += int'(q_cells[q]);
+    free_now = int'(free_cells) + int'(release_line[0]) + int'(release_line[1]) +
+        int'(release_line[2]);
+    owned_count = $countones(owned);
   end
 
+  // Free, reserved and in-use cells make up the buffer every cycle.
+  a_free_reserved_owned :
+  assert property (ready |-> free_now + int'(reserved_cells) + owned_count == CELLS);
+  a_list_matches :
+  assert property (ready |-> int'(list_count) + owned_count == CELLS);
   a_cells_conserved :
-  assert property (ready |-> int'(free_cells) + queued + int'(in_flight) == CELLS);
-  a_ring_matches :
-  assert property (int'(ring_count) == int'(free_cells) + int'(returned_early));
-  a_ring_bound :
-  assert property (int'(ring_count) <= CELLS);
+  assert property (ready |-> free_now + queued + int'(in_flight) == CELLS);
+  a_list_bound :
+  assert property (int'(list_count) <= CELLS);
+
+  // FREE LIST HANDSHAKE
+  a_pop_has_cell :
+  assert property (pop |-> pop_cell_valid);
+  a_one_pop :
+  assert property (!(enq_pop && pop_ahead));
+  a_push_in_list_room :
+  assert property (push |-> int'(list_count) < CELLS);
+  a_push_is_release :
+  assert property (push |-> free_valid && free_count);
+  a_no_fault_at_rest :
+  assert property (!ready |-> !fault);
 
   for (genvar q = 0; q < NQ; q++) begin : g_queue
     a_counts_agree :
@@ -163,8 +187,16 @@ bind pc_cbuf pc_cbuf_chk #(
     .write_active(write_active),
     .write_rows(write_rows),
     .write_total_rows(write_total_rows),
-    .ring_count(ring_count),
+    .list_count(list_count),
     .free_count(free_count),
     .free_valid(free_valid),
-    .returned_cells(returned_cells)
+    .release_line(release_line),
+    .reserved_cells(reserved_cells),
+    .owned(owned),
+    .pop(pop),
+    .pop_cell_valid(pop_cell_valid),
+    .push(push),
+    .enq_pop(enq_valid),
+    .pop_ahead(pop_ahead),
+    .fault(fault)
 );

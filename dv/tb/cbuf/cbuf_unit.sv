@@ -21,8 +21,8 @@ module cbuf_unit
   localparam int HDR_CODE_W = 72;
   localparam int WORD_CODE_W = 72;
   localparam int LINK_CODE_W = CELL_W + pc_secded_pkg::check_bits(CELL_W);
-  localparam int TRAILER_DATA_W = 38;
-  localparam int TRAILER_CODE_W = 45;
+  localparam int TRAILER_DATA_W = 42;
+  localparam int TRAILER_CODE_W = 49;
 
   // DUT
   logic rst_n;
@@ -57,6 +57,7 @@ module cbuf_unit
   logic rd_bad;
   logic [CRC32_W-1:0] rd_crc;
   err_event_t err;
+  logic fault;
 
   pc_cbuf #(
       .CELLS(CELLS),
@@ -95,7 +96,8 @@ module cbuf_unit
       .rd_last(rd_last),
       .rd_bad(rd_bad),
       .rd_crc(rd_crc),
-      .err(err)
+      .err(err),
+      .fault(fault)
   );
 
   // CHECKING
@@ -137,6 +139,8 @@ module cbuf_unit
   int bad_rate;
   int long_rate;  // share of maximum-length packets
   int start_rate;
+  int fixed_len;  // 0, or the length of every new packet
+  bit gate_on_dut;  // enqueue by the buffer's free count instead of the model's
   int head_limit;  // cycles a non-empty queue may show no head
   bit enqueue_hold;  // stop new packets
   bit start_hold;  // stop new reads
@@ -152,13 +156,22 @@ module cbuf_unit
   int abort_at;
   int read_row;  // next row of model.reading[0]
   expected_error_t expected[$];
+  bit reported[logic [$bits(err_e)+ERR_ADDR_W-1:0]];
   int no_head[NQ];
   int observed_errors[32];  // by error code
   int cut_through_reads;
   int aborted_reads;
   int discards;
   int flushes;
+  int faults;
+  int pop_and_push;  // cycles with a pop and a push
+  int discard_and_pop;  // cycles in which a discard frees a cell and a cell is taken
+  int reserved_only;  // cycles with no free cell and cells reserved
+  int fault_flushes;
+  bit flush_due;  // a fault was seen, so the next cycle flushes like a parent would
+  int sweep_limit;  // cycles within which the audit must visit every entry
 
+  int free_low_bound;
   int cycle_count;
   int handshake_count;
   int dequeue_cycle[$];
@@ -175,10 +188,21 @@ module cbuf_unit
           found = i;
         end
       end
-      check(found >= 0, $sformatf("unexpected error event %s addr %h", err.code.name(), err.addr));
+      // A corrected error can be reported twice, by the scrub and by the reader that uses it.
+      check(found >= 0 || (err.code inside {ERR_PTR_SBE, ERR_DESC_SBE} &&
+                          reported.exists({err.code, err.addr})), $sformatf(
+            "unexpected error event %s addr %h", err.code.name(), err.addr));
       check(err.unit == unit_e'(UNIT), "error event unit");
       if (found >= 0) expected.delete(found);
+      reported[{err.code, err.addr}] = 1'b1;
       observed_errors[int'(err.code)]++;
+    end
+    if (u_dut.pop && u_dut.push) pop_and_push++;
+    if (u_dut.u_read.step && u_dut.pop) discard_and_pop++;
+    if (free_cells == '0 && u_dut.reserved_cells != '0) reserved_only++;
+    if (fault === 1'b1) begin
+      faults++;
+      flush_due = 1'b1;
     end
 
     // Counts
@@ -192,8 +216,12 @@ module cbuf_unit
     // A discard is over once the reader takes a new start again.
     if (model.discarding.size() > 0 && rd_start_ready) model.discarding.delete();
 
-    check(int'(free_cells) >= model.free_low() && int'(free_cells) <= model.free_high(), $sformatf(
-          "free cells %0d outside %0d..%0d", free_cells, model.free_low(), model.free_high()));
+    // Released cells reach the free count RELEASE_LAG cycles late, so those still on the way
+    // are added before the comparison.
+    free_low_bound = int'(free_cells) + $countones(u_dut.release_line);
+    check(free_low_bound >= model.free_low() && free_low_bound <= model.free_high(), $sformatf(
+          "free cells %0d and %0d on the way, outside %0d..%0d", free_cells,
+          free_low_bound - int'(free_cells), model.free_low(), model.free_high()));
 
     // Heads
     for (int q = 0; q < NQ; q++) begin
@@ -305,6 +333,7 @@ module cbuf_unit
       if (bit_index[n] >= 0) begin
         case (ram)
           1: void'(u_dut.u_trailer.pc_ram_flip(address, bit_index[n]));
+          5: void'(u_dut.u_free.u_ram.pc_ram_flip(address, bit_index[n]));
           2: void'(u_dut.u_link.pc_ram_flip(address, bit_index[n]));
           3: void'(u_dut.u_queue.u_hdr_ram.pc_ram_flip(address, bit_index[n]));
           default: void'(u_dut.u_queue.u_link_ram.pc_ram_flip(address, bit_index[n]));
@@ -325,6 +354,16 @@ module cbuf_unit
     @(negedge clk);
     cycle_count++;
     observe();
+    if (flush_due) begin
+      flush_due = 1'b0;
+      srst = 1'b1;
+      @(negedge clk);
+      srst = 1'b0;
+      fault_flushes++;
+      flush_model();
+      wait_ready(1'b0);
+      return;
+    end
 
     enq_valid = 1'b0;
     wr_valid = 1'b0;
@@ -366,7 +405,9 @@ module cbuf_unit
       header_t hdr;
       hdr = {$urandom, $urandom};
       hdr.len = chance(long_rate) ? plen_t'(MAX_PLEN) : plen_t'(1 + $urandom % MAX_PLEN);
-      if (model.free_low() >= int'(cells_of(hdr.len))) begin
+      if (fixed_len != 0) hdr.len = plen_t'(fixed_len);
+      if (int'(free_cells) >= int'(cells_of(hdr.len)) &&
+          (gate_on_dut || model.free_low() >= int'(cells_of(hdr.len)))) begin
         enq_valid = 1'b1;
         enq_q = (only_queue >= 0) ? QW'(only_queue) : QW'($urandom % NQ);
         enq_hdr = hdr;
@@ -417,7 +458,7 @@ module cbuf_unit
     // Model: enqueue
     if (enq_valid) begin
       p = model.enqueue(int'(enq_q), enq_hdr);
-      p.first_cell = int'(u_dut.u_free.pop_cells[0]);
+      p.first_cell = first_cell_taken();
       writing = p;
       write_gap_left = 0;
       abort_at = chance(abort_rate) ? $urandom % p.total_rows : -1;
@@ -486,6 +527,7 @@ module cbuf_unit
     model.flush();
     writing = null;
     expected.delete();
+    reported.delete();
     read_row = 0;
     foreach (no_head[q]) no_head[q] = 0;
   endtask
@@ -515,7 +557,7 @@ module cbuf_unit
       enq_hdr.len = 6'd3;
       #1;
       p = model.enqueue(0, enq_hdr);
-      p.first_cell = int'(u_dut.u_free.pop_cells[0]);
+      p.first_cell = first_cell_taken();
       writing = p;
       write_gap_left = 0;
       abort_at = -1;
@@ -566,6 +608,8 @@ module cbuf_unit
     bad_rate = 5;
     long_rate = 20;
     start_rate = 80;
+    fixed_len = 0;
+    gate_on_dut = 1'b0;
     head_limit = NQ + 2;
     enqueue_hold = 1'b0;
     start_hold = 1'b0;
@@ -642,6 +686,333 @@ module cbuf_unit
     end_test();
   endtask
 
+  // BACKDOOR
+  function automatic int first_cell_taken();
+    return int'(u_dut.u_free.pop_cell);
+  endfunction
+
+  function automatic logic [LINK_CODE_W-1:0] cell_link_entry(input int index);
+    return LINK_CODE_W'(u_dut.u_link.g_column[0].g_used.g_sram.u_sram.u_core.memory[index]);
+  endfunction
+
+  function automatic logic [LINK_CODE_W-1:0] packet_link_entry(input int index);
+    return LINK_CODE_W'(u_dut.u_queue.u_link_ram.g_column[0].g_used.g_sram.u_sram.u_core.memory[index]);
+  endfunction
+
+  // Extended Hamming code of a cell index, data low, checks above, overall parity on top
+  function automatic logic [LINK_CODE_W-1:0] link_encode(input logic [CELL_W-1:0] data);
+    localparam int HAMMING_W = LINK_CODE_W - CELL_W - 1;
+    logic [HAMMING_W-1:0] hamming;
+    for (int c = 0; c < HAMMING_W; c++) begin
+      hamming[c] = ^(data & CELL_W'(pc_secded_pkg::check_mask(CELL_W, c)));
+    end
+    return {^{hamming, data}, hamming, data};
+  endfunction
+
+  function automatic bit link_valid(input logic [LINK_CODE_W-1:0] code);
+    return code === link_encode(code[CELL_W-1:0]);
+  endfunction
+
+  task automatic wait_events(input int limit);
+    int waited;
+    waited = 0;
+    while (expected.size() != 0 && waited < limit) begin
+      step_cycle();
+      waited++;
+    end
+    foreach (expected[i]) begin
+      check(0, $sformatf("%s at %h not reported within %0d cycles", expected[i].code.name(),
+                         expected[i].addr, limit));
+    end
+    expected.delete();
+  endtask
+
+  // DIRECTED: C1
+  // The buffer is filled, packet A is read slowly, and packet B commits as soon as A's
+  // first cell is counted free. B must take that cell, and A's END must still carry A's
+  // trailer.
+  task automatic c1_test();
+    packet first;
+    packet second;
+    begin_test("C1: first cell reused while its packet is read");
+    default_knobs();
+    inject_rate = 0;
+    abort_rate = 0;
+    discard_rate = 0;
+    bad_rate = 0;
+    dequeue_rate = 0;
+    start_hold = 1'b1;
+    only_queue = 0;
+    enqueue_rate = 100;
+    fixed_len = MAX_PLEN;
+    while (model.free_low() >= MAX_PKT_CELLS) step_cycle();
+    fixed_len = CELL_WORDS;
+    while (model.free_low() > 0) step_cycle();
+    reserved_only = 0;
+    enqueue_hold = 1'b1;
+    while (!writing.ended) step_cycle();
+    check(int'(free_cells) == 0, $sformatf("buffer not full: %0d free cells", free_cells));
+    check(reserved_only > 0, "no cycle with cells reserved and none free");
+    dequeue_rate = 100;
+    while (model.waiting.size() == 0) step_cycle();
+    dequeue_rate = 0;
+    first = model.waiting[0];
+    start_hold = 1'b0;
+    start_rate = 100;
+    ready_rate = 20;
+    enqueue_hold = 1'b0;
+    gate_on_dut = 1'b1;
+    only_queue = 1;
+    while (model.queues[1].size() == 0 && model.reading.size() + model.waiting.size() != 0) begin
+      step_cycle();
+    end
+    enqueue_hold = 1'b1;
+    check(model.queues[1].size() == 1, "no packet committed while the first was read");
+    if (model.queues[1].size() == 1) begin
+      second = model.queues[1][0];
+      check(second.first_cell == first.handle, $sformatf(
+            "second packet took cell %0d, not the first cell %0d of the packet being read",
+            second.first_cell, first.handle));
+      while (!second.ended) step_cycle();
+    end
+    while (model.reading.size() + model.waiting.size() != 0) step_cycle();
+    default_knobs();
+    inject_rate = 0;
+    drain();
+    end_test();
+  endtask
+
+  // DIRECTED: C4
+  task automatic c4_test();
+    int bad_entries;
+    int target;
+    begin_test("C4: link entries valid after a flush, free cell's double error rewritten");
+    default_knobs();
+    inject_rate = 0;
+    faults = 0;
+    srst = 1'b1;
+    @(negedge clk);
+    srst = 1'b0;
+    flush_model();
+    wait_ready(1'b0);
+    bad_entries = 0;
+    for (int c = 0; c < CELLS; c++) begin
+      if (!link_valid(cell_link_entry(c))) bad_entries++;
+      if (!link_valid(packet_link_entry(c))) bad_entries++;
+    end
+    check(bad_entries == 0, $sformatf("%0d link entries hold no valid codeword after the rebuild",
+                                      bad_entries));
+    enqueue_hold = 1'b1;
+    target = $urandom % CELLS;
+    flip_pair(2, target, LINK_CODE_W, CELL_W, 1'b1);
+    expected.push_back('{ERR_FREE_LINK, target});
+    wait_events(sweep_limit);
+    repeat (4) step_cycle();
+    check(link_valid(cell_link_entry(target)), "cell link entry not rewritten");
+    target = $urandom % CELLS;
+    flip_pair(4, target, LINK_CODE_W, CELL_W, 1'b1);
+    expected.push_back('{ERR_FREE_LINK, 'h4000 | target});
+    wait_events(sweep_limit);
+    repeat (4) step_cycle();
+    check(link_valid(packet_link_entry(target)), "packet link entry not rewritten");
+    check(faults == 0, $sformatf("%0d faults raised for free cells", faults));
+    default_knobs();
+    drain();
+    end_test();
+  endtask
+
+  // DIRECTED: IDLE LATENCY
+  task automatic latency_test();
+    packet p;
+    int head_cycles;
+    int row_cycles;
+    begin_test("idle latency, enqueue to head and read start to first row");
+    default_knobs();
+    inject_rate = 0;
+    dequeue_rate = 0;
+    start_hold = 1'b1;
+    enqueue_hold = 1'b1;
+    repeat (4) step_cycle();
+    enq_valid = 1'b1;
+    enq_q = '0;
+    enq_hdr = {$urandom, $urandom};
+    enq_hdr.len = 6'd2;
+    #1;
+    p = model.enqueue(0, enq_hdr);
+    p.first_cell = first_cell_taken();
+    writing = p;
+    write_gap_left = 0;
+    abort_at = -1;
+    head_cycles = 0;
+    do begin
+      @(negedge clk);
+      enq_valid = 1'b0;
+      head_cycles++;
+    end while (!head_valid[0] && head_cycles < 20);
+    cycle_count += head_cycles;
+    while (!writing.ended) step_cycle();
+    repeat (4) step_cycle();
+    deq_valid = 1'b1;
+    deq_q = '0;
+    #1;
+    p = model.dequeue(0);
+    p.handle = int'(deq_cell);
+    p.handle_known = 1'b1;
+    rd_start = 1'b1;
+    rd_cell = deq_cell;
+    rd_len = p.hdr.len;
+    rd_discard = 1'b0;
+    rd_ready = 1'b0;
+    void'(model.waiting.pop_back());
+    model.reading.push_back(p);
+    row_cycles = 0;
+    do begin
+      @(negedge clk);
+      deq_valid = 1'b0;
+      rd_start  = 1'b0;
+      row_cycles++;
+    end while (!rd_valid && row_cycles < 20);
+    cycle_count += row_cycles;
+    $display("  idle latency: head %0d cycles after enqueue, first row %0d cycles after start",
+             head_cycles, row_cycles);
+    check(head_cycles <= 1 && row_cycles <= 2, "idle path longer than one and two cycles");
+    ready_rate = 100;
+    start_hold = 1'b0;
+    drain();
+    end_test();
+  endtask
+
+  // DIRECTED: AUDIT
+  function automatic int list_slot(input int ahead);
+    return (int'(u_dut.u_free.read_pointer) + ahead) % CELLS;
+  endfunction
+
+  function automatic logic [LINK_CODE_W-1:0] list_entry(input int slot);
+    return LINK_CODE_W'(u_dut.u_free.u_ram.g_column[0].g_used.g_sram.u_sram.u_core.memory[slot]);
+  endfunction
+
+  // Turns a stored codeword into the codeword of another cell.
+  task automatic rewrite_entry(input int ram, input int address, input logic [LINK_CODE_W-1:0] old_code,
+                               input int new_cell);
+    logic [LINK_CODE_W-1:0] difference;
+    difference = old_code ^ link_encode(CELL_W'(new_cell));
+    for (int b = 0; b < LINK_CODE_W; b++) begin
+      if (difference[b]) begin
+        case (ram)
+          0: void'(u_dut.u_free.u_ram.pc_ram_flip(address, b));
+          default: void'(u_dut.u_link.pc_ram_flip(address, b));
+        endcase
+      end
+    end
+  endtask
+
+  task automatic wait_any_event(input int limit);
+    int queued;
+    int waited;
+    queued = expected.size();
+    waited = 0;
+    while (expected.size() == queued && waited < limit) begin
+      step_cycle();
+      waited++;
+    end
+    check(expected.size() < queued, $sformatf("no audit event within %0d cycles", limit));
+    expected.delete();
+  endtask
+
+  task automatic audit_test();
+    int slot;
+    int lost;
+    int spare;
+    int faults_before;
+    packet p;
+    begin_test("audit finds each planted fault");
+    default_knobs();
+    inject_rate = 0;
+    enqueue_hold = 1'b1;
+    repeat (8) step_cycle();
+
+    // Free-list entry, one bit
+    slot = list_slot(8);
+    void'(u_dut.u_free.u_ram.pc_ram_flip(slot, $urandom % LINK_CODE_W));
+    expected.push_back('{ERR_PTR_SBE, 'h8000 | slot});
+    wait_events(sweep_limit);
+    repeat (4) step_cycle();
+    check(link_valid(list_entry(slot)), "free-list entry not written back");
+
+    // Free-list entry, two bits
+    faults_before = faults;
+    slot = list_slot(8);
+    flip_pair(5, slot, LINK_CODE_W, CELL_W, 1'b1);
+    expected.push_back('{ERR_PTR_DBE, 'h8000 | slot});
+    wait_events(sweep_limit);
+    check(faults == faults_before + 1, "no fault for a free-list double error");
+    repeat (4) step_cycle();
+
+    // Free-list entry naming another free cell, so one cell is neither free nor owned
+    faults_before = faults;
+    slot = list_slot(8);
+    lost = int'(list_entry(slot)) % CELLS;
+    spare = (lost + 1) % CELLS;
+    rewrite_entry(0, slot, list_entry(slot), spare);
+    expected.push_back('{ERR_AUDIT_LOST, lost});
+    wait_events(sweep_limit);
+    check(faults == faults_before + 1, "no fault for a lost cell");
+    repeat (4) step_cycle();
+
+    // Cell link naming a free cell, so a discard pushes a cell that is already free
+    faults_before = faults;
+    enqueue_hold = 1'b0;
+    only_queue = 0;
+    fixed_len = MAX_PLEN;
+    enqueue_rate = 100;
+    dequeue_rate = 0;
+    start_hold = 1'b1;
+    while (model.queues[0].size() == 0) step_cycle();
+    enqueue_hold = 1'b1;
+    while (!writing.ended) step_cycle();
+    p = model.queues[0][0];
+    spare = -1;
+    for (int c = 0; c < CELLS; c++) if (spare < 0 && !u_dut.u_free.owned[c]) spare = c;
+    rewrite_entry(1, p.first_cell, cell_link_entry(p.first_cell), spare);
+    mark_injected(p);
+    expected.push_back('{ERR_AUDIT_PUSH, spare});
+    dequeue_rate = 100;
+    start_hold = 1'b0;
+    start_rate = 100;
+    discard_rate = 100;
+    wait_events(sweep_limit);
+    check(faults == faults_before + 1, "no fault for a push of a free cell");
+    check(discards > 0 || faults > faults_before, "the packet was not discarded");
+
+    // Free-list entry naming an owned cell, found by the pop or by the sweep
+    default_knobs();
+    inject_rate = 0;
+    only_queue = 0;
+    fixed_len = MAX_PLEN;
+    dequeue_rate = 0;
+    start_hold = 1'b1;
+    enqueue_rate = 100;
+    while (model.queues[0].size() == 0) step_cycle();
+    enqueue_hold = 1'b1;
+    while (!writing.ended) step_cycle();
+    p = model.queues[0][0];
+    faults_before = faults;
+    slot = list_slot(4);
+    lost = int'(list_entry(slot)) % CELLS;
+    rewrite_entry(0, slot, list_entry(slot), p.first_cell);
+    expected.push_back('{ERR_AUDIT_POP, p.first_cell});
+    expected.push_back('{ERR_AUDIT_LOST, lost});
+    expected.push_back('{ERR_AUDIT_LOST, p.first_cell});
+    enqueue_hold = 1'b0;
+    only_queue = -1;
+    fixed_len = 0;
+    wait_any_event(sweep_limit);
+    check(faults == faults_before + 1, "no fault for a pop of an owned cell");
+    default_knobs();
+    drain();
+    end_test();
+  endtask
+
   // RANDOM TRAFFIC
   task automatic random_test(input int cycles, input int resets);
     int reset_at[$];
@@ -652,6 +1023,9 @@ module cbuf_unit
     aborted_reads = 0;
     discards = 0;
     flushes = 0;
+    fault_flushes = 0;
+    pop_and_push = 0;
+    discard_and_pop = 0;
     for (int i = 0; i < resets; i++) reset_at.push_back(1000 + $urandom % (cycles - 2000));
     for (int c = 0; c < cycles; c++) begin
       if (c % 3000 == 0) begin
@@ -676,10 +1050,12 @@ module cbuf_unit
              observed_errors[int'(ERR_DATA_SBE)], observed_errors[int'(ERR_DATA_DBE)],
              observed_errors[int'(ERR_DESC_SBE)], observed_errors[int'(ERR_DESC_DBE)],
              observed_errors[int'(ERR_PTR_SBE)], observed_errors[int'(ERR_PTR_DBE)]);
-    $display("  cut-through reads %0d, aborted packets read %0d, discards %0d, flushes %0d",
-             cut_through_reads, aborted_reads, discards, flushes);
-    check(cut_through_reads > 0 && aborted_reads > 0 && discards > 0 && flushes == resets,
-          "traffic missed a case");
+    $display("  cut-through reads %0d, aborted packets read %0d, discards %0d, flushes %0d and %0d after faults",
+             cut_through_reads, aborted_reads, discards, flushes, fault_flushes);
+    $display("  cycles with a pop and a push %0d, with a discard step and a pop %0d",
+             pop_and_push, discard_and_pop);
+    check(cut_through_reads > 0 && aborted_reads > 0 && discards > 0 && flushes == resets &&
+              pop_and_push > 0 && discard_and_pop > 0, "traffic missed a case");
     end_test();
   endtask
 
@@ -700,6 +1076,9 @@ module cbuf_unit
     wr_bad = 1'b0;
     cycle_count = 0;
     read_row = 0;
+    faults = 0;
+    flush_due = 1'b0;
+    sweep_limit = 4 * CELLS + 64;
     default_knobs();
     #1;
     void'($urandom(seed));
@@ -709,6 +1088,10 @@ module cbuf_unit
     wait_ready(1'b0);
     end_test();
 
+    latency_test();
+    c1_test();
+    c4_test();
+    audit_test();
     read_rate_test();
     dequeue_rate_test();
     random_test(RANDOM_CYCLES, 0);

@@ -6,6 +6,7 @@ rtl/pc_fifo.sv
 rtl/pc_rr_arb.sv
 rtl/pc_ram_2p.sv
 rtl/pc_cbuf_free.sv
+rtl/pc_cbuf_scrub.sv
 rtl/pc_cbuf_queue.sv
 rtl/pc_cbuf_read.sv
 rtl/pc_cbuf.sv
