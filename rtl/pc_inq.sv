@@ -18,12 +18,9 @@ module pc_inq
 );
 
   localparam int CELL_W = IN_CELL_W;
-  localparam int HOLD_CYCLES = 2;  // dequeue to next head from the buffer
-  localparam int HOLD_W = $clog2(HOLD_CYCLES + 1);
-  localparam int FENCE_SETTLE = 8;  // covers the allocator's requests in flight
-  localparam int FENCE_W = $clog2(FENCE_SETTLE + 1);
 
   logic soft_rst;
+  logic soft_rst_before;
   logic flush;
 
   // CAM
@@ -33,27 +30,38 @@ module pc_inq
   prefix_t saq_set_prefix;
   logic saq_free_valid;
   logic [SAQ_W-1:0] saq_free_index;
-  logic lookup_hit;
-  logic [SAQ_W-1:0] lookup_index;
+  logic [NSAQ-1:0] lookup_match;
   logic [NSAQ-1:0] saq_valid;
   prefix_t [NSAQ-1:0] saq_prefix;
-  logic [NSAQ-1:0] parity_error;
+  logic [NSAQ-1:0] saq_lost;
+  logic lost_any;
+  logic repair_valid;
+  logic [SAQ_W-1:0] repair_index;
+  logic lost_valid;
+  logic [SAQ_W-1:0] lost_index;
 
   // SLOT STATE
   logic [NSAQ-1:0] saq_blocked;
   logic [NSAQ-1:0] saq_xoff;
+  port_t [NSAQ-1:0] saq_out;
   logic [NPORT-1:0] output_gone;
-  logic bound_full;
-  logic lookup_busy;
-  logic bound_refused;
+  logic [NSAQ-1:0] lookup_hold;
   logic alloc_refused;
   prefix_t refused_prefix;
-  logic refused_pending;
-  prefix_t refused_pending_prefix;
-  logic refused_sent;
+
+  // LOOKUP
+  logic stage_valid;
+  logic [NSAQ-1:0] stage_match;
+  logic lookup_refused;
+  logic bound_refused;
+  logic [SAQ_W-1:0] bound_index;
+  logic credit_error;
+  route_t enq_route;
 
   // BUFFER
   logic buf_ready;
+  logic buf_srst;
+  logic buf_fault;
   logic enq_valid;
   iq_t enq_q;
   header_t enq_hdr;
@@ -84,26 +92,35 @@ module pc_inq
   logic rd_bad;
   logic [CRC32_W-1:0] rd_crc;
   err_event_t buf_err;
-
-  // RECEIVE
-  iq_t lookup_q;
-  cell_cnt_t room_cells;
-  logic credit_error;
   logic writing;
   iq_t writing_q;
 
+  // BUFFER FLUSH
+  logic fault_wait;  // fault seen, waiting for the allocator to let go of every head
+  logic buf_flush;
+  logic rebuilding;
+  logic side_busy;  // headers refused with the busy bit, no head offered
+  cell_cnt_t [NIQ-1:0] drop_left;  // flushed packets still to be reported
+  logic drop_counted;
+  logic walk_found;
+  logic walk_valid;
+  iq_t walk_q;
+
   // HEADS AND DEQUEUE
   port_t [NIQ-1:0] queue_out;
-  logic [NIQ-1:0][HOLD_W-1:0] head_hold;
+  logic [NIQ-1:0] head_present;
   logic [NIQ-1:0] head_ready;
+  logic [NIQ-1:0] head_fenced;
+  logic [NIQ-1:0] head_held;
   logic grant_take;
-  logic [NPORT-1:0][FENCE_W-1:0] fence_age;
-  logic [NPORT-1:0] fence_settled;
-  logic [NIQ-1:0] discard_candidate;
-  logic discard_found;
+  logic grant_drop;
+  logic discard_free;
+  logic discard_valid;
   iq_t discard_q;
+  logic discard_timeout;
   logic discard_deq;
   logic discard_busy;
+  logic quiet;
 
   // ACCOUNTING
   cell_cnt_t used_cells;
@@ -120,25 +137,18 @@ module pc_inq
   cell_cnt_t avail_taken;
   cell_cnt_t avail_cells;  // registered, used for every decision
 
-  // ERRORS
-  logic [NSAQ-1:0] parity_reported;
-  logic [NSAQ-1:0] parity_new;
-  logic [SAQ_W-1:0] parity_index;
-  logic parity_pending;
-  logic [SAQ_W-1:0] parity_pending_index;
-  logic credit_pending;
-  logic parity_sent;
-  logic credit_sent;
-  err_event_t event_next;
-  logic [ERR_ADDR_W-1:0] credit_addr;
-  logic [ERR_SYND_W-1:0] credit_syndrome;
-
   assign soft_rst = cfg.port_rst[PORT];
   assign flush = !rst_n || soft_rst;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) soft_rst_before <= 1'b0;
+    else soft_rst_before <= soft_rst;
+  end
 
   // ISOLATION SLOTS
   assign cam_clear = soft_rst;
   assign output_gone = cfg.port_rst | cfg.port_fence;
+  assign lookup_hold = (pkt.hdr_valid ? lookup_match : '0) | (stage_valid ? stage_match : '0);
 
   pc_inq_iso #(
       .PORT(PORT)
@@ -149,7 +159,6 @@ module pc_inq
       .xoff_cells    (cfg.xoff_cells),
       .xon_cells     (cfg.xon_cells),
       .refresh_cycles(cfg.refresh_cycles),
-      .credit_window (cfg.credit_window),
       .output_gone   (output_gone),
       .notify_valid  (notify.valid),
       .notify_xon    (notify.xon),
@@ -159,13 +168,16 @@ module pc_inq
       .enq_q         (enq_q),
       .enq_cells     (enq_cells),
       .bound_refused (bound_refused),
-      .bound_index   (lookup_index),
+      .bound_index   (bound_index),
       .deq_valid     (deq_valid),
       .deq_q         (deq_q),
       .dq_cells      (q_cells[NDQ-1:0]),
       .saq_cells     (saq_cells),
       .saq_empty     (saq_empty),
       .avail_cells   (avail_cells),
+      .promised_cells(bufstat.promised_cells),
+      .lookup_hold   (lookup_hold),
+      .drop_all      (buf_flush),
       .cam_set_valid (saq_set_valid),
       .cam_set_index (saq_set_index),
       .cam_set_prefix(saq_set_prefix),
@@ -173,7 +185,8 @@ module pc_inq
       .cam_free_index(saq_free_index),
       .cam_valid     (saq_valid),
       .cam_entry     (saq_prefix),
-      .cam_fault     (parity_error),
+      .cam_fault     (saq_lost),
+      .saq_out       (saq_out),
       .blocked       (saq_blocked),
       .xoff          (saq_xoff),
       .xoff_req      (bufstat.xoff_req),
@@ -196,64 +209,85 @@ module pc_inq
       .free_valid  (saq_free_valid),
       .free_index  (saq_free_index),
       .lookup_route(pkt.route_in),
-      .lookup_hit  (lookup_hit),
-      .lookup_index(lookup_index),
+      .lookup_match(lookup_match),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // The select is made in the second lookup stage from the registered match vector.
+      .lookup_hit  (),
+      .lookup_index(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .entry_valid (saq_valid),
       .entry       (saq_prefix),
-      .entry_lost  (parity_error),
-      .lookup_match(),
-      .repair_valid(),
-      .repair_index(),
-      .lost_valid  (),
-      .lost_index  ()
+      .entry_lost  (saq_lost),
+      .repair_valid(repair_valid),
+      .repair_index(repair_index),
+      .lost_valid  (lost_valid),
+      .lost_index  (lost_index)
   );
 
   assign stat.in_saq_valid = saq_valid;
+  assign lost_any = (saq_valid & saq_lost) != '0;
 
   // LOOKUP AND COMMIT
-  assign lookup_q = lookup_hit ? iq_t'(IQ_SAQ_BASE + int'(lookup_index)) : iq_t'(pkt.out_port);
-  assign room_cells = lookup_hit ? avail_cells + reserve_left[lookup_index] : avail_cells;
-
-  // A packet that would take its SAQ past the bound is refused with the busy bit, and so is
-  // every header while a CAM entry has a parity fault, because the lookup cannot be trusted.
-  assign bound_full = lookup_hit
-      && (saq_cells[lookup_index] + cell_cnt_t'(enq_cells)) > cell_cnt_t'(SAQ_BOUND_CELLS);
-  assign lookup_busy = bound_full || (parity_error != '0);
-  assign bound_refused = pkt.hdr_valid && !flush && !cfg.port_fence[PORT] && bound_full;
-
-  pc_inq_rx u_rx (
+  // Every header is refused with the busy bit while a CAM entry is lost, because the lookup
+  // cannot be trusted until that entry has drained and been freed.
+  pc_inq_lookup u_lookup (
       .clk           (clk),
       .rst_n         (rst_n),
       .flush         (flush),
       .hdr_valid     (pkt.hdr_valid),
       .hdr           (pkt.hdr),
-      .lookup_q      (lookup_q),
-      .room_cells    (room_cells),
+      .route_in      (pkt.route_in),
+      .out_port      (pkt.out_port),
+      .lookup_match  (lookup_match),
+      .avail_cells   (avail_cells),
+      .set_valid     (saq_set_valid),
+      .set_index     (saq_set_index),
+      .set_prefix    (saq_set_prefix),
+      .free_valid    (saq_free_valid),
+      .free_index    (saq_free_index),
+      .entry         (saq_prefix),
       .fenced        (cfg.port_fence[PORT]),
-      .busy          (lookup_busy),
-      .hdr_resp_valid(pkt.hdr_resp_valid),
-      .hdr_accept    (pkt.hdr_accept),
-      .hdr_busy      (pkt.hdr_busy),
-      .credit_error  (credit_error),
-      .data_valid    (pkt.data_valid),
-      .data          (pkt.data),
-      .end_valid     (pkt.end_valid),
-      .end_bad       (pkt.end_bad),
-      .end_crc       (pkt.end_crc),
+      .busy          (lost_any || side_busy),
+      .reserve_left  (reserve_left),
+      .stage_match   (stage_match),
+      .stage_valid   (stage_valid),
       .enq_valid     (enq_valid),
       .enq_q         (enq_q),
       .enq_hdr       (enq_hdr),
+      .enq_route     (enq_route),
       .enq_cells     (enq_cells),
-      .wr_valid      (wr_valid),
-      .wr_row        (wr_row),
-      .wr_end        (wr_end),
-      .wr_bad        (wr_bad),
-      .wr_crc        (wr_crc),
-      .writing       (writing),
-      .writing_q     (writing_q)
+      .refused       (lookup_refused),
+      .bound_refused (bound_refused),
+      .bound_index   (bound_index),
+      .credit_error  (credit_error),
+      .hdr_resp_valid(pkt.hdr_resp_valid),
+      .hdr_accept    (pkt.hdr_accept),
+      .hdr_busy      (pkt.hdr_busy)
+  );
+
+  pc_inq_rx u_rx (
+      .clk       (clk),
+      .flush     (flush || buf_flush),
+      .enq_valid (enq_valid),
+      .enq_q     (enq_q),
+      .enq_len   (enq_hdr.len),
+      .data_valid(pkt.data_valid),
+      .data      (pkt.data),
+      .end_valid (pkt.end_valid),
+      .end_bad   (pkt.end_bad),
+      .end_crc   (pkt.end_crc),
+      .wr_valid  (wr_valid),
+      .wr_row    (wr_row),
+      .wr_end    (wr_end),
+      .wr_bad    (wr_bad),
+      .wr_crc    (wr_crc),
+      .writing   (writing),
+      .writing_q (writing_q)
   );
 
   // CELL BUFFER
+  assign buf_srst = soft_rst || buf_flush;
+
   pc_cbuf #(
       .CELLS(IN_CELLS),
       .NQ   (NIQ),
@@ -261,7 +295,7 @@ module pc_inq
   ) u_cbuf (
       .clk           (clk),
       .rst_n         (rst_n),
-      .srst          (soft_rst),
+      .srst          (buf_srst),
       .ready         (buf_ready),
       .enq_valid     (enq_valid),
       .enq_q         (enq_q),
@@ -291,110 +325,140 @@ module pc_inq
       .rd_last       (rd_last),
       .rd_bad        (rd_bad),
       .rd_crc        (rd_crc),
+      .fault         (buf_fault),
       .err           (buf_err)
   );
 
+  // BUFFER FLUSH
+  // A buffer fault fences this side. Heads are withdrawn first, and the flush starts once the
+  // allocator holds no request, so no grant can arrive for a packet that is gone.
+  assign buf_flush = fault_wait && quiet;
+  assign side_busy = fault_wait || rebuilding;
+
+  always_ff @(posedge clk) begin
+    if (flush) begin
+      fault_wait <= 1'b0;
+      rebuilding <= 1'b0;
+    end else begin
+      if (buf_fault) fault_wait <= 1'b1;
+      else if (buf_flush) fault_wait <= 1'b0;
+      rebuilding <= buf_flush || (rebuilding && !buf_ready);
+    end
+  end
+
+  // Flushed packets are reported one per cycle, lowest queue first. Only rst_n clears the
+  // walk, so a port reset reports the packets it drops too.
+  always_comb begin
+    walk_found = 1'b0;
+    walk_q = '0;
+    for (int q = NIQ - 1; q >= 0; q--) begin
+      if (drop_left[q] != '0) begin
+        walk_found = 1'b1;
+        walk_q = iq_t'(q);
+      end
+    end
+  end
+
+  assign walk_valid = walk_found && !grant_drop;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drop_left <= '0;
+      drop_counted <= 1'b0;
+    end else if (buf_flush || (soft_rst && !soft_rst_before)) begin
+      drop_left <= q_pkts;
+      drop_counted <= buf_flush;
+    end else if (walk_valid) begin
+      drop_left[walk_q] <= drop_left[walk_q] - cell_cnt_t'(1);
+    end
+  end
+
   // HEADS
-  // A dequeued queue shows no head for HOLD_CYCLES while the buffer fetches the next one.
   always_comb begin
     for (int q = 0; q < NIQ; q++) begin
       if (q < NDQ) begin
         queue_out[q] = port_t'(q);
+        head_ready[q] = 1'b1;
       end else begin
-        queue_out[q] = saq_prefix[q-NDQ].prefix[TURN_W-1:0];
+        queue_out[q] = saq_out[q-NDQ];
+        head_ready[q] = !(saq_blocked[q-NDQ] || saq_xoff[q-NDQ]);
       end
-      head_ready[q] = buf_head_valid[q] && (head_hold[q] == '0);
-      req.head_valid[q] = !flush && head_ready[q] && !cfg.port_fence[queue_out[q]];
+      head_present[q] = !flush && !buf_flush && !rebuilding && buf_head_valid[q];
+      head_fenced[q] = cfg.port_fence[queue_out[q]] || cfg.port_fence[PORT];
+      head_held[q] = writing && writing_q == iq_t'(q) && q_pkts[q] == cell_cnt_t'(1);
+      req.head_valid[q] = head_present[q];
       req.head_out[q] = queue_out[q];
       req.head_route[q] = buf_head_hdr[q].route;
       req.head_len[q] = buf_head_hdr[q].len;
-      req.head_eligible[q] = (q < NDQ) || !(saq_blocked[q-NDQ] || saq_xoff[q-NDQ]);
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (flush) begin
-      head_hold <= '0;
-    end else begin
-      for (int q = 0; q < NIQ; q++) begin
-        if (deq_valid && deq_q == iq_t'(q)) begin
-          head_hold[q] <= HOLD_W'(HOLD_CYCLES);
-        end else if (head_hold[q] != '0) begin
-          head_hold[q] <= head_hold[q] - HOLD_W'(1);
-        end
-      end
-    end
-  end
+  assign discard_free = !grant_take && !discard_busy && !fault_wait && !walk_found;
 
-  // FENCED OUTPUTS
-  // Heads for a fenced output are hidden at once but discarded only after FENCE_SETTLE cycles,
-  // so a grant already in the allocator's pipeline still finds its packet.
-  always_ff @(posedge clk) begin
-    if (flush) begin
-      fence_age <= '0;
-    end else begin
-      for (int o = 0; o < NPORT; o++) begin
-        if (!cfg.port_fence[o]) begin
-          fence_age[o] <= '0;
-        end else if (!fence_settled[o]) begin
-          fence_age[o] <= fence_age[o] + FENCE_W'(1);
-        end
-      end
-    end
-  end
-
-  // The packet still being written is left alone until its trailer is in.
-  always_comb begin
-    discard_found = 1'b0;
-    discard_q = '0;
-    for (int o = 0; o < NPORT; o++) begin
-      fence_settled[o] = fence_age[o] == FENCE_W'(FENCE_SETTLE);
-    end
-    for (int q = 0; q < NIQ; q++) begin
-      discard_candidate[q] = head_ready[q] && fence_settled[queue_out[q]]
-          && !(writing && writing_q == iq_t'(q) && q_pkts[q] == cell_cnt_t'(1));
-    end
-    for (int q = NIQ - 1; q >= 0; q--) begin
-      if (discard_candidate[q]) begin
-        discard_found = 1'b1;
-        discard_q = iq_t'(q);
-      end
-    end
-  end
+  pc_inq_head u_head (
+      .clk            (clk),
+      .flush          (flush || buf_flush),
+      .hol_timeout    (cfg.hol_timeout),
+      .head_present   (head_present),
+      .head_ready     (head_ready),
+      .head_fenced    (head_fenced),
+      .head_held      (head_held),
+      .withdraw_all   (fault_wait),
+      .head_busy      (req.head_busy),
+      .grant_valid    (grant_take),
+      .grant_q        (req.grant_q),
+      .deq_valid      (deq_valid),
+      .deq_q          (deq_q),
+      .discard_free   (discard_free),
+      .head_eligible  (req.head_eligible),
+      .discard_valid  (discard_valid),
+      .discard_q      (discard_q),
+      .discard_timeout(discard_timeout),
+      .quiet          (quiet)
+  );
 
   // SELECTED QUEUES
   // Each queue is picked by comparison, so a number past the last queue reads nothing.
   header_t grant_hdr;
   port_t   grant_dest;
-  plen_t   discard_len;
-  plen_t   deq_len;
+  logic [ROUTE_W-TURN_W-1:0] deq_route;  // turn 9 of a stored route is always zero
+  plen_t deq_len;
+  logic [FSEQ_W-1:0] deq_fseq;
+  port_t deq_out;
 
   always_comb begin
     grant_hdr = '0;
     grant_dest = '0;
-    discard_len = '0;
+    deq_route = '0;
     deq_len = '0;
+    deq_fseq = '0;
+    deq_out = '0;
     for (int q = 0; q < NIQ; q++) begin
       if (req.grant_q == iq_t'(q)) begin
         grant_hdr  = buf_head_hdr[q];
         grant_dest = queue_out[q];
       end
-      if (discard_q == iq_t'(q)) discard_len = buf_head_hdr[q].len;
-      if (deq_q == iq_t'(q)) deq_len = buf_head_hdr[q].len;
+      if (deq_q == iq_t'(q)) begin
+        deq_route = buf_head_hdr[q].route[ROUTE_W-TURN_W-1:0];
+        deq_len = buf_head_hdr[q].len;
+        deq_fseq = buf_head_hdr[q].fseq;
+        deq_out = queue_out[q];
+      end
     end
   end
 
   // DEQUEUE
   assign grant_take = req.grant_valid && !flush;
-  assign discard_deq = discard_found && !grant_take && !discard_busy && !flush;
+  assign grant_drop = grant_take && req.grant_discard;
+  assign discard_deq = discard_valid && !flush;
   assign deq_valid = grant_take || discard_deq;
-  assign deq_q = grant_take ? req.grant_q : discard_q;
+  assign deq_q = req.grant_valid ? req.grant_q : discard_q;
 
   always_ff @(posedge clk) begin
-    if (flush) begin
+    if (!rst_n) begin
       stat.in_drop <= 1'b0;
     end else begin
-      stat.in_drop <= discard_deq;
+      stat.in_drop <= discard_deq || grant_drop || (walk_valid && drop_counted);
     end
   end
 
@@ -405,15 +469,16 @@ module pc_inq
       .clk            (clk),
       .rst_n          (rst_n),
       .soft_rst       (soft_rst),
-      .push_valid     (req.grant_valid),
+      .buf_flush      (buf_flush),
+      .push_valid     (grant_take && !req.grant_discard),
       .push_cell      (deq_cell),
       .push_hdr       (grant_hdr),
       .push_dest      (grant_dest),
       .push_q         (req.grant_q),
-      .discard_push   (discard_deq),
+      .discard_push   (discard_deq || grant_drop),
       .discard_cell   (deq_cell),
-      .discard_len    (discard_len),
-      .discard_q      (discard_q),
+      .discard_len    (deq_len),
+      .discard_q      (deq_q),
       .discard_busy   (discard_busy),
       .rd_start       (rd_start),
       .rd_cell        (rd_cell),
@@ -448,7 +513,7 @@ module pc_inq
   // BUFFER ACCOUNTING
   // A packet holds all its cells from its commit until its last row is read or it is discarded.
   always_ff @(posedge clk) begin
-    if (flush) begin
+    if (flush || buf_flush) begin
       used_cells <= '0;
     end else begin
       used_cells <= used_cells + (enq_valid ? cell_cnt_t'(enq_cells) : '0)
@@ -460,7 +525,7 @@ module pc_inq
   // A SAQ keeps the cells of its granted packets until they are freed, so its reserve covers
   // them and they are not counted twice in the available cells.
   always_ff @(posedge clk) begin
-    if (flush) begin
+    if (flush || buf_flush) begin
       granted_cells <= '0;
     end else begin
       for (int k = 0; k < NSAQ; k++) begin
@@ -492,16 +557,18 @@ module pc_inq
     by_count  = cell_cnt_t'(IN_CELLS) - used_cells;
     by_count  = (by_count > reserved_cells) ? by_count - reserved_cells : '0;
     by_buffer = (free_cells > reserved_cells) ? free_cells - reserved_cells : '0;
-    avail_now = !buf_ready ? '0 : (by_buffer < by_count) ? by_buffer : by_count;
+    avail_now = (!buf_ready || side_busy) ? '0 : (by_buffer < by_count) ? by_buffer : by_count;
   end
 
   // AVAILABLE CELLS REGISTER
   // Flow control raises its received count in the cycle after a header, so the register takes
-  // the header's cells and a new SAQ's reserve off at once. Otherwise the limit would run ahead
-  // of the buffer for one cycle. A refused header is taken off too and comes back a cycle later.
+  // the cells of a header in either lookup stage and a new SAQ's reserve off at once, until the
+  // commit reaches the counts. Otherwise the limit would run ahead of the buffer. A refused
+  // header is taken off too and comes back two cycles later.
   assign avail_taken = ((pkt.hdr_valid && !flush) ? cell_cnt_t'(cells_of(
       pkt.hdr.len
-  )) : '0) + (saq_set_valid ? cell_cnt_t'(SAQ_BOUND_CELLS) : '0);
+  )) : '0) + (stage_valid ? cell_cnt_t'(enq_cells) : '0)
+      + (saq_set_valid ? cell_cnt_t'(SAQ_BOUND_CELLS) : '0);
 
   always_ff @(posedge clk) begin
     if (flush) begin
@@ -513,78 +580,50 @@ module pc_inq
 
   assign bufstat.avail_cells = avail_cells;
 
+  // OBSERVATION
+  always_comb begin
+    obs.in_commit = enq_valid;
+    obs.in_commit_q = enq_q;
+    obs.in_commit_route = enq_route;
+    obs.in_commit_fseq = enq_hdr.fseq;
+    obs.in_commit_len = enq_hdr.len;
+    obs.in_refuse = lookup_refused;
+    obs.in_drop = discard_deq || grant_drop || walk_valid;
+    obs.in_drop_q = walk_valid ? walk_q : deq_q;
+    obs.in_drop_route = '0;
+    obs.in_drop_fseq = '0;
+    if (!walk_valid) begin
+      obs.in_drop_route = {deq_route, deq_out};
+      obs.in_drop_fseq = deq_fseq;
+    end
+    obs.in_valid = saq_valid;
+    obs.in_prefix = saq_prefix;
+    obs.in_blocked = saq_blocked;
+    obs.in_xoff = saq_xoff;
+    obs.in_lost = saq_lost & saq_valid;
+    obs.in_q_cells = q_cells;
+    obs.in_reserved = reserved_cells;
+  end
+
   // ERRORS
-  // Buffer events go out at once. A CAM parity or credit event waits in its own register while
-  // the buffer reports, and each bad CAM entry is reported once.
-  always_comb begin
-    parity_new   = parity_error & ~parity_reported;
-    parity_index = '0;
-    for (int k = NSAQ - 1; k >= 0; k--) begin
-      if (parity_new[k]) parity_index = SAQ_W'(k);
-    end
-  end
-
-  always_comb begin
-    event_next = '0;
-    if (buf_err.valid) begin
-      event_next = buf_err;
-    end else if (parity_pending) begin
-      event_next.valid = 1'b1;
-      event_next.code  = ERR_CAM_PARITY;
-      event_next.unit  = UNIT_INQ;
-      event_next.addr  = ERR_ADDR_W'(parity_pending_index);
-    end else if (credit_pending) begin
-      event_next.valid = 1'b1;
-      event_next.code = ERR_CREDIT;
-      event_next.unit = UNIT_INQ;
-      event_next.addr = credit_addr;
-      event_next.syndrome = credit_syndrome;
-    end else if (refused_pending) begin
-      event_next.valid = 1'b1;
-      event_next.code = ERR_ALLOC_REFUSED;
-      event_next.unit = UNIT_INQ;
-      event_next.addr = ERR_ADDR_W'(refused_pending_prefix.prefix);
-      event_next.syndrome = ERR_SYND_W'(refused_pending_prefix.len);
-    end
-  end
-
-  assign parity_sent  = !buf_err.valid && parity_pending;
-  assign credit_sent  = !buf_err.valid && !parity_pending && credit_pending;
-  assign refused_sent = !buf_err.valid && !parity_pending && !credit_pending && refused_pending;
-
-  always_ff @(posedge clk) begin
-    if (flush) begin
-      parity_reported <= '0;
-      parity_pending <= 1'b0;
-      credit_pending <= 1'b0;
-      refused_pending <= 1'b0;
-      err.ev <= '0;
-    end else begin
-      for (int k = 0; k < NSAQ; k++) begin
-        if (!saq_valid[k] || (saq_set_valid && saq_set_index == SAQ_W'(k))) begin
-          parity_reported[k] <= 1'b0;
-        end
-      end
-      if (parity_sent) begin
-        parity_pending <= 1'b0;
-      end else if (parity_new != '0) begin
-        parity_pending <= 1'b1;
-        parity_reported[parity_index] <= 1'b1;
-      end
-      credit_pending <= credit_error || (credit_pending && !credit_sent);
-      refused_pending <= alloc_refused || (refused_pending && !refused_sent);
-      err.ev <= event_next;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!parity_pending && parity_new != '0) parity_pending_index <= parity_index;
-    if (credit_error) begin
-      credit_addr <= ERR_ADDR_W'(avail_cells);
-      credit_syndrome <= ERR_SYND_W'(enq_cells);
-    end
-    if (alloc_refused && (refused_sent || !refused_pending))
-      refused_pending_prefix <= refused_prefix;
-  end
+  pc_inq_events u_events (
+      .clk            (clk),
+      .flush          (flush),
+      .buf_err        (buf_err),
+      .repair_valid   (repair_valid),
+      .repair_index   (repair_index),
+      .lost_valid     (lost_valid),
+      .lost_index     (lost_index),
+      .timeout_valid  (discard_deq && discard_timeout),
+      .fence_valid    ((discard_deq && !discard_timeout) || grant_drop),
+      .drop_q         (deq_q),
+      .flush_valid    (buf_flush),
+      .credit_error   (credit_error),
+      .credit_addr    (ERR_ADDR_W'(avail_cells)),
+      .credit_cells   (enq_cells),
+      .alloc_refused  (alloc_refused),
+      .refused_prefix (refused_prefix),
+      .ev             (err.ev)
+  );
 
 endmodule

@@ -15,7 +15,6 @@ module pc_inq_iso
     input cell_cnt_t             xoff_cells,
     input cell_cnt_t             xon_cells,
     input logic      [     15:0] refresh_cycles,
-    input logic      [      7:0] credit_window,
     input logic      [NPORT-1:0] output_gone,     // output in reset or fenced
 
     // INTERNAL NOTIFICATION
@@ -36,6 +35,9 @@ module pc_inq_iso
     input cell_cnt_t  [NSAQ-1:0] saq_cells,      // queued and granted, not yet freed
     input logic       [NSAQ-1:0] saq_empty,
     input cell_cnt_t             avail_cells,
+    input cell_cnt_t             promised_cells,
+    input logic       [NSAQ-1:0] lookup_hold,     // a header in either lookup stage matches
+    input logic                  drop_all,        // buffer flush, every packet leaves
 
     // CAM
     output logic               cam_set_valid,
@@ -46,6 +48,7 @@ module pc_inq_iso
     input  logic    [NSAQ-1:0] cam_valid,
     input  prefix_t [NSAQ-1:0] cam_entry,
     input  logic    [NSAQ-1:0] cam_fault,
+    output port_t   [NSAQ-1:0] saq_out,
 
     // ENTRY STATE
     output logic [NSAQ-1:0] blocked,
@@ -121,6 +124,10 @@ module pc_inq_iso
   logic [NSAQ-1:0] commit_hit;
   logic [NSAQ-1:0] release_ok;
 
+  // Entry copies for link words and heads
+  prefix_t [NSAQ-1:0] link_prefix;
+  logic [NSAQ-1:0] usable;  // valid and not lost
+
   // QUEUE COUNTS
   always_ff @(posedge clk) begin
     if (flush) begin
@@ -131,7 +138,8 @@ module pc_inq_iso
     end else begin
       for (int q = 0; q < NIQ; q++) begin
         if (enq_valid && enq_q == iq_t'(q)) enq_count[q] <= enq_count[q] + COUNT_W'(1);
-        if (deq_valid && deq_q == iq_t'(q)) deq_count[q] <= deq_count[q] + COUNT_W'(1);
+        if (drop_all) deq_count[q] <= enq_count[q];
+        else if (deq_valid && deq_q == iq_t'(q)) deq_count[q] <= deq_count[q] + COUNT_W'(1);
       end
     end
   end
@@ -139,7 +147,19 @@ module pc_inq_iso
   always_comb begin
     for (int k = 0; k < NSAQ; k++) begin
       commit_hit[k] = enq_valid && enq_q == iq_t'(IQ_SAQ_BASE + k);
+      usable[k] = cam_valid[k] && !cam_fault[k];
     end
+  end
+
+  // ENTRY COPIES
+  // Link words and head outputs read a copy taken at allocation, so a lost entry still sends
+  // its XON with the right prefix and its packets still go to the right output.
+  always_ff @(posedge clk) begin
+    if (cam_set_valid) link_prefix[cam_set_index] <= cam_set_prefix;
+  end
+
+  always_comb begin
+    for (int k = 0; k < NSAQ; k++) saq_out[k] = link_prefix[k].prefix[TURN_W-1:0];
   end
 
   // INTERNAL NOTIFICATION
@@ -150,7 +170,7 @@ module pc_inq_iso
   always_comb begin
     notify_hit = 1'b0;
     for (int k = 0; k < NSAQ; k++) begin
-      notify_exact[k] = notify_valid && notify_len_ok && cam_valid[k]
+      notify_exact[k] = notify_valid && notify_len_ok && usable[k]
           && cam_entry[k] == notify_masked;
       notify_hit |= notify_exact[k];
     end
@@ -166,7 +186,7 @@ module pc_inq_iso
     for (int o = 0; o < NPORT; o++) begin
       detect_exact[o] = 1'b0;
       for (int k = 0; k < NSAQ; k++) begin
-        if (cam_valid[k] && cam_entry[k].len == turns_t'(1)
+        if (usable[k] && cam_entry[k].len == turns_t'(1)
             && cam_entry[k].prefix[TURN_W-1:0] == port_t'(o)) begin
           detect_exact[o] = 1'b1;
         end
@@ -199,8 +219,6 @@ module pc_inq_iso
   end
 
   // ALLOCATION
-  // The reserve is taken against the credit window as well, because up to that many cells can
-  // be promised upstream and not yet received.
   always_comb begin
     alloc_from_notify = notify_alloc;
     alloc_prefix = notify_masked;
@@ -222,7 +240,8 @@ module pc_inq_iso
     end
   end
 
-  assign reserve_ok = avail_cells >= cell_cnt_t'(SAQ_BOUND_CELLS) + cell_cnt_t'(credit_window);
+  assign reserve_ok = {1'b0, avail_cells}
+      >= {1'b0, promised_cells} + (CELL_CNT_W + 1)'(SAQ_BOUND_CELLS);
   assign allocate = alloc_want && free_found && reserve_ok;
   assign alloc_refused = alloc_want && !(free_found && reserve_ok);
   assign refused_prefix = alloc_prefix;
@@ -237,7 +256,7 @@ module pc_inq_iso
     parent_q   = iq_t'(alloc_prefix.prefix[TURN_W-1:0]);
     parent_len = '0;
     for (int k = 0; k < NSAQ; k++) begin
-      if (cam_valid[k] && cam_entry[k].len < alloc_prefix.len && prefix_match(
+      if (usable[k] && cam_entry[k].len < alloc_prefix.len && prefix_match(
               alloc_prefix.prefix, cam_entry[k]
           ) && cam_entry[k].len > parent_len) begin
         parent_q   = iq_t'(IQ_SAQ_BASE + k);
@@ -270,7 +289,8 @@ module pc_inq_iso
   assign parent_idle = parent_enq_count == parent_deq_count && !parent_commit && !(parent_q >= iq_t'(NDQ) && blocked[parent_q[IW-1:0]]);
 
   // A parent head discarded for a fenced output can pass the tag while the parent is blocked,
-  // so meeting the tag is remembered until the parent unblocks.
+  // so meeting the tag is remembered until the parent unblocks. A flush moves every dequeue
+  // count past its tags at once, so it marks every tag as met.
   always_comb begin
     for (int k = 0; k < NSAQ; k++) begin
       reached_now[k] = mark_reached[k] || mark_parent_deq_count[k] == mark_tag[k];
@@ -291,7 +311,7 @@ module pc_inq_iso
         end else if (unblock[k]) begin
           blocked[k] <= 1'b0;
         end else if (blocked[k]) begin
-          mark_reached[k] <= reached_now[k];
+          mark_reached[k] <= reached_now[k] || drop_all;
         end
       end
     end
@@ -312,7 +332,7 @@ module pc_inq_iso
       for (int k = 0; k < NSAQ; k++) begin
         if (allocate && free_slot == IW'(k)) begin
           xoff[k] <= alloc_from_notify;
-        end else if (cam_valid[k] && (output_gone[cam_entry[k].prefix[TURN_W-1:0]] || cam_fault[k]))
+        end else if (cam_valid[k] && (output_gone[saq_out[k]] || cam_fault[k]))
         begin
           xoff[k] <= 1'b0;
         end else if (notify_exact[k]) begin
@@ -365,7 +385,7 @@ module pc_inq_iso
 
   assign xoff_req = send_found;
   assign xoff_xon = send_xon;
-  assign xoff_prefix = cam_entry[send_index];
+  assign xoff_prefix = link_prefix[send_index];
 
   always_ff @(posedge clk) begin
     if (flush) begin
@@ -406,7 +426,8 @@ module pc_inq_iso
     cam_free_valid = 1'b0;
     cam_free_index = '0;
     for (int k = NSAQ - 1; k >= 0; k--) begin
-      release_ok[k] = cam_valid[k] && saq_empty[k] && !commit_hit[k] && !blocked[k] && !xoff[k]
+      release_ok[k] = cam_valid[k] && saq_empty[k] && !commit_hit[k] && !lookup_hold[k]
+          && !blocked[k] && !xoff[k]
           && !link_xoff[k] && !xon_owed[k] && !xoff_owed[k]
           && !(notify_exact[k] && !notify_xon);
       if (release_ok[k]) begin

@@ -5,11 +5,15 @@ module pc_inq_xfer
     parameter  int CELL_W = IN_CELL_W,
     localparam int DEPTH  = XFER_PEND,
     localparam int PTR_W  = $clog2(DEPTH),
-    localparam int CNT_W  = $clog2(DEPTH + 1)
+    localparam int CNT_W  = $clog2(DEPTH + 1),
+    localparam int DROP_DEPTH = XFER_PEND,  // a flagged grant per request in flight
+    localparam int DROP_PTR_W = $clog2(DROP_DEPTH),
+    localparam int DROP_CNT_W = $clog2(DROP_DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
     input logic soft_rst,
+    input logic buf_flush,  // the buffer drops every packet, granted ones end bad
 
     // GRANTS
     input logic                 push_valid,
@@ -18,12 +22,12 @@ module pc_inq_xfer
     input port_t                push_dest,
     input iq_t                  push_q,
 
-    // DISCARDS
+    // DISCARDS, heads dropped by the queues or by a flagged grant
     input  logic               discard_push,
     input  logic  [CELL_W-1:0] discard_cell,
     input  plen_t              discard_len,
     input  iq_t                discard_q,
-    output logic               discard_busy,
+    output logic               discard_busy,  // a dropped head waits for the read port
 
     // BUFFER READ
     output logic                  rd_start,
@@ -65,6 +69,7 @@ module pc_inq_xfer
   header_t entry_hdr[DEPTH];
   port_t entry_dest[DEPTH];
   iq_t entry_q[DEPTH];
+  logic [DEPTH-1:0] entry_null;  // granted before a buffer flush
   logic [PTR_W-1:0] push_ptr;
   logic [PTR_W-1:0] head_ptr;
   logic [PTR_W-1:0] start_ptr;
@@ -80,17 +85,25 @@ module pc_inq_xfer
   logic normal_valid;
   logic normal_handshake;
   logic eop_handshake;
+  logic head_null;
+  logic null_close;
   logic close_pending;
   logic close_handshake;
   logic [CNT_W-1:0] cancelled;
   logic [OWED_W-1:0] owed;
-  logic discard_pending;
-  logic [CELL_W-1:0] discard_cell_q;
-  plen_t discard_len_q;
-  iq_t discard_queue;
+  logic [CELL_W-1:0] drop_cell[DROP_DEPTH];
+  plen_t drop_len[DROP_DEPTH];
+  iq_t drop_q[DROP_DEPTH];
+  logic [DROP_PTR_W-1:0] drop_write;
+  logic [DROP_PTR_W-1:0] drop_read;
+  logic [DROP_CNT_W-1:0] drop_count;
 
   function automatic logic [PTR_W-1:0] next_ptr(input logic [PTR_W-1:0] ptr);
     return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + PTR_W'(1);
+  endfunction
+
+  function automatic logic [DROP_PTR_W-1:0] next_drop(input logic [DROP_PTR_W-1:0] ptr);
+    return (ptr == DROP_PTR_W'(DROP_DEPTH - 1)) ? '0 : ptr + DROP_PTR_W'(1);
   endfunction
 
   assign flush = !rst_n || soft_rst;
@@ -105,6 +118,17 @@ module pc_inq_xfer
     end
   end
 
+  // Entries granted before a buffer flush lose their rows. Each still ends on the crossbar
+  // with its header beat and a bad eop beat, because the output has counted it.
+  always_ff @(posedge clk) begin
+    if (flush) begin
+      entry_null <= '0;
+    end else begin
+      if (buf_flush) entry_null <= '1;
+      if (push_valid) entry_null[push_ptr] <= 1'b0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (flush) begin
       push_ptr  <= '0;
@@ -115,59 +139,71 @@ module pc_inq_xfer
     end else begin
       if (push_valid) push_ptr <= next_ptr(push_ptr);
       if (eop_handshake) head_ptr <= next_ptr(head_ptr);
-      if (start_taken) start_ptr <= next_ptr(start_ptr);
+      if (buf_flush) begin
+        start_ptr <= push_ptr;
+        started   <= pending - CNT_W'(eop_handshake);
+      end else begin
+        if (start_taken) start_ptr <= next_ptr(start_ptr);
+        started <= started + CNT_W'(start_taken) - CNT_W'(eop_handshake);
+      end
       pending <= pending + CNT_W'(push_valid) - CNT_W'(eop_handshake);
-      started <= started + CNT_W'(start_taken) - CNT_W'(eop_handshake);
     end
   end
 
   // READ STARTS
   // Transfers start their reads ahead of the beats, so the next packet's rows are on their way
   // while the current one still streams. Discards use the read port only when no transfer wants it.
-  assign start_wanted = !flush && (started != pending);
+  assign start_wanted = !flush && !buf_flush && (started != pending);
   assign start_taken = start_wanted && rd_start_ready;
-  assign discard_taken = !flush && !start_wanted && discard_pending && rd_start_ready;
+  assign discard_taken = !flush && !buf_flush && !start_wanted && drop_count != '0
+      && rd_start_ready;
   assign rd_start = start_taken || discard_taken;
   assign rd_discard = discard_taken;
-  assign rd_cell = start_wanted ? entry_cell[start_ptr] : discard_cell_q;
-  assign rd_len = start_wanted ? entry_hdr[start_ptr].len : discard_len_q;
+  assign rd_cell = start_wanted ? entry_cell[start_ptr] : drop_cell[drop_read];
+  assign rd_len = start_wanted ? entry_hdr[start_ptr].len : drop_len[drop_read];
 
+  // DROPPED HEADS
   always_ff @(posedge clk) begin
-    if (flush) begin
-      discard_pending <= 1'b0;
-    end else if (discard_push) begin
-      discard_pending <= 1'b1;
-    end else if (discard_taken) begin
-      discard_pending <= 1'b0;
+    if (flush || buf_flush) begin
+      drop_write <= '0;
+      drop_read  <= '0;
+      drop_count <= '0;
+    end else begin
+      if (discard_push) drop_write <= next_drop(drop_write);
+      if (discard_taken) drop_read <= next_drop(drop_read);
+      drop_count <= drop_count + DROP_CNT_W'(discard_push) - DROP_CNT_W'(discard_taken);
     end
   end
 
   always_ff @(posedge clk) begin
     if (discard_push) begin
-      discard_cell_q <= discard_cell;
-      discard_len_q  <= discard_len;
-      discard_queue  <= discard_q;
+      drop_cell[drop_write] <= discard_cell;
+      drop_len[drop_write]  <= discard_len;
+      drop_q[drop_write]    <= discard_q;
     end
   end
 
-  assign discard_busy = discard_pending;
-  assign discard_freed = discard_taken ? cells_of(discard_len_q) : '0;
-  assign discard_freed_q = discard_queue;
+  assign discard_busy = drop_count != '0;
+  assign discard_freed = discard_taken ? cells_of(drop_len[drop_read]) : '0;
+  assign discard_freed_q = drop_q[drop_read];
 
   // BEATS
+  assign head_null = entry_null[head_ptr];
   assign header_beat = !running && (pending != '0);
-  assign normal_valid = !flush && !close_pending && (running ? rd_valid : header_beat);
+  assign normal_valid = !flush && !close_pending
+      && (running ? (head_null || rd_valid) : header_beat);
   assign normal_handshake = normal_valid && beat_ready;
-  assign eop_handshake = normal_handshake && running && rd_last;
-  assign rd_ready = !flush && !close_pending && running && beat_ready;
-  assign xfer_freed = eop_handshake ? cells_of(entry_hdr[head_ptr].len) : '0;
+  assign eop_handshake = normal_handshake && running && (head_null || rd_last);
+  assign null_close = running && head_null;
+  assign rd_ready = !flush && !close_pending && running && !head_null && beat_ready;
+  assign xfer_freed = (eop_handshake && !head_null) ? cells_of(entry_hdr[head_ptr].len) : '0;
   assign xfer_freed_q = entry_q[head_ptr];
 
   always_ff @(posedge clk) begin
     if (flush) begin
       running <= 1'b0;
     end else if (normal_handshake) begin
-      running <= !(running && rd_last);
+      running <= !eop_handshake;
     end
   end
 
@@ -198,7 +234,7 @@ module pc_inq_xfer
     beat_eop   = rd_last;
     beat_bad   = rd_bad;
     beat_crc   = rd_crc;
-    if (closing) begin
+    if (closing || null_close) begin
       beat_data  = '0;
       beat_wmask = ROW_WORDS'(1);
       beat_eop   = 1'b1;

@@ -15,11 +15,19 @@ module pc_inq_chk
     input logic deq_valid,
     input iq_t deq_q,
     input cell_cnt_t [NIQ-1:0] q_pkts,
-    input logic [NIQ-1:0] head_ready,
     input logic [NIQ-1:0] head_valid,
+    input logic [NIQ-1:0] head_eligible,
+    input logic [NIQ-1:0] head_busy,
     input header_t [NIQ-1:0] head_hdr,
     input logic grant_valid,
     input iq_t grant_q,
+    input logic grant_discard,
+    input logic discard_deq,
+    input logic buf_flush,
+    input logic [2:0] drop_count,
+    input logic [NSAQ-1:0] lookup_hold,
+    input logic stage_valid,
+    input logic [NSAQ-1:0] saq_lost,
     input logic xfer_done,
     input logic beat_valid,
     input logic beat_ready,
@@ -70,6 +78,12 @@ module pc_inq_chk
 
   assign flush = !rst_n || soft_rst;
   assign handshake = beat_valid && beat_ready;
+  logic [NIQ-1:0] eligible_before;
+
+  always_ff @(posedge clk) begin
+    if (flush) eligible_before <= '0;
+    else eligible_before <= head_eligible;
+  end
   assign sop_handshake = handshake && beat_sop;
   assign payload_handshake = handshake && !beat_sop;
   assign enq_q_pkts = q_pkts[enq_q];
@@ -82,12 +96,13 @@ module pc_inq_chk
       order_read  <= '0;
       order_count <= '0;
     end else begin
-      if (grant_valid) begin
+      if (grant_valid && !grant_discard) begin
         order_hdr[order_write] <= head_hdr[grant_q];
         order_write <= next_slot(order_write);
       end
       if (sop_handshake) order_read <= next_slot(order_read);
-      order_count <= order_count + (ORDER_W + 1)'(grant_valid) - (ORDER_W + 1)'(sop_handshake);
+      order_count <= order_count + (ORDER_W + 1)'(grant_valid && !grant_discard)
+          - (ORDER_W + 1)'(sop_handshake);
     end
   end
 
@@ -95,7 +110,20 @@ module pc_inq_chk
     if (!rst_n) begin
       outstanding <= '0;
     end else begin
-      outstanding <= outstanding + COUNT_W'(grant_valid) - COUNT_W'(xfer_done);
+      outstanding <= outstanding + COUNT_W'(grant_valid && !grant_discard) - COUNT_W'(xfer_done);
+    end
+  end
+
+  // Packets granted before a buffer flush end early with a bad eop.
+  logic [ORDER_W:0] null_left;
+
+  always_ff @(posedge clk) begin
+    if (flush) begin
+      null_left <= '0;
+    end else if (buf_flush) begin
+      null_left <= order_count + (ORDER_W + 1)'(in_packet);
+    end else if (payload_handshake && beat_eop && null_left != '0) begin
+      null_left <= null_left - (ORDER_W + 1)'(1);
     end
   end
 
@@ -137,6 +165,12 @@ module pc_inq_chk
   ) + cell_cnt_t'(1));
   a_one_packet_in_progress :
   assert property (@(posedge clk) disable iff (flush) enq_valid |-> !writing);
+  a_header_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) hdr_valid |=> !hdr_valid);
+  a_commit_from_stage :
+  assert property (@(posedge clk) disable iff (flush) enq_valid |-> stage_valid);
+  a_lost_refuses :
+  assert property (@(posedge clk) disable iff (flush) (saq_valid & saq_lost) != '0 |-> !enq_valid);
   a_write_in_packet :
   assert property (@(posedge clk) disable iff (flush) wr_valid |-> writing);
   a_nothing_in_reset :
@@ -144,15 +178,23 @@ module pc_inq_chk
 
   // GRANTS
   a_grant_on_head :
-  assert property (@(posedge clk) disable iff (flush) grant_valid |-> head_ready[grant_q]);
+  assert property (@(posedge clk) disable iff (flush) grant_valid |-> head_valid[grant_q]);
+  a_drop_after_release :
+  assert property (@(posedge clk) disable iff (flush) discard_deq && !grant_valid
+      |-> !head_busy[deq_q] && !head_eligible[deq_q] && !eligible_before[deq_q]);
+  a_drop_room :
+  assert property (@(posedge clk) disable iff (flush) discard_deq || (grant_valid && grant_discard)
+      |-> drop_count < 3'(XFER_PEND));
+  a_flush_without_requests :
+  assert property (@(posedge clk) disable iff (flush) buf_flush
+      |-> head_busy == '0 && !grant_valid);
   a_grant_bound :
   assert property (@(posedge clk) disable iff (!rst_n) outstanding <= COUNT_W'(XFER_PEND));
   a_done_after_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) xfer_done |-> outstanding != '0 || grant_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) xfer_done
+      |-> outstanding != '0 || (grant_valid && !grant_discard));
   a_order_bound :
   assert property (@(posedge clk) disable iff (flush) order_count <= (ORDER_W + 1)'(XFER_PEND));
-  a_head_hidden_after_dequeue :
-  assert property (@(posedge clk) disable iff (flush) deq_valid |=> !head_valid[$past(deq_q)]);
 
   // BEATS
   a_grant_order :
@@ -164,7 +206,7 @@ module pc_inq_chk
   assert property (@(posedge clk) disable iff (!rst_n) payload_handshake |-> in_packet);
   a_eop_on_last_row :
   assert property (@(posedge clk) disable iff (!rst_n) payload_handshake && !cut && !soft_rst
-      |-> beat_eop == (rows_left == PLEN_W'(1)));
+      && null_left == '0 |-> beat_eop == (rows_left == PLEN_W'(1)));
   a_close_form :
   assert property (@(posedge clk) disable iff (!rst_n) beat_valid && (cut || soft_rst)
       |-> beat_eop && beat_bad && !beat_sop && in_packet);
@@ -174,7 +216,7 @@ module pc_inq_chk
   a_payload_form :
   assert property (@(posedge clk) disable iff (flush) beat_valid && !beat_sop |-> beat_wmask != '0);
   a_beat_held :
-  assert property (@(posedge clk) disable iff (flush) beat_valid && !beat_ready
+  assert property (@(posedge clk) disable iff (flush) beat_valid && !beat_ready && !buf_flush
       |=> soft_rst || (beat_valid && $stable(
       beat_data
   ) && $stable(
@@ -208,6 +250,9 @@ module pc_inq_chk
   assert property (@(posedge clk) disable iff (flush) saq_free_valid
       |-> saq_valid[saq_free_index] && saq_empty[saq_free_index] && !saq_blocked[saq_free_index]
       && !saq_xoff[saq_free_index]);
+  a_free_unmatched :
+  assert property (@(posedge clk) disable iff (flush) saq_free_valid
+      |-> !lookup_hold[saq_free_index]);
   a_commit_keeps_entry :
   assert property (@(posedge clk) disable iff (flush) enq_valid && enq_q >= iq_t'(IQ_SAQ_BASE)
       |-> saq_valid[enq_q[SAQ_W-1:0]]
@@ -238,11 +283,19 @@ bind pc_inq pc_inq_chk u_pc_inq_chk (
     .deq_valid     (deq_valid),
     .deq_q         (deq_q),
     .q_pkts        (q_pkts),
-    .head_ready    (head_ready),
     .head_valid    (req.head_valid),
+    .head_eligible (req.head_eligible),
+    .head_busy     (req.head_busy),
     .head_hdr      (buf_head_hdr),
     .grant_valid   (req.grant_valid),
     .grant_q       (req.grant_q),
+    .grant_discard (req.grant_discard),
+    .discard_deq   (discard_deq),
+    .buf_flush     (buf_flush),
+    .drop_count    (u_xfer.drop_count),
+    .lookup_hold   (lookup_hold),
+    .stage_valid   (stage_valid),
+    .saq_lost      (saq_lost),
     .xfer_done     (req.xfer_done),
     .beat_valid    (beat.valid),
     .beat_ready    (beat.ready),

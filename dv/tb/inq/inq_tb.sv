@@ -6,6 +6,8 @@ module inq_tb;
   localparam int WATCHDOG_CYCLES = 1000000;
   localparam int FAIL_LIMIT = 100;
   localparam int DRAIN_CYCLES = 20000;
+  // One grant every two cycles needs the next head in the cycle after a dequeue.
+  localparam real RATE_TARGET = 0.5;
 
   typedef struct {
     header_t hdr;
@@ -18,6 +20,7 @@ module inq_tb;
     logic bad;
     logic [CRC32_W-1:0] crc;
     logic [WORD_W-1:0] words[MAX_PLEN];
+    bit nulled;  // granted before a buffer flush
   } packet_t;
 
   logic clk = 1'b0;
@@ -35,6 +38,7 @@ module inq_tb;
   pc_bufstat_if bufstat ();
   pc_notify_if notify ();
   pc_stat_if stat ();
+  pc_obs_if obs ();
   pc_err_if err ();
 
   pc_inq #(
@@ -49,6 +53,7 @@ module inq_tb;
       .bufstat(bufstat),
       .notify (notify),
       .stat   (stat),
+      .obs    (obs),
       .err    (err)
   );
 
@@ -57,6 +62,7 @@ module inq_tb;
   // MODEL STATE
   packet_t queues[NIQ][$];
   packet_t transfers[$];  // granted, in grant order
+  packet_t discard_wait[$];  // dropped at a head, cells not yet freed
   packet_t writing_packet;
   bit writing_active;
   int model_used = 0;
@@ -76,7 +82,10 @@ module inq_tb;
   int delivered = 0;
   int closes = 0;
   int coincide = 0;  // grants in a cycle that also had a discard waiting
+  int coincide_timeout = 0;  // grants in the cycle their head timed out
   int saq_delivered = 0;
+  int flushes = 0;
+  int nulled_seen = 0;
 
   // STIMULUS KNOBS
   int load_percent = 60;
@@ -100,6 +109,7 @@ module inq_tb;
   cell_cnt_t cfg_xoff_cells = cell_cnt_t'(DEF_XOFF_CELLS);
   cell_cnt_t cfg_xon_cells = cell_cnt_t'(DEF_XON_CELLS);
   logic [15:0] cfg_refresh_cycles = 16'(DEF_REFRESH_CYCLES);
+  logic [15:0] cfg_hol_timeout = 16'(DEF_HOL_TIMEOUT);
   bit grant_prefer_high = 0;
   logic [NIQ-1:0] grant_mask = '1;
   bit quiet = 0;  // a deliberately broken rule runs, mismatches are counted only
@@ -109,15 +119,14 @@ module inq_tb;
   bit notify_next_xon;
   port_t notify_next_sender;
   int reorders = 0;
-  bit parity_fault = 0;
-  bit parity_want = 0;  // the fault is forced at the start of a cycle, so the model sees it too
-  int parity_entry = 0;
-  logic [NSAQ-1:0] parity_forced;  // a force may not name an automatic variable
   int flow_count[longint];
   int flow_granted[longint];
 
   // ISOLATION MODEL
   bit m_valid[NSAQ];
+  bit m_lost[NSAQ];
+  bit hold1[NSAQ];  // the header in lookup stage 1 matches the entry
+  bit hold2[NSAQ];  // the header in lookup stage 2 matches the entry
   prefix_t m_prefix[NSAQ];
   bit m_blocked[NSAQ];
   int m_parent[NSAQ];
@@ -192,11 +201,18 @@ module inq_tb;
   bit force_bad = 0;
   logic [NPORT-1:0] want_other_rst = '0;
   bit rx_expect_busy;
+  bit rx_stage_fits;
+  bit rx_stage_reset;
+  int stage_cells_now;  // cells of the header in lookup stage 2 this cycle
+  bit side_fenced = 0;  // the buffer flush fences the input side
+  int commits = 0;
 
   // A fault that fails every packet would otherwise run into the watchdog
+  string current_phase = "start";
+
   task automatic fail(input string what);
     failed++;
-    $display("[%0d] FAIL %s", cycle, what);
+    $display("[%0d] FAIL (%s) %s", cycle, current_phase, what);
     if (failed >= FAIL_LIMIT) begin
       $display("%0d passed, %0d failed", passed, failed);
       $fatal(1, "stopped after %0d failures", failed);
@@ -224,7 +240,8 @@ module inq_tb;
     best = -1;
     best_len = 0;
     for (int k = 0; k < NSAQ; k++) begin
-      if (m_valid[k] && prefix_match(route, m_prefix[k]) && int'(m_prefix[k].len) > best_len) begin
+      if (m_valid[k] && !m_lost[k] && prefix_match(route, m_prefix[k])
+          && int'(m_prefix[k].len) > best_len) begin
         best = k;
         best_len = int'(m_prefix[k].len);
       end
@@ -271,6 +288,7 @@ module inq_tb;
     p.cells = cells_for(len);
     p.crc = $urandom();
     p.bad = force_bad || ($urandom_range(0, 99) < bad_percent);
+    p.nulled = 0;
     p.sent_words = len;
     for (int w = 0; w < MAX_PLEN; w++) p.words[w] = random_word();
     pkt.route_in = route_in;
@@ -336,33 +354,13 @@ module inq_tb;
             ) < load_percent && int'(bufstat.avail_cells) >= cells_for(
                 len
             ))) begin
-          int room;
-          int k;
           rx_packet = new_packet(len);
           pkt.hdr_valid = 1'b1;
           pkt.hdr = rx_packet.hdr;
-          k = int'(rx_packet.queue) - IQ_SAQ_BASE;
-          room = int'(bufstat.avail_cells);
-          if (k >= 0 && s_saq_cells[k] < SAQ_BOUND_CELLS) room += SAQ_BOUND_CELLS - s_saq_cells[k];
-          rx_expect_busy = !cfg.port_rst[PORT] && !cfg.port_fence[PORT]
-              && ((parity_fault && m_valid[parity_entry])
-              || (k >= 0 && s_saq_cells[k] + rx_packet.cells > SAQ_BOUND_CELLS));
-          rx_expect_accept = !cfg.port_rst[PORT] && !cfg.port_fence[PORT] && !rx_expect_busy
-              && room >= rx_packet.cells;
-          if (!cfg.port_rst[PORT] && !cfg.port_fence[PORT] && k >= 0
-              && s_saq_cells[k] + rx_packet.cells > SAQ_BOUND_CELLS) begin
-            e_bound   = 1;
-            e_bound_k = k;
-          end
-          if (rx_expect_accept) begin
-            queues[rx_packet.queue].push_back(rx_packet);
-            model_used += rx_packet.cells;
-            writing_active = 1;
-            e_commit = 1;
-            e_commit_q = rx_packet.queue;
-            e_commit_cells = rx_packet.cells;
-          end else if (!cfg.port_rst[PORT] && !cfg.port_fence[PORT] && !rx_expect_busy) begin
-            expected_credit_errors++;
+          rx_stage_fits = int'(bufstat.avail_cells) >= rx_packet.cells;
+          rx_stage_reset = cfg.port_rst[PORT];
+          for (int k = 0; k < NSAQ; k++) begin
+            hold1[k] = m_valid[k] && !m_lost[k] && prefix_match(rx_packet.route_in, m_prefix[k]);
           end
           rx_abort_after = ($urandom_range(0, 99) < abort_percent) ? $urandom_range(0, len - 1) :
               len;
@@ -374,6 +372,7 @@ module inq_tb;
         end
       end
       RX_RESP: begin
+        commit_stage();
         check(pkt.hdr_resp_valid === 1'b1, "response one cycle after the header");
         check(pkt.hdr_accept === rx_expect_accept, $sformatf(
               "accept %0b expected %0b (avail and bound rules), route %h len %0d queue %0d",
@@ -409,6 +408,49 @@ module inq_tb;
     endcase
   endtask
 
+  // Commit stage: the queue comes from the model CAM at the start of this cycle, the room from
+  // the figure shown in the header cycle, and the bound from the SAQ's cells now.
+  task automatic commit_stage();
+    int k;
+    bit gone;
+    bit lost;
+    if (!rx_stage_reset) stage_cells_now = rx_packet.cells;
+    rx_packet.queue = expected_queue(rx_packet.route_in);
+    k = int'(rx_packet.queue) - IQ_SAQ_BASE;
+    gone = cfg.port_rst[PORT] || rx_stage_reset;
+    lost = 0;
+    for (int j = 0; j < NSAQ; j++) lost |= m_valid[j] && m_lost[j];
+    rx_expect_busy = !gone && !cfg.port_fence[PORT]
+        && (lost || side_fenced || (k >= 0 && s_saq_cells[k] + rx_packet.cells > SAQ_BOUND_CELLS));
+    rx_expect_accept = !gone && !cfg.port_fence[PORT] && !rx_expect_busy
+        && (k >= 0 || rx_stage_fits);
+    if (!gone && !cfg.port_fence[PORT] && k >= 0
+        && s_saq_cells[k] + rx_packet.cells > SAQ_BOUND_CELLS) begin
+      e_bound   = 1;
+      e_bound_k = k;
+    end
+    if (rx_expect_accept) begin
+      queues[rx_packet.queue].push_back(rx_packet);
+      model_used += rx_packet.cells;
+      writing_active = 1;
+      e_commit = 1;
+      e_commit_q = rx_packet.queue;
+      e_commit_cells = rx_packet.cells;
+      commits++;
+    end else if (!gone && !cfg.port_fence[PORT] && !rx_expect_busy) begin
+      expected_credit_errors++;
+    end
+    check(obs.in_commit === rx_expect_accept && obs.in_refuse === !rx_expect_accept,
+          "commit and refusal shown to the monitor");
+    if (rx_expect_accept) begin
+      check(obs.in_commit_q === rx_packet.queue && obs.in_commit_route === rx_packet.route_in
+              && obs.in_commit_fseq === rx_packet.hdr.fseq
+              && obs.in_commit_len === rx_packet.hdr.len,
+            $sformatf("monitor commit queue %0d route %h, expected %0d %h", obs.in_commit_q,
+                      obs.in_commit_route, rx_packet.queue, rx_packet.route_in));
+    end
+  endtask
+
   task automatic drive_words();
     if (rx_words_sent == rx_abort_after) begin
       rx_state = RX_END;
@@ -436,47 +478,109 @@ module inq_tb;
   endtask
 
   // ALLOCATOR MODEL
+  // Requests are picked from eligible heads and resolve after a latency, as a grant, a
+  // refusal or a grant to a fenced output. A queue is busy from the cycle after its pick
+  // until and including the cycle its request resolves.
+  int rq_q[$];
+  int rq_due[$];
+  int grant_latency_min = 1;
+  int grant_latency_max = 3;
+  int refuse_percent = 0;
+  bit hold_requests = 0;  // requests in flight do not resolve
+  bit refuse_next = 0;
+  bit discard_next = 0;  // next grant is made with grant_discard
+  bit pick_on_last = 0;  // stage 1 reads the eligibility of the previous cycle
+  logic [NIQ-1:0] busy_vec;
+  int granted_now;  // queue granted in this cycle, or -1
+  int model_refusals = 0;
+  int grant_discards = 0;
+
+  task automatic drive_busy();
+    busy_vec = '0;
+    foreach (rq_q[i]) busy_vec[rq_q[i]] = 1'b1;
+    req.head_busy = busy_vec;
+  endtask
+
+  function automatic bit pending_request(input int q);
+    foreach (rq_q[i]) if (rq_q[i] == q) return 1;
+    return 0;
+  endfunction
+
   task automatic drive_grant();
     iq_t choices[$];
     req.grant_valid = 1'b0;
-    if (!grant_enable || (grants - dones) >= XFER_PEND || cfg.port_rst[PORT]) return;
-    if ($urandom_range(0, 99) >= grant_percent) return;
-    for (int q = 0; q < NIQ; q++) begin
-      if (req.head_valid[q] && req.head_eligible[q] && grant_mask[q]) choices.push_back(iq_t'(q));
-    end
-    if (choices.size() == 0) return;
-    req.grant_q = grant_prefer_high ? choices[choices.size()-1] :
-        choices[$urandom_range(0, choices.size()-1)];
-    req.grant_valid = 1'b1;
-    grants++;
-    if (queues[req.grant_q].size() == 0) begin
-      fail($sformatf("granted queue %0d is empty in the model", req.grant_q));
-      return;
-    end
-    e_deq   = 1;
-    e_deq_q = req.grant_q;
-    begin
-      packet_t p;
-      longint  flow;
-      p = queues[req.grant_q][0];
-      flow = longint'(p.route_in);
-      if (flow_granted.exists(flow) && flow_granted[flow] >= p.flow_seq) begin
-        reorders++;
-        if (!order_fault_expected) begin
-          fail($sformatf(
-               "flow %h packet %0d granted after packet %0d",
-               p.route_in,
-               p.flow_seq,
-               flow_granted[flow]
-               ));
+    req.grant_discard = 1'b0;
+    granted_now = -1;
+
+    // resolve the oldest request that is due
+    if (rq_q.size() > 0 && rq_due[0] <= cycle && !hold_requests) begin
+      int q;
+      q = rq_q.pop_front();
+      void'(rq_due.pop_front());
+      if (cfg.port_rst[PORT]) begin
+        // the allocator drops requests of a port in reset
+      end else if (refuse_next || cfg.port_fence[PORT] || $urandom_range(0, 99) < refuse_percent)
+      begin
+        refuse_next = 0;
+        model_refusals++;
+      end else begin
+        check(req.head_valid[q] === 1'b1, $sformatf("head of queue %0d kept for its request", q));
+        req.grant_q = iq_t'(q);
+        req.grant_valid = 1'b1;
+        req.grant_discard = discard_next
+            || (queues[q].size() > 0 && cfg.port_fence[queues[q][0].out]);
+        discard_next = 0;
+        granted_now = q;
+        grants++;
+        if (queues[q].size() == 0) begin
+          fail($sformatf("granted queue %0d is empty in the model", q));
+        end else if (req.grant_discard) begin
+          grant_discards++;
+        end else begin
+          take_head(q);
         end
       end
-      flow_granted[flow] = p.flow_seq;
     end
-    transfers.push_back(queues[req.grant_q].pop_front());
+
+    // pick a new request
+    if (!grant_enable || cfg.port_rst[PORT]) return;
+    if ((grants - grant_discards - dones) + rq_q.size() >= XFER_PEND) return;
+    if ($urandom_range(0, 99) >= grant_percent) return;
+    for (int q = 0; q < NIQ; q++) begin
+      if (req.head_valid[q] && (pick_on_last ? eligible_last[q] : req.head_eligible[q])
+          && grant_mask[q] && !pending_request(q) && q != granted_now) begin
+        choices.push_back(iq_t'(q));
+      end
+    end
+    if (choices.size() == 0) return;
+    rq_q.push_back(int'(grant_prefer_high ? choices[choices.size()-1] :
+                       choices[$urandom_range(0, choices.size()-1)]));
+    rq_due.push_back(cycle + $urandom_range(grant_latency_min, grant_latency_max));
+  endtask
+
+  task automatic take_head(input int q);
+    packet_t p;
+    longint  flow;
+    e_deq   = 1;
+    e_deq_q = iq_t'(q);
+    p = queues[q][0];
+    flow = longint'(p.route_in);
+    if (flow_granted.exists(flow) && flow_granted[flow] >= p.flow_seq) begin
+      reorders++;
+      if (!order_fault_expected) begin
+        fail($sformatf("flow %h packet %0d granted after packet %0d", p.route_in, p.flow_seq,
+                       flow_granted[flow]));
+      end
+    end
+    flow_granted[flow] = p.flow_seq;
+    transfers.push_back(queues[q].pop_front());
   endtask
 
   // HEAD CHECKS
+  int head_timer[NIQ];  // cycles the head has been shown since the queue's last dequeue
+  bit eligible_now[NIQ];
+  bit eligible_last[NIQ];
+
   task automatic check_heads();
     for (int q = 0; q < NIQ; q++) begin
       if (req.head_valid[q] === 1'b1) begin
@@ -496,20 +600,20 @@ module inq_tb;
               queues[q][0].hdr.len,
               queues[q][0].out
               ));
-          check(cfg.port_fence[req.head_out[q]] === 1'b0, "head shown for a fenced output");
         end
       end
-      if (q < NDQ) begin
-        check(req.head_eligible[q] === 1'b1, "detection queue always eligible");
-      end else if (!cfg.port_rst[PORT]) begin
-        check(req.head_eligible[q] === !(m_blocked[q-NDQ] || m_xoff[q-NDQ]), $sformatf(
-              "SAQ %0d eligible %b, model blocked %b xoff %b",
-              q - NDQ,
-              req.head_eligible[q],
-              m_blocked[q-NDQ],
-              m_xoff[q-NDQ]
-              ));
+      if (req.head_valid[q] === 1'b1 && queues[q].size() > 0 && !cfg.port_rst[PORT]) begin
+        bit ready;
+        bit expired;
+        bit fenced;
+        ready = (q < NDQ) || !(m_blocked[q-NDQ] || m_xoff[q-NDQ]);
+        expired = cfg.hol_timeout != 0 && head_timer[q] >= int'(cfg.hol_timeout);
+        fenced = cfg.port_fence[queues[q][0].out] || cfg.port_fence[PORT];
+        check(req.head_eligible[q] === (ready && !expired && !fenced && !side_fenced), $sformatf(
+              "queue %0d eligible %b, model ready %b timed out %b fenced %b flush %b", q,
+              req.head_eligible[q], ready, expired, fenced, side_fenced));
       end
+      eligible_now[q] = req.head_eligible[q] === 1'b1;
     end
   endtask
 
@@ -554,6 +658,15 @@ module inq_tb;
         in_packet = 1;
         beats_in_packet = 0;
       end
+    end else if (transfers[0].nulled) begin
+      check(beat.sop === 1'b0 && beat.eop === 1'b1 && beat.bad === 1'b1,
+            "packet granted before a flush ends with a bad eop");
+      if (handshake) begin
+        check(req.xfer_done === 1'b1, "xfer_done with the closing beat");
+        in_packet = 0;
+        nulled_seen++;
+        void'(transfers.pop_front());
+      end
     end else begin
       packet_t p;
       int len;
@@ -593,6 +706,7 @@ module inq_tb;
       if (handshake) begin
         beats_in_packet++;
         if (beats_in_packet == rows) begin
+          last_free_cycle = cycle;
           check(req.xfer_done === 1'b1, "xfer_done with the eop beat");
           in_packet = 0;
           model_used -= p.cells;
@@ -606,31 +720,36 @@ module inq_tb;
   endtask
 
   // OTHER OUTPUT CHECKS
+  int stat_drops = 0;
+  int expected_stat_drops = 0;
+  int walk_drops = 0;
+  int expected_walk_drops = 0;
+  int timeouts = 0;
+  int expected_timeout_events = 0;
+  int seen_timeout_events = 0;
+  int expected_fence_events = 0;
+  int seen_fence_events = 0;
+  int expected_flush_events = 0;
+  int seen_flush_events = 0;
+  int expected_lost_events = 0;
+  int seen_lost_events = 0;
+
   task automatic check_misc();
     if (req.xfer_done === 1'b1) dones++;
-    check(dones <= grants, "no more done reports than grants");
-    if (req.grant_valid === 1'b1 && dut.discard_found === 1'b1 && !dut.discard_busy) coincide++;
-    if (stat.in_drop === 1'b1) begin
-      int dropped;
-      dropped = -1;
-      for (int q = 0; q < NIQ; q++) begin
-        if (dropped < 0 && queues[q].size() > 0 && cfg.port_fence[queues[q][0].out]) begin
-          dropped = q;
-        end
-      end
-      if (dropped < 0) begin
-        fail("in_drop with no packet for a fenced output");
-      end else begin
-        model_used -= queues[dropped][0].cells;
-        void'(queues[dropped].pop_front());
-        m_deq[dropped]++;
-        drops++;
-      end
-    end
+    check(dones + grant_discards <= grants, "no more done reports than grants");
+    if (req.grant_valid === 1'b1 && dut.u_head.candidate != '0) coincide++;
+    if (req.grant_valid === 1'b1 && dut.u_head.expired[req.grant_q] === 1'b1) coincide_timeout++;
+    if (stat.in_drop === 1'b1) stat_drops++;
+    if (obs.in_drop === 1'b1) check_drop();
+    check_frees();
     if (err.ev.valid === 1'b1) begin
       if (trace) $display("[%0d] error event %s", cycle, err.ev.code.name());
       if (err.ev.code == ERR_CREDIT && err.ev.unit == UNIT_INQ) seen_credit_errors++;
       else if (err.ev.code == ERR_CAM_PARITY && err.ev.unit == UNIT_INQ) seen_parity_errors++;
+      else if (err.ev.code == ERR_CAM_LOST && err.ev.unit == UNIT_INQ) seen_lost_events++;
+      else if (err.ev.code == ERR_HOL_TIMEOUT && err.ev.unit == UNIT_INQ) seen_timeout_events++;
+      else if (err.ev.code == ERR_FENCED_DROP && err.ev.unit == UNIT_INQ) seen_fence_events++;
+      else if (err.ev.code == ERR_FLUSH_DROP && err.ev.unit == UNIT_INQ) seen_flush_events++;
       else if (err.ev.code == ERR_ALLOC_REFUSED && err.ev.unit == UNIT_INQ) begin
         seen_refusals++;
         if (refusals.size() == 0) begin
@@ -652,10 +771,83 @@ module inq_tb;
     end
   endtask
 
+  // A drop names its queue, and the model checks that the head may go: a grant to a fenced
+  // output, or a head fenced or timed out with no request and ineligible for two cycles.
+  task automatic check_drop();
+    int q;
+    packet_t p;
+    bit by_grant;
+    bit fenced;
+    bit expired;
+    if (dut.walk_valid === 1'b1) begin
+      walk_drops++;
+      if (dut.drop_counted) expected_stat_drops++;
+      return;
+    end
+    q = int'(obs.in_drop_q);
+    if (queues[q].size() == 0) begin
+      fail($sformatf("drop from queue %0d, which is empty in the model", q));
+      return;
+    end
+    p = queues[q][0];
+    check(obs.in_drop_route === p.route_in && obs.in_drop_fseq === p.hdr.fseq, $sformatf(
+          "dropped route %h expected %h", obs.in_drop_route, p.route_in));
+    by_grant = req.grant_valid === 1'b1 && req.grant_discard === 1'b1 && int'(req.grant_q) == q;
+    fenced = cfg.port_fence[p.out] || cfg.port_fence[PORT];
+    expired = cfg.hol_timeout != 0 && head_timer[q] >= int'(cfg.hol_timeout);
+    if (by_grant) begin
+      expected_fence_events++;
+    end else begin
+      check(fenced || expired, $sformatf(
+            "queue %0d head dropped, neither fenced nor timed out", q));
+      check(!busy_vec[q] && !eligible_now[q] && !eligible_last[q], $sformatf(
+            "queue %0d head dropped with busy %b eligible %b, %b before", q, busy_vec[q],
+            eligible_now[q], eligible_last[q]));
+      if (expired && !fenced) begin
+        expected_timeout_events++;
+        timeouts++;
+      end else begin
+        expected_fence_events++;
+      end
+    end
+    if (trace) $display("[%0d] drop queue %0d route %h grant %b", cycle, q, p.route_in, by_grant);
+    void'(queues[q].pop_front());
+    discard_wait.push_back(p);
+    e_deq = 1;
+    e_deq_q = iq_t'(q);
+    drops++;
+    expected_stat_drops++;
+  endtask
+
+  // Cells of a dropped packet stay in use, and in their SAQ, until the buffer frees them.
+  task automatic check_frees();
+    if (dut.u_xfer.discard_taken === 1'b1) begin
+      if (discard_wait.size() == 0) begin
+        fail("discard started with no dropped packet waiting");
+      end else begin
+        model_used -= discard_wait[0].cells;
+        void'(discard_wait.pop_front());
+        last_free_cycle = cycle;
+      end
+    end
+  endtask
+
+  task automatic update_timers();
+    if (obs.in_drop === 1'b1) drop_skip = 6;
+    else if (drop_skip > 0) drop_skip--;
+    for (int q = 0; q < NIQ; q++) begin
+      if (req.head_valid[q] === 1'b1 && !(e_deq && int'(e_deq_q) == q)) head_timer[q]++;
+      else head_timer[q] = 0;
+      eligible_last[q] = eligible_now[q];
+    end
+  endtask
+
   // ISOLATION MODEL
   task automatic model_reset();
     for (int k = 0; k < NSAQ; k++) begin
       m_valid[k] = 0;
+      m_lost[k] = 0;
+      hold2[k] = 0;
       m_blocked[k] = 0;
       m_xoff[k] = 0;
       m_link_xoff[k] = 0;
@@ -675,7 +867,7 @@ module inq_tb;
   function automatic int sum_cells(input packet_t list[$], input iq_t queue, input bit all);
     int n;
     n = 0;
-    foreach (list[i]) if (all || list[i].queue == queue) n += list[i].cells;
+    foreach (list[i]) if (!list[i].nulled && (all || list[i].queue == queue)) n += list[i].cells;
     return n;
   endfunction
 
@@ -687,7 +879,8 @@ module inq_tb;
     end
     reserved = 0;
     for (int k = 0; k < NSAQ; k++) begin
-      s_saq_cells[k] = s_qcells[IQ_SAQ_BASE+k] + sum_cells(transfers, iq_t'(IQ_SAQ_BASE + k), 0);
+      s_saq_cells[k] = s_qcells[IQ_SAQ_BASE+k] + sum_cells(transfers, iq_t'(IQ_SAQ_BASE + k), 0)
+          + sum_cells(discard_wait, iq_t'(IQ_SAQ_BASE + k), 0);
       if (m_valid[k] && s_saq_cells[k] < SAQ_BOUND_CELLS)
         reserved += SAQ_BOUND_CELLS - s_saq_cells[k];
       if (s_saq_cells[k] > max_saq_cells) max_saq_cells = s_saq_cells[k];
@@ -698,6 +891,8 @@ module inq_tb;
     s_avail_now = IN_CELLS - model_used - reserved;
     if (s_avail_now < 0) s_avail_now = 0;
     s_avail = s_avail_next;
+    for (int k = 0; k < NSAQ; k++) hold1[k] = 0;
+    stage_cells_now = 0;
     e_alloc = 0;
     e_commit = 0;
     e_bound = 0;
@@ -708,7 +903,8 @@ module inq_tb;
 
   function automatic bit detect_exact(input int o);
     for (int k = 0; k < NSAQ; k++) begin
-      if (m_valid[k] && m_prefix[k].len == turns_t'(1) && m_prefix[k].prefix[TURN_W-1:0] == port_t'(o))
+      if (m_valid[k] && !m_lost[k] && m_prefix[k].len == turns_t'(1)
+          && m_prefix[k].prefix[TURN_W-1:0] == port_t'(o))
         return 1;
     end
     return 0;
@@ -818,14 +1014,27 @@ module inq_tb;
   endtask
 
   // Compares what the port shows of the isolation state at the start of the cycle.
+  int avail_skip = 0;  // the model does not time the flush and rebuild
+  localparam int FREE_SETTLE = 12;
+  int last_free_cycle = 0;
+  int drop_skip = 0;
+
   task automatic check_iso();
     logic [NSAQ-1:0] valid;
     for (int k = 0; k < NSAQ; k++) valid[k] = m_valid[k];
     check(stat.in_saq_valid === valid, $sformatf(
           "SAQs in use %b, model %b", stat.in_saq_valid, valid));
-    if (iso_checks) begin
+    if (side_fenced || dut.buf_ready !== 1'b1) avail_skip = 3;
+    else if (avail_skip > 0) avail_skip--;
+    // The buffer returns freed cells to its own free count a few cycles after the queue counts,
+    // and the port shows the smaller figure meanwhile.
+    if (iso_checks && avail_skip == 0 && drop_skip == 0 && cycle - last_free_cycle > FREE_SETTLE)
+    begin
       check(int'(bufstat.avail_cells) == s_avail, $sformatf(
             "avail %0d, model %0d", bufstat.avail_cells, s_avail));
+    end else if (iso_checks && avail_skip == 0) begin
+      check(int'(bufstat.avail_cells) <= s_avail, $sformatf(
+            "avail %0d above the model's %0d after a drop", bufstat.avail_cells, s_avail));
     end
   endtask
 
@@ -858,7 +1067,7 @@ module inq_tb;
     masked = make_prefix(int'(e_notify_prefix.len), e_notify_prefix.prefix);
     hit = 0;
     for (int k = 0; k < NSAQ; k++) begin
-      exact[k] = notify_ok && m_valid[k] && m_prefix[k] == masked;
+      exact[k] = notify_ok && m_valid[k] && !m_lost[k] && m_prefix[k] == masked;
       hit |= exact[k];
       commit_hit[k] = e_commit && e_commit_q == iq_t'(IQ_SAQ_BASE + k);
     end
@@ -884,7 +1093,10 @@ module inq_tb;
     end
     slot = -1;
     for (int k = NSAQ - 1; k >= 0; k--) if (!m_valid[k]) slot = k;
-    allocate = want && slot >= 0 && s_avail >= SAQ_BOUND_CELLS + int'(cfg.credit_window);
+    // The rule is checked against the figure the port shows, which the checks above compare
+    // with the model.
+    allocate = want && slot >= 0
+        && int'(bufstat.avail_cells) >= SAQ_BOUND_CELLS + int'(bufstat.promised_cells);
     e_alloc = allocate;
     refused_now = 0;
     if (want && !allocate) begin
@@ -899,7 +1111,7 @@ module inq_tb;
     if (want) begin
       parent = int'(alloc_prefix.prefix[TURN_W-1:0]);
       for (int k = 0; k < NSAQ; k++) begin
-        if (m_valid[k] && m_prefix[k].len < alloc_prefix.len && prefix_match(
+        if (m_valid[k] && !m_lost[k] && m_prefix[k].len < alloc_prefix.len && prefix_match(
                 alloc_prefix.prefix, m_prefix[k]
             ) && int'(m_prefix[k].len) > parent_len) begin
           parent = IQ_SAQ_BASE + k;
@@ -915,6 +1127,7 @@ module inq_tb;
     released = -1;
     for (int k = NSAQ - 1; k >= 0; k--) begin
       if (m_valid[k] && s_qpkts[IQ_SAQ_BASE+k] == 0 && s_saq_cells[k] == 0 && !commit_hit[k]
+          && !hold1[k] && !hold2[k]
           && !m_blocked[k] && !m_xoff[k] && !m_link_xoff[k] && !m_xon_owed[k] && !m_xoff_owed[k]
           && !(exact[k] && !e_notify_xon)) begin
         released = k;
@@ -930,8 +1143,7 @@ module inq_tb;
     // internal Xoff flags
     for (int k = 0; k < NSAQ; k++) begin
       if (allocate && slot == k) m_xoff[k] = from_notify;
-      else if (m_valid[k] && (gone[m_prefix[k].prefix[TURN_W-1:0]] || (parity_fault
-          && k == parity_entry)))
+      else if (m_valid[k] && (gone[m_prefix[k].prefix[TURN_W-1:0]] || m_lost[k]))
         m_xoff[k] = 0;
       else if (exact[k]) m_xoff[k] = !e_notify_xon;
     end
@@ -993,11 +1205,13 @@ module inq_tb;
       check(!(last_word_xoff.exists(longint'(m_prefix[released])
             ) && last_word_xoff[longint'(m_prefix[released])]), "released SAQ has sent its XON");
       m_valid[released] = 0;
+      m_lost[released] = 0;
       releases++;
       if (trace) $display("[%0d] model release SAQ %0d", cycle, released);
     end
     if (allocate) begin
       m_valid[slot]  = 1;
+      m_lost[slot]   = 0;
       m_prefix[slot] = alloc_prefix;
       allocations++;
       if (trace) begin
@@ -1021,11 +1235,17 @@ module inq_tb;
     cfg.xoff_cells = cfg_xoff_cells;
     cfg.xon_cells = cfg_xon_cells;
     cfg.refresh_cycles = cfg_refresh_cycles;
-    if (parity_want && !parity_fault) force dut.u_cam.parity_q = parity_forced;
-    if (!parity_want && parity_fault) release dut.u_cam.parity_q;
-    parity_fault = parity_want;
+    cfg.hol_timeout = cfg_hol_timeout;
+    if (flip_now) flip_copies();
+    if (fault_now) force dut.u_cbuf.fault = 1'b1;
+    else if (fault_forced) release dut.u_cbuf.fault;
+    fault_forced = fault_now;
+    fault_now = 0;
+    bufstat.promised_cells = cell_cnt_t'(promised);
     #1;
     snapshot();
+    side_fenced = dut.side_busy === 1'b1;
+    drive_busy();
     if (cfg.port_rst[PORT]) model_reset();
     if (!cfg.port_rst[PORT]) begin
       check(int'(bufstat.avail_cells) <= IN_CELLS - model_used, $sformatf(
@@ -1048,12 +1268,66 @@ module inq_tb;
     check_beat();
     check_misc();
     if (!cfg.port_rst[PORT]) model_update();
+    if (dut.buf_flush === 1'b1) model_flush();
+    update_timers();
+    for (int k = 0; k < NSAQ; k++) begin
+      hold2[k] = pkt.hdr_valid === 1'b1 && !cfg.port_rst[PORT] && m_valid[k] && !m_lost[k]
+          && prefix_match(rx_packet.route_in, m_prefix[k]);
+    end
 
     // next value of the available cells register
     s_avail_next = s_avail_now;
     if (pkt.hdr_valid === 1'b1) s_avail_next -= cells_for(int'(pkt.hdr.len));
+    if (stage_cells_now > 0) s_avail_next -= stage_cells_now;
     if (e_alloc) s_avail_next -= SAQ_BOUND_CELLS;
-    if (s_avail_next < 0 || cfg.port_rst[PORT]) s_avail_next = 0;
+    if (s_avail_next < 0 || cfg.port_rst[PORT] || side_fenced || dut.buf_ready !== 1'b1) begin
+      s_avail_next = 0;
+    end
+  endtask
+
+  // FAULT INJECTION
+  // Copies are flipped through the CAM's storage at the start of a cycle, so the model sees the
+  // fault in the same cycle as the port.
+  bit flip_now = 0;
+  int flip_entry = 0;
+  int flip_mask = 1;  // copies to flip
+  int flip_bit = 4;
+  int promised = 0;
+  bit fault_now = 0;
+  bit fault_forced = 0;
+
+  task automatic flip_copies();
+    for (int c = 0; c < 2; c++) begin
+      if (flip_mask[c]) begin
+        logic [$bits(prefix_t):0] word;
+        word = dut.u_cam.copy_q[c][flip_entry];
+        word[flip_bit] = ~word[flip_bit];
+        dut.u_cam.copy_q[c][flip_entry] = word;
+      end
+    end
+    if (flip_mask == 3) begin
+      if (m_valid[flip_entry]) begin
+        m_lost[flip_entry] = 1;
+        expected_lost_events++;
+      end
+    end else if (m_valid[flip_entry]) begin
+      expected_parity_errors++;
+    end
+    flip_now = 0;
+  endtask
+
+  // The buffer drops every packet. Granted packets still send their header and end bad.
+  task automatic model_flush();
+    expected_walk_drops += model_packets();
+    expected_flush_events++;
+    for (int q = 0; q < NIQ; q++) begin
+      queues[q].delete();
+      m_deq[q] = m_enq[q];
+    end
+    foreach (transfers[i]) transfers[i].nulled = 1;
+    discard_wait.delete();
+    model_used = 0;
+    flushes++;
   endtask
 
   // One process runs every cycle, and the tests wait for it to finish, so the cycle's work is
@@ -1085,12 +1359,14 @@ module inq_tb;
   task automatic drain(input string phase);
     int waited;
     bit saved_rx;
+    current_phase = phase;
     saved_rx = rx_enable;
     rx_enable = 0;
     draining = 1;
     waited = 0;
-    while ((rx_state != RX_IDLE || transfers.size() > 0 || grants != dones
-            || model_packets() > 0 || model_entries() > 0) && waited < DRAIN_CYCLES) begin
+    while ((rx_state != RX_IDLE || transfers.size() > 0 || discard_wait.size() > 0
+            || grants != dones + grant_discards || model_packets() > 0 || model_entries() > 0)
+           && waited < DRAIN_CYCLES) begin
       step();
       waited++;
     end
@@ -1135,6 +1411,7 @@ module inq_tb;
   // A refusal in the cycle before a port reset is still in the error register when the reset
   // clears it.
   task automatic reset_model();
+    expected_walk_drops += model_packets();
     if (refused_now) begin
       void'(refusals.pop_back());
       refused_allocs--;
@@ -1147,6 +1424,7 @@ module inq_tb;
     in_packet = 0;
     back_to_back_due = 0;
     transfers.delete();
+    discard_wait.delete();
     for (int q = 0; q < NIQ; q++) queues[q].delete();
     model_used = 0;
     writing_active = 0;
@@ -1386,12 +1664,13 @@ module inq_tb;
           "allocation with a full CAM is refused and reported");
     iso_end("allocation");
 
-    // no reserve: DQ[2] holds 192 cells, so fewer than 40 + CREDIT_WINDOW cells are left
+    // no reserve: DQ[2] holds 192 cells and 32 are promised, so fewer than 40 are left
     iso_start("before reserve");
     cfg_xoff_cells = 9'd300;
+    promised = 32;
     for (int n = 0; n < 24; n++) send(turns(2, 0, 0), 32);
     run(2);
-    check(int'(bufstat.avail_cells) < SAQ_BOUND_CELLS + DEF_CREDIT_WINDOW, "buffer nearly full");
+    check(int'(bufstat.avail_cells) < SAQ_BOUND_CELLS + promised, "buffer nearly full");
     refused_before = seen_refusals;
     notify_now(make_prefix(2, turns(2, 1, 0)), 0, port_t'(PORT));
     cfg_xoff_cells = cell_cnt_t'(DEF_XOFF_CELLS);
@@ -1399,6 +1678,7 @@ module inq_tb;
     run(6);
     check(model_entries() == 0 && seen_refusals == refused_before + 2,
           "internal XOFF and detection refused without the reserve");
+    promised = 0;
     iso_end("reserve");
 
     // isolation disabled
@@ -1543,6 +1823,25 @@ module inq_tb;
     run(4);
     check(model_entries() == 0, "released once empty");
 
+    // the header arrives with the XON, so it is in lookup stage 2 when the entry could go
+    notify_now(entry, 0, port_t'(PORT));
+    k = entry_of(entry);
+    run(4);
+    force_header = 1;
+    force_header_len = 4;
+    force_route_valid = 1;
+    force_route = turns(6, 2, 5);
+    notify_now(entry, 1, port_t'(PORT));
+    run(2);
+    check(k >= 0 && m_valid[k] && queues[IQ_SAQ_BASE+k].size() == 1,
+          "header in stage 2 keeps the entry and lands in it");
+    grant_enable  = 1;
+    grant_percent = 100;
+    while (model_packets() > 0 || transfers.size() > 0) step();
+    grant_enable = 0;
+    run(4);
+    check(model_entries() == 0, "released once empty after the stage 2 hit");
+
     // the same with an internal XOFF in the release cycle
     notify_now(entry, 0, port_t'(PORT));
     k = entry_of(entry);
@@ -1629,42 +1928,574 @@ module inq_tb;
     cfg_iso_en = 1'b0;
   endtask
 
-  // DIRECTED: CAM PARITY UNDER ISOLATION
-  task automatic parity_test();
+  // DIRECTED: CAM COPY REPAIRED
+  // One copy of an entry in use is flipped, then the other. Each is repaired from its twin,
+  // reported once, and no header is refused.
+  task automatic repair_test();
     prefix_t entry;
+    int k;
     int busy_before;
-    iso_start("before parity");
-    entry = make_prefix(2, turns(1, 6, 0));
+    int events_before;
+    iso_start("before repair");
+    entry = make_prefix(2, turns(7, 7, 0));
     notify_now(entry, 0, port_t'(PORT));
-    parity_entry = entry_of(entry);
-    send(turns(1, 6, 2), 8);
-    run(2);
-
-    // the fault lifts the entry's Xoff and refuses every header while the entry is in use
-    parity_forced = dut.u_cam.parity_q ^ (NSAQ'(1) << parity_entry);
-    parity_want   = 1;
-    expected_parity_errors++;
+    k = entry_of(entry);
+    check(k >= 0, "entry for the repair test");
     busy_before = busy_refusals;
-    rx_enable   = 1;
-    run(200);
+    events_before = expected_parity_errors;
+    iso_traffic = 1;
+    rx_enable = 1;
+    grant_enable = 1;
+    flip_entry = k;
+    for (int c = 0; c < 2; c++) begin
+      run(50);
+      flip_mask = 1 << c;
+      flip_bit = $urandom_range(0, $bits(prefix_t));
+      flip_now = 1;
+      step();
+      run(5);
+      check(dut.u_cam.copy_q[c][k] === dut.u_cam.copy_q[1-c][k], "flipped copy rewritten");
+    end
+    for (int n = 0; n < 4; n++) send(turns(7, 7, 3), 8);
+    run(50);
+    iso_traffic = 0;
     rx_enable = 0;
     while (rx_state != RX_IDLE) step();
-    check(busy_refusals > busy_before && !m_xoff[parity_entry],
-          "headers refused under a CAM fault");
+    run(10);
+    check(busy_refusals == busy_before && m_valid[k] && !m_lost[k],
+          "repaired entry refuses nothing and stays");
+    check(seen_parity_errors == expected_parity_errors
+          && expected_parity_errors == events_before + 2, $sformatf(
+          "one CAM_PARITY per repair, %0d seen, %0d expected", seen_parity_errors,
+          expected_parity_errors));
+    begin
+      int sent;
+      sent = 0;
+      foreach (queues[IQ_SAQ_BASE+k][i]) begin
+        sent += int'(queues[IQ_SAQ_BASE+k][i].route_in == turns(7, 7, 3));
+      end
+      check(sent == 4, "packets still classified into the repaired entry");
+    end
+    notify_now(entry, 1, port_t'(PORT));
+    iso_end("repair");
+    cfg_iso_en = 1'b0;
+  endtask
 
-    // the entry drains, is released, and headers are taken again
-    grant_enable  = 1;
-    grant_percent = 100;
-    while (m_valid[parity_entry]) step();
-    parity_forced = parity_forced ^ (NSAQ'(1) << parity_entry);
-    step();
-    parity_want = 0;
-    step();
+  // DIRECTED: CAM ENTRY LOST
+  // Both copies of an entry in internal and link Xoff are flipped. The entry stops matching
+  // and leaves Xoff, headers are refused busy while its SAQ drains, its XON goes out, and it
+  // is freed. The flow keeps its order throughout.
+  task automatic lost_test();
+    prefix_t entry;
+    route_t flow;
+    int k;
+    int busy_before;
+    int xon_before;
+    int lost_before;
+    iso_start("before lost entry");
+    flow  = turns(1, 6, 2);
+    entry = make_prefix(2, flow);
+    notify_now(entry, 0, port_t'(PORT));
+    k = entry_of(entry);
+    check(k >= 0 && m_xoff[k], "entry in Xoff for the lost test");
+    for (int n = 0; n < 5; n++) send(flow, 16);
+    run(4);
+    check(m_link_xoff[k], "entry in link Xoff before the fault");
+    send(turns(1, 2, 0), 4);
+
+    lost_before = expected_lost_events;
     busy_before = busy_refusals;
-    rx_enable   = 1;
-    run(100);
-    check(busy_refusals == busy_before, "headers taken once the faulty entry is released");
-    iso_end("parity");
+    xon_before = xon_words;
+    flip_entry = k;
+    flip_mask = 3;
+    flip_bit = $urandom_range(0, $bits(prefix_t));
+    flip_now = 1;
+    step();
+    check(expected_lost_events == lost_before + 1 && !m_xoff[k], "lost entry leaves Xoff");
+
+    // headers are refused until the SAQ has drained
+    rx_enable = 1;
+    iso_traffic = 1;
+    run(60);
+    check(busy_refusals > busy_before, "headers refused while the entry is lost");
+    grant_enable = 1;
+    grant_percent = 100;
+    while (m_valid[k] && cycle < 200000) step();
+    check(!m_valid[k] && xon_words > xon_before, "lost entry drained, sent its XON and was freed");
+    busy_before = busy_refusals;
+    run(200);
+    check(busy_refusals == busy_before, "headers taken again after the free");
+    check(seen_lost_events == expected_lost_events, $sformatf(
+          "CAM_LOST reported once, %0d seen %0d expected", seen_lost_events, expected_lost_events));
+    iso_traffic = 0;
+    iso_end("lost entry");
+    cfg_iso_en = 1'b0;
+  endtask
+
+  // DIRECTED: PORT MODEL CASES
+  // Each case is a counterexample of the port protocol model with one rule turned off.
+  // Starts a header of the given route in stage 1 in the next step.
+  task automatic header_now(input route_t route, input int len);
+    while (rx_state != RX_IDLE || rx_gap > 0) step();
+    force_header = 1;
+    force_header_len = len;
+    force_route_valid = 1;
+    force_route = route;
+  endtask
+
+  task automatic model_case_tests();
+    route_t flow;
+    prefix_t entry;
+    int k;
+    int reorders_before;
+    int commit_at;
+    iso_start("before model cases");
+    flow = turns(4, 6, 0);
+    entry = make_prefix(2, flow);
+
+    // entry allocated between the stages: A is committed to the new entry, B behind it
+    reorders_before = reorders;
+    header_now(flow, 4);
+    notify_now(entry, 0, port_t'(PORT));
+    k = entry_of(entry);
+    step();
+    check(k >= 0 && obs.in_commit === 1'b1 && obs.in_commit_q === iq_t'(IQ_SAQ_BASE + k),
+          "model case new entry: A committed to the entry made in its first stage");
+    notify_now(entry, 1, port_t'(PORT));
+    run(1);
+    header_now(flow, 4);
+    step();
+    run(3);
+    check(k >= 0 && queues[IQ_SAQ_BASE+k].size() == 2, "model case new entry: B behind A");
+    grant_enable = 1;
+    grant_percent = 100;
+    while (model_packets() > 0 || transfers.size() > 0) step();
+    grant_enable = 0;
+    run(6);
+    check(reorders == reorders_before && model_entries() == 0, "model case new entry: order kept");
+
+    // allocation in the commit cycle: A in DQ[4], the entry blocked behind it
+    header_now(flow, 4);
+    step();
+    commit_at = cycle + 1;
+    notify_now(entry, 0, port_t'(PORT));
+    k = entry_of(entry);
+    check(k >= 0 && queues[4].size() == 1, "model case commit cycle: A in the old queue");
+    step();
+    check(k >= 0 && obs.in_blocked[k] === 1'b1, "model case commit cycle: entry shown blocked");
+    notify_now(entry, 1, port_t'(PORT));
+    header_now(flow, 4);
+    step();
+    run(3);
+    grant_enable = 1;
+    grant_prefer_high = 1;
+    while (model_packets() > 0 || transfers.size() > 0) step();
+    grant_enable = 0;
+    grant_prefer_high = 0;
+    run(6);
+    check(reorders == reorders_before && model_entries() == 0,
+          "model case commit cycle: A leaves before B");
+
+    // release against a header in stage 1
+    notify_now(entry, 0, port_t'(PORT));
+    k = entry_of(entry);
+    notify_now(entry, 1, port_t'(PORT));
+    header_now(flow, 4);
+    step();
+    check(k >= 0 && m_valid[k] && stat.in_saq_valid[k] === 1'b1,
+          "model case stage 1: entry kept in the header's first cycle");
+    step();
+    check(k >= 0 && m_valid[k] && queues[IQ_SAQ_BASE+k].size() == 1,
+          "model case stage 1: header committed to the kept entry");
+    grant_enable = 1;
+    while (model_packets() > 0 || transfers.size() > 0) step();
+    grant_enable = 0;
+    run(6);
+    check(model_entries() == 0, "model case stage 1: released after the packet left");
+
+    // release against a header in stage 2
+    notify_now(entry, 0, port_t'(PORT));
+    k = entry_of(entry);
+    header_now(flow, 4);
+    notify_now(entry, 1, port_t'(PORT));
+    step();
+    check(k >= 0 && m_valid[k] && queues[IQ_SAQ_BASE+k].size() == 1
+            && stat.in_saq_valid[k] === 1'b1, "model case stage 2: header committed, entry kept");
+    grant_enable = 1;
+    while (model_packets() > 0 || transfers.size() > 0) step();
+    grant_enable = 0;
+    run(6);
+    check(model_entries() == 0, "model case stage 2: released after the packet left");
+
+    // owed XON at release: flow control held off, the SAQ emptied by a fenced grant
+    notify_now(entry, 0, port_t'(PORT));
+    notify_now(entry, 1, port_t'(PORT));
+    k = entry_of(entry);
+    for (int n = 0; n < 5; n++) send(flow, 16);
+    run(4);
+    check(k >= 0 && m_link_xoff[k], "model case XON: SAQ in link Xoff");
+    ack_percent = 0;
+    want_fence[4] = 1'b1;
+    grant_enable = 1;
+    while (model_packets() > 0 || transfers.size() > 0) step();
+    run(20);
+    want_fence[4] = 1'b0;
+    grant_enable = 0;
+    check(k >= 0 && m_valid[k] && m_xon_owed[k] && stat.in_saq_valid[k] === 1'b1,
+          "model case XON: empty SAQ kept while its XON is owed");
+    ack_percent = 100;
+    run(6);
+    check(model_entries() == 0 && last_word_xoff.exists(longint'(entry))
+            && !last_word_xoff[longint'(entry)], "model case XON: XON sent, then released");
+    iso_end("model cases");
+    cfg_iso_en = 1'b0;
+
+    // timeout in the cycle of the pick, with the grant held, then granted and then refused
+    drain("before model timeout case");
+    rx_enable = 0;
+    abort_percent = 0;
+    bad_percent = 0;
+    word_percent = 100;
+    cfg_hol_timeout = 16'd30;
+    grant_percent = 100;
+    pick_on_last = 1;
+    for (int refuse = 0; refuse < 2; refuse++) begin
+      int drops_before;
+      int delivered_before;
+      int timeouts_before;
+      int resolved;
+      hold_requests = 1;
+      send(turns(5, 2, 0), 4);
+      while (head_timer[5] != 30) step();
+      grant_enable = 1;
+      step();
+      grant_enable = 0;
+      check(rq_q.size() == 1 && dut.u_head.expired[5] === 1'b1,
+            "model case timeout: picked in the cycle the timeout expired");
+      drops_before = drops;
+      delivered_before = delivered;
+      timeouts_before = timeouts;
+      run(4);
+      check(drops == drops_before, "model case timeout: kept while the request is in flight");
+      refuse_next = refuse == 1;
+      hold_requests = 0;
+      resolved = cycle + 1;
+      run(30);
+      if (refuse == 0) begin
+        check(drops == drops_before && delivered == delivered_before + 1
+                && timeouts == timeouts_before, "model case timeout: grant transfers the head");
+      end else begin
+        check(drops == drops_before + 1 && timeouts == timeouts_before + 1,
+              "model case timeout: refused head discarded once");
+      end
+    end
+    pick_on_last = 0;
+    cfg_hol_timeout = 16'(DEF_HOL_TIMEOUT);
+    rx_enable = 1;
+    abort_percent = 5;
+    bad_percent = 5;
+    word_percent = 80;
+    drain("after model timeout case");
+  endtask
+
+  // DIRECTED: ALLOCATION MEETS THE TWO-STAGE LOOKUP
+  // An entry allocated in the commit cycle of a matching header: the header goes to the old
+  // queue and the tag counts it, so the entry starts blocked. An entry allocated in the header's
+  // first stage: the header goes to the new entry.
+  task automatic lookup_alloc_test();
+    route_t flow;
+    prefix_t entry;
+    int k;
+    int reorders_before;
+    iso_start("before lookup allocation");
+    flow = turns(3, 5, 1);
+    entry = make_prefix(2, flow);
+    reorders_before = reorders;
+
+    // commit cycle: DQ[3] is empty before the header
+    while (rx_state != RX_IDLE || rx_gap > 0) step();
+    force_header = 1;
+    force_header_len = 4;
+    force_route_valid = 1;
+    force_route = flow;
+    step();
+    notify_now(entry, 0, port_t'(PORT));
+    k = entry_of(entry);
+    check(k >= 0 && queues[3].size() == 1, "header committed to DQ[3] as the allocation is made");
+    check(k >= 0 && m_blocked[k], "entry allocated in the commit cycle starts blocked");
+    run(1);
+    check(k >= 0 && dut.u_iso.blocked[k] === 1'b1, "port shows the entry blocked");
+    notify_now(entry, 1, port_t'(PORT));
+    for (int n = 0; n < 3; n++) send(flow, 2);
+    check(k >= 0 && queues[IQ_SAQ_BASE+k].size() == 3, "later packets of the flow go to the entry");
+    grant_prefer_high = 1;
+    grant_enable = 1;
+    grant_percent = 100;
+    while (model_packets() > 0 || transfers.size() > 0) step();
+    grant_enable = 0;
+    grant_prefer_high = 0;
+    check(reorders == reorders_before, "flow order kept across the allocation");
+    run(6);
+    check(model_entries() == 0, "entry released after the commit-cycle case");
+
+    // first stage: the header sees the new entry through the bypass
+    while (rx_state != RX_IDLE || rx_gap > 0) step();
+    force_header = 1;
+    force_header_len = 4;
+    force_route_valid = 1;
+    force_route = flow;
+    notify_now(entry, 0, port_t'(PORT));
+    k = entry_of(entry);
+    step();
+    check(k >= 0 && queues[IQ_SAQ_BASE+k].size() == 1 && queues[3].size() == 0,
+          "header in stage 1 during the allocation goes to the new entry");
+    notify_now(entry, 1, port_t'(PORT));
+    iso_end("lookup allocation");
+    cfg_iso_en = 1'b0;
+  endtask
+
+  // DIRECTED: GRANT RATE FROM ONE QUEUE
+  // A backlog of one-word packets in one DQ, drained by an allocator that grants one cycle
+  // after it picks, into a crossbar that is always ready.
+  real one_queue_rate = 0.0;
+
+  task automatic rate_test();
+    int first;
+    int last;
+    int count;
+    drain("before rate");
+    rx_enable     = 0;
+    grant_enable  = 0;
+    abort_percent = 0;
+    bad_percent   = 0;
+    word_percent  = 100;
+    for (int n = 0; n < 48; n++) send(turns(6, n % 8, 0), 1);
+    while (rx_state != RX_IDLE) step();
+    run(10);
+    ready_percent = 100;
+    grant_latency_min = 1;
+    grant_latency_max = 1;
+    grant_percent = 100;
+    grant_mask = '0;
+    grant_mask[6] = 1'b1;
+    grant_enable = 1;
+    first = -1;
+    last = -1;
+    count = 0;
+    while (queues[6].size() > 0 && cycle < 1000000) begin
+      step();
+      if (req.grant_valid === 1'b1) begin
+        if (first < 0) first = cycle;
+        last = cycle;
+        count++;
+      end
+    end
+    one_queue_rate = real'(count - 1) / real'(last - first);
+    $display("[%0d] rate: %0d grants from one queue in %0d cycles, %0.3f per cycle", cycle, count,
+             last - first + 1, one_queue_rate);
+    check(count == 48 && one_queue_rate >= RATE_TARGET, $sformatf(
+          "one queue sustains %0.3f grants per cycle, target %0.3f", one_queue_rate, RATE_TARGET));
+    grant_mask = '1;
+    grant_latency_min = 1;
+    grant_latency_max = 3;
+    grant_percent = 50;
+    ready_percent = 70;
+    abort_percent = 5;
+    bad_percent = 5;
+    word_percent = 80;
+    rx_enable = 1;
+    drain("after rate");
+  endtask
+
+  // DIRECTED: HEAD-OF-QUEUE TIMEOUT
+  // Sends one packet to DQ[o] and lets the allocator pick it at once.
+  task automatic hol_one(input int o, input int len);
+    send(turns(o, 1, 0), len);
+    while (queues[o].size() == 0 || req.head_valid[o] !== 1'b1) step();
+  endtask
+
+  task automatic hol_test();
+    int drops_before;
+    int delivered_before;
+    int timeouts_before;
+    int resolved;
+    drain("before timeout");
+    rx_enable = 0;
+    grant_enable = 0;
+    abort_percent = 0;
+    bad_percent = 0;
+    word_percent = 100;
+    ready_percent = 100;
+    grant_percent = 100;
+    cfg_hol_timeout = 16'd40;
+
+    // a head with nothing granting it times out and goes
+    timeouts_before = timeouts;
+    hol_one(2, 4);
+    run(60);
+    check(timeouts == timeouts_before + 1 && queues[2].size() == 0, "idle head timed out");
+
+    // timeout while a request is in flight, then the request is refused: the discard waits
+    hold_requests = 1;
+    grant_enable = 1;
+    hol_one(2, 4);
+    run(3);
+    grant_enable = 0;
+    check(rq_q.size() == 1, "request in flight");
+    drops_before = drops;
+    run(80);
+    check(drops == drops_before && queues[2].size() == 1 && req.head_eligible[2] === 1'b0,
+          "timed-out head with a request in flight is withdrawn and kept");
+    refuse_next = 1;
+    hold_requests = 0;
+    resolved = cycle + 1;
+    while (drops == drops_before && cycle < resolved + 20) step();
+    check(drops == drops_before + 1 && cycle >= resolved + 1, $sformatf(
+          "head dropped %0d cycles after the refusal", cycle - resolved));
+
+    // timeout while a request is in flight, then the request is granted: the grant wins
+    hold_requests = 1;
+    grant_enable = 1;
+    hol_one(2, 4);
+    run(3);
+    grant_enable = 0;
+    drops_before = drops;
+    delivered_before = delivered;
+    run(80);
+    hold_requests = 0;
+    run(20);
+    check(drops == drops_before && delivered == delivered_before + 1,
+          "late grant of a timed-out head transfers it");
+
+    // grant and timeout in one cycle: the grant wins
+    grant_latency_min = 40;
+    grant_latency_max = 40;
+    grant_enable = 1;
+    drops_before = drops;
+    delivered_before = delivered;
+    coincide_timeout = 0;
+    hol_one(2, 4);
+    run(60);
+    grant_enable = 0;
+    check(coincide_timeout == 1 && drops == drops_before && delivered == delivered_before + 1,
+          $sformatf("grant in the timeout cycle wins (%0d coincidences)", coincide_timeout));
+
+    // the output is fenced while the request is in flight: the grant discards the head
+    grant_latency_min = 1;
+    grant_latency_max = 3;
+    cfg_hol_timeout = 16'd0;
+    hold_requests = 1;
+    grant_enable = 1;
+    hol_one(4, 8);
+    run(3);
+    grant_enable = 0;
+    want_fence[4] = 1'b1;
+    drops_before = drops;
+    delivered_before = delivered;
+    run(5);
+    hold_requests = 0;
+    run(20);
+    want_fence[4] = 1'b0;
+    check(drops == drops_before + 1 && delivered == delivered_before && grant_discards > 0,
+          "grant to a fenced output drops the head");
+    run(20);
+    check(grants == dones + grant_discards, "no done report for a discarded grant");
+
+    // a SAQ head in Xoff times out, and the entry is then released normally
+    cfg_hol_timeout = 16'd50;
+    iso_start("before SAQ timeout");
+    timeouts_before = timeouts;
+    notify_now(make_prefix(2, turns(5, 3, 0)), 0, port_t'(PORT));
+    send(turns(5, 3, 1), 8);
+    run(80);
+    check(timeouts == timeouts_before + 1 && model_packets() == 0, "SAQ head in Xoff timed out");
+    notify_now(make_prefix(2, turns(5, 3, 0)), 1, port_t'(PORT));
+    run(4);
+    check(model_entries() == 0, "emptied SAQ released");
+    iso_end("SAQ timeout");
+    cfg_iso_en = 1'b0;
+
+    // random traffic with a short timeout and slow, refusing grants
+    cfg_hol_timeout = 16'd120;
+    rx_enable = 1;
+    grant_enable = 1;
+    grant_percent = 20;
+    refuse_percent = 20;
+    grant_latency_max = 8;
+    abort_percent = 5;
+    bad_percent = 5;
+    word_percent = 80;
+    ready_percent = 70;
+    run(15000);
+    $display("[%0d] timeout: %0d heads timed out, %0d grants refused", cycle, timeouts,
+             model_refusals);
+    refuse_percent = 0;
+    grant_latency_max = 3;
+    grant_percent = 50;
+    drain("timeout");
+    cfg_hol_timeout = 16'(DEF_HOL_TIMEOUT);
+  endtask
+
+  // DIRECTED: SAQ RESERVE AT THE BOUNDARY
+  task automatic reserve_boundary_test();
+    prefix_t entry;
+    int refused_before;
+    iso_start("before reserve boundary");
+    entry = make_prefix(2, turns(2, 5, 0));
+    promised = IN_CELLS - SAQ_BOUND_CELLS + 1;
+    run(2);
+    refused_before = seen_refusals;
+    notify_now(entry, 0, port_t'(PORT));
+    run(4);
+    check(entry_of(entry) < 0 && seen_refusals == refused_before + 1,
+          "allocation refused with 39 cells neither promised nor reserved");
+    promised = IN_CELLS - SAQ_BOUND_CELLS;
+    run(2);
+    notify_now(entry, 0, port_t'(PORT));
+    run(2);
+    check(entry_of(entry) >= 0, "allocation made with 40 cells");
+    promised = 0;
+    notify_now(entry, 1, port_t'(PORT));
+    iso_end("reserve boundary");
+    cfg_iso_en = 1'b0;
+  endtask
+
+  // DIRECTED: BUFFER FLUSH
+  // The buffer reports a fault under isolation traffic. The side refuses headers busy and
+  // withdraws its heads, flushes once the allocator lets go, reports every packet and resumes.
+  task automatic flush_test();
+    int walk_before;
+    int flushes_before;
+    int nulled_before;
+    iso_start("before flush");
+    cfg_refresh_cycles = 16'd96;
+    iso_traffic = 1;
+    notify_percent = 3;
+    rx_enable = 1;
+    grant_enable = 1;
+    grant_percent = 35;
+    ready_percent = 60;
+    abort_percent = 3;
+    bad_percent = 3;
+    for (int round = 0; round < 3; round++) begin
+      run(3000);
+      walk_before = expected_walk_drops;
+      flushes_before = flushes;
+      nulled_before = nulled_seen;
+      fault_now = 1;
+      step();
+      while (flushes == flushes_before && cycle < 2000000) step();
+      while (side_fenced && cycle < 2000000) step();
+      run(600);
+      $display("[%0d] flush: %0d packets dropped, %0d granted packets ended bad", cycle,
+               expected_walk_drops - walk_before, nulled_seen - nulled_before);
+    end
+    notify_percent = 0;
+    iso_traffic = 0;
+    ready_percent = 70;
+    iso_end("flush");
+    check(walk_drops == expected_walk_drops, $sformatf(
+          "flushed packets reported %0d expected %0d", walk_drops, expected_walk_drops));
     cfg_iso_en = 1'b0;
   endtask
 
@@ -1727,8 +2558,12 @@ module inq_tb;
   logic [SAQ_W-1:0] cam_index;
   logic [NSAQ-1:0] cam_entry_valid;
   prefix_t [NSAQ-1:0] cam_entry;
-  logic [NSAQ-1:0] cam_parity_error;
-  logic [NSAQ-1:0] cam_parity;
+  logic [NSAQ-1:0] cam_match;
+  logic [NSAQ-1:0] cam_lost;
+  logic cam_repair_valid;
+  logic [SAQ_W-1:0] cam_repair_index;
+  logic cam_lost_valid;
+  logic [SAQ_W-1:0] cam_lost_index;
 
   pc_cam #(
       .N(NSAQ)
@@ -1746,7 +2581,12 @@ module inq_tb;
       .lookup_index(cam_index),
       .entry_valid (cam_entry_valid),
       .entry       (cam_entry),
-      .parity_error(cam_parity_error)
+      .lookup_match(cam_match),
+      .entry_lost  (cam_lost),
+      .repair_valid(cam_repair_valid),
+      .repair_index(cam_repair_index),
+      .lost_valid  (cam_lost_valid),
+      .lost_index  (cam_lost_index)
   );
 
   function automatic prefix_t random_prefix();
@@ -1807,8 +2647,9 @@ module inq_tb;
       check(cam_hit === (best >= 0) && (best < 0 || cam_index === SAQ_W'(best)), $sformatf(
             "cam lookup %h hit %b index %0d, expected %0d", cam_route, cam_hit, cam_index, best));
       for (int k = 0; k < NSAQ; k++) begin
-        check(cam_entry_valid[k] === model_valid[k] && cam_parity_error[k] === 1'b0,
-              "cam entry state");
+        check(cam_entry_valid[k] === model_valid[k] && cam_lost[k] === 1'b0
+                && cam_match[k] === (model_valid[k] && prefix_match(cam_route, model_entry[k])),
+              "cam entry state and match vector");
       end
       if (cam_clear) begin
         for (int k = 0; k < NSAQ; k++) model_valid[k] = 0;
@@ -1821,7 +2662,7 @@ module inq_tb;
       end
     end
 
-    // parity fault on a valid entry
+    // one copy flipped, then both
     @(posedge clk);
     #1;
     cam_clear = 1'b0;
@@ -1829,18 +2670,29 @@ module inq_tb;
     cam_set_valid = 1'b1;
     cam_set_index = 2'd1;
     cam_set_prefix = '{len: 4'd3, prefix: route_t'(9'o123)};
+    cam_route = route_t'(9'o123);
     @(posedge clk);
     #1;
     cam_set_valid = 1'b0;
     #1;
-    check(cam_parity_error[1] === 1'b0, "parity clean after a set");
+    check(cam_lost[1] === 1'b0 && cam_repair_valid === 1'b0 && cam_match[1] === 1'b1,
+          "clean entry after a set");
+    u_cam.copy_q[0][1] = u_cam.copy_q[0][1] ^ 35'h4;
+    #1;
+    check(cam_repair_valid === 1'b1 && cam_repair_index === 2'd1 && cam_lost[1] === 1'b0
+            && cam_match[1] === 1'b1 && cam_entry[1] === cam_set_prefix,
+          "one bad copy is repaired and the entry still matches");
     @(posedge clk);
     #1;
-    cam_parity = u_cam.parity_q ^ 4'b0010;
-    force u_cam.parity_q = cam_parity;
+    check(cam_repair_valid === 1'b0 && u_cam.copy_q[0][1] === u_cam.copy_q[1][1], "copy rewritten");
+    u_cam.copy_q[0][1] = u_cam.copy_q[0][1] ^ 35'h10;
+    u_cam.copy_q[1][1] = u_cam.copy_q[1][1] ^ 35'h10;
     #1;
-    check(cam_parity_error[1] === 1'b1, "parity error seen on a flipped bit");
-    release u_cam.parity_q;
+    check(cam_lost[1] === 1'b1 && cam_lost_valid === 1'b1 && cam_lost_index === 2'd1
+            && cam_match[1] === 1'b0, "both copies bad: the entry is lost and stops matching");
+    @(posedge clk);
+    #1;
+    check(cam_lost[1] === 1'b1 && cam_lost_valid === 1'b0, "lost reported once, entry stays lost");
     cam_clear = 1'b1;
     @(posedge clk);
     #1;
@@ -1898,7 +2750,14 @@ module inq_tb;
     release_test();
     bound_test();
     credit_reserve_test();
-    parity_test();
+    repair_test();
+    lost_test();
+    lookup_alloc_test();
+    model_case_tests();
+    reserve_boundary_test();
+    hol_test();
+    rate_test();
+    flush_test();
     iso_random_test(20000, DEF_XOFF_CELLS, DEF_XON_CELLS);
     iso_random_test(10000, 8, 4);
     check(refused_allocs == seen_refusals, $sformatf(
@@ -1911,7 +2770,18 @@ module inq_tb;
           "credit error events %0d expected %0d", seen_credit_errors, expected_credit_errors));
     check(expected_parity_errors == seen_parity_errors, $sformatf(
           "CAM parity events %0d expected %0d", seen_parity_errors, expected_parity_errors));
-    check(grants == dones, $sformatf("grants %0d done reports %0d", grants, dones));
+    check(expected_lost_events == seen_lost_events, $sformatf(
+          "CAM lost events %0d expected %0d", seen_lost_events, expected_lost_events));
+    check(expected_timeout_events == seen_timeout_events, $sformatf(
+          "timeout events %0d expected %0d", seen_timeout_events, expected_timeout_events));
+    check(expected_fence_events == seen_fence_events, $sformatf(
+          "fenced drop events %0d expected %0d", seen_fence_events, expected_fence_events));
+    check(expected_flush_events == seen_flush_events, $sformatf(
+          "flush events %0d expected %0d", seen_flush_events, expected_flush_events));
+    check(expected_stat_drops == stat_drops, $sformatf(
+          "drop counts %0d expected %0d", stat_drops, expected_stat_drops));
+    check(grants == dones + grant_discards, $sformatf(
+          "grants %0d done reports %0d discarded grants %0d", grants, dones, grant_discards));
     $display(
         "grants beside a drop %0d, accepted %0d delivered %0d (%0d from isolation queues) dropped %0d grants %0d closed %0d",
         coincide, accepted, delivered, saq_delivered, drops, grants, closes);

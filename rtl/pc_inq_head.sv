@@ -1,0 +1,86 @@
+// Head eligibility, head-of-queue timers and discard selection of the input queues.
+module pc_inq_head
+  import pc_pkg::*;
+(
+    input logic clk,
+    input logic flush,
+
+    input logic [    15:0] hol_timeout,   // 0 disables
+    input logic [ NIQ-1:0] head_present,
+    input logic [ NIQ-1:0] head_ready,    // not blocked and not in Xoff
+    input logic [ NIQ-1:0] head_fenced,   // output or own port fenced
+    input logic [ NIQ-1:0] head_held,     // head packet still being written
+    input logic            withdraw_all,  // buffer flush waiting to start
+    input logic [ NIQ-1:0] head_busy,
+    input logic            grant_valid,
+    input iq_t             grant_q,
+    input logic            deq_valid,
+    input iq_t             deq_q,
+    input logic            discard_free,  // discard path idle and no grant in this cycle
+
+    output logic [NIQ-1:0] head_eligible,
+    output logic           discard_valid,
+    output iq_t            discard_q,
+    output logic           discard_timeout,  // 1: timeout, 0: fenced output
+    output logic           quiet             // no head eligible now or last cycle, none busy
+);
+
+  logic [NIQ-1:0][15:0] timer;
+  logic [NIQ-1:0] expired;
+  logic [NIQ-1:0] doomed;
+  logic [NIQ-1:0] eligible_before;
+  logic [NIQ-1:0] granted;
+  logic [NIQ-1:0] candidate;
+
+  // TIMERS
+  // A head is timed from its first cycle in the queue, whatever its state, and the timer
+  // restarts with every dequeue of the queue. The expiry is registered with the count, so the
+  // compare stays out of the discard path.
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < NIQ; q++) begin
+      if (flush || !head_present[q] || (deq_valid && deq_q == iq_t'(q))) begin
+        timer[q]   <= '0;
+        expired[q] <= 1'b0;
+      end else if (timer[q] != '1) begin
+        timer[q]   <= timer[q] + 16'd1;
+        expired[q] <= hol_timeout != '0 && timer[q] + 16'd1 >= hol_timeout;
+      end
+    end
+  end
+
+  // WITHDRAWAL
+  // A head to be dropped is first made ineligible. It goes only when it has been ineligible for
+  // two cycles and has no request in the allocator, so no grant can still name it. A grant in
+  // the meantime wins and the head leaves normally.
+  always_comb begin
+    for (int q = 0; q < NIQ; q++) begin
+      doomed[q] = expired[q] || head_fenced[q];
+      head_eligible[q] = head_ready[q] && !doomed[q] && !withdraw_all;
+      granted[q] = grant_valid && grant_q == iq_t'(q);
+      candidate[q] = head_present[q] && doomed[q] && !head_held[q] && !head_eligible[q]
+          && !eligible_before[q] && !head_busy[q] && !granted[q];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flush) eligible_before <= '0;
+    else eligible_before <= head_eligible;
+  end
+
+  assign quiet = head_eligible == '0 && eligible_before == '0 && head_busy == '0;
+
+  // DISCARD SELECTION
+  always_comb begin
+    discard_valid = 1'b0;
+    discard_q = '0;
+    discard_timeout = 1'b0;
+    for (int q = NIQ - 1; q >= 0; q--) begin
+      if (candidate[q] && discard_free) begin
+        discard_valid = 1'b1;
+        discard_q = iq_t'(q);
+        discard_timeout = expired[q] && !head_fenced[q];
+      end
+    end
+  end
+
+endmodule

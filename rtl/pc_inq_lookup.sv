@@ -1,0 +1,116 @@
+// Two-stage header lookup and commit of the input queues.
+module pc_inq_lookup
+  import pc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+
+    // STAGE 1, HEADER FROM THE RECEIVER
+    input logic               hdr_valid,
+    input header_t            hdr,
+    input route_t             route_in,
+    input port_t              out_port,
+    input logic    [NSAQ-1:0] lookup_match,  // CAM at the start of this cycle
+    input cell_cnt_t          avail_cells,
+
+    // CAM WRITES OF THIS CYCLE
+    input logic                set_valid,
+    input logic    [SAQ_W-1:0] set_index,
+    input prefix_t             set_prefix,
+    input logic                free_valid,
+    input logic    [SAQ_W-1:0] free_index,
+    input prefix_t [ NSAQ-1:0] entry,
+
+    // STAGE 2, COMMIT
+    input  logic                  fenced,
+    input  logic                  busy,           // lost CAM entry or buffer flush
+    input  cell_cnt_t [ NSAQ-1:0] reserve_left,
+    output logic      [ NSAQ-1:0] stage_match,    // header in stage 2 matches the entry
+    output logic                  stage_valid,
+    output logic                  enq_valid,
+    output iq_t                   enq_q,
+    output header_t               enq_hdr,
+    output route_t                enq_route,
+    output pkt_cells_t            enq_cells,
+    output logic                  refused,
+    output logic                  bound_refused,
+    output logic      [SAQ_W-1:0] bound_index,
+    output logic                  credit_error,
+    output logic                  hdr_resp_valid,
+    output logic                  hdr_accept,
+    output logic                  hdr_busy
+);
+
+  logic [NSAQ-1:0] match_next;
+  turns_t [NSAQ-1:0] len_next;
+  turns_t [NSAQ-1:0] stage_len;
+  logic stage_fits;
+  port_t stage_out;
+  logic hit;
+  logic [SAQ_W-1:0] hit_index;
+  logic bound_full;
+  logic refuse_busy;
+
+  // STAGE 1
+  // A CAM entry written in this cycle is folded into the registered vector, so stage 2 sees the
+  // CAM as it stands at the start of the commit cycle.
+  always_comb begin
+    for (int k = 0; k < NSAQ; k++) begin
+      match_next[k] = lookup_match[k];
+      len_next[k]   = entry[k].len;
+      if (free_valid && free_index == SAQ_W'(k)) match_next[k] = 1'b0;
+      if (set_valid && set_index == SAQ_W'(k)) begin
+        match_next[k] = prefix_match(route_in, set_prefix);
+        len_next[k]   = set_prefix.len;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hdr_resp_valid <= 1'b0;
+      stage_valid <= 1'b0;
+    end else begin
+      hdr_resp_valid <= hdr_valid;
+      stage_valid <= hdr_valid && !flush;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hdr_valid) begin
+      stage_match <= match_next;
+      stage_len <= len_next;
+      stage_fits <= avail_cells >= cell_cnt_t'(cells_of(hdr.len));
+      stage_out <= out_port;
+      enq_hdr <= hdr;
+      enq_route <= route_in;
+      enq_cells <= cells_of(hdr.len);
+    end
+  end
+
+  // STAGE 2
+  always_comb begin
+    hit = 1'b0;
+    hit_index = '0;
+    for (int k = 0; k < NSAQ; k++) begin
+      if (stage_match[k] && (!hit || stage_len[k] > stage_len[hit_index])) begin
+        hit = 1'b1;
+        hit_index = SAQ_W'(k);
+      end
+    end
+  end
+
+  // A SAQ packet takes its cells from the reserve, so the bound check is also its room check.
+  assign bound_full = hit && reserve_left[hit_index] < cell_cnt_t'(enq_cells);
+  assign refuse_busy = busy || bound_full;
+  assign enq_q = hit ? iq_t'(IQ_SAQ_BASE + int'(hit_index)) : iq_t'(stage_out);
+  assign enq_valid = stage_valid && !flush && !fenced && !refuse_busy && (hit || stage_fits);
+  assign refused = stage_valid && !enq_valid;
+  assign bound_refused = stage_valid && !flush && !fenced && bound_full;
+  assign bound_index = hit_index;
+  assign credit_error = stage_valid && !flush && !fenced && !refuse_busy && !hit && !stage_fits;
+  assign hdr_accept = enq_valid;
+  assign hdr_busy = hdr_resp_valid && stage_valid && !flush && !fenced && refuse_busy;
+
+endmodule
