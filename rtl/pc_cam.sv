@@ -39,6 +39,7 @@ module pc_cam #(
   logic [NCOPY-1:0][N-1:0] copy_bad;
   logic [NCOPY-1:0][N-1:0] copy_match;
   logic [N-1:0] use_second;
+  logic [N-1:0] differ;  // both parities pass and the copies disagree
   logic [N-1:0] both_bad;
   logic [N-1:0] one_bad;
 
@@ -46,13 +47,16 @@ module pc_cam #(
   always_comb begin
     for (int c = 0; c < NCOPY; c++) begin
       for (int k = 0; k < N; k++) begin
-        copy_bad[c][k] = (^copy_q[c][k].prefix) != copy_q[c][k].parity;
+        copy_bad[c][k]   = (^copy_q[c][k].prefix) != copy_q[c][k].parity;
         copy_match[c][k] = prefix_match(lookup_route, copy_q[c][k].prefix);
       end
     end
+    // An even number of flips in one copy passes its parity, and only the compare with the
+    // other copy shows it. Which copy is right is then unknown, so the entry is lost.
     for (int k = 0; k < N; k++) begin
       use_second[k] = copy_bad[0][k];
-      both_bad[k] = valid_q[k] && copy_bad[0][k] && copy_bad[1][k];
+      differ[k] = !copy_bad[0][k] && !copy_bad[1][k] && (copy_q[0][k] != copy_q[1][k]);
+      both_bad[k] = valid_q[k] && ((copy_bad[0][k] && copy_bad[1][k]) || differ[k]);
       one_bad[k] = valid_q[k] && !lost_q[k] && !both_bad[k] && (copy_bad[0][k] || copy_bad[1][k]);
     end
   end
@@ -100,7 +104,8 @@ module pc_cam #(
     end
   end
 
-  always_ff @(posedge clk) begin
+  // Plain always, because fault injection writes the copies too.
+  always @(posedge clk) begin
     if (repair_valid) begin
       if (copy_bad[0][repair_index]) begin
         copy_q[0][repair_index] <= copy_q[1][repair_index];

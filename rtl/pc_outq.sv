@@ -25,7 +25,8 @@ module pc_outq
   localparam int SAQ_FLAG_DEPTH = OUT_SAQ_ALLOW_CELLS;
   localparam int FLAG_CNT_W = $clog2(NQ_FLAG_DEPTH + 1);
   localparam int ROOM_W = REPLAY_W + 1;
-  localparam int PICK_AHEAD_WORDS = 2;
+  localparam int NSLOT = 2;  // packets dequeued and not yet started
+  localparam int LOOKAHEAD_WORDS = 4;
   localparam int ORDER_W = 8;  // grant order counts per queue, modulo
 
   typedef struct packed {
@@ -33,6 +34,11 @@ module pc_outq
     port_t src;
     pkt_cells_t cells;
   } grant_t;
+
+  typedef struct packed {
+    route_t route;
+    logic [FSEQ_W-1:0] fseq;
+  } record_t;
 
   logic port_reset;
   logic unit_rst;
@@ -42,12 +48,33 @@ module pc_outq
   assign unit_rst = !rst_n || port_reset;
   assign fenced = cfg.port_fence[PORT];
 
+  // BUFFER FAULT
+  // A fault flushes the buffer in the next cycle. The CAM, Xoff state, markers and queue
+  // counts are kept, so the word stream and the pick are cleared but the isolation state is not.
+  err_event_t cbuf_err;
+  logic buffer_fault;
+  logic fault_flush;
+  logic flush_now;  // the buffer queues are cleared in this cycle
+  logic stream_rst;
+
+  logic cbuf_fault;
+
+  assign buffer_fault = cbuf_fault;
+
+  always_ff @(posedge clk) begin
+    if (unit_rst) fault_flush <= 1'b0;
+    else fault_flush <= buffer_fault;
+  end
+
+  assign flush_now  = port_reset || fault_flush;
+  assign stream_rst = unit_rst || fault_flush;
+
   // GRANT ORDER
   // Grants and the crossbar framing are tracked through a port reset, so that packets
   // granted before it are recognized and dropped when they arrive after it.
   grant_t grant_in;
   // verilator lint_off UNUSEDSIGNAL
-  // The source of a grant is checked against its header beat by the bound checker.
+  // The source of a grant is read by the bound checker only.
   grant_t grant_head;
   // verilator lint_on UNUSEDSIGNAL
   logic grant_push;
@@ -56,7 +83,8 @@ module pc_outq
   logic grant_empty;
   logic [GRANT_CNT_W-1:0] grant_count;
   logic [GRANT_CNT_W-1:0] grant_count_next;
-  logic [GRANT_CNT_W-1:0] stale_count;
+  logic [GRANT_CNT_W-1:0] stale_count;  // oldest grants, dropped on arrival
+  logic [GRANT_CNT_W-1:0] reset_stale;  // of which made before a port reset
 
   assign grant_in = '{q: room.grant_q, src: room.grant_src, cells: room.grant_cells};
   assign grant_push = room.grant_valid && !grant_full;
@@ -82,10 +110,12 @@ module pc_outq
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stale_count <= '0;
-    end else if (port_reset) begin
-      stale_count <= grant_count_next;
-    end else if (grant_pop && (stale_count != '0)) begin
-      stale_count <= stale_count - GRANT_CNT_W'(1);
+      reset_stale <= '0;
+    end else begin
+      if (flush_now) stale_count <= grant_count_next;
+      else if (grant_pop && (stale_count != '0)) stale_count <= stale_count - GRANT_CNT_W'(1);
+      if (port_reset) reset_stale <= grant_count_next;
+      else if (grant_pop && (reset_stale != '0)) reset_stale <= reset_stale - GRANT_CNT_W'(1);
     end
   end
 
@@ -99,6 +129,8 @@ module pc_outq
   logic in_packet;
   logic dropping;
   logic packet_stale;
+  logic absorb;  // a granted packet dropped on arrival
+  logic absorb_counted;  // and counted in its queue, after a buffer fault
   logic cbuf_ready;
   logic buffer_ready;
   logic accept;
@@ -115,10 +147,12 @@ module pc_outq
   assign header_beat = sop_beat && !beat.eop;
   assign cancel_beat = sop_beat && beat.eop;
   assign packet_stale = (stale_count != '0);
-  assign accept = !port_reset && !packet_stale;
+  assign accept = !flush_now && !packet_stale;
+  assign absorb = sop_beat && !accept;
+  assign absorb_counted = absorb && !port_reset && (reset_stale == '0);
   assign enq_valid = header_beat && accept;
   assign cancel_valid = cancel_beat && accept;
-  assign wr_valid = beat.valid && !beat.sop && in_packet && !dropping && !port_reset;
+  assign wr_valid = beat.valid && !beat.sop && in_packet && !dropping && !flush_now;
   assign wr_end = wr_valid && beat.eop;
 
   // Grants per queue still on their way, without the ones made before a port reset
@@ -130,7 +164,8 @@ module pc_outq
   always_comb begin
     for (int q = 0; q < NOQ; q++) begin
       queue_granted[q] = grant_push && (room.grant_q == oq_t'(q));
-      queue_arrived[q] = sop_beat && accept && (grant_head.q == oq_t'(q));
+      queue_arrived[q] = sop_beat && !port_reset && (reset_stale == '0)
+          && (grant_head.q == oq_t'(q));
     end
   end
 
@@ -158,13 +193,17 @@ module pc_outq
   assign cancel_behind = ORDER_W'(head_pending - GRANT_CNT_W'(1));
 
   // The allocator grants into this output only while ready, which follows the buffer with one
-  // cycle of delay and falls with the port reset at once.
+  // cycle of delay and falls with the port reset at once. It also stays low while a flush is
+  // purged and while a lost CAM entry drains.
+  logic purging;
+  logic lost_any;
+
   always_ff @(posedge clk) begin
     if (unit_rst) buffer_ready <= 1'b0;
     else buffer_ready <= cbuf_ready;
   end
 
-  assign room.ready = buffer_ready && !port_reset;
+  assign room.ready = buffer_ready && !port_reset && !fault_flush && !purging && !lost_any;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -176,13 +215,13 @@ module pc_outq
     end else if (beat.valid && beat.eop) begin
       in_packet <= 1'b0;
       dropping  <= 1'b0;
-    end else if (port_reset && in_packet) begin
+    end else if (flush_now && in_packet) begin
       dropping <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (unit_rst) begin
+    if (stream_rst) begin
       writing <= 1'b0;
     end else if (enq_valid) begin
       writing <= 1'b1;
@@ -196,7 +235,6 @@ module pc_outq
   end
 
   // BUFFER
-  header_t nxt_hdr;  // packet dequeued and waiting to start
   logic [NOQ-1:0] head_valid;
   header_t [NOQ-1:0] head_hdr;
   // verilator lint_off UNUSEDSIGNAL
@@ -220,7 +258,6 @@ module pc_outq
   logic [ROW_W-1:0] rd_row;
   logic rd_bad;
   logic [CRC32_W-1:0] rd_crc;
-  err_event_t cbuf_err;
 
   pc_cbuf #(
       .CELLS(OUT_CELLS),
@@ -229,7 +266,7 @@ module pc_outq
   ) u_cbuf (
       .clk           (clk),
       .rst_n         (rst_n),
-      .srst          (port_reset),
+      .srst          (flush_now),
       .ready         (cbuf_ready),
       .enq_valid     (enq_valid),
       .enq_q         (beat.oq),
@@ -259,32 +296,37 @@ module pc_outq
       .rd_last       (rd_last),
       .rd_bad        (rd_bad),
       .rd_crc        (rd_crc),
-      .err           (cbuf_err)
+      .err           (cbuf_err),
+      .fault         (cbuf_fault)
   );
 
-  // BAD FLAGS PER QUEUED PACKET
+  // BAD FLAGS AND RECORDS PER QUEUED PACKET
+  // The records outlive a flush of the buffer, so that every packet lost in it is reported.
   logic [NOQ-1:0] head_bad;
   logic [NOQ-1:0] head_ended;
-  // verilator lint_off UNUSEDSIGNAL
-  // Compared with the buffer's packet counts by the bound checker.
+  record_t [NOQ-1:0] head_record;
+  logic purge_pop;
+  oq_t purge_q;
   logic [FLAG_CNT_W-1:0] flag_count[NOQ];
-  // verilator lint_on UNUSEDSIGNAL
 
   for (genvar q = 0; q < NOQ; q++) begin : g_flags
     localparam int DEPTH = (q == 0) ? NQ_FLAG_DEPTH : SAQ_FLAG_DEPTH;
     logic [$clog2(DEPTH+1)-1:0] count;
 
     pc_outq_flags #(
-        .DEPTH(DEPTH)
+        .DEPTH (DEPTH),
+        .DATA_W($bits(record_t))
     ) u_flags (
-        .clk     (clk),
-        .rst     (unit_rst),
-        .push    (enq_valid && (beat.oq == oq_t'(q))),
-        .mark    (wr_end && (writing_q == oq_t'(q))),
-        .mark_bad(beat.bad),
-        .pop     (deq_valid && (deq_q == oq_t'(q))),
-        .head_bad(head_bad[q]),
-        .count   (count)
+        .clk      (clk),
+        .rst      (!rst_n),
+        .push     (enq_valid && (beat.oq == oq_t'(q))),
+        .push_data({beat_hdr.route, beat_hdr.fseq}),
+        .mark     (wr_end && (writing_q == oq_t'(q))),
+        .mark_bad (beat.bad),
+        .pop      ((deq_valid && (deq_q == oq_t'(q))) || (purge_pop && (purge_q == oq_t'(q)))),
+        .head_bad (head_bad[q]),
+        .head_data(head_record[q]),
+        .count    (count)
     );
 
     assign flag_count[q] = FLAG_CNT_W'(count);
@@ -299,15 +341,27 @@ module pc_outq
   logic [IW-1:0] cam_free_index;
   logic [NSAQ-1:0] cam_valid;
   prefix_t [NSAQ-1:0] cam_entry;
-  logic [NSAQ-1:0] cam_parity;
-  logic [NSAQ-1:0] cam_parity_q;
+  logic [NSAQ-1:0] cam_lost;
+  logic cam_repair_valid;
+  logic [IW-1:0] cam_repair_index;
+  logic cam_lost_valid;
+  logic [IW-1:0] cam_lost_index;
+  logic [NSAQ-1:0] xoff;
+  logic [NOVF-1:0] ovf_valid;
+  prefix_t [NOVF-1:0] ovf_entry;
+  logic ovf_repair_valid;
+  logic [$clog2(NOVF)-1:0] ovf_repair_index;
+  logic [NOVF-1:0] ovf_lost;
+  logic drop_valid;  // a purged or absorbed packet leaves its queue's count
+  oq_t drop_q;
   // verilator lint_off UNUSEDSIGNAL
   // The allocator does the output lookup, so this port of the CAM is left unused.
   logic cam_lookup_hit;
   logic [IW-1:0] cam_lookup_index;
+  logic [NSAQ-1:0] cam_lookup_match;
   // verilator lint_on UNUSEDSIGNAL
-  route_t [NOQ:0] head_route;  // queue heads and the packet waiting to start
-  logic [NOQ:0] held;
+  route_t [NOQ+NSLOT-1:0] head_route;  // queue heads and the start slots
+  logic [NOQ+NSLOT-1:0] held;
   logic [NOQ-1:0] blocked;
   logic [NOQ-1:0] queue_empty;
   logic [NSAQ-1:0] notify_busy;
@@ -330,23 +384,26 @@ module pc_outq
       .lookup_index(cam_lookup_index),
       .entry_valid (cam_valid),
       .entry       (cam_entry),
-      .entry_lost  (cam_parity),
-      .lookup_match(),
-      .repair_valid(),
-      .repair_index(),
-      .lost_valid  (),
-      .lost_index  ()
+      .entry_lost  (cam_lost),
+      .lookup_match(cam_lookup_match),
+      .repair_valid(cam_repair_valid),
+      .repair_index(cam_repair_index),
+      .lost_valid  (cam_lost_valid),
+      .lost_index  (cam_lost_index)
   );
+
+  always_ff @(posedge clk) begin
+    if (unit_rst) lost_any <= 1'b0;
+    else lost_any <= (cam_valid & cam_lost) != '0;
+  end
 
   for (genvar q = 0; q < NOQ; q++) begin : g_route
     assign head_route[q]  = head_hdr[q].route;
-    assign queue_empty[q] = (owed[q] == '0);
+    assign queue_empty[q] = (owed[q] == '0) && (flag_count[q] == '0);
   end
 
-  assign head_route[NOQ] = nxt_hdr.route;
-
   pc_outq_iso #(
-      .NROUTE (NOQ + 1),
+      .NROUTE (NOQ + NSLOT),
       .COUNT_W(ORDER_W)
   ) u_iso (
       .clk             (clk),
@@ -360,6 +417,8 @@ module pc_outq
       .grant_q         (room.grant_q),
       .deq_valid       (deq_valid),
       .deq_q           (deq_q),
+      .drop_valid      (drop_valid),
+      .drop_q          (drop_q),
       .cancel_valid    (cancel_valid),
       .cancel_q        (grant_head.q),
       .cancel_behind   (cancel_behind),
@@ -372,7 +431,14 @@ module pc_outq
       .cam_free_index  (cam_free_index),
       .cam_valid       (cam_valid),
       .cam_entry       (cam_entry),
+      .cam_lost        (cam_lost),
       .cam_change      (room.cam_change),
+      .xoff            (xoff),
+      .ovf_valid       (ovf_valid),
+      .ovf_entry       (ovf_entry),
+      .ovf_repair_valid(ovf_repair_valid),
+      .ovf_repair_index(ovf_repair_index),
+      .ovf_lost        (ovf_lost),
       .head_route      (head_route),
       .held            (held),
       .blocked         (blocked),
@@ -391,7 +457,7 @@ module pc_outq
       .port_rst      (port_reset),
       .out_xoff_cells(cfg.out_xoff_cells),
       .out_xon_cells (cfg.out_xon_cells),
-      .cam_valid     (cam_valid),
+      .cam_valid     (cam_valid & ~cam_lost),
       .cam_entry     (cam_entry),
       .saq_cells     (owed[NOQ-1:1]),
       .grant_valid   (room.grant_valid),
@@ -406,13 +472,15 @@ module pc_outq
   );
 
   // HEAD SELECT
-  // A head is eligible only if it was already the head in the previous cycle, because the
-  // registered hold state was computed from that header.
+  // The hold state of a head is known from its second cycle. A new head is picked without it,
+  // and the dequeue checks it and cancels a send that is held.
   logic [NOQ-1:0] head_seen;
-  logic [NOQ-1:0] head_ready;
   logic [NOQ-1:0] fits;
   logic [NOQ-1:0] discard_ok;
+  logic [NOQ-1:0] hol_discard;
   logic [NOQ-1:0] send_ok;
+  logic [NOQ-1:0] hol_expired;
+  logic [NOQ-1:0] in_slot;  // the head of the queue waits in a start slot
   logic pick_allowed;
   logic pick_valid;
   logic [NOQ-1:0] pick_onehot;
@@ -420,17 +488,24 @@ module pc_outq
   logic sel_valid;
   oq_t sel_q;
   logic sel_discard;
+  logic sel_hol;
   logic sel_cancel;
   header_t deq_hdr;
   logic out_valid;
   logic out_sop;
   logic out_eop;
-  logic sop_taken;
-  logic nxt_valid;
+  pkt_cells_t out_cells;
+  logic sinking;
   plen_t words_left;  // payload words still to load into the output register
+  cred_t pending_cells;  // dequeued packets whose header the transmitter has not taken
+  logic [ROOM_W-1:0] pending_words;
+  cred_t room_cells;
+  logic [ROOM_W-1:0] room_words;
+  logic [ROOM_W-1:0] words_ahead;
+  logic slot_free;
 
   always_ff @(posedge clk) begin
-    if (unit_rst) begin
+    if (stream_rst) begin
       head_seen <= '0;
     end else begin
       for (int q = 0; q < NOQ; q++) begin
@@ -439,21 +514,27 @@ module pc_outq
     end
   end
 
+  // The room left is formed from registers only, so that the late header fields meet one
+  // compare on their way to the pick.
+  assign room_cells = (pkt.room_cells > pending_cells) ? pkt.room_cells - pending_cells : '0;
+  assign room_words = (pkt.room_words > pending_words) ? pkt.room_words - pending_words : '0;
+
+  // A head that times out is discarded unless it can be sent in the same cycle.
   always_comb begin
     for (int q = 0; q < NOQ; q++) begin
-      head_ready[q] = head_valid[q] && head_seen[q];
-      fits[q] = (cred_t'(cells_of(head_hdr[q].len)) <= pkt.room_cells) &&
-          (ROOM_W'(head_hdr[q].len) + ROOM_W'(1) <= pkt.room_words);
-      discard_ok[q] = head_ready[q] && head_ended[q] && ((head_bad[q] && !blocked[q]) || fenced);
-      send_ok[q] = head_ready[q] && !fenced && !held[q] && !blocked[q] && fits[q];
+      fits[q] = (cred_t'(cells_of(head_hdr[q].len)) <= room_cells) &&
+          (ROOM_W'(head_hdr[q].len) + ROOM_W'(1) <= room_words);
+      send_ok[q] = head_valid[q] && !fenced && !(held[q] && head_seen[q]) && !blocked[q] && fits[q];
+      hol_discard[q] = hol_expired[q] && !in_slot[q] && !send_ok[q];
+      discard_ok[q] = head_valid[q] && head_seen[q] && head_ended[q]
+          && ((head_bad[q] && !blocked[q]) || fenced || hol_discard[q]);
     end
   end
 
-  // One packet at a time: the next pick waits until the previous header has been taken and
-  // the transmitter's room reflects it. It also waits for the end of the packet being sent,
-  // so that a packet leaves its queue at most a few cycles before its header is offered.
-  assign pick_allowed = !sel_valid && !nxt_valid && !(out_valid && out_sop) && !sop_taken
-      && (words_left <= plen_t'(PICK_AHEAD_WORDS)) && !port_reset;
+  // The pick runs a few words ahead of the word stream, enough to hide the dequeue and the
+  // read start, and no further, so that a packet rarely waits long after its dequeue.
+  assign pick_allowed = !sel_valid && slot_free && (words_ahead <= ROOM_W'(LOOKAHEAD_WORDS))
+      && !sinking && !flush_now;
 
   pc_rr_arb #(
       .N(NOQ)
@@ -468,7 +549,7 @@ module pc_outq
   );
 
   always_ff @(posedge clk) begin
-    if (unit_rst) sel_valid <= 1'b0;
+    if (stream_rst) sel_valid <= 1'b0;
     else sel_valid <= pick_valid;
   end
 
@@ -476,11 +557,11 @@ module pc_outq
     if (pick_valid) begin
       sel_q <= pick_q;
       sel_discard <= |(discard_ok & pick_onehot);
+      sel_hol <= |(hol_discard & pick_onehot & ~(head_bad & ~blocked)) && !fenced;
     end
   end
 
   // DEQUEUE
-  // A send is cancelled if its head became held in the cycle after the pick.
   logic sel_held;
   logic sel_blocked;
 
@@ -498,87 +579,206 @@ module pc_outq
   end
 
   assign sel_cancel = !sel_discard && (sel_held || sel_blocked || fenced);
-  assign deq_valid = sel_valid && !sel_cancel && !port_reset;
+  assign deq_valid = sel_valid && !sel_cancel && !flush_now;
   assign deq_q = sel_q;
 
-  // PACKET BEING STARTED
-  logic [CELL_W-1:0] nxt_cell;
-  oq_t nxt_q;
-  logic nxt_discard;
-  logic nxt_started;
-  logic nxt_hdr_sent;
-  logic nxt_settled;
-  logic start_taken;
-  logic nxt_done;
+  // START SLOTS
+  // Dequeued packets wait here for their read start and their header load, both in order.
+  // A packet that times out in a slot is dropped there. If its read has started, its rows are
+  // read and thrown away, which frees its cells in the usual order.
+  typedef struct packed {
+    logic [CELL_W-1:0] first;  // first cell, which names the packet
+    oq_t q;
+    header_t hdr;
+  } slot_t;
+
+  slot_t [NSLOT-1:0] slot;
+  logic [NSLOT-1:0] slot_valid;
+  logic [NSLOT-1:0] slot_discard;
+  logic [NSLOT-1:0] slot_drop;  // timed out after the dequeue
+  logic [NSLOT-1:0] slot_hol;
+  logic [NSLOT-1:0] slot_started;
+  logic [NSLOT-1:0] slot_hdr_sent;
+  logic [NSLOT-1:0] slot_gone;
+  logic [NSLOT-1:0] slot_waiting;  // header still to load
+  logic [NSLOT-1:0] slot_done;
+  logic slot_old;  // the older valid slot
+  logic slot_new;
+  logic slot_write;
+  logic start_slot;
+  logic start_valid;
+  logic head_slot;  // next header to load
+  logic head_slot_valid;
+  logic slot_expire;
+  logic discard_start;
   logic out_free;
   logic header_from_deq;
-  logic header_from_nxt;
+  logic header_from_slot;
   logic header_load;
+  logic sink_load;
   header_t load_hdr;
   oq_t load_q;
+  slot_t start_entry;
+  header_t head_entry_hdr;
+  oq_t head_entry_q;
 
-  assign rd_start = nxt_valid && !nxt_started && rd_start_ready && !port_reset;
-  assign rd_cell = nxt_cell;
-  assign rd_len = nxt_hdr.len;
-  assign rd_discard = rd_start && nxt_discard;
-  assign start_taken = rd_start;
+  assign slot_new = !slot_old;
+  assign slot_gone = slot_discard | slot_drop;
+  assign slot_waiting = slot_valid & ~slot_hdr_sent;
+  assign slot_write = slot_valid[slot_old] ? slot_new : slot_old;
+  assign slot_free = !slot_valid[slot_old] || !slot_valid[slot_new];
+
+  always_comb begin
+    start_slot = slot_old;
+    if (slot_valid[slot_old] && slot_started[slot_old]) start_slot = slot_new;
+    start_valid = slot_valid[start_slot] && !slot_started[start_slot];
+    head_slot   = slot_old;
+    if (slot_valid[slot_old] && slot_hdr_sent[slot_old]) head_slot = slot_new;
+    head_slot_valid = slot_waiting[head_slot];
+    start_entry = slot[start_slot];
+    head_entry_hdr = slot[head_slot].hdr;
+    head_entry_q = slot[head_slot].q;
+  end
+
+  assign rd_start = start_valid && rd_start_ready && !flush_now;
+  assign rd_cell = start_entry.first;
+  assign rd_len = start_entry.hdr.len;
+  assign rd_discard = rd_start && slot_gone[start_slot];
+  assign discard_start = rd_discard;
 
   assign out_free = !out_valid || pkt.ready;
-  assign header_from_deq = deq_valid && !sel_discard && (words_left == '0) && out_free;
-  // A packet already dequeued still waits while its route is in Xoff. Its hold state is
-  // valid from the second cycle after the dequeue.
-  assign header_from_nxt = nxt_valid && !nxt_discard && !nxt_hdr_sent && (words_left == '0)
-      && out_free && nxt_settled && !held[NOQ] && !port_reset;
-  assign header_load = header_from_deq || header_from_nxt;
-  assign load_hdr = header_from_deq ? deq_hdr : nxt_hdr;
-  assign load_q = header_from_deq ? sel_q : nxt_q;
-  assign nxt_done = (nxt_started || start_taken) && (nxt_discard || nxt_hdr_sent || header_from_nxt);
+  assign header_from_deq = deq_valid && !sel_discard && (slot_waiting == '0) && (words_left == '0)
+      && out_free && !sinking;
+  assign header_from_slot = head_slot_valid && !slot_gone[head_slot] && (words_left == '0)
+      && out_free && !held[NOQ+32'(head_slot)] && !flush_now && !sinking;
+  assign header_load = header_from_deq || header_from_slot;
+  assign sink_load = head_slot_valid && slot_drop[head_slot] && !slot_discard[head_slot]
+      && slot_started[head_slot] && (words_left == '0) && !sinking && !flush_now;
+  assign load_hdr = header_from_deq ? deq_hdr : head_entry_hdr;
+  assign load_q = header_from_deq ? sel_q : head_entry_q;
+  assign slot_expire = head_slot_valid && !slot_gone[head_slot] && hol_expired[head_entry_q]
+      && !header_from_slot && !flush_now;
+
+  always_comb begin
+    for (int s = 0; s < NSLOT; s++) begin
+      slot_done[s] = slot_valid[s] && ((rd_start && (start_slot == 1'(s)) && slot_gone[s])
+          || ((slot_started[s] || (rd_start && (start_slot == 1'(s)))) && (slot_hdr_sent[s]
+          || ((header_from_slot || sink_load) && (head_slot == 1'(s))))));
+    end
+  end
 
   always_ff @(posedge clk) begin
-    if (unit_rst) begin
-      nxt_valid <= 1'b0;
-      nxt_started <= 1'b0;
-      nxt_hdr_sent <= 1'b0;
-    end else if (deq_valid) begin
-      nxt_valid <= 1'b1;
-      nxt_started <= 1'b0;
-      nxt_hdr_sent <= header_from_deq;
+    if (stream_rst) begin
+      slot_valid <= '0;
+      slot_old   <= 1'b0;
     end else begin
-      if (nxt_done) nxt_valid <= 1'b0;
-      if (start_taken) nxt_started <= 1'b1;
-      if (header_from_nxt) nxt_hdr_sent <= 1'b1;
+      for (int s = 0; s < NSLOT; s++) begin
+        if (deq_valid && (slot_write == 1'(s))) slot_valid[s] <= 1'b1;
+        else if (slot_done[s]) slot_valid[s] <= 1'b0;
+      end
+      if (slot_done[slot_old] && (slot_valid[slot_new] || deq_valid)) slot_old <= slot_new;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (unit_rst) nxt_settled <= 1'b0;
-    else nxt_settled <= nxt_valid && !deq_valid;
-  end
-
-  always_ff @(posedge clk) begin
-    if (deq_valid) begin
-      nxt_cell <= deq_cell;
-      nxt_q <= sel_q;
-      nxt_hdr <= deq_hdr;
-      nxt_discard <= sel_discard;
+    for (int s = 0; s < NSLOT; s++) begin
+      if (deq_valid && (slot_write == 1'(s))) begin
+        slot[s] <= '{first: deq_cell, q: sel_q, hdr: deq_hdr};
+        slot_discard[s] <= sel_discard;
+        slot_drop[s] <= 1'b0;
+        slot_hol[s] <= sel_hol;
+        slot_started[s] <= 1'b0;
+        slot_hdr_sent[s] <= header_from_deq;
+      end else begin
+        if (rd_start && (start_slot == 1'(s))) slot_started[s] <= 1'b1;
+        if ((header_from_slot || sink_load) && (head_slot == 1'(s))) slot_hdr_sent[s] <= 1'b1;
+        if (slot_expire && (head_slot == 1'(s))) begin
+          slot_drop[s] <= 1'b1;
+          slot_hol[s]  <= 1'b1;
+        end
+      end
     end
   end
+
+  // The hold state of a slot is computed from the route it will hold in the next cycle, so it
+  // is valid from the cycle after the dequeue.
+  for (genvar s = 0; s < NSLOT; s++) begin : g_slot_route
+    logic loading;
+
+    assign loading = deq_valid && (slot_write == 1'(s));
+    assign head_route[NOQ+s] = loading ? deq_hdr.route : slot[s].hdr.route;
+  end
+
+  // ROOM AND LOOKAHEAD
+  always_comb begin
+    pending_cells = (out_valid && out_sop) ? cred_t'(out_cells) : '0;
+    pending_words = (out_valid && out_sop) ? ROOM_W'(words_left) + ROOM_W'(1) : '0;
+    words_ahead   = ROOM_W'(words_left);
+    for (int s = 0; s < NSLOT; s++) begin
+      if (slot_waiting[s] && !slot_gone[s]) begin
+        pending_cells = pending_cells + cred_t'(cells_of(slot[s].hdr.len));
+        pending_words = pending_words + ROOM_W'(slot[s].hdr.len) + ROOM_W'(1);
+        words_ahead   = words_ahead + ROOM_W'(slot[s].hdr.len) + ROOM_W'(1);
+      end
+    end
+  end
+
+  // HEAD-OF-QUEUE TIMERS
+  logic [NOQ-1:0] hol_present;
+  logic [NOQ-1:0] hol_restart;
+
+  always_comb begin
+    for (int q = 0; q < NOQ; q++) begin
+      in_slot[q] = 1'b0;
+      for (int s = 0; s < NSLOT; s++) begin
+        in_slot[q] |= slot_waiting[s] && !slot_gone[s] && (slot[s].q == oq_t'(q));
+      end
+      hol_present[q] = head_valid[q] || in_slot[q];
+      hol_restart[q] = (deq_valid && (deq_q == oq_t'(q))) || (header_load && (load_q == oq_t'(q)))
+          || (slot_expire && (head_entry_q == oq_t'(q))) || flush_now;
+    end
+  end
+
+  pc_outq_hol #(
+      .NQ(NOQ)
+  ) u_hol (
+      .clk    (clk),
+      .rst    (unit_rst),
+      .timeout(cfg.hol_timeout),
+      .present(hol_present),
+      .restart(hol_restart),
+      .expired(hol_expired)
+  );
 
   // WORD STREAM
+  // After a buffer fault the packet being sent is completed with zero words and ends bad.
   logic word_index;
   logic row_done;
   logic payload_load;
+  logic sink_word;
+  logic sink_end;
+  logic padding;
   logic [WORD_W-1:0] out_data;
   logic out_bad;
   logic [CRC32_W-1:0] out_crc;
-  pkt_cells_t out_cells;
   oq_t cur_q;
   pkt_cells_t cur_cells;
+  record_t cur_record;
+  logic cur_open;  // header loaded, last word not yet taken
+  oq_t sink_q;
+  pkt_cells_t sink_cells;
+  record_t sink_record;
   logic word_taken;
 
   assign row_done = word_index || (words_left == plen_t'(1));
-  assign payload_load = (words_left != '0) && rd_valid && out_free && !port_reset;
-  assign rd_ready = payload_load && row_done;
+  assign payload_load = (words_left != '0) && !sinking && (rd_valid || padding) && out_free
+      && !flush_now;
+  assign sink_word = sinking && (words_left != '0) && rd_valid && !flush_now;
+  assign sink_end = sink_word && (words_left == plen_t'(1));
+  // A row offered in the flush cycle is taken and thrown away, so that no handshake is left
+  // open across the flush.
+  assign rd_ready = (((payload_load && !padding) || sink_word) && row_done)
+      || (flush_now && rd_valid);
 
   always_ff @(posedge clk) begin
     if (unit_rst) begin
@@ -588,6 +788,9 @@ module pc_outq
       out_bad <= 1'b0;
       words_left <= '0;
       word_index <= 1'b0;
+    end else if (fault_flush && sinking) begin
+      words_left <= '0;
+      if (pkt.ready) out_valid <= 1'b0;
     end else if (header_load) begin
       out_valid <= 1'b1;
       out_sop <= 1'b1;
@@ -595,13 +798,21 @@ module pc_outq
       out_bad <= 1'b0;
       words_left <= load_hdr.len;
       word_index <= 1'b0;
+    end else if (sink_load) begin
+      words_left <= head_entry_hdr.len;
+      word_index <= 1'b0;
+      if (pkt.ready) out_valid <= 1'b0;
     end else if (payload_load) begin
       out_valid <= 1'b1;
       out_sop <= 1'b0;
       out_eop <= (words_left == plen_t'(1));
-      out_bad <= (words_left == plen_t'(1)) && rd_bad;
+      out_bad <= (words_left == plen_t'(1)) && (rd_bad || padding);
       words_left <= words_left - plen_t'(1);
       word_index <= !row_done;
+    end else if (sink_word) begin
+      words_left <= words_left - plen_t'(1);
+      word_index <= !row_done;
+      if (pkt.ready) out_valid <= 1'b0;
     end else if (pkt.ready) begin
       out_valid <= 1'b0;
     end
@@ -614,10 +825,31 @@ module pc_outq
       out_crc <= '0;
       cur_q <= load_q;
       cur_cells <= cells_of(load_hdr.len);
+      cur_record <= '{route: load_hdr.route, fseq: load_hdr.fseq};
     end else if (payload_load) begin
-      out_data <= word_index ? rd_row[ROW_W-1:WORD_W] : rd_row[WORD_W-1:0];
-      out_crc  <= rd_crc;
+      out_data <= padding ? '0 : word_index ? rd_row[ROW_W-1:WORD_W] : rd_row[WORD_W-1:0];
+      out_crc  <= padding ? '0 : rd_crc;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sink_load) begin
+      sink_q <= head_entry_q;
+      sink_cells <= cells_of(head_entry_hdr.len);
+      sink_record <= '{route: head_entry_hdr.route, fseq: head_entry_hdr.fseq};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (unit_rst) sinking <= 1'b0;
+    else if (fault_flush || sink_end) sinking <= 1'b0;
+    else if (sink_load) sinking <= 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (unit_rst) padding <= 1'b0;
+    else if (fault_flush && (words_left != '0) && !sinking) padding <= 1'b1;
+    else if (payload_load && (words_left == plen_t'(1))) padding <= 1'b0;
   end
 
   // A port reset flushes the packet being sent together with the transmitter's own copy, so
@@ -632,163 +864,152 @@ module pc_outq
   assign word_taken = pkt.valid && pkt.ready;
 
   always_ff @(posedge clk) begin
-    if (unit_rst) sop_taken <= 1'b0;
-    else sop_taken <= word_taken && out_sop;
+    if (unit_rst) cur_open <= 1'b0;
+    else if (header_load) cur_open <= 1'b1;
+    else if (word_taken && out_eop) cur_open <= 1'b0;
   end
 
   // FREED CELLS
-  // The allocator's count of every queue is mirrored here. A port reset moves it all to
-  // the flush count, which is returned in events of up to eight cells when the port is idle.
+  // A packet whose cells were moved to the flush count by a buffer fault does not free them
+  // again when its last word is taken.
   logic stream_free;
-  logic discard_free;
-  logic discard_deferred;
-  logic cancel_free;
-  logic cancel_deferred;
-  logic engine_free;
-  oq_t engine_free_q;
-  pkt_cells_t engine_free_cells;
-  logic flush_found;
-  oq_t flush_q;
-  pkt_cells_t flush_cells;
-  logic flush_take;
+  logic out_condemned;
+  // verilator lint_off UNUSEDSIGNAL
+  // The flush count is compared with the allocator's count by the bound checker only.
   cell_cnt_t [NOQ-1:0] flush;
-  cell_cnt_t [NOQ-1:0] owed_next;
-  logic free_valid;
-  oq_t free_q;
-  pkt_cells_t free_cells;
+  // verilator lint_on UNUSEDSIGNAL
 
-  // A discard or a cancelled grant that meets the end of a sent packet returns its cells
-  // through the flush count.
-  assign stream_free = word_taken && out_eop;
-  assign discard_free = start_taken && nxt_discard;
-  assign discard_deferred = discard_free && stream_free;
-  assign engine_free = stream_free || discard_free;
-  assign cancel_free = cancel_valid && !engine_free;
-  assign cancel_deferred = cancel_valid && engine_free;
-  assign engine_free_q = stream_free ? cur_q : nxt_q;
-  assign engine_free_cells = stream_free ? cur_cells : cells_of(nxt_hdr.len);
+  assign stream_free = word_taken && out_eop && !out_condemned;
+
+  always_ff @(posedge clk) begin
+    if (unit_rst) out_condemned <= 1'b0;
+    else if (fault_flush && ((out_valid && !(word_taken && out_eop)) || (words_left != '0)))
+      out_condemned <= 1'b1;
+    else if (word_taken && out_eop) out_condemned <= 1'b0;
+  end
+
+  pc_outq_free u_free (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush_now    (flush_now),
+      .grant_valid  (room.grant_valid),
+      .grant_q      (room.grant_q),
+      .grant_cells  (room.grant_cells),
+      .stream_free  (stream_free),
+      .stream_q     (cur_q),
+      .stream_cells (cur_cells),
+      .sink_free    (sink_end),
+      .sink_q       (sink_q),
+      .sink_cells   (sink_cells),
+      .discard_free (discard_start),
+      .discard_q    (start_entry.q),
+      .discard_cells(cells_of(start_entry.hdr.len)),
+      .cancel_free  (cancel_valid),
+      .cancel_q     (grant_head.q),
+      .cancel_cells (grant_head.cells),
+      .free_valid   (room.free_valid),
+      .free_q       (room.free_q),
+      .free_cells   (room.free_cells),
+      .owed         (owed),
+      .flush        (flush)
+  );
+
+  // DROP REPORTS
+  logic [NSLOT-1:0] slot_lost;
+  oq_t [NSLOT-1:0] slot_lost_q;
+  record_t [NSLOT-1:0] slot_lost_record;
+  logic [NOQ-1:0] record_left;
+  logic report_valid;
+  logic report_counted;
+  oq_t report_q;
+  record_t report_record;
+  logic hol_valid;
+  oq_t hol_q;
 
   always_comb begin
-    flush_found = 1'b0;
-    flush_q = '0;
-    flush_cells = '0;
-    for (int q = 0; q < NOQ; q++) begin
-      if (!flush_found && (flush[q] != '0)) begin
-        flush_found = 1'b1;
-        flush_q = oq_t'(q);
-        flush_cells = (flush[q] > cell_cnt_t'(MAX_PKT_CELLS)) ? pkt_cells_t'(MAX_PKT_CELLS)
-            : pkt_cells_t'(flush[q]);
-      end
+    for (int s = 0; s < NSLOT; s++) begin
+      slot_lost[s] = slot_waiting[s];
+      slot_lost_q[s] = slot[s].q;
+      slot_lost_record[s] = '{route: slot[s].hdr.route, fseq: slot[s].hdr.fseq};
     end
+    for (int q = 0; q < NOQ; q++) record_left[q] = flag_count[q] != '0;
   end
 
-  assign flush_take = flush_found && !engine_free && !cancel_valid;
+  pc_outq_purge #(
+      .NSLOT(NSLOT)
+  ) u_purge (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush_now     (flush_now),
+      .fault_flush   (fault_flush),
+      .port_reset    (port_reset),
+      .absorb        (absorb),
+      .absorb_header (header_beat),
+      .absorb_counted(absorb_counted),
+      .absorb_q      (grant_head.q),
+      .absorb_record ({beat_hdr.route, beat_hdr.fseq}),
+      .discard_start (discard_start),
+      .discard_hol   (slot_hol[start_slot]),
+      .discard_q     (start_entry.q),
+      .discard_record({start_entry.hdr.route, start_entry.hdr.fseq}),
+      .sink_end      (sink_end),
+      .sink_q        (sink_q),
+      .sink_record   (sink_record),
+      .cur_lost      (port_reset ? (cur_open || sinking) : ((words_left != '0) && !padding)),
+      .cur_q         (sinking ? sink_q : cur_q),
+      .cur_record    (sinking ? sink_record : cur_record),
+      .slot_lost     (slot_lost),
+      .slot_q        (slot_lost_q),
+      .slot_record   (slot_lost_record),
+      .record_left   (record_left),
+      .head_record   (head_record),
+      .purging       (purging),
+      .purge_pop     (purge_pop),
+      .purge_q       (purge_q),
+      .drop_valid    (drop_valid),
+      .drop_q        (drop_q),
+      .hol_valid     (hol_valid),
+      .hol_q         (hol_q),
+      .report_valid  (report_valid),
+      .report_counted(report_counted),
+      .report_q      (report_q),
+      .report_record (report_record)
+  );
 
-  always_comb begin
-    for (int q = 0; q < NOQ; q++) begin
-      owed_next[q] = owed[q];
-      if (room.grant_valid && (room.grant_q == oq_t'(q))) begin
-        owed_next[q] = owed_next[q] + cell_cnt_t'(room.grant_cells);
-      end
-      if (free_valid && (free_q == oq_t'(q))) begin
-        owed_next[q] = owed_next[q] - cell_cnt_t'(free_cells);
-      end
-    end
-  end
+  assign stat.out_drop = report_counted;
+  assign obs.out_drop = report_valid;
+  assign obs.out_drop_q = report_q;
+  assign obs.out_drop_route = report_record.route;
+  assign obs.out_drop_fseq = report_record.fseq;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      owed  <= '0;
-      flush <= '0;
-    end else begin
-      owed <= owed_next;
-      for (int q = 0; q < NOQ; q++) begin
-        if (port_reset) begin
-          flush[q] <= owed_next[q]
-              - ((flush_take && (flush_q == oq_t'(q))) ? cell_cnt_t'(flush_cells) : '0);
-        end else begin
-          flush[q] <= flush[q]
-              + ((cancel_deferred && (grant_head.q == oq_t'(q))) ? cell_cnt_t'(grant_head.cells)
-              : '0)
-              + ((discard_deferred && (nxt_q == oq_t'(q))) ? cell_cnt_t'(cells_of(nxt_hdr.len)) :
-              '0) - ((flush_take && (flush_q == oq_t'(q))) ? cell_cnt_t'(flush_cells) : '0);
-        end
-      end
-    end
-  end
+  // OBSERVED STATE
+  assign obs.out_valid = cam_valid;
+  assign obs.out_prefix = cam_entry;
+  assign obs.out_blocked = blocked[NOQ-1:1];
+  assign obs.out_xoff = xoff;
+  assign obs.out_lost = cam_lost & cam_valid;
+  assign obs.ovf_valid = ovf_valid;
+  assign obs.ovf_prefix = ovf_entry;
+  assign obs.out_q_cells = owed;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      free_valid <= 1'b0;
-    end else begin
-      free_valid <= engine_free || cancel_valid || flush_take;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (engine_free) begin
-      free_q <= engine_free_q;
-      free_cells <= engine_free_cells;
-    end else if (cancel_free) begin
-      free_q <= grant_head.q;
-      free_cells <= grant_head.cells;
-    end else if (flush_take) begin
-      free_q <= flush_q;
-      free_cells <= flush_cells;
-    end
-  end
-
-  assign room.free_valid = free_valid;
-  assign room.free_q = free_q;
-  assign room.free_cells = free_cells;
-
-  // STATISTICS AND ERRORS
-  logic [NSAQ-1:0] parity_new;
-  logic [IW-1:0] parity_index;
-  err_event_t err_next;
-  err_event_t err_q;
-
-  always_ff @(posedge clk) begin
-    if (unit_rst) stat.out_drop <= 1'b0;
-    else stat.out_drop <= discard_free;
-  end
-
-  assign parity_new = cam_parity & ~cam_parity_q;
-
-  always_comb begin
-    parity_index = '0;
-    for (int k = NSAQ - 1; k >= 0; k--) begin
-      if (parity_new[k]) parity_index = IW'(k);
-    end
-  end
-
-  always_comb begin
-    err_next = '0;
-    if (cbuf_err.valid) begin
-      err_next = cbuf_err;
-    end else if (parity_new != '0) begin
-      err_next.valid = 1'b1;
-      err_next.code  = ERR_CAM_PARITY;
-      err_next.unit  = UNIT_OUTQ;
-      err_next.addr  = ERR_ADDR_W'(parity_index);
-    end else if (overflow_refused) begin
-      err_next.valid = 1'b1;
-      err_next.code  = ERR_ALLOC_REFUSED;
-      err_next.unit  = UNIT_OUTQ;
-      err_next.addr  = ERR_ADDR_W'(cam_set_prefix.prefix);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cam_parity_q <= '0;
-      err_q <= '0;
-    end else begin
-      cam_parity_q <= cam_parity;
-      err_q <= err_next;
-    end
-  end
-
-  assign err.ev = err_q;
+  // ERRORS
+  pc_outq_err u_err (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cbuf_err        (cbuf_err),
+      .cam_repair_valid(cam_repair_valid),
+      .cam_repair_index(cam_repair_index),
+      .cam_lost_valid  (cam_lost_valid),
+      .cam_lost_index  (cam_lost_index),
+      .ovf_repair_valid(ovf_repair_valid),
+      .ovf_repair_index(ovf_repair_index),
+      .ovf_lost        (ovf_lost),
+      .refused_valid   (overflow_refused),
+      .refused_addr    (ERR_ADDR_W'(cam_set_prefix.prefix)),
+      .hol_valid       (hol_valid),
+      .hol_q           (hol_q),
+      .flush_valid     (fault_flush),
+      .ev              (err.ev)
+  );
 
 endmodule

@@ -23,6 +23,8 @@ module pc_outq_iso
     input oq_t grant_q,
     input logic deq_valid,
     input oq_t deq_q,
+    input logic drop_valid,  // a packet purged by a flush or absorbed after it
+    input oq_t drop_q,
     input logic cancel_valid,  // a cancelled grant arrived
     input oq_t cancel_q,
     input logic [COUNT_W-1:0] cancel_behind,  // later grants into its queue not yet arrived
@@ -37,7 +39,16 @@ module pc_outq_iso
     output logic [IW-1:0] cam_free_index,
     input logic [NSAQ-1:0] cam_valid,
     input prefix_t [NSAQ-1:0] cam_entry,
+    input logic [NSAQ-1:0] cam_lost,  // both copies failed
     output logic cam_change,
+    output logic [NSAQ-1:0] xoff,
+
+    // OVERFLOW TABLE
+    output logic [NOVF-1:0] ovf_valid,
+    output prefix_t [NOVF-1:0] ovf_entry,  // from a copy with good parity
+    output logic ovf_repair_valid,  // one copy rewritten from the other
+    output logic [OVF_W-1:0] ovf_repair_index,
+    output logic [NOVF-1:0] ovf_lost,  // both copies failed, entry retired
 
     // HEAD STATE
     input route_t [NROUTE-1:0] head_route,
@@ -54,8 +65,8 @@ module pc_outq_iso
   prefix_t event_prefix;
 
   // CAM entry state
-  logic [NSAQ-1:0] xoff;
   logic [AGE_W-1:0] xoff_age[NSAQ];
+  logic [NSAQ-1:0] cam_live;
   logic [NSAQ-1:0] mark_blocked;
   logic [NSAQ-1:0] mark_pending;  // tag is taken in the cycle after allocation
   logic [NSAQ-1:0] parent_blocked;
@@ -63,9 +74,16 @@ module pc_outq_iso
   oq_t mark_parent[NSAQ];
   count_t mark_tag[NSAQ];
 
-  // Overflow table
-  logic [NOVF-1:0] ovf_valid;
-  prefix_t [NOVF-1:0] ovf_prefix;
+  // Overflow table, two copies of every prefix
+  typedef struct packed {
+    logic parity;
+    prefix_t prefix;
+  } copy_t;
+
+  copy_t [1:0][NOVF-1:0] ovf_copy_q;  // testbenches flip bits here
+  logic [1:0][NOVF-1:0] ovf_copy_bad;
+  logic [NOVF-1:0] ovf_differ;  // both parities pass and the copies disagree
+  logic [NOVF-1:0] ovf_live;
   logic [AGE_W-1:0] ovf_age[NOVF];
   logic hold_all;
 
@@ -87,7 +105,7 @@ module pc_outq_iso
   logic [OVF_W-1:0] ovf_free_slot;
   logic allocate;
   logic ovf_fill;
-  logic ovf_lost;
+  logic ovf_none;
   oq_t parent_q;
   turns_t parent_len;
   logic [NSAQ-1:0] release_ok;
@@ -116,13 +134,39 @@ module pc_outq_iso
   logic event_len_ok;
   assign event_len_ok = (event_prefix.len != '0) && (event_prefix.len <= turns_t'(NTURN));
 
+  // OVERFLOW COPIES
+  // One failing copy is rewritten per cycle, lowest entry first. An entry whose two copies
+  // both fail, or disagree with good parity, is retired at once, and its Xoff is given up.
+  always_comb begin
+    for (int c = 0; c < 2; c++) begin
+      for (int i = 0; i < NOVF; i++) begin
+        ovf_copy_bad[c][i] = (^ovf_copy_q[c][i].prefix) != ovf_copy_q[c][i].parity;
+      end
+    end
+    ovf_repair_valid = 1'b0;
+    ovf_repair_index = '0;
+    for (int i = NOVF - 1; i >= 0; i--) begin
+      ovf_entry[i] = ovf_copy_bad[0][i] ? ovf_copy_q[1][i].prefix : ovf_copy_q[0][i].prefix;
+      ovf_differ[i] = !ovf_copy_bad[0][i] && !ovf_copy_bad[1][i]
+          && (ovf_copy_q[0][i] != ovf_copy_q[1][i]);
+      ovf_lost[i] = ovf_valid[i] && ((ovf_copy_bad[0][i] && ovf_copy_bad[1][i]) || ovf_differ[i]);
+      ovf_live[i] = ovf_valid[i] && !ovf_lost[i];
+      if (ovf_live[i] && (ovf_copy_bad[0][i] || ovf_copy_bad[1][i])) begin
+        ovf_repair_valid = 1'b1;
+        ovf_repair_index = OVF_W'(i);
+      end
+    end
+  end
+
   // EXACT MATCHES AND FREE SLOTS
+  assign cam_live = cam_valid & ~cam_lost;
+
   always_comb begin
     cam_hit = 1'b0;
     cam_free_found = 1'b0;
     cam_free_slot = '0;
     for (int k = 0; k < NSAQ; k++) begin
-      cam_exact[k] = cam_valid[k] && (cam_entry[k] == event_prefix);
+      cam_exact[k] = cam_live[k] && (cam_entry[k] == event_prefix);
       cam_hit |= cam_exact[k];
       if (!cam_valid[k] && !notify_busy[k] && !cam_free_found) begin
         cam_free_found = 1'b1;
@@ -136,7 +180,7 @@ module pc_outq_iso
     ovf_free_found = 1'b0;
     ovf_free_slot = '0;
     for (int i = 0; i < NOVF; i++) begin
-      ovf_exact[i] = ovf_valid[i] && (ovf_prefix[i] == event_prefix);
+      ovf_exact[i] = ovf_live[i] && (ovf_entry[i] == event_prefix);
       ovf_hit |= ovf_exact[i];
       if (!ovf_valid[i] && !ovf_free_found) begin
         ovf_free_found = 1'b1;
@@ -150,9 +194,9 @@ module pc_outq_iso
   assign allocate = xoff_event && event_len_ok && !cam_hit && !ovf_hit && iso_en && cam_free_found;
   assign ovf_fill = xoff_event && event_len_ok && !cam_hit && !ovf_hit && !allocate
       && ovf_free_found;
-  assign ovf_lost = xoff_event && event_len_ok && !cam_hit && !ovf_hit && !allocate
+  assign ovf_none = xoff_event && event_len_ok && !cam_hit && !ovf_hit && !allocate
       && !ovf_free_found;
-  assign overflow_refused = ovf_fill || ovf_lost;
+  assign overflow_refused = ovf_fill || ovf_none;
 
   assign cam_set_valid = allocate;
   assign cam_set_index = cam_free_slot;
@@ -163,7 +207,7 @@ module pc_outq_iso
     parent_q   = '0;
     parent_len = '0;
     for (int k = 0; k < NSAQ; k++) begin
-      if (cam_valid[k] && (cam_entry[k].len < event_prefix.len) && prefix_match(
+      if (cam_live[k] && (cam_entry[k].len < event_prefix.len) && prefix_match(
               event_prefix.prefix, cam_entry[k]
           ) && (cam_entry[k].len > parent_len)) begin
         parent_q   = oq_t'(k + 1);
@@ -212,6 +256,9 @@ module pc_outq_iso
         if (allocate && (cam_free_slot == IW'(k))) begin
           xoff[k] <= 1'b1;
           xoff_age[k] <= '0;
+        end else if (cam_lost[k]) begin
+          xoff[k] <= 1'b0;
+          xoff_age[k] <= '0;
         end else if (xoff_event && cam_exact[k]) begin
           xoff[k] <= 1'b1;
           xoff_age[k] <= '0;
@@ -233,12 +280,12 @@ module pc_outq_iso
   // OVERFLOW TABLE
   always_comb begin
     for (int i = 0; i < NOVF; i++) begin
-      ovf_expire[i] = ovf_valid[i] && refresh_tick && (ovf_age[i] == AGE_W'(2))
+      ovf_expire[i] = ovf_live[i] && refresh_tick && (ovf_age[i] == AGE_W'(2))
           && !(xoff_event && ovf_exact[i]);
     end
   end
 
-  assign ovf_freed = (xon_event && ovf_hit) || (|ovf_expire);
+  assign ovf_freed = (xon_event && ovf_hit) || (|ovf_expire) || (|ovf_lost);
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -252,6 +299,8 @@ module pc_outq_iso
           ovf_age[i]   <= '0;
         end else if (xoff_event && ovf_exact[i]) begin
           ovf_age[i] <= '0;
+        end else if (ovf_lost[i]) begin
+          ovf_valid[i] <= 1'b0;
         end else if (xon_event && ovf_exact[i]) begin
           ovf_valid[i] <= 1'b0;
         end else if (ovf_expire[i]) begin
@@ -260,14 +309,25 @@ module pc_outq_iso
           ovf_age[i] <= ovf_age[i] + AGE_W'(1);
         end
       end
-      if (ovf_lost) hold_all <= 1'b1;
+      if (ovf_none) hold_all <= 1'b1;
       else if (ovf_freed) hold_all <= 1'b0;
     end
   end
 
-  always_ff @(posedge clk) begin
+  // Plain always, because fault injection writes the copies too.
+  always @(posedge clk) begin
+    if (ovf_repair_valid) begin
+      if (ovf_copy_bad[0][ovf_repair_index]) begin
+        ovf_copy_q[0][ovf_repair_index] <= ovf_copy_q[1][ovf_repair_index];
+      end else begin
+        ovf_copy_q[1][ovf_repair_index] <= ovf_copy_q[0][ovf_repair_index];
+      end
+    end
     for (int i = 0; i < NOVF; i++) begin
-      if (ovf_fill && (ovf_free_slot == OVF_W'(i))) ovf_prefix[i] <= event_prefix;
+      if (ovf_fill && (ovf_free_slot == OVF_W'(i))) begin
+        ovf_copy_q[0][i] <= '{parity: ^event_prefix, prefix: event_prefix};
+        ovf_copy_q[1][i] <= '{parity: ^event_prefix, prefix: event_prefix};
+      end
     end
   end
 
@@ -291,7 +351,8 @@ module pc_outq_iso
     end else begin
       for (int q = 0; q < NOQ; q++) begin
         enq_count[q] <= enq_count_next[q];
-        deq_count[q] <= deq_count[q] + count_t'(deq_valid && (deq_q == oq_t'(q)));
+        deq_count[q] <= deq_count[q] + count_t'(deq_valid && (deq_q == oq_t'(q)))
+            + count_t'(drop_valid && (drop_q == oq_t'(q)));
       end
     end
   end
@@ -379,10 +440,10 @@ module pc_outq_iso
     for (int q = 0; q < NROUTE; q++) begin
       held_next[q] = hold_all;
       for (int k = 0; k < NSAQ; k++) begin
-        held_next[q] |= cam_valid[k] && xoff[k] && prefix_match(head_route[q], cam_entry[k]);
+        held_next[q] |= cam_live[k] && xoff[k] && prefix_match(head_route[q], cam_entry[k]);
       end
       for (int i = 0; i < NOVF; i++) begin
-        held_next[q] |= ovf_valid[i] && prefix_match(head_route[q], ovf_prefix[i]);
+        held_next[q] |= ovf_live[i] && prefix_match(head_route[q], ovf_entry[i]);
       end
     end
   end

@@ -39,6 +39,10 @@ rtl/pc_inq_xfer.sv
 rtl/pc_inq_iso.sv
 rtl/pc_inq.sv
 rtl/pc_outq_flags.sv
+rtl/pc_outq_hol.sv
+rtl/pc_outq_err.sv
+rtl/pc_outq_free.sv
+rtl/pc_outq_purge.sv
 rtl/pc_outq_iso.sv
 rtl/pc_outq_notify.sv
 rtl/pc_outq.sv

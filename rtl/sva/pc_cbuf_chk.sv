@@ -129,8 +129,10 @@ module pc_cbuf_chk
   assert property (rd_discard |-> rd_start);
 
   // READ HANDSHAKE
+  // A flush in the next cycle drops a held row, and the four-state simulator samples the
+  // disable condition too late to cover that attempt, so the consequent names it.
   a_row_held :
-  assert property (rd_valid && !rd_ready |=> rd_valid && $stable(
+  assert property (rd_valid && !rd_ready |=> srst || rd_valid && $stable(
       rd_row
   ) && $stable(
       rd_wmask
@@ -138,7 +140,7 @@ module pc_cbuf_chk
       rd_last
   ));
   a_trailer_held :
-  assert property (rd_valid && rd_last && !rd_ready |=> $stable(rd_bad) && $stable(rd_crc));
+  assert property (rd_valid && rd_last && !rd_ready |=> srst || $stable(rd_bad) && $stable(rd_crc));
   a_wmask_shape :
   assert property (rd_valid |-> rd_wmask == 2'b11 || (rd_wmask == 2'b01 && rd_last));
 

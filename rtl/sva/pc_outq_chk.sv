@@ -8,6 +8,15 @@ module pc_outq_chk
     input logic clk,
     input logic rst_n,
     input logic port_reset,
+    input logic flush_now,
+    input logic fault_flush,
+    input logic purging,
+    input logic lost_any,
+    input logic [15:0] hol_timeout,
+    input logic [NOQ-1:0] hol_expired,
+    input logic absorb_header,
+    input logic discard_start,
+    input logic sink_end,
 
     // CROSSBAR AND GRANTS
     input logic beat_valid,
@@ -104,7 +113,7 @@ module pc_outq_chk
   a_room_ready :
   assert property (room_ready |-> cbuf_ready);
   a_beat_ready :
-  assert property (beat_valid && beat_sop && !port_reset && stale_count == '0 |-> cbuf_ready);
+  assert property (beat_valid && beat_sop && !flush_now && stale_count == '0 |-> cbuf_ready);
   a_write_ready :
   assert property (wr_valid |-> cbuf_ready);
   a_deq_head :
@@ -115,7 +124,8 @@ module pc_outq_chk
         head_hdr[q]
     ));
     a_flags_match :
-    assert property (!port_reset && cbuf_ready |-> cell_cnt_t'(flag_count[q]) == queue_pkts[q]);
+    assert property (!port_reset && !purging && cbuf_ready
+        |-> cell_cnt_t'(flag_count[q]) == queue_pkts[q]);
     a_flush_bound :
     assert property (flush[q] <= owed[q]);
   end
@@ -166,6 +176,16 @@ module pc_outq_chk
   a_reset_quiet :
   assert property (port_reset |-> !pkt_valid);
 
+  // FLUSH, LOST ENTRIES AND TIMEOUTS
+  a_refuse_flush :
+  assert property (fault_flush || purging || lost_any |-> !room_ready);
+  a_purge_no_enqueue :
+  assert property (purging |-> !enq_valid);
+  a_one_report :
+  assert property ($onehot0({absorb_header, discard_start, sink_end}));
+  a_timeout_off :
+  assert property (hol_timeout == '0 |=> hol_expired == '0);
+
   // ALLOCATOR
   a_free_cells :
   assert property (free_valid |-> free_cells != '0 && free_cells <= pkt_cells_t'(MAX_PKT_CELLS));
@@ -184,6 +204,15 @@ bind pc_outq pc_outq_chk u_pc_outq_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .port_reset      (port_reset),
+    .flush_now       (flush_now),
+    .fault_flush     (fault_flush),
+    .purging         (purging),
+    .lost_any        (lost_any),
+    .hol_timeout     (cfg.hol_timeout),
+    .hol_expired     (hol_expired),
+    .absorb_header   (absorb && header_beat),
+    .discard_start   (discard_start),
+    .sink_end        (sink_end),
     .beat_valid      (beat.valid),
     .beat_sop        (beat.sop),
     .beat_eop        (beat.eop),

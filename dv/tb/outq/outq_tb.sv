@@ -20,6 +20,7 @@ module outq_tb;
     bit cancel;  // ended by the crossbar with one empty bad beat
     bit may_drop;  // bad, cancelled, fenced or caught by a port reset
     bit flushed;  // granted before a port reset
+    bit faulted;  // granted before a buffer fault, may end bad
   } packet_t;
 
   typedef struct {
@@ -44,6 +45,7 @@ module outq_tb;
   pc_notify_if notify ();
   pc_stat_if stat ();
   pc_err_if err ();
+  pc_obs_if obs ();
 
   pc_outq #(
       .PORT(PORT)
@@ -57,6 +59,7 @@ module outq_tb;
       .ctl   (ctl),
       .notify(notify),
       .stat  (stat),
+      .obs   (obs),
       .err   (err)
   );
 
@@ -81,6 +84,9 @@ module outq_tb;
   endfunction
 
   // MODEL STATE
+  bit reported[int];  // packets named by a drop report
+  int report_cycle[int];
+  int faulted_bad = 0;  // packets cut short by a buffer fault
   packet_t packets[int];  // by flow sequence number
   int flow_order[NFLOW][$];  // sequence numbers in grant order
   int queue_order[NOQ][$];
@@ -113,6 +119,7 @@ module outq_tb;
   bit xbar_hold = 1'b0;  // the crossbar starts no new packet
   int beat_wait_lo = 3;
   int beat_wait_hi = 6;
+  bit notify_on = 1'b1;  // the notification bus takes events
 
   // DRIVEN SIGNALS
   initial begin
@@ -217,6 +224,7 @@ module outq_tb;
     foreach (p.words[w]) p.words[w] = {$urandom, $urandom};
     p.may_drop = bad || cancel;
     p.flushed = 1'b0;
+    p.faulted = 1'b0;
     packets[seq] = p;
     flow_order[f].push_back(seq);
     queue_order[p.queue].push_back(seq);
@@ -287,6 +295,7 @@ module outq_tb;
 
   // CROSSBAR MODEL
   int cancel_beats = 0;
+  int beat_cycle[int];  // header beat of each packet
   int beat_seq = -1;
   int beat_row = 0;
   int beat_wait = 0;
@@ -330,6 +339,7 @@ module outq_tb;
           beat.data  <= {64'd0, p.hdr};
           beat.wmask <= '0;
           sop_cycle = cycle + 1;
+          beat_cycle[beat_seq] = cycle + 1;
         end else begin
           beat.data  <= {p.words[2*beat_row+1], p.words[2*beat_row]};
           beat.wmask <= (2 * beat_row + 1 < int'(p.hdr.len)) ? 2'b11 : 2'b01;
@@ -347,6 +357,17 @@ module outq_tb;
   end
 
   // TRANSMITTER MODEL
+  // In framing mode the model takes words as the link transmitter does: a START cycle before
+  // the header and an END cycle after the last word, with no gap of its own.
+  typedef enum int {
+    FRAME_IDLE,
+    FRAME_HDR,
+    FRAME_PAY,
+    FRAME_END
+  } frame_e;
+
+  bit framing = 1'b0;
+  frame_e frame = FRAME_IDLE;
   int credit_limit = 24;
   int charged = 0;
   int replay_used = 0;
@@ -369,7 +390,20 @@ module outq_tb;
   assign pkt.room_words = (REPLAY_W + 1)'(room_words);
 
   always @(posedge clk) begin
-    pkt.ready <= ltx_on && ($urandom_range(99) < ready_rate);
+    if (framing) begin
+      frame_e next;
+      next = frame;
+      unique case (frame)
+        FRAME_IDLE: if (pkt.valid && pkt.sop && ltx_on) next = FRAME_HDR;
+        FRAME_HDR:  if (pkt.valid && pkt.ready) next = FRAME_PAY;
+        FRAME_PAY:  if (pkt.valid && pkt.ready && pkt.eop) next = FRAME_END;
+        default:    next = FRAME_IDLE;
+      endcase
+      frame <= next;
+      pkt.ready <= next inside {FRAME_HDR, FRAME_PAY};
+    end else begin
+      pkt.ready <= ltx_on && ($urandom_range(99) < ready_rate);
+    end
     if (pkt.valid && pkt.ready && pkt.sop && !cfg.port_rst[PORT]) begin
       header_t h;
       h = header_t'(pkt.data);
@@ -429,10 +463,16 @@ module outq_tb;
             ));
       if (skipped.cancel) cancelled++;
       else dropped++;
+      if (!skipped.cancel) begin
+        check(reported.exists(flow_order[f][0]), $sformatf(
+              "packet %0d dropped without a drop report", flow_order[f][0]));
+      end
+      reported.delete(flow_order[f][0]);
       packets.delete(flow_order[f][0]);
       void'(flow_order[f].pop_front());
     end
     check(!p.cancel, $sformatf("cancelled packet %0d delivered", seq));
+    check(!reported.exists(seq), $sformatf("packet %0d delivered after its drop report", seq));
     check(!p.flushed, $sformatf("packet %0d granted before a port reset delivered", seq));
     flow_delivered[f]++;
     check(flow_order[f].size() > 0, $sformatf("packet %0d delivered twice or unknown", seq));
@@ -492,7 +532,9 @@ module outq_tb;
           packet_t p;
           seq = int'(out_hdr.fseq);
           out_open = 1'b0;
-          if (packets.exists(seq)) begin
+          if (packets.exists(seq) && packets[seq].faulted && pkt.bad) begin
+            faulted_bad++;
+          end else if (packets.exists(seq)) begin
             p = packets[seq];
             check(p.hdr == out_hdr, $sformatf("packet %0d header", seq));
             check(out_count == int'(p.hdr.len), $sformatf("packet %0d: %0d words", seq, out_count));
@@ -506,6 +548,40 @@ module outq_tb;
           end
         end
       end
+    end
+  end
+
+  // DROP REPORTS AND ERROR EVENTS
+  int obs_drops = 0;
+  int err_count[32];
+  int err_last_addr[32];
+  bit expect_ras = 1'b0;  // a directed test checks the events it causes
+
+  always @(posedge clk) begin
+    if (rst_n && obs.out_drop) begin
+      int seq;
+      seq = int'(obs.out_drop_fseq);
+      obs_drops++;
+      if (!packets.exists(seq)) begin
+        check(1'b0, $sformatf("drop report of unknown packet %0d", seq));
+      end else begin
+        check(packets[seq].hdr.route == obs.out_drop_route, $sformatf(
+              "drop report of packet %0d with route %h", seq, obs.out_drop_route));
+        check(packets[seq].queue == obs.out_drop_q, $sformatf(
+              "drop report of packet %0d in queue %0d, granted into %0d",
+              seq,
+              obs.out_drop_q,
+              packets[seq].queue
+              ));
+        check(packets[seq].may_drop, $sformatf("packet %0d dropped without a reason", seq));
+        check(!reported.exists(seq), $sformatf("packet %0d reported twice", seq));
+        reported[seq] = 1'b1;
+        report_cycle[seq] = cycle;
+      end
+    end
+    if (rst_n && err.ev.valid) begin
+      err_count[int'(err.ev.code)]++;
+      err_last_addr[int'(err.ev.code)] = int'(err.ev.addr);
     end
   end
 
@@ -596,11 +672,14 @@ module outq_tb;
   endfunction
 
   always @(posedge clk) begin
-    notify.ready <= ($urandom_range(99) < 50);
+    notify.ready <= notify_on && ($urandom_range(99) < 50);
     if (rst_n && stat.out_drop) drop_events++;
     if (rst_n && err.ev.valid) begin
       if (err.ev.code == ERR_ALLOC_REFUSED) begin
         refused_events++;
+      end else
+      if (expect_ras && err.ev.code inside {ERR_HOL_TIMEOUT, ERR_CAM_PARITY, ERR_CAM_LOST,
+                                                      ERR_FLUSH_DROP}) begin
       end else begin
         other_errors++;
         $display("cycle %0d: error event %s from unit %0d, address %h", cycle, err.ev.code.name(),
@@ -647,9 +726,13 @@ module outq_tb;
     end
   end
 
-  // Every owed event must reach the bus in time.
+  // Every owed event must reach the bus in time, counted while the bus takes events.
   always @(posedge clk) begin
     foreach (note[k]) begin
+      if (!notify_on) begin
+        foreach (note[k].owe_since[i]) if (note[k].owe_since[i] >= 0) note[k].owe_since[i] = cycle;
+        if (note[k].xon_since >= 0) note[k].xon_since = cycle;
+      end
       foreach (note[k].owe_since[i]) begin
         if (note[k].in_xoff && note[k].owe_since[i] >= 0
             && cycle - note[k].owe_since[i] > NOTE_CYCLES) begin
@@ -720,7 +803,8 @@ module outq_tb;
     $display("cycle %0d: draining after the %s phase", cycle, phase);
     granting = 1'b0;
     start = cycle;
-    while ((xbar_order.size() > 0 || pending_grants > 0 || owed_total() > 0) && cycle - start < 20000) begin
+    while ((xbar_order.size() > 0 || pending_grants > 0 || owed_total() > 0 || dut.purging)
+        && cycle - start < 20000) begin
       @(posedge clk);
     end
     wait_cycles(20);
@@ -732,6 +816,11 @@ module outq_tb;
               "%s: packet %0d of flow %0d never delivered", phase, flow_order[f][0], f));
         if (packets[flow_order[f][0]].cancel) cancelled++;
         else dropped++;
+        if (!packets[flow_order[f][0]].cancel) begin
+          check(reported.exists(flow_order[f][0]), $sformatf(
+                "%s: packet %0d dropped without a drop report", phase, flow_order[f][0]));
+        end
+        reported.delete(flow_order[f][0]);
         packets.delete(flow_order[f][0]);
         void'(flow_order[f].pop_front());
       end
@@ -1006,6 +1095,541 @@ module outq_tb;
     credit_rate = 30;
   endtask
 
+  // HEAD-OF-QUEUE TIMEOUT
+  // Heads that cannot start are discarded one after another, each after HOL_TIMEOUT cycles.
+  function automatic int entry_of(input prefix_t p);
+    for (int k = 0; k < NSAQ; k++) begin
+      if (room.cam_valid[k] && room.cam_entry[k] == p) return k;
+    end
+    return -1;
+  endfunction
+
+  task automatic hol_expect(input int seqs[$], input int timeout, input int queue);
+    int start;
+    int hol_before;
+    int drops_before;
+    int waited;
+    bit all_seen;
+    hol_before = err_count[ERR_HOL_TIMEOUT];
+    drops_before = drop_events;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      all_seen = 1'b1;
+      foreach (seqs[i]) all_seen &= reported.exists(seqs[i]);
+    end while (!all_seen && waited < (seqs.size() + 1) * (timeout + 50));
+    wait_cycles(4);
+    foreach (seqs[i]) begin
+      check(reported.exists(seqs[i]), $sformatf(
+            "head %0d of queue %0d never timed out", seqs[i], queue));
+      if (reported.exists(seqs[i])) begin
+        start = (i == 0) ? beat_cycle[seqs[0]] : report_cycle[seqs[i-1]];
+        check(
+            report_cycle[seqs[i]] - start >= timeout && report_cycle[seqs[i]] - start
+              <= timeout + 16,
+            $sformatf(
+            "head %0d of queue %0d discarded %0d cycles after it became the head",
+            seqs[i],
+            queue,
+            report_cycle[seqs[i]] - start
+            ));
+      end
+    end
+    check(err_count[ERR_HOL_TIMEOUT] - hol_before == seqs.size(), $sformatf(
+          "%0d timeout events for %0d heads", err_count[ERR_HOL_TIMEOUT] - hol_before, seqs.size()
+          ));
+    check(err_last_addr[ERR_HOL_TIMEOUT] == queue, $sformatf(
+          "timeout event names queue %0d", err_last_addr[ERR_HOL_TIMEOUT]));
+    check(drop_events - drops_before == seqs.size(), $sformatf(
+          "%0d counted drops for %0d timeouts", drop_events - drops_before, seqs.size()));
+  endtask
+
+  task automatic test_hol_normal();
+    localparam int TIMEOUT = 200;
+    int seqs[$];
+    $display("cycle %0d: head-of-queue timeout, normal queue", cycle);
+    expect_ras = 1'b1;
+    cfg.hol_timeout <= 16'(TIMEOUT);
+    credit_cap = 0;
+    wait_cycles(5);
+    for (int n = 0; n < 3; n++) begin
+      grant_now(FLOW_G, 8, 1);
+      packets[last_grant].may_drop = 1'b1;
+      seqs.push_back(last_grant);
+    end
+    hol_expect(seqs, TIMEOUT, 0);
+    check(owed[0] == 0, $sformatf("timed-out heads still hold %0d cells", owed[0]));
+    credit_cap = (1 << CRED_W) - 1;
+    cfg.hol_timeout <= 16'(DEF_HOL_TIMEOUT);
+    drain("timeout, normal queue");
+    expect_ras = 1'b0;
+  endtask
+
+  // Heads of a SAQ in Xoff time out while the normal queue keeps sending. The discards count as
+  // dequeues, so the SAQ is released after its XON.
+  task automatic test_hol_saq();
+    localparam int TIMEOUT = 300;
+    prefix_t prefix_f;
+    int seqs[$];
+    int k;
+    int delivered_g;
+    int waited;
+    $display("cycle %0d: head-of-queue timeout, isolation queue in Xoff", cycle);
+    expect_ras = 1'b1;
+    flow_delivered = '{default: 0};
+    prefix_f = make_prefix(flow_route[FLOW_F], 1);
+    cfg.refresh_cycles <= 16'(20 * REFRESH);
+    cfg.hol_timeout <= 16'(TIMEOUT);
+    xoff(prefix_f);
+    wait_cycles(10);
+    k = entry_of(prefix_f);
+    check(k >= 0, "no isolation queue for the Xoff prefix");
+    for (int n = 0; n < 2; n++) begin
+      grant_now(FLOW_F, 8, 2);
+      packets[last_grant].may_drop = 1'b1;
+      seqs.push_back(last_grant);
+      grant_now(FLOW_G, 8, 3);
+    end
+    hol_expect(seqs, TIMEOUT, k + 1);
+    check(flow_delivered[FLOW_G] == 2, $sformatf(
+          "normal queue sent %0d of 2 packets meanwhile", flow_delivered[FLOW_G]));
+    xon(prefix_f);
+    waited = 0;
+    while (k >= 0 && room.cam_valid[k] && waited < NOTE_CYCLES + 100) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(k >= 0 && !room.cam_valid[k], "isolation queue not released after its heads timed out");
+    cfg.hol_timeout <= 16'(DEF_HOL_TIMEOUT);
+    cfg.refresh_cycles <= 16'(REFRESH);
+    drain("timeout, isolation queue");
+    expect_ras = 1'b0;
+  endtask
+
+  // A head gets its room in the cycle in which its timer expires. The start wins.
+  task automatic test_hol_start_wins();
+    localparam int TIMEOUT = 150;
+    int hol_before;
+    int drops_before;
+    bit met;
+    $display("cycle %0d: start and timeout in one cycle", cycle);
+    expect_ras = 1'b1;
+    flow_delivered = '{default: 0};
+    hol_before = err_count[ERR_HOL_TIMEOUT];
+    drops_before = drop_events;
+    cfg.hol_timeout <= 16'(TIMEOUT);
+    credit_cap = 0;
+    ready_rate = 100;
+    wait_cycles(5);
+    grant_now(FLOW_G, 8, 1);
+    do @(negedge clk); while (!dut.hol_expired[0]);
+    credit_cap = (1 << CRED_W) - 1;
+    #1;
+    met = dut.hol_expired[0] && dut.send_ok[0] && dut.pick_valid && dut.pick_onehot[0]
+        && !dut.discard_ok[0];
+    check(met, "the timeout and the start did not meet in one cycle");
+    wait_cycles(100);
+    check(flow_delivered[FLOW_G] == 1, "head that started at its timeout was not sent");
+    check(err_count[ERR_HOL_TIMEOUT] == hol_before, "timeout reported for a head that started");
+    check(drop_events == drops_before, "drop counted for a head that started");
+    cfg.hol_timeout <= 16'(DEF_HOL_TIMEOUT);
+    ready_rate = 70;
+    drain("start at timeout");
+    expect_ras = 1'b0;
+  endtask
+
+  // CAM PARITY
+  int ready_low = 0;
+  bit watch_ready = 1'b0;
+  int xon_bus_cycle = -1;
+  prefix_t xon_watch;
+
+  always @(posedge clk) begin
+    if (watch_ready && !room.ready) ready_low++;
+    if (notify.valid && notify.ready && notify.xon && notify.prefix == xon_watch) begin
+      xon_bus_cycle = cycle;
+    end
+  end
+
+  task automatic flip_cam(input int copy, input int k, input int bit_index);
+    @(negedge clk);
+    dut.u_cam.copy_q[copy][k] = dut.u_cam.copy_q[copy][k] ^ (35'(1) << bit_index);
+  endtask
+
+  // One copy of an entry in use is flipped, then one bit of the other copy. Each is repaired
+  // and reported, and the output never refuses a grant.
+  task automatic test_cam_repair();
+    prefix_t prefix_f;
+    int k;
+    int parity_before;
+    int lost_before;
+    $display("cycle %0d: CAM parity, one copy", cycle);
+    expect_ras = 1'b1;
+    prefix_f   = make_prefix(flow_route[FLOW_F], 1);
+    cfg.refresh_cycles <= 16'(20 * REFRESH);
+    xoff(prefix_f);
+    wait_cycles(10);
+    xon(prefix_f);
+    grant_now(FLOW_F, 8, 2);
+    k = entry_of(prefix_f);
+    check(k >= 0, "no isolation queue for the prefix");
+    parity_before = err_count[ERR_CAM_PARITY];
+    lost_before = err_count[ERR_CAM_LOST];
+    ready_low = 0;
+    watch_ready = 1'b1;
+    for (int copy = 0; copy < 2; copy++) begin
+      flip_cam(copy, k, $urandom_range(34));
+      for (int n = 0; n < 3; n++) grant_now(n % 2 ? FLOW_G : FLOW_F, 8, 2);
+      wait_cycles(10);
+      check(err_count[ERR_CAM_PARITY] - parity_before == copy + 1, $sformatf(
+            "%0d parity events after %0d flips", err_count[ERR_CAM_PARITY] - parity_before, copy + 1
+            ));
+      check(err_last_addr[ERR_CAM_PARITY] == k, "parity event names another entry");
+      check(dut.u_cam.copy_q[0][k] == dut.u_cam.copy_q[1][k], "copy not repaired");
+      check(room.cam_valid[k] && room.cam_entry[k] == prefix_f, "entry changed by the repair");
+    end
+    watch_ready = 1'b0;
+    check(ready_low == 0, $sformatf("output refused grants for %0d cycles", ready_low));
+    check(err_count[ERR_CAM_LOST] == lost_before, "a repaired entry reported lost");
+    cfg.refresh_cycles <= 16'(REFRESH);
+    drain("CAM parity, one copy");
+    expect_ras = 1'b0;
+  endtask
+
+  // Both copies of a SAQ in Xoff and in internal Xoff fail, or one copy takes two flips that its
+  // parity cannot see. Its Xoff is given up, it drains while the output takes no grants, its XON
+  // goes out, and only then is it freed.
+  task automatic test_cam_lost(input bit same_copy);
+    prefix_t prefix_f;
+    int k;
+    int lost_before;
+    int parity_before;
+    int lost_cycle;
+    int free_cycle;
+    int waited;
+    $display("cycle %0d: CAM parity, %s", cycle,
+             same_copy ? "two flips in one copy" : "both copies");
+    expect_ras = 1'b1;
+    flow_delivered = '{default: 0};
+    prefix_f = make_prefix(flow_route[FLOW_F], 1);
+    cfg.refresh_cycles <= 16'(20 * REFRESH);
+    xoff(prefix_f);
+    wait_cycles(10);
+    k = entry_of(prefix_f);
+    check(k >= 0, "no isolation queue for the prefix");
+    for (int n = 0; n < 3; n++) begin
+      grant_now(FLOW_F, 16, 2 + n);
+      grant_now(FLOW_G, 8, 1);
+    end
+    wait_cycles(40);
+    check(k >= 0 && note[k].in_xoff, "isolation queue not in internal Xoff before the fault");
+    xon_watch = extend(prefix_f);
+    xon_bus_cycle = -1;
+    lost_before = err_count[ERR_CAM_LOST];
+    parity_before = err_count[ERR_CAM_PARITY];
+    begin
+      int first_bit;
+      int second_bit;
+      first_bit  = $urandom_range(34);
+      second_bit = (first_bit + $urandom_range(34, 1)) % 35;
+      flip_cam(0, k, first_bit);
+      dut.u_cam.copy_q[same_copy ? 0 : 1][k] = dut.u_cam.copy_q[same_copy ? 0 : 1][k]
+          ^ (35'(1) << second_bit);
+    end
+    foreach (xoffs[i]) if (xoffs[i].prefix == prefix_f) xoffs[i].active = 1'b0;
+    lost_cycle = cycle;
+    wait_cycles(3);
+    check(!room.ready, "output still takes grants with a lost entry");
+    check(obs.out_lost[k], "lost entry not observed");
+    waited = 0;
+    while (room.cam_valid[k] && waited < 3000) begin
+      @(posedge clk);
+      check(!room.ready, "output took grants before the lost entry was freed");
+      waited++;
+    end
+    free_cycle = cycle;
+    check(!room.cam_valid[k], "lost entry never freed");
+    check(flow_delivered[FLOW_F] == 3, $sformatf(
+          "lost isolation queue delivered %0d of 3 packets", flow_delivered[FLOW_F]));
+    check(xon_bus_cycle >= lost_cycle && xon_bus_cycle < free_cycle, $sformatf(
+          "internal XON at cycle %0d, entry lost at %0d and freed at %0d",
+          xon_bus_cycle,
+          lost_cycle,
+          free_cycle
+          ));
+    wait_cycles(3);
+    check(room.ready, "output not ready after the lost entry was freed");
+    check(err_count[ERR_CAM_LOST] - lost_before == 1, $sformatf(
+          "%0d lost events", err_count[ERR_CAM_LOST] - lost_before));
+    check(err_last_addr[ERR_CAM_LOST] == k, "lost event names another entry");
+    check(err_count[ERR_CAM_PARITY] == parity_before, "parity event for a lost entry");
+    for (int n = 0; n < 3; n++) grant_now(FLOW_F, 8, 2);
+    cfg.refresh_cycles <= 16'(REFRESH);
+    drain("CAM parity, both copies");
+    check(flow_delivered[FLOW_F] == 6, "flow lost packets after the entry was freed");
+    expect_ras = 1'b0;
+  endtask
+
+  // An overflow entry holds a prefix in Xoff. One flipped copy is repaired and the hold stays.
+  // Both copies flipped retire the entry and release the hold.
+  task automatic test_ovf_parity();
+    prefix_t prefix_p;
+    int slot;
+    int offers_before;
+    int parity_before;
+    int lost_before;
+    $display("cycle %0d: overflow table parity", cycle);
+    expect_ras = 1'b1;
+    cfg.refresh_cycles <= 16'(20 * REFRESH);
+    for (int f = 0; f < NSAQ; f++) xoff(make_prefix(flow_route[f], 3));
+    prefix_p = make_prefix(flow_route[FLOW_H], 3);
+    xoff(prefix_p);
+    wait_cycles(10);
+    slot = -1;
+    for (int i = 0; i < NOVF; i++) if (dut.u_iso.ovf_valid[i]) slot = i;
+    check(slot >= 0 && dut.ovf_entry[slot] == prefix_p, "prefix not in the overflow table");
+    grant_now(FLOW_H, 8, 4);
+    wait_cycles(30);
+    offers_before = offers[FLOW_H];
+    parity_before = err_count[ERR_CAM_PARITY];
+    lost_before   = err_count[ERR_CAM_LOST];
+    @(negedge clk);
+    dut.u_iso.ovf_copy_q[0][slot] = dut.u_iso.ovf_copy_q[0][slot] ^ (35'(1) << $urandom_range(34));
+    wait_cycles(30);
+    check(err_count[ERR_CAM_PARITY] - parity_before == 1, "overflow repair not reported");
+    check(err_last_addr[ERR_CAM_PARITY] == 8 + slot, "overflow repair names another entry");
+    check(dut.u_iso.ovf_copy_q[0][slot] == dut.u_iso.ovf_copy_q[1][slot],
+          "overflow copy not repaired");
+    check(offers[FLOW_H] == offers_before, "packet offered while its overflow entry holds it");
+    @(negedge clk);
+    dut.u_iso.ovf_copy_q[0][slot] = dut.u_iso.ovf_copy_q[0][slot] ^ (35'(1) << $urandom_range(34));
+    dut.u_iso.ovf_copy_q[1][slot] = dut.u_iso.ovf_copy_q[1][slot] ^ (35'(1) << $urandom_range(34));
+    foreach (xoffs[i]) if (xoffs[i].prefix == prefix_p) xoffs[i].active = 1'b0;
+    wait_cycles(60);
+    check(err_count[ERR_CAM_LOST] - lost_before == 1, "retired overflow entry not reported");
+    check(err_last_addr[ERR_CAM_LOST] == 8 + slot, "retired overflow entry named wrongly");
+    check(!dut.u_iso.ovf_valid[slot], "overflow entry with two bad copies kept");
+    check(offers[FLOW_H] > offers_before, "hold kept after the overflow entry was retired");
+    all_xon();
+    cfg.refresh_cycles <= 16'(REFRESH);
+    drain("overflow parity");
+    wait_cycles(50);
+    check(room.cam_valid == '0, "CAM entries left after the overflow parity test");
+    expect_ras = 1'b0;
+  endtask
+
+  // The CAM has free entries, but each slot still owes its internal XON after a port reset, so
+  // none can be given out. An XOFF must then go to the overflow table and hold its packets.
+  task automatic test_free_entry_unusable();
+    prefix_t prefix_p;
+    prefix_t prefix_q;
+    int refused_before;
+    int offers_before;
+    bit found;
+    $display("cycle %0d: XOFF with free CAM entries that cannot be used", cycle);
+    cfg.refresh_cycles <= 16'(20 * REFRESH);
+    for (int f = 0; f < NFLOW; f += 2) xoff(make_prefix(flow_route[f], 1));
+    wait_cycles(10);
+    notify_on = 1'b0;
+    for (int f = 0; f < NFLOW; f += 2) begin
+      grant_now(f, 16, 1);
+      grant_now(f, 16, 1);
+    end
+    wait_cycles(20);
+    port_reset(4);
+    while (!room.ready) @(posedge clk);
+    check(room.cam_valid == '0 && dut.notify_busy == '1,
+          "precondition: every free entry still owes its XON");
+    refused_before = refused_events;
+    prefix_p = make_prefix(flow_route[1], 2);
+    xoff(prefix_p);
+    wait_cycles(10);
+    check(room.cam_valid == '0, "entry allocated while its slot still owes an XON");
+    check(refused_events - refused_before == 1, "XOFF without a usable entry not reported");
+    found = 1'b0;
+    for (int i = 0; i < NOVF; i++) found |= dut.u_iso.ovf_valid[i] && dut.ovf_entry[i] == prefix_p;
+    check(found, "XOFF without a usable entry not in the overflow table");
+    offers_before = offers[1];
+    grant_now(1, 8, 5);
+    wait_cycles(80);
+    check(offers[1] == offers_before, "packet for the overflow prefix offered");
+    notify_on = 1'b1;
+    wait_cycles(60);
+    prefix_q = make_prefix(flow_route[3], 2);
+    xoff(prefix_q);
+    wait_cycles(10);
+    check(entry_of(prefix_q) >= 0, "entry not allocated once the XONs went out");
+    all_xon();
+    cfg.refresh_cycles <= 16'(REFRESH);
+    drain("free entry unusable");
+    wait_cycles(50);
+    check(room.cam_valid == '0, "CAM entries left after the unusable-entry test");
+  endtask
+
+  // BUFFER FAULT
+  // The buffer reports a fault while a packet streams, with older packets of flow F in the
+  // normal queue and newer ones in a SAQ that waits for them behind its marker. Every packet in
+  // the output is dropped and reported, the packet being sent ends bad, and the CAM and Xoff
+  // state stay. The marker must clear and the SAQ be released, so the purge moved the counts.
+  task automatic test_flush();
+    prefix_t prefix_f;
+    logic [NSAQ-1:0] valid_before;
+    logic [NSAQ-1:0] xoff_before;
+    int flush_before;
+    int stat_before;
+    int obs_before;
+    int waited;
+    int low;
+    int k;
+    $display("cycle %0d: buffer fault", cycle);
+    expect_ras = 1'b1;
+    prefix_f   = make_prefix(flow_route[FLOW_F], 1);
+    cfg.refresh_cycles <= 16'(20 * REFRESH);
+    ready_rate = 10;
+    grant_now(FLOW_G, MAX_PLEN, 1);
+    for (int n = 0; n < 4; n++) grant_now(FLOW_F, 8, 2);
+    waited = 0;
+    while (!(dut.words_left > 8 && dut.cur_open) && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    xoff(prefix_f);
+    wait_cycles(10);
+    k = entry_of(prefix_f);
+    check(k >= 0, "no isolation queue for the prefix");
+    for (int n = 0; n < 2; n++) grant_now(FLOW_F, 8, 3);
+    wait_cycles(10);
+    check(k >= 0 && dut.blocked[k+1], "isolation queue not behind its marker before the fault");
+    check(dut.words_left > 3, "no packet streaming at the fault");
+    valid_before = room.cam_valid;
+    xoff_before  = dut.xoff;
+    flush_before = err_count[ERR_FLUSH_DROP];
+    stat_before  = drop_events;
+    obs_before   = obs_drops;
+    foreach (packets[s]) begin
+      packets[s].may_drop = 1'b1;
+      packets[s].faulted  = 1'b1;
+    end
+    @(negedge clk);
+    force dut.buffer_fault = 1'b1;
+    @(negedge clk);
+    release dut.buffer_fault;
+    wait_cycles(2);
+    check(room.cam_valid == valid_before && dut.xoff == xoff_before,
+          "CAM or Xoff state lost in the flush");
+    low = 0;
+    while (!room.ready && low < 3000) begin
+      @(posedge clk);
+      low++;
+    end
+    check(room.ready, "output never ready after the fault");
+    ready_rate = 70;
+    wait_cycles(40);
+    $display("buffer fault: %0d packets reported, %0d counted, ready after %0d cycles",
+             obs_drops - obs_before, drop_events - stat_before, low);
+    check(err_count[ERR_FLUSH_DROP] - flush_before == 1, "flush event not reported once");
+    check(obs_drops - obs_before == 7, $sformatf(
+          "%0d packets reported lost in the flush, expected 7", obs_drops - obs_before));
+    check(drop_events - stat_before == obs_drops - obs_before, "flush drops not counted");
+    check(k >= 0 && !dut.blocked[k+1], "marker not cleared by the purge");
+    xon(prefix_f);
+    granting = 1'b1;
+    wait_cycles(300);
+    granting = 1'b0;
+    all_xon();
+    cfg.refresh_cycles <= 16'(REFRESH);
+    drain("buffer fault");
+    wait_cycles(NOTE_CYCLES);
+    check(room.cam_valid == '0, "isolation queue not released after the flush");
+    check(faulted_bad > 0, "the packet being sent did not end bad");
+    expect_ras = 1'b0;
+  endtask
+
+  // LINE RATE
+  // A backlog in the normal queue is sent to a transmitter that takes a word every cycle, then
+  // to one that frames every packet. From the first header to the last word, every cycle in
+  // which the transmitter could take a word must carry one.
+  int line_idle = -1;
+  int line_words = 0;
+  int line_cycles = 0;
+  bit line_on = 1'b0;
+
+  always @(posedge clk) begin
+    if (line_on && line_words > 0) line_cycles++;
+    if (line_on) begin
+      if (pkt.valid && pkt.ready) line_words++;
+      else if (line_words > 0 && (!framing || frame != FRAME_END) && !(framing
+          && frame == FRAME_IDLE && pkt.valid && pkt.sop)) begin
+        line_idle++;
+      end
+    end
+  end
+
+  task automatic test_line_rate();
+    string kinds[3] = '{"minimum", "maximum", "mixed"};
+    $display("cycle %0d: line rate", cycle);
+    credit_rate = 100;
+    gap_rate = 0;
+    beat_wait_lo = 0;
+    beat_wait_hi = 0;
+    for (int run = 0; run < 6; run++) begin
+      int kind;
+      int cells;
+      int sent;
+      int expect_words;
+      kind = run % 3;
+      framing = (run >= 3);
+      ltx_on = 1'b0;
+      wait_cycles(4);
+      cells = 0;
+      sent = 0;
+      expect_words = 0;
+      while (1) begin
+        int len;
+        len = (kind == 0) ? 1 : (kind == 1) ? MAX_PLEN : $urandom_range(MAX_PLEN, 1);
+        if (cells + int'(cells_of(plen_t'(len))) > OUT_NQ_ALLOW_CELLS) break;
+        cells += int'(cells_of(plen_t'(len)));
+        expect_words += 1 + len;
+        grant_now(FLOW_G, len, 1);
+        sent++;
+      end
+      while (xbar_order.size() > 0 || pending_grants > 0) @(posedge clk);
+      wait_cycles(20);
+      line_idle = 0;
+      line_words = 0;
+      line_cycles = 0;
+      ready_rate = 100;
+      ltx_on = 1'b1;
+      line_on = 1'b1;
+      while (line_words < expect_words && line_idle < 10000) @(posedge clk);
+      line_on = 1'b0;
+      $display("line rate, %s packets, %s: %0d packets, %0d words in %0d cycles, %0d idle cycles",
+               kinds[kind], framing ? "framed" : "every cycle", sent, line_words, line_cycles,
+               line_idle);
+      check(line_idle == 0, $sformatf(
+            "%s packets: %0d idle cycles in a backlog of %0d words",
+            kinds[kind],
+            line_idle,
+            expect_words
+            ));
+      check(!framing || line_cycles == expect_words + 2 * sent - 3, $sformatf(
+            "%s packets framed: %0d cycles for %0d words and %0d packets",
+            kinds[kind],
+            line_cycles,
+            expect_words,
+            sent
+            ));
+      drain("line rate");
+    end
+    framing = 1'b0;
+    beat_wait_lo = 3;
+    beat_wait_hi = 6;
+    gap_rate = 20;
+    ready_rate = 70;
+    credit_rate = 30;
+  endtask
+
   // PHASES
   task automatic finish();
     $display("%0d passed, %0d failed", passed, failed);
@@ -1020,6 +1644,16 @@ module outq_tb;
     test_notify_repeat();
     test_reset_mid_packet();
     test_room();
+    test_line_rate();
+    test_hol_normal();
+    test_hol_saq();
+    test_hol_start_wins();
+    test_cam_repair();
+    test_cam_lost(1'b0);
+    test_cam_lost(1'b1);
+    test_ovf_parity();
+    test_free_entry_unusable();
+    test_flush();
   endtask
 
   initial begin
@@ -1042,6 +1676,16 @@ module outq_tb;
         "notify_repeat": test_notify_repeat();
         "reset_mid_packet": test_reset_mid_packet();
         "room": test_room();
+        "line_rate": test_line_rate();
+        "hol_normal": test_hol_normal();
+        "hol_saq": test_hol_saq();
+        "hol_start_wins": test_hol_start_wins();
+        "cam_repair": test_cam_repair();
+        "cam_lost": test_cam_lost(1'b0);
+        "cam_lost_one_copy": test_cam_lost(1'b1);
+        "ovf_parity": test_ovf_parity();
+        "free_entry_unusable": test_free_entry_unusable();
+        "flush": test_flush();
         default: check(1'b0, {"unknown test ", only});
       endcase
       finish();

@@ -9,6 +9,7 @@ rtl/pc_txpkt_if.sv
 rtl/pc_room_if.sv
 rtl/pc_beat_if.sv
 rtl/pc_notify_if.sv
+rtl/pc_obs_if.sv
 rtl/pc_fifo.sv
 rtl/pc_rr_arb.sv
 rtl/pc_secded_enc.sv
@@ -20,6 +21,10 @@ rtl/pc_cbuf_queue.sv
 rtl/pc_cbuf_read.sv
 rtl/pc_cbuf.sv
 rtl/pc_outq_flags.sv
+rtl/pc_outq_hol.sv
+rtl/pc_outq_err.sv
+rtl/pc_outq_free.sv
+rtl/pc_outq_purge.sv
 rtl/pc_outq_iso.sv
 rtl/pc_outq_notify.sv
 rtl/pc_outq.sv

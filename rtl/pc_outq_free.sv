@@ -1,0 +1,138 @@
+// Cells of the output queues as the allocator counts them, and the frees that return them.
+module pc_outq_free
+  import pc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic flush_now, // every cell still owed moves to the flush count
+
+    // GRANTS
+    input logic grant_valid,
+    input oq_t grant_q,
+    input pkt_cells_t grant_cells,
+
+    // PACKETS THAT LEAVE
+    input logic stream_free,  // last word taken by the transmitter
+    input oq_t stream_q,
+    input pkt_cells_t stream_cells,
+    input logic sink_free,  // rows of a timed-out packet thrown away
+    input oq_t sink_q,
+    input pkt_cells_t sink_cells,
+    input logic discard_free,  // discard started in the buffer
+    input oq_t discard_q,
+    input pkt_cells_t discard_cells,
+    input logic cancel_free,  // cancelled grant arrived
+    input oq_t cancel_q,
+    input pkt_cells_t cancel_cells,
+
+    // FREES TO THE ALLOCATOR
+    output logic free_valid,
+    output oq_t free_q,
+    output pkt_cells_t free_cells,
+    output cell_cnt_t [NOQ-1:0] owed,
+    output cell_cnt_t [NOQ-1:0] flush
+);
+
+  // ONE FREE PER CYCLE
+  // The first packet that leaves is freed at once. The others of that cycle, and everything
+  // owed at a flush, go to the flush count, which is returned in frees of up to eight cells
+  // in cycles with nothing else to free.
+  logic engine_free;
+  oq_t engine_q;
+  pkt_cells_t engine_cells;
+  logic cancel_now;
+  logic flush_found;
+  oq_t flush_q;
+  pkt_cells_t flush_cells;
+  logic flush_take;
+  cell_cnt_t [NOQ-1:0] owed_next;
+  cell_cnt_t [NOQ-1:0] deferred;
+
+  assign engine_free = stream_free || sink_free || discard_free;
+  assign engine_q = stream_free ? stream_q : sink_free ? sink_q : discard_q;
+  assign engine_cells = stream_free ? stream_cells : sink_free ? sink_cells : discard_cells;
+  assign cancel_now = cancel_free && !engine_free;
+
+  always_comb begin
+    for (int q = 0; q < NOQ; q++) begin
+      deferred[q] = '0;
+      if (sink_free && stream_free && (sink_q == oq_t'(q))) begin
+        deferred[q] = deferred[q] + cell_cnt_t'(sink_cells);
+      end
+      if (discard_free && (stream_free || sink_free) && (discard_q == oq_t'(q))) begin
+        deferred[q] = deferred[q] + cell_cnt_t'(discard_cells);
+      end
+      if (cancel_free && engine_free && (cancel_q == oq_t'(q))) begin
+        deferred[q] = deferred[q] + cell_cnt_t'(cancel_cells);
+      end
+    end
+  end
+
+  always_comb begin
+    flush_found = 1'b0;
+    flush_q = '0;
+    flush_cells = '0;
+    for (int q = 0; q < NOQ; q++) begin
+      if (!flush_found && (flush[q] != '0)) begin
+        flush_found = 1'b1;
+        flush_q = oq_t'(q);
+        flush_cells = (flush[q] > cell_cnt_t'(MAX_PKT_CELLS)) ? pkt_cells_t'(MAX_PKT_CELLS)
+            : pkt_cells_t'(flush[q]);
+      end
+    end
+  end
+
+  assign flush_take = flush_found && !engine_free && !cancel_free;
+
+  // COUNTS
+  always_comb begin
+    for (int q = 0; q < NOQ; q++) begin
+      owed_next[q] = owed[q];
+      if (grant_valid && (grant_q == oq_t'(q))) begin
+        owed_next[q] = owed_next[q] + cell_cnt_t'(grant_cells);
+      end
+      if (free_valid && (free_q == oq_t'(q))) begin
+        owed_next[q] = owed_next[q] - cell_cnt_t'(free_cells);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owed  <= '0;
+      flush <= '0;
+    end else begin
+      owed <= owed_next;
+      for (int q = 0; q < NOQ; q++) begin
+        if (flush_now) begin
+          flush[q] <= owed_next[q]
+              - ((flush_take && (flush_q == oq_t'(q))) ? cell_cnt_t'(flush_cells) : '0)
+              - ((engine_free && (engine_q == oq_t'(q))) ? cell_cnt_t'(engine_cells) : '0);
+        end else begin
+          flush[q] <= flush[q] + deferred[q]
+              - ((flush_take && (flush_q == oq_t'(q))) ? cell_cnt_t'(flush_cells) : '0);
+        end
+      end
+    end
+  end
+
+  // FREE REGISTER
+  always_ff @(posedge clk) begin
+    if (!rst_n) free_valid <= 1'b0;
+    else free_valid <= engine_free || cancel_free || flush_take;
+  end
+
+  always_ff @(posedge clk) begin
+    if (engine_free) begin
+      free_q <= engine_q;
+      free_cells <= engine_cells;
+    end else if (cancel_now) begin
+      free_q <= cancel_q;
+      free_cells <= cancel_cells;
+    end else if (flush_take) begin
+      free_q <= flush_q;
+      free_cells <= flush_cells;
+    end
+  end
+
+endmodule
