@@ -17,8 +17,10 @@ module pc_alloc
   port_t [NPORT-1:0][NIQ-1:0] head_out;
   route_t [NPORT-1:0][NIQ-1:0] head_route;
   plen_t [NPORT-1:0][NIQ-1:0] head_len;
+  logic [NPORT-1:0][NIQ-1:0] head_busy;
   logic [NPORT-1:0] xfer_done;
   logic [NPORT-1:0] input_grant_valid;
+  logic [NPORT-1:0] input_grant_discard;
   iq_t [NPORT-1:0] input_grant_q;
 
   logic [NPORT-1:0] output_ready;
@@ -40,7 +42,9 @@ module pc_alloc
     assign head_route[p] = req[p].head_route;
     assign head_len[p] = req[p].head_len;
     assign xfer_done[p] = req[p].xfer_done;
+    assign req[p].head_busy = head_busy[p];
     assign req[p].grant_valid = input_grant_valid[p];
+    assign req[p].grant_discard = input_grant_discard[p];
     assign req[p].grant_q = input_grant_q[p];
 
     assign output_ready[p] = room[p].ready;
@@ -80,98 +84,119 @@ module pc_alloc
 
   // PORT STATE
   // An output whose buffer is not ready is treated like one in reset, so nothing is granted
-  // into it while it rebuilds its free list after a reset.
+  // into it while it rebuilds its free list after a reset. The pick stage reads this state a
+  // cycle late from flops, and the grant checks it again as it stands.
   logic [NPORT-1:0] port_blocked;
   logic [NPORT-1:0] output_blocked;
   logic [NPORT-1:0] output_full;
+  logic [NPORT-1:0] output_stale;
+  logic [NPORT-1:0] output_refusing;
+  logic [NPORT-1:0] port_blocked_last;
+  logic [NPORT-1:0] output_blocked_last;
 
-  assign port_blocked   = cfg.port_fence | cfg.port_rst;
+  assign port_blocked = cfg.port_fence | cfg.port_rst;
   assign output_blocked = port_blocked | ~output_ready;
+  assign output_refusing = (cfg.port_rst | ~output_ready | cam_change | output_stale)
+      & ~cfg.port_fence;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      port_blocked_last   <= '1;
+      output_blocked_last <= '1;
+    end else begin
+      port_blocked_last   <= port_blocked;
+      output_blocked_last <= output_blocked;
+    end
+  end
 
   // INPUT STAGE
   logic [NPORT-1:0] request_valid;
   logic [NPORT-1:0][NPORT-1:0] request_out;  // [input], one-hot output
   route_t [NPORT-1:0] request_route;
-  pkt_cells_t [NPORT-1:0] request_cells;
-  logic [NPORT-1:0][NPORT-1:0] winner_onehot;  // [output][input]
+  plen_t [NPORT-1:0] request_len;
   logic [NPORT-1:0][NPORT-1:0] no_room;  // [output][input]
-  logic [NPORT-1:0] granted;
+  logic [NPORT-1:0] output_held;
+  logic [NPORT-1:0][NPORT-1:0] output_src_onehot;  // [output][input]
+  logic [NPORT-1:0] input_held;
   logic [NPORT-1:0] refused_room;
   logic [NPORT-1:0] room_changed;
 
+  // An input learns of its grant from the output registers in the grant cycle, which keeps
+  // this OR off the end of the request path.
   for (genvar i = 0; i < NPORT; i++) begin : g_input
     always_comb begin
-      granted[i] = 1'b0;
+      input_held[i]   = 1'b0;
       refused_room[i] = 1'b0;
       for (int o = 0; o < NPORT; o++) begin
-        granted[i] |= winner_onehot[o][i];
+        input_held[i] |= output_held[o] && output_src_onehot[o][i];
         refused_room[i] |= no_room[o][i];
       end
     end
 
     pc_alloc_input u_input (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .head_valid    (head_valid[i]),
-        .head_eligible (head_eligible[i]),
-        .head_out      (head_out[i]),
-        .head_route    (head_route[i]),
-        .head_len      (head_len[i]),
-        .xfer_done     (xfer_done[i]),
-        .input_blocked (port_blocked[i]),
-        .output_blocked(output_blocked),
-        .output_full   (output_full),
-        .cam_change    (cam_change),
-        .room_changed  (room_changed),
-        .request_valid (request_valid[i]),
-        .request_out   (request_out[i]),
-        .request_route (request_route[i]),
-        .request_cells (request_cells[i]),
-        .granted       (granted[i]),
-        .refused_room  (refused_room[i]),
-        .grant_valid   (input_grant_valid[i]),
-        .grant_q       (input_grant_q[i])
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .head_valid        (head_valid[i]),
+        .head_eligible     (head_eligible[i]),
+        .head_out          (head_out[i]),
+        .head_route        (head_route[i]),
+        .head_len          (head_len[i]),
+        .head_busy         (head_busy[i]),
+        .xfer_done         (xfer_done[i]),
+        .input_blocked     (port_blocked[i]),
+        .input_blocked_last(port_blocked_last[i]),
+        .output_closed     (output_blocked_last | output_full),
+        .output_blocked    (output_blocked),
+        .output_fenced     (cfg.port_fence),
+        .output_refusing   (output_refusing),
+        .room_changed      (room_changed),
+        .request_valid     (request_valid[i]),
+        .request_out       (request_out[i]),
+        .request_route     (request_route[i]),
+        .request_len       (request_len[i]),
+        .refused_room      (refused_room[i]),
+        .grant_held        (input_held[i]),
+        .grant_valid       (input_grant_valid[i]),
+        .grant_discard     (input_grant_discard[i]),
+        .grant_q           (input_grant_q[i])
     );
   end
 
   // OUTPUT STAGE
-  // A held grant goes out only if its input still shows the granted head.
-  logic [NPORT-1:0] output_held;
-  logic [NPORT-1:0][NPORT-1:0] output_src_onehot;
-  logic [NPORT-1:0] output_kept;
 
   for (genvar o = 0; o < NPORT; o++) begin : g_output
-    assign output_kept[o] = (output_src_onehot[o] & input_grant_valid) != '0;
-    assign output_grant_valid[o] = output_held[o] && output_kept[o];
-    assign room_changed[o] = free_valid[o] || cam_change[o] || (output_held[o] && !output_kept[o]);
+    assign room_changed[o] = free_valid[o] || cam_change[o]
+        || (output_held[o] && !output_grant_valid[o]);
 
     pc_alloc_output #(
         .PORT(o)
     ) u_output (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .request_valid   (request_valid),
-        .request_out     (request_out),
-        .request_route   (request_route),
-        .request_cells   (request_cells),
-        .winner_onehot   (winner_onehot[o]),
-        .no_room         (no_room[o]),
-        .blocked         (output_blocked[o]),
-        .cam_valid       (cam_valid[o]),
-        .cam_entry       (cam_entry[o]),
-        .cam_order       (cam_order[o]),
-        .cam_change      (cam_change[o]),
-        .free_valid      (free_valid[o]),
-        .free_q          (free_q[o]),
-        .free_cells      (free_cells[o]),
-        .done            (conn.done[o]),
-        .full            (output_full[o]),
-        .kept            (output_kept[o]),
-        .grant_held      (output_held[o]),
-        .grant_src_onehot(output_src_onehot[o]),
-        .grant_src       (output_grant_src[o]),
-        .grant_oq        (output_grant_oq[o]),
-        .grant_cells     (output_grant_cells[o])
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .request_valid    (request_valid),
+        .request_out      (request_out),
+        .request_route    (request_route),
+        .request_len      (request_len),
+        .no_room          (no_room[o]),
+        .blocked          (output_blocked[o]),
+        .port_blocked     (port_blocked),
+        .port_blocked_last(port_blocked_last),
+        .cam_valid        (cam_valid[o]),
+        .cam_entry        (cam_entry[o]),
+        .cam_order        (cam_order[o]),
+        .cam_change       (cam_change[o]),
+        .free_valid       (free_valid[o]),
+        .free_q           (free_q[o]),
+        .free_cells       (free_cells[o]),
+        .done             (conn.done[o]),
+        .full             (output_full[o]),
+        .stale            (output_stale[o]),
+        .grant_held       (output_held[o]),
+        .grant_valid      (output_grant_valid[o]),
+        .grant_src_onehot (output_src_onehot[o]),
+        .grant_src        (output_grant_src[o]),
+        .grant_oq         (output_grant_oq[o]),
+        .grant_cells      (output_grant_cells[o])
     );
   end
 

@@ -11,25 +11,29 @@ module pc_alloc_input
     input port_t [NIQ-1:0] head_out,
     input route_t [NIQ-1:0] head_route,
     input plen_t [NIQ-1:0] head_len,
+    output logic [NIQ-1:0] head_busy,
     input logic xfer_done,
 
     // PORT AND OUTPUT STATE
     input logic input_blocked,  // fenced or in reset
+    input logic input_blocked_last,
+    input logic [NPORT-1:0] output_closed,  // blocked last cycle, or crossbar grants at the limit
     input logic [NPORT-1:0] output_blocked,
-    input logic [NPORT-1:0] output_full,  // crossbar grants pending at the limit
-    input logic [NPORT-1:0] cam_change,
-    input logic [NPORT-1:0] room_changed,  // a free, a CAM change or a withdrawn grant
+    input logic [NPORT-1:0] output_fenced,
+    input logic [NPORT-1:0] output_refusing,  // takes no grant now, and is not fenced
+    input logic [NPORT-1:0] room_changed,  // a free, a CAM change or a grant not made
 
     // REQUEST TO THE OUTPUT STAGES
     output logic request_valid,
     output logic [NPORT-1:0] request_out,  // one-hot
     output route_t request_route,
-    output pkt_cells_t request_cells,
-    input logic granted,
+    output plen_t request_len,
     input logic refused_room,
+    input logic grant_held,  // an output picked the request last cycle
 
     // GRANT TO THE INPUT QUEUES
     output logic grant_valid,
+    output logic grant_discard,
     output iq_t  grant_q
 );
 
@@ -37,14 +41,9 @@ module pc_alloc_input
 
   logic pick_valid;
   logic [NIQ-1:0] pick_onehot;
-  iq_t pick_q;
 
-  logic grant_held;  // decided last cycle, shown now unless withdrawn
   logic [NIQ-1:0] grant_onehot;
   logic [NPORT-1:0] grant_out;
-  port_t grant_port;
-  route_t grant_route;
-  plen_t grant_len;
 
   logic [PEND_W-1:0] outstanding;  // granted, transfer not done
   logic [NIQ-1:0] parked;
@@ -52,13 +51,9 @@ module pc_alloc_input
 
   // PER-QUEUE DECODE
   logic [NIQ-1:0][NPORT-1:0] head_out_onehot;
-  pkt_cells_t [NIQ-1:0] head_cells;
 
   always_comb begin
-    for (int q = 0; q < NIQ; q++) begin
-      head_out_onehot[q] = NPORT'(1) << head_out[q];
-      head_cells[q] = cells_of(head_len[q]);
-    end
+    for (int q = 0; q < NIQ; q++) head_out_onehot[q] = NPORT'(1) << head_out[q];
   end
 
   // ELIGIBLE HEADS
@@ -68,14 +63,14 @@ module pc_alloc_input
   logic [NIQ-1:0] eligible;
   logic can_pick;
 
-  assign can_pick = !input_blocked && ({1'b0, outstanding} + (PEND_W + 1)'(grant_held)
+  assign can_pick = !input_blocked_last && ({1'b0, outstanding} + (PEND_W + 1)'(grant_held)
       + (PEND_W + 1)'(pick_valid) < (PEND_W + 1)'(XFER_PEND));
 
   always_comb begin
     for (int q = 0; q < NIQ; q++) begin
       eligible[q] = can_pick && head_valid[q] && head_eligible[q] && !parked[q]
           && !(pick_valid && pick_onehot[q])
-          && (head_out_onehot[q] & (output_blocked | output_full)) == '0;
+          && (head_out_onehot[q] & output_closed) == '0;
     end
   end
 
@@ -83,8 +78,9 @@ module pc_alloc_input
   // The pointer moves past every pick, granted or not, so a refused head never pins it.
   logic winner_valid;
   logic [NIQ-1:0] winner_onehot;
-  logic [IQ_W-1:0] winner;
 
+  // The queue is kept one-hot, so the arbiter's index goes unused.
+  /* verilator lint_off PINCONNECTEMPTY */
   pc_rr_arb #(
       .N(NIQ)
   ) u_queue_arb (
@@ -94,8 +90,9 @@ module pc_alloc_input
       .advance    (1'b1),
       .grant_valid(winner_valid),
       .grant      (winner_onehot),
-      .grant_index(winner)
+      .grant_index()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -105,16 +102,14 @@ module pc_alloc_input
     end
   end
 
-  always_ff @(posedge clk) begin
-    pick_onehot <= winner_onehot;
-    pick_q <= winner;
-  end
+  always_ff @(posedge clk) pick_onehot <= winner_onehot;
 
   // REQUEST
   // The picked queue is read again here, so the request carries the head shown in this cycle.
+  // The port state that the pick and the request stages see is a cycle old, which keeps it
+  // off their paths. The grant is checked against the port state as it stands.
   logic  picked_present;
   port_t request_port;
-  plen_t request_len;
 
   always_comb begin
     picked_present = 1'b0;
@@ -122,62 +117,48 @@ module pc_alloc_input
     request_port = '0;
     request_route = '0;
     request_len = '0;
-    request_cells = '0;
     for (int q = 0; q < NIQ; q++) begin
       picked_present |= pick_onehot[q] && head_valid[q] && head_eligible[q];
       request_out |= pick_onehot[q] ? head_out_onehot[q] : '0;
       request_port |= pick_onehot[q] ? head_out[q] : '0;
       request_route |= pick_onehot[q] ? head_route[q] : '0;
       request_len |= pick_onehot[q] ? head_len[q] : '0;
-      request_cells |= pick_onehot[q] ? head_cells[q] : '0;
     end
   end
 
-  assign request_valid = pick_valid && picked_present && !input_blocked;
+  assign request_valid = pick_valid && picked_present && !input_blocked_last;
 
   // GRANT REGISTER
   // The copy of the request is loaded in every cycle, because an enable from the output
   // arbiters would sit at the end of the longest path.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      grant_held <= 1'b0;
-    end else begin
-      grant_held <= granted;
-    end
-  end
-
-  always_ff @(posedge clk) begin
     grant_onehot <= pick_onehot;
-    grant_q <= pick_q;
     grant_out <= request_out;
-    grant_port <= request_port;
-    grant_route <= request_route;
-    grant_len <= request_len;
   end
-
-  // GRANT CHECK
-  // The queue unit may drop or hold back a head between the decision and the grant, and the
-  // port or the CAM may change, so the held grant is withdrawn when its head is no longer the
-  // same or its ports are blocked. Every head is compared in parallel, so that only a one-bit
-  // select follows the compare on this path to the grant outputs.
-  logic [NIQ-1:0] head_same;
 
   always_comb begin
-    for (int q = 0; q < NIQ; q++) begin
-      head_same[q] = head_valid[q] && head_eligible[q] && head_out[q] == grant_port
-          && head_route[q] == grant_route && head_len[q] == grant_len;
-    end
+    grant_q = '0;
+    for (int q = 0; q < NIQ; q++) grant_q |= grant_onehot[q] ? iq_t'(q) : '0;
   end
 
-  assign grant_valid = grant_held && (grant_onehot & head_same) != '0 && !input_blocked
-      && (grant_out & (cam_change | output_blocked)) == '0;
+  // BUSY HEADS
+  // A queue is busy while its pick is in the request stage and while its grant is held. The
+  // queue unit keeps a busy head in place, so the grant needs no second look at the head.
+  assign head_busy = (pick_valid ? pick_onehot : '0) | (grant_held ? grant_onehot : '0);
+
+  // GRANT
+  // A grant into an output fenced since the request is shown as a discard. A grant into an
+  // output in reset, not ready or whose CAM changes is withdrawn and the head is asked for again.
+  assign grant_valid = grant_held && !input_blocked && !input_blocked_last
+      && (grant_out & output_refusing) == '0;
+  assign grant_discard = grant_valid && (grant_out & output_fenced) != '0;
 
   // OUTSTANDING TRANSFERS
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       outstanding <= '0;
     end else begin
-      outstanding <= outstanding + PEND_W'(grant_valid) - PEND_W'(xfer_done);
+      outstanding <= outstanding + PEND_W'(grant_valid && !grant_discard) - PEND_W'(xfer_done);
     end
   end
 

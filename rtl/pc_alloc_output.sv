@@ -11,12 +11,13 @@ module pc_alloc_output
     input logic [NPORT-1:0] request_valid,
     input logic [NPORT-1:0][NPORT-1:0] request_out,  // [input], one-hot output
     input route_t [NPORT-1:0] request_route,
-    input pkt_cells_t [NPORT-1:0] request_cells,
-    output logic [NPORT-1:0] winner_onehot,
+    input plen_t [NPORT-1:0] request_len,
     output logic [NPORT-1:0] no_room,
 
     // OUTPUT STATE
     input logic blocked,  // fenced, in reset or not ready
+    input logic [NPORT-1:0] port_blocked,  // fenced or in reset, every port
+    input logic [NPORT-1:0] port_blocked_last,
     input logic [NSAQ-1:0] cam_valid,
     input prefix_t [NSAQ-1:0] cam_entry,
     input logic [NSAQ-1:0][NSAQ-1:0] cam_order,  // [k][j]: entry k wins over j
@@ -26,10 +27,11 @@ module pc_alloc_output
     input pkt_cells_t free_cells,
     input logic done,  // a granted packet left the crossbar
     output logic full,
+    output logic stale,  // blocked or a CAM change last cycle
 
     // HELD GRANT
-    input logic kept,  // the source still holds the granted head
     output logic grant_held,
+    output logic grant_valid,
     output logic [NPORT-1:0] grant_src_onehot,
     output port_t grant_src,
     output oq_t grant_oq,
@@ -37,6 +39,7 @@ module pc_alloc_output
 );
 
   localparam int ALLOW_W = $clog2(OUT_NQ_ALLOW_CELLS + 1);
+  localparam int ROOM_W = ALLOW_W + 2;  // room in payload words
   localparam int PEND_W = $clog2(XBAR_PEND + 1);
 
   logic [NOQ-1:0][ALLOW_W-1:0] admitted;  // granted into the queue, not yet freed
@@ -44,43 +47,69 @@ module pc_alloc_output
 
   // HEADROOM PER QUEUE
   // The counts hold the grants shown so far, and the held grant is added here from registers.
-  // That keeps the adders off the path behind the input arbiter.
+  // The room is kept in payload words (four to a cell), so a request's length is compared with
+  // it directly and no adder sits behind the input arbiter's inputs.
+  logic [NOQ-1:0] grant_queue;  // one-hot, of the held grant
   logic [NOQ-1:0][ALLOW_W-1:0] committed;
   logic [NOQ-1:0][ALLOW_W-1:0] headroom;
-  logic [NOQ-1:0] grant_queue;  // one-hot, of the held grant
+  logic [NOQ-1:0][ROOM_W-1:0] word_room;
 
   always_comb begin
     for (int q = 0; q < NOQ; q++) begin
       committed[q] = admitted[q] + ((grant_held && grant_queue[q]) ? ALLOW_W'(grant_cells) : '0);
       headroom[q] = (q == 0) ? ALLOW_W'(OUT_NQ_ALLOW_CELLS) - committed[q]
                              : ALLOW_W'(OUT_SAQ_ALLOW_CELLS) - committed[q];
+      word_room[q] = {headroom[q], 2'b00};
     end
   end
 
   assign full = {1'b0, pending} + (PEND_W + 1)'(grant_held) == (PEND_W + 1)'(XBAR_PEND);
 
+  // CAM COPY
+  // Entries, masks and the match order are copied into flops, so the lookup starts from
+  // registers. The copy is a cycle late, so a lookup is cancelled by a change pulse or a
+  // blocked cycle in the cycle before it, in its own cycle or in its grant cycle. A reset may
+  // clear the CAM without a pulse. The request stage sees only the registered flag, and the
+  // grant checks the rest.
+  logic [NSAQ-1:0] copy_valid;
+  route_t [NSAQ-1:0] copy_prefix;
+  route_t [NSAQ-1:0] copy_mask;
+  logic [NSAQ-1:0][NSAQ-1:0] copy_order;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      copy_valid <= '0;
+      stale <= 1'b1;
+    end else begin
+      for (int k = 0; k < NSAQ; k++) copy_valid[k] <= cam_valid[k] && cam_entry[k].len != '0;
+      stale <= cam_change || blocked;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < NSAQ; k++) begin
+      copy_prefix[k] <= cam_entry[k].prefix;
+      copy_mask[k]   <= prefix_mask(cam_entry[k].len);
+    end
+    copy_order <= cam_order;
+  end
+
   // CAM LOOKUP PER INPUT
   // Every input's route is matched against this output's own CAM, which keeps the CAM select
   // off the request path.
-  route_t [NSAQ-1:0] cam_mask;
   logic [NPORT-1:0][NOQ-1:0] lookup_queue;  // one-hot output queue
-
-  always_comb begin
-    for (int k = 0; k < NSAQ; k++) cam_mask[k] = prefix_mask(cam_entry[k].len);
-  end
 
   always_comb begin
     for (int i = 0; i < NPORT; i++) begin
       logic [NSAQ-1:0] match;
       for (int k = 0; k < NSAQ; k++) begin
-        match[k] = cam_valid[k] && cam_entry[k].len != '0
-            && (request_route[i] & cam_mask[k]) == cam_entry[k].prefix;
+        match[k] = copy_valid[k] && (request_route[i] & copy_mask[k]) == copy_prefix[k];
       end
       lookup_queue[i][0] = match == '0;
       for (int k = 0; k < NSAQ; k++) begin
         lookup_queue[i][k+1] = match[k];
         for (int j = 0; j < NSAQ; j++) begin
-          if (j != k) lookup_queue[i][k+1] &= !match[j] || cam_order[k][j];
+          if (j != k) lookup_queue[i][k+1] &= !match[j] || copy_order[k][j];
         end
       end
     end
@@ -88,18 +117,19 @@ module pc_alloc_output
 
   // CANDIDATES
   // The count seen here already holds every earlier decision, and one admission per cycle keeps
-  // it exact. A free in this cycle is only taken into account from the next one. A CAM change
-  // cancels the lookups of its cycle.
+  // it exact. A free in this cycle is only taken into account from the next one. A request
+  // into an output that was blocked last cycle is refused here, and one blocked now is refused
+  // at the grant.
   logic [NPORT-1:0] aimed;
   logic [NPORT-1:0] fits;
   logic [NPORT-1:0] candidate;
 
   always_comb begin
     for (int i = 0; i < NPORT; i++) begin
-      aimed[i] = request_valid[i] && request_out[i][PORT] && !blocked && !cam_change;
+      aimed[i] = request_valid[i] && request_out[i][PORT] && !stale;
       fits[i]  = 1'b0;
       for (int q = 0; q < NOQ; q++) begin
-        fits[i] |= lookup_queue[i][q] && ALLOW_W'(request_cells[i]) <= headroom[q];
+        fits[i] |= lookup_queue[i][q] && ROOM_W'(request_len[i]) <= word_room[q];
       end
       candidate[i] = aimed[i] && fits[i] && !full;
       no_room[i]   = aimed[i] && !fits[i];
@@ -110,6 +140,7 @@ module pc_alloc_output
   // Round robin with the priority kept as the last winner, from which the mask of the inputs
   // after it is formed in the next cycle. The winner then goes to registers with no logic
   // behind it.
+  logic [NPORT-1:0] winner_onehot;
   logic [NPORT-1:0] last_winner;
   logic [NPORT-1:0] first;  // inputs after the last winner, served before the others
   logic [NPORT-1:0] first_candidate;
@@ -140,10 +171,11 @@ module pc_alloc_output
   end
 
   // GRANT REGISTER
-  // The lookup and the cells of every input are held, and the winner selects them after the
+  // The lookup and the length of every input are held, and the winner selects them after the
   // register.
   logic [NPORT-1:0][NOQ-1:0] held_queue;
-  pkt_cells_t [NPORT-1:0] held_cells;
+  plen_t [NPORT-1:0] held_len;
+  plen_t grant_len;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -156,30 +188,34 @@ module pc_alloc_output
   always_ff @(posedge clk) begin
     grant_src_onehot <= winner_onehot;
     held_queue <= lookup_queue;
-    held_cells <= request_cells;
+    held_len <= request_len;
   end
 
   always_comb begin
     grant_src   = '0;
     grant_queue = '0;
-    grant_cells = '0;
+    grant_len   = '0;
     for (int i = 0; i < NPORT; i++) begin
       grant_src |= grant_src_onehot[i] ? port_t'(i) : '0;
       grant_queue |= grant_src_onehot[i] ? held_queue[i] : '0;
-      grant_cells |= grant_src_onehot[i] ? held_cells[i] : '0;
+      grant_len |= grant_src_onehot[i] ? held_len[i] : '0;
     end
   end
+
+  assign grant_cells = cells_of(grant_len);
 
   always_comb begin
     grant_oq = '0;
     for (int q = 0; q < NOQ; q++) grant_oq |= grant_queue[q] ? oq_t'(q) : '0;
   end
 
+  // GRANT
+  // The held grant goes out unless either port was blocked or the CAM changed meanwhile. The
+  // input shows a grant into a fenced output as a discard, and nothing is counted for it here.
+  assign grant_valid = grant_held && !blocked && !cam_change && !stale
+      && (grant_src_onehot & (port_blocked | port_blocked_last)) == '0;
+
   // COUNTS
-  logic grant_valid;
-
-  assign grant_valid = grant_held && kept;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pending  <= '0;

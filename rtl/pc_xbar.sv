@@ -71,13 +71,18 @@ module pc_xbar
   // INPUT HANDSHAKE
   // An input is ready only towards the output whose oldest grant it holds. Readiness stays on
   // through a port reset, because the input closes its running transfer with its own eop beat.
+  // It is formed per output from the slot registers, so the input's port only selects it.
+  logic [NPORT-1:0][NPORT-1:0] ready_for;  // [input][output]
   logic [NPORT-1:0] move;  // per output, a beat moves this cycle
   logic [NPORT-1:0] pop;
 
   always_comb begin
     for (int i = 0; i < NPORT; i++) begin
-      in_ready[i] = connected[in_port[i]] && head_src[in_port[i]] == port_t'(i)
-          && !slot_doomed[in_port[i]][read_slot[in_port[i]]];
+      for (int o = 0; o < NPORT; o++) begin
+        ready_for[i][o] = connected[o] && head_src[o] == port_t'(i)
+            && !slot_doomed[o][read_slot[o]];
+      end
+      in_ready[i] = ready_for[i][in_port[i]];
     end
     for (int o = 0; o < NPORT; o++) begin
       move[o] = connected[o] && !head_abort[o] && in_valid[head_src[o]]

@@ -1,8 +1,9 @@
-// Formal harness of pc_alloc with a few inputs and outputs in use and the rest tied off.
+// Formal harness of pc_alloc with a few inputs, queues and outputs in use and the rest tied off.
 module alloc_formal
   import pc_pkg::*;
 #(
     parameter int INPUTS  = 3,
+    parameter int QUEUES  = 3,
     parameter int OUTPUTS = 2
 ) (
     input logic clk,
@@ -41,7 +42,9 @@ module alloc_formal
   pc_err_if err ();
 
   logic [NPORT-1:0][NIQ-1:0] head_valid;
+  logic [NPORT-1:0][NIQ-1:0] head_busy;
   logic [NPORT-1:0] input_grant_valid;
+  logic [NPORT-1:0] input_grant_discard;
   iq_t [NPORT-1:0] input_grant_q;
   logic [NPORT-1:0] output_grant_valid;
   port_t [NPORT-1:0] output_grant_src;
@@ -53,14 +56,16 @@ module alloc_formal
   assign conn.done = done;
 
   for (genvar p = 0; p < NPORT; p++) begin : g_port
-    assign head_valid[p] = (p < INPUTS) ? head_valid_in[p] : '0;
+    assign head_valid[p] = (p < INPUTS) ? head_valid_in[p] & NIQ'((1 << QUEUES) - 1) : '0;
     assign req[p].head_valid = head_valid[p];
     assign req[p].head_eligible = head_eligible[p];
     assign req[p].head_out = head_out[p];
     assign req[p].head_route = head_route[p];
     assign req[p].head_len = head_len[p];
     assign req[p].xfer_done = xfer_done[p];
+    assign head_busy[p] = req[p].head_busy;
     assign input_grant_valid[p] = req[p].grant_valid;
+    assign input_grant_discard[p] = req[p].grant_discard;
     assign input_grant_q[p] = req[p].grant_q;
 
     assign room[p].ready = 1'b1;
@@ -116,8 +121,8 @@ module alloc_formal
         output_pending[o] <= output_pending[o] + PEND_W'(output_grant_valid[o]) - PEND_W'(done[o]);
       end
       for (int i = 0; i < NPORT; i++) begin
-        input_pending[i] <= input_pending[i] + PEND_W'(input_grant_valid[i])
-            - PEND_W'(xfer_done[i]);
+        input_pending[i] <= input_pending[i]
+            + PEND_W'(input_grant_valid[i] && !input_grant_discard[i]) - PEND_W'(xfer_done[i]);
       end
     end
   end
@@ -125,16 +130,40 @@ module alloc_formal
   // ENVIRONMENT
   // Heads, CAMs and port control are free. The queue and crossbar units only report the end of
   // what was granted, and a CAM changes only next to its change pulse or under a port reset.
+  // A head stays until it is granted, unless it was not busy and had been shown ineligible for
+  // two cycles, or its input is in reset.
   logic [NPORT-1:0][NSAQ-1:0] last_cam_valid;
   prefix_t [NPORT-1:0][NSAQ-1:0] last_cam_entry;
   logic [NPORT-1:0] last_cam_change;
   logic [NPORT-1:0] last_port_rst;
+  logic last_rst_n;
+  logic [INPUTS-1:0][QUEUES-1:0] last_head_valid;
+  logic [INPUTS-1:0][QUEUES-1:0] last_head_held;  // busy or eligible, so it must stay
+  port_t [INPUTS-1:0][QUEUES-1:0] last_head_out;
+  route_t [INPUTS-1:0][QUEUES-1:0] last_head_route;
+  plen_t [INPUTS-1:0][QUEUES-1:0] last_head_len;
+  logic [INPUTS-1:0][QUEUES-1:0] last_eligible;
+  logic [INPUTS-1:0] last_grant;
+  iq_t [INPUTS-1:0] last_grant_q;
 
   always_ff @(posedge clk) begin
     last_cam_valid  <= cam_valid;
     last_cam_entry  <= cam_entry;
     last_cam_change <= cam_change;
     last_port_rst   <= port_rst;
+    last_rst_n      <= rst_n;
+    for (int p = 0; p < INPUTS; p++) begin
+      for (int q = 0; q < QUEUES; q++) begin
+        last_head_valid[p][q] <= head_valid[p][q];
+        last_head_held[p][q]  <= head_busy[p][q] || head_eligible[p][q] || last_eligible[p][q];
+        last_head_out[p][q]   <= head_out[p][q];
+        last_head_route[p][q] <= head_route[p][q];
+        last_head_len[p][q]   <= head_len[p][q];
+        last_eligible[p][q]   <= head_eligible[p][q];
+      end
+      last_grant[p]   <= input_grant_valid[p];
+      last_grant_q[p] <= input_grant_q[p];
+    end
   end
 
   always_comb begin
@@ -153,6 +182,17 @@ module alloc_formal
       end
       if (started && (cam_valid[p] != last_cam_valid[p] || cam_entry[p] != last_cam_entry[p])) begin
         assume (cam_change[p] || last_cam_change[p] || last_port_rst[p]);
+      end
+    end
+    for (int p = 0; p < INPUTS; p++) begin
+      for (int q = 0; q < QUEUES; q++) begin
+        if (started && rst_n && last_rst_n && !port_rst[p] && !last_port_rst[p]
+            && last_head_valid[p][q] && last_head_held[p][q]
+            && !(last_grant[p] && last_grant_q[p] == iq_t'(q))) begin
+          assume (head_valid[p][q] && head_out[p][q] == last_head_out[p][q]
+                  && head_route[p][q] == last_head_route[p][q]
+                  && head_len[p][q] == last_head_len[p][q]);
+        end
       end
     end
   end
@@ -188,6 +228,7 @@ module alloc_formal
   logic [NPORT-1:0] grant_head;
   logic [NPORT-1:0] grant_queue;
   logic [NPORT-1:0] one_per_input;
+  logic [NPORT-1:0] discard_fenced;
 
   always_comb begin
     for (int o = 0; o < NPORT; o++) begin
@@ -204,9 +245,9 @@ module alloc_formal
 
       grant_unblocked[o] = !output_grant_valid[o] || (!port_rst[o] && !port_fence[o]
           && !port_rst[src] && !port_fence[src]);
-      grant_told[o] = !output_grant_valid[o] || input_grant_valid[src];
-      grant_head[o] = !output_grant_valid[o] || (head_valid[src][q] && head_eligible[src][q]
-          && head_out[src][q] == port_t'(o) && output_grant_cells[o] == cells_of(head_len[src][q]));
+      grant_told[o] = !output_grant_valid[o] || (input_grant_valid[src] && !input_grant_discard[src]);
+      grant_head[o] = !output_grant_valid[o] || (head_valid[src][q] && head_out[src][q] == port_t'(o)
+          && output_grant_cells[o] == cells_of(head_len[src][q]));
       grant_queue[o] = !output_grant_valid[o]
           || (output_grant_oq[o] < oq_t'(NOQ) && fit_queue[o][output_grant_oq[o]]);
     end
@@ -217,14 +258,18 @@ module alloc_formal
       for (int o = 0; o < NPORT; o++) begin
         grants += int'(output_grant_valid[o] && output_grant_src[o] == port_t'(i));
       end
-      one_per_input[i] = grants <= 1 && input_grant_valid[i] == (grants == 1);
+      one_per_input[i] = grants <= 1
+          && (input_grant_valid[i] && !input_grant_discard[i]) == (grants == 1);
+      discard_fenced[i] = !input_grant_discard[i] || (input_grant_valid[i]
+          && head_valid[i][input_grant_q[i]] && port_fence[head_out[i][input_grant_q[i]]]);
       input_pending_kept[i] = input_pending[i] <= PEND_W'(XFER_PEND);
     end
   end
 
   // SHADOWS MATCH THE DESIGN COUNTS
   // These make the count properties inductive. The design counts the grants shown, and its
-  // limits also hold with the grant it holds for the next cycle and the pick in flight.
+  // limits also hold with the grant it holds for the next cycle and the pick in flight. The
+  // held lookup is a data flop, so it is one-hot only while a grant is held.
   logic [NPORT-1:0] counts_match;
   logic [NPORT-1:0] held_within;
 
@@ -252,13 +297,28 @@ module alloc_formal
     assign counts_match[p] = admitted_match
         && output_pending[p] == PEND_W'(u_alloc.g_output[p].u_output.pending)
         && input_pending[p] == PEND_W'(u_alloc.g_input[p].u_input.outstanding);
-    assign held_within[p] = committed_within && $countones(
+    assign held_within[p] = committed_within && (!held || $countones(
         held_queue
-    ) <= 1 && output_pending[p] + PEND_W'(held) <= PEND_W'(XBAR_PEND) &&
+    ) <= 1) && output_pending[p] + PEND_W'(held) <= PEND_W'(XBAR_PEND) &&
         input_pending[p] + PEND_W'(u_alloc.g_input[p].u_input.grant_held) +
         PEND_W'(u_alloc.g_input[p].u_input.pick_valid) <= PEND_W'(XFER_PEND);
   end
 
+  // The picked and granted queues are data flops, one-hot whenever they are in use.
+  logic [NPORT-1:0] onehot_kept;
+
+  for (genvar p = 0; p < NPORT; p++) begin : g_onehot
+    logic [NIQ-1:0] pick;
+    logic [NIQ-1:0] grant;
+
+    assign pick = u_alloc.g_input[p].u_input.pick_onehot;
+    assign grant = u_alloc.g_input[p].u_input.grant_onehot;
+    assign onehot_kept[p] = (!u_alloc.g_input[p].u_input.pick_valid || (pick & (pick - 1)) == '0)
+        && (!u_alloc.g_input[p].u_input.grant_held || (grant & (grant - 1)) == '0);
+  end
+
+  a_onehot :
+  assert property (@(posedge clk) !started || !rst_n || onehot_kept == '1);
   a_counts_match :
   assert property (@(posedge clk) !started || !rst_n || counts_match == '1);
   a_held_within :
@@ -279,5 +339,7 @@ module alloc_formal
   assert property (@(posedge clk) !started || !rst_n || grant_head == '1);
   a_queue :
   assert property (@(posedge clk) !started || !rst_n || grant_queue == '1);
+  a_discard :
+  assert property (@(posedge clk) !started || !rst_n || discard_fenced == '1);
 
 endmodule

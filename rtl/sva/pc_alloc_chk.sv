@@ -9,8 +9,10 @@ module pc_alloc_chk
     input port_t [NPORT-1:0][NIQ-1:0] head_out,
     input route_t [NPORT-1:0][NIQ-1:0] head_route,
     input plen_t [NPORT-1:0][NIQ-1:0] head_len,
+    input logic [NPORT-1:0][NIQ-1:0] head_busy,
     input logic [NPORT-1:0] xfer_done,
     input logic [NPORT-1:0] input_grant_valid,
+    input logic [NPORT-1:0] input_grant_discard,
     input iq_t [NPORT-1:0] input_grant_q,
     input logic [NPORT-1:0] output_held,
     input logic [NPORT-1:0] output_grant_valid,
@@ -22,6 +24,8 @@ module pc_alloc_chk
     input pkt_cells_t [NPORT-1:0] free_cells,
     input logic [NPORT-1:0] done,
     input logic [NPORT-1:0] port_blocked,
+    input logic [NPORT-1:0] port_fence,
+    input logic [NPORT-1:0] port_rst,
     input logic [NPORT-1:0][NSAQ-1:0] cam_valid,
     input prefix_t [NPORT-1:0][NSAQ-1:0] cam_entry
 );
@@ -53,8 +57,8 @@ module pc_alloc_chk
               - ((free_valid[o] && free_q[o] == oq_t'(q)) ? ALLOW_W'(free_cells[o]) : '0);
         end
         output_pending[o] <= output_pending[o] + PEND_W'(output_grant_valid[o]) - PEND_W'(done[o]);
-        input_pending[o] <= input_pending[o] + PEND_W'(input_grant_valid[o])
-            - PEND_W'(xfer_done[o]);
+        input_pending[o] <= input_pending[o]
+            + PEND_W'(input_grant_valid[o] && !input_grant_discard[o]) - PEND_W'(xfer_done[o]);
       end
     end
   end
@@ -117,8 +121,7 @@ module pc_alloc_chk
     a_input_told :
     assert property (output_grant_valid[o] |-> input_grant_valid[src]);
     a_head_granted :
-    assert property (output_grant_valid[o] |-> head_valid[src][q] && head_eligible[src][q]
-                     && head_out[src][q] == port_t'(o)
+    assert property (output_grant_valid[o] |-> head_valid[src][q] && head_out[src][q] == port_t'(o)
                      && output_grant_cells[o] == cells_of(
         head_len[src][q]
     ));
@@ -137,36 +140,82 @@ module pc_alloc_chk
     a_one_output :
     assert property ($countones(from_here) <= 1);
     a_output_told :
-    assert property (input_grant_valid[i] |-> from_here != '0);
+    assert property (input_grant_valid[i] && !input_grant_discard[i] |-> from_here != '0);
+    a_discard_unseen :
+    assert property (input_grant_discard[i] |-> input_grant_valid[i] && from_here == '0);
+    a_discard_fenced :
+    assert property (input_grant_discard[i] |-> head_valid[i][input_grant_q[i]]
+                     && port_fence[head_out[i][input_grant_q[i]]]);
     a_pending_bound :
     assert property (input_pending[i] <= PEND_W'(XFER_PEND));
     a_done_owed :
     assert property (xfer_done[i] |-> input_pending[i] != '0);
   end
 
+  // BUSY HEADS
+  // Every grant or discard finds its head busy in its own cycle and the cycle before. The queue
+  // unit's side of the rule is checked too: a head is replaced without a grant only when it was
+  // not busy and had been shown ineligible for two cycles. A head that is hidden for a while is
+  // not taken as dropped, and a port reset flushes the input at once.
+  for (genvar i = 0; i < NPORT; i++) begin : g_busy
+    for (genvar q = 0; q < NIQ; q++) begin : g_queue
+      logic   granted_here;
+      logic   head_left;  // another head is shown than last cycle
+      logic   last_shown;  // shown last cycle, not granted, and the input not in reset
+      logic   last_droppable;  // not busy last cycle, and ineligible then and the cycle before
+      logic   eligible_before;
+      port_t  last_out;
+      route_t last_route;
+      plen_t  last_len;
+
+      assign granted_here = input_grant_valid[i] && input_grant_q[i] == iq_t'(q);
+
+      always_ff @(posedge clk) begin
+        last_shown <= rst_n && head_valid[i][q] && !granted_here && !port_rst[i];
+        last_droppable <= !head_busy[i][q] && !head_eligible[i][q] && !eligible_before;
+        eligible_before <= head_eligible[i][q];
+        last_out <= head_out[i][q];
+        last_route <= head_route[i][q];
+        last_len <= head_len[i][q];
+      end
+
+      assign head_left = head_valid[i][q] && (head_out[i][q] != last_out
+          || head_route[i][q] != last_route || head_len[i][q] != last_len);
+
+      a_busy_at_grant :
+      assert property (granted_here |-> head_busy[i][q] && $past(head_busy[i][q]));
+      a_drop_rule :
+      assert property (last_shown && !port_rst[i] && head_left |-> last_droppable);
+    end
+  end
+
 endmodule
 
 bind pc_alloc pc_alloc_chk u_pc_alloc_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .head_valid        (head_valid),
-    .head_eligible     (head_eligible),
-    .head_out          (head_out),
-    .head_route        (head_route),
-    .head_len          (head_len),
-    .xfer_done         (xfer_done),
-    .input_grant_valid (input_grant_valid),
-    .input_grant_q     (input_grant_q),
-    .output_held       (output_held),
-    .output_grant_valid(output_grant_valid),
-    .output_grant_src  (output_grant_src),
-    .output_grant_oq   (output_grant_oq),
-    .output_grant_cells(output_grant_cells),
-    .free_valid        (free_valid),
-    .free_q            (free_q),
-    .free_cells        (free_cells),
-    .done              (conn.done),
-    .port_blocked      (port_blocked),
-    .cam_valid         (cam_valid),
-    .cam_entry         (cam_entry)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .head_valid         (head_valid),
+    .head_eligible      (head_eligible),
+    .head_out           (head_out),
+    .head_route         (head_route),
+    .head_len           (head_len),
+    .head_busy          (head_busy),
+    .xfer_done          (xfer_done),
+    .input_grant_valid  (input_grant_valid),
+    .input_grant_discard(input_grant_discard),
+    .input_grant_q      (input_grant_q),
+    .output_held        (output_held),
+    .output_grant_valid (output_grant_valid),
+    .output_grant_src   (output_grant_src),
+    .output_grant_oq    (output_grant_oq),
+    .output_grant_cells (output_grant_cells),
+    .free_valid         (free_valid),
+    .free_q             (free_q),
+    .free_cells         (free_cells),
+    .done               (conn.done),
+    .port_blocked       (port_blocked),
+    .port_fence         (cfg.port_fence),
+    .port_rst           (cfg.port_rst),
+    .cam_valid          (cam_valid),
+    .cam_entry          (cam_entry)
 );

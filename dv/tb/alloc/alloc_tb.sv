@@ -52,7 +52,9 @@ module alloc_tb;
 
   // OBSERVED VALUES
   logic [NPORT-1:0] in_grant;
+  logic [NPORT-1:0] in_discard;
   iq_t [NPORT-1:0] in_grant_q;
+  logic [NPORT-1:0][NQ-1:0] busy;
   logic [NPORT-1:0] out_grant;
   oq_t [NPORT-1:0] out_grant_q;
   port_t [NPORT-1:0] out_grant_src;
@@ -66,6 +68,8 @@ module alloc_tb;
     assign req[p].head_len = head_len[p];
     assign req[p].xfer_done = xfer_done[p];
     assign in_grant[p] = req[p].grant_valid;
+    assign in_discard[p] = req[p].grant_discard;
+    assign busy[p] = req[p].head_busy;
     assign in_grant_q[p] = req[p].grant_q;
 
     assign room[p].ready = out_ready[p];
@@ -182,6 +186,11 @@ module alloc_tb;
   int conn_done_at[NPORT][$];
   int next_id = 0;
 
+  bit discard_wanted[NPORT][NQ];  // the queue unit means to drop its head
+  bit eligible_last[NPORT][NQ];  // eligibility shown in the cycle before
+  bit busy_last[NPORT][NQ];
+  bit head_valid_last[NPORT][NQ];
+
   int admitted[NPORT][NOQ];
   int output_pending[NPORT];
   int input_pending[NPORT];
@@ -214,6 +223,8 @@ module alloc_tb;
   int cancel_window_grants;  // grants within a cycle of a CAM change at their output
   int cam_change_cycle[NPORT];
   int discarded;
+  int fenced_grants;  // grants shown as discards
+  int rule_drops;  // heads dropped by the queue unit under the busy rule
   int rebuild_left[NPORT];
   int ready_cycles;  // cycles in which some output was not ready outside a reset
 
@@ -302,12 +313,44 @@ module alloc_tb;
       end
     end
 
+    // Busy heads, as the queue unit sees them
+    for (int i = 0; i < NPORT; i++) begin
+      for (int q = 0; q < NQ; q++) begin
+        if (busy[i][q] && !busy_last[i][q] && !(eligible_last[i][q] && head_valid_last[i][q]))
+          error($sformatf("input %0d queue %0d busy without an eligible head before", i, q));
+      end
+      if (in_grant[i] && !(busy[i][in_grant_q[i]] && busy_last[i][in_grant_q[i]]))
+        error($sformatf(
+              "input %0d queue %0d granted without being busy for two cycles", i, in_grant_q[i]));
+      if (in_discard[i] && !in_grant[i]) error($sformatf("input %0d discard without grant", i));
+    end
+
     // Grants in the cycle
     for (int i = 0; i < NPORT; i++) begin
       int hits = 0;
       for (int o = 0; o < NPORT; o++) if (out_grant[o] && int'(out_grant_src[o]) == i) hits++;
       if (hits > 1) error($sformatf("input %0d granted to %0d outputs", i, hits));
-      if (in_grant[i] && hits == 0) error($sformatf("input %0d granted with no output", i));
+      if (in_grant[i] && !in_discard[i] && hits == 0)
+        error($sformatf("input %0d granted with no output", i));
+      if (in_discard[i] && hits != 0) error($sformatf("input %0d discard also granted", i));
+    end
+
+    // Grants shown as discards take the head and leave no count behind
+    for (int i = 0; i < NPORT; i++) begin
+      int q = int'(in_grant_q[i]);
+      if (!in_grant[i] || !in_discard[i]) continue;
+      if (!head_valid[i][q] || queue[i][q].size() == 0) begin
+        error($sformatf("input %0d queue %0d discard without a head", i, q));
+        continue;
+      end
+      if (!port_fence[queue[i][q][0].out])
+        error($sformatf(
+              "input %0d queue %0d discard, output %0d not fenced", i, q, queue[i][q][0].out));
+      if (port_fence[i] || port_rst[i]) error($sformatf("input %0d discard while blocked", i));
+      void'(queue[i][q].pop_front());
+      discard_wanted[i][q] = 1'b0;
+      discarded++;
+      fenced_grants++;
     end
     for (int o = 0; o < NPORT; o++) begin
       int i;
@@ -328,11 +371,12 @@ module alloc_tb;
       if (port_fence[o] || port_rst[o] || port_fence[i] || port_rst[i])
         error($sformatf("grant %0d->%0d with a fenced or reset port", i, o));
       if (!out_ready[o]) error($sformatf("grant %0d->%0d into an output that is not ready", i, o));
-      if (!head_valid[i][q] || !head_eligible[i][q] || queue[i][q].size() == 0) begin
-        error($sformatf("input %0d queue %0d granted without an eligible head", i, q));
+      if (!head_valid[i][q] || queue[i][q].size() == 0) begin
+        error($sformatf("input %0d queue %0d granted without a head", i, q));
         continue;
       end
-      p  = queue[i][q].pop_front();
+      p = queue[i][q].pop_front();
+      discard_wanted[i][q] = 1'b0;
       oq = int'(ref_lookup(o, p.route));
       if (p.out != o) error($sformatf("packet %0d for output %0d granted to %0d", p.id, p.out, o));
       if (int'(out_grant_q[o]) != oq)
@@ -379,6 +423,7 @@ module alloc_tb;
       for (int q = 0; q < NQ; q++) begin
         discarded += queue[i][q].size();
         queue[i][q].delete();
+        discard_wanted[i][q] = 1'b0;
       end
       for (int k = 0; k < input_xfers[i].size(); k++) begin
         transfer[input_xfers[i][k]].cancelled = 1'b1;
@@ -387,23 +432,22 @@ module alloc_tb;
       input_xfers[i].delete();
     end
 
-    // Heads for a fenced output are discarded by the queue unit
+    // Heads the queue unit means to drop: for a fenced port, or at random as on a timeout.
+    // A head is dropped only when it is not busy and was shown ineligible in this cycle and
+    // the one before. A head granted in this cycle is gone already.
     for (int i = 0; i < NPORT; i++) begin
       for (int q = 0; q < NQ; q++) begin
-        if (queue[i][q].size() != 0 && head_valid[i][q] && port_fence[queue[i][q][0].out]) begin
+        bit granted_now = in_grant[i] && int'(in_grant_q[i]) == q;
+        if (queue[i][q].size() == 0 || !head_valid[i][q]) continue;
+        if (port_fence[queue[i][q][0].out] || port_fence[i]
+            || int'($urandom % 1000) < drop_permille)
+          discard_wanted[i][q] = 1'b1;
+        if (discard_wanted[i][q] && !granted_now && !busy[i][q] && !head_eligible[i][q]
+            && !eligible_last[i][q]) begin
           void'(queue[i][q].pop_front());
+          discard_wanted[i][q] = 1'b0;
           discarded++;
-        end
-      end
-    end
-
-    // Heads dropped behind the allocator's back
-    for (int i = 0; i < NPORT; i++) begin
-      for (int q = 0; q < NQ; q++) begin
-        if (queue[i][q].size() != 0 && head_valid[i][q]
-            && int'($urandom % 1000) < drop_permille) begin
-          void'(queue[i][q].pop_front());
-          discarded++;
+          rule_drops++;
         end
       end
     end
@@ -450,8 +494,12 @@ module alloc_tb;
     for (int i = 0; i < NPORT; i++) begin
       for (int q = 0; q < NQ; q++) begin
         bit present = queue[i][q].size() != 0;
+        eligible_last[i][q] = head_eligible[i][q];
+        head_valid_last[i][q] = head_valid[i][q];
+        busy_last[i][q] = busy[i][q];
         head_valid[i][q] <= present;
-        head_eligible[i][q] <= eligible_knob[i][q] && int'($urandom % 100) >= flicker_pct;
+        head_eligible[i][q] <= eligible_knob[i][q] && !discard_wanted[i][q]
+            && int'($urandom % 100) >= flicker_pct;
         if (present) begin
           if (queue[i][q][0].visible < 0) queue[i][q][0].visible = int'(cyc) + 1;
           head_out[i][q]   <= port_t'(queue[i][q][0].out);
@@ -512,6 +560,7 @@ module alloc_tb;
         feed_out[i][q] = q % NPORT;
         feed_route[i][q] = '0;
         eligible_knob[i][q] = 1'b1;
+        discard_wanted[i][q] = 1'b0;
       end
       input_xfers[i].delete();
       output_xfers[i].delete();
@@ -533,6 +582,8 @@ module alloc_tb;
     drain_delay = 1;
     xfer_latency = 2;
     discarded = 0;
+    fenced_grants = 0;
+    rule_drops = 0;
     clear_metrics();
   endtask
 
@@ -957,8 +1008,10 @@ module alloc_tb;
     while (!grantable_into(3) && grants_out[3] == earlier) run(1);
     ready_at = int'(cyc);
     while (grants_out[3] == earlier && int'(cyc) - ready_at < 400) run(1);
-    check("port_reset_ready", grants_out[3] > earlier && int'(cyc) - ready_at <= 8 * 17 + 8, $sformatf(
-          "first grant into port 3 %0d cycles after an input could be granted", int'(cyc) - ready_at));
+    check("port_reset_ready", grants_out[3] > earlier && int'(cyc) - ready_at <= 8 * 17 + 8,
+          $sformatf(
+          "first grant into port 3 %0d cycles after an input could be granted", int'(cyc) - ready_at
+          ));
     run(300);
     check("port_reset_rules", errors == 0, $sformatf(
           "grants to or from port 3 in reset, %0d errors", errors));
@@ -1077,6 +1130,194 @@ module alloc_tb;
     drain("random", 20000);
   endtask
 
+  // BUSY HEADS AND FENCED GRANTS
+  // Packet H sits at input 0 queue 3 for output 2. The queue unit decides to drop it, or output
+  // 2 is fenced, at a sweep of cycles around its request. Each run ends in exactly one of: H
+  // granted, H granted as a discard, or H dropped by the queue unit when it was not busy.
+  localparam int SWEEP_IN = 0;
+  localparam int SWEEP_Q = 3;
+  localparam int SWEEP_OUT = 2;
+
+  task automatic await_head(int i, int q);
+    while (!(queue[i][q].size() != 0 && head_valid[i][q])) @(negedge clk);
+  endtask
+
+  task automatic mark_discard(int i, int q, int id);
+    if (queue[i][q].size() != 0 && queue[i][q][0].id == id) discard_wanted[i][q] = 1'b1;
+  endtask
+
+  // Fills the normal queue of output o with one-cell packets while it is stalled, and checks
+  // that it reaches its allowance exactly.
+  task automatic exact_fill(string name, int o);
+    out_stall[o][0] = 1'b1;
+    feed_on[1][o] = 1'b1;
+    feed_out[1][o] = o;
+    feed_len_lo = 1;
+    feed_len_hi = CELL_WORDS;
+    run(600);
+    feed_on[1][o] = 1'b0;
+    check({name, "_exact_fill"}, admitted[o][0] == OUT_NQ_ALLOW_CELLS && errors == 0, $sformatf(
+          "output %0d normal queue holds %0d of %0d cells afterwards",
+          o,
+          admitted[o][0],
+          OUT_NQ_ALLOW_CELLS
+          ));
+    drain(name, 4000);
+  endtask
+
+  task automatic test_busy_sweep();
+    string outcomes = "";
+    bit ok = 1'b1;
+    bit seen_grant = 1'b0;
+    bit seen_drop = 1'b0;
+    reset_dut();
+    for (int offset = -1; offset <= 4; offset++) begin
+      int grants_before = grants_q[SWEEP_IN][SWEEP_Q];
+      int drops_before = rule_drops;
+      int id = next_id;
+      int grants_now;
+      int drops_now;
+      add_packet(SWEEP_IN, SWEEP_Q, SWEEP_OUT, route_t'('h11), 8);
+      add_packet(SWEEP_IN, SWEEP_Q, SWEEP_OUT, route_t'('h22), MAX_PLEN);
+      if (offset < 0) mark_discard(SWEEP_IN, SWEEP_Q, id);
+      await_head(SWEEP_IN, SWEEP_Q);
+      if (offset >= 0) begin
+        run(offset);
+        mark_discard(SWEEP_IN, SWEEP_Q, id);
+      end
+      run(40);
+      grants_now = grants_q[SWEEP_IN][SWEEP_Q] - grants_before;
+      drops_now  = rule_drops - drops_before;
+      if (grants_now == 2 && drops_now == 0) begin
+        outcomes   = {outcomes, " G"};
+        seen_grant = 1'b1;
+      end else if (grants_now == 1 && drops_now == 1) begin
+        outcomes  = {outcomes, " D"};
+        seen_drop = 1'b1;
+      end else begin
+        outcomes = {outcomes, " ?"};
+        ok = 1'b0;
+      end
+    end
+    check("busy_sweep", ok && seen_grant && seen_drop && errors == 0, $sformatf(
+          "drop marked at offsets -1 to 4:%s (G granted, D dropped)", outcomes));
+    drain("busy_sweep", 2000);
+  endtask
+
+  // The request is refused for room while the drop is marked, so the head must be dropped
+  // soon after its busy flag falls, and never granted.
+  task automatic test_busy_refused();
+    string waits = "";
+    bit ok = 1'b1;
+    reset_dut();
+    out_stall[SWEEP_OUT][0] = 1'b1;
+    feed_on[1][SWEEP_OUT] = 1'b1;
+    feed_out[1][SWEEP_OUT] = SWEEP_OUT;
+    feed_len_lo = MAX_PLEN;
+    feed_len_hi = MAX_PLEN;
+    run(300);
+    feed_on[1][SWEEP_OUT] = 1'b0;
+    for (int offset = 0; offset <= 3; offset++) begin
+      int grants_before = grants_q[SWEEP_IN][SWEEP_Q];
+      int drops_before = rule_drops;
+      int id = next_id;
+      int waited = 0;
+      add_packet(SWEEP_IN, SWEEP_Q, SWEEP_OUT, route_t'('h33), MAX_PLEN);
+      await_head(SWEEP_IN, SWEEP_Q);
+      run(offset);
+      mark_discard(SWEEP_IN, SWEEP_Q, id);
+      while (rule_drops == drops_before && waited < 20) begin
+        run(1);
+        waited++;
+      end
+      waits = {waits, $sformatf(" %0d", waited)};
+      if (rule_drops != drops_before + 1 || grants_q[SWEEP_IN][SWEEP_Q] != grants_before
+          || waited > 4)
+        ok = 1'b0;
+    end
+    check("busy_refused", ok && admitted[SWEEP_OUT][0] == OUT_NQ_ALLOW_CELLS && errors == 0,
+          $sformatf("refused heads dropped%s cycles after marking (at most 4)", waits));
+    drain("busy_refused", 4000);
+  endtask
+
+  task automatic test_fence_in_flight();
+    string outcomes = "";
+    bit ok = 1'b1;
+    reset_dut();
+    for (int offset = 0; offset <= 4; offset++) begin
+      int grants_before = grants_q[SWEEP_IN][SWEEP_Q];
+      int drops_before = rule_drops;
+      int fenced_before = fenced_grants;
+      int grants_now;
+      add_packet(SWEEP_IN, SWEEP_Q, SWEEP_OUT, route_t'('h44), MAX_PLEN);
+      await_head(SWEEP_IN, SWEEP_Q);
+      run(offset);
+      port_fence[SWEEP_OUT] = 1'b1;
+      run(10);
+      port_fence[SWEEP_OUT] = 1'b0;
+      run(30);
+      grants_now = grants_q[SWEEP_IN][SWEEP_Q] - grants_before;
+      case ({
+        grants_now, fenced_grants - fenced_before, rule_drops - drops_before
+      })
+        {32'd1, 32'd0, 32'd0} : outcomes = {outcomes, " G"};
+        {32'd0, 32'd1, 32'd0} : outcomes = {outcomes, " F"};
+        {32'd0, 32'd0, 32'd1} : outcomes = {outcomes, " D"};
+        default: begin
+          outcomes = {outcomes, " ?"};
+          ok = 1'b0;
+        end
+      endcase
+    end
+    check("fence_in_flight", ok && fenced_grants > 0 && errors == 0, $sformatf(
+          "fence at offsets 0 to 4:%s (G granted, F discard grant, D dropped)", outcomes));
+    exact_fill("fence_in_flight", SWEEP_OUT);
+  endtask
+
+  // The queue unit marks the head for a drop, so it shows it ineligible, and then the output
+  // is fenced, at every pair of offsets.
+  task automatic test_withdraw_before_discard();
+    int runs = 0;
+    int bad = 0;
+    int outcome  [3] = '{0, 0, 0};
+    reset_dut();
+    for (int withdraw = 0; withdraw <= 2; withdraw++) begin
+      for (int fence = withdraw; fence <= withdraw + 2; fence++) begin
+        int grants_before = grants_q[SWEEP_IN][SWEEP_Q];
+        int drops_before = rule_drops;
+        int fenced_before = fenced_grants;
+        int id = next_id;
+        int total;
+        add_packet(SWEEP_IN, SWEEP_Q, SWEEP_OUT, route_t'('h55), 5);
+        await_head(SWEEP_IN, SWEEP_Q);
+        for (int cycle = 0; cycle <= fence; cycle++) begin
+          if (cycle == withdraw) mark_discard(SWEEP_IN, SWEEP_Q, id);
+          if (cycle == fence) port_fence[SWEEP_OUT] = 1'b1;
+          else run(1);
+        end
+        run(10);
+        port_fence[SWEEP_OUT] = 1'b0;
+        run(30);
+        outcome[0] += grants_q[SWEEP_IN][SWEEP_Q] - grants_before;
+        outcome[1] += fenced_grants - fenced_before;
+        outcome[2] += rule_drops - drops_before;
+        total = grants_q[SWEEP_IN][SWEEP_Q] - grants_before + fenced_grants - fenced_before
+            + rule_drops - drops_before;
+        if (total != 1) bad++;
+        runs++;
+      end
+    end
+    check("withdraw_before_discard", bad == 0 && errors == 0, $sformatf(
+          "%0d runs: %0d granted, %0d discard grants, %0d dropped, %0d with no single outcome",
+          runs,
+          outcome[0],
+          outcome[1],
+          outcome[2],
+          bad
+          ));
+    exact_fill("withdraw_before_discard", SWEEP_OUT);
+  endtask
+
   function automatic int sum(int values[NPORT]);
     int total = 0;
     foreach (values[k]) total += values[k];
@@ -1105,6 +1346,10 @@ module alloc_tb;
     test_full_output();
     test_race_one_queue();
     test_cam_change();
+    test_busy_sweep();
+    test_busy_refused();
+    test_fence_in_flight();
+    test_withdraw_before_discard();
     test_port_reset();
     test_block_toggle(4000);
     test_head_changes(4000);
