@@ -54,8 +54,12 @@ of ``make test`` that cover each case.
      - bound
      - An XOFF that cannot get a CAM entry, for any reason, goes to the
        overflow table.
-     - ``unit-outq`` (CAM and overflow table full). The case of a free
-       entry without allowance is not tested yet
+     - ``unit-outq`` (CAM and overflow table full), and
+       ``unit-outq`` test ``free_entry_unusable``. An output SAQ's 16-cell
+       allowance is fixed, so here a free entry is unusable while its slot
+       still owes an internal XON after a port reset. The XOFF goes to the
+       overflow table and holds its packets. The test passed on the design
+       as it stood
    * - R5
      - The PHY drops an XOFF. The upstream keeps sending for up to a refresh
        period and the downstream SAQ passes its bound.
@@ -79,7 +83,8 @@ of ``make test`` that cover each case.
      - deadlock
      - START carries the sender's cumulative charge, and the receiver sets its
        received count from every accepted START.
-     - ``link.m``; ``unit-link`` (START charge checked), ``unit-fc``,
+     - ``link.m``; ``unit-link`` (START charge checked, restart after a
+       replay double error with flow control in the loop), ``unit-fc``,
        ``fabric-linkerr-single``, ``fabric-linkerr-fabric``
    * - R8
      - Isolation enable is cleared while SAQ k holds packets of flow F. F's
@@ -104,8 +109,9 @@ of ``make test`` that cover each case.
      - throughput
      - Several requests in flight per input and pending-grant queues at
        inputs and outputs give one grant every two cycles per input.
-     - ``unit-alloc`` (0.5 grants per cycle per input from one queue and
-       from twelve, crossbar busy every cycle)
+     - ``unit-alloc`` (0.500 grants per cycle per input from one queue whose
+       next head is shown in the cycle after the grant, and from twelve,
+       crossbar busy every cycle)
    * - R11
      - ACK and CREDIT sent on every change take a word per packet end and
        per cell on the reverse link, which needs more than 100% at 70% load
@@ -113,8 +119,8 @@ of ``make test`` that cover each case.
      - throughput
      - ACK and CREDIT at most once per 16 cycles each, and they may share a
        word. The replay buffer still covers 64 + 16 + 35 = 115 of 128 words.
-     - ``unit-link`` (at least 16 cycles between ACKs and between NAKs),
-       ``unit-fc`` (CREDIT gap)
+     - ``unit-link`` (at least 16 cycles between ACKs and between NAKs, line
+       rate with both directions loaded), ``unit-fc`` (CREDIT gap)
    * - D1
      - A new input SAQ k is allocated under SAQ Q, which is empty but still
        blocked behind its own marker. k starts unblocked and its packets
@@ -172,6 +178,71 @@ of ``make test`` that cover each case.
        enqueue and NAKed with the busy bit. It stays in the upstream replay
        buffer. Busy NAKs do not count towards a retrain.
      - ``unit-inq`` bound test (the SAQ peaks at 40 cells)
+   * - C2
+     - Head H of DQ[5] has a request in the allocator when its head-of-queue
+       timeout expires, or output 5 is fenced. H is discarded and the next
+       head takes its place, so the grant for H sends a packet charged at
+       the wrong size or reads freed cells.
+     - bound, loss, reorder
+     - An input drops a head only after it has been ineligible for two
+       cycles with no request in flight. A grant that comes first wins, and
+       a grant to an output fenced meanwhile carries a discard flag, so the
+       input drops that head and the allocator returns its cells.
+     - ``unit-inq`` (timeout with a request in flight that is then refused
+       or granted, grant in the timeout cycle, grant to a fenced output),
+       ``unit-alloc`` (busy heads at every grant, drops marked around the
+       request, fence with a request in flight, eligibility withdrawn before
+       a fence, exact fill afterwards)
+   * - C3
+     - Header H of flow F commits to an empty DQ[3] in the second lookup
+       cycle, in the cycle in which SAQ k, whose prefix matches F, is
+       allocated. The marker's empty test misses H, k starts unblocked, and
+       F's next packet leaves from k before H.
+     - reorder
+     - An allocation in the commit cycle counts that cycle's commit to the
+       parent in its tag and its empty test, so k starts blocked. An entry
+       set or freed in the first lookup cycle is folded into the registered
+       match vector.
+     - ``unit-inq`` lookup allocation test (allocation in the commit cycle
+       and in the first cycle)
+   * - C5
+     - A parity error hits a prefix bit of input SAQ 2 while it is in Xoff.
+       The entry stops matching, its internal XON finds nothing, and every
+       header on the port is refused until the head-of-queue timeout throws
+       the SAQ's packets away.
+     - hang, loss, target miss
+     - Each entry is held in two parity-checked copies, and a failing copy
+       is rewritten from the other. If both fail, the entry stops matching
+       and leaves Xoff, headers are refused busy while its SAQ drains, its
+       owed XON goes out with the prefix that its XOFF carried, and it is
+       freed.
+     - ``unit-inq`` repair test (one copy flipped, then the other) and lost
+       entry test (both copies flipped)
+   * - C1
+     - An output buffer is full. The first cell c of packet A is read and
+       freed while A's later cells are still being sent. Packet B commits,
+       takes c and writes its trailer into descriptor c, so A ends with B's
+       CRC-32 on every replay.
+     - loss
+     - The reader takes the trailer from the descriptor RAM at the read
+       start, before cell 0 can be freed. A packet read behind its writer
+       takes the trailer from the writer at END, and no other packet can
+       commit into cell 0 before that END.
+     - ``unit-cbuf`` C1 test at both sizes (B is checked to take A's first
+       cell). It passed on the buffer as it stood before the free list moved
+       to a RAM.
+   * - C4
+     - A link entry holds a double error from random power-up contents or an
+       upset. The port is flushed and rebuilt, but nothing rewrites the
+       entry, so every audit sweep flushes the port again while the cell is
+       free.
+     - repeated loss
+     - Reset and every rebuild write the null codeword into every cell-link
+       and packet-link entry. The scrub rewrites a double error in a free
+       cell's entry and reports ``FREE_LINK``, which is not a fault.
+     - ``unit-cbuf`` C4 test at both sizes, from random macro contents. It
+       failed on the buffer as it stood (invalid entries after the rebuild,
+       no ``FREE_LINK``).
 
 Model counterexamples
 ---------------------
@@ -217,21 +288,23 @@ took the words after a skipped duplicate START as framing errors.
        receiver's next CREDIT covers the replay, and every packet is
        delivered once in order.
    * - M4
-     - Counts that rise when the first cell is written, two cycles after the
-       lookup, let an empty SAQ be released while a packet is on its way to
-       it (R1). Model: ``port.m`` with ``COMMIT_AT_LOOKUP`` off.
-     - ``pc_inq`` test. Cycle 0: internal XOFF for o.x naming this input (a
-       new SAQ in Xoff). Cycle 1: internal XON for o.x, and a header of
-       route o.x. Cycles 2 and 3: idle.
-     - The header is committed to the new SAQ in cycle 1, and the SAQ stays
+     - Counts that rise a cycle after the commit let an empty SAQ be
+       released while a packet is on its way to it (R1). Model: ``port.m``
+       with ``COMMIT_AT_LOOKUP`` off.
+     - ``pc_inq`` test (``unit-inq``, model cases). Cycle 0: internal XOFF
+       for o.x naming this input (a new SAQ in Xoff). Cycle 1: internal XON
+       for o.x, and a header of route o.x in lookup stage 1. Cycle 2: the
+       header in stage 2. Cycles 3 and 4: idle.
+     - The header is committed to the new SAQ in cycle 2, and the SAQ stays
        allocated until that packet has left the input.
    * - M5
-     - A release that wins over a lookup hit in the same cycle commits the
+     - A release that wins over a lookup hit in the commit cycle commits the
        packet to a freed entry. Model: ``port.m`` with
        ``HIT_WINS_RELEASE`` off.
-     - ``pc_inq`` test. Cycle 0: internal XOFF for o.x naming this input.
-       Cycle 1: internal XON for o.x. Cycle 2: a header of route o.x, in the
-       cycle in which the empty SAQ meets every release condition.
+     - ``pc_inq`` test (``unit-inq``, release test). Cycle 0: internal XOFF
+       for o.x naming this input. Cycle 1: internal XON for o.x, and a
+       header of route o.x in stage 1. Cycle 2: the header in stage 2, in
+       the cycle in which the empty SAQ meets every release condition.
      - The packet is committed to the SAQ, the SAQ is not released in cycle
        2, and it is released only after the packet has left.
    * - M6
@@ -246,3 +319,52 @@ took the words after a skipped duplicate START as framing errors.
      - The SAQ for o.x stays blocked until the first packet has been
        granted from DQ[o] and the SAQ for o is unblocked. The two packets
        leave in order.
+   * - M7
+     - A SAQ allocated while a header is in lookup stage 1 is missed by the
+       stale match vector, so the header goes to DQ[o] and the flow's next
+       packet in the new SAQ overtakes it. Model: ``port.m`` with
+       ``RECOMPUTE_NEW_ENTRY`` off.
+     - ``pc_inq`` test (``unit-inq``, model cases). Cycle t: a header of
+       flow F (route o.x) in stage 1 and an internal XOFF for o.x naming
+       this input. Cycle t+2: internal XON. Cycle t+4: the next header of F.
+     - The first header is committed to the new SAQ in cycle t+1, and the two
+       packets leave in order.
+   * - M8
+     - An allocation in the commit cycle of a matching header takes a tag
+       and an empty test without that commit, so the new SAQ starts
+       unblocked and reorders the flow (C3). Model: ``port.m`` with
+       ``TAG_SEES_COMMIT`` off.
+     - ``pc_inq`` test (``unit-inq``, lookup allocation test). Cycle t: a
+       header of F in stage 1. Cycle t+1: it commits to DQ[o] while an
+       internal XOFF for o.x allocates a SAQ. Cycle t+2: internal XON.
+       Cycle t+3: the next header of F.
+     - The new SAQ starts blocked with a tag that counts the first packet,
+       and it is unblocked only after that packet has been granted.
+   * - M9
+     - A SAQ released while a header in stage 1 matches it leaves stage 2
+       with a match bit for a freed entry. Model: ``port.m`` with
+       ``STAGE1_HOLDS_ENTRY`` off.
+     - ``pc_inq`` test (``unit-inq``, release test). Cycle 0: internal XOFF
+       for o.x. Cycle 1: internal XON. Cycle 2: a header of route o.x in
+       stage 1 while the empty SAQ meets every release condition.
+     - The SAQ is not released in cycles 2 and 3, the header commits to it
+       in cycle 3, and the SAQ is released after the packet has left.
+   * - M10
+     - A SAQ released while its link XON is still owed loses the XON, and
+       the upstream holds the prefix in Xoff for good. Model: ``port.m``
+       with ``XON_BEFORE_RELEASE`` off fails its liveness property.
+     - ``pc_inq`` test (``unit-inq``, XON test). Fill a SAQ to the Xoff
+       threshold, hold off flow control, then drain the SAQ to empty.
+     - The SAQ is released only in a cycle after flow control has taken
+       its XON.
+   * - M11
+     - A head discarded by its timeout while its request is in the
+       allocator lets the grant find no head, or the next head (C2). Model:
+       ``port.m`` with ``BUSY_HOLDS_DISCARD`` off.
+     - ``pc_inq`` test (``unit-inq``, timeout test) and ``unit-alloc``.
+       The timeout expires in the cycle in which the allocator picks the
+       head, and the grant is held for three cycles, then made (second
+       run: refused).
+     - No discard while ``head_busy`` is high. On the grant the packet is
+       transferred and no timeout is counted. On the refusal the head is
+       discarded once, no earlier than the next cycle.

@@ -92,15 +92,148 @@ Block               Cells    Die mm2   Setup slow  Hold slow  Setup fast  Hold f
 pc_lrx                2,728     0.109       2.356      0.608       5.171      0.185  yes
 pc_ltx               22,136     1.334       1.089      0.437       2.422      0.134  yes
 pc_fc                 2,885     0.103       1.133      0.635       2.991      0.195  yes
-pc_xbar              23,606     0.580       1.023      0.705       2.382      0.199  yes
-pc_notify               852     0.025       0.798      0.601       2.260      0.224  yes
+pc_xbar              22,310     0.570       2.151      0.630       2.820      0.197  yes
+pc_notify               890     0.025       1.125      0.609       2.386      0.199  yes
 pc_ras               10,845     0.329       3.927      0.600       5.560      0.165  yes
 pc_csr               27,517     0.806       0.698      0.673       2.317      0.184  yes
 pc_cbuf_out          50,987     3.638       0.346      0.473       2.403      0.155  yes
-pc_alloc             58,859     1.312      -0.924      0.677       1.598      0.187  not run
+pc_alloc             61,125     1.507       0.480      0.662       2.363      0.165  yes
 ==================  =======  ========  ==========  =========  ==========  =========  ========
 
 Slacks are in ns, from the parasitics extracted after routing.
+
+Timing closure
+--------------
+
+We measure every unit alone and the whole switch with one clock at the slow corner. Slack is
+the synthesis estimate of the layout (the figure that fails ``make synth``), in ns.
+
+Before
+~~~~~~
+
+Measured on commit ``117666b`` with ``make synth NPROC=2`` and ``make synth-BLOCK NPROC=2``.
+
+==================  ==========  =========  =======  ==========================
+Block               Cells       Flops      Slack    Make target
+==================  ==========  =========  =======  ==========================
+pc_lrx                   1,860        366    +0.09  ``make synth-pc_lrx``
+pc_ltx                  15,274      3,300    +0.22  ``make synth-pc_ltx``
+pc_fc                    2,252        353    +0.06  ``make synth-pc_fc``
+pc_inq                  81,922     14,393    +0.07  ``make synth-pc_inq``
+pc_outq                 52,353      7,968    +0.20  ``make synth-pc_outq``
+pc_cbuf_in              66,620     13,128    +0.14  ``make synth-pc_cbuf_in``
+pc_cbuf_out             34,908      6,417    +0.08  ``make synth-pc_cbuf_out``
+pc_alloc                50,724      1,872    +0.11  ``make synth-pc_alloc``
+pc_xbar                 14,423      1,664   +0.004  ``make synth-pc_xbar``
+pc_notify                  378         42    +0.03  ``make synth-pc_notify``
+pc_ras                   5,579      1,601    +0.69  ``make synth-pc_ras``
+pc_csr                  15,889      2,493    +0.04  ``make synth-pc_csr``
+pc_switch            1,323,573    218,563    -2.82  ``make synth``
+==================  ==========  =========  =======  ==========================
+
+The units meet the clock alone, but ``pc_alloc`` does so on a path from its head inputs
+straight to its grant outputs, which its layout missed by 0.92 ns. The switch misses by
+2.82 ns. These are its ten worst endpoints as ``make synth`` lists them (timing of the whole
+netlist with longer wires and less repair, so the figures differ a little from the estimate).
+
+==  ==================================================  ================================================  =======
+#   Startpoint                                          Endpoint                                          Slack
+==  ==================================================  ================================================  =======
+1   ``g_port[2].u_inq.granted_cells[10]``               ``g_port[2].u_inq.avail_cells[7]``                -2.83
+2   ``g_port[2].u_inq.granted_cells[10]``               ``g_port[2].u_inq.avail_cells[4]``                -2.81
+3   ``g_port[2].u_inq.granted_cells[10]``               ``g_port[2].u_inq.avail_cells[0]``                -2.79
+4   ``g_port[2].u_inq.granted_cells[10]``               ``g_port[2].u_inq.avail_cells[1]``                -2.79
+5   ``g_port[2].u_inq.granted_cells[10]``               ``g_port[2].u_inq.avail_cells[2]``                -2.79
+6   ``g_port[2].u_inq.granted_cells[10]``               ``g_port[2].u_inq.avail_cells[3]``                -2.79
+7   ``g_port[6].u_inq.granted_cells[12]``               ``g_port[6].u_inq.avail_cells[6]``                -2.77
+8   ``g_port[2].u_inq.granted_cells[10]``               ``g_port[2].u_inq.avail_cells[8]``                -2.77
+9   ``g_port[3].u_outq.u_cam.copy_q[40]``               ``g_port[3].u_outq.u_iso.mark_parent[0][0]``      -2.77
+10  ``g_port[3].u_outq.u_cam.copy_q[40]``               ``g_port[3].u_outq.u_iso.mark_parent[0][1]``      -2.77
+==  ==================================================  ================================================  =======
+
+The worst path through the allocator comes 20th, at -2.71 ns, from the output CAM of
+``pc_outq`` (``g_port[3].u_outq.u_cam.copy_q[40]``) through the allocator's lookup into
+``u_alloc.g_input[5].u_input.grant_held``. Synthesis reports that the clock is out of reach
+for the whole switch (FLOW-042), so it gives up on the paths that follow the worst one and
+they can look worse than they are.
+
+Allocator, crossbar and notification bus
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The allocator keeps its three stages (pick, request with lookup and admission, grant), so a
+head shown in one cycle is granted two cycles later and one queue still gets a grant every
+second cycle. The changes take every input of the unit off the paths to its outputs, except
+the port state that the grant must see as it stands.
+
+- The grant no longer compares the held request with the queue heads. An input keeps a busy
+  head in place (``head_busy``), so the held grant goes out from flops and is gated only by
+  the fence, reset, ready and CAM change of its two ports.
+- Each output copies its CAM entries, prefix masks and match order into flops. Since the
+  copy is a cycle late, a lookup is cancelled by a change pulse or a blocked cycle in the
+  cycle before it, in its own cycle or in its grant cycle.
+- The pick and request stages read the port state of the previous cycle from flops.
+- The admission check compares the payload length with the room of the queue in words, so
+  no adder sits between the request and the input arbiter.
+- An input learns of its grant from the output registers in the grant cycle, which takes an
+  eight-input OR off the request path.
+- ``pc_rr_arb`` keeps its priority as a mask in flops instead of an index and a compare.
+- ``pc_xbar`` forms its input ready per output from the slot registers, so an input's port
+  only selects it.
+
+After
+~~~~~
+
+Measured on commit ``eeb4f14`` with the changes above, with the same make targets. The
+layout rows of ``pc_alloc``, ``pc_xbar`` and ``pc_notify`` in the table of layout results
+are from ``make pnr-BLOCK NPROC=4`` on these changes.
+
+==================  ==============  =============  ==============  ==========================
+Block               Slack before    Slack after    Layout after    Make target
+==================  ==============  =============  ==============  ==========================
+pc_alloc                    +0.11          +0.12           0.480   ``make synth-pc_alloc``
+pc_xbar                    +0.004          +0.48           2.151   ``make synth-pc_xbar``
+pc_notify                   +0.03          +0.30           1.125   ``make synth-pc_notify``
+pc_switch                   -2.82          -4.26                   ``make synth``
+==================  ==============  =============  ==============  ==========================
+
+Synthesis trades area for slack until a unit just meets the clock, so the figures of a unit
+that meets say little beyond that. The layout of ``pc_alloc`` now meets with 0.48 ns to
+spare. The switch misses by 4.26 ns, and these are its ten worst endpoints:
+
+==  ==================================================  ================================================  =======
+#   Startpoint                                          Endpoint                                          Slack
+==  ==================================================  ================================================  =======
+1   ``u_csr.count_mask_q[0]``                           ``u_csr.g_port[6].u_count.count[223]``            -4.26
+2   ``u_csr.count_mask_q[0]``                           ``u_csr.g_port[6].u_count.count[222]``            -4.02
+3   ``u_csr.count_mask_q[0]``                           ``u_csr.g_port[0].u_count.count[255]``            -4.02
+4   ``u_csr.count_mask_q[0]``                           ``u_csr.g_port[6].u_count.count[191]``            -3.94
+5   ``u_csr.count_mask_q[0]``                           ``u_csr.g_port[0].u_count.count[159]``            -3.93
+6   ``u_csr.count_mask_q[0]``                           ``u_csr.g_port[6].u_count.count[95]``             -3.91
+7   ``g_port[5].u_inq.u_cbuf.u_queue.q_cells[81]``      ``g_port[5].u_inq.avail_cells[7]``                -3.82
+8   ``u_csr.count_mask_q[0]``                           ``u_csr.g_port[2].u_count.count[255]``            -3.81
+9   ``u_csr.count_mask_q[0]``                           ``u_csr.g_port[0].u_count.count[95]``             -3.80
+10  ``u_csr.count_mask_q[0]``                           ``u_csr.g_port[0].u_count.count[254]``            -3.78
+==  ==================================================  ================================================  =======
+
+The worst path now runs through the port counters of ``pc_csr``, which owns it, and the
+next unit in the list is ``pc_inq`` (its available-cell count). No path of the allocator,
+the crossbar or the notification bus is among the twenty worst endpoints. Timing the same
+netlist with the endpoints or startpoints restricted to these units still shows misses, which
+synthesis did not repair because the switch as a whole is out of reach:
+
+=====================================================  =========================================  =======
+Startpoint                                             Endpoint                                   Slack
+=====================================================  =========================================  =======
+``u_xbar.read_slot[15]``                               ``g_port[3].u_inq.granted_cells[35]``      -1.39
+``u_alloc.g_output[2].u_output.grant_src_onehot[2]``   ``u_alloc.g_output[2].u_output``           -1.12
+                                                       ``.last_winner[1]``
+``u_notify.bcast_prefix[33]``                          ``g_port[0].u_inq.u_iso.blocked[2]``       -0.84
+``g_port[5].u_inq.u_cbuf.u_read.u_fifo.read_ptr[0]``   ``u_xbar.out_data[271]``                   -0.61
+=====================================================  =========================================  =======
+
+The allocator path runs from the held grant through its cells and the headroom of its queue
+into the input arbiter. The crossbar path runs from the slot registers through the input
+ready into the granted-cell count of ``pc_inq``. The other two end or start in ``pc_inq``.
 
 Open issues
 -----------
@@ -115,8 +248,9 @@ clock and fix the paths in the RTL.
   7.84 ns. The worst path now runs from the input CAM of ``pc_inq`` through the lookup into
   the queue cell counts of its ``pc_cbuf``, which is the commit made in the lookup cycle. The
   table above was measured before these fixes.
-- ``make synth-pc_alloc`` now meets the clock with 0.11 ns to spare. Its layout has not been
-  run again since the change, and it missed by 0.92 ns before.
+- ``make pnr-pc_alloc`` now meets the clock at both corners (the row above) and its routed
+  netlist is proved equal. It missed by 0.92 ns before, on the path from the queue heads to
+  the grant outputs that the allocator no longer has.
 - ``pc_inq``, ``pc_outq``, ``pc_cbuf_in`` and ``pc_alloc`` are above 40,000 cells. Of these,
   only ``pc_alloc`` has been laid out. ``pc_cbuf_out`` is the input buffer at half its size
   and with 5 queues in place of 12.
@@ -125,3 +259,36 @@ clock and fix the paths in the RTL.
 - The free lists and next-cell pointers of the eight ``pc_cbuf`` pairs are flops and make up
   about 60% of the gates of the switch, by the count that synthesis prints.
 - The synthesized netlist has not been run in the simulator from unknown values.
+
+Cell buffer
+-----------
+
+``pc_cbuf`` no longer pops a packet's cells in one cycle. The commit reserves the packet's
+cells by count and takes only its first cell, and the writer takes each further cell with
+the first row of the cell before it and links it there. The free list is a FIFO of cell
+indices on a two-port RAM with a two-entry prefetch. The cell links, the packet links and
+the free list each fill one ``RM_IHPSG13_2P_256x16`` macro (13 of 16 bits at the input, 12
+at the output), and the trailer gained the count of cells taken, which widens its RAM to two
+256x32 macros.
+
+We tried the output buffer's links and free list on flops as well (``LINK_MACRO=0``). The
+macros are smaller, so both buffers use them.
+
+Measured with ``make synth-pc_cbuf_in synth-pc_cbuf_out NPROC=2``, before on commit
+``117666b`` and after with the new buffer on that commit. Area holds the macros.
+
+========================  ========  =======  ========  =======
+Block                     Cells     Flops    Area mm2  Slack
+========================  ========  =======  ========  =======
+pc_cbuf_in, before          66,620   13,128     2.198    +0.14
+pc_cbuf_in, after           26,144    3,753     1.683    +0.12
+pc_cbuf_out, before         34,908    6,417     1.401    +0.08
+pc_cbuf_out, after          15,736    2,150     1.275    +0.07
+pc_cbuf_out, flop links     37,168    6,794     1.473    +0.00
+========================  ========  =======  ========  =======
+
+The last row is the output buffer with ``LINK_MACRO=0``, synthesized only for this
+comparison. Both buffers meet the clock with no timing exception. The worst path of the
+input buffer runs from the cell-link macro output through the SECDED decoder into the error
+register, and that of the output buffer from the reader's output FIFO to ``rd_bad``. The
+whole switch was not synthesized again for this section.

@@ -458,6 +458,52 @@ An ACK and a credit limit that are both due go out as one ACK with the
 credit field valid. A word that is held back by a gap carries the latest
 value when it goes. Other control words have no gap of their own.
 
+Line rate
+~~~~~~~~~
+
+The transmitter sends packets back to back. When the output queues offer a
+packet and the credits and replay room cover it, its START goes out in the
+cycle after the END of the previous packet, unless a control word takes that
+cycle. Inside a packet, a word goes out in every cycle in which the output
+queues offer one. On a loaded link every cycle therefore carries a packet
+word or a control word, and IDLE is sent only when nothing is offered.
+
+A packet of n payload words takes n + 3 link cycles (START, header, payload
+and END). With both directions loaded and no isolation queue changing state,
+the only control words are ACK and CREDIT, each at most once per 16 cycles.
+At least 14 of every 16 cycles then carry packet words, so the goodput in
+payload words per link cycle is at least
+
+.. math::
+
+   G = \left(1 - \frac{2}{16}\right) \frac{n}{n + 3}
+
+where n is the mean payload length of the packets sent. XOFF and XON words
+come on top of this. Long packets do better than the bound, because an ACK is
+owed only once a packet has ended. One link word per cycle at 96 MHz is
+6.144 Gb/s.
+
+We measure G in the link testbench over 20,000 cycles with both directions at
+full load, a channel latency of 24 cycles each way and the ports' own flow
+control units:
+
+============================== ========= ============ ========= =============
+Payload                        Bound G   Bound Gb/s   Measured  Measured Gb/s
+============================== ========= ============ ========= =============
+1 word                         0.219     1.34         0.221     1.36
+32 words                       0.800     4.92         0.865     5.31
+1 and 32 words alternately     0.740     4.55         0.767     4.72
+============================== ========= ============ ========= =============
+
+No IDLE word was sent in any of these runs.
+
+The output queues keep up with the transmitter. While packets wait in the
+output buffer and the credits and replay room cover them, the header of the
+next packet is offered in the cycle after the last word of the previous one,
+and a payload word in every cycle after the header. The head select runs a
+few words ahead of the word stream and starts the buffer read of the next
+packet before its header is offered.
+
 Idle latency
 ~~~~~~~~~~~~
 
@@ -513,12 +559,17 @@ SAQ reserves. Every input SAQ in use holds a reserve of 40 cells, taken from
 the free space when it is allocated. A packet that lands in a SAQ takes its
 cells from that reserve and not from A, so its credits come back at once. The
 cells go back to the reserve when they are freed, and the whole reserve goes
-back to A when the SAQ is released. A SAQ allocation needs 40 cells of space
-that is neither promised nor reserved, that is A - (L - R) of at least 40,
-and it is refused otherwise. The input queues do not see L and R, so they take
-L - R at its largest, which is ``CREDIT_WINDOW`` because the limit is never
-set more than the window ahead of R. An allocation therefore needs A of at
-least 40 + ``CREDIT_WINDOW``, which is 72 cells with the default window.
+back to A when the SAQ is released. A SAQ allocation takes 40 cells of free
+space that is neither promised nor reserved, so it needs A - (L - R) >= 40,
+and it is refused otherwise.
+
+Flow control gives the input queues the promised cells L - R as an unsigned
+count (``promised_cells``), which is 0 once R has passed L. The figure is
+registered, and it is formed from L and the value that R had six cycles
+earlier. A packet's cells therefore stay promised until the commit of its
+header has taken them out of A, so the figure can run above the true L - R
+for a few cycles. It is 0 from the cycle after the link comes up without
+resume.
 
 The credit window default of 32 cells covers the 64-cycle round trip (16
 cells) and one packet (8 cells). Output queues use no credits. The
@@ -553,13 +604,17 @@ The key spaces differ by one turn:
 Classification
 ~~~~~~~~~~~~~~
 
-At an input, every accepted header is looked up in the input CAM in one
-cycle, the lookup cycle. The longest matching valid entry gives the SAQ, and
-if none matches the packet goes to DQ[turn 0]. The lookup cycle is the
-commit point. The packet is counted in its queue's packet count, cell count
-and enqueue count in that cycle, before any payload is written, so that a
-release or a marker tag in any later cycle already sees it. The input also
-decides in that cycle whether it refuses the packet. A refused packet is
+At an input, every header is looked up in two cycles. In the first, the
+cycle in which the receiver presents the header, its route is matched
+against every CAM entry. In the second, the commit cycle, the longest
+matching valid entry gives the SAQ, and if none matches the packet goes to
+DQ[turn 0]. The commit cycle uses the CAM as it stands at the start of that
+cycle, so an entry allocated in the first cycle already takes the header.
+The commit cycle is the commit point. The packet is counted in its queue's
+packet count, cell count and enqueue count in that cycle, before any payload
+is written, so that a release or a marker tag in any later cycle already
+sees it. The input also decides in that cycle whether it refuses the packet,
+and answers the receiver, one cycle after the header. A refused packet is
 never committed.
 
 At an output, the allocator looks the packet up in the output CAM before it
@@ -589,7 +644,7 @@ Input triggers:
 When both are present in one cycle, the internal XOFF is served and the
 detection request waits for the next cycle. Pending detection requests are
 served lowest output first. The count compared with the threshold is the
-DQ's cell count at the start of the lookup cycle plus the packet's cells, and
+DQ's cell count at the start of the commit cycle plus the packet's cells, and
 a DQ's count drops when a packet is granted from it. While ``ISO_EN`` is
 clear no detection request is raised and an internal XOFF allocates nothing,
 and neither is reported.
@@ -600,7 +655,8 @@ Output trigger:
   exactly allocates an entry for that prefix. An XOFF that matches an
   overflow entry exactly also allocates an entry if it can, and frees the
   overflow entry in the same cycle. An XOFF that cannot get an entry, for
-  any reason (CAM full, ``ISO_EN`` clear), goes to the overflow table.
+  any reason (CAM full, ``ISO_EN`` clear, or free entries whose slots still
+  owe an internal XON after a port reset), goes to the overflow table.
 
 An entry made from a notification (internal or link XOFF) starts in Xoff. A
 detection entry starts in Xon. An input allocation also needs its 40-cell
@@ -654,7 +710,10 @@ Input SAQ, towards the upstream switch:
 
 A SAQ's cell count includes packets that have been granted but whose cells
 are still in the buffer. Both thresholds are compared with the count at the
-start of the cycle, and the commit adds the packet's cells to it.
+start of the cycle, and the commit adds the packet's cells to it. A SAQ that
+falls to ``IN_XON`` in the cycle in which a commit brings it to ``IN_XOFF``
+stays in link Xoff and owes no XON. A SAQ that reaches ``IN_XOFF`` again
+while its XON is still owed drops the owed XON and stays in link Xoff.
 
 The 16-cycle gap of a SAQ is counted from the cycle in which flow control
 took its last XOFF. A resend that falls inside the gap is kept and goes out
@@ -724,7 +783,8 @@ A SAQ is released in the cycle in which all of these hold:
 - at an input, it is not in link Xoff, and an XOFF that it sent upstream has
   been followed by its XON,
 - at an output, it is not in internal Xoff and no XON is owed,
-- no lookup commits a packet to it and no XOFF names it in that cycle.
+- no header in either lookup cycle matches it, no lookup commits a packet
+  to it and no XOFF names it in that cycle.
 
 There are no tokens or timers. When two entries of one side meet the
 conditions in one cycle, the lowest is released and the other can go in a
@@ -739,7 +799,7 @@ Input SAQ
 
 An input SAQ never holds more than 40 cells (1,280 bytes). The rule that
 enforces this is simple: a packet that would take its SAQ past 40 cells is
-refused in its lookup cycle, discarded, and NAKed with the busy bit set. It
+refused in its commit cycle, discarded, and NAKed with the busy bit set. It
 stays in the upstream replay buffer and comes back with the replay. The bound
 therefore has no exception, and the 40-cell reserve of a SAQ always covers
 its cells.
@@ -778,37 +838,37 @@ to its partner's ``rx_data_i`` must be at most 20 cycles.
      - 3
      - 4
    * - Lookup and commit, SAQ count rises
-     - 1
-     - 5
+     - 2
+     - 6
    * - Threshold compare, XOFF request
      - 1
-     - 6
+     - 7
    * - Flow control takes the request
      - 1
-     - 7
+     - 8
    * - Wait behind NAK, ACK, CREDIT and three other XOFFs
      - 6
-     - 13
+     - 14
    * - Transmitter CRC-16 and output flop, XOFF on ``tx_data_o``
      - 1
-     - 14
+     - 15
    * - PHY to the upstream ``rx_data_i``
      - 20
-     - 34
+     - 35
    * - Upstream receiver decode and CRC-16
      - 3
-     - 37
+     - 38
    * - Upstream Xoff flag written (the last header taken without it)
      - 0
-     - 37
+     - 38
    * - Upstream START of that last packet on ``tx_data_o``
      - 1
-     - 38
+     - 39
    * - PHY back to ``rx_data_i``
      - 20
-     - 58
+     - 59
    * - Margin
-     - 6
+     - 5
      - 64
 
 Output SAQ
@@ -863,19 +923,40 @@ syndrome. The register block captures the first one and counts them per port
      - The link is retrained without replaying further, and then comes up
        without resume (sequences restart, the replay buffer is emptied).
    * - ``PTR_DBE``
-     - The port is fenced. Its queues on that side are flushed and its free
-       list is rebuilt, one cell per cycle. The fence stays until software
-       clears it.
+     - Double error in a cell-link, packet-link or free-list entry of a cell
+       in use. That buffer is flushed and rebuilds its free list, one cell
+       per cycle, and the side of the port is fenced only while this runs
+       (see Buffer flush at an input and at an output).
    * - ``CAM_PARITY``
-     - The faulty entry takes no new packets. At an input, headers that are
-       looked up while the fault stands are refused with a busy NAK. At an
-       output, the allocator grants nothing into that output. The entry's
-       queue drains, then the entry is freed and normal operation resumes.
-       Its Xoff flag is cleared. No flow is reordered.
+     - One copy of a CAM entry failed its parity and was rewritten from the
+       other copy. Traffic is unaffected. The address is the entry.
+   * - ``CAM_LOST``
+     - Both copies of a CAM entry failed. The entry stops matching and its
+       Xoff flag is cleared. At an input, every header is refused with a busy
+       NAK, and at an output the allocator grants nothing into the output,
+       until the entry's SAQ is empty. An owed XON goes out, then the entry is
+       freed and normal operation resumes. No flow is reordered. Reported once
+       per entry.
    * - ``HOL_TIMEOUT``
-     - A queue head that has been eligible and not granted (input) or not
-       sent (output) for ``HOL_TIMEOUT`` cycles is discarded and counted. A
-       value of 0 turns the timeout off.
+     - A queue head that has waited ``HOL_TIMEOUT`` cycles without a grant
+       (input) or a start on the link (output), Xoff and blocked time
+       included, is discarded and counted. The address is the queue. A value
+       of 0 turns the timeout off. At an input the head first stops being
+       eligible, and it is discarded once it has been ineligible for two
+       cycles with no request for it in the allocator. A grant that comes
+       first wins and the head leaves normally. Input queues are numbered 0
+       to 7 for DQ[0] to DQ[7] and 8 to 11 for SAQ 0 to 3, and a discarded
+       SAQ head counts as dequeued for markers and release.
+   * - ``AUDIT_POP``, ``AUDIT_PUSH``, ``AUDIT_LOST``
+     - The cell audit found a cell popped while owned, pushed while free, or
+       neither free nor owned. The buffer is flushed and its free list
+       rebuilt as for ``PTR_DBE``, but the RAS block sets no fence.
+   * - ``FREE_LINK``
+     - Double error in the link entry of a free cell. The entry is rewritten.
+       Traffic is unaffected.
+   * - ``FLUSH_DROP``
+     - A buffer flush dropped every packet in that buffer. Reported once per
+       flush.
    * - ``ACK_TIMEOUT``
      - Replay from U.
    * - ``NAK_RX``
@@ -892,10 +973,39 @@ syndrome. The register block captures the first one and counts them per port
    * - ``ALLOC_REFUSED``
      - Allocation not made. Packets go where the lookup sends them.
    * - ``FENCED_DROP``
-     - A packet for a fenced output was discarded at its queue head.
+     - A packet for a fenced output was discarded at its queue head, by the
+       fence rule or by a grant that the allocator made with the discard
+       flag. At an input the address is the queue number.
 
 The CAM parity of every entry is checked on each lookup and by a background
 scrub that visits every entry at least once per 16 cycles.
+
+At an output, both copies of every CAM entry and of every overflow table
+entry are checked in every cycle, and one failing copy is rewritten per
+cycle. Two copies that both pass their parity but differ count as both
+failing, in every CAM and in the overflow table, because an even number of
+flips in one copy escapes its parity. An output reports CAM entry k at
+address k and overflow entry i at address 8 + i. An overflow entry whose two
+copies both fail is retired at once and reported as ``CAM_LOST``. Its prefix
+is no longer held, and the next XOFF for it from the downstream enters it
+again. While an output CAM
+entry is lost, the output takes no grant and its SAQ is not held by any
+Xoff, so it drains. The entry is freed once its SAQ is empty, unblocked and
+owes no internal XON.
+
+At an output, a queue head is the oldest packet of the queue that has not
+started on the link, whether still in the buffer or already dequeued. Its
+timer runs while it waits, also in Xoff, behind a marker or for credits and
+replay room, and restarts when the head is dequeued to be sent, starts or is
+discarded. A head that times out in the buffer is discarded like a known-bad
+head. A head that times out after its dequeue is dropped there, and if its
+payload read has begun the rows are read and thrown away. Either way its
+cells go back to the allocator's count and its queue's dequeue count
+advances.
+
+Every event is counted in the ``ERRORS`` count of its port. The
+``HOL_TIMEOUT``, ``CAM_PARITY``, ``CAM_LOST`` and ``FLUSH_DROP`` events and the
+three audit codes are also counted per port in the RAS counts (see Registers).
 
 The traffic counters of the register block count these events:
 
@@ -917,13 +1027,60 @@ The traffic counters of the register block count these events:
    * - ``TX_REPLAYS``
      - Replays started, by NAK or by ACK timeout
    * - ``IN_DROPS``
-     - Packets discarded at an input queue head: fenced port, head-of-queue
-       timeout, or a bad trailer known before the grant
+     - Packets discarded at an input queue head (fenced port, head-of-queue
+       timeout, a bad trailer known before the grant, a grant with the
+       discard flag) and packets dropped by an input buffer flush
    * - ``OUT_DROPS``
      - Packets discarded by the output queues: known bad or poisoned before
-       the header left, fenced port, head-of-queue timeout
+       the header left, fenced port, head-of-queue timeout, and packets
+       dropped by an output buffer flush
 
-Packets lost to a flush (port reset, pointer error) are not counted.
+Packets lost to a port reset are not counted.
+
+Cell buffer checks
+~~~~~~~~~~~~~~~~~~
+
+Every cell buffer keeps its cell links, packet links and free list in RAMs
+with SECDED on each entry, and checks every entry it reads. Pointer events
+carry the RAM in the top two address bits and the entry below them: 0 for a
+cell link (entry = cell), 1 for a packet link (entry = first cell of the
+packet before), 2 for the free list (entry = FIFO slot). Audit events carry
+the cell.
+
+- One ownership bit per cell is set when the cell is taken and cleared when
+  it is freed. Taking an owned cell is ``AUDIT_POP`` and freeing a free cell
+  is ``AUDIT_PUSH``, both in the cycle they happen.
+- A sweep reads every free-list entry still in the RAM and then checks that
+  each cell is either in the free list or owned, and not both. A failure is
+  ``AUDIT_LOST`` with the lowest such cell.
+- A scrub reads every cell-link and packet-link entry in turn. A single
+  error is corrected, written back and reported as ``PTR_SBE``. A double
+  error is ``FREE_LINK`` if the cell is free, and the entry gets the null
+  codeword, or ``PTR_DBE`` if it is owned.
+- ``PTR_DBE`` and the three audit events raise the buffer's fault. A single
+  error in a free-list entry is corrected in the same way as a link.
+
+Each RAM has one read and one write port, shared by a fixed priority. The
+rebuild comes first. The free list then serves the prefetch and pushes, the
+cell links serve the writer (one write per cell) and the reader (one read
+per cell), and the packet links serve the commit and the head fetch. The
+sweep and the scrub take only the slots left. The writer takes at most one
+cell per two rows and the commit one cell per packet, never in the same
+cycle, and the reader or a discard frees at most one cell per cycle, so the
+owners never need more than one access per port per cycle. A discard runs in
+the reader's place and frees one cell per cycle. With a row every cycle in
+and out, the reader reads a cell link at most every other cycle, so the
+cell-link scrub visits every entry at least once per 4 x C cycles (C = 256
+at an input, 128 at an output). The packet-link scrub and the sweep give the
+same bound while at most one cycle in two dequeues a packet or takes a free
+cell.
+
+Reset and every flush write the null codeword into every cell-link and
+packet-link entry and each cell's index into the free list, one cell per
+cycle, so a buffer is ready C cycles after ``rst_n`` rises or its flush
+ends. Random power-up contents of the RAMs have no effect. A flush loses
+every packet in that buffer and no other. A packet whose payload is being
+read ends with a bad trailer.
 
 Reset and fencing
 -----------------
@@ -989,6 +1146,62 @@ Transfers that were running when the fence was set complete. Every discard
 is counted and reported as ``FENCED_DROP``. When the fence is cleared,
 normal operation resumes in the next cycle without a link restart.
 
+A head whose request is in the allocator is never discarded at once. The
+allocator marks a queue busy (``head_busy``) from the cycle after it picks
+the queue's head until the cycle of its grant or refusal, and an input drops
+a head without a transfer only in a cycle in which the head is not busy and
+was shown ineligible in that cycle and the one before. If output p is fenced
+after the allocator has taken a request for it, the allocator sends the
+grant to the input with the discard flag (``grant_discard``). The input drops
+the packet as a fenced discard, output p sees no grant, and the packet's
+cells are taken back out of the allowance count of their output queue in
+the same cycle. A grant into an output that is in reset or not ready is
+withdrawn instead, and the packet waits at its head.
+
+Buffer flush at an input
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+When the input buffer of port p reports a fault, the input side of port p
+is fenced and flushed. Other ports are not affected.
+
+- From the cycle after the fault, every header is refused with a busy NAK
+  and no input queue head of port p is eligible. Requests already in the
+  allocator are still granted.
+- Once no request of port p is left in the allocator, the buffer is flushed
+  in one cycle. Every packet committed and not yet granted is dropped and
+  counted in ``IN_DROPS``, and one ``FLUSH_DROP`` event is reported.
+- Packets granted before the flush still send their header beat and end
+  with a bad trailer, so the output nullifies or drops them.
+- Queue dequeue counts advance as for discards, so markers are reached and
+  SAQs drain and are released as usual. CAM entries, Xoff flags and link
+  Xoff state are kept, and owed XONs still go out.
+- The buffer then rebuilds its free list, one cell per cycle. The available
+  cells read 0 until it is ready, and headers are taken again from then on.
+
+Buffer flush at an output
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When the output buffer of port p reports a fault, the output side of port p
+is flushed in the next cycle. Other ports are not affected.
+
+- ``room.ready`` is low from the flush cycle until the buffer has rebuilt
+  its free list and every lost packet has been reported, so the allocator
+  grants nothing into output p meanwhile.
+- Every packet in the output is dropped: those in the queues, those dequeued
+  and not yet started, and those granted whose beats have not yet arrived.
+  The beats of the last are taken and thrown away. Each is reported and
+  counted in ``OUT_DROPS``, one per cycle, and one ``FLUSH_DROP`` event is
+  reported.
+- A packet whose payload is still being read ends with zero words and a bad
+  trailer, so the transmitter sends ``END_NULL``. It counts as dropped. A
+  packet whose last word had already been read is sent normally.
+- The cells of every packet granted before the flush go back to the
+  allocator's count in frees of up to eight cells.
+- Enqueue and dequeue counts advance for every dropped packet as for a
+  discard, so markers are reached and SAQs drain and are released as usual.
+  CAM entries, overflow entries, Xoff flags and internal Xoff state are
+  kept, and owed internal XONs still go out.
+
 Simultaneous requests
 ---------------------
 
@@ -1003,12 +1216,19 @@ state at its start together with the bypasses named here.
 
    * - Requests in one cycle
      - Outcome
-   * - Input lookup hits entry k, and k meets the release conditions
-     - The lookup wins. The packet is committed to k and k stays.
-   * - Input lookup, and allocation of entry j whose prefix the packet
-       matches
+   * - A header in either input lookup cycle matches entry k, and k meets
+       the release conditions
+     - The header wins. k stays, and a packet committed to k in that cycle
+       is counted in it.
+   * - First input lookup cycle of a header, and allocation of entry j whose
+       prefix the header matches
+     - The commit cycle sees j, so the packet goes to j if j is its longest
+       match.
+   * - Commit cycle of a header, and allocation of entry j whose prefix the
+       header matches
      - The packet goes where the old CAM sends it (queue Q) and is counted
-       in j's tag. Packets looked up from the next cycle go to j.
+       in j's tag, so j starts blocked. Packets committed from the next cycle
+       go to j.
    * - Commit into Q, and allocation of j with parent Q
      - Q counts as not empty, so j starts blocked with the tag including
        that packet.
@@ -1019,6 +1239,16 @@ state at its start together with the bypasses named here.
        waits for Q.
    * - Internal XOFF names entry k, and k meets the release conditions
      - The XOFF wins. k stays, in Xoff.
+   * - A header enters input lookup stage 1 while the previous header is in
+       its commit cycle
+     - Cannot happen. A packet takes at least four link words, so a header
+       enters the lookup only after the previous one has left its commit
+       cycle, and a refusal reaches the receiver before it accepts the next
+       START.
+   * - The allocator picks the head of SAQ k, and k's xoff flag is set in
+       the same or a later cycle
+     - Eligibility is sampled at the pick, so that request may still be
+       granted. Later picks see the flag.
    * - Link XOFF names output entry k, and k meets the release conditions
      - The XOFF wins. k stays, in Xoff.
    * - Two allocations in one input (internal XOFF and detection, or two
@@ -1043,6 +1273,17 @@ state at its start together with the bypasses named here.
        that includes every earlier grant.
    * - Grant and head-of-queue timeout on one head
      - The grant wins and the timer restarts.
+   * - Output head that can start, and its head-of-queue timeout
+     - The start wins. The packet leaves its queue and the timer restarts
+       for the next head.
+   * - Head-of-queue timeout or fence of an input head whose request is in
+       the allocator
+     - The head stops being eligible and stays until the request resolves.
+       A grant takes it (a grant with the discard flag drops it), and after
+       a refusal it is discarded.
+   * - Fence of output p, and a grant into p that the allocator has decided
+     - The grant goes to the input with the discard flag and output p sees
+       no grant. Its cells leave the allowance count in that cycle.
    * - Grant of queue q and commit into q
      - Both apply. A packet committed in the cycle cannot be granted in it.
    * - Link XOFF and the third refresh tick of the same output entry or
