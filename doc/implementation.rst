@@ -4,7 +4,8 @@ Implementation
 The switch is built for IHP SG13G2 at 96 MHz, one clock. Synthesis maps the RTL onto the
 SG13G2 standard cells at the slow corner (1.08 V, 125 C). Every array above 4,096 bits sits in
 a two-port SRAM macro (``RM_IHPSG13_2P_*``), whose slow Liberty and LEF go into the same run.
-Smaller arrays, the free lists and the next-cell pointers are flops. The layout runs the stock
+Smaller arrays are flops. The free lists and the cell and packet links of both cell buffers
+sit on 256x16 macros (see Cell buffer below). The layout runs the stock
 OpenROAD-flow-scripts on one block at a time, timed at the slow and the fast corner
 (1.32 V, -40 C for the cells and -55 C for the macros). The tools and their versions are
 listed in ``tools/README.rst``.
@@ -44,13 +45,13 @@ Flow
   ``pc_cbuf`` is built twice, as ``pc_cbuf_in`` (256 cells, 12 queues) and
   ``pc_cbuf_out`` (128 cells, 5 queues).
 - ``make pnr`` takes each block of ``PNR_BLOCKS`` through synthesis, placement and routing
-  with ``syn/config.mk``. It then proves the synthesized netlist equal to the RTL for every run
-that starts with a reset, and the routed netlist equal to the synthesized one register by
-register. It fails on a
-  router DRC violation, an unrouted net, a negative setup or hold slack at either corner, or
-  a failed equivalence check. ``make pnr-BLOCK`` runs one block.
+  with ``syn/config.mk``. It then proves the synthesized netlist equal to the RTL for every
+  run that starts with a reset, and the routed netlist equal to the synthesized one register
+  by register. It fails on a router DRC violation, an unrouted net, a negative setup or hold
+  slack at either corner, or a failed equivalence check. ``make pnr-BLOCK`` runs one block.
 
-The whole switch holds about 1.2 million cells, far above the 40,000 at which we lay out
+The whole switch held about 1.2 million cells before the cell buffers moved their free lists
+and links into RAMs, far above the 40,000 at which we lay out
 unit by unit. Every unit uses the same config and SDC. The SRAM macros get a power grid of
 their own in ``syn/pdn.tcl``, where Metal5 stripes cross their Metal4 supply pins and join
 the TopMetal1 straps of the core grid. Both ``VDD!`` and ``VDDARRAY!`` go to ``VDD``.
