@@ -236,29 +236,50 @@ The allocator path runs from the held grant through its cells and the headroom o
 into the input arbiter. The crossbar path runs from the slot registers through the input
 ready into the granted-cell count of ``pc_inq``. The other two end or start in ``pc_inq``.
 
+Whole switch on the final cell buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` on commit ``46a7305``, with the cell buffers on RAMs, the two-cycle input
+lookup and the allocator changes above, gives 922,668 cells, 121,744 registers and
+34.05 mm\ :sup:`2` including the macros. The layout estimate misses the clock by 1.79 ns
+(3.54 ns before this round). The timing of the whole, with longer wires and less repair than
+the estimate, gives these ten worst endpoints:
+
+==  ==================================================  ================================================  =======
+#   Startpoint                                          Endpoint                                          Slack
+==  ==================================================  ================================================  =======
+1   ``u_csr.count_mask_q[0]``                           ``u_csr.g_port[5].u_count.count[159]``            -3.39
+2   ``u_csr.count_mask_q[0]``                           ``u_csr.g_port[4].u_count.count[223]``            -3.23
+3   ``u_csr.count_mask_q[0]``                           ``u_csr.g_port[6].u_count.count[223]``            -3.17
+4   ``u_csr.count_mask_q[0]``                           ``u_csr.g_port[5].u_count.count[158]``            -3.15
+5   ``u_csr.count_mask_q[0]``                           ``u_csr.g_port[6].u_count.count[191]``            -3.09
+6   ``u_csr.count_mask_q[0]``                           ``u_csr.g_port[5].u_count.count[255]``            -3.03
+7   ``u_csr.count_mask_q[0]``                           ``u_csr.g_port[4].u_count.count[222]``            -3.01
+8   ``u_csr.count_mask_q[0]``                           ``u_csr.g_port[2].u_count.count[190]``            -3.01
+9   ``u_csr.count_mask_q[0]``                           ``u_csr.g_port[3].u_count.count[255]``            -2.97
+10  ``g_port[0].u_inq.granted_cells[28]``               ``g_port[0].u_inq.avail_cells[7]``                -2.97
+==  ==================================================  ================================================  =======
+
+The per-port copies of the counter write mask in ``pc_csr`` are merged by synthesis into
+one flop, which then drives every port's counters through their adders. The next path is
+the available-cell count of ``pc_inq``. ``pc_csr`` meets the clock alone with 0.03 ns to
+spare.
+
 Open issues
 -----------
 
 The switch does not yet meet 96 MHz, so ``make synth`` and ``make pnr`` fail. We keep the
 clock and fix the paths in the RTL.
 
-- After the first round of fixes (registered grants in ``pc_alloc``, a registered transmit
-  room in ``pc_fc``, a registered available-cell count in ``pc_inq``, registered APB writes
-  in ``pc_csr``, a later header fetch in ``pc_cbuf`` and the reset budget), ``make synth``
-  gives 1,293,696 cells with 216,283 flops and misses the clock by 3.54 ns, down from
-  7.84 ns. The worst path now runs from the input CAM of ``pc_inq`` through the lookup into
-  the queue cell counts of its ``pc_cbuf``, which is the commit made in the lookup cycle. The
-  table above was measured before these fixes.
-- ``make pnr-pc_alloc`` now meets the clock at both corners (the row above) and its routed
-  netlist is proved equal. It missed by 0.92 ns before, on the path from the queue heads to
-  the grant outputs that the allocator no longer has.
-- ``pc_inq``, ``pc_outq``, ``pc_cbuf_in`` and ``pc_alloc`` are above 40,000 cells. Of these,
-  only ``pc_alloc`` has been laid out. ``pc_cbuf_out`` is the input buffer at half its size
-  and with 5 queues in place of 12.
-- The layout and equivalence results above predate the timing fixes of ``pc_fc``,
-  ``pc_csr`` and ``pc_cbuf``.
-- The free lists and next-cell pointers of the eight ``pc_cbuf`` pairs are flops and make up
-  about 60% of the gates of the switch, by the count that synthesis prints.
+- Two rounds of fixes took the miss of ``make synth`` from 7.84 ns to 3.54 ns and then to
+  1.79 ns (the section above). The worst paths left are the port counters of ``pc_csr``
+  behind one merged write-mask flop, and the available-cell count of ``pc_inq``.
+- ``make pnr-pc_alloc`` now meets the clock at both corners and its routed netlist is
+  proved equal. It missed by 0.92 ns before, on the path from the queue heads to the grant
+  outputs that the allocator no longer has.
+- ``pc_inq``, ``pc_outq`` and ``pc_alloc`` are above 40,000 cells. Of these, only
+  ``pc_alloc`` has been laid out.
+- The layout and equivalence results of the other units predate the changes of this round.
 - The synthesized netlist has not been run in the simulator from unknown values.
 
 Cell buffer
