@@ -17,11 +17,14 @@ The harness is built from these pieces, all in ``dv/fabric``:
 - ``proto``: word layouts, CRC-16 and CRC-32, prefix matching.
 - ``link``: the PHY channel, the link receiver, the endnode and the switch
   port monitor.
-- ``model``: the reference model and the check tally.
+- ``model``: the reference model, its queue model and the check tally.
+- ``pc_fabric_monitor`` and ``monitor``: the monitor bound into every switch
+  and its DPI-C side.
 - ``fabric`` and ``main``: topologies, the cycle loop, the APB master,
   traffic sources and the scenarios.
 - ``selftest``: a second program that runs two endnodes back to back and
-  feeds the reference model by hand, with no RTL.
+  feeds the reference model by hand, with no RTL. Its monitor event streams
+  include one for every queue model check that breaks that check's rule.
 
 PHY
 ~~~
@@ -117,12 +120,126 @@ packet and a departure when the next receiver accepts it. It checks:
 - each flow is delivered exactly once and in order,
 - at the end every packet is delivered or was excused by a reset.
 
-The CAMs are not visible at the pins. ``ISO_STATUS`` shows which entries are
-valid but not their prefixes, so the model does not check each packet's queue
-choice. Order inside a switch is therefore checked only between packets with
-the same input and route, which every lookup sends to the same queue or whose
-markers keep in order. Packets of different routes may pass each other when
-one of them is isolated.
+At the pins, order inside a switch is checked only between packets with the
+same input and route, which every lookup sends to the same queue or whose
+markers keep in order. The queue model below checks the rest.
+
+Queue model
+~~~~~~~~~~~
+
+A monitor, ``pc_fabric_monitor``, is bound into every ``pc_switch``. It reads
+only the interface instances of the switch top (``obs``, ``req``, ``room``,
+``notify_req``, ``notify_bcast`` and ``cfg``) and reports to the model by
+DPI-C. The switch is found from the DPI scope, whose name begins with the
+harness's name for the instance. Pulses are reported in their own cycle. A
+change of an entry, flag or SAQ count is reported in the next cycle, with the
+flags and counts of the cycle that decided it. Entry changes of a cycle are
+handed over before its commits and grants, so every commit and grant is
+checked against the CAMs as they stood at the start of its cycle.
+
+For every switch the model keeps:
+
+- a mirror of every input CAM, output CAM and overflow table, with the blocked
+  and Xoff flags,
+- the packets of every input queue in commit order and of every output queue
+  in grant order,
+- for every SAQ, the packets that its marker waits for: those of its parent
+  queue at the allocation, and those its parent's own marker waits for,
+- the cells granted into every output queue and not yet freed, and the
+  internal Xoff state and owed XON of every output SAQ,
+- the pending allocation triggers, that is detection requests per DQ and
+  internal XOFFs that name each input,
+- the last XOFF or XON received and sent for every prefix on every link, and
+  the credit limits and charges seen in both directions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Event
+     - Check
+   * - Commit
+     - The queue is the longest matching valid entry that is not lost, or
+       DQ[turn 0]. The header was accepted at the port's pins. An input SAQ
+       stays within 40 cells. A DQ that reaches ``IN_XOFF`` raises a
+       detection request.
+   * - Input grant
+     - The queue holds a packet. A SAQ is valid, not blocked, every packet
+       ahead of its marker has gone, and its Xoff flag has not been set for
+       more than 8 cycles. A discard names a fenced, reset or faulty output.
+   * - Output grant
+     - It pairs with an input grant from ``grant_src``. The queue is the
+       output CAM's longest match for the route after this switch's turn, the
+       cells are the packet's, and the queue stays within 64 cells (normal)
+       or 16 cells (SAQ).
+   * - New START on a link
+     - The packet leaves its output queue in grant order, and a SAQ packet
+       only after every packet ahead of its marker.
+   * - Input allocation
+     - ``ISO_EN`` is set, no other entry holds the prefix, one allocation per
+       cycle. A prefix of one turn needs a pending detection request and
+       starts in Xon, a longer one needs an internal XOFF that named this
+       input and starts in Xoff. At least 40 cells are left after the DQ
+       cells, the other reserves and the credit promised upstream. The entry
+       starts blocked while packets of its parent queue are queued.
+   * - Output allocation, overflow entry
+     - A link XOFF for the prefix was received, and an output entry starts in
+       Xoff.
+   * - Release
+     - No packet in the mirror, a count of 0, unblocked and Xoff flag clear.
+       At an input, an XOFF sent upstream is followed by its XON on the
+       transmit pins within 8 cycles. At an output, the SAQ is out of
+       internal Xoff and owes no XON.
+   * - Marker cleared
+     - At an input, every packet ahead of the marker has gone.
+   * - Xoff flag
+     - At an input, set or cleared only by an internal XOFF or XON for the
+       prefix, or cleared while its output is reset, fenced or faulty. At an
+       output, set only by a link XOFF, and cleared by XON or two refresh
+       periods after the last XOFF.
+   * - SAQ count
+     - An input SAQ never passes 40 cells and an output SAQ never passes 16.
+   * - Drop
+     - The packet is in the queue. A copy whose END arrived intact may be
+       dropped only while its input or output is fenced or in reset, or once
+       its head timer has run out, and it is then written off.
+   * - Credit word, START
+     - A switch never lowers the limit it advertises, and a START's charge
+       plus its cells never passes the last limit that the switch received.
+
+The design's available cells and its promised credit are not visible, so the
+reserve check uses bounds. The free space is taken as 256 cells less the DQ
+cells of the lower of the last two cycles and 40 per other SAQ, and the
+promised credit as the last limit sent less the charges received at the
+pins. A legal allocation is never flagged, but an allocation just short of
+its reserve can pass.
+
+Some checks are looser than the specification, and these are deliberate:
+
+- An output packet counts as gone when its START shows on the link, a few
+  cycles after the transmitter took it, so the clearing of an output marker
+  is not checked. The order of departures still is.
+- A grant is allowed for 8 cycles after the SAQ's Xoff flag rises, because
+  a request already in the allocator may complete.
+- For 400 cycles after a chip reset, a port reset or a fence, packets that
+  the model cannot find are not reported.
+- A flush after a pointer error is accepted only through the fence that the
+  error sets.
+
+The model starts checking the input side of a switch at its first commit
+that matches a header received at its pins, so an observation interface that
+is not driven stays silent, and the run says that those checks did not run.
+Until then the output side runs from what the allocator sees. The output CAM
+is taken from ``room.cam_valid`` and ``room.cam_entry``, each granted packet
+from the head that its input offers on ``req``, and a grant counts only when
+the output grant names the same input in the same or the next cycle. The
+output checks above then run, except those that need the flags and counts of
+the observation interface.
+
+The header latency per switch pairs the header in of the intact copy with the
+next header out at or after it. The header of an earlier copy that a replay
+has replaced can leave before the intact copy arrives, and it is not
+measured.
 
 A reset excuses packets that it may lose. A chip reset excuses everything the
 switch holds, and a packet of that set may still leave only while its words
@@ -184,10 +301,13 @@ words against one word per cycle.
      - Uniform traffic, endnode 0 holds its credit limit for 4,000 cycles
      - It receives at most its window meanwhile, all delivered after
    * - ``reset``
-     - Uniform traffic, chip reset of switch 0 (``single``) or spine 4, held
-       until a START reaches the switch in the first cycle after it, with an
-       APB read of ``ID`` in that cycle
-     - The read returns the ID, links come up, nothing duplicated
+     - Uniform traffic, chip reset of switch 0 (``single``) or spine 4. On
+       ``single`` every endnode restarts its link during the reset, so that an
+       INIT reaches every port in the first cycle after it. On
+       ``leaf4spine2`` the reset is held until a START reaches the spine in
+       that cycle. An APB read of ``ID`` starts in the same cycle.
+     - The read returns the ID, every port answers its INIT with reply 1
+       (``single``), links come up, nothing duplicated
    * - ``random-init``
      - As ``reset``, with every flop and memory starting from random values
        (seeded) and a two-cycle reset
@@ -204,19 +324,30 @@ words against one word per cycle.
        the last hot-spot delivery.
      - Throughput to the other destinations within 10% of before, every SAQ
        free within 1,000 cycles of the last hot-spot delivery
+   * - ``hotspot --iso off``
+     - As ``hotspot``, with ``CTRL.ISO_EN`` cleared in every switch after
+       bring-up
+     - Throughput to the other destinations falls by more than 10% during
+       the window, which shows that the isolated run needs its SAQs
    * - ``linkerr``
      - Full load, one word in 10,000 damaged and one control word in 1,000
        dropped on every link, ``--packets`` packets (200,000 for the full
-       figure), after an error-free reference run
+       figure), after an error-free reference run with the same seed, packet
+       count and load
      - None lost, duplicated or reordered, goodput at least 90% of the
-       reference run
+       reference run. Both are measured between the delivery of the first
+       tenth and of the last tenth of the packets, so start-up and drain are
+       left out.
    * - ``port-reset``
      - Uniform traffic, then four endnodes at full rate to the endnode on port
        ``--port`` of switch 0 for 1,000 cycles, so that the other inputs hold
        SAQs with markers, then a soft reset of that port for 200 cycles
      - SAQs in use at the reset, ``ISO_STATUS`` of the port 0 while it is
        held, the port comes up without resume, other ports lose nothing, every
-       SAQ released after the drain
+       SAQ released after the drain. The release is timed so that the first
+       cycle after the reset carries an INIT on the port (answered with reply
+       1), a word on every other port (their endnodes at full rate) and an APB
+       read of ``PORT_CTRL`` that returns 0.
    * - ``sram``
      - Uniform traffic. The endnode after port ``--port`` holds its credit
        limit and the endnode on that port sends only to it, so packets wait
@@ -224,6 +355,55 @@ words against one word per cycle.
        words of every row of that input data RAM.
      - No loss and no END_NULL, ``ERRORS`` of the port counts the corrected
        errors, the first error captured is ``DATA_SBE`` of its input queues
+   * - ``line-rate``
+     - Every endnode keeps eight packets queued to its partner in a
+       permutation (p to p + 1, then a seeded derangement), with 1-word,
+       32-word and mixed packets, 4,000 cycles (``--cycles``) per phase after
+       the previous phase has drained
+     - Payload words per cycle on every output at least
+       (1 - 2/16) L / (L + 3) for the packets it carried (START, header and
+       END per packet, ACK and CREDIT each at most once per 16 cycles). No
+       IDLE word between packets while a packet has waited whole for more
+       than 24 cycles and the credits and replay room (followed from the
+       words at the pins) cover it.
+   * - ``pointer-error``
+     - Uniform traffic. Isolation is cleared, the endnode after ``--port``
+       holds its credit and the endnode on that port sends only to it, so
+       the port's input buffer fills. Two bits are flipped in cell link
+       entry 64 of that buffer (the next entry if the buffer answers
+       ``FREE_LINK``), then the credit resumes. Last, a free-list slot of the
+       input buffer of port ``--port`` + 2, whose endnode has sent nothing
+       since reset, is flipped to hold another free cell.
+     - ``PTR_DBE`` of the port's input queues captured, ``ERRORS``,
+       ``IN_DROPS`` and ``FLUSHES`` count it, the port commits packets again
+       within 320 cycles. Only packets held by that input buffer at the flush
+       may be lost. Nothing is duplicated or reordered and the other ports
+       lose nothing. The leaked cell is reported by the audit within one
+       sweep (1,088 cycles), counted in ``AUDIT_FAILS`` and ``FLUSHES``, and
+       the port takes packets again.
+   * - ``hol-timeout``
+     - Uniform traffic with ``HOL_TIMEOUT`` at 2,000 cycles. The endnode on
+       ``--port`` stops returning credit for good.
+     - ``HOL_TIMEOUT`` captured no earlier than 2,000 cycles after the
+       credit stopped, the discards counted in ``IN_DROPS`` or
+       ``OUT_DROPS``, throughput to the other destinations within 10% of
+       before. Packets for the frozen endnode are written off, every other
+       packet arrives.
+   * - ``hol-timeout-xoff``
+     - As ``hol-timeout``, with three endnodes at full rate to the endnode on
+       ``--port``, which holds an XOFF for prefix 0 of length 1 (every packet
+       to it) instead of holding its credit
+     - Inputs hold SAQs, and ``HOL_TIMEOUT`` of an input queue 8 to 11 (a
+       SAQ in Xoff) is captured
+   * - ``cam-parity``
+     - Uniform traffic and four endnodes at full rate to endnode 0. One copy
+       of an input CAM entry in use is flipped. Endnode 0 then holds an XOFF
+       so that output 0 allocates a SAQ, and one copy of that output entry
+       is flipped. Last, both copies of an input entry in use are flipped.
+     - One copy: ``CAM_PARITY`` captured and counted, the copy rewritten, no
+       NAK and no discard on the port. Both copies: ``CAM_LOST`` captured,
+       the entry freed after it drains, the port commits packets again.
+       Every packet is delivered once and in order.
 
 Common checks in every run: the reference model reports no mismatch, no packet
 is lost, the watchdog never fires, no CRC fails on a word the PHY left
@@ -238,6 +418,139 @@ switch at a time and takes about 24 cycles.
 SRAM faults are injected through the RAM wrappers' DPI-C entry
 (``pc_ram_flip``), which ``Fabric::flip_ram_bit`` calls by instance path,
 such as ``g_port[2].u_inq.u_cbuf.u_data`` below ``pc_switch``.
+
+CAM faults are written into the two copies of an entry (``copy_q`` of
+``u_cam`` in a port's input or output queues), which ``faults.vlt`` makes
+public to the harness. A buffer link or free-list entry is turned into the
+entry of another cell by flipping the bits of the XOR of the two codewords,
+which ``pc_fault_code`` (bound into every switch) computes with the design's
+SECDED code. A packet that the input queues refuse after it has
+crossed the pins whole (the port sends a NAK at or behind it) is taken back
+from the reference model, so its replay counts as its arrival.
+
+Requirements and review cases
+-----------------------------
+
+The table names the test that covers each corner case and invariant of the
+requirements, each reset alone in mid-traffic, and each case of the design
+review. Unit tests are the rows ``unit-*`` of the test list, and a fabric
+scenario is run by the row ``fabric-*`` of the same name.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 36 38
+
+   * - Case
+     - Test
+     - Note
+   * - Xoff arrives with the CAM full
+     - ``unit-outq`` (CAM and overflow table full)
+     - No fabric scenario fills an output CAM on purpose.
+   * - Longer prefix allocated while its packets sit in a shorter-prefix
+       queue
+     - ``unit-inq`` and ``unit-outq`` nested-marker tests, ``port.m`` (M6)
+     - The fabric runs allocate nested SAQs only by chance.
+   * - Release coincides with a matching packet or Xoff
+     - ``unit-inq`` release-cycle tests (M5)
+     -
+   * - Packet nullified after its header has left the switch
+     - ``unit-link`` (packets marked bad after their START), ``linkerr``
+       on ``leaf4spine2``
+     - The fabric run counts the END_NULL words that reach the endnodes.
+   * - Port reset under traffic with markers outstanding
+     - ``port-reset``
+     - SAQs are in use at the reset. Outstanding markers are not visible at
+       the pins.
+   * - Exactly-once, in-order delivery per flow
+     - Reference model in every fabric scenario
+     -
+   * - Cells conserved every cycle
+     - Buffer checker assertions in ``unit-cbuf`` and in every fabric
+       scenario
+     -
+   * - No isolation queue beyond its bound
+     - Queue checker assertions, ``unit-inq`` bound test, every fabric
+       scenario
+     -
+   * - Chip reset alone in mid-traffic, access in the first cycle after
+     - ``reset`` and ``random-init`` on ``single``
+     - INIT on every port and an APB read of ``ID`` in that cycle. On
+       ``leaf4spine2`` the first cycle carries a START and the APB read.
+   * - Port reset alone in mid-traffic, access in the first cycle after
+     - ``port-reset``
+     - INIT on the port, a word on every other port and an APB read in that
+       cycle.
+   * - R1 commit at lookup
+     - ``unit-inq``, ``port.m`` (M4, M5)
+     -
+   * - R2 XON before release
+     - ``unit-inq``, ``unit-outq``
+     -
+   * - R3 exact allowance
+     - ``unit-alloc``, formal proof ``alloc``
+     -
+   * - R4 XOFF with a free entry and no allowance
+     - ``unit-outq`` (free entry that cannot be used goes to the overflow
+       table)
+     - The allowance is fixed, so the unit test makes the entry unusable
+       through an owed XON instead.
+   * - R5 dropped XOFF
+     - ``unit-inq`` (XOFF resent with accepted headers, bound test)
+     -
+   * - R6 parked picks
+     - ``unit-alloc``
+     -
+   * - R7 charge in START
+     - ``unit-link``, ``unit-fc``, ``linkerr`` single and fabric
+     -
+   * - R8 isolation enable cleared
+     - ``unit-inq``
+     -
+   * - R9 payload-only cells
+     - ``unit-cbuf``, ``unit-inq`` bound test
+     -
+   * - R10 one grant every two cycles per input
+     - ``unit-alloc``, ``line-rate`` (1-word packets)
+     - ``line-rate`` fails for 1-word packets (known issue).
+   * - R11 ACK and CREDIT rate
+     - ``unit-link``, ``unit-fc``, port monitor in every fabric scenario
+     -
+   * - D1 parent unblocked
+     - ``unit-inq``, ``unit-outq``, ``port.m`` (M6)
+     -
+   * - D2 CHARGE before replay
+     - ``unit-link``, ``link.m`` (M3)
+     -
+   * - D3 ACK owed on a duplicate
+     - ``unit-link``, ``link.m`` (M1, M2)
+     -
+   * - D4 port reset during a transfer
+     - ``unit-inq``, ``unit-outq``, formal proof ``xbar``, ``port-reset``
+     -
+   * - D5 internal XOFF per input
+     - ``unit-outq``
+     -
+   * - D6 busy NAK at the SAQ bound
+     - ``unit-inq`` bound test, ``unit-link`` busy NAK
+     -
+   * - C1 first cell freed after the trailer
+     - ``unit-cbuf``
+     -
+   * - C2 no discard of a head with a request in flight
+     - ``unit-inq``, ``unit-alloc``, ``hol-timeout``
+     - Both orders (timeout and fence) at the unit level.
+   * - C3 allocation in the commit cycle
+     - ``unit-inq``
+     -
+   * - C4 null codewords after reset and rebuild
+     - ``unit-cbuf``, ``random-init``
+     -
+   * - C5 CAM copies and the lost entry
+     - ``unit-inq`` repair and lost-entry tests, ``cam-parity``
+     - ``cam-parity`` fails on the output copy (known issue).
+   * - M1 to M6
+     - As listed with their review rows
+     - Each model counterexample is a unit test.
 
 Output
 ------
@@ -266,7 +579,8 @@ test with a plain C++ compiler:
 
 Other options are ``--cycles N`` (run length or hot-spot window),
 ``--load F`` (offered load of ``uniform`` and the reset scenarios),
-``--port P`` (the port of ``port-reset`` and ``sram``) and
+``--port P`` (the port of ``port-reset``, ``sram``, ``pointer-error`` and
+the timeout scenarios), ``--iso off`` (isolation cleared in ``hotspot``) and
 ``--trace S:P``, which prints every control word other than IDLE that port P
 of switch S sends and receives.
 
@@ -320,17 +634,21 @@ clean checkout:
      - The held endnode took no more than its window
    * - ``reset``, single seed 1 and leaf4spine2 seed 4, ``random-init``
      - pass
-     - An APB read and a START in the first cycle after reset, nothing
-       duplicated
+     - An APB read in the first cycle after reset, with an INIT on every
+       port (single, answered with reply 1 five cycles later) or a START
+       (leaf4spine2), nothing duplicated
    * - ``apb``, single
      - pass
      - 39 register and counter checks
    * - ``linkerr``, single seed 1 and leaf4spine2 seed 4
      - pass
-     - Goodput 99.8% and 91.2% of error free
+     - Goodput 99.4% and 100.2% of the error-free run with the same seed,
+       packets and load
    * - ``port-reset``, single, port 5
      - pass
-     - SAQs in use at the reset, all released after
+     - SAQs in use at the reset, all released after. INIT on the port, a
+       word on the seven others and an APB read in the first cycle after
+       the reset.
    * - ``hotspot``, leaf4spine2, seed 11
      - pass
      - Throughput to other destinations 98.5% of before, every SAQ free
@@ -339,12 +657,48 @@ clean checkout:
      - pass
      - Single-bit flips in every row of the input data RAM corrected and
        counted, ``DATA_SBE`` captured, no loss
+   * - ``hotspot --iso off``, leaf4spine2, seed 11
+     - pass
+     - Throughput to other destinations 83.8% of before (6.750 and 5.658
+       words per cycle), against 97.9% with isolation
+   * - ``line-rate``, single
+     - fails (known issue)
+     - Lowest output goodput 0.185 payload words per cycle for 1-word
+       packets (target 0.219), 0.852 for 32 words (target 0.802), 0.745 for
+       1 to 32 words (target 0.733). IDLE words between packets while a
+       whole packet waited, for 1-word and mixed packets.
+   * - ``pointer-error``, single, port 2
+     - fails (known issue)
+     - ``PTR_DBE`` found 114 cycles after the flip, 48 packets dropped and
+       counted, headers taken again 48 cycles after the fence was cleared.
+       The RAS block leaves ``PORT_CTRL.FENCE`` set, and the reference model
+       reports queue mismatches after the flush, which end the run. The
+       leaked cell is found by the audit 331 cycles after the flip (bound
+       1,024).
+   * - ``hol-timeout``, single, port 5
+     - pass
+     - First ``HOL_TIMEOUT`` 2,546 cycles after the credit stopped, 81
+       heads discarded at the inputs and counted, throughput to the other
+       destinations 101.5% of before
+   * - ``hol-timeout-xoff``, single, port 5
+     - fails (known issue)
+     - ``HOL_TIMEOUT`` of input SAQ 8 captured. The reference model reports
+       output grants into queue 1 where its output CAM mirror gives 0,
+       because the output queues of this tree do not report their CAM.
+   * - ``cam-parity``, single
+     - fails (known issue)
+     - Input copy repaired and counted, both input copies reported as
+       ``CAM_LOST`` once, the entry freed 612 cycles later with 10 packets
+       refused and delivered after their replay. The output queues of this
+       tree neither report nor count the repaired output copy.
 
 The figures of this table come from the run logs of ``make test``. One
 ``linkerr`` run of 200,000 packets on leaf4spine2 (seed 4, outside the test
 list) delivered every packet once and in order through 1,958 damaged words
-and 6,550 dropped control words, at 10.98 payload words per cycle against
-10.29 in its error-free reference run of 50,000 packets.
+and 6,550 dropped control words, at 11.534 payload words per cycle against
+11.617 in an error-free run with the same seed, packet count and load
+(99.3%), both measured between the deliveries of the first and the last
+tenth of the packets.
 
 Mutants
 -------

@@ -124,6 +124,7 @@ void LinkRx::receive(const Word& w, uint64_t cycle) {
             packet_.end_cycle = cycle;
             count.accepted++;
             count.payload_words += packet_.payload.size();
+            last_id = payload_id(packet_.payload[0]);
             expected++;
             ack_owed = true;
             if (on_packet) on_packet(packet_);
@@ -255,6 +256,28 @@ void Endnode::begin_bring_up(uint64_t cycle) {
   last_init_ = cycle - config_.init_resend;
 }
 
+void Endnode::hold_xoff(uint32_t prefix, int len) {
+  prefix &= prefix_mask(len);
+  for (auto& h : held_) {
+    if (h.prefix == prefix && h.len == len) {
+      h.held = true;
+      h.owed = true;
+      return;
+    }
+  }
+  held_.push_back({prefix, len, true, true, 0});
+}
+
+void Endnode::release_xoff(uint32_t prefix, int len) {
+  prefix &= prefix_mask(len);
+  for (auto& h : held_) {
+    if (h.prefix == prefix && h.len == len) {
+      h.held = false;
+      h.owed = true;
+    }
+  }
+}
+
 void Endnode::reset_link() {
   session_ = false;
   state_ = kLinkDown;
@@ -297,6 +320,7 @@ void Endnode::restart_session(uint64_t cycle) {
   credit_owed_ = true;
   up_cycle_ = cycle;
   last_progress_ = cycle;
+  for (auto& h : held_) h.owed = true;
 }
 
 void Endnode::resume_session(uint64_t cycle) {
@@ -567,6 +591,18 @@ Word Endnode::transmit(uint64_t cycle) {
     count.credits_sent++;
     return ctrl_word(kCredit, limit);
   }
+  for (size_t i = 0; i < held_.size(); i++) {
+    HeldPrefix& h = held_[i];
+    if (!h.owed && !(h.held && cycle - h.sent >= uint64_t(config_.refresh))) continue;
+    Word w = ctrl_word(h.held ? kXoff : kXon, xoff_body(h.prefix, h.len));
+    if (h.held) {
+      h.owed = false;
+      h.sent = cycle;
+    } else {
+      held_.erase(held_.begin() + long(i));
+    }
+    return w;
+  }
   if (charge_owed_ && !in_packet_) {
     charge_owed_ = false;
     count.charges_sent++;
@@ -718,7 +754,10 @@ void PortMonitor::observe_rx(const Word& w, uint64_t cycle) {
   if (held_) return;
   uint8_t before = rx.expected;
   rx.receive(w, cycle);
-  if (rx.expected != before) accepted_at_[before] = cycle;
+  if (rx.expected != before) {
+    accepted_at_[before] = cycle;
+    accepted_id_[before] = rx.last_id;
+  }
 }
 
 void PortMonitor::observe_tx(const Word& w, uint64_t cycle) {
@@ -848,6 +887,20 @@ void PortMonitor::observe_tx(const Word& w, uint64_t cycle) {
       int behind = seq_diff(rx.expected, seq);
       if (!body_busy(body) && behind >= 1 && behind < 128 && cycle - accepted_at_[seq] > 8 && on_violation)
         on_violation("the switch NAKed a packet that arrived intact and within credit", cycle);
+
+      // A NAK at or behind the packets taken here means the input queues refused
+      // them after a good header, so they are given back and the receiver now
+      // discards until the replay. A packet opened only just now may be the
+      // replay itself. Without a listener the replay is skipped as a duplicate,
+      // which leaves the first copy as the arrival.
+      bool refused_open = behind == 0 && rx.inside() && cycle > rx.opened() + 8;
+      if (on_refused && ((behind >= 1 && behind < 128) || refused_open)) {
+        for (uint8_t s = seq; s != rx.expected; s++)
+          if (on_refused) on_refused(accepted_id_[s], cycle);
+        rx.expected = seq;
+        rx.abort();
+        rx.nak_wait = true;
+      }
       return;
     }
 

@@ -19,6 +19,7 @@ class Channel {
   void configure(int latency, double corrupt_rate, double drop_rate, uint64_t seed);
   Word transfer(const Word& in);  // returns the word that arrives this cycle
   const Word& peek() const { return pipe_[head_]; }
+  const Word& ahead(size_t n) const { return pipe_[(head_ + n) % pipe_.size()]; }  // arrives n cycles after peek()
   void flush();
 
   uint64_t corrupted = 0;
@@ -73,11 +74,15 @@ class LinkRx {
   std::function<void(const RxPacket&)> on_packet;
   std::function<void(int type, uint64_t body, uint64_t cycle)> on_control;
 
+  bool inside() const { return state_ == kHeader || state_ == kPayload || state_ == kEndWait; }
+  uint64_t opened() const { return packet_.start_cycle; }
+
   bool up = false;  // packets are ignored while the link is not up
   uint8_t expected = 0;
   bool ack_owed = false;
   bool nak_owed = false;
   bool nak_wait = false;  // discarding until the expected START
+  uint64_t last_id = 0;   // packet number of the last packet accepted
   RxCounters count;
 
  private:
@@ -136,6 +141,11 @@ class Endnode {
   void reset_link();  // this end's link logic restarts, its queues stay
   bool link_up() const { return state_ == kLinkUp; }
 
+  // The endnode asks its switch port to hold a prefix, resending the XOFF every
+  // refresh period, and sends XON once when it lets go.
+  void hold_xoff(uint32_t prefix, int len);
+  void release_xoff(uint32_t prefix, int len);
+
   bool freeze_credit = false;  // stop raising the advertised limit
   std::function<void(int node, const RxPacket&, uint64_t cycle)> on_delivery;
 
@@ -157,6 +167,14 @@ class Endnode {
     uint32_t prefix;
     int len;
     uint64_t refreshed;
+  };
+
+  struct HeldPrefix {
+    uint32_t prefix;
+    int len;
+    bool held;  // XOFF while held, one XON after
+    bool owed;
+    uint64_t sent;
   };
 
   void control(int type, uint64_t body, uint64_t cycle);
@@ -204,6 +222,7 @@ class Endnode {
   bool charge_owed_ = false;
   uint64_t credit_wait_ = 0;
   std::vector<XoffEntry> xoff_;
+  std::vector<HeldPrefix> held_;
 
   // receive credits and control word timing
   uint16_t received_ = 0;
@@ -232,6 +251,7 @@ class PortMonitor {
   std::function<void(uint64_t id, uint64_t header, uint64_t cycle)> on_tx_packet;
   std::function<void(const char* what, uint64_t cycle)> on_violation;
   std::function<void(uint64_t cycle)> on_restart;
+  std::function<void(uint64_t id, uint64_t cycle)> on_refused;  // taken whole at the pins, then NAKed
 
   LinkRx rx;
   int window = kDefaultWindow;
@@ -280,6 +300,7 @@ class PortMonitor {
   bool credit_seen_ = false;
   std::vector<XoffEntry> xoff_;
   uint64_t accepted_at_[256] = {};  // cycle each link sequence was accepted
+  uint64_t accepted_id_[256] = {};
 };
 
 }  // namespace pc

@@ -6,14 +6,14 @@
 #include <cstring>
 #include <memory>
 #include <string>
+#include <vector>
 
 #include "Vpc_switch.h"
 #include "fabric.h"
 #include "pc_switch_regs.h"
+#include "scenario.h"
 
-using namespace pc;
-
-namespace {
+namespace pc {
 
 VerilatedContext* context_of(const Options& o, int rand_reset) {
   auto* context = new VerilatedContext;
@@ -314,6 +314,30 @@ void backpressure(Fabric& f, Checks& checks, const Options& o) {
   report(f, checks, start, f.cycle, true);
 }
 
+Channel& toward_switch(Fabric& f, int sw, int port) {
+  for (auto& link : f.links) {
+    if (!link.b.node && link.b.index == sw && link.b.port == port) return link.ab;
+    if (!link.a.node && link.a.index == sw && link.a.port == port) return link.ba;
+  }
+  return f.links.front().ab;
+}
+
+// Steps until every port in the mask has sent INIT with reply 1. Returns the
+// cycles taken, or -1 after the limit.
+int init_answered(Fabric& f, int sw, uint32_t ports, int limit) {
+  uint64_t from = f.cycle;
+  uint32_t answered = 0;
+  while (f.cycle < from + uint64_t(limit)) {
+    f.step();
+    for (int p = 0; p < kPorts; p++) {
+      const Word& w = f.switches[sw].tx[p];
+      if (w.ctrl && ctrl_type(w.data) == kInit && body_reply(ctrl_body(w.data))) answered |= 1u << p;
+    }
+    if ((answered & ports) == ports) return int(f.cycle - from);
+  }
+  return -1;
+}
+
 void reset_under_traffic(Fabric& f, Checks& checks, const Options& o, int reset_cycles) {
   if (!bring_up(f, checks, reset_cycles)) return;
   f.packet_limit = default_packets(o, 3000, 4000);
@@ -322,26 +346,40 @@ void reset_under_traffic(Fabric& f, Checks& checks, const Options& o, int reset_
   int victim = o.topo == "single" ? 0 : 4;
   f.run(4000, nullptr);
 
-  // Hold the reset until a START is about to reach the switch, so that the first
-  // cycle after reset carries a packet as well as an APB read.
+  // Hold the reset until a word is about to reach the switch, so that the
+  // first cycle after reset carries an APB read and a word on the links.
+  // Endnodes restart their links so that an INIT, which the port must take and
+  // answer, reaches every port. Between switches the neighbours stop sending
+  // once their credits run out, so only one START can be had, which the port
+  // must ignore until its link is up.
   f.set_reset(victim, true);
   for (int i = 0; i < 16; i++) f.step();
-  bool start_next = false;
-  for (int i = 0; i < 2000 && !start_next; i++) {
-    for (auto& link : f.links) {
-      const Channel* toward = nullptr;
-      if (!link.b.node && link.b.index == victim) toward = &link.ab;
-      if (!link.a.node && link.a.index == victim) toward = &link.ba;
-      if (toward && toward->peek().valid && toward->peek().ctrl && ctrl_type(toward->peek().data) == kStart)
-        start_next = true;
+  bool endnodes = true;
+  for (int p = 0; p < kPorts; p++) endnodes &= f.switches[victim].peer[p].node;
+  if (endnodes)
+    for (int p = 0; p < kPorts; p++) f.nodes[f.switches[victim].peer[p].index]->reset_link();
+  uint32_t arriving = 0;
+  for (int i = 0; i < 2000; i++) {
+    arriving = 0;
+    for (int p = 0; p < kPorts; p++) {
+      const Word& w = toward_switch(f, victim, p).peek();
+      if (w.valid && w.ctrl && ctrl_type(w.data) == (endnodes ? kInit : kStart)) arriving |= 1u << p;
     }
-    if (!start_next) f.step();
+    if (endnodes ? arriving == 0xFF : arriving != 0) break;
+    f.step();
   }
   f.queue_apb(victim, false, PC_SW_ID, 0);
   uint64_t first = f.cycle;
   f.set_reset(victim, false);
+  if (endnodes) {
+    int answered = init_answered(f, victim, 0xFF, 16);
+    checks.check(arriving == 0xFF && answered >= 0,
+                 "an INIT reached every port in the first cycle after reset, each answered with reply 1 (%d cycles)",
+                 answered);
+  } else {
+    checks.check(arriving != 0, "a START reached the switch in the first cycle after reset (ports %02x)", arriving);
+  }
   while (f.switches[victim].apb.busy && f.cycle < first + 16) f.step();
-  checks.check(start_next, "a START reached the switch in the first cycle after reset");
   checks.check(f.switches[victim].apb.setup_cycle == first && f.switches[victim].apb.rdata == PC_SW_ID_VALUE &&
                    !f.switches[victim].apb.error,
                "an APB read in the first cycle after reset returns ID %08x", f.switches[victim].apb.rdata);
@@ -387,8 +425,53 @@ void port_reset(Fabric& f, Checks& checks, const Options& o) {
   checks.check(!error && held == 0, "ISO_STATUS of port %d reads 0 while the port is held in reset (%08x%s)", port,
                held, error ? ", PSLVERR" : "");
   f.run(100, nullptr);
-  f.apb_write(0, PC_SW_PORT_CTRL(port), 0);
+
+  // RESET RELEASE
+  // The write that clears RESET takes its setup and access cycles. Meanwhile
+  // the other endnodes send at full rate among themselves, and the endnode on
+  // the port restarts its link every cycle, so that an INIT is always two
+  // cycles away. The write starts when a packet or control word is also two
+  // cycles away on every other port, so the first cycle after the reset
+  // carries an INIT on the port, a word on every other port and an APB read.
+  LinkEnd peer = f.switches[0].peer[port];
+  Channel& toward = toward_switch(f, 0, port);
+  auto init_at = [](const Word& w) { return w.valid && w.ctrl && ctrl_type(w.data) == kInit; };
+  auto busy_at = [](const Word& w) { return w.valid && !(w.ctrl && ctrl_type(w.data) == kIdle); };
+  std::vector<int> others;
+  for (int p = 0; p < kPorts; p++)
+    if (p != port) others.push_back(p);
+  for (size_t k = 0; k < others.size(); k++) {
+    Source& source = f.sources[f.switches[0].peer[others[k]].index];
+    source.load = 1.0;
+    source.dst = f.switches[0].peer[others[(k + 1) % others.size()]].index;
+  }
+  bool aligned = false;
+  for (int i = 0; i < 4000 && !aligned; i++) {
+    if (peer.node) f.nodes[peer.index]->reset_link();
+    aligned = !peer.node || init_at(toward.ahead(2));
+    for (int p : others) aligned &= busy_at(toward_switch(f, 0, p).ahead(2));
+    if (!aligned) f.step();
+  }
+  f.queue_apb(0, true, PC_SW_PORT_CTRL(port), 0);
+  while (f.switches[0].apb.busy) f.step();
+  uint64_t first = f.cycle;
+  int busy_ports = 0;
+  for (int p : others) busy_ports += busy_at(toward_switch(f, 0, p).peek());
+  bool init_first = init_at(toward.peek());
   set_sources(f, o.load);
+  f.queue_apb(0, false, PC_SW_PORT_CTRL(port), 0);
+  if (peer.node) {
+    int answered = init_answered(f, 0, 1u << port, 16);
+    checks.check(init_first && answered >= 0,
+                 "an INIT reached port %d in the first cycle after its reset and was answered with reply 1 (%d cycles)",
+                 port, answered);
+  }
+  while (f.switches[0].apb.busy) f.step();
+  checks.check(f.switches[0].apb.setup_cycle == first && !f.switches[0].apb.error && f.switches[0].apb.rdata == 0,
+               "an APB read of PORT_CTRL(%d) in the first cycle after the reset returns 0 (%08x)", port,
+               f.switches[0].apb.rdata);
+  checks.check(busy_ports == kPorts - 1, "a word other than IDLE reached each other port in that cycle (%d of %d)",
+               busy_ports, kPorts - 1);
 
   bool up = f.run(4000, [&] { return f.all_links_up(); });
   checks.check(up, "port %d link up again after its soft reset", port);
@@ -527,8 +610,12 @@ void apb_smoke(Fabric& f, Checks& checks, const Options&) {
   report(f, checks, start, f.cycle, true);
 }
 
-void hotspot(Fabric& f, Checks& checks, const Options& o) {
+// With isolation off the hot spot must hurt the other destinations, which
+// shows that the isolated run depends on its SAQs.
+void hotspot(Fabric& f, Checks& checks, const Options& o, bool isolation) {
   if (!bring_up(f, checks, 16)) return;
+  if (!isolation)
+    for (int s = 0; s < f.switch_count; s++) f.apb_write(s, PC_SW_CTRL, f.apb_read(s, PC_SW_CTRL) & ~PC_SW_CTRL_ISO_EN);
   const int hot = 0;
   std::vector<int> hot_sources = f.node_count == 16 ? std::vector<int>{4, 8, 12, 1} : std::vector<int>{1, 2, 3, 4};
   std::vector<bool> is_hot(f.node_count, false);
@@ -580,8 +667,13 @@ void hotspot(Fabric& f, Checks& checks, const Options& o) {
 
   printf("Throughput to the other destinations: %.3f words per cycle before the hot spot, %.3f during it\n", before,
          during);
-  checks.check(during >= 0.9 * before, "throughput to the other destinations within 10%% during the hot spot (%.1f%%)",
-               before > 0 ? 100.0 * during / before : 0.0);
+  if (isolation)
+    checks.check(during >= 0.9 * before, "throughput to the other destinations within 10%% during the hot spot (%.1f%%)",
+                 before > 0 ? 100.0 * during / before : 0.0);
+  else
+    checks.check(during < 0.9 * before,
+                 "with isolation off, throughput to the other destinations falls by more than 10%% (%.1f%% of before)",
+                 before > 0 ? 100.0 * during / before : 0.0);
 
   // RELEASE
   // The uniform traffic goes on while the hot-spot backlog drains and for 1,500
@@ -665,6 +757,8 @@ void sram_fault(Fabric& f, Checks& checks, const Options& o) {
 
 struct Goodput {
   double words_per_cycle = 0;
+  uint64_t first = 0;  // cycles of the steady part
+  uint64_t last = 0;
   bool complete = false;
 };
 
@@ -676,44 +770,71 @@ Goodput linkerr_run(const Options& o, Checks& checks, double corrupt, double dro
   f.packet_limit = packets;
   uint64_t start = f.cycle;
   set_sources(f, 1.0);
-  g.complete = drain(f, o.cycles ? o.cycles : 40 * packets + 100000);
-  uint64_t words = 0;
-  for (auto w : f.model.delivered_words) words += w;
-  g.words_per_cycle = double(words) / double(f.model.last_delivery - start);
+
+  // STEADY PART
+  // Goodput is taken between the deliveries of the first and the last tenth
+  // of the packets, so start-up and the drain at the end are left out.
+  auto words = [&] {
+    uint64_t sum = 0;
+    for (auto w : f.model.delivered_words) sum += w;
+    return sum;
+  };
+  uint64_t first_words = 0;
+  uint64_t last_words = 0;
+  g.complete = f.run(o.cycles ? o.cycles : 40 * packets + 100000, [&] {
+    if (!g.first && f.model.delivered >= packets / 10) {
+      g.first = f.cycle;
+      first_words = words();
+    }
+    if (!g.last && f.model.delivered >= packets - packets / 10) {
+      g.last = f.cycle;
+      last_words = words();
+    }
+    if (f.model.created() < packets) return false;
+    for (auto& n : f.nodes)
+      if (n->queued() || n->unacked()) return false;
+    return f.model.pending() == 0;
+  });
+  if (g.last > g.first) g.words_per_cycle = double(last_words - first_words) / double(g.last - g.first);
+  printf("%s run: %llu packets, goodput %.3f payload words per cycle between cycles %llu and %llu, %s\n",
+         full_report ? "Link-error" : "Error-free reference", (unsigned long long)packets, g.words_per_cycle,
+         (unsigned long long)g.first, (unsigned long long)g.last, g.complete ? "complete" : "incomplete");
   if (full_report) {
     checks.check(g.complete, "all %llu packets delivered through the damaging PHYs", (unsigned long long)packets);
     report(f, checks, start, f.cycle, false);
     checks.check(context->errorCount() == 0, "no assertion fired (%d)", context->errorCount());
-  } else {
-    printf("Error-free reference run: %llu packets, goodput %.3f payload words per cycle, %s\n",
-           (unsigned long long)packets, g.words_per_cycle, g.complete ? "complete" : "incomplete");
   }
   return g;
 }
 
 void linkerr(Checks& checks, const Options& o) {
   uint64_t packets = default_packets(o, 2000, 3000);
-  uint64_t reference_packets = std::max<uint64_t>(std::min<uint64_t>(packets, 2000), packets / 4);
   Checks quiet;
-  Goodput clean = linkerr_run(o, quiet, 0, 0, reference_packets, false);
+  Goodput clean = linkerr_run(o, quiet, 0, 0, packets, false);
   checks.check(clean.complete, "error-free reference run complete");
   Goodput noisy = linkerr_run(o, checks, 1e-4, 1e-3, packets, true);
   checks.check(clean.complete && noisy.words_per_cycle >= 0.9 * clean.words_per_cycle,
-               "goodput with link errors at least 90%% of error free (%.3f vs %.3f words per cycle)",
-               noisy.words_per_cycle, clean.words_per_cycle);
+               "goodput with link errors at least 90%% of error free, same seed, packets and load (%.3f vs %.3f words "
+               "per cycle, %.1f%%)",
+               noisy.words_per_cycle, clean.words_per_cycle,
+               clean.words_per_cycle > 0 ? 100.0 * noisy.words_per_cycle / clean.words_per_cycle : 0.0);
 }
 
 void usage() {
   printf("usage: pc_fabric --topo single|leaf4spine2 --scenario NAME [--seed N] [--packets N] [--port P] "
-         "[--cycles N] [--load F] [--trace SWITCH:PORT]\n"
-         "scenarios: idle-latency uniform backpressure reset random-init apb hotspot linkerr port-reset sram\n");
+         "[--cycles N] [--load F] [--iso on|off] [--trace SWITCH:PORT]\n"
+         "scenarios: idle-latency uniform backpressure reset random-init apb hotspot linkerr port-reset sram line-rate\n"
+         "  pointer-error hol-timeout hol-timeout-xoff cam-parity\n");
 }
 
-}  // namespace
+}  // namespace pc
+
+using namespace pc;
 
 int main(int argc, char** argv) {
   setvbuf(stdout, nullptr, _IOLBF, 0);
   Options o;
+  bool isolation = true;
   for (int i = 1; i < argc; i++) {
     std::string arg = argv[i];
     if (i + 1 >= argc) {
@@ -735,6 +856,8 @@ int main(int argc, char** argv) {
       o.cycles = strtoull(value.c_str(), nullptr, 0);
     else if (arg == "--load")
       o.load = atof(value.c_str());
+    else if (arg == "--iso" && (value == "on" || value == "off"))
+      isolation = value == "on";
     else if (arg == "--trace")
       sscanf(value.c_str(), "%d:%d", &o.trace_switch, &o.trace_port);
     else {
@@ -775,9 +898,19 @@ int main(int argc, char** argv) {
     else if (o.scenario == "apb")
       apb_smoke(f, checks, o);
     else if (o.scenario == "hotspot")
-      hotspot(f, checks, o);
+      hotspot(f, checks, o, isolation);
     else if (o.scenario == "sram")
       sram_fault(f, checks, o);
+    else if (o.scenario == "line-rate")
+      line_rate(f, checks, o);
+    else if (o.scenario == "pointer-error")
+      pointer_error(f, checks, o);
+    else if (o.scenario == "hol-timeout")
+      hol_timeout(f, checks, o);
+    else if (o.scenario == "hol-timeout-xoff")
+      hol_timeout_xoff(f, checks, o);
+    else if (o.scenario == "cam-parity")
+      cam_parity(f, checks, o);
     else {
       usage();
       return 2;

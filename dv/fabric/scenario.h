@@ -1,0 +1,30 @@
+#pragma once
+
+#include <cstdint>
+
+#include "fabric.h"
+
+class VerilatedContext;
+
+namespace pc {
+
+// BRING-UP AND TRAFFIC
+bool bring_up(Fabric& f, Checks& checks, int reset_cycles);
+bool drain(Fabric& f, uint64_t cycles);
+void set_sources(Fabric& f, double load);
+void stop_sources(Fabric& f);
+uint64_t default_packets(const Options& o, uint64_t single, uint64_t fabric);
+VerilatedContext* context_of(const Options& o, int rand_reset);
+
+// REPORT
+int saqs_in_use(uint32_t status);
+void report(Fabric& f, Checks& checks, uint64_t start, uint64_t end, bool counters_exact);
+
+// SCENARIOS
+void line_rate(Fabric& f, Checks& checks, const Options& o);
+void pointer_error(Fabric& f, Checks& checks, const Options& o);
+void hol_timeout(Fabric& f, Checks& checks, const Options& o);
+void hol_timeout_xoff(Fabric& f, Checks& checks, const Options& o);
+void cam_parity(Fabric& f, Checks& checks, const Options& o);
+
+}  // namespace pc
