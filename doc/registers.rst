@@ -118,8 +118,9 @@ A soft reset flushes the port's queues, CAM, markers, replay buffer and link
 state. When ``RESET`` is cleared the port starts the INIT exchange again, and
 the link comes up without resume.
 
-The RAS block sets ``FENCE`` by itself on an uncorrectable pointer error or a
-failed retrain of port p. The bit then stays set until software writes 0. A
+The RAS block sets ``FENCE`` by itself on a failed retrain of port p. An
+uncorrectable pointer error sets no fence, because the buffer that found it
+is flushed and rebuilt while its side of the port refuses traffic. The bit then stays set until software writes 0. A
 fence raised by the RAS block in the same cycle as a write of 0 wins, so the
 bit stays 1.
 

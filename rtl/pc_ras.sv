@@ -100,8 +100,7 @@ module pc_ras
       for (int k = 0; k < PORT_UNITS; k++) begin
         if (event_q[p*PORT_UNITS+k].valid) begin
           increment = increment + INC_W'(1);
-          if (event_q[p*PORT_UNITS+k].code == ERR_PTR_DBE ||
-              event_q[p*PORT_UNITS+k].code == ERR_RETRAIN_FAIL) begin
+          if (event_q[p*PORT_UNITS+k].code == ERR_RETRAIN_FAIL) begin
             fence_set = 1'b1;
           end
         end

@@ -395,7 +395,7 @@ module csr_tb;
       for (int k = 0; k < 5; k++) begin
         if (m_err_q[p*5+k].valid) begin
           n++;
-          if (m_err_q[p*5+k].code == ERR_PTR_DBE || m_err_q[p*5+k].code == ERR_RETRAIN_FAIL) begin
+          if (m_err_q[p*5+k].code == ERR_RETRAIN_FAIL) begin
             fence_set = 1'b1;
           end
         end
@@ -856,14 +856,31 @@ module csr_tb;
     read_reg(A_IRQ_STATUS, rdata);
     check(rdata == 0, $sformatf("status clear %h", rdata));
 
-    // fence from RAS: PORT_CTRL.FENCE, FENCE interrupt, held until written 0
+    // a pointer error flushes its buffer and sets no fence
     @(negedge clk);
-    err_drive[6*5+3] = '{
+    err_drive[3*5+3] = '{
         valid: 1'b1,
         code: ERR_PTR_DBE,
         unit: UNIT_INQ,
         addr: 16'h3,
         syndrome: 8'h7
+    };
+    @(negedge clk);
+    clear_events();
+    idle(4);
+    read_reg(a_port_ctrl(3), rdata);
+    check(rdata == 32'h0, $sformatf("port 3 not fenced by PTR_DBE, %h", rdata));
+    check(!cfg.port_fence[3], "cfg.port_fence of port 3 after PTR_DBE");
+    write_reg(A_IRQ_STATUS, 32'hFFFF_FFFF);
+
+    // fence from RAS: PORT_CTRL.FENCE, FENCE interrupt, held until written 0
+    @(negedge clk);
+    err_drive[6*5+1] = '{
+        valid: 1'b1,
+        code: ERR_RETRAIN_FAIL,
+        unit: UNIT_LTX,
+        addr: 16'h0,
+        syndrome: 8'h0
     };
     @(negedge clk);
     clear_events();
