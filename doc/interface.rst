@@ -226,10 +226,13 @@ taken with those bits cleared.
 CRCs
 ~~~~
 
-The CRC-16 of a header or a control word uses the CCITT polynomial 0x1021,
-starts from 0xFFFF, is not reflected and has no final XOR. It covers the 48
-bits [47:0] as six bytes, most significant first, that is [47:40] first and
-[7:0] last. Its check value for the ASCII string "123456789" is 0x29B1.
+The CRC-16 of a header uses the CCITT polynomial 0x1021, starts from 0xFFFF,
+is not reflected and has no final XOR. It covers the 48 bits [47:0] as six
+bytes, most significant first, that is [47:40] first and [7:0] last. Its
+check value for the ASCII string "123456789" is 0x29B1. A control word
+carries the same CRC-16 inverted (final XOR 0xFFFF). A header whose control
+flag is flipped on the line therefore fails as a control word, and a control
+word whose flag is flipped fails as a header.
 
 The CRC-32 is the IEEE 802.3 CRC (reflected polynomial 0xEDB88320, initial
 value 0xFFFFFFFF, final XOR 0xFFFFFFFF). It covers the payload bytes in
@@ -245,18 +248,18 @@ Reference words for the testbenches:
    * - Content
      - Word
    * - IDLE
-     - 0x0E10_0000_0000_0000
+     - 0xF1EF_0000_0000_0000
    * - INIT, resume 0, reply 0
-     - 0xC0B4_9000_0000_0000
+     - 0x3F4B_9000_0000_0000
    * - START, sequence 5, charge 0x123
-     - 0x32CC_1050_1230_0000
+     - 0xCD33_1050_1230_0000
    * - Header, flow sequence 0xABC, length 3, route turns 5, 2, 7
      - 0x046F_ABC0_C000_01D5
    * - The same header as it leaves the switch (route turns 2, 7)
      - 0x3B9F_ABC0_C000_003A
    * - END of sequence 5 after the payload 0x0706050403020100,
        0x0F0E0D0C0B0A0908, 0x1716151413121110 (CRC-32 0x8295A696)
-     - 0xD914_2050_8295_A696
+     - 0x26EB_2050_8295_A696
 
 Framing
 ~~~~~~~

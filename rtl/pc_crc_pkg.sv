@@ -3,6 +3,7 @@ package pc_crc_pkg;
 
   localparam logic [15:0] CRC16_POLY = 16'h1021;
   localparam logic [15:0] CRC16_INIT = 16'hFFFF;
+  localparam logic [15:0] CTRL_CRC16_XOR = 16'hFFFF;  // control words invert the check field
   localparam logic [31:0] CRC32_POLY_REFL = 32'hEDB88320;
   localparam logic [31:0] CRC32_INIT = 32'hFFFFFFFF;
   localparam logic [31:0] CRC32_XOROUT = 32'hFFFFFFFF;
@@ -29,9 +30,15 @@ package pc_crc_pkg;
     return state;
   endfunction
 
-  // Check field of a header or control word, over bits [47:0]
+  // Check field of a header, over bits [47:0]
   function automatic logic [15:0] crc16(input logic [47:0] data);
     return crc16_next48(CRC16_INIT, data);
+  endfunction
+
+  // Check field of a control word. It differs from a header's in every bit, so a word whose
+  // control flag was flipped on the line fails its check.
+  function automatic logic [15:0] crc16_ctrl(input logic [47:0] data);
+    return crc16(data) ^ CTRL_CRC16_XOR;
   endfunction
 
   // CRC-32 IEEE 802.3, reflected, least significant bit first

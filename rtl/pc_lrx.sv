@@ -54,7 +54,8 @@ module pc_lrx
 
   assign fwd_route = {TURN_W'(0), in_data[ROUTE_W-1:TURN_W]};
   assign fwd_body  = {in_data[CRC16_DATA_W-1:ROUTE_W], fwd_route};
-  assign in_crc_ok = (crc16(in_data[CRC16_DATA_W-1:0]) == in_data[WORD_W-1:CRC16_DATA_W]);
+  assign in_crc_ok = (crc16(in_data[CRC16_DATA_W-1:0]) ^ (in_ctrl ? CTRL_CRC16_XOR : '0)) ==
+      in_data[WORD_W-1:CRC16_DATA_W];
 
   logic word_valid;
   logic word_ctrl;

@@ -506,10 +506,10 @@ module pc_ltx
   always_ff @(posedge clk) begin
     if (srst) begin
       tx_ctrl_o <= 1'b1;
-      tx_data_o <= {crc16({CW_IDLE, CW_BODY_W'(0)}), CW_IDLE, CW_BODY_W'(0)};
+      tx_data_o <= {crc16_ctrl({CW_IDLE, CW_BODY_W'(0)}), CW_IDLE, CW_BODY_W'(0)};
     end else begin
       tx_ctrl_o <= !out_data;
-      tx_data_o <= out_data ? out_word : {crc16({out_type, out_body}), out_type, out_body};
+      tx_data_o <= out_data ? out_word : {crc16_ctrl({out_type, out_body}), out_type, out_body};
     end
   end
 

@@ -51,9 +51,9 @@ inline uint32_t crc32_final(uint32_t state) { return state ^ 0xFFFFFFFFu; }
 // CONTROL WORDS
 inline uint64_t make_ctrl(int type, uint64_t body) {
   uint64_t low = (uint64_t(type & 0xF) << 44) | (body & ((uint64_t(1) << 44) - 1));
-  return (uint64_t(crc16_48(low)) << 48) | low;
+  return (uint64_t(crc16_48(low) ^ 0xFFFFu) << 48) | low;
 }
-inline bool ctrl_crc_ok(uint64_t w) { return crc16_48(w & 0xFFFFFFFFFFFFull) == (w >> 48); }
+inline bool ctrl_crc_ok(uint64_t w) { return uint16_t(crc16_48(w & 0xFFFFFFFFFFFFull) ^ 0xFFFFu) == (w >> 48); }
 inline int ctrl_type(uint64_t w) { return int((w >> 44) & 0xF); }
 inline uint64_t ctrl_body(uint64_t w) { return w & ((uint64_t(1) << 44) - 1); }
 inline Word idle_word() { return Word{make_ctrl(kIdle, 0), true, true, false}; }

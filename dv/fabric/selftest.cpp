@@ -73,11 +73,11 @@ void test_crc(Checks& checks) {
   uint32_t crc = 0xFFFFFFFFu;
   for (uint64_t word : {0x0706050403020100ull, 0x0F0E0D0C0B0A0908ull, 0x1716151413121110ull})
     crc = crc32_update(crc, word);
-  checks.check(make_ctrl(kIdle, 0) == 0x0E10000000000000ull && make_ctrl(kInit, init_body(false, false)) == 0xC0B4900000000000ull &&
-                   make_ctrl(kStart, start_body(5, 0x123)) == 0x32CC105012300000ull &&
+  checks.check(make_ctrl(kIdle, 0) == 0xF1EF000000000000ull && make_ctrl(kInit, init_body(false, false)) == 0x3F4B900000000000ull &&
+                   make_ctrl(kStart, start_body(5, 0x123)) == 0xCD33105012300000ull &&
                    make_header(5 | (2 << 3) | (7 << 6), 3, 0xABC) == 0x046FABC0C00001D5ull &&
                    make_header(2 | (7 << 3), 3, 0xABC) == 0x3B9FABC0C000003Aull &&
-                   make_ctrl(kEnd, (5ull << 36) | crc32_final(crc)) == 0xD91420508295A696ull,
+                   make_ctrl(kEnd, (5ull << 36) | crc32_final(crc)) == 0x26EB20508295A696ull,
                "reference words of the interface specification");
   checks.check(prefix_match(0x1D5, 0x15, 2) && !prefix_match(0x1D5, 0x15, 3) && prefix_match(0x1D5, 0x1D5, 3),
                "prefix match by turns");

@@ -797,7 +797,7 @@ module link_tb;
           endcase
         end
         if (tx_ctrl[s]) begin
-          if (tx_data[s][63:48] != ref_crc16_48(tx_data[s][47:0]))
+          if (tx_data[s][63:48] != ~ref_crc16_48(tx_data[s][47:0]))
             fail($sformatf("side %0d: control word sent with a bad CRC-16", s));
           if (word_type == CW_ACK) begin
             ack_words[s]++;

@@ -31,8 +31,9 @@ package link_tb_pkg;
     return ref_crc32_bytes(bytes);
   endfunction
 
+  // Control words carry the CRC-16 inverted, unlike headers
   function automatic logic [63:0] make_ctrl(input logic [3:0] cw_type, input logic [43:0] body);
-    return {ref_crc16_48({cw_type, body}), cw_type, body};
+    return {~ref_crc16_48({cw_type, body}), cw_type, body};
   endfunction
 
   // PACKET AS THE OUTPUT QUEUE OFFERS IT
