@@ -13,7 +13,24 @@
 #include "pc_switch_regs.h"
 #include "scenario.h"
 
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
+
 namespace pc {
+
+// Coverage builds write the counts of each context when it ends, to a file named from the
+// environment so that every run of the test list keeps its own.
+struct CoverageWriter {
+  VerilatedContext* context;
+  ~CoverageWriter() {
+#if VM_COVERAGE
+    static int written = 0;
+    if (const char* prefix = std::getenv("PC_COVERAGE_FILE"))
+      context->coveragep()->write((std::string(prefix) + "-" + std::to_string(written++) + ".dat").c_str());
+#endif
+  }
+};
 
 VerilatedContext* context_of(const Options& o, int rand_reset) {
   auto* context = new VerilatedContext;
@@ -764,6 +781,7 @@ struct Goodput {
 
 Goodput linkerr_run(const Options& o, Checks& checks, double corrupt, double drop, uint64_t packets, bool full_report) {
   std::unique_ptr<VerilatedContext> context(context_of(o, 0));
+  CoverageWriter coverage{context.get()};
   Fabric f(o, context.get(), corrupt, drop);
   Goodput g;
   if (!bring_up(f, checks, 16)) return g;
@@ -881,6 +899,7 @@ int main(int argc, char** argv) {
 
   bool random_state = o.scenario == "random-init";
   std::unique_ptr<VerilatedContext> context(context_of(o, random_state ? 2 : 0));
+  CoverageWriter coverage{context.get()};
   {
     Fabric f(o, context.get(), 0, 0);
     if (o.scenario == "uniform")
