@@ -642,7 +642,7 @@ clean checkout:
      - 39 register and counter checks
    * - ``linkerr``, single seed 1 and leaf4spine2 seed 4
      - pass
-     - Goodput 99.4% and 100.2% of the error-free run with the same seed,
+     - Goodput 99.5% and 98.7% of the error-free run with the same seed,
        packets and load
    * - ``port-reset``, single, port 5
      - pass
@@ -651,46 +651,46 @@ clean checkout:
        the reset.
    * - ``hotspot``, leaf4spine2, seed 11
      - pass
-     - Throughput to other destinations 98.5% of before, every SAQ free
-       111 cycles after the last hot-spot delivery
+     - Throughput to other destinations 98.0% of before, every SAQ free
+       178 cycles after the last hot-spot delivery
    * - ``sram``, single, port 2
      - pass
      - Single-bit flips in every row of the input data RAM corrected and
        counted, ``DATA_SBE`` captured, no loss
    * - ``hotspot --iso off``, leaf4spine2, seed 11
      - pass
-     - Throughput to other destinations 83.8% of before (6.750 and 5.658
-       words per cycle), against 97.9% with isolation
+     - Throughput to other destinations 81.0% of before, against 98.0% with
+       isolation
    * - ``line-rate``, single
      - fails (known issue)
-     - Lowest output goodput 0.185 payload words per cycle for 1-word
+     - Lowest output goodput 0.215 payload words per cycle for 1-word
        packets (target 0.219), 0.852 for 32 words (target 0.802), 0.745 for
-       1 to 32 words (target 0.733). IDLE words between packets while a
-       whole packet waited, for 1-word and mixed packets.
+       1 to 32 words (target 0.726 to 0.733). One IDLE word between packets
+       while a whole packet waited, for mixed packets.
    * - ``pointer-error``, single, port 2
-     - fails (known issue)
-     - ``PTR_DBE`` found 114 cycles after the flip, 48 packets dropped and
-       counted, headers taken again 48 cycles after the fence was cleared.
-       The RAS block leaves ``PORT_CTRL.FENCE`` set, and the reference model
-       reports queue mismatches after the flush, which end the run. The
-       leaked cell is found by the audit 331 cycles after the flip (bound
-       1,024).
+     - pass
+     - ``PTR_DBE`` captured 120 cycles after the flip, 47 packets dropped and
+       counted in ``IN_DROPS``, one flush in ``FLUSHES``, ``PORT_CTRL.FENCE``
+       clear, headers committed again 292 cycles after the error. The leaked
+       free-list cell of port 4 is reported by the audit 411 cycles after
+       the flip (bound 1,024). Every other packet delivered, no model
+       mismatch.
    * - ``hol-timeout``, single, port 5
      - pass
      - First ``HOL_TIMEOUT`` 2,546 cycles after the credit stopped, 81
        heads discarded at the inputs and counted, throughput to the other
        destinations 101.5% of before
    * - ``hol-timeout-xoff``, single, port 5
-     - fails (known issue)
-     - ``HOL_TIMEOUT`` of input SAQ 8 captured. The reference model reports
-       output grants into queue 1 where its output CAM mirror gives 0,
-       because the output queues of this tree do not report their CAM.
+     - pass
+     - ``HOL_TIMEOUT`` of an input SAQ head in Xoff captured, every packet
+       for the other endnodes delivered, no model mismatch
    * - ``cam-parity``, single
      - fails (known issue)
      - Input copy repaired and counted, both input copies reported as
-       ``CAM_LOST`` once, the entry freed 612 cycles later with 10 packets
-       refused and delivered after their replay. The output queues of this
-       tree neither report nor count the repaired output copy.
+       ``CAM_LOST`` once, the entry freed with packets refused and delivered
+       after their replay. The reference model takes the failing copy's
+       prefix, which the monitor shows, as a release and a new allocation,
+       and reports one credit-limit mismatch that has not been traced.
 
 The figures of this table come from the run logs of ``make test``. One
 ``linkerr`` run of 200,000 packets on leaf4spine2 (seed 4, outside the test

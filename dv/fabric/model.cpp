@@ -29,6 +29,17 @@ namespace {
 
 uint64_t order_key(const SwitchModel::InFlight& f) { return (uint64_t(f.in) << 32) | f.route; }
 
+// A link XOFF reaches the output flags some cycles after the pins, so an XON that follows it
+// at once can already be the last word heard when the flag is set.
+constexpr uint64_t kXoffDecodeSlack = 16;
+
+bool heard_xoff(const PortQueues& q, uint64_t key, uint64_t now) {
+  auto heard = q.rx_xoff.find(key);
+  if (heard == q.rx_xoff.end()) return false;
+  if (heard->second.xoff) return true;
+  return heard->second.xoff_cycle != UINT64_MAX && now - heard->second.xoff_cycle <= kXoffDecodeSlack;
+}
+
 }  // namespace
 
 Model::Model(int nodes, int switch_count, RouteFn route)
@@ -536,8 +547,7 @@ void Model::obs_entry(int sw, int port, int side, int entry, bool set, uint32_t 
   if (side == kSideOverflow) {
     QueueEntry& e = q.overflow[entry];
     if (set && !quiet(s)) {
-      auto heard = q.rx_xoff.find(prefix_key(prefix, len));
-      if (heard == q.rx_xoff.end() || !heard->second.xoff)
+      if (!heard_xoff(q, prefix_key(prefix, len), now))
         mismatch(now, "switch %d output %d: overflow entry %d set for prefix %x/%d without a link XOFF for it", sw, port,
                  entry, prefix, len);
     }
@@ -602,8 +612,7 @@ void Model::allocate(int sw, int port, int side, int entry, uint32_t prefix, int
         mismatch(now, "%s: allocated with at most %d cells of unpromised, unreserved space (DQ cells %d, reserved %d, "
                  "promised %d)", where, space, extra, reserved, promised);
     } else {
-      auto heard = q.rx_xoff.find(key);
-      if (heard == q.rx_xoff.end() || !heard->second.xoff)
+      if (!heard_xoff(q, key, now))
         mismatch(now, "%s: output entry allocated without a link XOFF for its prefix", where);
       if (!xoff && flags_known) mismatch(now, "%s: an output entry made from a link XOFF starts in Xon", where);
     }
@@ -732,7 +741,8 @@ void Model::obs_flag(int sw, int port, int side, int entry, int kind, int value)
       if (checked && !input) {
         auto last = q.rx_xoff.find(key);
         bool by_xoff = last != q.rx_xoff.end() && last->second.xoff;
-        if (value && !by_xoff) mismatch(now, "%s: Xoff flag set without a link XOFF for its prefix", where);
+        if (value && !heard_xoff(q, key, now))
+          mismatch(now, "%s: Xoff flag set without a link XOFF for its prefix", where);
         bool aged = by_xoff && s.config.refresh && now >= last->second.cycle + 2 * uint64_t(s.config.refresh);
         if (!value && by_xoff && !aged && !(((s.config.port_rst | s.config.port_fence) >> port) & 1))
           mismatch(now, "%s: Xoff flag cleared %llu cycles after its last XOFF, without an XON", where,
@@ -841,6 +851,16 @@ void Model::obs_drop(int sw, int port, int side, int queue, uint32_t route, int 
     return c->fseq == fseq && (input ? c->route : c->route >> kTurnBits) == route;
   };
   auto it = std::find_if(fifo.begin(), fifo.end(), match);
+
+  // A buffer flush at an input loses the headers, so its drops name only the queue, oldest
+  // packet first, with route and flow sequence 0.
+  if (it == fifo.end() && input && route == 0 && fseq == 0 && !fifo.empty()) {
+    CopyRef c = fifo.front();
+    q.count.flush_drops++;
+    write_off(s, *c);
+    in_dequeue(q, queue);
+    return;
+  }
   if (it == fifo.end()) {
     if (input) {
       auto d = std::find_if(q.discarded.begin(), q.discarded.end(), match);
@@ -1144,7 +1164,10 @@ void Model::link_rx(int sw, int port, const Word& w) {
     case kXon: {
       int len = body_prefix_len(body);
       if (len < 1 || len > kTurns) return;
-      q.rx_xoff[prefix_key(body_prefix(body), len)] = {ctrl_type(w.data) == kXoff, now};
+      auto& heard = q.rx_xoff[prefix_key(body_prefix(body), len)];
+      heard.xoff = ctrl_type(w.data) == kXoff;
+      heard.cycle = now;
+      if (heard.xoff) heard.xoff_cycle = now;
       return;
     }
     default:

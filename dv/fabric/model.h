@@ -124,6 +124,7 @@ struct QueueCounts {
   uint64_t out_releases = 0;
   uint64_t markers = 0;
   uint64_t drops = 0;
+  uint64_t flush_drops = 0;  // drops of a flush, which name only the queue
   uint64_t credit_checks = 0;
 };
 
@@ -146,6 +147,7 @@ struct PortQueues {
   struct Heard {
     bool xoff;
     uint64_t cycle;
+    uint64_t xoff_cycle = UINT64_MAX;  // last XOFF, which a quick XON may already follow
   };
   std::map<uint64_t, Heard> rx_xoff;   // last XOFF or XON received per prefix key
   std::map<uint64_t, bool> tx_xoff;    // an XOFF sent and not yet followed by its XON

@@ -34,17 +34,28 @@ The specification of the ports and registers is `doc/interface.rst` (with the re
 - Flow control: INIT bring-up with resume after a retrain, cumulative credits in cells with
   the charge carried in START, ACK and CREDIT at most once per 16 cycles.
 - Cell buffers: 32-byte payload cells in linked lists, 8 KiB per input and 4 KiB per output
-  on SG13G2 two-port SRAM macros, SECDED on data, descriptors and pointers.
-- Input queues: eight detection queues and four SAQs with a longest-prefix CAM, commit at
-  lookup, allocation on detection and on internal XOFF, markers (nested parents included),
-  upstream XOFF/XON with refresh, release, 40-cell reserves and the 1,280 B bound enforced by
-  a busy NAK.
+  on SG13G2 two-port SRAM macros, SECDED on data, descriptors, links and free-list entries.
+  Cells are reserved by count and taken one at a time from a free list on a RAM. A background
+  scrub corrects link and free-list entries, an ownership bit per cell catches a double pop
+  or push at once, and a sweep finds a lost cell. A pointer error or an audit failure
+  flushes that buffer and rebuilds its free list while the port's other side runs on.
+- Input queues: eight detection queues and four SAQs with a longest-prefix CAM, a two-cycle
+  lookup that commits in its second cycle, allocation on detection and on internal XOFF,
+  markers (nested parents included), upstream XOFF/XON with refresh, release, 40-cell
+  reserves taken from space not promised to the upstream, and the 1,280 B bound enforced by
+  a busy NAK. A queue offers its next head in the cycle after a grant.
 - Allocator and crossbar: separable input-first allocator, 8 inputs by 12 queues to 8 outputs,
-  round robin, exact output allowance, parking, 128-bit registered crossbar, speedup 2.
+  round robin, exact output allowance, parking, 128-bit registered crossbar, speedup 2. A
+  head with a request in the allocator is never discarded, and a grant into an output fenced
+  meanwhile becomes a discard.
 - Output queues: normal queue and four SAQs, allocation on an unmatched link XOFF, overflow
-  table, Xoff ageing, markers in grant order, internal XOFF/XON to the inputs.
-- RAS and registers: first-error capture, per-port error counters, fencing, port soft reset,
-  per-port traffic counters, isolation status, interrupt status and enable.
+  table, Xoff ageing, markers in grant order, internal XOFF/XON to the inputs, packets handed
+  to the transmitter back to back.
+- RAS and registers: head-of-queue timeout on every input and output queue, CAM and overflow
+  entries in two parity-checked copies with repair and a drain-then-free outcome when both
+  fail, first-error capture, per-port error, timeout, repair, flush and audit counters,
+  fencing, port soft reset, per-port traffic counters, isolation status, interrupt status and
+  enable.
 
 ## Repository
 
@@ -62,14 +73,15 @@ The specification of the ports and registers is `doc/interface.rst` (with the re
 The test command, which CI runs on a clean clone, is:
 
 ```
-make lint elab test mutants
+make lint elab test formal mutants
 ```
 
 - `make lint`: Verilator `-Wall` and slang on the design, with and without the checkers.
 - `make elab`: the synthesis tool reads the whole design and refuses latches, combinational
   loops, undriven and multiply driven nets.
 - `make test`: the unit testbenches and the top-level scenarios of `dv/tests.list`, with
-  assertions on. The harness is built as `obj/pc_fabric` and takes a topology and a scenario:
+  assertions on and the reference model checking every queue, CAM and credit event. The
+  harness is built as `obj/pc_fabric` and takes a topology and a scenario:
 
   ```
   ./obj/pc_fabric --topo single --scenario idle-latency
@@ -78,10 +90,14 @@ make lint elab test mutants
   ./obj/pc_fabric --topo single --scenario port-reset --port 5 --seed 2
   ```
 
+- `make formal`: the SymbiYosys proofs of `dv/formal/`.
 - `make mutants`: the deliberate one-line faults of `dv/mutants/table.tsv`, each applied to a
   copy of the tree and run against its test.
-- Outside CI: `make formal` (SymbiYosys), `make model` (the rumur protocol models),
-  `make synth`, `make synth-BLOCK`, `make pnr`.
+- Outside CI: `make coverage` (line and branch coverage of the RTL over the whole test list),
+  `make model` (the rumur protocol models), `make sim4-NAME` (a unit testbench in four-state
+  simulation), `make synth`, `make synth-BLOCK`, `make pnr`.
+
+The tools that run each step and their versions are listed in `tools/README.rst`.
 
 ## Measured results
 
@@ -89,50 +105,63 @@ Figures from the runs of this tree. Each names the make target or command that m
 
 | Item | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Idle switch, header in to header out | at most 24 cycles | 15 cycles on every switch | `make test` (`fabric-idle-single`, `fabric-idle-fabric`) |
-| Hot spot, throughput to other destinations during the window | within 10% of before | 98.5% of before | `make test` (`fabric-hotspot`) |
-| Hot spot, every SAQ free after the last hot-spot delivery | within 1,000 cycles | 111 cycles | `make test` (`fabric-hotspot`) |
-| Link errors, default packet counts | none lost, duplicated or reordered, goodput at least 90% | none lost, goodput 99.8% (single) and 91.2% (fabric) of error-free | `make test` (`fabric-linkerr-single`, `fabric-linkerr-fabric`) |
-| Link errors, 200,000 packets | as above | all 200,000 delivered once and in order; 10.98 payload words per cycle against 10.29 in the error-free reference run of 50,000 packets | `./obj/pc_fabric --topo leaf4spine2 --scenario linkerr --packets 200000 --seed 4` |
-| Allocator, one queue, minimum packets | one grant per 2 cycles per input | 0.500 grants per cycle, crossbar busy every cycle | `make test` (`unit-alloc`) |
-| Protocol models | no error | `link.m` 4,017,666 states, `port.m` 37,153 states, no error | `make model` |
+| Idle switch, header in to header out | at most 24 cycles | 16 cycles at worst | `make test` (`fabric-idle-single`) |
+| Hot spot, throughput to other destinations during the window | within 10% of before | 98.0% of before | `make test` (`fabric-hotspot`) |
+| Hot spot with isolation off (`--iso off`) | shows that the scenario needs isolation | 81.0% of before | `make test` (`fabric-hotspot-noiso`) |
+| Hot spot, every SAQ free after the last hot-spot delivery | within 1,000 cycles | 178 cycles | `make test` (`fabric-hotspot`) |
+| Link errors, same seed, packets and load as the error-free run | none lost, duplicated or reordered, goodput at least 90% | none lost, goodput 99.5% (single) and 98.7% (fabric) | `make test` (`fabric-linkerr-single`, `fabric-linkerr-fabric`) |
+| Link errors, 200,000 packets | as above | all delivered once and in order, 99.3% of the error-free goodput (measured before the last changes to the queues) | `./obj/pc_fabric --topo leaf4spine2 --scenario linkerr --packets 200000 --seed 4` |
+| Line rate, 1-word packets, every output | 0.219 payload words per cycle (1.34 Gb/s) | 0.215 | `make test` (`fabric-line-rate`) |
+| Line rate, 32-word packets | 0.802 words per cycle (4.93 Gb/s) | 0.852 (5.24 Gb/s) | `make test` (`fabric-line-rate`) |
+| Line rate, 1 to 32 words | 0.726 to 0.733 words per cycle | 0.745 to 0.750 | `make test` (`fabric-line-rate`) |
+| Pointer error in an input buffer | port recovers, other ports lose nothing | flush and rebuild, headers taken again 292 cycles after the error, no loss elsewhere; a leaked cell found by the audit after 411 cycles (one sweep is 1,024) | `make test` (`fabric-pointer-error`) |
+| One input queue, minimum packets | one grant per 2 cycles | 0.500 grants per cycle | `make test` (`unit-inq`, `unit-alloc`) |
+| Protocol models | no error | `link.m` 4,017,666 states, `port.m` 91,384 states, no error; each rule switched off fails | `make model` |
 | Formal proofs | proved | 7 of 7 (six unbounded, the crossbar bounded at depth 8) | `make formal` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 25 killed, 3 equivalent, 2 waived | `make mutants` |
-| Clock, whole switch at the slow corner | 96 MHz | missed (see known issues) | `make synth` |
+| Clock, whole switch at the slow corner | 96 MHz | missed by 1.79 ns (see known issues) | `make synth` |
 
-Synthesis and layout figures per unit are in `doc/implementation.rst`.
+The line-rate targets are the link rate less START, header and END per packet and one ACK
+and one CREDIT per 16 cycles (the specification, Line rate). Synthesis and layout figures
+per unit are in `doc/implementation.rst`, and the results of every scenario are in
+`doc/verification.rst`.
 
 ## Known issues
 
 Each line is a failing test, a missed target or a part not built yet, with its reason.
 
-- Clock: the whole switch misses 96 MHz at the slow corner in synthesis by 3.54 ns
-  (`make synth`, down from 7.84 ns). The worst path is the commit in the lookup cycle of
-  `pc_inq`, from its CAM into the queue counts of its cell buffer. `make synth` and `make pnr`
-  fail until the paths are fixed in the RTL. Details in `doc/implementation.rst`.
-- Layout: eight units were laid out and proved equal to their RTL before the timing fixes;
-  `pc_alloc` (now +0.11 ns in synthesis, -0.92 ns after its last layout), `pc_inq`,
-  `pc_outq`, the input cell buffer and the whole switch have not passed `make pnr`. The
-  synthesized netlist has not been simulated from unknown values.
-- One grant every two cycles from a single input queue (review finding R10) holds in the
-  allocator's own testbench, but `pc_inq` hides a queue's next head for two cycles after a
-  dequeue, so in the switch one queue reaches one grant every four cycles.
-- Not built: the head-of-queue timeout (its register exists), the background CAM parity scrub
-  and the parity outcome at the outputs (a parity error is reported only), the port flush and
-  free-list rebuild after an uncorrectable pointer error (the port is fenced), the background
-  cell audit of `pc_cbuf`, and `make coverage`.
-- The four-state simulation of the cell-buffer testbench fails 3 of its 10 tests: a bit flip
-  that the testbench writes into a flop RAM, which an `always_ff` block also writes, is lost.
-  This is a fault of the injection method, not of the design. The other unit testbenches
-  pass in that simulator where they were run (link, allocator, crossbar, output queues).
-- The top-level reference model does not check each packet's queue choice against the CAM,
-  because no register shows the CAM prefixes (`ISO_STATUS` shows only which entries are in
-  use).
-- An input SAQ allocation asks for 40 cells plus the credit window of available space, more
-  than the specification's rule, because `pc_inq` cannot see the cells promised to the
-  upstream.
-- The restart without resume after a double error in the replay buffer is tested with a
-  flow-control model only, not with `pc_fc`; the busy NAK is not in the link testbench.
-- Mutants: two rows are waived with their reasons in `dv/mutants/table.tsv` (M16, M31), three
-  are proved equivalent by eqy, and four rows left the table (three lines gone, one not legal
-  SystemVerilog).
+- Clock: after two rounds of fixes in the RTL, the whole switch still misses 96 MHz at the
+  slow corner by 1.79 ns (`make synth`, from 7.84 ns and then 3.54 ns). The worst paths are
+  the port counters of `pc_csr`, whose per-port write-mask copies synthesis merges into one
+  flop, and the available-cell count of `pc_inq`. Every unit meets the clock alone. `make
+  synth` and `make pnr` fail until these paths are fixed.
+- Layout: `pc_alloc`, `pc_xbar` and `pc_notify` were laid out after this round's changes and
+  proved equal to their RTL. `pc_inq`, `pc_outq`, the cell buffers and the whole switch have
+  not passed `make pnr`, and the other units' layouts predate this round. The synthesized
+  netlist has not been simulated from unknown values.
+- `fabric-line-rate` fails for 1-word packets: the lowest output carries 0.215 payload words
+  per cycle against 0.219, and mixed sizes leave an output idle for one word while a whole
+  packet waits. 32-word and mixed packets reach their goodput.
+- `fabric-cam-parity` fails in the reference model only. When both copies of an input CAM
+  entry fail, the monitor shows the failing copy's prefix, and the model takes the change as
+  a release and a new allocation. The run also reports one credit-limit mismatch that has
+  not been traced. The design's outcome (repair, one `CAM_LOST`, refusals, drain, free, no
+  loss or reorder) is as specified.
+- Coverage: `make coverage` is built but has not been run on this tree, so the 90% line and
+  branch target is not shown and coverage is not in CI.
+- The cell audit does not find a cell that stays owned after its packet has gone (a cell
+  link rewritten to another valid codeword whose target is in use); it finds it only when
+  that cell is freed twice. Discards of a packet run in the reader's place, up to about ten
+  cycles per packet. Data rows are checked only when read, not scrubbed.
+- A packet whose trailer is known bad is not dropped at an input queue head; it is passed on
+  and nullified downstream.
+- In four-state simulation (`make sim4-inq`), the cell buffer's held-row assertion fires once
+  per buffer flush; the two-state runs do not report it. The other unit testbenches pass in
+  four-state simulation where they were run (cell buffer, output queues, link, flow control,
+  registers).
+- The reference model does not check marker clearing at the outputs, allows 400 cycles after
+  a reset or fence before it reports a missing packet, and excuses every packet of an input
+  in flight during a flush.
+- `pc_outq.sv` holds about 850 lines of logic, above the size at which we split a file. The
+  marker logic is written twice, in `pc_inq_iso` and `pc_outq_iso`.
+- Mutants: two rows are waived with their reasons in `dv/mutants/table.tsv` (M31, M32). Nine
+  rows left the table because their lines are gone, and nine were drawn to replace them.
