@@ -115,7 +115,7 @@ Figures from the runs of this tree. Each names the make target or command that m
 | Line rate, 32-word packets | 0.802 words per cycle (4.93 Gb/s) | 0.852 (5.24 Gb/s) | `make test` (`fabric-line-rate`) |
 | Line rate, 1 to 32 words | 0.726 to 0.733 words per cycle | 0.745 to 0.750 | `make test` (`fabric-line-rate`) |
 | Pointer error in an input buffer | port recovers, other ports lose nothing | flush and rebuild, headers taken again 292 cycles after the error, no loss elsewhere; a leaked cell found by the audit after 411 cycles (one sweep is 1,024) | `make test` (`fabric-pointer-error`) |
-| One input queue, minimum packets | one grant per 2 cycles | 0.500 grants per cycle | `make test` (`unit-inq`, `unit-alloc`) |
+| One input queue, minimum packets | one grant per 2 cycles | 0.500 grants per cycle in the unit testbenches; not measured at the top level | `make test` (`unit-inq`, `unit-alloc`) |
 | Protocol models | no error | `link.m` 4,017,666 states, `port.m` 91,384 states, no error; each rule switched off fails | `make model` |
 | Formal proofs | proved | 7 of 7 (six unbounded, the crossbar bounded at depth 8) | `make formal` |
 | Clock, whole switch at the slow corner | 96 MHz | missed by 1.79 ns (see known issues) | `make synth` |
@@ -132,8 +132,9 @@ Each line is a failing test, a missed target or a part not built yet, with its r
 - Clock: after two rounds of fixes in the RTL, the whole switch still misses 96 MHz at the
   slow corner by 1.79 ns (`make synth`, from 7.84 ns and then 3.54 ns). The worst paths are
   the port counters of `pc_csr`, whose per-port write-mask copies synthesis merges into one
-  flop, and the available-cell count of `pc_inq`. Every unit meets the clock alone. `make
-  synth` and `make pnr` fail until these paths are fixed.
+  flop, and the available-cell count of `pc_inq`. Each unit met the clock alone in its last
+  `make synth-BLOCK` run of this round (`doc/implementation.rst`). `make synth` and
+  `make pnr` fail until these paths are fixed.
 - Layout: `pc_alloc`, `pc_xbar` and `pc_notify` were laid out after this round's changes and
   proved equal to their RTL. `pc_inq`, `pc_outq`, the cell buffers and the whole switch have
   not passed `make pnr`, and the other units' layouts predate this round. The synthesized
