@@ -142,6 +142,9 @@ Each line is a failing test, a missed target or a part not built yet, with its r
 - `fabric-line-rate` fails for 1-word packets: the lowest output carries 0.215 payload words
   per cycle against 0.219, and mixed sizes leave an output idle for one word while a whole
   packet waits. 32-word and mixed packets reach their goodput.
+- One grant every two cycles from a single input queue (review finding R10) is measured and
+  asserted in the input-queue and allocator testbenches only. No top-level scenario drains a
+  backlog of minimum-size packets from one input queue yet.
 - `fabric-cam-parity` fails in the reference model only. When both copies of an input CAM
   entry fail, the monitor shows the failing copy's prefix, and the model takes the change as
   a release and a new allocation. The run also reports one credit-limit mismatch that has
