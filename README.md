@@ -110,7 +110,7 @@ Figures from the runs of this tree. Each names the make target or command that m
 | Hot spot with isolation off (`--iso off`) | shows that the scenario needs isolation | 81.0% of before | `make test` (`fabric-hotspot-noiso`) |
 | Hot spot, every SAQ free after the last hot-spot delivery | within 1,000 cycles | 178 cycles | `make test` (`fabric-hotspot`) |
 | Link errors, same seed, packets and load as the error-free run | none lost, duplicated or reordered, goodput at least 90% | none lost, goodput 99.5% (single) and 98.7% (fabric) | `make test` (`fabric-linkerr-single`, `fabric-linkerr-fabric`) |
-| Link errors, 200,000 packets | as above | all delivered once and in order, 99.3% of the error-free goodput (measured before the last changes to the queues) | `./obj/pc_fabric --topo leaf4spine2 --scenario linkerr --packets 200000 --seed 4` |
+| Link errors, 200,000 packets | as above | all 200,000 delivered, none lost, 97.6% of the error-free goodput; the run fails on three reference-model mismatches (see known issues) | `./obj/pc_fabric --topo leaf4spine2 --scenario linkerr --packets 200000 --seed 4` |
 | Line rate, 1-word packets, every output | 0.219 payload words per cycle (1.34 Gb/s) | 0.215 | `make test` (`fabric-line-rate`) |
 | Line rate, 32-word packets | 0.802 words per cycle (4.93 Gb/s) | 0.852 (5.24 Gb/s) | `make test` (`fabric-line-rate`) |
 | Line rate, 1 to 32 words | 0.726 to 0.733 words per cycle | 0.745 to 0.750 | `make test` (`fabric-line-rate`) |
@@ -150,6 +150,11 @@ Each line is a failing test, a missed target or a part not built yet, with its r
   a release and a new allocation. The run also reports one credit-limit mismatch that has
   not been traced. The design's outcome (repair, one `CAM_LOST`, refusals, drain, free, no
   loss or reorder) is as specified.
+- The 200,000-packet link-error run (outside the test list) ends with three reference-model
+  mismatches that have not been traced: an output SAQ released before its internal XON went
+  out (twice, on switches 0 and 2) and one output drop that the model matched to an intact
+  copy of the packet. Its error-free reference run reports the first kind once, and the
+  harness does not yet fail the reference run on a mismatch.
 - Coverage: `make coverage` is built but has not been run on this tree, so the 90% line and
   branch target is not shown and coverage is not in CI.
 - The cell audit does not find a cell that stays owned after its packet has gone (a cell
