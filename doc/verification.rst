@@ -694,11 +694,14 @@ clean checkout:
 
 The figures of this table come from the run logs of ``make test``. One
 ``linkerr`` run of 200,000 packets on leaf4spine2 (seed 4, outside the test
-list) delivered every packet once and in order through 1,958 damaged words
-and 6,550 dropped control words, at 11.534 payload words per cycle against
-11.617 in an error-free run with the same seed, packet count and load
-(99.3%), both measured between the deliveries of the first and the last
-tenth of the packets.
+list) delivered all 200,000 packets with none lost, at 11.446 payload words
+per cycle against 11.724 in an error-free run with the same seed, packet count
+and load (97.6%), both measured between the deliveries of the first and the
+last tenth of the packets. It fails on three reference-model mismatches that
+have not been traced: an output SAQ released before its internal XON went out,
+on two switches, and one output drop that the model matched to an intact copy.
+The error-free run reports the first kind once, and the harness does not fail
+that run on a mismatch.
 
 Mutants
 -------
