@@ -114,6 +114,8 @@ module cbuf_unit
     end
   endfunction
 
+  plen_t discard_lengths[] = '{6'd1, 6'd12, 6'd32};
+
   task automatic begin_test(input string name);
     test_name   = name;
     test_errors = 0;
@@ -882,6 +884,70 @@ module cbuf_unit
     end_test();
   endtask
 
+  // DIRECTED: DISCARD TIME
+  // A discard of a whole packet frees its first cell in the start cycle and one cell per cycle
+  // once the trailer is back, so the buffer takes the next start after at most cells + 1 cycles.
+  task automatic discard_time_test();
+    packet p;
+    int busy_cycles;
+    int cells;
+    begin_test("discard of a whole packet, cycles until the next start");
+    default_knobs();
+    inject_rate = 0;
+    dequeue_rate = 0;
+    start_hold = 1'b1;
+    enqueue_hold = 1'b1;
+    foreach (discard_lengths[i]) begin
+      repeat (4) step_cycle();
+      enq_valid = 1'b1;
+      enq_q = '0;
+      enq_hdr = {$urandom, $urandom};
+      enq_hdr.len = discard_lengths[i];
+      #1;
+      p = model.enqueue(0, enq_hdr);
+      p.first_cell = first_cell_taken();
+      writing = p;
+      write_gap_left = 0;
+      abort_at = -1;
+      @(negedge clk);
+      enq_valid = 1'b0;
+      cycle_count++;
+      while (!writing.ended) step_cycle();
+      repeat (4) step_cycle();
+      deq_valid = 1'b1;
+      deq_q = '0;
+      #1;
+      p = model.dequeue(0);
+      p.handle = int'(deq_cell);
+      p.handle_known = 1'b1;
+      check(rd_start_ready, "no read or discard busy before the discard");
+      rd_start = 1'b1;
+      rd_cell = deq_cell;
+      rd_len = p.hdr.len;
+      rd_discard = 1'b1;
+      void'(model.waiting.pop_back());
+      model.discarding.push_back(p);
+      discards++;
+      busy_cycles = 0;
+      do begin
+        @(negedge clk);
+        deq_valid  = 1'b0;
+        rd_start   = 1'b0;
+        rd_discard = 1'b0;
+        busy_cycles++;
+      end while (!rd_start_ready && busy_cycles < 40);
+      cycle_count += busy_cycles;
+      cells = int'(cells_of(p.hdr.len));
+      $display("  discard of %0d cells: next start taken after %0d cycles", cells, busy_cycles);
+      check(busy_cycles <= ((cells == 1) ? 1 : cells + 1), $sformatf(
+            "discard of %0d cells took %0d cycles", cells, busy_cycles));
+      model.discarding.delete();
+    end
+    start_hold = 1'b0;
+    drain();
+    end_test();
+  endtask
+
   // DIRECTED: AUDIT
   function automatic int list_slot(input int ahead);
     return (int'(u_dut.u_free.read_pointer) + ahead) % CELLS;
@@ -1089,6 +1155,7 @@ module cbuf_unit
     end_test();
 
     latency_test();
+    discard_time_test();
     c1_test();
     c4_test();
     audit_test();
