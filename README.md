@@ -118,7 +118,7 @@ Figures from the runs of this tree. Each names the make target or command that m
 | One input queue, minimum packets | one grant per 2 cycles | 0.500 grants per cycle in the unit testbenches; not measured at the top level | `make test` (`unit-inq`, `unit-alloc`) |
 | Protocol models | no error | `link.m` 4,017,666 states, `port.m` 91,384 states, no error; each rule switched off fails | `make model` |
 | Formal proofs | proved | 7 of 7 (six unbounded, the crossbar bounded at depth 8) | `make formal` |
-| Mutants | every row killed or waived (at most two) | 21 killed and 2 waived in the last full run; 6 rows reported their lines gone because they had moved by one line (since corrected) and M37 survived (see known issues) | `make mutants` |
+| Mutants | every row killed or waived (at most two) | 22 killed and 2 waived; 6 link-receiver rows, whose lines had moved by one, were corrected after the last full run and not rerun (see known issues) | `make mutants`, and `dv/mutants/run.py --units cbuf` for M37 |
 | Clock, whole switch at the slow corner | 96 MHz | missed by 1.79 ns (see known issues) | `make synth` |
 
 The line-rate targets are the link rate less START, header and END per packet and one ACK
@@ -174,7 +174,7 @@ Each line is a failing test, a missed target or a part not built yet, with its r
 - `pc_outq.sv` holds about 850 lines of logic, above the size at which we split a file. The
   marker logic is written twice, in `pc_inq_iso` and `pc_outq_iso`.
 - Mutants: two rows are waived with their reasons in `dv/mutants/table.tsv` (M31, M32). Nine
-  rows left the table because their lines are gone, and nine were drawn to replace them. In
-  the last full run M37 (the start of a discard in the cell buffer) survived. A cell-buffer
-  test now checks that a discard of a whole packet takes the next start within cells + 1
-  cycles, which the mutant delays, but it has not yet been run against M37.
+  rows left the table because their lines are gone, and nine were drawn to replace them. M37
+  (the start of a discard in the cell buffer) survived the last full run and is killed by a
+  test added after it. Six link-receiver rows reported their lines gone in that run because
+  they had moved by one line; their line numbers were corrected and they were not rerun.
