@@ -74,33 +74,33 @@ module pc_inq_events
     if (buf_err.valid) begin
       event_next = buf_err;
     end else if (lost_pending != '0) begin
-      event_next.valid = 1'b1;
-      event_next.code  = ERR_CAM_LOST;
       for (int k = NSAQ - 1; k >= 0; k--) begin
-        if (lost_pending[k]) event_next.addr = ERR_ADDR_W'(k);
+        if (lost_pending[k]) begin
+          event_next = error_event(UNIT_INQ, ERR_CAM_LOST, ERR_ADDR_W'(k));
+          lost_sent = NSAQ'(1) << k;
+        end
       end
-      lost_sent[event_next.addr[SAQ_W-1:0]] = 1'b1;
     end else if (repair_pending != '0) begin
-      event_next.valid = 1'b1;
-      event_next.code  = ERR_CAM_PARITY;
       for (int k = NSAQ - 1; k >= 0; k--) begin
-        if (repair_pending[k]) event_next.addr = ERR_ADDR_W'(k);
+        if (repair_pending[k]) begin
+          event_next = error_event(UNIT_INQ, ERR_CAM_PARITY, ERR_ADDR_W'(k));
+          repair_sent = NSAQ'(1) << k;
+        end
       end
-      repair_sent[event_next.addr[SAQ_W-1:0]] = 1'b1;
     end else if (timeout_pending != '0) begin
-      event_next.valid = 1'b1;
-      event_next.code  = ERR_HOL_TIMEOUT;
       for (int q = NIQ - 1; q >= 0; q--) begin
-        if (timeout_pending[q]) event_next.addr = ERR_ADDR_W'(q);
+        if (timeout_pending[q]) begin
+          event_next = error_event(UNIT_INQ, ERR_HOL_TIMEOUT, ERR_ADDR_W'(q));
+          timeout_sent = NIQ'(1) << q;
+        end
       end
-      timeout_sent[event_next.addr[IQ_W-1:0]] = 1'b1;
     end else if (fence_pending != '0) begin
-      event_next.valid = 1'b1;
-      event_next.code  = ERR_FENCED_DROP;
       for (int q = NIQ - 1; q >= 0; q--) begin
-        if (fence_pending[q]) event_next.addr = ERR_ADDR_W'(q);
+        if (fence_pending[q]) begin
+          event_next = error_event(UNIT_INQ, ERR_FENCED_DROP, ERR_ADDR_W'(q));
+          fence_sent = NIQ'(1) << q;
+        end
       end
-      fence_sent[event_next.addr[IQ_W-1:0]] = 1'b1;
     end else if (flush_pending) begin
       event_next.valid = 1'b1;
       event_next.code = ERR_FLUSH_DROP;

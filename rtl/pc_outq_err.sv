@@ -61,16 +61,6 @@ module pc_outq_err
   logic flush_sent;
   logic refused_sent;
 
-  function automatic err_event_t event_of(input err_e code, input logic [ERR_ADDR_W-1:0] addr);
-    err_event_t e;
-    e = '0;
-    e.valid = 1'b1;
-    e.code = code;
-    e.unit = UNIT_OUTQ;
-    e.addr = addr;
-    return e;
-  endfunction
-
   always_comb begin
     pick = cbuf_err;
     cam_repair_sent = '0;
@@ -82,45 +72,45 @@ module pc_outq_err
     refused_sent = 1'b0;
     if (!cbuf_err.valid) begin
       if (flush) begin
-        pick = event_of(ERR_FLUSH_DROP, '0);
+        pick = error_event(UNIT_OUTQ, ERR_FLUSH_DROP, '0);
         flush_sent = 1'b1;
       end else if (cam_lost != '0) begin
         for (int k = NSAQ - 1; k >= 0; k--) begin
           if (cam_lost[k]) begin
-            pick = event_of(ERR_CAM_LOST, ERR_ADDR_W'(k));
+            pick = error_event(UNIT_OUTQ, ERR_CAM_LOST, ERR_ADDR_W'(k));
             cam_lost_sent = NSAQ'(1) << k;
           end
         end
       end else if (ovf_gone != '0) begin
         for (int i = NOVF - 1; i >= 0; i--) begin
           if (ovf_gone[i]) begin
-            pick = event_of(ERR_CAM_LOST, ERR_ADDR_W'(OVF_ADDR + i));
+            pick = error_event(UNIT_OUTQ, ERR_CAM_LOST, ERR_ADDR_W'(OVF_ADDR + i));
             ovf_gone_sent = NOVF'(1) << i;
           end
         end
       end else if (cam_repair != '0) begin
         for (int k = NSAQ - 1; k >= 0; k--) begin
           if (cam_repair[k]) begin
-            pick = event_of(ERR_CAM_PARITY, ERR_ADDR_W'(k));
+            pick = error_event(UNIT_OUTQ, ERR_CAM_PARITY, ERR_ADDR_W'(k));
             cam_repair_sent = NSAQ'(1) << k;
           end
         end
       end else if (ovf_repair != '0) begin
         for (int i = NOVF - 1; i >= 0; i--) begin
           if (ovf_repair[i]) begin
-            pick = event_of(ERR_CAM_PARITY, ERR_ADDR_W'(OVF_ADDR + i));
+            pick = error_event(UNIT_OUTQ, ERR_CAM_PARITY, ERR_ADDR_W'(OVF_ADDR + i));
             ovf_repair_sent = NOVF'(1) << i;
           end
         end
       end else if (hol != '0) begin
         for (int q = NOQ - 1; q >= 0; q--) begin
           if (hol[q]) begin
-            pick = event_of(ERR_HOL_TIMEOUT, ERR_ADDR_W'(q));
+            pick = error_event(UNIT_OUTQ, ERR_HOL_TIMEOUT, ERR_ADDR_W'(q));
             hol_sent = NOQ'(1) << q;
           end
         end
       end else if (refused) begin
-        pick = event_of(ERR_ALLOC_REFUSED, refused_held);
+        pick = error_event(UNIT_OUTQ, ERR_ALLOC_REFUSED, refused_held);
         refused_sent = 1'b1;
       end
     end

@@ -190,6 +190,17 @@ package pc_pkg;
   } err_event_t;
 
   // HELPERS
+  function automatic err_event_t error_event(input unit_e unit, input err_e code,
+                                             input logic [ERR_ADDR_W-1:0] addr);
+    err_event_t event_out;
+    event_out = '0;
+    event_out.valid = 1'b1;
+    event_out.code = code;
+    event_out.unit = unit;
+    event_out.addr = addr;
+    return event_out;
+  endfunction
+
   function automatic pkt_cells_t cells_of(input plen_t len);
     logic [PLEN_W:0] sum;
     sum = {1'b0, len} + (PLEN_W + 1)'(CELL_WORDS - 1);
