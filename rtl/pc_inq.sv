@@ -112,29 +112,35 @@ module pc_inq
   logic [NIQ-1:0] head_ready;
   logic [NIQ-1:0] head_fenced;
   logic [NIQ-1:0] head_held;
+  logic [NIQ-1:0] head_bad;
   logic grant_take;
   logic grant_drop;
   logic discard_free;
   logic discard_valid;
   iq_t discard_q;
   logic discard_timeout;
+  logic discard_fenced;
   logic discard_deq;
   logic discard_busy;
   logic quiet;
 
   // ACCOUNTING
-  cell_cnt_t used_cells;
+  cell_cnt_t unused_cells;  // not held by a committed packet
   pkt_cells_t xfer_freed;
   iq_t xfer_freed_q;
   pkt_cells_t discard_freed;
   iq_t discard_freed_q;
   cell_cnt_t [NSAQ-1:0] granted_cells;  // granted or discarded, not yet freed
-  cell_cnt_t [NSAQ-1:0] saq_cells;
+  cell_cnt_t [NSAQ-1:0] saq_cells;  // queued and granted, not yet freed
+  cell_cnt_t [NSAQ-1:0] saq_cells_next;
+  cell_cnt_t [NSAQ-1:0] reserve_base;  // reserve of the SAQ if its entry is valid
   logic [NSAQ-1:0] saq_empty;
   cell_cnt_t [NSAQ-1:0] reserve_left;
   cell_cnt_t reserved_cells;
-  cell_cnt_t avail_now;  // from this cycle's counts
-  cell_cnt_t avail_taken;
+  cell_cnt_t avail_now;  // room before reserves
+  cell_cnt_t avail_held;  // reserves and the header in lookup stage 2
+  cell_cnt_t avail_taken;  // the same and the header in lookup stage 1
+  cell_cnt_t alloc_taken;  // the same and the reserve of a SAQ allocated now
   cell_cnt_t avail_cells;  // registered, used for every decision
 
   assign soft_rst = cfg.port_rst[PORT];
@@ -395,6 +401,19 @@ module pc_inq
 
   assign discard_free = !grant_take && !discard_busy && !fault_wait && !walk_found;
 
+  pc_inq_bad u_bad (
+      .clk      (clk),
+      .flush    (flush || buf_flush),
+      .enq_valid(enq_valid),
+      .enq_q    (enq_q),
+      .deq_valid(deq_valid),
+      .deq_q    (deq_q),
+      .end_valid(wr_end),
+      .end_bad  (wr_bad),
+      .end_q    (writing_q),
+      .head_bad (head_bad)
+  );
+
   pc_inq_head u_head (
       .clk            (clk),
       .flush          (flush || buf_flush),
@@ -403,6 +422,7 @@ module pc_inq
       .head_ready     (head_ready),
       .head_fenced    (head_fenced),
       .head_held      (head_held),
+      .head_bad       (head_bad),
       .withdraw_all   (fault_wait),
       .head_busy      (req.head_busy),
       .grant_valid    (grant_take),
@@ -414,6 +434,7 @@ module pc_inq
       .discard_valid  (discard_valid),
       .discard_q      (discard_q),
       .discard_timeout(discard_timeout),
+      .discard_fenced (discard_fenced),
       .quiet          (quiet)
   );
 
@@ -514,25 +535,56 @@ module pc_inq
   // A packet holds all its cells from its commit until its last row is read or it is discarded.
   always_ff @(posedge clk) begin
     if (flush || buf_flush) begin
-      used_cells <= '0;
+      unused_cells <= cell_cnt_t'(IN_CELLS);
     end else begin
-      used_cells <= used_cells + (enq_valid ? cell_cnt_t'(enq_cells) : '0)
-          - cell_cnt_t'(xfer_freed) - cell_cnt_t'(discard_freed);
+      unused_cells <= unused_cells - (enq_valid ? cell_cnt_t'(enq_cells) : '0)
+          + cell_cnt_t'(xfer_freed) + cell_cnt_t'(discard_freed);
     end
   end
 
   // SAQ CELLS
   // A SAQ keeps the cells of its granted packets until they are freed, so its reserve covers
-  // them and they are not counted twice in the available cells.
+  // them and they are not counted twice in the available cells. The cells of each head are
+  // formed ahead of the grant, which arrives late.
+  pkt_cells_t [NSAQ-1:0] head_cells;
+
+  always_comb begin
+    for (int k = 0; k < NSAQ; k++) head_cells[k] = cells_of(buf_head_hdr[NDQ+k].len);
+  end
+
   always_ff @(posedge clk) begin
     if (flush || buf_flush) begin
       granted_cells <= '0;
     end else begin
       for (int k = 0; k < NSAQ; k++) begin
         granted_cells[k] <= granted_cells[k]
-            + ((deq_valid && deq_q == iq_t'(IQ_SAQ_BASE + k)) ? cell_cnt_t'(cells_of(deq_len)) :
-            '0) - ((xfer_freed_q == iq_t'(IQ_SAQ_BASE + k)) ? cell_cnt_t'(xfer_freed) : '0) -
-            ((discard_freed_q == iq_t'(IQ_SAQ_BASE + k)) ? cell_cnt_t'(discard_freed) : '0);
+            + ((deq_valid && deq_q == iq_t'(IQ_SAQ_BASE + k)) ? cell_cnt_t'(head_cells[k]) : '0)
+            - ((xfer_freed_q == iq_t'(IQ_SAQ_BASE + k)) ? cell_cnt_t'(xfer_freed) : '0)
+            - ((discard_freed_q == iq_t'(IQ_SAQ_BASE + k)) ? cell_cnt_t'(discard_freed) : '0);
+      end
+    end
+  end
+
+  // The SAQ counts and reserves are kept in registers of their own, equal to the queued plus
+  // granted cells, so that no adder of the counts sits on the path into the available cells.
+  always_comb begin
+    for (int k = 0; k < NSAQ; k++) begin
+      saq_cells_next[k] = saq_cells[k]
+          + ((enq_valid && enq_q == iq_t'(IQ_SAQ_BASE + k)) ? cell_cnt_t'(enq_cells) : '0)
+          - ((xfer_freed_q == iq_t'(IQ_SAQ_BASE + k)) ? cell_cnt_t'(xfer_freed) : '0)
+          - ((discard_freed_q == iq_t'(IQ_SAQ_BASE + k)) ? cell_cnt_t'(discard_freed) : '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < NSAQ; k++) begin
+      if (flush || buf_flush) begin
+        saq_cells[k] <= '0;
+        reserve_base[k] <= cell_cnt_t'(SAQ_BOUND_CELLS);
+      end else begin
+        saq_cells[k] <= saq_cells_next[k];
+        reserve_base[k] <= (saq_cells_next[k] < cell_cnt_t'(SAQ_BOUND_CELLS)) ?
+            cell_cnt_t'(SAQ_BOUND_CELLS) - saq_cells_next[k] : '0;
       end
     end
   end
@@ -540,39 +592,32 @@ module pc_inq
   always_comb begin
     reserved_cells = '0;
     for (int k = 0; k < NSAQ; k++) begin
-      saq_cells[k] = q_cells[NDQ+k] + granted_cells[k];
       saq_empty[k] = q_pkts[NDQ+k] == '0 && granted_cells[k] == '0;
-      reserve_left[k] = '0;
-      if (saq_valid[k] && saq_cells[k] < cell_cnt_t'(SAQ_BOUND_CELLS)) begin
-        reserve_left[k] = cell_cnt_t'(SAQ_BOUND_CELLS) - saq_cells[k];
-      end
+      reserve_left[k] = saq_valid[k] ? reserve_base[k] : '0;
       reserved_cells = reserved_cells + reserve_left[k];
     end
   end
 
-  // The buffer's own free count also bounds the figure, in case it frees cells later than here.
-  always_comb begin
-    cell_cnt_t by_count;
-    cell_cnt_t by_buffer;
-    by_count  = cell_cnt_t'(IN_CELLS) - used_cells;
-    by_count  = (by_count > reserved_cells) ? by_count - reserved_cells : '0;
-    by_buffer = (free_cells > reserved_cells) ? free_cells - reserved_cells : '0;
-    avail_now = (!buf_ready || side_busy) ? '0 : (by_buffer < by_count) ? by_buffer : by_count;
-  end
+  // The buffer's own free count also bounds the room, in case it frees cells later than here.
+  assign avail_now = (free_cells < unused_cells) ? free_cells : unused_cells;
 
   // AVAILABLE CELLS REGISTER
   // Flow control raises its received count in the cycle after a header, so the register takes
   // the cells of a header in either lookup stage and a new SAQ's reserve off at once, until the
   // commit reaches the counts. Otherwise the limit would run ahead of the buffer. A refused
   // header is taken off too and comes back two cycles later.
-  assign avail_taken = ((pkt.hdr_valid && !flush) ? cell_cnt_t'(cells_of(
-      pkt.hdr.len
-  )) : '0) + (stage_valid ? cell_cnt_t'(enq_cells) : '0)
-      + (saq_set_valid ? cell_cnt_t'(SAQ_BOUND_CELLS) : '0);
+  assign avail_held = reserved_cells + (stage_valid ? cell_cnt_t'(enq_cells) : '0);
+  assign avail_taken = avail_held + (pkt.hdr_valid ? cell_cnt_t'(cells_of(pkt.hdr.len)) : '0);
+  assign alloc_taken = avail_taken + cell_cnt_t'(SAQ_BOUND_CELLS);
 
+  // Both results are formed ahead of the allocation decision, which comes late through the
+  // CAM and only selects between them. A flush and an unready buffer likewise only clear the
+  // register, because the buffer's ready falls in the cycle of a flush.
   always_ff @(posedge clk) begin
-    if (flush) begin
+    if (flush || !buf_ready || side_busy) begin
       avail_cells <= '0;
+    end else if (saq_set_valid) begin
+      avail_cells <= (avail_now > alloc_taken) ? avail_now - alloc_taken : '0;
     end else begin
       avail_cells <= (avail_now > avail_taken) ? avail_now - avail_taken : '0;
     end
@@ -615,7 +660,7 @@ module pc_inq
       .lost_valid     (lost_valid),
       .lost_index     (lost_index),
       .timeout_valid  (discard_deq && discard_timeout),
-      .fence_valid    ((discard_deq && !discard_timeout) || grant_drop),
+      .fence_valid    ((discard_deq && discard_fenced) || grant_drop),
       .drop_q         (deq_q),
       .flush_valid    (buf_flush),
       .credit_error   (credit_error),

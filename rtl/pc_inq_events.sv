@@ -23,131 +23,75 @@ module pc_inq_events
     output err_event_t ev
 );
 
-  logic [NSAQ-1:0] repair_pending;
-  logic [NSAQ-1:0] lost_pending;
-  logic [NIQ-1:0] timeout_pending;
-  logic [NIQ-1:0] fence_pending;
-  logic flush_pending;
-  logic credit_pending;
+  localparam int LOST_BASE = 0;
+  localparam int REPAIR_BASE = LOST_BASE + NSAQ;
+  localparam int TIMEOUT_BASE = REPAIR_BASE + NSAQ;
+  localparam int FENCE_BASE = TIMEOUT_BASE + NIQ;
+  localparam int FLUSH_BIT = FENCE_BASE + NIQ;
+  localparam int CREDIT_BIT = FLUSH_BIT + 1;
+  localparam int REFUSED_BIT = CREDIT_BIT + 1;
+  localparam int SOURCES = REFUSED_BIT + 1;
+
+  logic [SOURCES-1:0] raise;
+  logic [SOURCES-1:0] pending;
+  logic [SOURCES-1:0] sent;
+  err_event_t [SOURCES-1:0] entry;
   logic [ERR_ADDR_W-1:0] credit_addr_q;
   logic [ERR_SYND_W-1:0] credit_syndrome_q;
-  logic refused_pending;
   prefix_t refused_prefix_q;
 
-  logic [NSAQ-1:0] repair_now;
-  logic [NSAQ-1:0] lost_now;
-  logic [NIQ-1:0] timeout_now;
-  logic [NIQ-1:0] fence_now;
-  logic [NSAQ-1:0] repair_sent;
-  logic [NSAQ-1:0] lost_sent;
-  logic [NIQ-1:0] timeout_sent;
-  logic [NIQ-1:0] fence_sent;
-  logic flush_sent;
-  logic credit_sent;
-  logic refused_sent;
-  err_event_t event_next;
+  // SOURCES IN PRIORITY ORDER
+  always_comb begin
+    raise = '0;
+    if (lost_valid) raise[LOST_BASE+int'(lost_index)] = 1'b1;
+    if (repair_valid) raise[REPAIR_BASE+int'(repair_index)] = 1'b1;
+    if (timeout_valid && int'(drop_q) < NIQ) raise[TIMEOUT_BASE+int'(drop_q)] = 1'b1;
+    if (fence_valid && int'(drop_q) < NIQ) raise[FENCE_BASE+int'(drop_q)] = 1'b1;
+    raise[FLUSH_BIT]   = flush_valid;
+    raise[CREDIT_BIT]  = credit_error;
+    raise[REFUSED_BIT] = alloc_refused;
+  end
 
   always_comb begin
-    repair_now = repair_pending;
-    lost_now = lost_pending;
-    timeout_now = timeout_pending;
-    fence_now = fence_pending;
-    if (repair_valid) repair_now[repair_index] = 1'b1;
-    if (lost_valid) lost_now[lost_index] = 1'b1;
-    if (timeout_valid) timeout_now[drop_q] = 1'b1;
-    if (fence_valid) fence_now[drop_q] = 1'b1;
-  end
-
-  // SELECTION
-  // Pending events wait while the buffer reports. A repeat of an event that is still pending is
-  // merged with it.
-  always_comb begin
-    event_next = '0;
-    event_next.unit = UNIT_INQ;
-    repair_sent = '0;
-    lost_sent = '0;
-    timeout_sent = '0;
-    fence_sent = '0;
-    flush_sent = 1'b0;
-    credit_sent = 1'b0;
-    refused_sent = 1'b0;
-    if (buf_err.valid) begin
-      event_next = buf_err;
-    end else if (lost_pending != '0) begin
-      for (int k = NSAQ - 1; k >= 0; k--) begin
-        if (lost_pending[k]) begin
-          event_next = error_event(UNIT_INQ, ERR_CAM_LOST, ERR_ADDR_W'(k));
-          lost_sent = NSAQ'(1) << k;
-        end
-      end
-    end else if (repair_pending != '0) begin
-      for (int k = NSAQ - 1; k >= 0; k--) begin
-        if (repair_pending[k]) begin
-          event_next = error_event(UNIT_INQ, ERR_CAM_PARITY, ERR_ADDR_W'(k));
-          repair_sent = NSAQ'(1) << k;
-        end
-      end
-    end else if (timeout_pending != '0) begin
-      for (int q = NIQ - 1; q >= 0; q--) begin
-        if (timeout_pending[q]) begin
-          event_next = error_event(UNIT_INQ, ERR_HOL_TIMEOUT, ERR_ADDR_W'(q));
-          timeout_sent = NIQ'(1) << q;
-        end
-      end
-    end else if (fence_pending != '0) begin
-      for (int q = NIQ - 1; q >= 0; q--) begin
-        if (fence_pending[q]) begin
-          event_next = error_event(UNIT_INQ, ERR_FENCED_DROP, ERR_ADDR_W'(q));
-          fence_sent = NIQ'(1) << q;
-        end
-      end
-    end else if (flush_pending) begin
-      event_next.valid = 1'b1;
-      event_next.code = ERR_FLUSH_DROP;
-      flush_sent = 1'b1;
-    end else if (credit_pending) begin
-      event_next.valid = 1'b1;
-      event_next.code = ERR_CREDIT;
-      event_next.addr = credit_addr_q;
-      event_next.syndrome = credit_syndrome_q;
-      credit_sent = 1'b1;
-    end else if (refused_pending) begin
-      event_next.valid = 1'b1;
-      event_next.code = ERR_ALLOC_REFUSED;
-      event_next.addr = ERR_ADDR_W'(refused_prefix_q.prefix);
-      event_next.syndrome = ERR_SYND_W'(refused_prefix_q.len);
-      refused_sent = 1'b1;
+    for (int k = 0; k < NSAQ; k++) begin
+      entry[LOST_BASE+k]   = error_event(UNIT_INQ, ERR_CAM_LOST, ERR_ADDR_W'(k));
+      entry[REPAIR_BASE+k] = error_event(UNIT_INQ, ERR_CAM_PARITY, ERR_ADDR_W'(k));
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (flush) begin
-      repair_pending <= '0;
-      lost_pending <= '0;
-      timeout_pending <= '0;
-      fence_pending <= '0;
-      flush_pending <= 1'b0;
-      credit_pending <= 1'b0;
-      refused_pending <= 1'b0;
-      ev <= '0;
-    end else begin
-      repair_pending <= repair_now & ~repair_sent;
-      lost_pending <= lost_now & ~lost_sent;
-      timeout_pending <= timeout_now & ~timeout_sent;
-      fence_pending <= fence_now & ~fence_sent;
-      flush_pending <= flush_valid || (flush_pending && !flush_sent);
-      credit_pending <= credit_error || (credit_pending && !credit_sent);
-      refused_pending <= alloc_refused || (refused_pending && !refused_sent);
-      ev <= event_next;
+    for (int q = 0; q < NIQ; q++) begin
+      entry[TIMEOUT_BASE+q] = error_event(UNIT_INQ, ERR_HOL_TIMEOUT, ERR_ADDR_W'(q));
+      entry[FENCE_BASE+q]   = error_event(UNIT_INQ, ERR_FENCED_DROP, ERR_ADDR_W'(q));
     end
+    entry[FLUSH_BIT] = error_event(UNIT_INQ, ERR_FLUSH_DROP, '0);
+    entry[CREDIT_BIT] = error_event(UNIT_INQ, ERR_CREDIT, credit_addr_q);
+    entry[CREDIT_BIT].syndrome = credit_syndrome_q;
+    entry[REFUSED_BIT] = error_event(UNIT_INQ, ERR_ALLOC_REFUSED,
+                                     ERR_ADDR_W'(refused_prefix_q.prefix));
+    entry[REFUSED_BIT].syndrome = ERR_SYND_W'(refused_prefix_q.len);
   end
 
+  // Buffer events go first, and the others wait while it reports.
+  pc_event_pick #(
+      .N(SOURCES)
+  ) u_pick (
+      .clk    (clk),
+      .clear  (flush),
+      .first  (buf_err),
+      .raise  (raise),
+      .entry  (entry),
+      .pending(pending),
+      .sent   (sent),
+      .ev     (ev)
+  );
+
+  // The first credit error and refused prefix of a run are the ones reported.
   always_ff @(posedge clk) begin
-    if (credit_error && (credit_sent || !credit_pending)) begin
+    if (credit_error && (sent[CREDIT_BIT] || !pending[CREDIT_BIT])) begin
       credit_addr_q <= credit_addr;
       credit_syndrome_q <= ERR_SYND_W'(credit_cells);
     end
-    if (alloc_refused && (refused_sent || !refused_pending)) refused_prefix_q <= refused_prefix;
+    if (alloc_refused && (sent[REFUSED_BIT] || !pending[REFUSED_BIT])) begin
+      refused_prefix_q <= refused_prefix;
+    end
   end
 
 endmodule

@@ -10,6 +10,7 @@ module pc_inq_head
     input logic [ NIQ-1:0] head_ready,    // not blocked and not in Xoff
     input logic [ NIQ-1:0] head_fenced,   // output or own port fenced
     input logic [ NIQ-1:0] head_held,     // head packet still being written
+    input logic [ NIQ-1:0] head_bad,      // head trailer arrived bad
     input logic            withdraw_all,  // buffer flush waiting to start
     input logic [ NIQ-1:0] head_busy,
     input logic            grant_valid,
@@ -21,7 +22,8 @@ module pc_inq_head
     output logic [NIQ-1:0] head_eligible,
     output logic           discard_valid,
     output iq_t            discard_q,
-    output logic           discard_timeout,  // 1: timeout, 0: fenced output
+    output logic           discard_timeout,  // timed out and not fenced
+    output logic           discard_fenced,   // output or own port fenced
     output logic           quiet             // no head eligible now or last cycle, none busy
 );
 
@@ -54,7 +56,7 @@ module pc_inq_head
   // the meantime wins and the head leaves normally.
   always_comb begin
     for (int q = 0; q < NIQ; q++) begin
-      doomed[q] = expired[q] || head_fenced[q];
+      doomed[q] = expired[q] || head_fenced[q] || head_bad[q];
       head_eligible[q] = head_ready[q] && !doomed[q] && !withdraw_all;
       granted[q] = grant_valid && grant_q == iq_t'(q);
       candidate[q] = head_present[q] && doomed[q] && !head_held[q] && !head_eligible[q]
@@ -74,11 +76,13 @@ module pc_inq_head
     discard_valid = 1'b0;
     discard_q = '0;
     discard_timeout = 1'b0;
+    discard_fenced = 1'b0;
     for (int q = NIQ - 1; q >= 0; q--) begin
       if (candidate[q] && discard_free) begin
         discard_valid = 1'b1;
         discard_q = iq_t'(q);
         discard_timeout = expired[q] && !head_fenced[q];
+        discard_fenced = head_fenced[q];
       end
     end
   end

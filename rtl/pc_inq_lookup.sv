@@ -49,6 +49,8 @@ module pc_inq_lookup
   port_t stage_out;
   logic hit;
   logic [SAQ_W-1:0] hit_index;
+  logic [NSAQ-1:0] hit_onehot;
+  logic [NSAQ-1:0] entry_full;
   logic bound_full;
   logic refuse_busy;
 
@@ -90,19 +92,30 @@ module pc_inq_lookup
   end
 
   // STAGE 2
+  // The longest match wins and the lowest entry breaks a tie. Every pair is compared at once,
+  // and the bound of every entry is checked before the winner is known, to keep the commit
+  // off a chain of selects.
   always_comb begin
-    hit = 1'b0;
+    for (int k = 0; k < NSAQ; k++) begin
+      hit_onehot[k] = stage_match[k];
+      for (int j = 0; j < NSAQ; j++) begin
+        if (j < k && stage_match[j] && stage_len[j] >= stage_len[k]) hit_onehot[k] = 1'b0;
+        if (j > k && stage_match[j] && stage_len[j] > stage_len[k]) hit_onehot[k] = 1'b0;
+      end
+      entry_full[k] = reserve_left[k] < cell_cnt_t'(enq_cells);
+    end
+  end
+
+  always_comb begin
     hit_index = '0;
     for (int k = 0; k < NSAQ; k++) begin
-      if (stage_match[k] && (!hit || stage_len[k] > stage_len[hit_index])) begin
-        hit = 1'b1;
-        hit_index = SAQ_W'(k);
-      end
+      if (hit_onehot[k]) hit_index = SAQ_W'(k);
     end
   end
 
   // A SAQ packet takes its cells from the reserve, so the bound check is also its room check.
-  assign bound_full = hit && reserve_left[hit_index] < cell_cnt_t'(enq_cells);
+  assign hit = hit_onehot != '0;
+  assign bound_full = (hit_onehot & entry_full) != '0;
   assign refuse_busy = busy || bound_full;
   assign enq_q = hit ? iq_t'(IQ_SAQ_BASE + int'(hit_index)) : iq_t'(stage_out);
   assign enq_valid = stage_valid && !flush && !fenced && !refuse_busy && (hit || stage_fits);

@@ -24,119 +24,62 @@ module pc_outq_err
     output err_event_t ev
 );
 
-  // PENDING EVENTS
-  // Events of one kind and entry that meet before the first is sent are merged.
-  logic [NSAQ-1:0] cam_repair;
-  logic [NSAQ-1:0] cam_lost;
-  logic [NOVF-1:0] ovf_repair;
-  logic [NOVF-1:0] ovf_gone;
-  logic [NOQ-1:0] hol;
-  logic flush;
-  logic refused;
+  localparam int FLUSH_BIT = 0;
+  localparam int CAM_LOST_BASE = FLUSH_BIT + 1;
+  localparam int OVF_GONE_BASE = CAM_LOST_BASE + NSAQ;
+  localparam int CAM_REPAIR_BASE = OVF_GONE_BASE + NOVF;
+  localparam int OVF_REPAIR_BASE = CAM_REPAIR_BASE + NSAQ;
+  localparam int HOL_BASE = OVF_REPAIR_BASE + NOVF;
+  localparam int REFUSED_BIT = HOL_BASE + NOQ;
+  localparam int SOURCES = REFUSED_BIT + 1;
+
+  logic [SOURCES-1:0] raise;
+  err_event_t [SOURCES-1:0] entry;
   logic [ERR_ADDR_W-1:0] refused_held;
 
-  logic [NSAQ-1:0] cam_repair_new;
-  logic [NSAQ-1:0] cam_lost_new;
-  logic [NOVF-1:0] ovf_repair_new;
-  logic [NOQ-1:0] hol_new;
+  // SOURCES IN PRIORITY ORDER
+  always_comb begin
+    raise = '0;
+    raise[FLUSH_BIT] = flush_valid;
+    if (cam_lost_valid) raise[CAM_LOST_BASE+int'(cam_lost_index)] = 1'b1;
+    raise[OVF_GONE_BASE+:NOVF] = ovf_lost;
+    if (cam_repair_valid) raise[CAM_REPAIR_BASE+int'(cam_repair_index)] = 1'b1;
+    if (ovf_repair_valid) raise[OVF_REPAIR_BASE+int'(ovf_repair_index)] = 1'b1;
+    if (hol_valid && int'(hol_q) < NOQ) raise[HOL_BASE+int'(hol_q)] = 1'b1;
+    raise[REFUSED_BIT] = refused_valid;
+  end
 
   always_comb begin
-    cam_repair_new = '0;
-    cam_lost_new = '0;
-    ovf_repair_new = '0;
-    hol_new = '0;
-    if (cam_repair_valid) cam_repair_new[cam_repair_index] = 1'b1;
-    if (cam_lost_valid) cam_lost_new[cam_lost_index] = 1'b1;
-    if (ovf_repair_valid) ovf_repair_new[ovf_repair_index] = 1'b1;
-    for (int q = 0; q < NOQ; q++) hol_new[q] = hol_valid && (hol_q == oq_t'(q));
-  end
-
-  // PICK
-  err_event_t pick;
-  logic [NSAQ-1:0] cam_repair_sent;
-  logic [NSAQ-1:0] cam_lost_sent;
-  logic [NOVF-1:0] ovf_repair_sent;
-  logic [NOVF-1:0] ovf_gone_sent;
-  logic [NOQ-1:0] hol_sent;
-  logic flush_sent;
-  logic refused_sent;
-
-  always_comb begin
-    pick = cbuf_err;
-    cam_repair_sent = '0;
-    cam_lost_sent = '0;
-    ovf_repair_sent = '0;
-    ovf_gone_sent = '0;
-    hol_sent = '0;
-    flush_sent = 1'b0;
-    refused_sent = 1'b0;
-    if (!cbuf_err.valid) begin
-      if (flush) begin
-        pick = error_event(UNIT_OUTQ, ERR_FLUSH_DROP, '0);
-        flush_sent = 1'b1;
-      end else if (cam_lost != '0) begin
-        for (int k = NSAQ - 1; k >= 0; k--) begin
-          if (cam_lost[k]) begin
-            pick = error_event(UNIT_OUTQ, ERR_CAM_LOST, ERR_ADDR_W'(k));
-            cam_lost_sent = NSAQ'(1) << k;
-          end
-        end
-      end else if (ovf_gone != '0) begin
-        for (int i = NOVF - 1; i >= 0; i--) begin
-          if (ovf_gone[i]) begin
-            pick = error_event(UNIT_OUTQ, ERR_CAM_LOST, ERR_ADDR_W'(OVF_ADDR + i));
-            ovf_gone_sent = NOVF'(1) << i;
-          end
-        end
-      end else if (cam_repair != '0) begin
-        for (int k = NSAQ - 1; k >= 0; k--) begin
-          if (cam_repair[k]) begin
-            pick = error_event(UNIT_OUTQ, ERR_CAM_PARITY, ERR_ADDR_W'(k));
-            cam_repair_sent = NSAQ'(1) << k;
-          end
-        end
-      end else if (ovf_repair != '0) begin
-        for (int i = NOVF - 1; i >= 0; i--) begin
-          if (ovf_repair[i]) begin
-            pick = error_event(UNIT_OUTQ, ERR_CAM_PARITY, ERR_ADDR_W'(OVF_ADDR + i));
-            ovf_repair_sent = NOVF'(1) << i;
-          end
-        end
-      end else if (hol != '0) begin
-        for (int q = NOQ - 1; q >= 0; q--) begin
-          if (hol[q]) begin
-            pick = error_event(UNIT_OUTQ, ERR_HOL_TIMEOUT, ERR_ADDR_W'(q));
-            hol_sent = NOQ'(1) << q;
-          end
-        end
-      end else if (refused) begin
-        pick = error_event(UNIT_OUTQ, ERR_ALLOC_REFUSED, refused_held);
-        refused_sent = 1'b1;
-      end
+    entry[FLUSH_BIT] = error_event(UNIT_OUTQ, ERR_FLUSH_DROP, '0);
+    for (int k = 0; k < NSAQ; k++) begin
+      entry[CAM_LOST_BASE+k]   = error_event(UNIT_OUTQ, ERR_CAM_LOST, ERR_ADDR_W'(k));
+      entry[CAM_REPAIR_BASE+k] = error_event(UNIT_OUTQ, ERR_CAM_PARITY, ERR_ADDR_W'(k));
     end
+    for (int i = 0; i < NOVF; i++) begin
+      entry[OVF_GONE_BASE+i]   = error_event(UNIT_OUTQ, ERR_CAM_LOST, ERR_ADDR_W'(OVF_ADDR + i));
+      entry[OVF_REPAIR_BASE+i] = error_event(UNIT_OUTQ, ERR_CAM_PARITY, ERR_ADDR_W'(OVF_ADDR + i));
+    end
+    for (int q = 0; q < NOQ; q++) begin
+      entry[HOL_BASE+q] = error_event(UNIT_OUTQ, ERR_HOL_TIMEOUT, ERR_ADDR_W'(q));
+    end
+    entry[REFUSED_BIT] = error_event(UNIT_OUTQ, ERR_ALLOC_REFUSED, refused_held);
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cam_repair <= '0;
-      cam_lost <= '0;
-      ovf_repair <= '0;
-      ovf_gone <= '0;
-      hol <= '0;
-      flush <= 1'b0;
-      refused <= 1'b0;
-      ev <= '0;
-    end else begin
-      cam_repair <= (cam_repair & ~cam_repair_sent) | cam_repair_new;
-      cam_lost <= (cam_lost & ~cam_lost_sent) | cam_lost_new;
-      ovf_repair <= (ovf_repair & ~ovf_repair_sent) | ovf_repair_new;
-      ovf_gone <= (ovf_gone & ~ovf_gone_sent) | ovf_lost;
-      hol <= (hol & ~hol_sent) | hol_new;
-      flush <= (flush && !flush_sent) || flush_valid;
-      refused <= (refused && !refused_sent) || refused_valid;
-      ev <= pick;
-    end
-  end
+  // Buffer events go first, and the others wait while it reports.
+  /* verilator lint_off PINCONNECTEMPTY */
+  pc_event_pick #(
+      .N(SOURCES)
+  ) u_pick (
+      .clk    (clk),
+      .clear  (!rst_n),
+      .first  (cbuf_err),
+      .raise  (raise),
+      .entry  (entry),
+      .pending(),
+      .sent   (),
+      .ev     (ev)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   always_ff @(posedge clk) begin
     if (refused_valid) refused_held <= refused_addr;

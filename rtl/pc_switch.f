@@ -22,6 +22,7 @@ rtl/pc_secded_enc.sv
 rtl/pc_secded_dec.sv
 rtl/pc_ram_2p.sv
 rtl/pc_cam.sv
+rtl/pc_event_pick.sv
 rtl/pc_cbuf_free.sv
 rtl/pc_cbuf_scrub.sv
 rtl/pc_cbuf_queue.sv
@@ -34,6 +35,7 @@ rtl/pc_fc.sv
 rtl/pc_inq_lookup.sv
 rtl/pc_inq_rx.sv
 rtl/pc_inq_head.sv
+rtl/pc_inq_bad.sv
 rtl/pc_inq_events.sv
 rtl/pc_inq_xfer.sv
 rtl/pc_inq_iso.sv

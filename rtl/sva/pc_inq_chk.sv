@@ -37,12 +37,16 @@ module pc_inq_chk
     input logic beat_eop,
     input logic beat_bad,
     input port_t beat_port,
-    input cell_cnt_t used_cells,
+    input cell_cnt_t unused_cells,
     input cell_cnt_t avail_cells,
     input logic hdr_busy,
     input logic [NSAQ-1:0] saq_valid,
     input prefix_t [NSAQ-1:0] saq_prefix,
     input cell_cnt_t [NSAQ-1:0] saq_cells,
+    input cell_cnt_t [NIQ-1:0] q_cells,
+    input cell_cnt_t [NSAQ-1:0] granted_cells,
+    input cell_cnt_t [NSAQ-1:0] reserve_left,
+    input logic [NIQ-1:0] head_bad,
     input logic [NSAQ-1:0] saq_empty,
     input logic [NSAQ-1:0] saq_blocked,
     input logic [NSAQ-1:0] saq_xoff,
@@ -261,11 +265,29 @@ module pc_inq_chk
   assert property (@(posedge clk) disable iff (flush) (~saq_valid & ~saq_empty) == '0);
 
   // CELLS
+  logic [NSAQ-1:0] saq_count_match;
+  logic [NSAQ-1:0] reserve_match;
+
+  always_comb begin
+    for (int k = 0; k < NSAQ; k++) begin
+      saq_count_match[k] = saq_cells[k] == q_cells[NDQ+k] + granted_cells[k];
+      reserve_match[k] = reserve_left[k] == ((saq_valid[k]
+          && saq_cells[k] < cell_cnt_t'(SAQ_BOUND_CELLS)) ?
+          cell_cnt_t'(SAQ_BOUND_CELLS) - saq_cells[k] : '0);
+    end
+  end
+
+  a_saq_count :
+  assert property (@(posedge clk) disable iff (flush || buf_flush) saq_count_match == '1);
+  a_reserve :
+  assert property (@(posedge clk) disable iff (flush || buf_flush) reserve_match == '1);
+  a_bad_head_held :
+  assert property (@(posedge clk) disable iff (flush) (head_bad & head_eligible) == '0);
   a_used_bound :
-  assert property (@(posedge clk) disable iff (flush) used_cells <= cell_cnt_t'(IN_CELLS));
+  assert property (@(posedge clk) disable iff (flush) unused_cells <= cell_cnt_t'(IN_CELLS));
   a_avail_bound :
   assert property (@(posedge clk) disable iff (flush)
-      avail_cells <= cell_cnt_t'(IN_CELLS) - used_cells);
+      avail_cells <= unused_cells);
 
 endmodule
 
@@ -305,12 +327,16 @@ bind pc_inq pc_inq_chk u_pc_inq_chk (
     .beat_eop      (beat.eop),
     .beat_bad      (beat.bad),
     .beat_port     (beat.port),
-    .used_cells    (used_cells),
+    .unused_cells  (unused_cells),
     .avail_cells   (avail_cells),
     .hdr_busy      (pkt.hdr_busy),
     .saq_valid     (saq_valid),
     .saq_prefix    (saq_prefix),
     .saq_cells     (saq_cells),
+    .q_cells       (q_cells),
+    .granted_cells (granted_cells),
+    .reserve_left  (reserve_left),
+    .head_bad      (head_bad),
     .saq_empty     (saq_empty),
     .saq_blocked   (saq_blocked),
     .saq_xoff      (saq_xoff),

@@ -6,6 +6,7 @@ module inq_tb;
   localparam int WATCHDOG_CYCLES = 1000000;
   localparam int FAIL_LIMIT = 100;
   localparam int DRAIN_CYCLES = 20000;
+  localparam int BAD_RECORDS = 8;  // bad trailers the port remembers behind its heads
   // One grant every two cycles needs the next head in the cycle after a dequeue.
   localparam real RATE_TARGET = 0.5;
 
@@ -21,6 +22,7 @@ module inq_tb;
     logic [CRC32_W-1:0] crc;
     logic [WORD_W-1:0] words[MAX_PLEN];
     bit nulled;  // granted before a buffer flush
+    int bad_known;  // first cycle in which the port holds its bad trailer, 0 if never
   } packet_t;
 
   logic clk = 1'b0;
@@ -289,6 +291,7 @@ module inq_tb;
     p.crc = $urandom();
     p.bad = force_bad || ($urandom_range(0, 99) < bad_percent);
     p.nulled = 0;
+    p.bad_known = 0;
     p.sent_words = len;
     for (int w = 0; w < MAX_PLEN; w++) p.words[w] = random_word();
     pkt.route_in = route_in;
@@ -399,6 +402,11 @@ module inq_tb;
           pkt.end_bad = rx_packet.bad || aborted;
           pkt.end_crc = rx_packet.crc;
           update_written(rx_words_sent, rx_packet.bad || aborted);
+          if (rx_packet.bad || aborted) begin
+            bad_due = 1;
+            bad_due_cycle = cycle + 1;
+            bad_due_packet = rx_packet;
+          end
           writing_active = 0;
           rx_gap = $urandom_range(1, 4);
           rx_state = RX_IDLE;
@@ -476,6 +484,44 @@ module inq_tb;
       end
     end
   endtask
+
+  // BAD TRAILER RECORDS
+  // The trailer reaches the buffer a cycle after the link shows it, and the port records it if
+  // the packet is still queued after that cycle's grant and a record is free at its start.
+  bit bad_due = 0;
+  int bad_due_cycle;
+  packet_t bad_due_packet;
+  int records_in_use;
+  int bad_drops = 0;
+  int bad_delivered = 0;
+  int bad_unrecorded = 0;
+
+  function automatic int count_records();
+    int n;
+    n = 0;
+    for (int q = 0; q < NIQ; q++) foreach (queues[q][i]) n += int'(queues[q][i].bad_known != 0);
+    return n;
+  endfunction
+
+  task automatic record_bad();
+    bit found;
+    if (!bad_due || cycle != bad_due_cycle) return;
+    bad_due = 0;
+    found = 0;
+    foreach (queues[bad_due_packet.queue][i]) begin
+      if (queues[bad_due_packet.queue][i].hdr === bad_due_packet.hdr) begin
+        found = 1;
+        if (records_in_use < BAD_RECORDS) queues[bad_due_packet.queue][i].bad_known = cycle + 1;
+        else bad_unrecorded++;
+      end
+    end
+    if (trace && found) $display("[%0d] bad trailer recorded, queue %0d", cycle,
+                                 bad_due_packet.queue);
+  endtask
+
+  function automatic bit known_bad(input packet_t p);
+    return p.bad_known != 0 && cycle >= p.bad_known;
+  endfunction
 
   // ALLOCATOR MODEL
   // Requests are picked from eligible heads and resolve after a latency, as a grant, a
@@ -606,12 +652,15 @@ module inq_tb;
         bit ready;
         bit expired;
         bit fenced;
+        bit bad;
         ready = (q < NDQ) || !(m_blocked[q-NDQ] || m_xoff[q-NDQ]);
         expired = cfg.hol_timeout != 0 && head_timer[q] >= int'(cfg.hol_timeout);
         fenced = cfg.port_fence[queues[q][0].out] || cfg.port_fence[PORT];
-        check(req.head_eligible[q] === (ready && !expired && !fenced && !side_fenced), $sformatf(
-              "queue %0d eligible %b, model ready %b timed out %b fenced %b flush %b", q,
-              req.head_eligible[q], ready, expired, fenced, side_fenced));
+        bad = known_bad(queues[q][0]);
+        check(req.head_eligible[q] === (ready && !expired && !fenced && !bad && !side_fenced),
+              $sformatf(
+              "queue %0d eligible %b, model ready %b timed out %b fenced %b bad %b flush %b", q,
+              req.head_eligible[q], ready, expired, fenced, bad, side_fenced));
       end
       eligible_now[q] = req.head_eligible[q] === 1'b1;
     end
@@ -711,6 +760,7 @@ module inq_tb;
           in_packet = 0;
           model_used -= p.cells;
           delivered++;
+          if (p.bad) bad_delivered++;
           if (p.queue >= iq_t'(NDQ)) saq_delivered++;
           void'(transfers.pop_front());
           back_to_back_due = transfers.size() > 0;
@@ -779,6 +829,7 @@ module inq_tb;
     bit by_grant;
     bit fenced;
     bit expired;
+    bit bad;
     if (dut.walk_valid === 1'b1) begin
       walk_drops++;
       if (dut.drop_counted) expected_stat_drops++;
@@ -795,19 +846,22 @@ module inq_tb;
     by_grant = req.grant_valid === 1'b1 && req.grant_discard === 1'b1 && int'(req.grant_q) == q;
     fenced = cfg.port_fence[p.out] || cfg.port_fence[PORT];
     expired = cfg.hol_timeout != 0 && head_timer[q] >= int'(cfg.hol_timeout);
+    bad = known_bad(p);
     if (by_grant) begin
       expected_fence_events++;
     end else begin
-      check(fenced || expired, $sformatf(
-            "queue %0d head dropped, neither fenced nor timed out", q));
+      check(fenced || expired || bad, $sformatf(
+            "queue %0d head dropped, neither fenced, timed out nor known bad", q));
       check(!busy_vec[q] && !eligible_now[q] && !eligible_last[q], $sformatf(
             "queue %0d head dropped with busy %b eligible %b, %b before", q, busy_vec[q],
             eligible_now[q], eligible_last[q]));
       if (expired && !fenced) begin
         expected_timeout_events++;
         timeouts++;
-      end else begin
+      end else if (fenced) begin
         expected_fence_events++;
+      end else begin
+        bad_drops++;
       end
     end
     if (trace) $display("[%0d] drop queue %0d route %h grant %b", cycle, q, p.route_in, by_grant);
@@ -1257,7 +1311,9 @@ module inq_tb;
     drive_rx();
     #1;
     check_heads();
+    records_in_use = count_records();
     drive_grant();
+    record_bad();
     if (!cfg.port_rst[PORT]) begin
       drive_ack();
       check_iso();
@@ -1371,6 +1427,8 @@ module inq_tb;
       waited++;
     end
     run(8);
+    // A dropped packet frees its cells one per cycle after the model lets it go.
+    while (cycle - last_free_cycle <= FREE_SETTLE + MAX_PKT_CELLS) step();
     draining = 0;
     check(waited < DRAIN_CYCLES && !expect_close, $sformatf(
           "%s drained within %0d cycles", phase, DRAIN_CYCLES));
@@ -2436,6 +2494,121 @@ module inq_tb;
     cfg_hol_timeout = 16'(DEF_HOL_TIMEOUT);
   endtask
 
+  // DIRECTED: BAD TRAILER AT AN INPUT HEAD
+  task automatic bad_head_request(input int o, input int len);
+    hold_requests = 1;
+    grant_enable = 1;
+    grant_mask = '0;
+    grant_mask[o] = 1'b1;
+    send(turns(o, 3, 0), len, 1);
+    grant_enable = 0;
+    check(rq_q.size() == 1 && rq_q[0] == o, "request made while the bad packet was written");
+    run(30);
+    check(queues[o].size() == 1 && req.head_eligible[o] === 1'b0 && busy_vec[o],
+          "bad head with a request in flight is withdrawn and kept");
+  endtask
+
+  task automatic bad_trailer_test();
+    int drops_before;
+    int bad_before;
+    int delivered_before;
+    int bad_delivered_before;
+    int unrecorded_before;
+    int resolved;
+    drain("before bad trailer");
+    rx_enable = 0;
+    grant_enable = 0;
+    abort_percent = 0;
+    bad_percent = 0;
+    word_percent = 100;
+    ready_percent = 100;
+    grant_percent = 100;
+    cfg_hol_timeout = 16'd0;
+
+    // trailer known before the head reaches the allocator
+    bad_before = bad_drops;
+    send(turns(6, 2, 0), 12, 1);
+    run(8);
+    check(bad_drops == bad_before + 1 && queues[6].size() == 0 && transfers.size() == 0,
+          "bad head with no request dropped");
+
+    // a bad packet queued behind a good head goes when it reaches the head
+    bad_before = bad_drops;
+    delivered_before = delivered;
+    send(turns(6, 2, 0), 4, 0);
+    send(turns(6, 2, 0), 4, 1);
+    run(8);
+    check(queues[6].size() == 2 && req.head_eligible[6] === 1'b1, "good head ahead of a bad one");
+    grant_enable = 1;
+    run(30);
+    grant_enable = 0;
+    check(bad_drops == bad_before + 1 && delivered == delivered_before + 1
+            && queues[6].size() == 0, "good head sent, bad packet behind it dropped");
+
+    // trailer known while the request is in flight, then the request is refused
+    drops_before = drops;
+    bad_head_request(1, 24);
+    check(drops == drops_before, "no drop while the request is in flight");
+    refuse_next = 1;
+    hold_requests = 0;
+    resolved = cycle + 1;
+    while (drops == drops_before && cycle < resolved + 20) step();
+    check(drops == drops_before + 1 && queues[1].size() == 0 && cycle >= resolved + 1, $sformatf(
+          "bad head dropped %0d cycles after the refusal", cycle - resolved));
+
+    // trailer known while the request is in flight, then the request is granted
+    drops_before = drops;
+    delivered_before = delivered;
+    bad_delivered_before = bad_delivered;
+    bad_head_request(1, 24);
+    hold_requests = 0;
+    run(30);
+    check(drops == drops_before && delivered == delivered_before + 1
+            && bad_delivered == bad_delivered_before + 1,
+          "late grant of a bad head sends it with a bad end");
+
+    // trailer arrives after the grant, so the transfer ends bad
+    drops_before = drops;
+    delivered_before = delivered;
+    bad_delivered_before = bad_delivered;
+    grant_mask = '1;
+    grant_enable = 1;
+    send(turns(5, 0, 0), MAX_PLEN, 1);
+    run(30);
+    grant_enable = 0;
+    check(drops == drops_before && delivered == delivered_before + 1
+            && bad_delivered == bad_delivered_before + 1, "bad trailer after the grant");
+
+    // more bad packets behind one head than the port has records
+    bad_before = bad_drops;
+    delivered_before = delivered;
+    bad_delivered_before = bad_delivered;
+    unrecorded_before = bad_unrecorded;
+    send(turns(2, 1, 0), 2, 0);
+    for (int n = 0; n <= BAD_RECORDS; n++) send(turns(2, 1, 0), 1 + n % 3, 1);
+    run(8);
+    check(queues[2].size() == BAD_RECORDS + 2 && bad_unrecorded == unrecorded_before + 1,
+          "every record in use");
+    grant_enable = 1;
+    run(200);
+    grant_enable = 0;
+    check(bad_drops == bad_before + BAD_RECORDS && delivered == delivered_before + 2
+            && bad_delivered == bad_delivered_before + 1 && queues[2].size() == 0,
+          $sformatf("%0d bad packets dropped at the head, the unrecorded one sent",
+                    bad_drops - bad_before));
+
+    grant_mask = '1;
+    grant_percent = 50;
+    ready_percent = 70;
+    abort_percent = 5;
+    bad_percent = 5;
+    word_percent = 80;
+    cfg_hol_timeout = 16'(DEF_HOL_TIMEOUT);
+    rx_enable = 1;
+    grant_enable = 1;
+    drain("bad trailer");
+  endtask
+
   // DIRECTED: SAQ RESERVE AT THE BOUNDARY
   task automatic reserve_boundary_test();
     prefix_t entry;
@@ -2756,6 +2929,7 @@ module inq_tb;
     model_case_tests();
     reserve_boundary_test();
     hol_test();
+    bad_trailer_test();
     rate_test();
     flush_test();
     iso_random_test(20000, DEF_XOFF_CELLS, DEF_XON_CELLS);
@@ -2787,6 +2961,8 @@ module inq_tb;
         coincide, accepted, delivered, saq_delivered, drops, grants, closes);
     check(closes > 0 && saq_delivered > 0 && drops > 0,
           "reset close, isolation and fence cases ran");
+    $display("bad trailers: %0d dropped at a head, %0d sent with a bad end, %0d not recorded",
+             bad_drops, bad_delivered, bad_unrecorded);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "inq_tb failed");
     $finish;

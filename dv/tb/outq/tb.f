@@ -16,6 +16,7 @@ rtl/pc_secded_enc.sv
 rtl/pc_secded_dec.sv
 rtl/pc_ram_2p.sv
 rtl/pc_cam.sv
+rtl/pc_event_pick.sv
 rtl/pc_cbuf_free.sv
 rtl/pc_cbuf_scrub.sv
 rtl/pc_cbuf_queue.sv
