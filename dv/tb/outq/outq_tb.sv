@@ -7,6 +7,7 @@ module outq_tb;
   localparam int NFLOW = 8;
   localparam int REFRESH = 64;
   localparam int MAX_LATENCY = 6;
+  localparam int OFFER_CYCLES = 4;  // header beat to header offered, at a free link
   localparam int READY_CYCLES = 130;  // buffer rebuild after a port reset
   localparam int NOTE_CYCLES = 200;  // owed internal notification to the bus
 
@@ -21,6 +22,7 @@ module outq_tb;
     bit may_drop;  // bad, cancelled, fenced or caught by a port reset
     bit flushed;  // granted before a port reset
     bit faulted;  // granted before a buffer fault, may end bad
+    bit started;  // header taken by the transmitter
   } packet_t;
 
   typedef struct {
@@ -225,6 +227,7 @@ module outq_tb;
     p.may_drop = bad || cancel;
     p.flushed = 1'b0;
     p.faulted = 1'b0;
+    p.started = 1'b0;
     packets[seq] = p;
     flow_order[f].push_back(seq);
     queue_order[p.queue].push_back(seq);
@@ -524,6 +527,7 @@ module outq_tb;
         out_open  = 1'b1;
         check(packets.exists(int'(out_hdr.fseq)), $sformatf("unknown header %h", pkt.data));
         if (idle_probe && latency < 0) latency = cycle - sop_cycle;
+        if (packets.exists(int'(out_hdr.fseq))) packets[int'(out_hdr.fseq)].started = 1'b1;
       end else begin
         out_words[out_count] = pkt.data;
         out_count++;
@@ -1226,8 +1230,8 @@ module outq_tb;
     do @(negedge clk); while (!dut.hol_expired[0]);
     credit_cap = (1 << CRED_W) - 1;
     #1;
-    met = dut.hol_expired[0] && dut.send_ok[0] && dut.pick_valid && dut.pick_onehot[0]
-        && !dut.discard_ok[0];
+    met = dut.hol_expired[0] && dut.u_pick.send_ok[0] && dut.u_pick.pick_valid
+        && dut.u_pick.pick_onehot[0] && !dut.u_pick.discard_ok[0];
     check(met, "the timeout and the start did not meet in one cycle");
     wait_cycles(100);
     check(flow_delivered[FLOW_G] == 1, "head that started at its timeout was not sent");
@@ -1490,7 +1494,7 @@ module outq_tb;
     grant_now(FLOW_G, MAX_PLEN, 1);
     for (int n = 0; n < 4; n++) grant_now(FLOW_F, 8, 2);
     waited = 0;
-    while (!(dut.words_left > 8 && dut.cur_open) && waited < 2000) begin
+    while (!(dut.words_left > 8 && dut.u_stream.cur_open) && waited < 2000) begin
       @(negedge clk);
       waited++;
     end
@@ -1630,6 +1634,88 @@ module outq_tb;
     credit_rate = 30;
   endtask
 
+  // BACK TO BACK UNDER CUT-THROUGH
+  // Grants are paced so that packets reach the output while earlier ones are still being sent.
+  // Whenever the transmitter is idle between packets, no packet may wait whose header beat
+  // arrived OFFER_CYCLES or more cycles before and that credits and replay room cover.
+  bit back_to_back_on = 1'b0;
+  int back_to_back_waits = 0;
+  int back_to_back_idle = 0;
+  bit between;
+
+  assign between = framing ? (frame == FRAME_IDLE && !(pkt.valid && pkt.sop))
+      : (!out_open && !pkt.valid);
+
+  always @(posedge clk) begin
+    if (back_to_back_on && between) begin
+      back_to_back_idle++;
+      foreach (packets[s]) begin
+        int cells;
+        int words;
+        int age;
+        cells = int'(cells_of(packets[s].hdr.len));
+        words = int'(packets[s].hdr.len) + 1;
+        age   = beat_cycle.exists(s) ? cycle - beat_cycle[s] : -1;
+        if (!packets[s].started && age >= OFFER_CYCLES && cells <= room_cells
+            && words <= room_words) begin
+          back_to_back_waits++;
+          break;
+        end
+      end
+    end
+  end
+
+  task automatic test_back_to_back();
+    string kinds[3] = '{"minimum", "maximum", "mixed"};
+    $display("cycle %0d: back to back under cut-through", cycle);
+    credit_rate = 100;
+    gap_rate = 0;
+    beat_wait_lo = 0;
+    beat_wait_hi = 0;
+    ready_rate = 100;
+    for (int run = 0; run < 6; run++) begin
+      int kind;
+      int count;
+      int start_cycle;
+      kind = run % 3;
+      framing = (run >= 3);
+      count = (kind == 0) ? 200 : (kind == 1) ? 30 : 80;
+      beat_cycle.delete();
+      back_to_back_waits = 0;
+      back_to_back_idle = 0;
+      back_to_back_on = 1'b1;
+      start_cycle = cycle;
+      for (int n = 0; n < count; n++) begin
+        int len;
+        int waiting;
+        len = (kind == 0) ? 1 : (kind == 1) ? MAX_PLEN : $urandom_range(MAX_PLEN, 1);
+        do begin
+          @(posedge clk);
+          waiting = 0;
+          foreach (packets[s]) waiting += !packets[s].started;
+        end while (waiting >= 2);
+        grant_now(FLOW_G, len, 1);
+      end
+      while (xbar_order.size() > 0 || pending_grants > 0) @(posedge clk);
+      drain("back to back");
+      back_to_back_on = 1'b0;
+      $display("back to back, %s packets, %s: %0d packets in %0d cycles, %0d idle between packets",
+               kinds[kind], framing ? "framed" : "every cycle", count, cycle - start_cycle,
+               back_to_back_idle);
+      check(back_to_back_waits == 0, $sformatf(
+            "%s packets: link idle for %0d cycles while a packet waited",
+            kinds[kind],
+            back_to_back_waits
+            ));
+    end
+    framing = 1'b0;
+    beat_wait_lo = 3;
+    beat_wait_hi = 6;
+    gap_rate = 20;
+    ready_rate = 70;
+    credit_rate = 30;
+  endtask
+
   // PHASES
   task automatic finish();
     $display("%0d passed, %0d failed", passed, failed);
@@ -1645,6 +1731,7 @@ module outq_tb;
     test_reset_mid_packet();
     test_room();
     test_line_rate();
+    test_back_to_back();
     test_hol_normal();
     test_hol_saq();
     test_hol_start_wins();
@@ -1677,6 +1764,7 @@ module outq_tb;
         "reset_mid_packet": test_reset_mid_packet();
         "room": test_room();
         "line_rate": test_line_rate();
+        "back_to_back": test_back_to_back();
         "hol_normal": test_hol_normal();
         "hol_saq": test_hol_saq();
         "hol_start_wins": test_hol_start_wins();

@@ -29,6 +29,10 @@ rtl/pc_outq_free.sv
 rtl/pc_outq_purge.sv
 rtl/pc_outq_iso.sv
 rtl/pc_outq_notify.sv
+rtl/pc_outq_arrive.sv
+rtl/pc_outq_pick.sv
+rtl/pc_outq_slots.sv
+rtl/pc_outq_stream.sv
 rtl/pc_outq.sv
 rtl/sva/pc_fifo_chk.sv
 rtl/sva/pc_cam_chk.sv

@@ -1,0 +1,168 @@
+// Head select and dequeue of the output queues of one port.
+module pc_outq_pick
+  import pc_pkg::*;
+#(
+    localparam int ROOM_W = REPLAY_W + 1
+) (
+    input logic clk,
+    input logic unit_rst,
+    input logic stream_rst,
+    input logic flush_now,
+    input logic fenced,
+
+    // QUEUE HEADS
+    input logic [NOQ-1:0] head_valid,
+    input header_t [NOQ-1:0] head_hdr,
+    input logic [NOQ-1:0] head_bad,
+    input logic [NOQ-1:0] head_ended,  // trailer written
+    input logic [NOQ-1:0] held,
+    input logic [NOQ-1:0] blocked,
+    output logic [NOQ-1:0] head_seen,
+
+    // HEAD-OF-QUEUE TIMEOUT
+    input logic [15:0] hol_timeout,
+    output logic [NOQ-1:0] hol_expired,
+    input logic [NOQ-1:0] in_slot,  // the head of the queue waits in a start slot
+    input logic header_load,
+    input oq_t load_q,
+    input logic slot_expire,
+    input oq_t expire_q,
+
+    // ROOM AND LOOKAHEAD
+    input cred_t pkt_room_cells,
+    input logic [ROOM_W-1:0] pkt_room_words,
+    input cred_t pending_cells,  // dequeued packets whose header the transmitter has not taken
+    input logic [ROOM_W-1:0] pending_words,
+    input logic [ROOM_W-1:0] words_ahead,
+    input logic slot_free,
+    input logic sinking,
+
+    // DEQUEUE
+    output logic deq_valid,
+    output oq_t deq_q,
+    output header_t deq_hdr,
+    output logic sel_discard,
+    output logic sel_hol
+);
+
+  localparam int LOOKAHEAD_WORDS = 4;
+
+  // HEAD-OF-QUEUE TIMERS
+  logic [NOQ-1:0] hol_present;
+  logic [NOQ-1:0] hol_restart;
+
+  always_comb begin
+    for (int q = 0; q < NOQ; q++) begin
+      hol_present[q] = head_valid[q] || in_slot[q];
+      hol_restart[q] = (deq_valid && (deq_q == oq_t'(q))) || (header_load && (load_q == oq_t'(q)))
+          || (slot_expire && (expire_q == oq_t'(q))) || flush_now;
+    end
+  end
+
+  pc_outq_hol #(
+      .NQ(NOQ)
+  ) u_hol (
+      .clk    (clk),
+      .rst    (unit_rst),
+      .timeout(hol_timeout),
+      .present(hol_present),
+      .restart(hol_restart),
+      .expired(hol_expired)
+  );
+
+  // HEAD SELECT
+  // The hold state of a head is known from its second cycle. A new head is picked without it,
+  // and the dequeue checks it and cancels a send that is held.
+  logic [NOQ-1:0] fits;
+  logic [NOQ-1:0] discard_ok;
+  logic [NOQ-1:0] hol_discard;
+  logic [NOQ-1:0] send_ok;
+  logic pick_allowed;
+  logic pick_valid;
+  logic [NOQ-1:0] pick_onehot;
+  oq_t pick_q;
+  logic sel_valid;
+  oq_t sel_q;
+  cred_t room_cells;
+  logic [ROOM_W-1:0] room_words;
+
+  always_ff @(posedge clk) begin
+    if (stream_rst) begin
+      head_seen <= '0;
+    end else begin
+      for (int q = 0; q < NOQ; q++) begin
+        head_seen[q] <= head_valid[q] && !(deq_valid && (deq_q == oq_t'(q)));
+      end
+    end
+  end
+
+  // The room left is formed from registers only, so that the late header fields meet one
+  // compare on their way to the pick.
+  assign room_cells = (pkt_room_cells > pending_cells) ? pkt_room_cells - pending_cells : '0;
+  assign room_words = (pkt_room_words > pending_words) ? pkt_room_words - pending_words : '0;
+
+  // A head that times out is discarded unless it can be sent in the same cycle.
+  always_comb begin
+    for (int q = 0; q < NOQ; q++) begin
+      fits[q] = (cred_t'(cells_of(head_hdr[q].len)) <= room_cells) &&
+          (ROOM_W'(head_hdr[q].len) + ROOM_W'(1) <= room_words);
+      send_ok[q] = head_valid[q] && !fenced && !(held[q] && head_seen[q]) && !blocked[q] && fits[q];
+      hol_discard[q] = hol_expired[q] && !in_slot[q] && !send_ok[q];
+      discard_ok[q] = head_valid[q] && head_seen[q] && head_ended[q]
+          && ((head_bad[q] && !blocked[q]) || fenced || hol_discard[q]);
+    end
+  end
+
+  // The pick runs a few words ahead of the word stream, enough to hide the dequeue and the
+  // read start, and no further, so that a packet rarely waits long after its dequeue.
+  assign pick_allowed = !sel_valid && slot_free && (words_ahead <= ROOM_W'(LOOKAHEAD_WORDS))
+      && !sinking && !flush_now;
+
+  pc_rr_arb #(
+      .N(NOQ)
+  ) u_pick (
+      .clk        (clk),
+      .rst_n      (!unit_rst),
+      .request    ((discard_ok | send_ok) & {NOQ{pick_allowed}}),
+      .advance    (pick_valid),
+      .grant_valid(pick_valid),
+      .grant      (pick_onehot),
+      .grant_index(pick_q)
+  );
+
+  always_ff @(posedge clk) begin
+    if (stream_rst) sel_valid <= 1'b0;
+    else sel_valid <= pick_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_valid) begin
+      sel_q <= pick_q;
+      sel_discard <= |(discard_ok & pick_onehot);
+      sel_hol <= |(hol_discard & pick_onehot & ~(head_bad & ~blocked)) && !fenced;
+    end
+  end
+
+  // DEQUEUE
+  logic sel_held;
+  logic sel_blocked;
+  logic sel_cancel;
+
+  always_comb begin
+    sel_held = 1'b0;
+    sel_blocked = 1'b0;
+    deq_hdr = '0;
+    for (int q = 0; q < NOQ; q++) begin
+      if (sel_q == oq_t'(q)) begin
+        sel_held = held[q];
+        sel_blocked = blocked[q];
+        deq_hdr = head_hdr[q];
+      end
+    end
+  end
+
+  assign sel_cancel = !sel_discard && (sel_held || sel_blocked || fenced);
+  assign deq_valid = sel_valid && !sel_cancel && !flush_now;
+  assign deq_q = sel_q;
+
+endmodule
