@@ -2,15 +2,22 @@
 """Applies each mutant of the table to a copy of the tree and runs the test that should catch it."""
 import argparse
 import concurrent.futures
+import hashlib
+import os
+import re
 import shutil
 import subprocess
 import sys
+import time
+import uuid
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).with_name("table.tsv")
 WORK = ROOT / "build" / "mutants"
+CACHE = WORK / "objects"
 TIMEOUT = 900
+PARTS = ("rtl", "dv", "tools", "include", "Makefile")
 
 
 def tests():
@@ -20,6 +27,116 @@ def tests():
             name, status, target, command = line.split(None, 3)
             found[name] = (target, command)
     return found
+
+
+def read_table():
+    header, *body = [line for line in TABLE.read_text().splitlines() if not line.startswith("#")]
+    keys = header.split("\t")
+    return [dict(zip(keys, line.split("\t"))) for line in body]
+
+
+# LINE CHECK
+def nearest_line(lines, text, number):
+    matches = [i + 1 for i, line in enumerate(lines) if line.strip() == text]
+    return min(matches, key=lambda found: abs(found - number)) if matches else None
+
+
+def check_lines(rows):
+    wrong = 0
+    seen = {}
+    for row in rows:
+        path = ROOT / row["file"]
+        number = int(row["line"])
+        if not path.is_file():
+            print(f"{row['id']}  {row['file']}:{number}  file gone")
+            wrong += 1
+            continue
+        lines = path.read_text().splitlines()
+        if number <= len(lines) and lines[number - 1].strip() == row["old"]:
+            key = (row["file"], number, row["new"])
+            if key in seen:
+                print(f"{row['id']}  {row['file']}:{number}  same fault as {seen[key]}")
+            seen.setdefault(key, row["id"])
+            continue
+        found = nearest_line(lines, row["old"], number)
+        where = f"nearest line holding its text: {found}" if found else "line gone"
+        print(f"{row['id']}  {row['file']}:{number}  {where}")
+        wrong += 1
+    print(f"{len(rows) - wrong} rows on their lines, {wrong} not")
+    return wrong == 0
+
+
+# OBJECT CACHE
+# Every compiler call of a Verilator build is keyed on its arguments, its source, the files that
+# the source includes by quoted name, and every header in the object folder (the precompiled
+# header is made from them). Verilator groups several .cpp files into one by #include, so the
+# included files must be in the key. A mutant changes only a few of the generated files, and the
+# others are taken from the reference build of the same testbench. The cache is emptied at the
+# start of every run, because the compiler itself is not in the key.
+def included_files(source):
+    found = []
+    pending = [source]
+    while pending:
+        path = pending.pop()
+        if path in found:
+            continue
+        found.append(path)
+        for name in re.findall(rb'^[ \t]*#[ \t]*include[ \t]*"([^"]+)"', path.read_bytes(), re.M):
+            candidate = path.parent / name.decode()
+            if candidate.is_file():
+                pending.append(candidate)
+    return found
+
+
+def compile_cached(command):
+    cache = os.environ.get("MUTANT_OBJECT_CACHE")
+    args = list(command[1:])
+    output = args[args.index("-o") + 1] if "-o" in args else None
+    rest = [arg for i, arg in enumerate(args) if arg != "-o" and (i == 0 or args[i - 1] != "-o")]
+    source = Path(rest[-1]) if rest else None
+    if output is None and "-c" in args and source is not None:
+        output = source.with_suffix(".o").name
+    if not cache or output is None or source is None or not source.is_file():
+        return subprocess.call(command)
+    outputs = [Path(output)]
+    if "-MMD" in args:
+        outputs.append(Path(output).with_suffix(".d"))
+
+    digest = hashlib.sha256()
+    for part in command:
+        digest.update(part.encode() + b"\0")
+    for path in included_files(source) + sorted(Path(".").glob("*.h")):
+        digest.update(str(path).encode() + b"\0" + path.read_bytes())
+    entry = Path(cache) / digest.hexdigest()
+
+    if entry.is_dir():
+        for index, path in enumerate(outputs):
+            shutil.copyfile(entry / str(index), path)
+        return 0
+
+    status = subprocess.call(command)
+    if status == 0 and all(path.is_file() for path in outputs):
+        staging = Path(cache) / f".{uuid.uuid4().hex}"
+        staging.mkdir(parents=True)
+        for index, path in enumerate(outputs):
+            shutil.copyfile(path, staging / str(index))
+        try:
+            staging.rename(entry)
+        except OSError:
+            shutil.rmtree(staging, ignore_errors=True)
+    return status
+
+
+# MUTANT RUNS
+def copy_tree(tree):
+    shutil.rmtree(tree, ignore_errors=True)
+    tree.mkdir(parents=True)
+    for part in PARTS:
+        source = ROOT / part
+        if source.is_dir():
+            shutil.copytree(source, tree / part, ignore=shutil.ignore_patterns("mutants"))
+        elif source.exists():
+            shutil.copy2(source, tree / part)
 
 
 def apply(row, tree):
@@ -37,16 +154,44 @@ def apply(row, tree):
     return True
 
 
-def run_one(row, test_table):
+def build(tree, target, options):
+    environment = dict(os.environ)
+    if options.cache:
+        environment["OBJCACHE"] = f"{sys.executable} {Path(__file__).resolve()} --compile"
+        environment["MUTANT_OBJECT_CACHE"] = str(CACHE)
+    command = ["make", "-s", target, "NPROC=1", "BUILD=build"]
+    if options.cache:
+        # Ungrouped .cpp files, so that a mutant's few changed files compile alone
+        verilator = os.environ.get("VERILATOR", "verilator")
+        command.append(f"VERILATOR={verilator} --output-groups 0")
+    if options.opt:
+        command += [f"OPT_FAST=-{options.opt}", f"OPT_SLOW=-{options.opt}", f"OPT_GLOBAL=-{options.opt}"]
+    return subprocess.run(command, cwd=tree, env=environment, capture_output=True, text=True).returncode == 0
+
+
+def run_test(tree, command):
+    try:
+        result = subprocess.run(["bash", "-c", command], cwd=tree, capture_output=True, text=True,
+                                timeout=TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return None
+    return result.returncode == 0
+
+
+def run_reference(target, names, test_table, options):
+    tree = WORK / "reference"
+    if not build(tree, target, options):
+        return {name: "does not build unmutated" for name in names}
+    problems = {}
+    for name in names:
+        passed = run_test(tree, test_table[name][1])
+        problems[name] = None if passed else ("times out unmutated" if passed is None else "fails unmutated")
+    return problems
+
+
+def run_one(row, test_table, options):
     tree = WORK / row["id"]
-    shutil.rmtree(tree, ignore_errors=True)
-    tree.mkdir(parents=True)
-    for part in ("rtl", "dv", "tools", "Makefile"):
-        source = ROOT / part
-        if source.is_dir():
-            shutil.copytree(source, tree / part, ignore=shutil.ignore_patterns("mutants"))
-        else:
-            shutil.copy2(source, tree / part)
+    copy_tree(tree)
     if not apply(row, tree):
         return row["id"], "line gone"
     # A mutant that is not legal SystemVerilog does not build, even where one simulator takes it.
@@ -60,36 +205,64 @@ def run_one(row, test_table):
         import equivalence.prove as prove
         return row["id"], prove.prove(row)
     target, command = test_table[row["test"]]
-    build = subprocess.run(["make", "-s", target, "NPROC=1", "BUILD=build"], cwd=tree,
-                           capture_output=True, text=True)
-    if build.returncode != 0:
+    if not build(tree, target, options):
         return row["id"], "no build"
-    try:
-        result = subprocess.run(["bash", "-c", command], cwd=tree, capture_output=True, text=True,
-                                timeout=TIMEOUT)
-    except subprocess.TimeoutExpired:
+    passed = run_test(tree, command)
+    if passed is None:
         return row["id"], "survived (wall-clock time-out)"
-    outcome = "killed" if result.returncode != 0 else "survived"
     shutil.rmtree(tree, ignore_errors=True)
-    return row["id"], outcome
+    return row["id"], "survived" if passed else "killed"
 
 
 def main():
+    if len(sys.argv) > 1 and sys.argv[1] == "--compile":
+        sys.exit(compile_cached(sys.argv[2:]))
+
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", default="", help="comma-separated units whose mutants run")
+    parser.add_argument("--rows", default="", help="comma-separated row ids that run")
     parser.add_argument("--jobs", type=int, default=2)
-    args = parser.parse_args()
+    parser.add_argument("--check", action="store_true",
+                        help="only confirm that every row names a line holding its old text")
+    parser.add_argument("--opt", default="O1",
+                        help="C++ optimization level of the mutant builds, empty for Verilator's own")
+    parser.add_argument("--no-cache", dest="cache", action="store_false",
+                        help="compile every mutant build in full")
+    options = parser.parse_args()
 
-    header, *body = [line for line in TABLE.read_text().splitlines() if not line.startswith("#")]
-    keys = header.split("\t")
-    rows = [dict(zip(keys, line.split("\t"))) for line in body]
-    units = set(args.units.split(",")) if args.units else None
-    rows = [row for row in rows if units is None or row["unit"] in units]
+    rows = read_table()
+    if options.check:
+        sys.exit(0 if check_lines(rows) else 1)
+    units = set(options.units.split(",")) if options.units else None
+    chosen = set(options.rows.split(",")) if options.rows else None
+    rows = [row for row in rows if (units is None or row["unit"] in units)
+            and (chosen is None or row["id"] in chosen)]
     test_table = tests()
+    started = time.time()
+
+    # The unmutated tree builds and passes each test first, which also fills the object cache.
+    if options.cache:
+        shutil.rmtree(CACHE, ignore_errors=True)
+        CACHE.mkdir(parents=True)
+    targets = {}
+    for name in sorted({row["test"] for row in rows if row["test"] in test_table}):
+        targets.setdefault(test_table[name][0], []).append(name)
+    copy_tree(WORK / "reference")
+    broken = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        for problems in pool.map(lambda item: run_reference(*item, test_table, options), targets.items()):
+            broken.update(problems)
+    for test, problem in broken.items():
+        if problem:
+            print(f"{test} {problem}, so its rows count as failed")
 
     results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for mutant, outcome in pool.map(lambda row: run_one(row, test_table), rows):
+    runnable = [row for row in rows if not broken.get(row["test"])]
+    for row in rows:
+        if broken.get(row["test"]):
+            results[row["id"]] = f"test {broken[row['test']]}"
+    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        for mutant, outcome in pool.map(lambda row: run_one(row, test_table, options), runnable):
             results[mutant] = outcome
     waived = sum(1 for outcome in results.values() if outcome == "waived")
     if waived > 2:
@@ -100,7 +273,8 @@ def main():
     for row in rows:
         print(f"{row['id']}  {row['unit']:6} {row['test']:28} {results[row['id']]}")
     survivors = len(rows) - killed
-    print(f"{killed} passed, {survivors} failed")
+    shutil.rmtree(CACHE, ignore_errors=True)
+    print(f"{killed} passed, {survivors} failed in {time.time() - started:.0f} s")
     sys.exit(0 if survivors == 0 else 1)
 
 

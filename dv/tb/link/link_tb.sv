@@ -68,10 +68,18 @@ module link_tb;
   int dropped_words[2];
   int corrupt_header_seq[2] = '{-1, -1};  // one bit of the header after this START is flipped
   bit corrupt_armed[2];
-  int corrupted_at[2];
   bit flag_flip_armed[2];  // the control flag of the next header word is flipped
   int flag_flipped_at[2];
   int header_type_top = -1;  // when set, every new header carries this in bits 47:44
+  int swap_seq[2] = '{-1, -1};  // START of the packet that gets one word replaced
+  int swap_index[2];  // data word replaced (0 the header), the END at -1, an IDLE inside at -2
+  logic [WORD_W:0] swap_word[2];  // replacement, control flag on top
+  bit swap_charge[2];  // replacement is a CHARGE with the sender's charge
+  bit swap_armed[2];
+  int swap_data_seen[2];
+  logic [WORD_W:0] damaged_word[2];  // last word replaced or corrupted on purpose
+  bit damaged_pending[2];
+  int damaged_arrived[2];  // cycle in which it was on rx_data_i
 
   function automatic bit channel_keep(int s, logic ctrl, logic [63:0] data);
     logic [3:0] word_type;
@@ -110,6 +118,9 @@ module link_tb;
     corrupt_armed = '{1'b0, 1'b0};
     flag_flip_armed = '{1'b0, 1'b0};
     header_type_top = -1;
+    swap_seq = '{-1, -1};
+    swap_armed = '{1'b0, 1'b0};
+    damaged_pending = '{1'b0, 1'b0};
   endtask
 
   // LINK STATE, driven by the link process, or by flow control and the PHY process
@@ -139,6 +150,8 @@ module link_tb;
   int accepted[2];
   int rx_pkt_count[2];
   int nak_words[2];
+  int last_nak_cycle[2];
+  int last_nak_seq[2];
   int ack_words[2];
   int end_words[2];
   int tx_pkt_count[2];
@@ -299,11 +312,37 @@ module link_tb;
       end else if (up && corrupt_armed[s] && !tx_ctrl[OTHER]) begin
         word[40] ^= 1'b1;
         corrupt_armed[s] = 1'b0;
-        corrupted_at[s]  = cycle;
+        damaged_word[s] = word;
+        damaged_pending[s] = 1'b1;
       end else if (up && flag_flip_armed[s] && !tx_ctrl[OTHER]) begin
         word[WORD_W] ^= 1'b1;
         flag_flip_armed[s] = 1'b0;
         flag_flipped_at[s] = cycle;
+      end
+      if (up && tx_ctrl[OTHER] && tx_data[OTHER][47:44] == CW_START
+          && int'(tx_data[OTHER][43:36]) == swap_seq[s]) begin
+        swap_armed[s] = 1'b1;
+        swap_seq[s] = -1;
+        swap_data_seen[s] = 0;
+      end else if (up && swap_armed[s]) begin
+        bit hit;
+        if (tx_ctrl[OTHER] && swap_index[s] == -2) begin
+          hit = tx_data[OTHER][47:44] == CW_IDLE;
+          if (tx_data[OTHER][47:44] inside {CW_END, CW_END_NULL}) swap_armed[s] = 1'b0;
+        end else if (tx_ctrl[OTHER]) begin
+          hit = swap_index[s] == -1 && tx_data[OTHER][47:44] inside {CW_END, CW_END_NULL};
+        end else begin
+          hit = swap_index[s] == swap_data_seen[s];
+          swap_data_seen[s]++;
+        end
+        if (hit) begin
+          word = swap_word[s];
+          if (swap_charge[s])
+            word = {1'b1, make_ctrl(CW_CHARGE, 44'(fcl[OTHER].tx_charge) << BODY_CHARGE_LSB)};
+          damaged_word[s] = word;
+          swap_armed[s] = 1'b0;
+          damaged_pending[s] = 1'b1;
+        end
       end
       if (drop_den != 0 && $urandom_range(drop_den - 1, 0) == 0) keep = 1'b0;
       if (up && !channel_keep(s, tx_ctrl[OTHER], tx_data[OTHER])) begin
@@ -323,6 +362,14 @@ module link_tb;
     assign rx_data[s] = line_data[LATENCY-1];
     assign rx_ctrl[s] = line_ctrl[LATENCY-1];
     assign rx_valid[s] = line_valid[LATENCY-1] === 1'b1;
+
+    always @(posedge clk) begin
+      if (damaged_pending[s] && rx_valid[s] && {rx_ctrl[s], rx_data[s]} == damaged_word[s]) begin
+        damaged_arrived[s] = cycle;
+        damaged_pending[s] = 1'b0;
+      end
+    end
+
     assign room_words[s] = int'(txp[s].room_words);
     assign room_cells[s] = int'(fcl[s].tx_room);
 
@@ -771,6 +818,7 @@ module link_tb;
       if (!rst_n) begin
         last_ack   = -100;
         last_nak   = -100;
+        last_nak_cycle[s] = -100;
         charge_due = 1'b0;
       end else begin
         logic [3:0] word_type;
@@ -809,6 +857,8 @@ module link_tb;
             if (tx_data[s][BODY_BUSY_BIT]) busy_naks[s]++;
             if (cycle - last_nak < CTRL_MIN_GAP) fail($sformatf("side %0d: NAKs too close", s));
             last_nak = cycle;
+            last_nak_cycle[s] = cycle;
+            last_nak_seq[s] = int'(tx_data[s][43:36]);
           end
           if (word_type == CW_START) begin
             open_seq = int'(tx_data[s][43:36]);
@@ -961,18 +1011,30 @@ module link_tb;
   end
 
   // PHASES
+  // A drain that delivers nothing for this long has failed, so it ends early
+  localparam int STALL_CYCLES = 50_000;
+
   task automatic wait_drain(string name, int limit_cycles);
     int start;
+    int progress;
+    int progress_at;
     start = cycle;
+    progress = -1;
     while (cycle - start < limit_cycles) begin
       bit busy;
       busy = 1'b0;
       for (int d = 0; d < 2; d++) begin
         if (packets_left[d] > 0 || !outq_idle[d]) busy = 1'b1;
-        foreach (sent_q[d][i]) if (!sent_q[d][i].bad) busy = 1'b1;
         if (room_words[d] != REPLAY_WORDS) busy = 1'b1;
+        for (int i = 0; i < sent_q[d].size() && !busy; i++) if (!sent_q[d][i].bad) busy = 1'b1;
       end
       if (!busy && !bouncing) break;
+      if (delivered[0] + delivered[1] + lost[0] + lost[1] != progress) begin
+        progress = delivered[0] + delivered[1] + lost[0] + lost[1];
+        progress_at = cycle;
+      end else if (cycle - progress_at > STALL_CYCLES) begin
+        break;
+      end
       @(posedge clk);
     end
     repeat (200) @(posedge clk);
@@ -1015,6 +1077,12 @@ module link_tb;
         name, cycle, delivered[0], delivered[1], bad_seen[0], bad_seen[1], lost[0], lost[1],
         nak_words[0], nak_words[1], replays[0], replays[1], refused[0], refused[1], retrains,
         failed);
+
+    // Stop at the first failing step, because later steps only pile up more errors
+    if (failed != 0) begin
+      $display("%0d passed, %0d failed", passed, failed);
+      $fatal(1, "link_tb failed");
+    end
   endtask
 
   function automatic int total_errors();
@@ -1094,11 +1162,35 @@ module link_tb;
     check(lost[0] == lost_before, "end seq: packets lost");
   endtask
 
+  // A NAK owed for a received word goes out after the receiver decode (3 cycles) and the
+  // transmitter output flop (1), or 16 cycles after the previous NAK if that is later.
+  localparam int NAK_DECODE = 4;
+
+  task automatic expect_nak(string name, int arrived, int seq);
+    int nak_before;
+    int nak_earliest;
+    nak_before = nak_words[1];
+    nak_earliest = arrived + NAK_DECODE;
+    if (last_nak_cycle[1] + CTRL_MIN_GAP > nak_earliest)
+      nak_earliest = last_nak_cycle[1] + CTRL_MIN_GAP;
+
+    // The bound is checked on the cycles the monitors took, not on this loop's own timing
+    while (nak_words[1] == nak_before && cycle - arrived < 200) @(posedge clk);
+    if (nak_words[1] == nak_before) begin
+      fail($sformatf("%s: no NAK within 200 cycles of the word, bound %0d", name,
+                     nak_earliest - arrived));
+    end else begin
+      check(last_nak_cycle[1] <= nak_earliest, $sformatf(
+            "%s: NAK %0d cycles after the word reached the receiver, bound %0d", name,
+            last_nak_cycle[1] - arrived, nak_earliest - arrived));
+      check(last_nak_seq[1] == seq, $sformatf(
+            "%s: NAK carries %0d, expected sequence %0d", name, last_nak_seq[1], seq));
+    end
+  endtask
+
   // The header of the last packet of a burst fails its CRC-16. Its NAK must go out at once,
   // because no later START would reveal the gap and the ACK timeout is far longer.
   task automatic test_header_crc();
-    localparam int NAK_BOUND = LATENCY + CTRL_MIN_GAP + 16;
-    int nak_before;
     int hdr_crc_before;
     int timeout_before;
     int lost_before;
@@ -1108,20 +1200,17 @@ module link_tb;
     fixed_len = 4;
     packets_left[0] = 3;
     wait_drain("header crc 1", 5000);
-    nak_before = nak_words[1];
     hdr_crc_before = err_count[1][0][ERR_HDR_CRC];
     timeout_before = err_count[0][1][ERR_ACK_TIMEOUT];
     lost_before = lost[0];
     delivered_before = delivered[0];
     corrupt_header_seq[1] = 3;
-    corrupted_at[1] = -1;
+    damaged_arrived[1] = -1;
     packets_left[0] = 1;
     start = cycle;
-    while (corrupted_at[1] < 0 && cycle - start < 2000) @(posedge clk);
-    check(corrupted_at[1] >= 0, "header crc: the header was never corrupted");
-    while (nak_words[1] == nak_before && cycle - corrupted_at[1] <= NAK_BOUND) @(posedge clk);
-    check(nak_words[1] > nak_before, $sformatf(
-          "header crc: no NAK within %0d cycles of the corrupted header", NAK_BOUND));
+    while (damaged_arrived[1] < 0 && cycle - start < 2000) @(posedge clk);
+    check(damaged_arrived[1] >= 0, "header crc: the header was never corrupted");
+    expect_nak("header crc", damaged_arrived[1], 3);
     wait_drain("header crc 2", 5000);
     check(err_count[1][0][ERR_HDR_CRC] - hdr_crc_before == 1,
           "header crc: error not reported once");
@@ -1129,6 +1218,113 @@ module link_tb;
           "header crc: recovered by the ACK timeout");
     check(lost[0] == lost_before && delivered[0] - delivered_before == 1,
           "header crc: packet not delivered exactly once");
+  endtask
+
+  // One word of the last packet of a burst is replaced on the line by a word that is a framing
+  // error where it lands. Nothing later on the line reveals the loss, so only the NAK that the
+  // error owes can bring the replay before the ACK timeout.
+  task automatic test_framing_nak(string name, int index, logic [WORD_W:0] word, bit charge,
+                                  bit header_passed);
+    int bad_before;
+    int framing_before;
+    int timeout_before;
+    int lost_before;
+    int delivered_before;
+    int start;
+    directed_start();
+    fixed_len = 4;
+    packets_left[0] = 3;
+    wait_drain({name, " 1"}, 5000);
+    bad_before = bad_seen[0];
+    framing_before = err_count[1][0][ERR_FRAMING];
+    timeout_before = err_count[0][1][ERR_ACK_TIMEOUT];
+    lost_before = lost[0];
+    delivered_before = delivered[0];
+    swap_index[1] = index;
+    swap_word[1] = word;
+    swap_charge[1] = charge;
+    damaged_arrived[1] = -1;
+    swap_seq[1] = 3;
+    packets_left[0] = 1;
+
+    start = cycle;
+    while (damaged_arrived[1] < 0 && cycle - start < 2000) @(posedge clk);
+    check(damaged_arrived[1] >= 0, $sformatf("%s: the word was never replaced", name));
+    expect_nak(name, damaged_arrived[1], 3);
+    wait_drain({name, " 2"}, 5000);
+    check(err_count[1][0][ERR_FRAMING] - framing_before == 1, $sformatf(
+          "%s: %0d framing errors reported, expected one", name,
+          err_count[1][0][ERR_FRAMING] - framing_before));
+    check(err_count[0][1][ERR_ACK_TIMEOUT] == timeout_before, $sformatf(
+          "%s: recovered by the ACK timeout", name));
+    check(lost[0] == lost_before && delivered[0] - delivered_before == 1, $sformatf(
+          "%s: packet not delivered exactly once", name));
+
+    // A header already passed on is closed with a bad trailer, an earlier error discards it
+    check(bad_seen[0] - bad_before == int'(header_passed), $sformatf(
+          "%s: %0d packets ended bad, expected %0d", name, bad_seen[0] - bad_before,
+          header_passed));
+  endtask
+
+  function automatic logic [WORD_W:0] header_of_length(int len);
+    logic [63:0] header;
+    header[47:0] = {12'($urandom()), 6'(len), 30'($urandom())};
+    header[63:48] = ref_crc16_48(header[47:0]);
+    return {1'b0, header};
+  endfunction
+
+  task automatic test_framing_naks();
+    test_framing_nak("length 0", 0, header_of_length(0), 1'b0, 1'b0);
+    report("length 0");
+    test_framing_nak("length 33", 0, header_of_length(MAX_PLEN + 1), 1'b0, 1'b0);
+    report("length 33");
+    test_framing_nak("charge hdr", 0, '0, 1'b1, 1'b0);
+    report("charge hdr");
+    test_framing_nak("charge pay 1", 1, '0, 1'b1, 1'b1);
+    report("charge pay 1");
+    test_framing_nak("charge pay 2", 2, '0, 1'b1, 1'b1);
+    report("charge pay 2");
+    test_framing_nak("charge end", -1, '0, 1'b1, 1'b1);
+    report("charge end");
+  endtask
+
+  // An IDLE inside the last packet of a burst is replaced by a control word of an unknown type
+  // with a good CRC-16. It is reported and dropped, and the packet around it goes through with
+  // no NAK and no replay.
+  task automatic test_unknown_type();
+    int type_before;
+    int framing_before;
+    int nak_before;
+    int replay_before;
+    int delivered_before;
+    int start;
+    directed_start();
+    fixed_len = 16;
+    gap_pct = 50;
+    packets_left[0] = 3;
+    wait_drain("unknown type 1", 5000);
+    type_before = err_count[1][0][ERR_CW_TYPE];
+    framing_before = err_count[1][0][ERR_FRAMING];
+    nak_before = nak_words[1];
+    replay_before = replays[0];
+    delivered_before = delivered[0];
+    swap_index[1] = -2;
+    swap_word[1] = {
+      1'b1, make_ctrl(4'($urandom_range(15, CW_CHARGE + 1)), 44'({$urandom(), $urandom()}))
+    };
+    swap_charge[1] = 1'b0;
+    damaged_arrived[1] = -1;
+    swap_seq[1] = 3;
+    packets_left[0] = 1;
+    start = cycle;
+    while (damaged_arrived[1] < 0 && cycle - start < 2000) @(posedge clk);
+    check(damaged_arrived[1] >= 0, "unknown type: no IDLE inside the packet was replaced");
+    wait_drain("unknown type 2", 5000);
+    check(err_count[1][0][ERR_CW_TYPE] - type_before == 1, "unknown type: not reported once");
+    check(err_count[1][0][ERR_FRAMING] == framing_before, "unknown type: framing error");
+    check(nak_words[1] == nak_before && replays[0] == replay_before,
+          "unknown type: NAK or replay");
+    check(delivered[0] - delivered_before == 1, "unknown type: packet not delivered once");
   endtask
 
   // The START of packet 2 is dropped, and so is the START of its replay
@@ -1531,6 +1727,9 @@ module link_tb;
     report("end seq");
     test_header_crc();
     report("header crc");
+    test_framing_naks();
+    test_unknown_type();
+    report("unknown type");
     test_charge_writeoff();
     report("charge");
     test_lost_ack();
