@@ -342,6 +342,7 @@ void Fabric::step() {
            (unsigned long long)cycle);
   }
   cycle++;
+  if (on_step) on_step();
 }
 
 bool Fabric::run(uint64_t cycles, const std::function<bool()>& done) {

@@ -103,6 +103,7 @@ class Fabric {
   uint64_t first_assertion = 0;  // cycle of the first failed assertion, 0 for none
   bool assertion_stop = false;
   bool mismatch_stop = false;
+  std::function<void()> on_step;  // after every cycle, also those spent in APB accesses and samples
   Options options;
   Model model;
   std::vector<std::unique_ptr<Endnode>> nodes;

@@ -35,6 +35,14 @@ Word Channel::transfer(const Word& in) {
   return out;
 }
 
+void Channel::damage(size_t n, int bit) {
+  Word& w = pipe_[(head_ + n) % pipe_.size()];
+  if (!w.valid) return;
+  w.data ^= uint64_t(1) << (bit & 63);
+  w.corrupt = true;
+  corrupted++;
+}
+
 void Channel::flush() {
   for (auto& w : pipe_) w = Word{};
 }

@@ -20,6 +20,8 @@ class Channel {
   Word transfer(const Word& in);  // returns the word that arrives this cycle
   const Word& peek() const { return pipe_[head_]; }
   const Word& ahead(size_t n) const { return pipe_[(head_ + n) % pipe_.size()]; }  // arrives n cycles after peek()
+  size_t latency() const { return pipe_.size(); }
+  void damage(size_t n, int bit);  // flips one bit of the word ahead(n), as a PHY error would
   void flush();
 
   uint64_t corrupted = 0;

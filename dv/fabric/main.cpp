@@ -19,8 +19,9 @@
 
 namespace pc {
 
-// Coverage builds write the counts of each context when it ends, to a file named from the
-// environment so that every run of the test list keeps its own.
+// Coverage builds write the counts of each context when a run ends, to a file named from the
+// environment so that every run of the test list keeps its own. Declare the writer after the
+// Fabric, so that it writes before the model that holds the counters is freed.
 struct CoverageWriter {
   VerilatedContext* context;
   ~CoverageWriter() {
@@ -781,8 +782,8 @@ struct Goodput {
 
 Goodput linkerr_run(const Options& o, Checks& checks, double corrupt, double drop, uint64_t packets, bool full_report) {
   std::unique_ptr<VerilatedContext> context(context_of(o, 0));
-  CoverageWriter coverage{context.get()};
   Fabric f(o, context.get(), corrupt, drop);
+  CoverageWriter coverage{context.get()};
   Goodput g;
   if (!bring_up(f, checks, 16)) return g;
   f.packet_limit = packets;
@@ -821,14 +822,18 @@ Goodput linkerr_run(const Options& o, Checks& checks, double corrupt, double dro
     checks.check(g.complete, "all %llu packets delivered through the damaging PHYs", (unsigned long long)packets);
     report(f, checks, start, f.cycle, false);
     checks.check(context->errorCount() == 0, "no assertion fired (%d)", context->errorCount());
+  } else {
+    f.model.finish(f.cycle);
+    checks.check(f.model.mismatches == 0 && f.model.lost == 0 && context->errorCount() == 0,
+                 "error-free reference run: %llu model mismatches, %llu packets lost, %d assertions",
+                 (unsigned long long)f.model.mismatches, (unsigned long long)f.model.lost, context->errorCount());
   }
   return g;
 }
 
 void linkerr(Checks& checks, const Options& o) {
   uint64_t packets = default_packets(o, 2000, 3000);
-  Checks quiet;
-  Goodput clean = linkerr_run(o, quiet, 0, 0, packets, false);
+  Goodput clean = linkerr_run(o, checks, 0, 0, packets, false);
   checks.check(clean.complete, "error-free reference run complete");
   Goodput noisy = linkerr_run(o, checks, 1e-4, 1e-3, packets, true);
   checks.check(clean.complete && noisy.words_per_cycle >= 0.9 * clean.words_per_cycle,
@@ -842,7 +847,7 @@ void usage() {
   printf("usage: pc_fabric --topo single|leaf4spine2 --scenario NAME [--seed N] [--packets N] [--port P] "
          "[--cycles N] [--load F] [--iso on|off] [--trace SWITCH:PORT]\n"
          "scenarios: idle-latency uniform backpressure reset random-init apb hotspot linkerr port-reset sram line-rate\n"
-         "  pointer-error hol-timeout hol-timeout-xoff cam-parity\n");
+         "  pointer-error hol-timeout hol-timeout-xoff cam-parity one-queue\n  shared-route-drop saq-threshold\n");
 }
 
 }  // namespace pc
@@ -899,9 +904,9 @@ int main(int argc, char** argv) {
 
   bool random_state = o.scenario == "random-init";
   std::unique_ptr<VerilatedContext> context(context_of(o, random_state ? 2 : 0));
-  CoverageWriter coverage{context.get()};
   {
     Fabric f(o, context.get(), 0, 0);
+    CoverageWriter coverage{context.get()};
     if (o.scenario == "uniform")
       uniform(f, checks, o);
     else if (o.scenario == "idle-latency")
@@ -930,6 +935,12 @@ int main(int argc, char** argv) {
       hol_timeout_xoff(f, checks, o);
     else if (o.scenario == "cam-parity")
       cam_parity(f, checks, o);
+    else if (o.scenario == "one-queue")
+      one_queue(f, checks, o);
+    else if (o.scenario == "shared-route-drop")
+      shared_route_drop(f, checks, o);
+    else if (o.scenario == "saq-threshold")
+      saq_threshold(f, checks, o);
     else {
       usage();
       return 2;

@@ -26,5 +26,8 @@ void pointer_error(Fabric& f, Checks& checks, const Options& o);
 void hol_timeout(Fabric& f, Checks& checks, const Options& o);
 void hol_timeout_xoff(Fabric& f, Checks& checks, const Options& o);
 void cam_parity(Fabric& f, Checks& checks, const Options& o);
+void one_queue(Fabric& f, Checks& checks, const Options& o);
+void shared_route_drop(Fabric& f, Checks& checks, const Options& o);
+void saq_threshold(Fabric& f, Checks& checks, const Options& o);
 
 }  // namespace pc

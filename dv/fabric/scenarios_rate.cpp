@@ -25,7 +25,8 @@ struct OutputTally {
   uint64_t control = 0;
   uint64_t idle_inside = 0;
   uint64_t idle_between = 0;
-  uint64_t waits = 0;  // idle words between packets while a whole packet waited for this output
+  uint64_t waits = 0;        // idle words between packets while a whole packet waited for this output
+  uint64_t gaps_inside = 0;  // idle words inside a packet that was whole at its input before its START
 };
 
 struct Waiting {
@@ -43,6 +44,7 @@ struct Sent {
 // for one that leaves a gap.
 struct OutputState {
   bool inside = false;
+  bool whole = false;
   bool header_next = false;
   std::vector<Waiting> received;  // packets for this output, whole at their input
   size_t started = 0;
@@ -136,6 +138,7 @@ void line_rate(Fabric& f, Checks& checks, const Options& o) {
       if (type == kStart) {
         s.inside = true;
         s.header_next = true;
+        s.whole = s.started < s.received.size() && f.cycle > s.received[s.started].cycle + kIdleLatency;
         s.started++;
         s.start_seq = body_seq(ctrl_body(w.data));
         s.start_charge = body_charge(ctrl_body(w.data));
@@ -150,6 +153,7 @@ void line_rate(Fabric& f, Checks& checks, const Options& o) {
         if (!counting) continue;
         if (s.inside) {
           t.idle_inside++;
+          if (s.whole) t.gaps_inside++;
           continue;
         }
         t.idle_between++;
@@ -177,8 +181,10 @@ void line_rate(Fabric& f, Checks& checks, const Options& o) {
       }
     }
   };
+  // The words are observed in every cycle, also in those that the isolation
+  // samples spend in APB reads, or the goodput would come out short.
+  f.on_step = observe;
   auto step = [&] {
-    observe();
     feed();
     return false;
   };
@@ -191,6 +197,7 @@ void line_rate(Fabric& f, Checks& checks, const Options& o) {
     double target;
     uint64_t idle;
     uint64_t waits;
+    uint64_t gaps;
   };
   std::vector<Row> rows;
   uint64_t start = f.cycle;
@@ -217,7 +224,7 @@ void line_rate(Fabric& f, Checks& checks, const Options& o) {
       f.run(window, step);
       counting = false;
 
-      Row row{name, int(k) + 1, 1.0, 0, 0, 0, 0};
+      Row row{name, int(k) + 1, 1.0, 0, 0, 0, 0, 0};
       double target_low = 1.0;
       bool met = true;
       for (int p = 0; p < kPorts; p++) {
@@ -231,18 +238,19 @@ void line_rate(Fabric& f, Checks& checks, const Options& o) {
         target_low = std::min(target_low, target);
         row.idle += t.idle_between;
         row.waits += t.waits;
+        row.gaps += t.gaps_inside;
       }
       row.target = target_low;
       rows.push_back(row);
       printf("Line rate, %s, permutation %d:", row.name.c_str(), row.perm);
       for (int p = 0; p < kPorts; p++) printf(" %d>%d", p, partner[p]);
-      printf("\n  output  payload/cycle  target   control  idle in packet  idle between  waited\n");
+      printf("\n  output  payload/cycle  target   control  idle in packet  of them whole  idle between  waited\n");
       for (int p = 0; p < kPorts; p++) {
         const OutputTally& t = tally[p];
         double share = t.payload ? double(t.payload) / double(t.payload + 3 * t.ends) : 0;
-        printf("  %6d  %13.3f  %6.3f  %8llu  %14llu  %12llu  %6llu\n", p, double(t.payload) / double(window),
+        printf("  %6d  %13.3f  %6.3f  %8llu  %14llu  %13llu  %12llu  %6llu\n", p, double(t.payload) / double(window),
                (1.0 - kControlShare) * share, (unsigned long long)t.control, (unsigned long long)t.idle_inside,
-               (unsigned long long)t.idle_between, (unsigned long long)t.waits);
+               (unsigned long long)t.gaps_inside, (unsigned long long)t.idle_between, (unsigned long long)t.waits);
       }
       checks.check(met, "%s, permutation %d: goodput of every output at least its target (lowest %.3f of %.3f words per cycle)",
                    row.name.c_str(), row.perm, row.low, row.target);
@@ -250,6 +258,10 @@ void line_rate(Fabric& f, Checks& checks, const Options& o) {
                    "%s, permutation %d: no output idle between packets while a packet that credits and replay room cover "
                    "had waited whole for it over %llu cycles (%llu idle words)",
                    row.name.c_str(), row.perm, (unsigned long long)kIdleLatency, (unsigned long long)row.waits);
+      checks.check(row.gaps == 0,
+                   "%s, permutation %d: no IDLE inside a packet that was whole at its input over %llu cycles before "
+                   "its START (%llu idle words)",
+                   row.name.c_str(), row.perm, (unsigned long long)kIdleLatency, (unsigned long long)row.gaps);
     }
   }
 
@@ -261,11 +273,11 @@ void line_rate(Fabric& f, Checks& checks, const Options& o) {
 
   size = 1;
   bool done = f.run(40000, [&] {
-    observe();
     for (uint64_t id : phase_ids)
       if (!f.model.packet(id).done) return false;
     return true;
   });
+  f.on_step = nullptr;
   checks.check(done, "every packet delivered after the last phase");
   report(f, checks, start, f.cycle, true);
 }
