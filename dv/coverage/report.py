@@ -1,60 +1,176 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the shipped RTL from an lcov file, with the listed exclusions."""
+import argparse
+import re
 import sys
 from collections import defaultdict
+from pathlib import Path
 
 TARGET = 90.0
 
+# Files of the shared pieces are reported under the unit that owns them.
+UNITS = [
+    ("pc_inq", "inq"), ("pc_outq", "outq"), ("pc_cbuf", "cbuf"), ("pc_alloc", "alloc"),
+    ("pc_lrx", "link"), ("pc_ltx", "link"), ("pc_fc", "fc"), ("pc_xbar", "xbar"),
+    ("pc_notify", "notify"), ("pc_ras", "ras"), ("pc_csr", "csr"), ("pc_cam", "cam"),
+]
 
-def exclusions(path):
+
+def unit_of(source):
+    name = Path(source).stem
+    for prefix, unit in UNITS:
+        if name.startswith(prefix):
+            return unit
+    return "common"
+
+
+def points(files):
+    counts = defaultdict(int)
+    spans = {}
+    for path in files:
+        with open(path, encoding="latin-1") as data:
+            for text in data:
+                if not text.startswith("C '"):
+                    continue
+                key, _, count = text.rstrip("\n").rpartition(" ")
+                fields = dict(item.split("\x02", 1) for item in key[3:-1].split("\x01") if "\x02" in item)
+                ident = (fields.get("f", ""), int(fields.get("l", 0)), fields.get("n", ""),
+                         fields.get("t", ""), fields.get("o", ""))
+                counts[ident] += int(count)
+                spans[ident] = fields.get("S", "")
+    return counts, spans
+
+
+def span_lines(line, span):
+    if not span:
+        return [line]
+    found = []
+    for part in span.split(","):
+        first, _, last = part.partition("-")
+        found.extend(range(int(first), int(last or first) + 1))
+    return found
+
+
+def exclusions(path, root):
+    # A row names its first line by text, so it follows the line when code above it moves.
     ranges = defaultdict(list)
-    for line in open(path):
-        if not line.strip() or line.startswith("#"):
+    for number, text in enumerate(open(path), 1):
+        if not text.strip() or text.startswith("#"):
             continue
-        fields = line.rstrip("\n").split("\t")
+        fields = text.rstrip("\n").split("\t")
         if len(fields) != 4 or not fields[3].strip():
-            sys.exit(f"exclusion without a reason: {line.strip()}")
-        ranges[fields[0]].append((int(fields[1]), int(fields[2])))
+            sys.exit(f"exclusions line {number}: four fields needed, the last a reason")
+        source, count, expected = fields[0], int(fields[1]), fields[2].strip()
+        lines = [line.strip() for line in (root / source).read_text().splitlines()]
+        found = [index + 1 for index, line in enumerate(lines) if line == expected]
+        if len(found) != 1:
+            sys.exit(f"exclusions line {number}: '{expected}' is on {len(found)} lines of {source}")
+        ranges[source].append((found[0], found[0] + count - 1))
     return ranges
 
 
+def cover_labels(listing, root):
+    labels = []
+    for name in open(listing).read().split():
+        for text in open(root / name):
+            match = re.match(r"\s*(\w+)\s*:\s*$", text)
+            if match:
+                labels.append(match.group(1))
+    return labels
+
+
 def main():
-    info, excluded = sys.argv[1], exclusions(sys.argv[2])
-    lines = defaultdict(dict)
-    branches = defaultdict(dict)
-    source = None
-    for text in open(info):
-        text = text.strip()
-        if text.startswith("SF:"):
-            source = text[3:]
-        elif text.startswith("DA:"):
-            number, count = text[3:].split(",")[:2]
-            key = int(number)
-            lines[source][key] = lines[source].get(key, 0) + int(count)
-        elif text.startswith("BRDA:"):
-            number, block, branch, taken = text[5:].split(",")
-            # Several branches of one line can share a name, so each keeps its place in the list.
-            key = (int(number), block, branch, len(branches[source]))
-            branches[source][key] = 0 if taken == "-" else int(taken)
-    totals = [0, 0, 0, 0]
-    print(f"{'file':34} {'lines':>13} {'branches':>13}")
-    for source in sorted(set(lines) | set(branches)):
+    parser = argparse.ArgumentParser()
+    parser.add_argument("data", nargs="+", help="coverage data files")
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--covers", required=True, help="file list of the cover modules")
+    parser.add_argument("--root", default=".", help="tree the data was taken from")
+    parser.add_argument("--missed", help="write every uncovered line and branch here")
+    args = parser.parse_args()
+    root = Path(args.root)
+
+    counts, spans = points(args.data)
+    excluded = exclusions(args.exclusions, root)
+
+    # LINES AND BRANCHES PER FILE
+    line_hit = defaultdict(dict)
+    branch_hit = defaultdict(dict)
+    user_hit = defaultdict(int)
+    for ident, count in counts.items():
+        source, line, column, kind, name = ident
+        if kind == "user":
+            user_hit[name] += count
+            continue
         if not source.startswith("rtl/") or source.startswith("rtl/sva/"):
             continue
+        for number in span_lines(line, spans[ident]):
+            line_hit[source][number] = line_hit[source].get(number, False) or count > 0
+        if kind == "branch":
+            branch_hit[source][(line, column, name)] = count > 0
+
+    missed = []
+    files = {}
+    dropped = [0, 0]
+    for source in sorted(set(line_hit) | set(branch_hit)):
         skip = excluded.get(source, [])
         kept = lambda number: not any(first <= number <= last for first, last in skip)
-        line_hits = [count for number, count in lines[source].items() if kept(number)]
-        branch_hits = [count for (number, _, _, _), count in branches[source].items() if kept(number)]
-        counts = [sum(1 for c in line_hits if c), len(line_hits), sum(1 for c in branch_hits if c), len(branch_hits)]
-        totals = [a + b for a, b in zip(totals, counts)]
-        print(f"{source:34} {counts[0]:5}/{counts[1]:<5} {counts[2]:5}/{counts[3]:<5}")
-    line_pct = 100.0 * totals[0] / max(totals[1], 1)
-    branch_pct = 100.0 * totals[2] / max(totals[3], 1)
-    print(f"Line coverage {line_pct:.1f}% ({totals[0]}/{totals[1]}), "
-          f"branch coverage {branch_pct:.1f}% ({totals[2]}/{totals[3]}), target {TARGET:.0f}%")
+        lines = {n: hit for n, hit in line_hit[source].items() if kept(n)}
+        branches = {k: hit for k, hit in branch_hit[source].items() if kept(k[0])}
+        files[source] = (sum(lines.values()), len(lines), sum(branches.values()), len(branches))
+        dropped[0] += len(line_hit[source]) - len(lines)
+        dropped[1] += len(branch_hit[source]) - len(branches)
+        missed += [f"{source}:{n} line" for n, hit in sorted(lines.items()) if not hit]
+        missed += [f"{source}:{k[0]} {k[2]} (column {k[1]})" for k, hit in sorted(branches.items()) if not hit]
+    for source in excluded:
+        if source not in files:
+            print(f"Note: no coverage data for {source}, which has exclusions")
+
+    def percent(hit, total):
+        return 100.0 * hit / total if total else 100.0
+
+    def row(name, figures):
+        return (f"{name:28} {figures[0]:6}/{figures[1]:<6} {percent(figures[0], figures[1]):6.1f}% "
+                f"{figures[2]:6}/{figures[3]:<6} {percent(figures[2], figures[3]):6.1f}%")
+
+    header = f"{'':28} {'lines':>21} {'branches':>21}"
+    print(header)
+    for source, figures in files.items():
+        print(row(source, figures))
+
+    units = defaultdict(lambda: [0, 0, 0, 0])
+    for source, figures in files.items():
+        units[unit_of(source)] = [a + b for a, b in zip(units[unit_of(source)], figures)]
+    print()
+    print(header)
+    for unit in sorted(units):
+        print(row(unit, units[unit]))
+    totals = [sum(figures[i] for figures in files.values()) for i in range(4)]
+    print(row("total", totals))
+    print(f"Excluded: {dropped[0]} lines and {dropped[1]} branches")
+
+    # COVER POINTS
+    print()
+    failed = []
+    for label in cover_labels(args.covers, root):
+        print(f"{label:40} {user_hit.get(label, 0):10}")
+        if not user_hit.get(label):
+            failed.append(f"cover point {label} never hit")
+
+    if args.missed:
+        Path(args.missed).write_text("".join(line + "\n" for line in missed))
+
+    line_pct, branch_pct = percent(totals[0], totals[1]), percent(totals[2], totals[3])
+    print()
+    print(f"Line coverage {line_pct:.1f}% ({totals[0]}/{totals[1]}), branch coverage {branch_pct:.1f}% "
+          f"({totals[2]}/{totals[3]}), target {TARGET:.0f}%")
     if totals[1] == 0 or totals[3] == 0:
-        sys.exit("no RTL line or branch was found in the coverage data")
-    sys.exit(0 if line_pct >= TARGET and branch_pct >= TARGET else 1)
+        failed.append("no RTL line or branch in the coverage data")
+    if line_pct < TARGET:
+        failed.append(f"line coverage under {TARGET:.0f}%")
+    if branch_pct < TARGET:
+        failed.append(f"branch coverage under {TARGET:.0f}%")
+    for reason in failed:
+        print(f"FAIL: {reason}")
+    sys.exit(1 if failed else 0)
 
 
 main()

@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# Line and branch coverage of the RTL over every run of the test list.
 set -euo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 work=$(mkdir -p "${1:-$root/build/coverage}" && cd "${1:-$root/build/coverage}" && pwd)
@@ -7,41 +6,72 @@ jobs=${NPROC:-2}
 tree=$work/tree
 data=$work/data
 
+# A calling make passes its command-line settings down through the environment. They are
+# dropped here, because the copy names its targets with its own defaults (BUILD=build).
+unset MAKEFLAGS MFLAGS MAKELEVEL BUILD VERILATOR FABRIC_CFLAGS
+
 # COVERAGE BUILD OF A COPY OF THE TREE
+# The copy keeps obj/pc_fabric and the testbenches of the plain build untouched. Testbenches
+# are compiled without optimization. The harness is built without its -O flag, because that
+# flag also reaches the unoptimized set-up files that hold the coverage points, and with it
+# they take longer to compile than everything else together.
 rm -rf "$tree" "$data"
 mkdir -p "$tree" "$data"
 for part in rtl dv include tools Makefile; do
   cp -r "$root/$part" "$tree/"
 done
 cd "$tree"
-targets=$(awk '!/^#/ && NF >= 4 && $3 != "obj/fabric_selftest" {print $3}' dv/tests.list | sort -u)
-make NPROC="$jobs" VERILATOR="verilator --coverage-line --coverage-user" $targets >"$work/build.log" 2>&1 \
-  || { tail -30 "$work/build.log"; exit 1; }
+awk '!/^#/ && NF >= 4 && $3 != "obj/fabric_selftest"' dv/tests.list >"$work/runs.list"
+units=$(awk '$3 ~ /^build\/tb\// {print $3}' "$work/runs.list" | sort -u)
+half=$((jobs > 3 ? jobs / 2 : 2))
+coverage="verilator --coverage-line --coverage-user -f dv/coverage/cover.f"
+start=$SECONDS
+make NPROC="$half" VERILATOR="$coverage -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0" \
+  $units >"$work/build-units.log" 2>&1 &
+units_job=$!
+if grep -q ' obj/pc_fabric ' "$work/runs.list"; then
+  make NPROC="$half" VERILATOR="$coverage" FABRIC_CFLAGS=-std=c++17 obj/pc_fabric \
+    >"$work/build-fabric.log" 2>&1 || { tail -30 "$work/build-fabric.log"; echo "coverage build failed"; exit 1; }
+fi
+wait $units_job || { tail -30 "$work/build-units.log"; echo "coverage build failed"; exit 1; }
+echo "coverage build took $((SECONDS - start)) s"
 
 # RUNS
 # Unit testbenches name their data file on the command line, the harness takes it from the
-# environment. Every run must pass, known issues included, or its data is still counted.
-awk '!/^#/ && NF >= 4 && $3 != "obj/fabric_selftest"' dv/tests.list >"$work/runs.list"
+# environment. Rows marked known may fail, and the data of every run is counted.
 run_one() {
-  local name=$1 target=$2
+  local name=$1 status=$2 target=$3
   shift 3
-  local command="$*"
+  local command="$*" begin=$SECONDS result
   if [[ $target == build/tb/* ]]; then
     command="$command +verilator+coverage+file+$data/$name.dat"
   fi
   if PC_COVERAGE_FILE="$data/$name" timeout 1800 bash -c "$command" >"$data/$name.log" 2>&1; then
-    echo "$name ran"
+    result=PASS
+  elif [[ $status == known ]]; then
+    result="FAIL (known issue)"
   else
-    echo "$name FAILED (its data is still merged)"
+    result=FAIL
   fi
+  printf '%-36s %-32s %4ds\n' "$name" "$result" $((SECONDS - begin))
 }
 export -f run_one
 export data
-xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ <"$work/runs.list"
+start=$SECONDS
+xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ <"$work/runs.list" | tee "$work/runs.out"
+echo "runs took $((SECONDS - start)) s"
+failed=$(grep -cE '^\S+ +FAIL +[0-9]+s$' "$work/runs.out" || true)
 
 # REPORT
 shopt -s nullglob
 files=("$data"/*.dat)
 ((${#files[@]})) || { echo "no coverage data written"; exit 1; }
-verilator_coverage --write-info "$work/coverage.info" "${files[@]}"
-python3 "$root/dv/coverage/report.py" "$work/coverage.info" "$root/dv/coverage/exclusions.tsv"
+verdict=0
+python3 "$root/dv/coverage/report.py" "${files[@]}" --root "$tree" \
+  --exclusions "$root/dv/coverage/exclusions.tsv" --covers "$root/dv/coverage/cover.f" \
+  --missed "$work/missed.txt" || verdict=1
+if ((failed)); then
+  echo "FAIL: $failed run(s) of the test list failed"
+  verdict=1
+fi
+exit $verdict

@@ -6,7 +6,7 @@ module fc_tb;
   localparam int LINK_LATENCY = 24;
   localparam int BUFFER_CELLS = 256;
   localparam int UP_TIMEOUT = 3000;
-  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int WATCHDOG_CYCLES = 600000;
   localparam int INIT_RESEND = 64;
   localparam int BUILD_CYCLES = 256;  // free list built one cell a cycle
   localparam int FIRST_CREDIT_CYCLES = 512;
@@ -50,6 +50,7 @@ module fc_tb;
 
   // drive values per side
   logic [NSIDE-1:0] retrain_req_d = '0;
+  logic [NSIDE-1:0] restart_req_d = '0;
   logic [NSIDE-1:0] charge_valid_d = '0;
   pkt_cells_t charge_cells_d[NSIDE];
   logic [NSIDE-1:0] cw_ack_d = '0;
@@ -83,7 +84,7 @@ module fc_tb;
 
   for (genvar s = 0; s < NSIDE; s++) begin : g_side
     assign link[s].retrain_req = retrain_req_d[s];
-    assign link[s].restart_req = 1'b0;
+    assign link[s].restart_req = restart_req_d[s];
     assign link[s].charge_valid = charge_valid_d[s];
     assign link[s].charge_cells = charge_cells_d[s];
     assign link[s].cw_ack = cw_ack_d[s];
@@ -179,6 +180,11 @@ module fc_tb;
   logic [CW_BODY_W-1:0] ack1_body;
   int drop_init[NSIDE];  // INIT words of side s still to be lost
   int drop_reply[NSIDE];  // INIT words with reply 1 of side s still to be lost
+  int ack_hold[NSIDE];  // cycles the transmitter of side s takes no word
+  bit init_stall[NSIDE];  // INIT spacing is not checked until the next INIT goes out
+  bit inject_start = 1'b0;  // the made-up word for side 0 is a START
+  cred_t inject_charge;
+  pkt_cells_t inject_cells;
   cred_t rx_model[NSIDE];  // cells received by side s, from the STARTs it took
   int building[NSIDE];  // cycles the receive buffer of side s still reports no room
   int reset_end[NSIDE];
@@ -254,6 +260,8 @@ module fc_tb;
       retrain_fails[s] = 0;
       drop_init[s] = 0;
       drop_reply[s] = 0;
+      ack_hold[s] = 0;
+      init_stall[s] = 1'b0;
       charge_wait[s] = 0;
       rx_model[s] = '0;
       building[s] = 0;
@@ -375,6 +383,7 @@ module fc_tb;
       m_been_up[p] = 1'b0;
       return;
     end
+    if (restart_req_d[p]) m_been_up[p] = 1'b0;
     if (!phy_up[p]) begin
       m_state[p] = M_DOWN;
       return;
@@ -392,7 +401,9 @@ module fc_tb;
             acked_body[p][BODY_RESUME_BIT],
             m_been_up[p]
             ));
-      if (m_last_init[p] < 0) begin
+      if (init_stall[p]) begin
+        init_stall[p] = 1'b0;
+      end else if (m_last_init[p] < 0) begin
         check(cycle - m_start_cycle[p] <= 2, $sformatf(
               "side %0d first INIT %0d cycles into the bring-up", p, cycle - m_start_cycle[p]));
       end else if (m_first_heard[p] >= m_last_init[p]) begin
@@ -421,7 +432,7 @@ module fc_tb;
       end
 
       M_INIT: begin
-        if (m_last_init[p] >= 0 && cycle - m_last_init[p] > INIT_RESEND) begin
+        if (m_last_init[p] >= 0 && cycle - m_last_init[p] > INIT_RESEND && !init_stall[p]) begin
           check(1'b0, $sformatf("side %0d no INIT for %0d cycles", p, cycle - m_last_init[p]));
           m_last_init[p] = cycle;
         end
@@ -564,6 +575,8 @@ module fc_tb;
         charge_valid_d[s] = 1'b0;
         acked_valid[s] = 1'b0;
         if (!phy_up[s]) begin
+        end else if (ack_hold[s] > 0) begin
+          ack_hold[s]--;
         end else if (cw_req[s] && (cw_type_q[s] == CW_INIT || $urandom_range(99) < ack_pct)) begin
           flight_t f;
           bit lose;
@@ -642,7 +655,16 @@ module fc_tb;
         start_valid_d[peer] = 1'b0;
         rx_valid[peer] = 1'b0;
         if (!phy_up[s] || !phy_up[peer]) flight[s].delete();
-        if (peer == 0 && inject_pending) begin
+        if (peer == 0 && inject_pending && inject_start) begin
+          inject_pending = 1'b0;
+          inject_start = 1'b0;
+          start_valid_d[peer] = 1'b1;
+          start_charge_d[peer] = inject_charge;
+          start_cells_d[peer] = inject_cells;
+          if (ahead(inject_charge + cred_t'(inject_cells), rx_model[peer])) begin
+            rx_model[peer] = inject_charge + cred_t'(inject_cells);
+          end
+        end else if (peer == 0 && inject_pending) begin
           inject_pending   = 1'b0;
           cw_valid_d[peer] = 1'b1;
           cw_type_d[peer]  = inject_type;
@@ -652,6 +674,11 @@ module fc_tb;
           rx_body[peer]    = inject_body;
           if (link_up[peer] && is_credit(inject_type, inject_body)) begin
             if (ahead(inject_body[15:0], model_limit[peer])) model_limit[peer] = inject_body[15:0];
+          end
+          if (link_up[peer] && inject_type == CW_CHARGE && ahead(
+                  inject_body[BODY_CHARGE_LSB+:CRED_W], rx_model[peer]
+              )) begin
+            rx_model[peer] = inject_body[BODY_CHARGE_LSB+:CRED_W];
           end
         end else if (peer == 1 && ack1_pending) begin
           ack1_pending = 1'b0;
@@ -1138,6 +1165,158 @@ module fc_tb;
     check(tx_room[0] == room, "limit that moved back is ignored");
   endtask
 
+  // A refresh period under the ACK and CREDIT gap is raised to the gap.
+  task automatic test_short_refresh();
+    refresh_cycles = 16'd4;
+    free_pct = 100;
+    idle(600);
+    for (int s = 0; s < NSIDE; s++) begin
+      max_credit_interval[s] = 0;
+      last_credit_cycle[s]   = 0;
+    end
+    idle(1000);
+    for (int s = 0; s < NSIDE; s++) begin
+      check(max_credit_interval[s] >= CTRL_MIN_GAP && max_credit_interval[s] <= CTRL_MIN_GAP + 8,
+            $sformatf("side %0d CREDIT interval %0d with a refresh period of 4", s,
+                      max_credit_interval[s]));
+    end
+    refresh_cycles = 16'(DEF_REFRESH_CYCLES);
+    free_pct = 10;
+    idle(2 * DEF_REFRESH_CYCLES);
+  endtask
+
+  // With refresh off and nothing moving no CREDIT goes out, for longer than the refresh timer
+  // can count. Turning refresh on again sends one at once.
+  task automatic test_refresh_off();
+    int words_before[NSIDE];
+    int cycle_on;
+    free_pct = 100;
+    idle(4 * LINK_LATENCY + 2 * DEF_REFRESH_CYCLES);
+    refresh_cycles = '0;
+    idle(2 * CTRL_MIN_GAP);
+    words_before = credit_words;
+    idle(70000);
+    check(credit_words == words_before, $sformatf(
+          "no CREDIT with refresh off, %0d and %0d sent",
+          credit_words[0] - words_before[0], credit_words[1] - words_before[1]));
+    refresh_cycles = 16'(DEF_REFRESH_CYCLES);
+    cycle_on = cycle;
+    idle(CTRL_MIN_GAP);
+    for (int s = 0; s < NSIDE; s++) begin
+      check(last_credit_cycle[s] > cycle_on, $sformatf(
+            "side %0d CREDIT %0d cycles after refresh was turned on", s,
+            last_credit_cycle[s] - cycle_on));
+    end
+    free_pct = 10;
+  endtask
+
+  // A CHARGE ahead of the received count moves the count, as after lost STARTs.
+  task automatic test_charge_ahead();
+    idle(4 * LINK_LATENCY + 2 * DEF_REFRESH_CYCLES);
+    inject_type = CW_CHARGE;
+    inject_body = '0;
+    inject_body[BODY_CHARGE_LSB+:CRED_W] = rx_model[0] + cred_t'(10);
+    inject_pending = 1'b1;
+    idle(4 * LINK_LATENCY + 2 * DEF_REFRESH_CYCLES);
+    check_idle_limit();
+  endtask
+
+  // A replay word that cannot be sent again clears the resume flag, so the next bring-up
+  // restarts both sides.
+  task automatic test_restart_request();
+    int restarts_before[NSIDE];
+    int resumes_before [NSIDE];
+    restarts_before = restarts;
+    resumes_before = resumes;
+    room_check = 1'b0;
+    @(negedge clk);
+    restart_req_d[0] = 1'b1;
+    @(negedge clk);
+    restart_req_d[0] = 1'b0;
+    retrain_req_d[0] = 1'b1;
+    @(negedge clk);
+    retrain_req_d[0] = 1'b0;
+    idle(5);
+    phy_bounce(30);
+    bring_up_outcome("bring-up after a restart request", 1, 0, restarts_before, resumes_before);
+    room_check = 1'b1;
+  endtask
+
+  // A retrain asked for while the link is still coming up.
+  task automatic test_retrain_in_init();
+    int restarts_before[NSIDE];
+    int resumes_before [NSIDE];
+    restarts_before = restarts;
+    resumes_before = resumes;
+    room_check = 1'b0;
+    phy_up = '0;
+    idle(20);
+    phy_up[0] = 1'b1;
+    idle(10);
+    check(!link_up[0] && !phy_retrain[0], "side 0 bringing up alone");
+    retrain_req_d[0] = 1'b1;
+    @(negedge clk);
+    retrain_req_d[0] = 1'b0;
+    @(negedge clk);
+    check(phy_retrain[0], "retrain request during bring-up reaches the PHY");
+    phy_bounce(30);
+    bring_up_outcome("bring-up after a retrain during bring-up", 0, 1, restarts_before,
+                     resumes_before);
+    room_check = 1'b1;
+  endtask
+
+  // The transmitter takes no word for longer than the INIT resend period. The INIT owed goes
+  // out in the first cycle the transmitter takes words again.
+  task automatic test_init_stall();
+    int restarts_before[NSIDE];
+    int resumes_before [NSIDE];
+    int words_before;
+    restarts_before = restarts;
+    resumes_before = resumes;
+    room_check = 1'b0;
+    phy_up = '0;
+    idle(20);
+    ack_hold[0] = 3 * INIT_RESEND;
+    init_stall[0] = 1'b1;
+    phy_up[0] = 1'b1;
+    words_before = m_init_words[0];
+    while (ack_hold[0] > 0) @(negedge clk);
+    check(m_init_words[0] == words_before, "no INIT while the transmitter is held");
+    idle(2);
+    check(m_init_words[0] == words_before + 1, "INIT sent once the transmitter takes words");
+    phy_up[1] = 1'b1;
+    bring_up_outcome("bring-up after a held transmitter", 0, 1, restarts_before,
+                     resumes_before);
+    room_check = 1'b1;
+  endtask
+
+  // A START far ahead of the advertised limit, which no legal partner sends, saturates the
+  // promised count. Both ports are reset afterwards, because the limit never moves back.
+  task automatic test_start_ahead();
+    bit saturated;
+    int errors_before;
+    idle(4 * LINK_LATENCY + 2 * DEF_REFRESH_CYCLES);
+    room_check = 1'b0;
+    errors_before = credit_errors;
+    inject_charge = rx_model[0] + cred_t'(1000);
+    inject_cells = pkt_cells_t'(1);
+    inject_start = 1'b1;
+    inject_pending = 1'b1;
+    saturated = 1'b0;
+    repeat (PROMISE_LAG + 4) begin
+      @(negedge clk);
+      if (promised_cells[0] == '1) saturated = 1'b1;
+    end
+    check(saturated, "promised cells saturate after a START far ahead");
+    check(credit_errors == errors_before + 1, "ERR_CREDIT for a START beyond the limit");
+    port_rst[1:0] = 2'b11;
+    idle(30);
+    port_rst[1:0] = 2'b00;
+    wait_up("restart after a START far ahead");
+    idle(FIRST_CREDIT_CYCLES);
+    room_check = 1'b1;
+  endtask
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
@@ -1179,6 +1358,16 @@ module fc_tb;
     check(p_nonzero > p_checked / 4, $sformatf(
           "promised cells nonzero in %0d of %0d checks", p_nonzero, p_checked));
     test_bad_credit();
+    test_short_refresh();
+    test_refresh_off();
+    test_charge_ahead();
+    test_restart_request();
+    test_traffic(1000, "traffic after a restart request");
+    test_retrain_in_init();
+    test_init_stall();
+    test_traffic(1000, "traffic after a held transmitter");
+    test_start_ahead();
+    test_traffic(1000, "traffic after a START far ahead");
     $display(
         "packets %0d %0d, CREDIT words %0d %0d, CHARGE words %0d, restarts %0d %0d, resumes %0d %0d",
         packets[0], packets[1], credit_words[0], credit_words[1], charge_words, restarts[0],
