@@ -116,21 +116,33 @@ module pc_alloc
   plen_t [NPORT-1:0] request_len;
   logic [NPORT-1:0][NPORT-1:0] no_room;  // [output][input]
   logic [NPORT-1:0] output_held;
-  logic [NPORT-1:0][NPORT-1:0] output_src_onehot;  // [output][input]
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NPORT-1:0][NPORT-1:0] output_src_onehot;  // [output][input], read by the checker
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NPORT-1:0][NPORT-1:0] output_pick_onehot;  // [output][input]
   logic [NPORT-1:0] input_held;
   logic [NPORT-1:0] refused_room;
   logic [NPORT-1:0] room_changed;
 
-  // An input learns of its grant from the output registers in the grant cycle, which keeps
-  // this OR off the end of the request path.
+  // Each input keeps its own copy of the held grant, formed from the output arbiters' winners,
+  // so the grant to the input queues starts at a flop instead of an OR of the outputs.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      input_held <= '0;
+    end else begin
+      for (int i = 0; i < NPORT; i++) begin
+        logic picked;
+        picked = 1'b0;
+        for (int o = 0; o < NPORT; o++) picked |= output_pick_onehot[o][i];
+        input_held[i] <= picked;
+      end
+    end
+  end
+
   for (genvar i = 0; i < NPORT; i++) begin : g_input
     always_comb begin
-      input_held[i]   = 1'b0;
       refused_room[i] = 1'b0;
-      for (int o = 0; o < NPORT; o++) begin
-        input_held[i] |= output_held[o] && output_src_onehot[o][i];
-        refused_room[i] |= no_room[o][i];
-      end
+      for (int o = 0; o < NPORT; o++) refused_room[i] |= no_room[o][i];
     end
 
     pc_alloc_input u_input (
@@ -191,6 +203,7 @@ module pc_alloc
         .done             (conn.done[o]),
         .full             (output_full[o]),
         .stale            (output_stale[o]),
+        .pick_onehot      (output_pick_onehot[o]),
         .grant_held       (output_held[o]),
         .grant_valid      (output_grant_valid[o]),
         .grant_src_onehot (output_src_onehot[o]),

@@ -30,6 +30,7 @@ module pc_alloc_output
     output logic stale,  // blocked or a CAM change last cycle
 
     // HELD GRANT
+    output logic [NPORT-1:0] pick_onehot,  // winner of this cycle, held from the next
     output logic grant_held,
     output logic grant_valid,
     output logic [NPORT-1:0] grant_src_onehot,
@@ -42,25 +43,18 @@ module pc_alloc_output
   localparam int ROOM_W = ALLOW_W + 2;  // room in payload words
   localparam int PEND_W = $clog2(XBAR_PEND + 1);
 
-  logic [NOQ-1:0][ALLOW_W-1:0] admitted;  // granted into the queue, not yet freed
   logic [PEND_W-1:0] pending;  // granted, eop not yet through the crossbar
 
   // HEADROOM PER QUEUE
-  // The counts hold the grants shown so far, and the held grant is added here from registers.
-  // The room is kept in payload words (four to a cell), so a request's length is compared with
-  // it directly and no adder sits behind the input arbiter's inputs.
+  // The headroom register already holds the grants shown so far and the held grant, so a
+  // request's length is compared with flops. It is kept in payload words (four to a cell) at
+  // the compare, so no adder sits behind the input arbiter's inputs.
   logic [NOQ-1:0] grant_queue;  // one-hot, of the held grant
-  logic [NOQ-1:0][ALLOW_W-1:0] committed;
   logic [NOQ-1:0][ALLOW_W-1:0] headroom;
   logic [NOQ-1:0][ROOM_W-1:0] word_room;
 
   always_comb begin
-    for (int q = 0; q < NOQ; q++) begin
-      committed[q] = admitted[q] + ((grant_held && grant_queue[q]) ? ALLOW_W'(grant_cells) : '0);
-      headroom[q] = (q == 0) ? ALLOW_W'(OUT_NQ_ALLOW_CELLS) - committed[q]
-                             : ALLOW_W'(OUT_SAQ_ALLOW_CELLS) - committed[q];
-      word_room[q] = {headroom[q], 2'b00};
-    end
+    for (int q = 0; q < NOQ; q++) word_room[q] = {headroom[q], 2'b00};
   end
 
   assign full = {1'b0, pending} + (PEND_W + 1)'(grant_held) == (PEND_W + 1)'(XBAR_PEND);
@@ -170,6 +164,8 @@ module pc_alloc_output
     end
   end
 
+  assign pick_onehot = winner_onehot;
+
   // GRANT REGISTER
   // The lookup and the length of every input are held, and the winner selects them after the
   // register.
@@ -218,15 +214,43 @@ module pc_alloc_output
   // COUNTS
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pending  <= '0;
-      admitted <= '0;
+      pending <= '0;
     end else begin
       pending <= pending + PEND_W'(grant_valid) - PEND_W'(done);
-      for (int q = 0; q < NOQ; q++) begin
-        admitted[q] <= admitted[q]
-            + ((grant_valid && grant_queue[q]) ? ALLOW_W'(grant_cells) : '0)
-            - ((free_valid && free_q == oq_t'(q)) ? ALLOW_W'(free_cells) : '0);
+    end
+  end
+
+  // NEXT HEADROOM
+  // A held grant that is not made and a free give their cells back. The cells of every
+  // input's request are taken off that base in parallel, and the winner picks one result at
+  // the end of the arbiter, so no adder follows it.
+  logic [NOQ-1:0][ALLOW_W-1:0] room_base;
+  logic [NPORT-1:0][NOQ-1:0][ALLOW_W-1:0] room_taken;
+  logic [NOQ-1:0][ALLOW_W-1:0] headroom_next;
+
+  always_comb begin
+    for (int q = 0; q < NOQ; q++) begin
+      room_base[q] = headroom[q]
+          + ((grant_held && !grant_valid && grant_queue[q]) ? ALLOW_W'(grant_cells) : '0)
+          + ((free_valid && free_q == oq_t'(q)) ? ALLOW_W'(free_cells) : '0);
+      for (int i = 0; i < NPORT; i++) begin
+        room_taken[i][q] = room_base[q] -
+            (lookup_queue[i][q] ? ALLOW_W'(cells_of(request_len[i])) : '0);
       end
+      headroom_next[q] = winner_valid ? '0 : room_base[q];
+      for (int i = 0; i < NPORT; i++) begin
+        headroom_next[q] |= winner_onehot[i] ? room_taken[i][q] : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int q = 0; q < NOQ; q++) begin
+        headroom[q] <= (q == 0) ? ALLOW_W'(OUT_NQ_ALLOW_CELLS) : ALLOW_W'(OUT_SAQ_ALLOW_CELLS);
+      end
+    end else begin
+      headroom <= headroom_next;
     end
   end
 

@@ -68,15 +68,10 @@ module pc_csr
   logic setup;
   logic access;
   logic [11:0] addr;
-  logic [31:0] write_mask;
 
   assign setup  = psel_i && !penable_i;
   assign access = psel_i && penable_i;
   assign addr   = {paddr_i[11:2], 2'b00};
-
-  always_comb begin
-    for (int b = 0; b < 4; b++) write_mask[b*8+:8] = {8{pstrb_i[b]}};
-  end
 
   // REGISTERS
   logic iso_en;
@@ -104,7 +99,9 @@ module pc_csr
   // DECODE
   logic counter_page;
   logic port_ctrl_page;
-  port_t page_port;
+  port_t count_port;
+  port_t ras_port;
+  port_t ctrl_port;
   logic [3:0] count_index;
   logic ras_count_page;
   logic [RAS_COUNT_W-1:0] ras_count_index;
@@ -114,8 +111,10 @@ module pc_csr
 
   assign counter_page = (addr[11:10] == 2'b00) && (addr[9:8] == 2'b01 || addr[9:8] == 2'b10);
   assign port_ctrl_page = (addr[11:5] == PORT_CTRL_PAGE);
-  assign page_port = counter_page ? {addr[9], addr[7:6]} :
-      ras_count_page ? addr[7:5] : addr[4:2];
+  // Each page has its own port field, so no page decode sits in front of the read selects.
+  assign count_port = {addr[9], addr[7:6]};
+  assign ras_port = addr[7:5];
+  assign ctrl_port = addr[4:2];
   assign count_index = addr[5:2];
   assign ras_count_page = addr[11:8] == RAS_COUNT_PAGE && addr[4:2] < RAS_COUNT_W'(RAS_COUNTS);
   assign ras_count_index = addr[4:2];
@@ -126,21 +125,21 @@ module pc_csr
     read_value = '0;
     if (counter_page) begin
       if (count_index < 4'(NCOUNT)) begin
-        read_value = count[page_port][count_index[COUNT_INDEX_W-1:0]];
+        read_value = count[count_port][count_index[COUNT_INDEX_W-1:0]];
       end else if (count_index == 4'(ERRORS_INDEX)) begin
-        read_value = 32'(ras.err_count[page_port]);
+        read_value = 32'(ras.err_count[count_port]);
       end else if (count_index == 4'(ISO_STATUS_INDEX)) begin
-        read_value[ISO_IN_LSB+:NSAQ] = saq_in_use[page_port];
-        read_value[ISO_OUT_LSB+:NSAQ] = saq_out_use[page_port];
+        read_value[ISO_IN_LSB+:NSAQ] = saq_in_use[count_port];
+        read_value[ISO_OUT_LSB+:NSAQ] = saq_out_use[count_port];
         read_only = 1'b1;
       end else begin
         mapped = 1'b0;
       end
     end else if (ras_count_page) begin
-      read_value = 32'(ras.event_count[page_port][ras_count_index]);
+      read_value = 32'(ras.event_count[ras_port][ras_count_index]);
     end else if (port_ctrl_page) begin
-      read_value[0] = port_rst[page_port];
-      read_value[1] = port_fence[page_port] || ras.fence_req[page_port];
+      read_value[0] = port_rst[ctrl_port];
+      read_value[1] = port_fence[ctrl_port] || ras.fence_req[ctrl_port];
     end else begin
       case (addr)
         ADDR_ID: begin
@@ -216,52 +215,79 @@ module pc_csr
   assign prdata_o  = read_data_q;
   assign pslverr_o = access && error_q;
 
-  // WRITE STROBES
-  logic write_en;
+  // WRITES
+  // A write is decoded in the setup cycle, or in an access cycle that waits, and is applied in
+  // the next cycle from the registered decode. No APB input then reaches a register or a
+  // counter adder, and the write still lands on the edge that completes the access. A decode
+  // is registered only out of reset, so the cycle that applies it always completes the access.
+  logic transfer_write;
+  logic global_hit_q;
+  logic [11:0] write_addr_q;
+  logic [31:0] write_data_q;
+  logic [3:0] write_strobe_q;
+  logic [31:0] write_mask_q;
   logic global_write;
   logic [NPORT-1:0] port_ctrl_write;
-  logic [NPORT-1:0][NCOUNT-1:0] counter_write;
   logic [NPORT-1:0] errors_write;
-
-  // A write keeps the unstrobed bytes of the value it replaces.
-  logic [31:0] write_value;
-
-  assign write_value = (read_value & ~write_mask) | (pwdata_i & write_mask);
-  assign write_en = access && pwrite_i && mapped && !read_only;
-  assign global_write = write_en && !counter_page && !port_ctrl_page && !ras_count_page;
-
-  always_comb begin
-    for (int p = 0; p < NPORT; p++) begin
-      port_ctrl_write[p] = write_en && port_ctrl_page && page_port == port_t'(p);
-    end
-  end
-
-  // COUNTER WRITES
-  // A counter write is decoded in the setup cycle, or in an access cycle that waits, and is
-  // applied in the next cycle from the registered decode. No APB input then reaches the
-  // counter adders, and the write still lands on the edge that completes the access.
-  logic transfer_write;
-  logic [NPORT-1:0][NCOUNT-1:0] counter_hit;
-  logic [NPORT-1:0] errors_hit;
-  logic [NPORT-1:0][NCOUNT-1:0] counter_hit_q;
-  logic [NPORT-1:0] errors_hit_q;
-  logic [NPORT-1:0][RAS_COUNTS-1:0] ras_count_hit;
-  logic [NPORT-1:0][RAS_COUNTS-1:0] ras_count_hit_q;
-  logic [NPORT-1:0][31:0] count_data_q;  // one copy per port, placed with its counters
-  logic [NPORT-1:0][31:0] count_mask_q;
 
   assign transfer_write = psel_i && (!penable_i || !ready_q) && pwrite_i && mapped && !read_only;
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      global_hit_q <= 1'b0;
+    end else begin
+      global_hit_q <= transfer_write && !counter_page && !ras_count_page;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (psel_i) begin
+      write_addr_q   <= addr;
+      write_data_q   <= pwdata_i;
+      write_strobe_q <= pstrb_i;
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < 4; b++) write_mask_q[b*8+:8] = {8{write_strobe_q[b]}};
+  end
+
+  assign global_write = global_hit_q && write_addr_q[11:5] != PORT_CTRL_PAGE;
+
   always_comb begin
     for (int p = 0; p < NPORT; p++) begin
+      port_ctrl_write[p] = global_hit_q && write_addr_q[11:5] == PORT_CTRL_PAGE &&
+          write_addr_q[4:2] == port_t'(p);
+    end
+  end
+
+  // A write keeps the unstrobed bytes of the register it replaces.
+  function automatic logic [31:0] merge(input logic [31:0] old_value, input logic [31:0] data,
+                                        input logic [31:0] mask);
+    return (old_value & ~mask) | (data & mask);
+  endfunction
+
+  // COUNTER WRITES
+  // The strobes are registered per counter and the data per port, and each copy loads under
+  // its own decode, so synthesis cannot merge the copies into one flop with a large fan-out.
+  logic [NPORT-1:0] port_hit;
+  logic [NPORT-1:0][NCOUNT-1:0] counter_hit;
+  logic [NPORT-1:0] errors_hit;
+  logic [NPORT-1:0][NCOUNT-1:0][3:0] count_bytes_q;
+  logic [NPORT-1:0] errors_hit_q;
+  logic [NPORT-1:0][RAS_COUNTS-1:0] ras_count_hit;
+  logic [NPORT-1:0][RAS_COUNTS-1:0] ras_count_hit_q;
+  logic [NPORT-1:0][31:0] count_data_q;
+
+  always_comb begin
+    for (int p = 0; p < NPORT; p++) begin
+      port_hit[p] = transfer_write && counter_page && count_port == port_t'(p);
       for (int i = 0; i < NCOUNT; i++) begin
-        counter_hit[p][i] = transfer_write && counter_page && page_port == port_t'(p) &&
-            count_index == 4'(i);
+        counter_hit[p][i] = port_hit[p] && count_index == 4'(i);
       end
-      errors_hit[p] = transfer_write && counter_page && page_port == port_t'(p) &&
-          count_index == 4'(ERRORS_INDEX) && pstrb_i != '0;
+      errors_hit[p] = port_hit[p] && count_index == 4'(ERRORS_INDEX) && pstrb_i != '0;
       for (int k = 0; k < RAS_COUNTS; k++) begin
-        ras_count_hit[p][k] = transfer_write && ras_count_page && page_port == port_t'(p) &&
+        ras_count_hit[p][k] = transfer_write && ras_count_page && ras_port == port_t'(p) &&
             ras_count_index == RAS_COUNT_W'(k) && pstrb_i != '0;
       end
     end
@@ -269,11 +295,15 @@ module pc_csr
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      counter_hit_q <= '0;
+      count_bytes_q <= '0;
       errors_hit_q <= '0;
       ras_count_hit_q <= '0;
     end else begin
-      counter_hit_q <= counter_hit;
+      for (int p = 0; p < NPORT; p++) begin
+        for (int i = 0; i < NCOUNT; i++) begin
+          count_bytes_q[p][i] <= counter_hit[p][i] ? pstrb_i : '0;
+        end
+      end
       errors_hit_q <= errors_hit;
       ras_count_hit_q <= ras_count_hit;
     end
@@ -281,15 +311,14 @@ module pc_csr
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < NPORT; p++) begin
-      count_data_q[p] <= pwdata_i;
-      count_mask_q[p] <= write_mask;
+      if (port_hit[p]) count_data_q[p] <= pwdata_i;
     end
   end
 
-  assign counter_write = counter_hit_q;
   assign errors_write = errors_hit_q;
 
-  assign ras.cap_clear = global_write && addr == ADDR_ERR_CAP && pstrb_i[0] && pwdata_i[0];
+  assign ras.cap_clear = global_write && write_addr_q == ADDR_ERR_CAP && write_strobe_q[0] &&
+      write_data_q[0];
   assign ras.err_count_clear = errors_write;
   assign ras.event_count_clear = ras_count_hit_q;
 
@@ -308,18 +337,20 @@ module pc_csr
       retrain_limit <= 4'(DEF_RETRAIN_LIMIT);
       irq_enable <= '0;
     end else if (global_write) begin
-      case (addr)
-        ADDR_CTRL: iso_en <= write_value[0];
-        ADDR_IN_XOFF: in_xoff <= write_value[CELL_CNT_W-1:0];
-        ADDR_IN_XON: in_xon <= write_value[CELL_CNT_W-1:0];
-        ADDR_OUT_XOFF: out_xoff <= write_value[CELL_CNT_W-1:0];
-        ADDR_OUT_XON: out_xon <= write_value[CELL_CNT_W-1:0];
-        ADDR_CREDIT_WINDOW: credit_window <= write_value[7:0];
-        ADDR_REFRESH: refresh_cycles <= write_value[15:0];
-        ADDR_ACK_TIMEOUT: ack_timeout <= write_value[15:0];
-        ADDR_HOL_TIMEOUT: hol_timeout <= write_value[15:0];
-        ADDR_RETRAIN_LIMIT: retrain_limit <= write_value[3:0];
-        ADDR_IRQ_ENABLE: irq_enable <= write_value & IRQ_MASK;
+      case (write_addr_q)
+        ADDR_CTRL: iso_en <= write_strobe_q[0] ? write_data_q[0] : iso_en;
+        ADDR_IN_XOFF: in_xoff <= cell_cnt_t'(merge(32'(in_xoff), write_data_q, write_mask_q));
+        ADDR_IN_XON: in_xon <= cell_cnt_t'(merge(32'(in_xon), write_data_q, write_mask_q));
+        ADDR_OUT_XOFF: out_xoff <= cell_cnt_t'(merge(32'(out_xoff), write_data_q, write_mask_q));
+        ADDR_OUT_XON: out_xon <= cell_cnt_t'(merge(32'(out_xon), write_data_q, write_mask_q));
+        ADDR_CREDIT_WINDOW:
+        credit_window <= 8'(merge(32'(credit_window), write_data_q, write_mask_q));
+        ADDR_REFRESH: refresh_cycles <= 16'(merge(32'(refresh_cycles), write_data_q, write_mask_q));
+        ADDR_ACK_TIMEOUT: ack_timeout <= 16'(merge(32'(ack_timeout), write_data_q, write_mask_q));
+        ADDR_HOL_TIMEOUT: hol_timeout <= 16'(merge(32'(hol_timeout), write_data_q, write_mask_q));
+        ADDR_RETRAIN_LIMIT:
+        retrain_limit <= 4'(merge(32'(retrain_limit), write_data_q, write_mask_q));
+        ADDR_IRQ_ENABLE: irq_enable <= merge(irq_enable, write_data_q, write_mask_q) & IRQ_MASK;
         default: ;
       endcase
     end
@@ -332,9 +363,9 @@ module pc_csr
       port_fence <= '0;
     end else begin
       for (int p = 0; p < NPORT; p++) begin
-        if (port_ctrl_write[p] && pstrb_i[0]) begin
-          port_rst[p]   <= pwdata_i[0];
-          port_fence[p] <= pwdata_i[1] || ras.fence_req[p];
+        if (port_ctrl_write[p] && write_strobe_q[0]) begin
+          port_rst[p]   <= write_data_q[0];
+          port_fence[p] <= write_data_q[1] || ras.fence_req[p];
         end else begin
           port_fence[p] <= port_fence[p] || ras.fence_req[p];
         end
@@ -369,7 +400,8 @@ module pc_csr
     irq_event[IRQ_LINK_DOWN_LSB+:NPORT] = link_up_q & ~link_up_now;
   end
 
-  assign irq_clear = (global_write && addr == ADDR_IRQ_STATUS) ? (pwdata_i & write_mask) : '0;
+  assign irq_clear = (global_write && write_addr_q == ADDR_IRQ_STATUS) ?
+      (write_data_q & write_mask_q) : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -404,9 +436,8 @@ module pc_csr
         .tx_replay  (stat[p].tx_replay),
         .in_drop    (stat[p].in_drop),
         .out_drop   (stat[p].out_drop),
-        .write_valid(counter_write[p]),
+        .write_bytes(count_bytes_q[p]),
         .write_data (count_data_q[p]),
-        .write_mask (count_mask_q[p]),
         .count      (count[p])
     );
   end

@@ -243,6 +243,7 @@ module pc_fc
   cred_t tx_limit_base;
   cred_t tx_limit_next;
   cred_t tx_charge_next;
+  cred_t tx_room_next;
   logic  credit_take;
 
   assign credit_take = rx_credit && (state == LINK_UP || go_up);
@@ -260,6 +261,33 @@ module pc_fc
     end
   end
 
+  // NEXT ROOM
+  // The charge of a START and the link state come late through the transmitter, so every
+  // candidate room is formed from registers and the received word, and they only select one.
+  cred_t kept_base;
+  cred_t credit_base;
+  cred_t kept_charged;
+  cred_t credit_charged;
+
+  function automatic cred_t room_of(input cred_t diff);
+    return (diff != '0 && !diff[CRED_W-1]) ? diff : '0;
+  endfunction
+
+  assign kept_base = tx_limit - tx_charge;
+  assign credit_base = rx_credit_value - tx_charge;
+  assign kept_charged = kept_base - CRED_W'(link.charge_cells);
+  assign credit_charged = credit_base - CRED_W'(link.charge_cells);
+
+  always_comb begin
+    if (up_restart) begin
+      tx_room_next = (credit_take && ahead(rx_credit_value, '0)) ? rx_credit_value : '0;
+    end else if (credit_take && ahead(rx_credit_value, tx_limit)) begin
+      tx_room_next = link.charge_valid ? room_of(credit_charged) : room_of(credit_base);
+    end else begin
+      tx_room_next = link.charge_valid ? room_of(kept_charged) : room_of(kept_base);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (srst) begin
       tx_limit  <= '0;
@@ -268,7 +296,7 @@ module pc_fc
     end else begin
       tx_limit  <= tx_limit_next;
       tx_charge <= tx_charge_next;
-      tx_room   <= ahead(tx_limit_next, tx_charge_next) ? tx_limit_next - tx_charge_next : '0;
+      tx_room   <= tx_room_next;
     end
   end
 
@@ -281,16 +309,29 @@ module pc_fc
   cred_t adv_limit;
   cred_t sent_limit;
   cred_t start_total;
+  cred_t window_limit;
+  cred_t avail_limit;
+  logic  window_smaller;
+  logic  window_ahead;
+  logic  avail_ahead;
   cred_t candidate;
-  cell_cnt_t window;
-  logic charge_take;
+  logic  candidate_ahead;
+  logic  charge_take;
 
   assign start_total = ctl.start_charge + CRED_W'(ctl.start_cells);
   assign charge_take = rx_charge && (state == LINK_UP || go_up);
   assign rx_count_base = up_restart ? '0 : rx_count;
-  assign window = (cell_cnt_t'(cfg.credit_window) < bufstat.avail_cells) ?
-      cell_cnt_t'(cfg.credit_window) : bufstat.avail_cells;
-  assign candidate = rx_count + CRED_W'(window);
+
+  // The limit is the received count plus the smaller of the window and the available cells.
+  // Both sums and their compares with the advertised limit are formed at once, so the
+  // smaller one only selects.
+  assign window_limit = rx_count + CRED_W'(cfg.credit_window);
+  assign avail_limit = rx_count + CRED_W'(bufstat.avail_cells);
+  assign window_smaller = cell_cnt_t'(cfg.credit_window) < bufstat.avail_cells;
+  assign window_ahead = ahead(window_limit, adv_limit);
+  assign avail_ahead = ahead(avail_limit, adv_limit);
+  assign candidate = window_smaller ? window_limit : avail_limit;
+  assign candidate_ahead = window_smaller ? window_ahead : avail_ahead;
 
   always_ff @(posedge clk) begin
     if (srst) begin
@@ -307,7 +348,7 @@ module pc_fc
 
       if (up_restart) begin
         adv_limit <= '0;
-      end else if (ahead(candidate, adv_limit)) begin
+      end else if (candidate_ahead) begin
         adv_limit <= candidate;
       end
     end

@@ -9,4 +9,5 @@ rtl/sva/pc_outq_chk.sv
 rtl/sva/pc_alloc_chk.sv
 rtl/sva/pc_xbar_chk.sv
 rtl/sva/pc_ras_chk.sv
+rtl/sva/pc_csr_port_chk.sv
 rtl/sva/pc_csr_chk.sv

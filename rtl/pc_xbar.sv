@@ -71,27 +71,75 @@ module pc_xbar
   // INPUT HANDSHAKE
   // An input is ready only towards the output whose oldest grant it holds. Readiness stays on
   // through a port reset, because the input closes its running transfer with its own eop beat.
-  // It is formed per output from the slot registers, so the input's port only selects it.
+  // It is kept per output and input in a register, so the input's port only selects a flop.
+  logic [NPORT-1:0][NPORT-1:0] head_ready_q;  // [output][input]
   logic [NPORT-1:0][NPORT-1:0] ready_for;  // [input][output]
   logic [NPORT-1:0] move;  // per output, a beat moves this cycle
   logic [NPORT-1:0] pop;
 
   always_comb begin
     for (int i = 0; i < NPORT; i++) begin
-      for (int o = 0; o < NPORT; o++) begin
-        ready_for[i][o] = connected[o] && head_src[o] == port_t'(i)
-            && !slot_doomed[o][read_slot[o]];
-      end
+      for (int o = 0; o < NPORT; o++) ready_for[i][o] = head_ready_q[o][i];
       in_ready[i] = ready_for[i][in_port[i]];
     end
     for (int o = 0; o < NPORT; o++) begin
-      move[o] = connected[o] && !head_abort[o] && in_valid[head_src[o]]
-          && in_port[head_src[o]] == port_t'(o);
-      pop[o] = head_abort[o] || (move[o] && in_eop[head_src[o]]);
+      move[o] = 1'b0;
+      for (int i = 0; i < NPORT; i++) begin
+        move[o] |= head_ready_q[o][i] && in_valid[i] && in_port[i] == port_t'(o);
+      end
+      pop[o] = head_abort[o] || (move[o] && (head_ready_q[o] & in_eop) != '0);
+    end
+  end
+
+  // BEAT SELECT
+  // The ready register of an output is one-hot at its head source whenever a beat can move,
+  // so it selects the beat directly and the late beat fields see no index decode.
+  logic [NPORT-1:0][ROW_W-1:0] head_data;
+  logic [NPORT-1:0][ROW_WORDS-1:0] head_wmask;
+  logic [NPORT-1:0] head_sop;
+  logic [NPORT-1:0] head_eop;
+  logic [NPORT-1:0] head_bad;
+  logic [NPORT-1:0][CRC32_W-1:0] head_crc;
+
+  always_comb begin
+    for (int o = 0; o < NPORT; o++) begin
+      head_data[o]  = '0;
+      head_wmask[o] = '0;
+      head_sop[o]   = 1'b0;
+      head_eop[o]   = 1'b0;
+      head_bad[o]   = 1'b0;
+      head_crc[o]   = '0;
+      for (int i = 0; i < NPORT; i++) begin
+        head_data[o] |= head_ready_q[o][i] ? in_data[i] : '0;
+        head_wmask[o] |= head_ready_q[o][i] ? in_wmask[i] : '0;
+        head_sop[o] |= head_ready_q[o][i] && in_sop[i];
+        head_eop[o] |= head_ready_q[o][i] && in_eop[i];
+        head_bad[o] |= head_ready_q[o][i] && in_bad[i];
+        head_crc[o] |= head_ready_q[o][i] ? in_crc[i] : '0;
+      end
     end
   end
 
   // SLOT UPDATE
+  logic [NPORT-1:0][XBAR_PEND-1:0] doomed_next;
+  logic [NPORT-1:0][SLOT_W-1:0] read_next;
+  logic [NPORT-1:0][COUNT_W-1:0] count_next;
+  port_t [NPORT-1:0] head_src_next;
+
+  always_comb begin
+    for (int o = 0; o < NPORT; o++) begin
+      for (int s = 0; s < XBAR_PEND; s++) begin
+        doomed_next[o][s] = slot_doomed[o][s]
+            || (cfg.port_rst[slot_src[o][s]] && !(started[o] && SLOT_W'(s) == read_slot[o]));
+      end
+      if (conn.grant_valid[o]) doomed_next[o][write_slot[o]] = cfg.port_rst[conn.grant_src[o]];
+      read_next[o] = pop[o] ? next_slot(read_slot[o]) : read_slot[o];
+      count_next[o] = slot_count[o] + COUNT_W'(conn.grant_valid[o]) - COUNT_W'(pop[o]);
+      head_src_next[o] = (conn.grant_valid[o] && write_slot[o] == read_next[o]) ?
+          conn.grant_src[o] : slot_src[o][read_next[o]];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_slot <= '0;
@@ -99,21 +147,19 @@ module pc_xbar
       slot_count <= '0;
       slot_doomed <= '0;
       started <= '0;
+      head_ready_q <= '0;
     end else begin
+      slot_doomed <= doomed_next;
+      read_slot   <= read_next;
+      slot_count  <= count_next;
       for (int o = 0; o < NPORT; o++) begin
-        for (int s = 0; s < XBAR_PEND; s++) begin
-          if (cfg.port_rst[slot_src[o][s]] && !(started[o] && SLOT_W'(s) == read_slot[o])) begin
-            slot_doomed[o][s] <= 1'b1;
-          end
-        end
-        if (conn.grant_valid[o]) begin
-          slot_doomed[o][write_slot[o]] <= cfg.port_rst[conn.grant_src[o]];
-          write_slot[o] <= next_slot(write_slot[o]);
-        end
-        if (pop[o]) read_slot[o] <= next_slot(read_slot[o]);
-        slot_count[o] <= slot_count[o] + COUNT_W'(conn.grant_valid[o]) - COUNT_W'(pop[o]);
+        if (conn.grant_valid[o]) write_slot[o] <= next_slot(write_slot[o]);
         if (pop[o]) started[o] <= 1'b0;
         else if (move[o]) started[o] <= 1'b1;
+        for (int i = 0; i < NPORT; i++) begin
+          head_ready_q[o][i] <= count_next[o] != '0 && !doomed_next[o][read_next[o]]
+              && head_src_next[o] == port_t'(i);
+        end
       end
     end
   end
@@ -158,12 +204,12 @@ module pc_xbar
         out_bad[o]   <= 1'b1;
         out_crc[o]   <= '0;
       end else if (move[o]) begin
-        out_data[o]  <= in_data[head_src[o]];
-        out_wmask[o] <= in_wmask[head_src[o]];
-        out_sop[o]   <= in_sop[head_src[o]];
-        out_eop[o]   <= in_eop[head_src[o]];
-        out_bad[o]   <= in_bad[head_src[o]];
-        out_crc[o]   <= in_crc[head_src[o]];
+        out_data[o]  <= head_data[o];
+        out_wmask[o] <= head_wmask[o];
+        out_sop[o]   <= head_sop[o];
+        out_eop[o]   <= head_eop[o];
+        out_bad[o]   <= head_bad[o];
+        out_crc[o]   <= head_crc[o];
       end
       if (move[o] || head_abort[o]) begin
         out_port[o] <= head_src[o];

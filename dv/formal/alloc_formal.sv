@@ -288,13 +288,25 @@ module alloc_formal
       admitted_match   = 1'b1;
       committed_within = 1'b1;
       for (int q = 0; q < NOQ; q++) begin
-        admitted_match &= admitted[p][q] == ALLOW_W'(u_alloc.g_output[p].u_output.admitted[q]);
+        admitted_match &= admitted[p][q] + ((held && held_queue[q]) ? held_cells : '0)
+            + ALLOW_W'(u_alloc.g_output[p].u_output.headroom[q])
+            == ALLOW_W'((q == 0) ? OUT_NQ_ALLOW_CELLS : OUT_SAQ_ALLOW_CELLS);
         committed_within &= admitted[p][q] + ((held && held_queue[q]) ? held_cells : '0)
             <= ALLOW_W'((q == 0) ? OUT_NQ_ALLOW_CELLS : OUT_SAQ_ALLOW_CELLS);
       end
     end
 
+    logic held_by_output;
+
+    always_comb begin
+      held_by_output = 1'b0;
+      for (int o = 0; o < NPORT; o++) begin
+        held_by_output |= u_alloc.output_held[o] && u_alloc.output_src_onehot[o][p];
+      end
+    end
+
     assign counts_match[p] = admitted_match
+        && u_alloc.input_held[p] == held_by_output
         && output_pending[p] == PEND_W'(u_alloc.g_output[p].u_output.pending)
         && input_pending[p] == PEND_W'(u_alloc.g_input[p].u_input.outstanding);
     assign held_within[p] = committed_within && (!held || $countones(

@@ -15,6 +15,8 @@ module pc_alloc_chk
     input logic [NPORT-1:0] input_grant_discard,
     input iq_t [NPORT-1:0] input_grant_q,
     input logic [NPORT-1:0] output_held,
+    input logic [NPORT-1:0][NPORT-1:0] output_src_onehot,
+    input logic [NPORT-1:0] input_held,
     input logic [NPORT-1:0] output_grant_valid,
     input port_t [NPORT-1:0] output_grant_src,
     input oq_t [NPORT-1:0] output_grant_oq,
@@ -61,6 +63,19 @@ module pc_alloc_chk
             + PEND_W'(input_grant_valid[o] && !input_grant_discard[o]) - PEND_W'(xfer_done[o]);
       end
     end
+  end
+
+  // INPUT COPY OF THE HELD GRANT
+  for (genvar i = 0; i < NPORT; i++) begin : g_held
+    logic held_by_output;
+
+    always_comb begin
+      held_by_output = 1'b0;
+      for (int o = 0; o < NPORT; o++) held_by_output |= output_held[o] && output_src_onehot[o][i];
+    end
+
+    a_input_held :
+    assert property (input_held[i] == held_by_output);
   end
 
   // PER OUTPUT
@@ -205,6 +220,8 @@ bind pc_alloc pc_alloc_chk u_pc_alloc_chk (
     .input_grant_discard(input_grant_discard),
     .input_grant_q      (input_grant_q),
     .output_held        (output_held),
+    .output_src_onehot  (output_src_onehot),
+    .input_held         (input_held),
     .output_grant_valid (output_grant_valid),
     .output_grant_src   (output_grant_src),
     .output_grant_oq    (output_grant_oq),

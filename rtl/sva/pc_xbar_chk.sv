@@ -17,7 +17,11 @@ module pc_xbar_chk
     input logic [NPORT-1:0] out_eop,
     input port_t [NPORT-1:0] out_port,
     input logic [NPORT-1:0] pop,
-    input logic [NPORT-1:0][COUNT_W-1:0] slot_count
+    input logic [NPORT-1:0][COUNT_W-1:0] slot_count,
+    input logic [NPORT-1:0] connected,
+    input logic [NPORT-1:0] head_abort,
+    input port_t [NPORT-1:0] head_src,
+    input logic [NPORT-1:0][NPORT-1:0] head_ready
 );
 
   localparam int OPEN_W = COUNT_W + 1;
@@ -62,6 +66,12 @@ module pc_xbar_chk
 
   for (genvar o = 0; o < NPORT; o++) begin : g_output
     logic [NPORT-1:0] feeding;
+
+    for (genvar i = 0; i < NPORT; i++) begin : g_input
+      a_head_ready :
+      assert property (head_ready[o][i] == (connected[o] && !head_abort[o]
+                                            && head_src[o] == port_t'(i)));
+    end
 
     always_comb begin
       for (int i = 0; i < NPORT; i++) begin
@@ -119,5 +129,9 @@ bind pc_xbar pc_xbar_chk u_pc_xbar_chk (
     .out_eop    (out_eop),
     .out_port   (out_port),
     .pop        (pop),
-    .slot_count (slot_count)
+    .slot_count (slot_count),
+    .connected  (connected),
+    .head_abort (head_abort),
+    .head_src   (head_src),
+    .head_ready (head_ready_q)
 );

@@ -695,6 +695,54 @@ module csr_tb;
     idle(2);
     read_reg(a_count(5, 2), rdata);
     check(rdata == 0, "TX_PKTS wraps to zero");
+
+    // carries through every nibble of packet and byte counters
+    write_reg(a_count(2, 4), 32'h7FFF_FFFF);
+    write_reg(a_count(6, 1), 32'hFFFF_FF00);
+    write_reg(a_count(6, 3), 32'h00FF_FFF8);
+    @(negedge clk);
+    rx_discard_drive[2] = 1'b1;
+    rx_pkt_drive[6] = 1'b1;
+    rx_len_drive[6] = 6'd32;
+    tx_pkt_drive[6] = 1'b1;
+    tx_len_drive[6] = 6'd1;
+    @(negedge clk);
+    clear_events();
+    idle(2);
+    read_reg(a_count(2, 4), rdata);
+    check(rdata == 32'h8000_0000, $sformatf("RX_DISCARDS carry: %h", rdata));
+    read_reg(a_count(6, 1), rdata);
+    check(rdata == 32'h0000_0000, $sformatf("RX_BYTES carry and wrap: %h", rdata));
+    read_reg(a_count(6, 3), rdata);
+    check(rdata == 32'h0100_0000, $sformatf("TX_BYTES carry: %h", rdata));
+
+    // strobed write of the top byte in the cycle of a carry into it
+    write_reg(a_count(1, 7), 32'h00FF_FFFF);
+    fork
+      apb(1'b1, a_count(1, 7), 32'h1200_0000, 4'b1000, rdata, error);
+      begin
+        @(negedge clk);
+        tx_replay_drive[1] = 1'b1;
+        @(negedge clk);
+        tx_replay_drive[1] = 1'b0;
+      end
+    join
+    read_reg(a_count(1, 7), rdata);
+    check(rdata == 32'h1300_0000, $sformatf("TX_REPLAYS strobed write and carry: %h", rdata));
+
+    // carry through a byte of ones written in the same cycle
+    write_reg(a_count(4, 5), 32'h0000_00FF);
+    fork
+      apb(1'b1, a_count(4, 5), 32'h0000_FF00, 4'b0010, rdata, error);
+      begin
+        @(negedge clk);
+        in_drop_drive[4] = 1'b1;
+        @(negedge clk);
+        in_drop_drive[4] = 1'b0;
+      end
+    join
+    read_reg(a_count(4, 5), rdata);
+    check(rdata == 32'h0001_0000, $sformatf("IN_DROPS carry through written ones: %h", rdata));
   endtask
 
   task automatic test_capture();

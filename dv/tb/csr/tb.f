@@ -7,5 +7,6 @@ rtl/pc_ras.sv
 rtl/pc_csr_port.sv
 rtl/pc_csr.sv
 rtl/sva/pc_ras_chk.sv
+rtl/sva/pc_csr_port_chk.sv
 rtl/sva/pc_csr_chk.sv
 dv/tb/csr/csr_tb.sv
