@@ -58,7 +58,7 @@ module pc_cbuf
   localparam int TRAILER_W = ROWS_W + PKT_CELLS_W + 1 + CRC32_W;
   localparam int TRAILER_CODE_W = TRAILER_W + pc_secded_pkg::check_bits(TRAILER_W);
   localparam int COUNT_W = CELL_W + 1;
-  localparam int NSOURCE = 8;
+  localparam int NSOURCE = 6;  // events that cannot wait
   localparam int RELEASE_DELAY = 3;
 
   logic reset_n;  // port reset or flush
@@ -113,6 +113,10 @@ module pc_cbuf
   );
 
   // QUEUES
+  logic event_busy;  // an event that cannot wait goes out
+  logic cell_scrub_ready;
+  logic packet_scrub_ready;
+  logic data_scrub_busy;
   err_event_t queue_link_err;
   err_event_t header_err;
   err_event_t packet_scrub_err;
@@ -143,6 +147,7 @@ module pc_cbuf
       .rebuild_valid(rebuild_valid),
       .rebuild_cell(rebuild_cell),
       .owned(owned),
+      .scrub_ready(packet_scrub_ready),
       .scrub_err(packet_scrub_err),
       .scrub_fault(packet_scrub_fault)
   );
@@ -165,7 +170,6 @@ module pc_cbuf
   logic [TRAILER_W-1:0] trailer;
   logic [TRAILER_CODE_W-1:0] trailer_code;
   logic [DATA_CODE_W-1:0] row_code;
-  logic [LINK_CODE_W-1:0] link_code;
 
   assign row_write = wr_valid && write_active;
   assign write_end = wr_end && write_active;
@@ -215,13 +219,6 @@ module pc_cbuf
   end
 
   pc_secded_enc #(
-      .DATA_W(CELL_W)
-  ) u_link_enc (
-      .data(pop_cell),
-      .code(link_code)
-  );
-
-  pc_secded_enc #(
       .DATA_W(TRAILER_W)
   ) u_trailer_enc (
       .data(trailer),
@@ -239,53 +236,86 @@ module pc_cbuf
   logic [CELL_W-1:0] trailer_rd_addr;
   logic [TRAILER_CODE_W-1:0] trailer_rd_data;
 
+  // The writer and the reader have the data RAM ports first. The scrub takes the rest.
+  logic [CELL_W:0] row_addr;
+  logic data_scrub_rd_en;
+  logic [CELL_W:0] data_scrub_rd_addr;
+  logic data_scrub_wr_en;
+  logic [CELL_W:0] data_scrub_wr_addr;
+  logic [DATA_CODE_W-1:0] data_scrub_wr_data;
+  err_event_t data_scrub_err;
+
+  assign row_addr = {write_cell, write_rows[0]};
+
   pc_ram_2p #(
       .DEPTH(CELLS * CELL_ROWS),
       .WIDTH(DATA_CODE_W)
   ) u_data (
       .clk(clk),
-      .wr_en(row_write),
-      .wr_addr({write_cell, write_rows[0]}),
-      .wr_data(row_code),
-      .rd_en(data_rd_en),
-      .rd_addr(data_rd_addr),
+      .wr_en(row_write || data_scrub_wr_en),
+      .wr_addr(row_write ? row_addr : data_scrub_wr_addr),
+      .wr_data(row_write ? row_code : data_scrub_wr_data),
+      .rd_en(data_rd_en || data_scrub_rd_en),
+      .rd_addr(data_rd_en ? data_rd_addr : data_scrub_rd_addr),
       .rd_data(data_rd_data)
+  );
+
+  pc_cbuf_data_scrub #(
+      .CELLS(CELLS)
+  ) u_data_scrub (
+      .clk(clk),
+      .rst_n(reset_n),
+      .row_write(row_write),
+      .row_write_addr(row_addr),
+      .reader_rd_en(data_rd_en),
+      .reader_rd_addr(data_rd_addr),
+      .pop(pop),
+      .pop_cell(pop_cell),
+      .push(push),
+      .push_cell(push_cell),
+      .owned(owned),
+      .rd_en(data_scrub_rd_en),
+      .rd_addr(data_scrub_rd_addr),
+      .rd_data(data_rd_data),
+      .wr_en(data_scrub_wr_en),
+      .wr_addr(data_scrub_wr_addr),
+      .wr_data(data_scrub_wr_data),
+      .report_busy(data_scrub_busy),
+      .err(data_scrub_err)
   );
 
   // CELL LINKS
   // The rebuild has the ports first, then the writer and the reader. The scrub takes the rest.
-  logic [LINK_CODE_W-1:0] null_code;
   logic scrub_rd_en;
   logic [CELL_W-1:0] scrub_rd_addr;
   logic scrub_wr_en;
   logic [CELL_W-1:0] scrub_wr_addr;
   logic [LINK_CODE_W-1:0] scrub_wr_data;
+  logic link_taken;
+  logic [CELL_W-1:0] link_taken_addr;
   logic link_wr_en;
   logic [CELL_W-1:0] link_wr_addr;
   logic [LINK_CODE_W-1:0] link_wr_data;
   err_event_t cell_scrub_err;
   logic cell_scrub_fault;
 
-  pc_secded_enc #(
-      .DATA_W(CELL_W)
-  ) u_null_enc (
-      .data('0),
-      .code(null_code)
+  pc_cbuf_link_write #(
+      .CELLS(CELLS)
+  ) u_link_write (
+      .rebuild_valid(rebuild_valid),
+      .rebuild_cell(rebuild_cell),
+      .owner_valid(pop_ahead),
+      .owner_addr(write_cell),
+      .owner_cell(pop_cell),
+      .scrub_valid(scrub_wr_en),
+      .scrub_addr(scrub_wr_addr),
+      .scrub_code(scrub_wr_data),
+      .taken(link_taken),
+      .taken_addr(link_taken_addr),
+      .wr_en(link_wr_en),
+      .wr_addr(link_wr_addr),
+      .wr_data(link_wr_data)
   );
-
-  always_comb begin
-    link_wr_en = rebuild_valid || pop_ahead || scrub_wr_en;
-    if (rebuild_valid) begin
-      link_wr_addr = rebuild_cell;
-      link_wr_data = null_code;
-    end else if (pop_ahead) begin
-      link_wr_addr = write_cell;
-      link_wr_data = link_code;
-    end else begin
-      link_wr_addr = scrub_wr_addr;
-      link_wr_data = scrub_wr_data;
-    end
-  end
 
   pc_ram_2p #(
       .DEPTH(CELLS),
@@ -310,8 +340,8 @@ module pc_cbuf
       .enable(!rebuild_valid),
       .user_rd_en(link_rd_en),
       .user_rd_addr(link_rd_addr),
-      .user_wr_en(rebuild_valid || pop_ahead),
-      .user_wr_addr(rebuild_valid ? rebuild_cell : write_cell),
+      .user_wr_en(link_taken),
+      .user_wr_addr(link_taken_addr),
       .rd_en(scrub_rd_en),
       .rd_addr(scrub_rd_addr),
       .rd_data(link_rd_data),
@@ -319,6 +349,7 @@ module pc_cbuf
       .wr_addr(scrub_wr_addr),
       .wr_data(scrub_wr_data),
       .owned(owned),
+      .report_ready(cell_scrub_ready),
       .err(cell_scrub_err),
       .fault(cell_scrub_fault)
   );
@@ -412,7 +443,9 @@ module pc_cbuf
   end
 
   // ERROR EVENTS
-  // One event a cycle, the most severe, with uncorrectable pointer errors first.
+  // Events of the reader, the queue fetch and the free list happen once and cannot wait, so
+  // the most severe of them goes out. A scrub can read its row again, so its event waits for
+  // a cycle with no other event, the cell-link scrub first and the data scrub last.
   function automatic int severity(input logic valid, input err_e code);
     if (!valid) return 0;
     case (code)
@@ -427,17 +460,16 @@ module pc_cbuf
 
   err_event_t [NSOURCE-1:0] source_err;
   err_event_t chosen_err;
+  err_event_t scrub_err;
 
-  assign source_err = {
-    list_err,
-    cell_scrub_err,
-    packet_scrub_err,
-    queue_link_err,
-    read_link_err,
-    header_err,
-    trailer_err,
-    data_err
-  };
+  assign source_err = {list_err, queue_link_err, read_link_err, header_err, trailer_err, data_err};
+
+  always_comb begin
+    event_busy = 1'b0;
+    for (int source = 0; source < NSOURCE; source++) begin
+      event_busy = event_busy || source_err[source].valid;
+    end
+  end
 
   always_comb begin
     chosen_err = '0;
@@ -452,12 +484,22 @@ module pc_cbuf
     end
   end
 
+  assign cell_scrub_ready = !event_busy;
+  assign packet_scrub_ready = !event_busy && !cell_scrub_err.valid;
+  assign data_scrub_busy = event_busy || cell_scrub_err.valid || packet_scrub_err.valid;
+
+  always_comb begin
+    if (cell_scrub_err.valid) scrub_err = cell_scrub_err;
+    else if (packet_scrub_err.valid) scrub_err = packet_scrub_err;
+    else scrub_err = data_scrub_err;
+  end
+
   always_ff @(posedge clk) begin
     if (!reset_n) begin
       err   <= '0;
       fault <= 1'b0;
     end else begin
-      err <= chosen_err;
+      err <= event_busy ? chosen_err : scrub_err;
       err.unit <= UNIT;
       fault <= list_fault || cell_scrub_fault || packet_scrub_fault ||
           (queue_link_err.valid && queue_link_err.code == ERR_PTR_DBE) ||

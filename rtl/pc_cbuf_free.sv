@@ -294,39 +294,38 @@ module pc_cbuf_free
   assign fault = !rebuilding && ((read_checked && read_double) || audit_pop || audit_push ||
                                  audit_lost);
 
+  err_event_t read_err;
+  err_event_t audit_err;
+
   always_comb begin
-    err = '0;
+    read_err = '0;
     if (read_checked && (read_single || read_double)) begin
-      err.valid = 1'b1;
-      err.code = read_double ? ERR_PTR_DBE : ERR_PTR_SBE;
-      err.addr = {ERR_SPACE, (ERR_ADDR_W - 2)'(read_slot)};
-      err.syndrome = ERR_SYND_W'(read_syndrome);
+      read_err.valid = 1'b1;
+      read_err.code = read_double ? ERR_PTR_DBE : ERR_PTR_SBE;
+      read_err.addr = {ERR_SPACE, (ERR_ADDR_W - 2)'(read_slot)};
+      read_err.syndrome = ERR_SYND_W'(read_syndrome);
     end
-    if (audit_lost) begin
-      err = '0;
-      err.valid = 1'b1;
-      err.code = ERR_AUDIT_LOST;
-      err.addr = ERR_ADDR_W'(lost_cell);
-    end
-    if (audit_push) begin
-      err = '0;
-      err.valid = 1'b1;
-      err.code = ERR_AUDIT_PUSH;
-      err.addr = ERR_ADDR_W'(push_cell);
-    end
+
+    audit_err = '0;
+    audit_err.valid = audit_pop || audit_push || audit_lost;
     if (audit_pop) begin
-      err = '0;
-      err.valid = 1'b1;
-      err.code = ERR_AUDIT_POP;
-      err.addr = ERR_ADDR_W'(pop_cell);
+      audit_err.code = ERR_AUDIT_POP;
+      audit_err.addr = ERR_ADDR_W'(pop_cell);
+    end else if (audit_push) begin
+      audit_err.code = ERR_AUDIT_PUSH;
+      audit_err.addr = ERR_ADDR_W'(push_cell);
+    end else if (audit_lost) begin
+      audit_err.code = ERR_AUDIT_LOST;
+      audit_err.addr = ERR_ADDR_W'(lost_cell);
     end
-    if (read_checked && read_double) begin
-      err.valid = 1'b1;
-      err.code = ERR_PTR_DBE;
-      err.addr = {ERR_SPACE, (ERR_ADDR_W - 2)'(read_slot)};
-      err.syndrome = ERR_SYND_W'(read_syndrome);
-    end
+  end
+
+  // An uncorrectable entry outranks the audit, which outranks a corrected one.
+  always_comb begin
     if (rebuilding) err = '0;
+    else if (read_checked && read_double) err = read_err;
+    else if (audit_err.valid) err = audit_err;
+    else err = read_err;
   end
 
 endmodule

@@ -32,6 +32,7 @@ module pc_cbuf_queue
     input logic rebuild_valid,
     input logic [CELL_W-1:0] rebuild_cell,
     input logic [CELLS-1:0] owned,
+    input logic scrub_ready,  // scrub_err goes out this cycle
     output err_event_t scrub_err,
     output logic scrub_fault
 );
@@ -131,7 +132,6 @@ module pc_cbuf_queue
   logic [HDR_CODE_W-1:0] hdr_write_code;
   logic [HDR_CODE_W-1:0] hdr_read_code;
   logic link_write;
-  logic [LINK_CODE_W-1:0] link_write_code;
   logic [LINK_CODE_W-1:0] link_read_code;
 
   pc_secded_enc #(
@@ -157,44 +157,35 @@ module pc_cbuf_queue
   // The link is written only behind a valid tail, never at a stale address.
   assign link_write = enq_valid && (enq_pkts != '0);
 
-  pc_secded_enc #(
-      .DATA_W(CELL_W)
-  ) u_link_enc (
-      .data(enq_cell),
-      .code(link_write_code)
-  );
-
   // The rebuild has the ports first, then enqueue and fetch. The scrub takes the rest.
   logic scrub_rd_en;
   logic [CELL_W-1:0] scrub_rd_addr;
   logic scrub_wr_en;
   logic [CELL_W-1:0] scrub_wr_addr;
   logic [LINK_CODE_W-1:0] scrub_wr_data;
-  logic [LINK_CODE_W-1:0] null_code;
+  logic link_taken;
+  logic [CELL_W-1:0] link_taken_addr;
   logic link_ram_wr_en;
   logic [CELL_W-1:0] link_ram_wr_addr;
   logic [LINK_CODE_W-1:0] link_ram_wr_data;
 
-  pc_secded_enc #(
-      .DATA_W(CELL_W)
-  ) u_null_enc (
-      .data('0),
-      .code(null_code)
+  pc_cbuf_link_write #(
+      .CELLS(CELLS)
+  ) u_link_write (
+      .rebuild_valid(rebuild_valid),
+      .rebuild_cell(rebuild_cell),
+      .owner_valid(link_write),
+      .owner_addr(enq_tail),
+      .owner_cell(enq_cell),
+      .scrub_valid(scrub_wr_en),
+      .scrub_addr(scrub_wr_addr),
+      .scrub_code(scrub_wr_data),
+      .taken(link_taken),
+      .taken_addr(link_taken_addr),
+      .wr_en(link_ram_wr_en),
+      .wr_addr(link_ram_wr_addr),
+      .wr_data(link_ram_wr_data)
   );
-
-  always_comb begin
-    link_ram_wr_en = rebuild_valid || link_write || scrub_wr_en;
-    if (rebuild_valid) begin
-      link_ram_wr_addr = rebuild_cell;
-      link_ram_wr_data = null_code;
-    end else if (link_write) begin
-      link_ram_wr_addr = enq_tail;
-      link_ram_wr_data = link_write_code;
-    end else begin
-      link_ram_wr_addr = scrub_wr_addr;
-      link_ram_wr_data = scrub_wr_data;
-    end
-  end
 
   pc_ram_2p #(
       .DEPTH(CELLS),
@@ -219,8 +210,8 @@ module pc_cbuf_queue
       .enable(!rebuild_valid),
       .user_rd_en(fetch_valid),
       .user_rd_addr(fetch_cell),
-      .user_wr_en(link_write || rebuild_valid),
-      .user_wr_addr(rebuild_valid ? rebuild_cell : enq_tail),
+      .user_wr_en(link_taken),
+      .user_wr_addr(link_taken_addr),
       .rd_en(scrub_rd_en),
       .rd_addr(scrub_rd_addr),
       .rd_data(link_read_code),
@@ -228,6 +219,7 @@ module pc_cbuf_queue
       .wr_addr(scrub_wr_addr),
       .wr_data(scrub_wr_data),
       .owned(owned),
+      .report_ready(scrub_ready),
       .err(scrub_err),
       .fault(scrub_fault)
   );

@@ -24,6 +24,7 @@ module pc_cbuf_scrub
     output logic [CELL_W-1:0] wr_addr,
     output logic [CODE_W-1:0] wr_data,
     input logic [CELLS-1:0] owned,
+    input logic report_ready,  // err goes out this cycle
     output err_event_t err,
     output logic fault
 );
@@ -45,6 +46,8 @@ module pc_cbuf_scrub
   logic [CHECK_W-1:0] syndrome;
   logic single;
   logic double;
+  logic found;
+  logic held;
   logic found_single;
   logic free_double;
   logic owned_double;
@@ -59,9 +62,12 @@ module pc_cbuf_scrub
       .double_error(double)
   );
 
-  assign found_single = landing && !touched && single && !double;
-  assign free_double  = landing && !touched && double && !owned[entry];
-  assign owned_double = landing && !touched && double && owned[entry];
+  // An event that cannot go out this cycle is dropped and the entry read again.
+  assign found = landing && !touched && (single || double);
+  assign held = found && !report_ready;
+  assign found_single = found && report_ready && !double;
+  assign free_double = found && report_ready && double && !owned[entry];
+  assign owned_double = found && report_ready && double && owned[entry];
 
   // WRITE BACK
   // A free entry's entry gets the null codeword, which is what the rebuild writes.
@@ -84,7 +90,7 @@ module pc_cbuf_scrub
       landing <= rd_en;
       if (found_single || free_double) begin
         fix_valid <= 1'b1;
-      end else if (landing || (fix_valid && (wr_en || touched))) begin
+      end else if ((landing && !held) || (fix_valid && (wr_en || touched))) begin
         fix_valid <= 1'b0;
         entry <= entry + CELL_W'(1);
       end
@@ -101,9 +107,9 @@ module pc_cbuf_scrub
 
   always_comb begin
     err = '0;
-    if (enable && (found_single || free_double || owned_double)) begin
+    if (enable && found) begin
       err.valid = 1'b1;
-      err.code = owned_double ? ERR_PTR_DBE : free_double ? ERR_FREE_LINK : ERR_PTR_SBE;
+      err.code = !double ? ERR_PTR_SBE : owned[entry] ? ERR_PTR_DBE : ERR_FREE_LINK;
       err.addr = {SPACE, (ERR_ADDR_W - 2)'(entry)};
       err.syndrome = ERR_SYND_W'(syndrome);
     end

@@ -25,6 +25,8 @@ rtl/pc_cam.sv
 rtl/pc_event_pick.sv
 rtl/pc_cbuf_free.sv
 rtl/pc_cbuf_scrub.sv
+rtl/pc_cbuf_link_write.sv
+rtl/pc_cbuf_data_scrub.sv
 rtl/pc_cbuf_queue.sv
 rtl/pc_cbuf_read.sv
 rtl/pc_cbuf.sv

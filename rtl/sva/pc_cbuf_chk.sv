@@ -50,6 +50,14 @@ module pc_cbuf_chk
     input logic push,
     input logic enq_pop,
     input logic pop_ahead,
+    input logic row_write,
+    input logic [CELL_W:0] row_addr,
+    input logic data_rd_en,
+    input logic [CELL_W:0] data_rd_addr,
+    input logic data_scrub_rd_en,
+    input logic [CELL_W:0] data_scrub_rd_addr,
+    input logic data_scrub_wr_en,
+    input logic [CELL_W:0] data_scrub_wr_addr,
     input logic fault
 );
 
@@ -129,10 +137,11 @@ module pc_cbuf_chk
   assert property (rd_discard |-> rd_start);
 
   // READ HANDSHAKE
-  // A flush in the next cycle drops a held row, and the four-state simulator samples the
-  // disable condition too late to cover that attempt, so the consequent names it.
+  // A row is still offered in the flush cycle and gone after it. The disable condition is
+  // evaluated on current values, and by the time an attempt that started in the flush cycle
+  // is evaluated a one-cycle flush has already ended, so the antecedent excludes that cycle.
   a_row_held :
-  assert property (rd_valid && !rd_ready |=> srst || rd_valid && $stable(
+  assert property (rd_valid && !rd_ready && !srst |=> rd_valid && $stable(
       rd_row
   ) && $stable(
       rd_wmask
@@ -140,9 +149,23 @@ module pc_cbuf_chk
       rd_last
   ));
   a_trailer_held :
-  assert property (rd_valid && rd_last && !rd_ready |=> srst || $stable(rd_bad) && $stable(rd_crc));
+  assert property (rd_valid && rd_last && !rd_ready && !srst |=> $stable(rd_bad) && $stable(
+      rd_crc
+  ));
   a_wmask_shape :
   assert property (rd_valid |-> rd_wmask == 2'b11 || (rd_wmask == 2'b01 && rd_last));
+
+  // DATA SCRUB
+  // The scrub only takes slots that the writer and the reader leave, and never meets them on
+  // one row, because the macros return random data then.
+  a_scrub_read_idle :
+  assert property (data_scrub_rd_en |-> !data_rd_en);
+  a_scrub_read_not_written :
+  assert property (data_scrub_rd_en && row_write |-> data_scrub_rd_addr != row_addr);
+  a_scrub_write_idle :
+  assert property (data_scrub_wr_en |-> !row_write);
+  a_scrub_write_not_read :
+  assert property (data_scrub_wr_en && data_rd_en |-> data_scrub_wr_addr != data_rd_addr);
 
   // ERRORS
   a_error_unit :
@@ -200,5 +223,13 @@ bind pc_cbuf pc_cbuf_chk #(
     .push(push),
     .enq_pop(enq_valid),
     .pop_ahead(pop_ahead),
+    .row_write(row_write),
+    .row_addr(row_addr),
+    .data_rd_en(data_rd_en),
+    .data_rd_addr(data_rd_addr),
+    .data_scrub_rd_en(data_scrub_rd_en),
+    .data_scrub_rd_addr(data_scrub_rd_addr),
+    .data_scrub_wr_en(data_scrub_wr_en),
+    .data_scrub_wr_addr(data_scrub_wr_addr),
     .fault(fault)
 );

@@ -23,6 +23,8 @@ module cbuf_unit
   localparam int LINK_CODE_W = CELL_W + pc_secded_pkg::check_bits(CELL_W);
   localparam int TRAILER_DATA_W = 42;
   localparam int TRAILER_CODE_W = 49;
+  localparam int DATA_CODE_W = ROW_WORDS * WORD_CODE_W;
+  localparam int HELD_PACKETS = 4;
 
   // DUT
   logic rst_n;
@@ -122,6 +124,8 @@ module cbuf_unit
   endtask
 
   task automatic end_test();
+    check(data_conflicts() == 0, $sformatf(
+          "%0d data RAM accesses met a write of the same row", data_conflicts()));
     if (test_errors == 0) begin
       passed++;
       $display("PASS [%0d cells, %0d queues] %s", CELLS, NQ, test_name);
@@ -147,6 +151,7 @@ module cbuf_unit
   bit enqueue_hold;  // stop new packets
   bit start_hold;  // stop new reads
   int only_queue;  // -1, or the one queue used
+  int held_queue;  // -1, or a queue that is never dequeued, holding up to HELD_PACKETS
 
   function automatic int chance(input int percent);
     return ($urandom % 100) < percent;
@@ -154,6 +159,7 @@ module cbuf_unit
 
   // WRITER, READER AND FAULT STATE
   packet writing;
+  packet driven_row_packet;  // its newest row reaches the RAM at the next clock edge
   int write_gap_left;
   int abort_at;
   int read_row;  // next row of model.reading[0]
@@ -172,12 +178,29 @@ module cbuf_unit
   int fault_flushes;
   bit flush_due;  // a fault was seen, so the next cycle flushes like a parent would
   int sweep_limit;  // cycles within which the audit must visit every entry
+  int scrub_limit;  // cycles within which the data scrub visits every row with no reads
+  int scrub_reports;  // data errors reported by the data scrub
+  int scrub_holds;  // cycles in which a row write held the data scrub's write-back
+  int scrub_write_backs;
 
   int free_low_bound;
   int cycle_count;
   int handshake_count;
   int dequeue_cycle[$];
   bit last_handshake_ready_ok;
+
+  // DATA SCRUB ACTIVITY
+  // Counted at the clock edge, where inputs and state belong to the same cycle.
+  always @(posedge clk) begin
+    if (u_dut.u_data_scrub.report) scrub_reports++;
+    if (u_dut.u_data_scrub.state == 2'd3 && u_dut.row_write) scrub_holds++;
+    if (u_dut.data_scrub_wr_en) scrub_write_backs++;
+  end
+
+  function automatic bit due(input err_e code, input int addr);
+    foreach (expected[i]) if (expected[i].code == code && expected[i].addr == addr) return 1'b1;
+    return 1'b0;
+  endfunction
 
   // OBSERVE
   task automatic observe();
@@ -190,9 +213,13 @@ module cbuf_unit
           found = i;
         end
       end
-      // A corrected error can be reported twice, by the scrub and by the reader that uses it.
-      check(found >= 0 || (err.code inside {ERR_PTR_SBE, ERR_DESC_SBE} &&
-                          reported.exists({err.code, err.addr})), $sformatf(
+      // An error can be reported twice, by a scrub and by the reader that uses it.
+      // A cell link with a double error is freed as it is read, so the scrub can also find
+      // it as the link of a free cell.
+      check(found >= 0 || (err.code inside {ERR_PTR_SBE, ERR_DESC_SBE, ERR_DATA_SBE, ERR_DATA_DBE} &&
+                          reported.exists({err.code, err.addr})) ||
+                (err.code == ERR_FREE_LINK && (reported.exists({ERR_PTR_DBE, err.addr}) ||
+                                              due(ERR_PTR_DBE, int'(err.addr)))), $sformatf(
             "unexpected error event %s addr %h", err.code.name(), err.addr));
       check(err.unit == unit_e'(UNIT), "error event unit");
       if (found >= 0) expected.delete(found);
@@ -264,6 +291,7 @@ module cbuf_unit
           end
         end
         if (p == null) return;
+        if (kind == 0 && scrub_holds_row()) return;
         if (kind == 0) begin
           int row;
           int word;
@@ -412,6 +440,9 @@ module cbuf_unit
           (gate_on_dut || model.free_low() >= int'(cells_of(hdr.len)))) begin
         enq_valid = 1'b1;
         enq_q = (only_queue >= 0) ? QW'(only_queue) : QW'($urandom % NQ);
+        if (int'(enq_q) == held_queue && model.queues[held_queue].size() >= HELD_PACKETS) begin
+          enq_q = QW'((held_queue + 1) % NQ);
+        end
         enq_hdr = hdr;
       end
     end
@@ -421,7 +452,9 @@ module cbuf_unit
     if (do_dequeue) begin
       queue_pick = -1;
       for (int n = 0, q = $urandom % NQ; n < NQ; n++, q = (q + 1) % NQ) begin
-        if (queue_pick < 0 && head_valid[q] && model.queues[q].size() > 0) queue_pick = q;
+        if (queue_pick < 0 && head_valid[q] && model.queues[q].size() > 0 && q != held_queue) begin
+          queue_pick = q;
+        end
       end
       if (queue_pick >= 0) begin
         deq_valid = 1'b1;
@@ -448,7 +481,9 @@ module cbuf_unit
     #1;
 
     // Model: writer
+    driven_row_packet = null;
     if (writing != null && !writing.ended) begin
+      if (wr_valid) driven_row_packet = writing;
       if (wr_valid) writing.rows.push_back(wr_row);
       if (wr_end) begin
         writing.ended = 1'b1;
@@ -616,6 +651,239 @@ module cbuf_unit
     enqueue_hold = 1'b0;
     start_hold = 1'b0;
     only_queue = -1;
+    held_queue = -1;
+  endtask
+
+  // DIRECTED: DATA SCRUB
+  // Rows of queued packets are checked with nothing read. A single error is written back and
+  // the reader then finds the row clean. A double error is reported once, left in place and
+  // poisons the packet when it is read. A flip in a free cell is ignored.
+  task automatic data_scrub_test();
+    packet p;
+    int row;
+    int word;
+    int first;
+    int reports_before;
+    int sbe_before;
+    int free_cell;
+    begin_test("data scrub finds errors in queued rows before they are read");
+    default_knobs();
+    inject_rate = 0;
+    abort_rate = 0;
+    discard_rate = 0;
+    bad_rate = 0;
+    dequeue_rate = 0;
+    start_hold = 1'b1;
+    only_queue = 0;
+    fixed_len = MAX_PLEN;
+    enqueue_rate = 100;
+    while (model.queues[0].size() < 2) step_cycle();
+    enqueue_hold = 1'b1;
+    while (!writing.ended) step_cycle();
+
+    // One bit in a row of the first packet
+    p = model.queues[0][0];
+    mark_injected(p);
+    row = 2 * p.first_cell + $urandom % 2;
+    void'(u_dut.u_data.pc_ram_flip(row, $urandom % DATA_CODE_W));
+    reports_before = scrub_reports;
+    expected.push_back('{ERR_DATA_SBE, row});
+    wait_events(scrub_limit);
+    check(scrub_reports == reports_before + 1, "single error not reported by the scrub");
+    repeat (4) step_cycle();
+    check(row_clean(row), $sformatf("row %0d not written back", row));
+
+    // Two bits in one word of a row of the second packet
+    p = model.queues[0][1];
+    mark_injected(p);
+    p.damaged_row = $urandom % 2;
+    p.poisoned = 1'b1;
+    row = 2 * p.first_cell + p.damaged_row;
+    word = $urandom % ROW_WORDS;
+    first = $urandom % WORD_CODE_W;
+    void'(u_dut.u_data.pc_ram_flip(row, word * WORD_CODE_W + first));
+    void'(u_dut.u_data.pc_ram_flip(row, word * WORD_CODE_W +
+                                   (first + 1 + $urandom % (WORD_CODE_W - 1)) % WORD_CODE_W));
+    reports_before = scrub_reports;
+    expected.push_back('{ERR_DATA_DBE, row});
+    wait_events(scrub_limit);
+    repeat (2 * scrub_limit) step_cycle();
+    check(scrub_reports == reports_before + 1, $sformatf(
+          "double error reported %0d times by the scrub before the read", scrub_reports -
+          reports_before));
+    check(!row_clean(row), "row with a double error rewritten");
+
+    // One bit in a row of a free cell
+    free_cell = -1;
+    for (int c = 0; c < CELLS; c++) if (free_cell < 0 && !u_dut.u_free.owned[c]) free_cell = c;
+    reports_before = scrub_reports;
+    void'(u_dut.u_data.pc_ram_flip(2 * free_cell + $urandom % 2, $urandom % DATA_CODE_W));
+    repeat (scrub_limit) step_cycle();
+    check(scrub_reports == reports_before, "error in a free cell reported");
+
+    // Read both packets
+    sbe_before = observed_errors[int'(ERR_DATA_SBE)];
+    default_knobs();
+    inject_rate = 0;
+    drain();
+    check(observed_errors[int'(ERR_DATA_SBE)] == sbe_before,
+          "the row written back was reported again when read");
+    end_test();
+  endtask
+
+  // DIRECTED: DATA SCRUB WRITE-BACK RACES
+  // A single error is planted and the test waits for the scrub to report it. In the next
+  // cycle, the write-back cycle, either the writer writes a row, which holds the write-back,
+  // or the packet is discarded, which frees the cell so that the write-back is dropped.
+  task automatic wait_scrub_check(input int row);
+    int waited;
+    waited = 0;
+    while (!(u_dut.u_data_scrub.state == 2'd2 && int'(u_dut.u_data_scrub.row) == row) &&
+           waited < scrub_limit) begin
+      step_cycle();
+      waited++;
+    end
+    check(waited < scrub_limit, $sformatf("scrub did not check row %0d", row));
+  endtask
+
+  task automatic data_scrub_race_test();
+    packet held;
+    packet stream;
+    int row;
+    int holds_before;
+    int write_backs_before;
+    begin_test("data scrub write-back held by the writer and dropped for a freed cell");
+    default_knobs();
+    inject_rate = 0;
+    abort_rate = 0;
+    discard_rate = 0;
+    bad_rate = 0;
+    dequeue_rate = 0;
+    start_hold = 1'b1;
+    only_queue = 0;
+    fixed_len = CELL_WORDS;
+    enqueue_rate = 100;
+    while (model.queues[0].size() < 1) step_cycle();
+    enqueue_hold = 1'b1;
+    while (!writing.ended) step_cycle();
+    held = model.queues[0][0];
+
+    // Write-back cycle in which the cell is freed by a discard
+    row = 2 * held.first_cell;
+    void'(u_dut.u_data.pc_ram_flip(row, $urandom % DATA_CODE_W));
+    expected.push_back('{ERR_DATA_SBE, row});
+    wait_scrub_check(row);
+    write_backs_before = scrub_write_backs;
+    dequeue_rate = 100;
+    start_hold = 1'b0;
+    start_rate = 100;
+    discard_rate = 100;
+    step_cycle();
+    dequeue_rate = 0;
+    start_hold = 1'b1;
+    step_cycle();
+    check(!u_dut.u_free.owned[held.first_cell], "packet not discarded in the write-back cycle");
+    repeat (8) step_cycle();
+    check(expected.size() == 0, "single error not reported");
+    check(scrub_write_backs == write_backs_before, "write-back made into a freed cell");
+    check(!row_clean(row), "freed row rewritten");
+
+    // A packet of one cell, then a long one whose rows wait
+    discard_rate = 0;
+    enqueue_hold = 1'b0;
+    while (model.queues[0].size() < 1) step_cycle();
+    enqueue_hold = 1'b1;
+    while (!writing.ended) step_cycle();
+    held = model.queues[0][0];
+    only_queue = 1;
+    fixed_len = MAX_PLEN;
+    enqueue_hold = 1'b0;
+    while (model.queues[1].size() < 1) step_cycle();
+    enqueue_hold = 1'b1;
+    stream = model.queues[1][0];
+    write_gap_left = 1 << 30;
+
+    // Write-back cycle taken by a row write
+    row = 2 * held.first_cell + 1;
+    void'(u_dut.u_data.pc_ram_flip(row, $urandom % DATA_CODE_W));
+    expected.push_back('{ERR_DATA_SBE, row});
+    wait_scrub_check(row);
+    holds_before = scrub_holds;
+    write_gap_left = 0;
+    while (!stream.ended) step_cycle();
+    repeat (4) step_cycle();
+    check(expected.size() == 0, "single error not reported");
+    check(scrub_holds > holds_before, "no write-back held by a row write");
+    check(row_clean(row), $sformatf("row %0d not written back after the writer", row));
+    $display("  write-back held for %0d cycles by the writer", scrub_holds - holds_before);
+    default_knobs();
+    inject_rate = 0;
+    drain();
+    end_test();
+  endtask
+
+  // DIRECTED: DATA SCRUB UNDER FULL-RATE TRAFFIC
+  // The writer runs at its full rate and the reader takes every row offered (at an output, a
+  // row every other cycle on average, as the link does). One queue is never dequeued, as if
+  // in Xoff, and single errors are planted in its packets one at a time. The scrub must find
+  // each within the period of the specification while the traffic around it is unchanged.
+  task automatic data_scrub_rate_test();
+    int flips;
+    int flip_cycle;
+    int slowest;
+    int write_backs_before;
+    int reads;
+    int writes;
+    int cycles;
+    begin_test("data scrub under full-rate traffic");
+    default_knobs();
+    inject_rate = 0;
+    abort_rate = 0;
+    discard_rate = 0;
+    bad_rate = 0;
+    enqueue_rate = 100;
+    dequeue_rate = 100;
+    start_rate = 100;
+    ready_rate = (WRITE_GAP == 0) ? 50 : 100;
+    held_queue = NQ - 1;
+    flips = 0;
+    slowest = 0;
+    reads = 0;
+    writes = 0;
+    cycles = 40 * CELLS;
+    write_backs_before = scrub_write_backs;
+    for (int c = 0; c < cycles; c++) begin
+      if (expected.size() == 0) begin
+        if (flips > 0 && cycle_count - flip_cycle > slowest) slowest = cycle_count - flip_cycle;
+        if (model.queues[held_queue].size() > 0 && !scrub_holds_row()) begin
+          packet target;
+          int row;
+          target = model.queues[held_queue][$urandom % model.queues[held_queue].size()];
+          if (target.ended && target.rows.size() > 0 && target != driven_row_packet) begin
+            row = 2 * target.first_cell + $urandom % ((target.rows.size() > 1) ? 2 : 1);
+            void'(u_dut.u_data.pc_ram_flip(row, $urandom % DATA_CODE_W));
+            expected.push_back('{ERR_DATA_SBE, row});
+            flip_cycle = cycle_count;
+            flips++;
+          end
+        end
+      end
+      step_cycle();
+      if (u_dut.data_rd_en) reads++;
+      if (u_dut.row_write) writes++;
+    end
+    wait_events(16 * CELLS);
+    if (flips > 0 && cycle_count - flip_cycle > slowest) slowest = cycle_count - flip_cycle;
+    for (int c = 0; c < 16 * CELLS && scrub_holds_row(); c++) step_cycle();
+    $display("  %0d flips found, the slowest after %0d cycles, %0d write-backs, reader read %0d and writer wrote %0d rows in %0d cycles",
+             flips, slowest, scrub_write_backs - write_backs_before, reads, writes, cycles);
+    check(flips >= 4, "fewer than four errors planted");
+    check(slowest <= 16 * CELLS, $sformatf("an error took %0d cycles to find", slowest));
+    check(scrub_write_backs - write_backs_before == flips, "a planted error was not written back");
+    default_knobs();
+    inject_rate = 0;
+    drain();
+    end_test();
   endtask
 
   // DIRECTED: ROW RATE
@@ -689,6 +957,50 @@ module cbuf_unit
   endtask
 
   // BACKDOOR
+  function automatic int data_conflicts();
+    return int'(u_dut.u_data.g_column[0].g_used.g_sram.u_sram.u_core.conflicts) +
+        int'(u_dut.u_data.g_column[1].g_used.g_sram.u_sram.u_core.conflicts) +
+        int'(u_dut.u_data.g_column[2].g_used.g_sram.u_sram.u_core.conflicts) +
+        int'(u_dut.u_data.g_column[3].g_used.g_sram.u_sram.u_core.conflicts) +
+        int'(u_dut.u_data.g_column[4].g_used.g_sram.u_sram.u_core.conflicts);
+  endfunction
+
+  function automatic logic [DATA_CODE_W-1:0] data_row(input int row);
+    return {
+      u_dut.u_data.g_column[4].g_used.g_sram.u_sram.u_core.memory[row][15:0],
+      u_dut.u_data.g_column[3].g_used.g_sram.u_sram.u_core.memory[row],
+      u_dut.u_data.g_column[2].g_used.g_sram.u_sram.u_core.memory[row],
+      u_dut.u_data.g_column[1].g_used.g_sram.u_sram.u_core.memory[row],
+      u_dut.u_data.g_column[0].g_used.g_sram.u_sram.u_core.memory[row]
+    };
+  endfunction
+
+  // Extended Hamming code of a payload word, built like link_encode below
+  function automatic logic [WORD_CODE_W-1:0] word_encode(input logic [WORD_W-1:0] data);
+    localparam int HAMMING_W = WORD_CODE_W - WORD_W - 1;
+    logic [HAMMING_W-1:0] hamming;
+    for (int c = 0; c < HAMMING_W; c++) begin
+      hamming[c] = ^(data & WORD_W'(pc_secded_pkg::check_mask(WORD_W, c)));
+    end
+    return {^{hamming, data}, hamming, data};
+  endfunction
+
+  // A flip between the scrub's read and its write-back is overwritten unreported.
+  function automatic bit scrub_holds_row();
+    return u_dut.u_data_scrub.state inside {2'd2, 2'd3};
+  endfunction
+
+  function automatic bit row_clean(input int row);
+    logic [DATA_CODE_W-1:0] code;
+    code = data_row(row);
+    for (int w = 0; w < ROW_WORDS; w++) begin
+      logic [WORD_CODE_W-1:0] word;
+      word = code[w*WORD_CODE_W+:WORD_CODE_W];
+      if (word !== word_encode(word[WORD_W-1:0])) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   function automatic int first_cell_taken();
     return int'(u_dut.u_free.pop_cell);
   endfunction
@@ -1145,6 +1457,7 @@ module cbuf_unit
     faults = 0;
     flush_due = 1'b0;
     sweep_limit = 4 * CELLS + 64;
+    scrub_limit = 6 * CELLS + 64;
     default_knobs();
     #1;
     void'($urandom(seed));
@@ -1159,6 +1472,9 @@ module cbuf_unit
     c1_test();
     c4_test();
     audit_test();
+    data_scrub_test();
+    data_scrub_race_test();
+    data_scrub_rate_test();
     read_rate_test();
     dequeue_rate_test();
     random_test(RANDOM_CYCLES, 0);

@@ -7,6 +7,8 @@ rtl/pc_rr_arb.sv
 rtl/pc_ram_2p.sv
 rtl/pc_cbuf_free.sv
 rtl/pc_cbuf_scrub.sv
+rtl/pc_cbuf_link_write.sv
+rtl/pc_cbuf_data_scrub.sv
 rtl/pc_cbuf_queue.sv
 rtl/pc_cbuf_read.sv
 rtl/pc_cbuf.sv
