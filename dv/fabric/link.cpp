@@ -898,10 +898,12 @@ void PortMonitor::observe_tx(const Word& w, uint64_t cycle) {
 
       // A NAK at or behind the packets taken here means the input queues refused
       // them after a good header, so they are given back and the receiver now
-      // discards until the replay. A packet opened only just now may be the
-      // replay itself. Without a listener the replay is skipped as a duplicate,
-      // which leaves the first copy as the arrival.
-      bool refused_open = behind == 0 && rx.inside() && cycle > rx.opened() + 8;
+      // discards until the replay. A NAK that left within four cycles of the
+      // open packet's START was owed before it, because a refusal needs the
+      // header decoded and looked up, at least seven cycles after the START.
+      // Without a listener the replay is skipped as a duplicate, which leaves
+      // the first copy as the arrival.
+      bool refused_open = behind == 0 && rx.inside() && cycle > rx.opened() + 4;
       if (on_refused && ((behind >= 1 && behind < 128) || refused_open)) {
         for (uint8_t s = seq; s != rx.expected; s++)
           if (on_refused) on_refused(accepted_id_[s], cycle);

@@ -148,6 +148,9 @@ void Model::arrive(int sw, int port, const RxPacket& p, uint64_t cycle) {
   if (q.last_commit && q.last_commit->id == UINT64_MAX && q.last_commit->route == route &&
       q.last_commit->fseq == k.fseq && q.last_commit->committed > p.header_cycle) {
     q.last_commit->id = id;
+
+    // A flush can drop a packet whose END is still arriving, and the END is then acknowledged.
+    if (q.last_commit->dropped) excuse(id, cycle);
   } else {
     q.arrivals.push_back({id, route, k.fseq, p.header_cycle});
     if (q.arrivals.size() > 32) q.arrivals.pop_front();
@@ -317,6 +320,8 @@ void Model::reset_switch(int sw, uint64_t cycle) {
 }
 
 void Model::finish(uint64_t cycle) {
+  if (finished_) return;
+  finished_ = true;
   bool granted = false;
   for (int sw = 0; sw < int(switches.size()); sw++) {
     QueueCounts total;
@@ -423,9 +428,11 @@ void HeaderLatency::clear() {
 namespace {
 
 constexpr uint64_t kSettle = 400;       // cycles after a reset or fence before missing packets count
-constexpr uint64_t kXoffSlack = 8;      // grant pipeline behind an Xoff flag
 constexpr uint64_t kXonSlack = 8;       // flow control to the transmit pins
 constexpr uint64_t kHeaderWindow = 64;  // receive pins to the commit stage, with margin
+constexpr uint64_t kLostWindow = 24;    // failed copies to the lost flag, the input scrub period with margin
+constexpr uint64_t kLostSlack = 2;      // lookup and grant pipeline behind a lost flag
+constexpr uint64_t kFlushTransfer = 64;  // a granted packet crossing to its output, with margin
 
 uint64_t prefix_key(uint32_t prefix, int len) { return (uint64_t(len) << 32) | (prefix & prefix_mask(len)); }
 
@@ -436,7 +443,7 @@ uint64_t extended_key(int out, uint32_t prefix, int len) {
 }
 
 bool covers(const QueueEntry& parent, const QueueEntry& child) {
-  return parent.valid && parent.len < child.len && prefix_match(child.prefix, parent.prefix, parent.len);
+  return parent.valid && !parent.lost && parent.len < child.len && prefix_match(child.prefix, parent.prefix, parent.len);
 }
 
 int longest(const QueueEntry* entry, uint32_t route) {
@@ -519,7 +526,8 @@ void Model::obs_config(int sw, const SwitchConfig& config) {
   }
 }
 
-void Model::write_off(SwitchModel& s, const Copy& c) {
+void Model::write_off(SwitchModel& s, Copy& c) {
+  c.dropped = true;
   if (c.id == UINT64_MAX) return;
   excuse(c.id, now);
   s.inflight.erase(c.id);
@@ -530,6 +538,7 @@ bool Model::drop_allowed(SwitchModel& s, const Copy& c, int out, const char** wh
   uint32_t held = cfg.port_rst | cfg.port_fence;
   *why = "";
   if (c.id == UINT64_MAX) return true;  // a copy whose trailer was not seen intact
+  if (packets_[c.id].excused) return true;
   if (((held >> c.in) & 1) || ((held >> out) & 1)) return true;
   if (quiet(s)) return true;
   bool head = c.head_since != UINT64_MAX;
@@ -589,7 +598,7 @@ void Model::allocate(int sw, int port, int side, int entry, uint32_t prefix, int
     if (last == now) mismatch(now, "%s: a second allocation on this side in one cycle", where);
     last = now;
     for (int k = 0; k < kSaqs; k++)
-      if (k != entry && table[k].valid && prefix_key(table[k].prefix, table[k].len) == key)
+      if (k != entry && table[k].valid && !table[k].lost && prefix_key(table[k].prefix, table[k].len) == key)
         mismatch(now, "%s: entry %d already holds this prefix", where, k);
     if (input) {
       if (len == 1) {
@@ -631,9 +640,16 @@ void Model::allocate(int sw, int port, int side, int entry, uint32_t prefix, int
   e.blocked = blocked;
   e.xoff = xoff;
   e.xoff_since = now;
+  // The parent is chosen from the entries at the start of the cycle, so one
+  // released in this cycle still counts. Its queue is empty by then.
+  QueueEntry start[kSaqs];
+  for (int k = 0; k < kSaqs; k++) {
+    bool released_now = q.released_at[side][k] == now && q.released[side][k].valid;
+    start[k] = released_now && !table[k].valid ? q.released[side][k] : table[k];
+  }
   int parent = -1;
   for (int k = 0; k < kSaqs; k++)
-    if (k != entry && covers(table[k], e) && (parent < 0 || table[k].len > table[parent].len)) parent = k;
+    if (k != entry && covers(start[k], e) && (parent < 0 || start[k].len > start[parent].len)) parent = k;
   std::deque<CopyRef>* from;
   if (input)
     from = parent >= 0 ? &q.in_q[kPorts + parent] : &q.in_q[prefix & 7];
@@ -642,7 +658,7 @@ void Model::allocate(int sw, int port, int side, int entry, uint32_t prefix, int
   for (const auto& c : *from)
     if (!(input ? c->in_gone : c->out_gone)) e.ahead.push_back(c);
   if (parent >= 0)
-    for (const auto& c : table[parent].ahead)
+    for (const auto& c : start[parent].ahead)
       if (!(input ? c->in_gone : c->out_gone)) e.ahead.push_back(c);
   std::reverse(e.ahead.begin(), e.ahead.end());
   if (checked && flags_known && !blocked && !e.ahead.empty())
@@ -691,7 +707,25 @@ void Model::release(int sw, int port, int side, int entry, bool blocked, bool xo
   } else if (reset) {
     q.in_q[kPorts + entry].clear();
   }
+  q.released[side][entry] = e;
+  q.released_at[side][entry] = now;
   e = QueueEntry{};
+}
+
+// The prefix of an entry in use changes only when both of its copies fail. The
+// model keeps the prefix the entry was allocated with, which names its SAQ and
+// its owed notifications, and expects the lost flag to follow.
+void Model::obs_prefix(int sw, int port, int side, int entry, uint32_t prefix, int len) {
+  SwitchModel& s = switches[sw];
+  PortQueues& q = s.port[port];
+  bool room = side == kSideRoom;
+  if (room == s.observed) return;
+  QueueEntry& e = side == kSideIn ? q.in_entry[entry] : q.out_entry[entry];
+  if (!e.valid || e.lost || e.garbled) return;
+  e.garbled = !room;
+  e.garbled_since = now;
+  e.shown_prefix = prefix;
+  e.shown_len = len;
 }
 
 void Model::obs_flag(int sw, int port, int side, int entry, int kind, int value) {
@@ -710,18 +744,38 @@ void Model::obs_flag(int sw, int port, int side, int entry, int kind, int value)
       if (input && value > kSaqBound) mismatch(now, "%s: input SAQ holds %d cells, past its bound of 40", where, value);
       if (!input && value > kOutSaqAllowance)
         mismatch(now, "%s: output SAQ holds %d cells, past its allowance of 16", where, value);
+
+      // The internal Xoff state of an output SAQ follows its own count, which the
+      // frees to the allocator can trail.
+      if (!input) {
+        int& shown = q.out_cells_shown[entry];
+        if (s.observed && value > shown && value >= s.config.out_xoff_cells) {
+          q.out_internal[entry] = true;
+          q.out_xon_owed[entry] = false;
+        }
+        if (s.observed && value < shown && q.out_internal[entry] && value <= s.config.out_xon_cells) {
+          q.out_internal[entry] = false;
+          q.out_xon_owed[entry] = true;
+        }
+        shown = value;
+      }
       return;
 
     case kFlagLost:
+      if (!value && checked) mismatch(now, "%s: lost flag cleared while the entry is still in use", where);
+      if (value && !e.lost) e.lost_since = now;
       e.lost = value;
+      e.garbled = false;
       return;
 
     case kFlagBlocked:
       if (value && checked) mismatch(now, "%s: marker set on an entry already in use", where);
-      // At an output the packets ahead count as gone only once their START shows on
-      // the link, a few cycles after the transmitter took them.
       if (!value && input && checked && outstanding(e.ahead, false))
         mismatch(now, "%s: unblocked while %zu packets ahead of its marker have not left", where, e.ahead.size());
+
+      // At an output a packet counts as gone only once its first payload word shows
+      // on the link, and the transmitter may hold several packets that it has taken
+      // from the queue, so an early clear shows only as a reorder at departure.
       if (!value) q.count.markers++;
       e.blocked = value;
       return;
@@ -733,8 +787,9 @@ void Model::obs_flag(int sw, int port, int side, int entry, int kind, int value)
         int out = int(e.prefix & 7);
         bool out_held = ((s.config.port_rst | s.config.port_fence) >> out) & 1;
         for (const auto& oe : s.port[out].out_entry) out_held |= oe.valid && oe.lost;
+        if (value && e.lost) mismatch(now, "%s: Xoff flag set on a lost entry", where);
         if (value && !by_xoff) mismatch(now, "%s: Xoff flag set without an internal XOFF for its prefix", where);
-        if (!value && by_xoff && !out_held)
+        if (!value && by_xoff && !out_held && !e.lost)
           mismatch(now, "%s: Xoff flag cleared without an internal XON, and output %d is neither reset, fenced nor "
                    "faulty", where, out);
       }
@@ -744,7 +799,7 @@ void Model::obs_flag(int sw, int port, int side, int entry, int kind, int value)
         if (value && !heard_xoff(q, key, now))
           mismatch(now, "%s: Xoff flag set without a link XOFF for its prefix", where);
         bool aged = by_xoff && s.config.refresh && now >= last->second.cycle + 2 * uint64_t(s.config.refresh);
-        if (!value && by_xoff && !aged && !(((s.config.port_rst | s.config.port_fence) >> port) & 1))
+        if (!value && by_xoff && !aged && !e.lost && !(((s.config.port_rst | s.config.port_fence) >> port) & 1))
           mismatch(now, "%s: Xoff flag cleared %llu cycles after its last XOFF, without an XON", where,
                    (unsigned long long)(now - last->second.cycle));
       }
@@ -786,9 +841,31 @@ void Model::obs_commit(int sw, int port, int queue, uint32_t route, int fseq, in
   q.count.commits++;
   int cells = cells_of(len);
 
+  // LOST ENTRIES
+  // Between failed copies and the lost flag the lookup may still take the entry
+  // or already pass it over, so both queues are accepted then.
+  bool settling = false;
+  for (int e = 0; e < kSaqs; e++) {
+    const QueueEntry& entry = q.in_entry[e];
+    if (!entry.valid) continue;
+    settling |= entry.garbled || (entry.lost && now <= entry.lost_since + kLostSlack);
+    if (entry.lost && now > entry.lost_since + kLostSlack && !quiet(s))
+      mismatch(now, "switch %d input %d: route %08x, flow sequence %d committed while entry %d is lost", sw, port,
+               route, fseq, e);
+  }
+
   // QUEUE CHOICE
   int k = longest(q.in_entry, route);
   int expected = k >= 0 ? kPorts + k : int(route & 7);
+  if (queue != expected && settling) {
+    QueueEntry kept[kSaqs];
+    for (int e = 0; e < kSaqs; e++) {
+      kept[e] = q.in_entry[e];
+      kept[e].lost = false;
+    }
+    int before = longest(kept, route);
+    if (queue == (before >= 0 ? kPorts + before : int(route & 7))) expected = queue;
+  }
   if (queue != expected)
     mismatch(now, "switch %d input %d: route %08x, flow sequence %d committed to queue %d, the CAM gives %s%d", sw,
              port, route, fseq, queue, k >= 0 ? "SAQ " : "DQ ", k >= 0 ? k : int(route & 7));
@@ -852,11 +929,30 @@ void Model::obs_drop(int sw, int port, int side, int queue, uint32_t route, int 
   };
   auto it = std::find_if(fifo.begin(), fifo.end(), match);
 
+  // Packets of different sources can share a route and flow sequence, and a drop
+  // names no source, so a later copy that may be dropped is taken before an intact one.
+  const char* why;
+  for (auto other = it; it != fifo.end() && other != fifo.end(); ++other) {
+    if (!match(*other)) continue;
+    if (drop_allowed(s, **other, input ? (*other)->out : port, &why)) {
+      it = other;
+      break;
+    }
+  }
+
   // A buffer flush at an input loses the headers, so its drops name only the queue, oldest
   // packet first, with route and flow sequence 0.
   if (it == fifo.end() && input && route == 0 && fseq == 0 && !fifo.empty()) {
     CopyRef c = fifo.front();
     q.count.flush_drops++;
+
+    // Transfers that were running at the flush end with a bad trailer, so a packet
+    // granted shortly before the first drop may be lost downstream. It may also arrive.
+    if (q.flush_at == UINT64_MAX || now > q.flush_at + kFlushTransfer) {
+      q.flush_at = now;
+      for (const auto& [cycle, granted] : q.recent_grants)
+        if (cycle + kFlushTransfer >= now && granted->id != UINT64_MAX) excuse(granted->id, now);
+    }
     write_off(s, *c);
     in_dequeue(q, queue);
     return;
@@ -873,7 +969,6 @@ void Model::obs_drop(int sw, int port, int side, int queue, uint32_t route, int 
     return;
   }
   CopyRef c = *it;
-  const char* why;
   if (!drop_allowed(s, *c, input ? c->out : port, &why))
     mismatch(now, "%s: dropped packet %llu (route %08x, flow sequence %d): %s", where, (unsigned long long)c->id, route,
              fseq, why);
@@ -890,7 +985,8 @@ void Model::obs_drop(int sw, int port, int side, int queue, uint32_t route, int 
   }
 }
 
-void Model::obs_grant(int sw, int port, int queue, bool discard, int head_out, uint32_t head_route, int head_len) {
+void Model::obs_grant(int sw, int port, int queue, bool discard, int head_out, uint32_t head_route, int head_len,
+                      int busy_cycles) {
   SwitchModel& s = switches[sw];
   PortQueues& q = s.port[port];
   q.count.grants++;
@@ -927,10 +1023,16 @@ void Model::obs_grant(int sw, int port, int queue, bool discard, int head_out, u
     if (e.blocked) mismatch(now, "%s: granted while its marker is outstanding", where);
     if (outstanding(e.ahead, false))
       mismatch(now, "%s: granted route %08x before the packets ahead of its marker left", where, c->route);
-    if (e.xoff && now > e.xoff_since + kXoffSlack)
-      mismatch(now, "%s: granted while in Xoff since cycle %llu", where, (unsigned long long)e.xoff_since);
+    // Eligibility is sampled at the pick, the cycle before the request shows busy.
+    uint64_t pick = now - std::min<uint64_t>(now, uint64_t(busy_cycles) + 1);
+    if (e.xoff && e.xoff_since < pick)
+      mismatch(now, "%s: granted while in Xoff since cycle %llu, picked in cycle %llu", where,
+               (unsigned long long)e.xoff_since, (unsigned long long)pick);
   }
   in_dequeue(q, queue);
+  q.recent_grants.push_back({now, c});
+  while (q.recent_grants.size() > 64 || q.recent_grants.front().first + kFlushTransfer < now)
+    q.recent_grants.pop_front();
 
   if (discard) {
     uint32_t held = s.config.port_rst | s.config.port_fence;
@@ -972,7 +1074,7 @@ void Model::obs_room(int sw, int port, bool free, int queue, int src, int cells)
         mismatch(now, "switch %d output %d queue %d: %d cells freed, more than were granted", sw, port, queue, cells);
       q.out_cells[queue] = 0;
     }
-    if (queue > 0 && q.out_internal[queue - 1] && q.out_cells[queue] <= s.config.out_xon_cells) {
+    if (!s.observed && queue > 0 && q.out_internal[queue - 1] && q.out_cells[queue] <= s.config.out_xon_cells) {
       q.out_internal[queue - 1] = false;
       q.out_xon_owed[queue - 1] = true;
     }
@@ -1020,6 +1122,9 @@ void Model::out_enqueue(int sw, int out, int queue, int src, int cells, const Co
              src, c->route, c->fseq, queue, expected);
   if (checked && cells != cells_of(c->len))
     mismatch(now, "%s: grant of %d cells for a packet of %d", where, cells, cells_of(c->len));
+  for (int e = 0; e < kSaqs; e++)
+    if (checked && q.out_entry[e].valid && q.out_entry[e].lost && now > q.out_entry[e].lost_since + kLostSlack)
+      mismatch(now, "%s: grant from input %d while entry %d is lost", where, src, e);
   int allowance = queue == 0 ? kOutNormalAllowance : kOutSaqAllowance;
   if (checked && q.out_cells[queue] + cells > allowance)
     mismatch(now, "%s: grant of %d cells into queue %d, which already holds %d of its %d", where, cells, queue,
@@ -1029,7 +1134,7 @@ void Model::out_enqueue(int sw, int out, int queue, int src, int cells, const Co
   if (queue > 0) q.count.out_saq_grants++;
   q.out_cells[queue] += cells;
   q.out_q[queue].push_back(c);
-  if (queue > 0 && q.out_cells[queue] >= s.config.out_xoff_cells) {
+  if (!s.observed && queue > 0 && q.out_cells[queue] >= s.config.out_xoff_cells) {
     q.out_internal[queue - 1] = true;
     q.out_xon_owed[queue - 1] = false;
   }
@@ -1227,6 +1332,19 @@ void Model::link_tx(int sw, int port, const Word& w) {
 void Model::tick() {
   for (int sw = 0; sw < int(switches.size()); sw++) {
     for (int p = 0; p < kPorts; p++) {
+      PortQueues& q = switches[sw].port[p];
+      for (int side = kSideIn; side <= kSideOut; side++) {
+        for (int k = 0; k < kSaqs; k++) {
+          QueueEntry& e = side == kSideIn ? q.in_entry[k] : q.out_entry[k];
+          if (!e.valid || !e.garbled || now <= e.garbled_since + kLostWindow) continue;
+          if (!quiet(switches[sw]))
+            mismatch(now, "switch %d %s %d entry %d: prefix %x/%d shown as %x/%d from cycle %llu, and the entry is "
+                     "not lost", sw, side_name(side), p, k, e.prefix, e.len, e.shown_prefix, e.shown_len,
+                     (unsigned long long)e.garbled_since);
+          e.garbled = false;
+        }
+      }
+
       auto& due = switches[sw].port[p].xon_due;
       for (auto it = due.begin(); it != due.end();) {
         if (now <= it->second) {

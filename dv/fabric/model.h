@@ -98,6 +98,7 @@ struct Copy {
   uint64_t id = UINT64_MAX;  // known once its END arrived intact
   bool in_gone = false;      // granted or dropped at the input
   bool out_gone = false;     // started on the link or dropped at the output
+  bool dropped = false;      // written off by a drop or a reset
 };
 using CopyRef = std::shared_ptr<Copy>;
 
@@ -108,6 +109,11 @@ struct QueueEntry {
   bool blocked = false;
   bool xoff = false;
   bool lost = false;
+  uint64_t lost_since = 0;
+  bool garbled = false;  // prefix shown changed and the entry is not lost yet
+  uint64_t garbled_since = 0;
+  uint32_t shown_prefix = 0;
+  int shown_len = 0;
   uint64_t xoff_since = 0;
   std::vector<CopyRef> ahead;  // packets that must leave before any of this SAQ
 };
@@ -132,11 +138,14 @@ struct PortQueues {
   QueueEntry in_entry[kSaqs];
   QueueEntry out_entry[kSaqs];
   QueueEntry overflow[kOverflow];
+  QueueEntry released[2][kSaqs];  // per side, as it stood when released
+  uint64_t released_at[2][kSaqs] = {};
   std::deque<CopyRef> in_q[kInQueues];
   std::deque<CopyRef> out_q[kOutQueues];
   int out_cells[kOutQueues] = {};  // granted and not yet freed, from the grants and frees
   bool out_internal[kSaqs] = {};   // in internal Xoff
   bool out_xon_owed[kSaqs] = {};
+  int out_cells_shown[kSaqs] = {};  // output SAQ counts from the observation interface
   bool detect[kPorts] = {};        // detection requests not yet served
   std::map<uint64_t, uint64_t> internal;  // internal XOFFs naming this input, by prefix key
   uint64_t grant_order = 0;
@@ -174,6 +183,8 @@ struct PortQueues {
   CopyRef last_commit;
   std::deque<CopyRef> discarded;  // heads discarded by a fenced grant
   std::deque<CopyRef> overtaken;  // passed in their output queue by a later packet
+  std::deque<std::pair<uint64_t, CopyRef>> recent_grants;  // with their cycle
+  uint64_t flush_at = UINT64_MAX;  // first drop of the last input buffer flush
 
   QueueCounts count;
 };
@@ -255,16 +266,18 @@ class Model {
   void excuse_port(int sw, int port, uint64_t cycle);
   void reset_switch(int sw, uint64_t cycle);
 
-  void finish(uint64_t cycle);
+  void finish(uint64_t cycle);  // once per run, later calls do nothing
 
   // QUEUE OBSERVATIONS, at cycle now
   void obs_entry(int sw, int port, int side, int entry, bool set, uint32_t prefix, int len, bool blocked, bool xoff,
                  int cells, bool lost, int extra);
+  void obs_prefix(int sw, int port, int side, int entry, uint32_t prefix, int len);
   void obs_flag(int sw, int port, int side, int entry, int kind, int value);
   void obs_commit(int sw, int port, int queue, uint32_t route, int fseq, int len, int cells_before);
   void obs_refuse(int sw, int port);
   void obs_drop(int sw, int port, int side, int queue, uint32_t route, int fseq);
-  void obs_grant(int sw, int port, int queue, bool discard, int head_out, uint32_t head_route, int head_len);
+  void obs_grant(int sw, int port, int queue, bool discard, int head_out, uint32_t head_route, int head_len,
+                 int busy_cycles = 0);  // cycles its request was in the allocator before the grant
   void obs_room(int sw, int port, bool free, int queue, int src, int cells);
   void obs_notify(int sw, int port, bool xon, uint32_t prefix, int len, int sender);
   void obs_config(int sw, const SwitchConfig& config);
@@ -304,7 +317,7 @@ class Model {
   void close_flow(const Packet& k, uint64_t cycle);
   bool quiet(const SwitchModel& s) const { return now < s.quiet_until; }
   bool drop_allowed(SwitchModel& s, const Copy& c, int out, const char** why);
-  void write_off(SwitchModel& s, const Copy& c);
+  void write_off(SwitchModel& s, Copy& c);
   void out_enqueue(int sw, int out, int queue, int src, int cells, const CopyRef& copy);
   void out_dequeue(int sw, int out, const CopyRef& copy, bool departed);
   void in_dequeue(PortQueues& q, int queue);
@@ -314,6 +327,7 @@ class Model {
   void release(int sw, int port, int side, int entry, bool blocked, bool xoff, int cells, bool flags_known);
 
   int nodes_;
+  bool finished_ = false;
   RouteFn route_;
   std::vector<Packet> packets_;
   std::vector<int> flow_seq_;                 // next flow sequence per source and destination

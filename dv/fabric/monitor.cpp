@@ -55,6 +55,11 @@ void pc_mon_entry(int port, int side, int entry, int set, int prefix, int len, i
     m->obs_entry(sw, port, side, entry, set, uint32_t(prefix), len, blocked, xoff, cells, lost, extra);
 }
 
+void pc_mon_prefix(int port, int side, int entry, int prefix, int len) {
+  int sw;
+  if (Model* m = pc::model_for(&sw)) m->obs_prefix(sw, port, side, entry, uint32_t(prefix), len);
+}
+
 void pc_mon_flag(int port, int side, int entry, int kind, int value) {
   int sw;
   if (Model* m = pc::model_for(&sw)) m->obs_flag(sw, port, side, entry, kind, value);
@@ -75,9 +80,10 @@ void pc_mon_drop(int port, int side, int queue, int route, int fseq) {
   if (Model* m = pc::model_for(&sw)) m->obs_drop(sw, port, side, queue, uint32_t(route), fseq);
 }
 
-void pc_mon_grant(int port, int queue, int discard, int head_out, int head_route, int head_len) {
+void pc_mon_grant(int port, int queue, int discard, int head_out, int head_route, int head_len, int busy_cycles) {
   int sw;
-  if (Model* m = pc::model_for(&sw)) m->obs_grant(sw, port, queue, discard, head_out, uint32_t(head_route), head_len);
+  if (Model* m = pc::model_for(&sw))
+    m->obs_grant(sw, port, queue, discard, head_out, uint32_t(head_route), head_len, busy_cycles);
 }
 
 void pc_mon_room(int port, int free, int queue, int src, int cells) {

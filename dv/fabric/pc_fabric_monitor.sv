@@ -27,6 +27,15 @@ module pc_fabric_monitor
     input int extra
   );
 
+  // PREFIX CHANGE OF AN ENTRY THAT STAYS VALID, reported as (port, side, entry, prefix, len)
+  import "DPI-C" context function void pc_mon_prefix(
+    input int port,
+    input int side,
+    input int entry,
+    input int prefix,
+    input int len
+  );
+
   // FLAG AND COUNT CHANGES, reported as (port, side, entry, kind, value)
   import "DPI-C" context function void pc_mon_flag(
     input int port,
@@ -59,7 +68,8 @@ module pc_fabric_monitor
     input int discard,
     input int head_out,
     input int head_route,
-    input int head_len
+    input int head_len,
+    input int busy_cycles
   );
   import "DPI-C" context function void pc_mon_room(
     input int port,
@@ -134,6 +144,8 @@ module pc_fabric_monitor
   port_t [NPORT-1:0][NIQ-1:0] head_out;
   route_t [NPORT-1:0][NIQ-1:0] head_route;
   plen_t [NPORT-1:0][NIQ-1:0] head_len;
+  logic [NPORT-1:0][NIQ-1:0] head_busy;
+  logic [NPORT-1:0][NIQ-1:0][15:0] busy_run;  // cycles each request has been in the allocator
   logic [NPORT-1:0][NSAQ-1:0] room_valid;
   prefix_t [NPORT-1:0][NSAQ-1:0] room_entry;
   logic [NPORT-1:0] room_grant;
@@ -183,6 +195,7 @@ module pc_fabric_monitor
     assign head_out[p] = req[p].head_out;
     assign head_route[p] = req[p].head_route;
     assign head_len[p] = req[p].head_len;
+    assign head_busy[p] = req[p].head_busy;
     assign room_valid[p] = room[p].cam_valid;
     assign room_entry[p] = room[p].cam_entry;
     assign room_grant[p] = room[p].grant_valid;
@@ -238,17 +251,17 @@ module pc_fabric_monitor
       // ENTRIES FREED
       for (int p = 0; p < NPORT; p++) begin
         for (int k = 0; k < NSAQ; k++) begin
-          if (in_valid_q[p][k] && (!in_valid[p][k] || in_prefix[p][k] != in_prefix_q[p][k]))
+          if (in_valid_q[p][k] && !in_valid[p][k])
             pc_mon_entry(p, SIDE_IN, k, 0, int'(in_prefix_q[p][k].prefix), int'(in_prefix_q[p][k].len),
                          int'(in_blocked_q[p][k]), int'(in_xoff_q[p][k]), int'(in_q_cells_q[p][NDQ+k]),
                          int'(in_lost_q[p][k]), 0);
-          if (out_valid_q[p][k] && (!out_valid[p][k] || out_prefix[p][k] != out_prefix_q[p][k]))
+          if (out_valid_q[p][k] && !out_valid[p][k])
             pc_mon_entry(p, SIDE_OUT, k, 0, int'(out_prefix_q[p][k].prefix), int'(out_prefix_q[p][k].len),
                          int'(out_blocked_q[p][k]), int'(out_xoff_q[p][k]), int'(out_q_cells_q[p][1+k]),
                          int'(out_lost_q[p][k]), 0);
         end
         for (int k = 0; k < NSAQ; k++) begin
-          if (room_valid_q[p][k] && (!room_valid[p][k] || room_entry[p][k] != room_entry_q[p][k]))
+          if (room_valid_q[p][k] && !room_valid[p][k])
             pc_mon_entry(p, SIDE_ROOM, k, 0, int'(room_entry_q[p][k].prefix), int'(room_entry_q[p][k].len), 0, 0, 0,
                          0, 0);
         end
@@ -263,17 +276,17 @@ module pc_fabric_monitor
       for (int p = 0; p < NPORT; p++) begin
         sum_now = dq_sum(in_q_cells_q[p]);  // start of the allocation cycle
         for (int k = 0; k < NSAQ; k++) begin
-          if (in_valid[p][k] && (!in_valid_q[p][k] || in_prefix[p][k] != in_prefix_q[p][k]))
+          if (in_valid[p][k] && !in_valid_q[p][k])
             pc_mon_entry(p, SIDE_IN, k, 1, int'(in_prefix[p][k].prefix), int'(in_prefix[p][k].len),
                          int'(in_blocked[p][k]), int'(in_xoff[p][k]), int'(in_q_cells[p][NDQ+k]),
                          int'(in_lost[p][k]), int'(sum_now < 32'(dq_sum_q[p]) ? sum_now : 32'(dq_sum_q[p])));
-          if (out_valid[p][k] && (!out_valid_q[p][k] || out_prefix[p][k] != out_prefix_q[p][k]))
+          if (out_valid[p][k] && !out_valid_q[p][k])
             pc_mon_entry(p, SIDE_OUT, k, 1, int'(out_prefix[p][k].prefix), int'(out_prefix[p][k].len),
                          int'(out_blocked[p][k]), int'(out_xoff[p][k]), int'(out_q_cells[p][1+k]),
                          int'(out_lost[p][k]), 0);
         end
         for (int k = 0; k < NSAQ; k++) begin
-          if (room_valid[p][k] && (!room_valid_q[p][k] || room_entry[p][k] != room_entry_q[p][k]))
+          if (room_valid[p][k] && !room_valid_q[p][k])
             pc_mon_entry(p, SIDE_ROOM, k, 1, int'(room_entry[p][k].prefix), int'(room_entry[p][k].len), 0, 0, 0, 0,
                          0);
         end
@@ -284,21 +297,30 @@ module pc_fabric_monitor
         end
       end
 
-      // FLAGS AND SAQ COUNTS
+      // FLAGS, PREFIXES AND SAQ COUNTS
+      // A freed entry is invalid for at least one cycle, so a prefix change of an entry that
+      // stays valid means that both copies failed. The lost flag goes first so that the
+      // Xoff clear it causes finds the entry lost.
       for (int p = 0; p < NPORT; p++) begin
         for (int k = 0; k < NSAQ; k++) begin
-          if (in_valid[p][k] && in_valid_q[p][k] && in_prefix[p][k] == in_prefix_q[p][k]) begin
+          if (in_valid[p][k] && in_valid_q[p][k]) begin
+            if (in_prefix[p][k] != in_prefix_q[p][k])
+              pc_mon_prefix(p, SIDE_IN, k, int'(in_prefix[p][k].prefix), int'(in_prefix[p][k].len));
+            if (in_lost[p][k] != in_lost_q[p][k]) pc_mon_flag(p, SIDE_IN, k, FLAG_LOST, int'(in_lost[p][k]));
             if (in_blocked[p][k] != in_blocked_q[p][k])
               pc_mon_flag(p, SIDE_IN, k, FLAG_BLOCKED, int'(in_blocked[p][k]));
             if (in_xoff[p][k] != in_xoff_q[p][k]) pc_mon_flag(p, SIDE_IN, k, FLAG_XOFF, int'(in_xoff[p][k]));
-            if (in_lost[p][k] != in_lost_q[p][k]) pc_mon_flag(p, SIDE_IN, k, FLAG_LOST, int'(in_lost[p][k]));
           end
-          if (out_valid[p][k] && out_valid_q[p][k] && out_prefix[p][k] == out_prefix_q[p][k]) begin
+          if (out_valid[p][k] && out_valid_q[p][k]) begin
+            if (out_prefix[p][k] != out_prefix_q[p][k])
+              pc_mon_prefix(p, SIDE_OUT, k, int'(out_prefix[p][k].prefix), int'(out_prefix[p][k].len));
+            if (out_lost[p][k] != out_lost_q[p][k]) pc_mon_flag(p, SIDE_OUT, k, FLAG_LOST, int'(out_lost[p][k]));
             if (out_blocked[p][k] != out_blocked_q[p][k])
               pc_mon_flag(p, SIDE_OUT, k, FLAG_BLOCKED, int'(out_blocked[p][k]));
             if (out_xoff[p][k] != out_xoff_q[p][k]) pc_mon_flag(p, SIDE_OUT, k, FLAG_XOFF, int'(out_xoff[p][k]));
-            if (out_lost[p][k] != out_lost_q[p][k]) pc_mon_flag(p, SIDE_OUT, k, FLAG_LOST, int'(out_lost[p][k]));
           end
+          if (room_valid[p][k] && room_valid_q[p][k] && room_entry[p][k] != room_entry_q[p][k])
+            pc_mon_prefix(p, SIDE_ROOM, k, int'(room_entry[p][k].prefix), int'(room_entry[p][k].len));
           if (in_q_cells[p][NDQ+k] != in_q_cells_q[p][NDQ+k])
             pc_mon_flag(p, SIDE_IN, k, FLAG_CELLS, int'(in_q_cells[p][NDQ+k]));
           if (out_q_cells[p][1+k] != out_q_cells_q[p][1+k])
@@ -337,7 +359,8 @@ module pc_fabric_monitor
       for (int p = 0; p < NPORT; p++)
         if (grant_valid[p])
           pc_mon_grant(p, int'(grant_q[p]), int'(grant_discard[p]), int'(head_out[p][grant_q[p]]),
-                       int'(head_route[p][grant_q[p]]), int'(head_len[p][grant_q[p]]));
+                       int'(head_route[p][grant_q[p]]), int'(head_len[p][grant_q[p]]),
+                       int'(busy_run[p][grant_q[p]]));
       for (int p = 0; p < NPORT; p++) begin
         if (room_grant[p])
           pc_mon_room(p, 0, int'(room_grant_q[p]), int'(room_grant_src[p]), int'(room_grant_cells[p]));
@@ -346,6 +369,12 @@ module pc_fabric_monitor
     end
 
     live_q <= rst_n;
+    for (int p = 0; p < NPORT; p++) begin
+      for (int q = 0; q < NIQ; q++) begin
+        if (!rst_n || !head_busy[p][q]) busy_run[p][q] <= '0;
+        else if (busy_run[p][q] != '1) busy_run[p][q] <= busy_run[p][q] + 16'(1);
+      end
+    end
     cfg_word_q <= cfg_word;
     in_valid_q <= in_valid;
     in_prefix_q <= in_prefix;

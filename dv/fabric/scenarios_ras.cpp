@@ -123,6 +123,7 @@ void pointer_error(Fabric& f, Checks& checks, const Options& o) {
   f.apb_write(0, PC_SW_ERRORS(port), 0);
   f.apb_write(0, PC_SW_IN_DROPS(port), 0);
   f.apb_write(0, PC_SW_FLUSHES(port), 0);
+  const uint64_t drops_before = f.model.switches[0].port[port].count.drops;
   int waiting = 0;
   for (const auto& [id, flight] : f.model.switches[0].inflight) waiting += flight.in == port;
   checks.check(waiting > 0, "packets from input %d wait in the switch before the flip (%d)", port, waiting);
@@ -159,17 +160,14 @@ void pointer_error(Fabric& f, Checks& checks, const Options& o) {
                "entries tried first)",
                port, detected ? (unsigned long long)(detected - flip_cycle) : 0ull, free_entries);
 
-  // Every packet that the input buffer held at the flush may be lost, and so
-  // may one still arriving into it. While the port is fenced, so may every
-  // packet for its output.
+  // The model writes off what the flush drops and what was crossing to an output
+  // at the time. A fence, which the flush must not set, would also lose every
+  // packet of the port and for its output.
   bool fenced = f.apb_read(0, PC_SW_PORT_CTRL(port)) & PC_SW_PORT_CTRL_FENCE;
-  std::vector<uint64_t> excused;
   auto excuse_held = [&] {
-    for (const auto& [id, flight] : f.model.switches[0].inflight) {
-      if (flight.in != port && !(fenced && flight.out == port)) continue;
-      if (!f.model.packet(id).excused) excused.push_back(id);
-      f.model.excuse(id, f.cycle);
-    }
+    if (!fenced) return;
+    for (const auto& [id, flight] : f.model.switches[0].inflight)
+      if (flight.in == port || flight.out == port) f.model.excuse(id, f.cycle);
   };
   excuse_held();
   f.nodes[target]->freeze_credit = false;
@@ -194,7 +192,6 @@ void pointer_error(Fabric& f, Checks& checks, const Options& o) {
   uint32_t committed = f.apb_read(0, PC_SW_RX_PKTS(port));
   uint64_t recovered = 0;
   f.run(5000, [&] {
-    if (f.cycle == detected + 40) excuse_held();
     if (f.cycle % 8 == 0 && f.apb_read(0, PC_SW_RX_PKTS(port)) != committed) recovered = f.cycle;
     return recovered != 0;
   });
@@ -205,18 +202,19 @@ void pointer_error(Fabric& f, Checks& checks, const Options& o) {
   uint32_t drops = f.apb_read(0, PC_SW_IN_DROPS(port));
   uint32_t flushes = f.apb_read(0, PC_SW_FLUSHES(port));
   uint32_t irq = f.apb_read(0, PC_SW_IRQ_STATUS);
+  uint64_t reported = f.model.switches[0].port[port].count.drops - drops_before;
   printf("Port %d: flush detected at cycle %llu, %s, first commit after it at %llu, ERRORS %u, IN_DROPS %u, "
-         "FLUSHES %u, PORT_CTRL %08x, IRQ_STATUS %08x, %zu packets in the buffer or arriving may be lost\n",
+         "FLUSHES %u, PORT_CTRL %08x, IRQ_STATUS %08x, %llu drops on the observation interface\n",
          port, (unsigned long long)detected, fenced ? "fenced and cleared by software" : "not fenced",
-         (unsigned long long)recovered, errors, drops, flushes, control, irq, excused.size());
+         (unsigned long long)recovered, errors, drops, flushes, control, irq, (unsigned long long)reported);
   checks.check(recovered && recovered - base <= recovery_limit,
                "input %d commits packets again within %llu cycles of the %s (%lld)", port,
                (unsigned long long)recovery_limit, fenced ? "fence clear" : "error",
                recovered ? (long long)(recovered - base) : -1ll);
   checks.check(errors >= 1, "ERRORS of port %d counts the event (%u)", port, errors);
-  checks.check(drops >= 1 && drops <= excused.size(),
-               "IN_DROPS of port %d counts the dropped packets, no more than the buffer held (%u of %zu)", port, drops,
-               excused.size());
+  checks.check(drops >= 1 && drops == reported,
+               "IN_DROPS of port %d counts every drop that its input queues reported (%u of %llu)", port, drops,
+               (unsigned long long)reported);
   checks.check(flushes == 1, "one flush of port %d counted in FLUSHES (%u)", port, flushes);
   checks.check(!fenced, "PTR_DBE fences the input side only while the flush runs, PORT_CTRL.FENCE stays clear");
   f.apb_write(0, PC_SW_CTRL, f.apb_read(0, PC_SW_CTRL) | PC_SW_CTRL_ISO_EN);
@@ -470,7 +468,7 @@ void cam_parity(Fabric& f, Checks& checks, const Options& o) {
     f.apb_write(0, PC_SW_ERR_CAP, PC_SW_ERR_CAP_VALID);
     f.apb_write(0, PC_SW_ERRORS(port), 0);
     f.apb_write(0, PC_SW_CAM_LOST(port), 0);
-    uint64_t refused_before = refusals(0, port);
+    uint32_t discards_before = f.apb_read(0, PC_SW_RX_DISCARDS(port));
     flip_cam_bit(f, 0, port, false, 0, entry, 4);
     flip_cam_bit(f, 0, port, false, 1, entry, 4);
     printf("Input CAM of port %d, entry %d: copies flipped to %09llx and %09llx\n", port, entry,
@@ -486,11 +484,13 @@ void cam_parity(Fabric& f, Checks& checks, const Options& o) {
     }
     print_events("Errors after both copies flipped", events);
     uint32_t errors = f.apb_read(0, PC_SW_ERRORS(port));
-    printf("Entry %d of input %d freed %lld cycles after the flip, %llu packets refused meanwhile\n", entry, port,
-           freed ? (long long)(freed - flip_cycle) : -1ll, (unsigned long long)(refusals(0, port) - refused_before));
+    uint32_t discards = f.apb_read(0, PC_SW_RX_DISCARDS(port)) - discards_before;
+    printf("Entry %d of input %d freed %lld cycles after the flip, %u headers refused meanwhile\n", entry, port,
+           freed ? (long long)(freed - flip_cycle) : -1ll, discards);
     checks.check(has_event(events, PC_SW_ERR_CAM_LOST, PC_SW_UNIT_INQ, port) && errors >= 1,
                  "CAM_LOST of the input queues of port %d captured and counted (ERRORS %u)", port, errors);
     checks.check(freed != 0, "the lost entry drains and is freed");
+    checks.check(discards > 0, "headers on port %d refused while the entry is lost (RX_DISCARDS %u)", port, discards);
     uint32_t lost = f.apb_read(0, PC_SW_CAM_LOST(port));
     checks.check(lost == 1, "CAM_LOST of port %d counts the entry once (%u)", port, lost);
 

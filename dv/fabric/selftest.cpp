@@ -230,7 +230,7 @@ struct Stream {
   Model m{8, 1, one_switch_route};
 
   Stream() {
-    m.max_messages = 0;
+    m.max_messages = getenv("STREAM_DEBUG") ? 20 : 0;
     SwitchConfig c;
     c.iso_en = true;
     m.now = 1;
@@ -375,7 +375,9 @@ void test_queue_model(Checks& checks) {
       x->at(8).entry(3, kSideOut, 0, true, 0x2, 1, false, true);
       x->at(9).m.obs_flag(0, 3, kSideOut, 0, kFlagXoff, 0);
       x->at(12).grant(0, 3, 3, 1, 8);
+      x->at(13).m.obs_flag(0, 3, kSideOut, 0, kFlagCells, 8);
       x->at(30).m.obs_room(0, 3, true, 1, 0, 8);
+      x->at(31).m.obs_flag(0, 3, kSideOut, 0, kFlagCells, 0);
     }
     s.at(9).link_in(3, kXon, xoff_body(0x2, 1));
     t.at(9).link_in(3, kXon, xoff_body(0x2, 1));
@@ -571,6 +573,183 @@ void test_queue_model(Checks& checks) {
   }
 }
 
+// LOST ENTRIES, DROPS AND FLUSHES
+// Input 0 holds SAQ 0 for prefix 5 with two packets when both copies of the
+// entry fail. The SAQ drains, its XON goes upstream and the entry is freed.
+void lost_input_entry(Stream& s, bool drain = true) {
+  detection_flow(s);
+  s.at(23).commit(0, 8, 0x2D, 4, 1, 2);
+  s.at(24).link_out(0, kXoff, xoff_body(0x5, 1));
+  s.at(30).m.obs_prefix(0, 0, kSideIn, 0, 0x7, 1);
+  s.at(36).m.obs_flag(0, 0, kSideIn, 0, kFlagLost, 1);
+  if (!drain) return;
+  s.at(40).grant(0, 8, 5, 0, 1);
+  s.at(42).grant(0, 8, 5, 0, 1);
+  s.at(50).link_out(0, kXon, xoff_body(0x5, 1));
+  s.at(52).entry(0, kSideIn, 0, false, 0x7, 1, false, false);
+}
+
+// Input 0 holds SAQ 1 for prefix 0x1A/2, made from an internal XOFF and in Xoff.
+void internal_entry(Stream& s) {
+  s.at(10).commit(0, 2, 0x2, 4);
+  s.at(11).m.obs_notify(0, kBroadcast, false, 0x1A, 2, 0);
+  s.at(12).entry(0, kSideIn, 1, true, 0x1A, 2, true, true);
+}
+
+// Packet a is granted from input 0 and packet b waits behind it when the input
+// buffer is flushed. The flush drops b, and a, whose transfer ends bad, is
+// dropped at output 3.
+uint64_t flush_stream(uint64_t flush_cycle) {
+  Stream s;
+  uint64_t a = s.m.create(0, 3, 4, 0);
+  uint64_t b = s.m.create(0, 3, 4, 0);
+  for (uint64_t id : {a, b}) s.m.sent(id, 0, 0);
+  s.at(10).commit(0, 3, 0x3, 4, 0, s.m.packet(a).fseq);
+  s.at(12).m.arrive(0, 0, rx_of(s.m.packet(a), 0), 12);
+  s.at(14).commit(0, 3, 0x3, 4, 1, s.m.packet(b).fseq);
+  s.at(16).m.arrive(0, 0, rx_of(s.m.packet(b), 0), 16);
+  s.at(20).grant(0, 3, 3, 0, 1);
+  s.at(flush_cycle).m.obs_drop(0, 0, kSideIn, 3, 0, 0);
+  s.at(flush_cycle + 6).m.obs_drop(0, 3, kSideOut, 0, 0, s.m.packet(a).fseq);
+  s.m.finish(flush_cycle + 100);
+  return s.mismatches() + s.m.lost;
+}
+
+// The first copy of a packet ends with a bad trailer and is dropped at its
+// input queue head. The replay brings an intact copy, which is delivered.
+uint64_t bad_trailer_stream(bool intact_first) {
+  Stream s;
+  uint64_t a = s.m.create(0, 3, 4, 0);
+  const Packet& k = s.m.packet(a);
+  s.m.sent(a, 0, 0);
+  s.at(5).commit(0, 3, 0x3, 4, 0, k.fseq);
+  if (intact_first) s.at(9).m.arrive(0, 0, rx_of(k, 0), 9);
+  s.at(30).m.obs_drop(0, 0, kSideIn, 3, 0x3, k.fseq);
+  s.at(60).commit(0, 3, 0x3, 4, 0, k.fseq);
+  s.at(64).m.arrive(0, 0, rx_of(k, 0), 64);
+  s.at(70).grant(0, 3, 3, 0, 1);
+  s.at(80).m.tx_packet(0, 3, a, rx_of(k, 1).header);
+  leave(s.m, a, 90);
+  s.m.finish(200);
+  return s.mismatches() + s.m.lost;
+}
+
+void test_lost_and_drops(Checks& checks) {
+  {
+    Stream s;
+    lost_input_entry(s);
+    s.at(80).m.tick();
+    checks.check(s.mismatches() == 0,
+                 "queue model: a lost input entry keeps its SAQ, drains, sends its XON and is freed, with no new "
+                 "allocation taken from its changed prefix");
+  }
+  {
+    Stream s, t, u;
+    detection_flow(s);
+    s.at(30).m.obs_prefix(0, 0, kSideIn, 0, 0x7, 1);
+    s.at(80).m.tick();
+    lost_input_entry(t, false);
+    t.at(44).commit(0, 3, 0x3, 4);
+    lost_input_entry(u, false);
+    u.at(44).entry(0, kSideIn, 0, false, 0x7, 1, false, false);
+    checks.check(s.mismatches() == 1 && t.mismatches() == 1 && u.mismatches() >= 1,
+                 "queue model: a prefix change of an entry that does not become lost, a commit while an entry is "
+                 "lost, and a lost entry freed before its SAQ drains are flagged");
+  }
+  {
+    Stream s, t;
+    internal_entry(s);
+    s.at(20).m.obs_prefix(0, 0, kSideIn, 1, 0x3, 2);
+    s.at(22).m.obs_flag(0, 0, kSideIn, 1, kFlagLost, 1);
+    s.at(22).m.obs_flag(0, 0, kSideIn, 1, kFlagXoff, 0);
+    internal_entry(t);
+    t.at(22).m.obs_flag(0, 0, kSideIn, 1, kFlagXoff, 0);
+    checks.check(s.mismatches() == 0 && t.mismatches() == 1,
+                 "queue model: a lost entry's Xoff flag clears without an XON, any other only with one");
+  }
+  {
+    Stream s, t;
+    for (Stream* x : {&s, &t}) {
+      x->at(4).commit(0, 3, 0x3, 4);
+      x->at(5).link_in(3, kXoff, xoff_body(0x2, 1));
+      x->at(8).entry(3, kSideOut, 0, true, 0x2, 1, false, true);
+      x->at(20).m.obs_flag(0, 3, kSideOut, 0, kFlagLost, 1);
+      x->at(20).m.obs_flag(0, 3, kSideOut, 0, kFlagXoff, 0);
+    }
+    s.at(40).entry(3, kSideOut, 0, false, 0x5, 1, false, false);
+    s.at(44).grant(0, 3, 3, 0, 1);
+    t.at(30).grant(0, 3, 3, 0, 1);
+    checks.check(s.mismatches() == 0 && t.mismatches() == 1,
+                 "queue model: no grant into an output while its entry is lost, grants again once it is freed");
+  }
+  {
+    // SAQ 0 of input 0 enters Xoff at cycle 30, and its head is granted at 40
+    // after a request picked in cycle 23 or in cycle 37.
+    Stream s, t;
+    for (Stream* x : {&s, &t}) {
+      detection_flow(*x);
+      x->at(28).m.obs_notify(0, kBroadcast, false, 0x5, 1, 1);
+      x->at(30).m.obs_flag(0, 0, kSideIn, 0, kFlagXoff, 1);
+    }
+    s.at(40).m.obs_grant(0, 0, 8, false, 5, 0x5, 4, 16);
+    t.at(40).m.obs_grant(0, 0, 8, false, 5, 0x5, 4, 2);
+    checks.check(s.mismatches() == 0 && t.mismatches() == 1,
+                 "queue model: a SAQ in Xoff is granted only for a request picked before the flag rose");
+  }
+  {
+    // Output 3 releases SAQ 0 (prefix 2/1) in the cycle it allocates SAQ 1 for
+    // the longer prefix 0x12/2, with a packet for another prefix in the normal queue.
+    Stream s;
+    s.at(4).commit(0, 3, 0x1B, 4);
+    s.at(5).link_in(3, kXoff, xoff_body(0x2, 1));
+    s.at(8).entry(3, kSideOut, 0, true, 0x2, 1, false, true);
+    s.at(9).link_in(3, kXon, xoff_body(0x2, 1));
+    s.at(10).m.obs_flag(0, 3, kSideOut, 0, kFlagXoff, 0);
+    s.at(12).grant(0, 3, 3, 0, 1);
+    s.at(15).link_in(3, kXoff, xoff_body(0x12, 2));
+    s.at(20).entry(3, kSideOut, 0, false, 0x2, 1, false, false);
+    s.at(20).entry(3, kSideOut, 1, true, 0x12, 2, false, true);
+    checks.check(s.mismatches() == 0,
+                 "queue model: an allocation takes its parent from the entries at the start of the cycle, one "
+                 "released in that cycle included");
+  }
+  {
+    // Output 3 SAQ 0 holds 7 cells when a grant of 4 and the free of the 7 meet in
+    // one cycle. The count goes from 7 to 4, so the SAQ never enters internal Xoff.
+    Stream s;
+    s.at(4).commit(0, 3, 0x13, 28, 0, 1);
+    s.at(5).link_in(3, kXoff, xoff_body(0x2, 1));
+    s.at(8).entry(3, kSideOut, 0, true, 0x2, 1, false, true);
+    s.at(9).link_in(3, kXon, xoff_body(0x2, 1));
+    s.at(10).m.obs_flag(0, 3, kSideOut, 0, kFlagXoff, 0);
+    s.at(12).grant(0, 3, 3, 1, 7);
+    s.at(13).m.obs_flag(0, 3, kSideOut, 0, kFlagCells, 7);
+    s.at(20).commit(1, 3, 0x13, 16, 0, 1);
+    s.at(30).grant(1, 3, 3, 1, 4);
+    s.at(30).m.obs_room(0, 3, true, 1, 0, 7);
+    s.at(31).m.obs_flag(0, 3, kSideOut, 0, kFlagCells, 4);
+    s.at(40).m.obs_room(0, 3, true, 1, 1, 4);
+    s.at(41).m.obs_flag(0, 3, kSideOut, 0, kFlagCells, 0);
+    s.at(44).entry(3, kSideOut, 0, false, 0x2, 1, false, false);
+    checks.check(s.mismatches() == 0,
+                 "queue model: a grant and a free in one cycle count together against OUT_XOFF at an output");
+  }
+  {
+    uint64_t inside = flush_stream(40);
+    uint64_t after = flush_stream(200);
+    checks.check(inside == 0 && after == 1,
+                 "queue model: a flush writes off what it drops and the packets granted within 64 cycles before "
+                 "it, and no earlier grant");
+  }
+  {
+    uint64_t bad = bad_trailer_stream(false);
+    uint64_t intact = bad_trailer_stream(true);
+    checks.check(bad == 0 && intact >= 1,
+                 "queue model: a copy with a bad trailer may be dropped at its input head and its replay is "
+                 "delivered, an intact copy may not");
+  }
+}
+
 // BACK-TO-BACK LINK
 struct LinkResult {
   uint64_t cycles = 0;
@@ -736,6 +915,7 @@ int main(int argc, char** argv) {
   test_crc(checks);
   test_model(checks);
   test_queue_model(checks);
+  test_lost_and_drops(checks);
   test_link(checks, seed, packets);
   checks.summary();
   return checks.failed ? 1 : 0;
