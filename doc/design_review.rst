@@ -111,7 +111,9 @@ of ``make test`` that cover each case.
        inputs and outputs give one grant every two cycles per input.
      - ``unit-alloc`` (0.500 grants per cycle per input from one queue whose
        next head is shown in the cycle after the grant, and from twelve,
-       crossbar busy every cycle)
+       crossbar busy every cycle), ``fabric-one-queue`` (a backlog of
+       one-word packets drains from one input queue into an empty output
+       at 0.500 packets per cycle, timed by the credit limits at the pins)
    * - R11
      - ACK and CREDIT sent on every change take a word per packet end and
        per cell on the reverse link, which needs more than 100% at 70% load

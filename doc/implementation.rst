@@ -60,24 +60,26 @@ Synthesis results
 -----------------
 
 Slack is the synthesis estimate of the layout at the slow corner. A negative figure is a miss.
-Area holds the macros.
+Area holds the macros. The rows of the register block, flow control, allocator, crossbar,
+notification bus, RAS block and the whole switch are from commit ``81832ea`` with the changes
+of the last round of timing closure, and the other rows are older.
 
 ==================  ==========  =========  ==========  ======  =======  ==========================
 Block               Cells       Flops      Area mm2    Macros  Slack    Make target
 ==================  ==========  =========  ==========  ======  =======  ==========================
 pc_lrx                   1,831        365       0.035       0    +0.26  ``make synth-pc_lrx``
 pc_ltx                  15,290      3,298       0.501       3    +0.27  ``make synth-pc_ltx``
-pc_fc                    2,135        344       0.033       0    +0.08  ``make synth-pc_fc``
+pc_fc                    2,645        458       0.042       0    +0.07  ``make synth-pc_fc``
 pc_inq                  69,227     13,599       2.238      10    +0.10  ``make synth-pc_inq``
 pc_outq                 50,415      7,870       1.605      10    +0.04  ``make synth-pc_outq``
 pc_cbuf_in              67,111     13,215       2.203      10    +0.06  ``make synth-pc_cbuf_in``
 pc_cbuf_out             34,925      6,502       1.402      10    +0.03  ``make synth-pc_cbuf_out``
-pc_alloc                44,957      1,240       0.493       0    -1.45  ``make synth-pc_alloc``
-pc_xbar                 14,335      1,664       0.211       0    +0.01  ``make synth-pc_xbar``
-pc_notify                  435         42       0.006       0    +0.02  ``make synth-pc_notify``
-pc_ras                   5,554      1,601       0.116       0    +0.69  ``make synth-pc_ras``
-pc_csr                  22,541      2,385       0.298       0    +0.03  ``make synth-pc_csr``
-pc_switch            1,190,122    207,568      36.355     184    -7.84  ``make synth``
+pc_alloc                55,679      2,960       0.663       0    +0.11  ``make synth-pc_alloc``
+pc_xbar                 15,141      1,728       0.216       0    +0.40  ``make synth-pc_xbar``
+pc_notify                  457         47       0.006       0    +0.30  ``make synth-pc_notify``
+pc_ras                  10,012      2,241       0.182       0    +0.93  ``make synth-pc_ras``
+pc_csr                  19,460      3,335       0.311       0    +0.06  ``make synth-pc_csr``
+pc_switch              938,173    122,618      34.249     232    -1.42  ``make synth``
 ==================  ==========  =========  ==========  ======  =======  ==========================
 
 Layout results
@@ -265,15 +267,164 @@ one flop, which then drives every port's counters through their adders. The next
 the available-cell count of ``pc_inq``. ``pc_csr`` meets the clock alone with 0.03 ns to
 spare.
 
+Available-cell count of the input queues
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The register that flow control reads (``avail_cells`` of ``pc_inq``) was formed from the
+queue cell counts of the buffer and the granted-cell counts of the SAQs through about ten
+adders and compares in a row. We now keep the counts it needs in registers of their own and
+form both possible results ahead of the late decisions. No decision changes: the unit
+testbench passes the same number of checks on both seeds as before the change, and the unit
+checker compares the new counts with the old ones in every cycle.
+
+- Each SAQ keeps its queued and granted cells in one count, changed only by commits and
+  frees, and its reserve (40 cells less that count) in a second register, which the bound
+  check of the lookup reads as well.
+- The cells not held by a committed packet are counted directly instead of being
+  subtracted from 256.
+- The results with and without the reserve of a SAQ allocated in the cycle are both formed,
+  and the allocation decision only selects one. A flush, a rebuild of the buffer and a
+  fenced input side clear the register instead of zeroing one of its terms.
+- The lookup picks the longest match by comparing every pair of entries at once and checks
+  the bound of every entry before the winner is known, which shortens the commit into the
+  buffer's free count.
+- The cells of each SAQ head are formed before the grant arrives, so the grant only selects
+  them for the granted-cell count.
+
+Measured with ``make synth-pc_inq NPROC=2``, before on commit ``81832ea`` and after with the
+change, by timing the synthesized netlist with the endpoints restricted as shown (ideal
+clocks, before repair, slow corner, in ns). Ports have an input delay of a third of the
+period.
+
+==================================================  ========  ========
+Paths                                               Before    After
+==================================================  ========  ========
+``granted_cells`` to ``avail_cells``                -6.71     no path
+Buffer queue cell counts to ``avail_cells``         -6.79     no path
+Worst register path into ``avail_cells``            -6.79     +0.82
+Worst port path into ``avail_cells``                          -2.53
+Worst path into the buffer's free count             -3.13     +0.19
+Worst path into the buffer's free-list pointer      -3.72     -0.46
+Grant inputs to ``granted_cells``                   -3.56     -1.77
+==================================================  ========  ========
+
+The worst register path into ``avail_cells`` now starts at the CAM and runs through the
+allocation decision of the isolation logic, which selects the result. The worst port path
+starts at the header from the receiver and runs through the adder of the header cells. An
+earlier run with the same available-cell logic, which differed only in the lookup and the
+granted-cell count, gave -0.34 ns on that path, so its figure moves with the order in which
+synthesis builds that adder. Before the change the register paths were worse and the port
+paths were not reported. The unit still misses the clock (by 4.40 ns in the layout
+estimate, 4.91 ns before) on paths of the cell buffer and of the isolation logic.
+
+Register block, flow control, allocator and crossbar
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Once the counters no longer led, the whole netlist showed paths of the same four units
+through adders that sit behind a late signal. We moved every such adder in front of the late
+signal, so that the late signal only selects among results formed from registers. What is
+seen at the ports and in the registers does not change.
+
+- ``pc_csr`` registers the counter write strobes per counter and byte, and the write data
+  per port. Each copy loads under its own decode, so synthesis can no longer merge them into
+  one flop that drives every counter.
+- Each traffic counter keeps an all-ones flag per nibble in a register. The increment goes
+  through an adder on the low nibble only (the low three for the byte counters), and the
+  carry into every nibble above is an AND of flags. The checker compares the flags with the
+  counter in every cycle.
+- Every APB write of ``pc_csr`` is decoded in the setup cycle and applied from registers on
+  the edge that ends the access. A configuration register merges the strobed bytes with its
+  own value instead of the read value, and the read select takes the port of each page from
+  its own address field.
+- ``pc_fc`` forms the next transmit room for each limit and charge that can occur, and the
+  START charge and the link state from the transmitter only select one. The advertised limit
+  forms the window sum and the available-cell sum with their compares at once.
+- Each output of ``pc_alloc`` keeps the headroom of its queues in a register that already
+  holds the grant being held. The next headroom is formed for every input's request at
+  once, and the arbiter's winner selects it. Each input keeps a register of its own held
+  grant instead of an OR of the outputs. The formal harness checks both against its shadow
+  counts.
+- ``pc_xbar`` keeps the ready of every input towards every output in a register formed from
+  the next slot state. The same one-hot register selects the beat that moves.
+
+The unit testbenches of the register block, flow control, allocator and crossbar pass on
+their seeds, and on seed 1 in four-state simulation. The proof of the allocator is complete
+and the bounded proof of the crossbar holds to depth 8. The register block testbench gained
+directed cases for a carry through every nibble of a packet and a byte counter, and for a
+strobed write that meets a carry.
+
+Measured with ``make synth-BLOCK NPROC=2``, before on commit ``81832ea`` and after with these
+changes. Area is in mm\ :sup:`2` and slack in ns. ``pc_ras`` and ``pc_notify`` are unchanged.
+
+==========  =============  ============  ===========  ==========  ============  ===========
+Block       Cells before   Cells after   Area before  Area after  Slack before  Slack after
+==========  =============  ============  ===========  ==========  ============  ===========
+pc_csr             16,469        19,460        0.254       0.311         +0.03        +0.06
+pc_fc               2,548         2,645        0.041       0.042         +0.05        +0.07
+pc_alloc           45,602        55,679        0.569       0.663         +0.12        +0.11
+pc_xbar            13,740        15,141        0.207       0.216         +0.48        +0.40
+==========  =============  ============  ===========  ==========  ============  ===========
+
+The allocator grew by a tenth of a square millimetre, for the request of each input taken
+off each queue's headroom in parallel. ``make synth`` took between 7 and 17 minutes of wall
+time for each run below, with two threads on a shared machine.
+
+Each row below is one ``make synth NPROC=2`` on commit ``81832ea`` with the changes
+listed so far. The estimate is the layout estimate that fails ``make synth``. The endpoint
+figure is the worst of the timing of the whole netlist, which has longer wires and less
+repair. Once the clock is out of reach, synthesis aims at what is in reach, so the estimate
+of nearly the same netlist moves by about 0.3 ns from run to run.
+
+================================  ========  =========  ========  ========  ========
+Tree                              Cells     Registers  Area mm2  Estimate  Endpoint
+================================  ========  =========  ========  ========  ========
+``81832ea``                        922,190    121,744     34.06     -1.64     -3.08
+Counters                           924,222    122,508     34.11     -1.96     -3.12
+Writes and transmit room           925,020    122,546     34.13     -1.70     -3.44
+Headroom and crossbar ready        935,388    122,618     34.24     -1.48     -3.42
+Read select                        935,910    122,618     34.25     -1.73     -3.36
+Advertised limit and beat select   938,173    122,618     34.25     -1.42     -3.47
+================================  ========  =========  ========  ========  ========
+
+The counters of ``pc_csr`` led at -3.08 ns and have left the list. On the last tree the
+eleven worst endpoints are the CAM marks of one output queue, and the twelfth is the
+available-cell count of an input. These are the worst paths that start or end in each unit,
+from the timing of the whole (slack in ns).
+
+======================================================  ==============================================  =======
+Startpoint                                              Endpoint                                        Slack
+======================================================  ==============================================  =======
+``g_port[6].u_outq.u_cam.copy_q[36]``                   ``g_port[6].u_outq.u_iso.mark_parent[1][0]``    -3.47
+``g_port[0].u_inq.u_cbuf.u_queue.q_cells[99]``          ``g_port[0].u_inq.avail_cells[7]``              -2.94
+``phy_link_up_i[5]``                                    ``g_port[5].u_outq.u_free.flush[44]``           -2.43
+``g_port[7].u_ltx.u_rbuf.u_queue.read_ptr[0]``          ``g_port[7].u_fc.tx_charge[15]``                -2.40
+``g_port[2].u_lrx.ctl.cw_body[0]``                      ``g_port[2].u_fc.tx_room[8]``                   -2.38
+``g_port[1].u_inq.u_cbuf.u_queue.head_slot[3]``         ``u_alloc.g_output[0].u_output.headroom[34]``   -1.33
+``u_alloc.g_output[7].u_output.grant_src_onehot[4]``    ``g_port[7].u_outq.u_free.flush[8]``            -1.12
+``u_csr.ack_timeout[1]``                                ``g_port[4].u_ltx.tx_data_o[62]``               -0.55
+``g_port[5].u_inq.u_cbuf.u_read.u_fifo.read_ptr[0]``    ``u_xbar.out_data[586]``                        -0.49
+``u_notify.bcast_prefix[31]``                           ``g_port[6].u_inq.u_iso.blocked[1]``            +0.17
+``paddr_i[3]``                                          ``u_csr.read_data_q[12]``                       +0.56
+``u_ras.event_q[849]``                                  ``u_ras.ras.event_count[340]``                  +0.65
+======================================================  ==============================================  =======
+
+The paths that start in ``pc_inq`` and its buffer reach the allocator at about 3.5 ns,
+through the head select of the queue unit. Flow control still misses on the charge of a
+START, which the transmitter forms late from its replay buffer, and on its own credit word
+compare. Both meet the clock when the unit is synthesized alone, where synthesis still
+works on them. In the whole netlist it leaves paths at some distance from the worst one
+unrepaired while the clock is out of reach.
+
 Open issues
 -----------
 
 The switch does not yet meet 96 MHz, so ``make synth`` and ``make pnr`` fail. We keep the
 clock and fix the paths in the RTL.
 
-- Two rounds of fixes took the miss of ``make synth`` from 7.84 ns to 3.54 ns and then to
-  1.79 ns (the section above). The worst paths left are the port counters of ``pc_csr``
-  behind one merged write-mask flop, and the available-cell count of ``pc_inq``.
+- Three rounds of fixes took the miss of ``make synth`` from 7.84 ns to 3.54 ns, then to
+  1.79 ns, and then to 1.42 ns (the sections above). The worst paths left are the CAM marks
+  and the flush count of ``pc_outq`` and the available-cell count of ``pc_inq``. Flow
+  control still misses in the whole netlist on the START charge from the transmitter.
 - ``make pnr-pc_alloc`` now meets the clock at both corners and its routed netlist is
   proved equal. It missed by 0.92 ns before, on the path from the queue heads to the grant
   outputs that the allocator no longer has.
@@ -314,3 +465,22 @@ comparison. Both buffers meet the clock with no timing exception. The worst path
 input buffer runs from the cell-link macro output through the SECDED decoder into the error
 register, and that of the output buffer from the reader's output FIFO to ``rd_bad``. The
 whole switch was not synthesized again for this section.
+
+The data-row scrub adds a written bit per data row (512 flops at the input, 256 at the
+output), a 144-bit row register and a decoder and encoder for each word. In the same round
+the scrub events left the severity chain and now wait for a cycle with no other event, which
+shortened the path from the cell-link macro to the error register. Measured with ``make
+synth-pc_cbuf_in synth-pc_cbuf_out NPROC=2``, before on commit ``81832ea`` and after with
+the scrub on that commit.
+
+========================  ========  =======  ========  =======
+Block                     Cells     Flops    Area mm2  Slack
+========================  ========  =======  ========  =======
+pc_cbuf_in, before          26,144    3,753     1.683    +0.12
+pc_cbuf_in, after           32,442    4,421     1.772    +0.25
+pc_cbuf_out, before         15,736    2,150     1.275    +0.07
+pc_cbuf_out, after          19,924    2,561     1.333    +0.14
+========================  ========  =======  ========  =======
+
+The worst path of both buffers now runs from the reader's output FIFO to the row and
+trailer outputs.

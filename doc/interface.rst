@@ -336,6 +336,18 @@ passed on inside the switch. It is dropped at the first queue head (input or
 output) that holds it once the bad trailer is known, and it is nullified on
 the output link if its header has already left.
 
+At an input the head of such a packet stops being eligible two cycles after
+the receiver shows the bad END (``end_valid`` with ``end_bad``). It is then
+dropped under the rule for a head whose request may be in the allocator (see
+Fencing), so a grant that comes first wins and the packet is transferred
+with its bad trailer, like a packet granted before its END arrived. The drop
+is counted in ``IN_DROPS`` and shown to the monitor (``in_drop``). It raises
+no error event, because the receiver has already reported the bad END. The
+input keeps a record of up to eight queued packets with a bad trailer. A
+packet whose trailer arrives bad while all eight records are in use is not
+recorded and is transferred when granted, and the output then drops or
+nullifies it.
+
 A packet can also be refused after a good header check, by the input queues,
 for one of three reasons: it would take its input SAQ past 40 cells, the
 input buffer cannot hold it, or the port is fenced. The receiver then
@@ -461,6 +473,12 @@ An ACK and a credit limit that are both due go out as one ACK with the
 credit field valid. A word that is held back by a gap carries the latest
 value when it goes. Other control words have no gap of their own.
 
+A NAK owed for a received word (a CRC, framing or sequence error) goes out
+on ``tx_data_o`` at most 4 cycles after that word was on ``rx_data_i``
+(three cycles of receiver decode and one of transmitter output), or 16 cycles
+after the previous NAK if that is later. A NAK for a refused header follows
+the answer of the input queues and comes later.
+
 Line rate
 ~~~~~~~~~
 
@@ -506,6 +524,10 @@ next packet is offered in the cycle after the last word of the previous one,
 and a payload word in every cycle after the header. The head select runs a
 few words ahead of the word stream and starts the buffer read of the next
 packet before its header is offered.
+
+At an input, a queue offers its next head in the cycle after a grant. A
+single queue of one-word packets whose output has room is therefore granted
+once every two cycles, the rate at which the allocator can grant one input.
 
 Idle latency
 ~~~~~~~~~~~~
@@ -1062,6 +1084,14 @@ the cell.
   codeword, or ``PTR_DBE`` if it is owned.
 - ``PTR_DBE`` and the three audit events raise the buffer's fault. A single
   error in a free-list entry is corrected in the same way as a link.
+- A data scrub reads every data row that the writer has filled since its
+  cell was taken. A single error is corrected, written back and reported as
+  ``DATA_SBE``. A double error is reported as ``DATA_DBE`` and the row is
+  left as it is, so the read poisons the packet and reports it again. The
+  scrub does not report that row a second time. Rows of free cells and rows
+  not yet written are not checked, because they still hold whatever the
+  cell held before. Data events carry the row (cell times two plus the row
+  in the cell), as for a read.
 
 Each RAM has one read and one write port, shared by a fixed priority. The
 rebuild comes first. The free list then serves the prefetch and pushes, the
@@ -1077,6 +1107,23 @@ cell-link scrub visits every entry at least once per 4 x C cycles (C = 256
 at an input, 128 at an output). The packet-link scrub and the sweep give the
 same bound while at most one cycle in two dequeues a packet or takes a free
 cell.
+
+The data scrub never delays the writer or the reader. It reads a row only in
+a cycle in which the reader reads none, and never the row that the writer
+writes in that cycle. It writes a row back only in a cycle in which the
+writer writes no row and the reader does not read that row. A write-back is
+dropped if, after the scrub read the row, the writer wrote it or its cell
+was freed or taken, so a write that races the write-back always wins. A bit
+that flips in the row between the read and the write-back is overwritten by
+the corrected row and not reported. The scrub needs three cycles and a free
+read slot for each row it checks and one cycle for any other row, so with no
+reads it visits every row within 6 x C cycles. The reader of an input buffer can only read rows that the link has
+written, one every other cycle, and the reader of an output buffer follows
+its link. Under any traffic every row in use is therefore checked at least
+once per 16 x C cycles, not counting the time that a write-back or an event
+waits. At an input the writer leaves every other cycle free, so a write-back
+waits at most one cycle. An event of the data scrub ranks below every other
+event of the buffer and waits for a cycle in which no other goes out.
 
 Reset and every flush write the null codeword into every cell-link and
 packet-link entry and each cell's index into the free list, one cell per
@@ -1264,6 +1311,11 @@ state at its start together with the bypasses named here.
        uses the new CAM.
    * - Grant into output SAQ k, and k meets the release conditions
      - The grant wins. k stays.
+   * - Grant into output SAQ k, and the free of cells of an earlier packet
+       of k
+     - ``OUT_XOFF`` and ``OUT_XON`` are compared with the count after both,
+       so a count that passes the threshold only within the cycle sends no
+       internal XOFF.
    * - Release of entry k, and an allocation that needs a free entry
      - k is free only from the next cycle, so the allocation cannot take it
        in the release cycle.

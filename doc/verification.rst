@@ -146,7 +146,9 @@ For every switch the model keeps:
 - for every SAQ, the packets that its marker waits for: those of its parent
   queue at the allocation, and those its parent's own marker waits for,
 - the cells granted into every output queue and not yet freed, and the
-  internal Xoff state and owed XON of every output SAQ,
+  internal Xoff state and owed XON of every output SAQ, which follow the SAQ
+  count of the observation interface, so a grant and a free in one cycle
+  count together,
 - the pending allocation triggers, that is detection requests per DQ and
   internal XOFFs that name each input,
 - the last XOFF or XON received and sent for every prefix on every link, and
@@ -162,16 +164,19 @@ For every switch the model keeps:
      - The queue is the longest matching valid entry that is not lost, or
        DQ[turn 0]. The header was accepted at the port's pins. An input SAQ
        stays within 40 cells. A DQ that reaches ``IN_XOFF`` raises a
-       detection request.
+       detection request. No commit is made while an entry of the port is
+       lost.
    * - Input grant
      - The queue holds a packet. A SAQ is valid, not blocked, every packet
-       ahead of its marker has gone, and its Xoff flag has not been set for
-       more than 8 cycles. A discard names a fenced, reset or faulty output.
+       ahead of its marker has gone, and its Xoff flag was clear when the
+       request was picked, the cycle before ``head_busy`` rose. A discard
+       names a fenced, reset or faulty output.
    * - Output grant
      - It pairs with an input grant from ``grant_src``. The queue is the
        output CAM's longest match for the route after this switch's turn, the
        cells are the packet's, and the queue stays within 64 cells (normal)
-       or 16 cells (SAQ).
+       or 16 cells (SAQ). No grant is made while an entry of the output is
+       lost.
    * - New START on a link
      - The packet leaves its output queue in grant order, and a SAQ packet
        only after every packet ahead of its marker.
@@ -190,6 +195,12 @@ For every switch the model keeps:
        At an input, an XOFF sent upstream is followed by its XON on the
        transmit pins within 8 cycles. At an output, the SAQ is out of
        internal Xoff and owes no XON.
+   * - Lost entry
+     - The prefix shown for a valid entry changes only when both copies
+       fail, so the lost flag must follow within 24 cycles. The entry keeps
+       the prefix it was allocated with, stops matching, and its Xoff flag
+       may clear without an XON. It is released by the rules above once its
+       SAQ has drained.
    * - Marker cleared
      - At an input, every packet ahead of the marker has gone.
    * - Xoff flag
@@ -200,9 +211,15 @@ For every switch the model keeps:
    * - SAQ count
      - An input SAQ never passes 40 cells and an output SAQ never passes 16.
    * - Drop
-     - The packet is in the queue. A copy whose END arrived intact may be
-       dropped only while its input or output is fenced or in reset, or once
-       its head timer has run out, and it is then written off.
+     - The packet is in the queue. A copy whose END was not seen intact
+       (a bad trailer) may be dropped. A copy whose END arrived intact may be
+       dropped only while its input or output is fenced or in reset, once its
+       head timer has run out, or when a flush of its input buffer may lose
+       it, and it is then written off.
+   * - Input buffer flush
+     - The drops name only the queue and take its oldest packets. A packet
+       granted from that input within 64 cycles before the first drop may
+       still be crossing to its output, so it may be lost.
    * - Credit word, START
      - A switch never lowers the limit it advertises, and a START's charge
        plus its cells never passes the last limit that the switch received.
@@ -216,15 +233,27 @@ its reserve can pass.
 
 Some checks are looser than the specification, and these are deliberate:
 
-- An output packet counts as gone when its START shows on the link, a few
-  cycles after the transmitter took it, so the clearing of an output marker
-  is not checked. The order of departures still is.
-- A grant is allowed for 8 cycles after the SAQ's Xoff flag rises, because
-  a request already in the allocator may complete.
+- An output packet counts as gone when its first payload word shows on the
+  link, some cycles after the transmitter took it from its queue. The
+  specification does not bound how many packets the transmitter may have
+  taken and not yet started (three short ones were seen at one clear), so the
+  clearing of an output marker is not checked. An early clear would show as
+  a SAQ packet leaving ahead of the packets of the marker, which the
+  departure check reports.
+- A grant of a SAQ is allowed when its Xoff flag rose in the cycle of the
+  pick itself, a margin of one cycle for the flag's report.
 - For 400 cycles after a chip reset, a port reset or a fence, packets that
   the model cannot find are not reported.
-- A flush after a pointer error is accepted only through the fence that the
-  error sets.
+- A drop names no source, and packets from different sources can share a
+  route and a flow sequence at one queue. Among such copies the model takes
+  one that may be dropped.
+- The commit and grant checks of a lost entry allow 2 cycles after its lost
+  flag rises, and between a changed prefix and the lost flag a commit may go
+  to the entry or past it.
+
+A flush whose input queues held no packet reports no drop, so the model does
+not see it, and a packet that such a flush loses in transfer is reported
+lost.
 
 The model starts checking the input side of a switch at its first commit
 that matches a header received at its pins, so an observation interface that
@@ -362,10 +391,13 @@ words against one word per cycle.
        the previous phase has drained
      - Payload words per cycle on every output at least
        (1 - 2/16) L / (L + 3) for the packets it carried (START, header and
-       END per packet, ACK and CREDIT each at most once per 16 cycles). No
-       IDLE word between packets while a packet has waited whole for more
-       than 24 cycles and the credits and replay room (followed from the
-       words at the pins) cover it.
+       END per packet, ACK and CREDIT each at most once per 16 cycles),
+       counted over every cycle of the phase, including those the
+       isolation samples spend in APB reads. No IDLE word between packets
+       while a packet has waited whole for more than 24 cycles and the
+       credits and replay room (followed from the words at the pins) cover
+       it, and none inside a packet that was whole at its input more than
+       24 cycles before its START.
    * - ``pointer-error``
      - Uniform traffic. Isolation is cleared, the endnode after ``--port``
        holds its credit and the endnode on that port sends only to it, so
@@ -404,11 +436,42 @@ words against one word per cycle.
        NAK and no discard on the port. Both copies: ``CAM_LOST`` captured,
        the entry freed after it drains, the port commits packets again.
        Every packet is delivered once and in order.
+   * - ``one-queue``
+     - Isolation cleared and ``CREDIT_WINDOW`` at 255. Output ``--port`` +
+       4 is held in soft reset while endnode ``--port`` sends it 160 one-word
+       packets, which wait in one detection queue. Then the reset is
+       cleared. No packet for that output arrived before the reset, so its
+       buffer is empty when the drain starts.
+     - All 160 committed and none sent on the output before the drain.
+       With the window above the free cells, the limit that the input
+       advertises is R + A, so it rises by one for every freed cell and not
+       for arrivals. Timed by those limits on the input's transmit link,
+       from the 8th freed cell to the last limit within the first 64 (which
+       the output's normal queue takes without waiting for its link), the
+       input frees at least one packet every two cycles, one cell short
+       allowed for the sampling instant. The limit rises by exactly the
+       freed cells up to the window (159).
+   * - ``shared-route-drop``
+     - Endnodes 1 and 2 send twelve 32-word packets each to endnode 0, which
+       holds its credit for 800 cycles, so output 0 queues both flows with
+       equal routes and flow sequences. One payload word of endnode 2's
+       fourth packet is damaged on the wire after its header was granted.
+     - The bad copy is dropped or nullified once, and every packet of both
+       flows arrives in order, the damaged one by its replay
+   * - ``saq-threshold``
+     - Endnode 0 holds an XOFF for all its traffic while endnode 1 sends a
+       7-cell packet into the SAQ that output 0 allocates. After the XON,
+       endnode 2 sends a 4-cell packet, one cycle later in each of 64
+       rounds, so that its grant meets the free of the first packet in one
+       cycle.
+     - A SAQ in every round and all released at the end, all delivered, no
+       model mismatch
 
 Common checks in every run: the reference model reports no mismatch, no packet
 is lost, the watchdog never fires, no CRC fails on a word the PHY left
 intact, the switch never passes an endnode's credit limit, and no assertion
-fires.
+fires. The error-free reference run of ``linkerr`` fails on a model mismatch,
+a lost packet or an assertion as well.
 
 The isolation queues in use are read from ``ISO_STATUS`` of every port of
 every switch, every 1,000 cycles (500 in ``hotspot`` and ``port-reset``, and
@@ -457,6 +520,12 @@ scenario is run by the row ``fabric-*`` of the same name.
      - ``unit-link`` (packets marked bad after their START), ``linkerr``
        on ``leaf4spine2``
      - The fabric run counts the END_NULL words that reach the endnodes.
+   * - Bad trailer known at an input head before the grant
+     - ``unit-inq`` bad-trailer test, ``linkerr`` on ``single`` and
+       ``leaf4spine2``
+     - The unit test covers a trailer known before the request, while the
+       request is in flight (then refused, then granted), after the grant,
+       and with every record in use.
    * - Port reset under traffic with markers outstanding
      - ``port-reset``
      - SAQs are in use at the reset. Outstanding markers are not visible at
@@ -510,8 +579,8 @@ scenario is run by the row ``fabric-*`` of the same name.
      - ``unit-cbuf``, ``unit-inq`` bound test
      -
    * - R10 one grant every two cycles per input
-     - ``unit-alloc``, ``line-rate`` (1-word packets)
-     - ``line-rate`` fails for 1-word packets (known issue).
+     - ``unit-alloc``, ``one-queue``, ``line-rate`` (1-word packets)
+     -
    * - R11 ACK and CREDIT rate
      - ``unit-link``, ``unit-fc``, port monitor in every fabric scenario
      -
@@ -538,7 +607,8 @@ scenario is run by the row ``fabric-*`` of the same name.
      -
    * - C2 no discard of a head with a request in flight
      - ``unit-inq``, ``unit-alloc``, ``hol-timeout``
-     - Both orders (timeout and fence) at the unit level.
+     - Timeout, fence and bad trailer, each in both orders, at the unit
+       level.
    * - C3 allocation in the commit cycle
      - ``unit-inq``
      -
@@ -547,7 +617,7 @@ scenario is run by the row ``fabric-*`` of the same name.
      -
    * - C5 CAM copies and the lost entry
      - ``unit-inq`` repair and lost-entry tests, ``cam-parity``
-     - ``cam-parity`` fails on the output copy (known issue).
+     -
    * - M1 to M6
      - As listed with their review rows
      - Each model counterexample is a unit test.
@@ -591,7 +661,14 @@ The self test needs no RTL. It checks the CRCs against their check values and
 the reference words of the interface specification, feeds the model
 hand-made arrivals and departures (in order, overtaken, duplicated, lost,
 misrouted, changed, excused by a reset), and runs two endnodes back to back
-through PHY channels:
+through PHY channels. It also feeds the queue model monitor streams, one
+clean and one that breaks a rule for each check of the queue model table.
+Among them are a lost CAM entry at an input and at an output, an allocation
+whose parent is released in the same cycle, a grant of a SAQ in Xoff, a grant
+and a free of one output SAQ in one cycle, a buffer flush and a copy with a
+bad trailer dropped at its input head. A broken stream must raise the
+model's mismatch count, which every fabric run checks, the error-free
+reference run of ``linkerr`` included.
 
 .. list-table::
    :header-rows: 1
@@ -662,16 +739,33 @@ clean checkout:
      - Throughput to other destinations 81.0% of before, against 98.0% with
        isolation
    * - ``line-rate``, single
+     - pass
+     - Lowest output goodput 0.219 payload words per cycle for 1-word
+       packets (target 0.219), 0.865 for 32 words (target 0.800), 0.758 to
+       0.763 for 1 to 32 words (target 0.728 to 0.735). No IDLE word
+       between packets or inside a whole packet on any output. The earlier
+       shortfall (0.215) was the harness's, which missed the link words of
+       the cycles spent in isolation-status reads.
+   * - ``one-queue``, single, port 3
+     - pass
+     - 51 packets freed in 102 cycles of the steady drain (0.500 per
+       cycle), the limit 159 cells higher after the drain
+   * - ``shared-route-drop``, single
+     - pass
+     - One output drop, both flows delivered in order
+   * - ``saq-threshold``, single
      - fails (known issue)
-     - Lowest output goodput 0.215 payload words per cycle for 1-word
-       packets (target 0.219), 0.852 for 32 words (target 0.802), 0.745 for
-       1 to 32 words (target 0.726 to 0.733). One IDLE word between packets
-       while a whole packet waited, for mixed packets.
+     - One model mismatch at cycle 12628: the model counts the 4-cell grant
+       before the 7-cell free of the same cycle (11 cells, over
+       ``OUT_XOFF``) and expects an internal XON, where the switch, whose
+       count goes from 7 to 4, sends neither XOFF nor XON. The
+       specification does not yet say which count applies.
    * - ``pointer-error``, single, port 2
      - pass
      - ``PTR_DBE`` captured 120 cycles after the flip, 47 packets dropped and
        counted in ``IN_DROPS``, one flush in ``FLUSHES``, ``PORT_CTRL.FENCE``
-       clear, headers committed again 292 cycles after the error. The leaked
+       clear, headers committed again 292 cycles after the error. The model
+       wrote off exactly the 47 dropped packets. The leaked
        free-list cell of port 4 is reported by the audit 411 cycles after
        the flip (bound 1,024). Every other packet delivered, no model
        mismatch.
@@ -685,23 +779,41 @@ clean checkout:
      - ``HOL_TIMEOUT`` of an input SAQ head in Xoff captured, every packet
        for the other endnodes delivered, no model mismatch
    * - ``cam-parity``, single
-     - fails (known issue)
-     - Input copy repaired and counted, both input copies reported as
-       ``CAM_LOST`` once, the entry freed with packets refused and delivered
-       after their replay. The reference model takes the failing copy's
-       prefix, which the monitor shows, as a release and a new allocation,
-       and reports one credit-limit mismatch that has not been traced.
+     - pass
+     - Input and output copies repaired and counted, both input copies
+       reported as ``CAM_LOST`` once, no commit on the port while the entry
+       was lost, the entry freed 306 cycles after the flip and its packets
+       delivered after their replay, no model mismatch
 
 The figures of this table come from the run logs of ``make test``. One
 ``linkerr`` run of 200,000 packets on leaf4spine2 (seed 4, outside the test
 list) delivered all 200,000 packets with none lost, at 11.446 payload words
 per cycle against 11.724 in an error-free run with the same seed, packet count
 and load (97.6%), both measured between the deliveries of the first and the
-last tenth of the packets. It fails on three reference-model mismatches that
-have not been traced: an output SAQ released before its internal XON went out,
-on two switches, and one output drop that the model matched to an intact copy.
-The error-free run reports the first kind once, and the harness does not fail
-that run on a mismatch.
+last tenth of the packets. The two runs took 62 minutes together on a shared
+machine. The run fails on reference-model mismatches of two kinds, both in the
+model:
+
+- An output SAQ released before its internal XON went out (switch 2 in the
+  error-free run, switch 0 in the link-error run). We traced the first cycle
+  by cycle. A grant and a free of the same SAQ came in one cycle, and the
+  model took the grant alone past ``OUT_XOFF`` where the switch's count never
+  reached it. The second has the same message and was not traced.
+  ``saq-threshold`` reproduces it in 6 seconds.
+- One output drop matched to an intact copy (switch 2, output 0). The queue
+  held an intact copy and, right behind it, a copy with a bad trailer, both
+  with the same route and flow sequence. The switch dropped the bad copy, and
+  the model, which still listed the intact copy because its payload had not
+  yet shown at the pins, took the first match. A second mismatch followed
+  when that intact copy left.
+
+The error-free run now fails on a mismatch as well. The model now follows the
+SAQ count of the observation interface for the internal Xoff state, and a
+drop that matches several copies takes one that may be dropped, so
+``saq-threshold`` and ``shared-route-drop`` pass. With these changes the
+200,000-packet run passed both parts with no mismatch, 200,000 packets
+delivered and 97.6% of the error-free goodput, in 30 minutes. It ran on the
+RTL before the input queues dropped bad-trailer heads.
 
 Mutants
 -------
@@ -725,3 +837,266 @@ first run.
   past the end of an array, and M31 changes a default that is used only for
   a queue number that grants never carry.
 - Every other row is killed by its test. ``make mutants`` runs them all.
+
+Before the rows run, each of their tests is built and run once on an
+unmutated copy. A test that fails there fails all its rows, because a kill
+means nothing when the test fails anyway. The copies are compiled at
+``-O1``, which builds faster than Verilator's default ``-Os`` and runs the
+unit tests no slower. Every compiler call goes through an object cache in
+the runner, keyed on its arguments, its source, the files that the source
+includes by quoted name and the headers of the object folder. Verilator's
+grouping of .cpp files is turned off for these builds, so a mutant compiles
+only the few generated files that its line changes and takes the rest from
+the unmutated build. We checked that a mutant built through the cache is
+byte-identical to the same mutant built from scratch. ``--no-cache`` and
+``--opt`` give the plain build, and ``--units`` and ``--rows`` choose rows.
+
+CPU time of the link testbench steps, on a loaded machine:
+
+=============================================== ==========
+Step                                            CPU time
+=============================================== ==========
+Full build, ``-Os``, grouped .cpp files          93 s
+Full build, ``-O1``, ungrouped (reference)       123 s
+Mutant build through the cache, ``-O1`` (M39)    29 s
+Test run ``unit-link``, ``-Os`` or ``-O1``       3 s
+=============================================== ==========
+
+The ten link receiver rows took 320 s with two jobs (302 s of CPU), against
+1,839 s (1,281 s of CPU) when every copy was built in full at ``-Os``. Of
+that, 900 s went to M23, whose test ran into the wall-clock limit and so
+counted as a survivor. The link testbench now stops at its first failing
+step and ends a drain that delivers nothing for 50,000 cycles, so M23 is
+now killed after about 50,000 cycles (under a second). The whole table (28
+rows killed, 2 waived) took 3,007 s with two jobs on the same machine
+(3,118 s of CPU), of which the five unmutated builds took the first 1,400 s.
+
+``dv/mutants/run.py --check`` builds nothing. It confirms that every row
+names a line holding its old text, prints the nearest line that holds it
+(or "line gone") for every row that does not, and exits non-zero if any row
+is off. It is run before ``make mutants``.
+
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the RTL over the
+whole test list. It copies the tree, builds every testbench and the harness
+with Verilator's line coverage and with the cover modules of
+``dv/coverage``, runs every row of the test list but the self test, which
+has no RTL, and merges the counts of all runs.
+
+- We count a line as covered when any instance of its module executes it in
+  any run. A branch is one arm of an ``if``, ``case`` or ``?:`` and is
+  counted the same way. Verilator gives continuous assignments no line of
+  their own, so they are not in the figures.
+- The checkers in ``rtl/sva``, the testbenches and the RAM models are not
+  counted.
+- The target is 90% of the lines and 90% of the branches of the RTL, after
+  the exclusions below. The run fails under the target, when a cover point
+  is never hit, and when a row that must pass fails. A row listed as a known
+  issue may fail, and its counts are still merged.
+- ``build/coverage/missed.txt`` lists every line and branch that no run
+  reached, and ``build/coverage/data`` keeps the log of every run.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.tsv`` has one row per excluded range: the file,
+the first line, the number of lines, the text of the first line and the
+reason. The report stops when the first line no longer reads as recorded,
+so a row cannot slide onto other code after an edit. We exclude only:
+
+- a default arm or a guard that no input can reach, such as the default of a
+  case over every value of its state type,
+- a line that exists only for an assertion,
+- a tie-off.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are the events of the corner cases and review cases
+above. Each is a ``cover property`` in a module of ``dv/coverage`` that is
+bound into the unit in coverage builds only, and the report lists the hits
+of each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 46 24
+
+   * - Cover point
+     - Event
+     - Case
+   * - ``c_in_alloc_detect``
+     - Input SAQ allocated on detection
+     - Input allocation
+   * - ``c_in_alloc_notify``
+     - Input SAQ allocated on an internal XOFF that names the port
+     - D5
+   * - ``c_in_alloc_nested``
+     - Input SAQ allocated while packets of its prefix wait in a
+       shorter-prefix SAQ
+     - Longer prefix allocated
+   * - ``c_in_alloc_commit_cycle``
+     - Input allocation in the cycle a header commits to its parent queue
+     - C3
+   * - ``c_in_alloc_refused``
+     - Input allocation refused (no free entry or no 40-cell reserve)
+     - Input allocation
+   * - ``c_in_release``
+     - Input SAQ released
+     - Release
+   * - ``c_in_release_vs_packet``
+     - Input SAQ kept by a matching header in the cycle it would be
+       released
+     - Release coincides, R1
+   * - ``c_in_release_vs_xoff``
+     - Input SAQ kept by an internal XOFF in the cycle it would be released
+     - Release coincides
+   * - ``c_in_xoff_resend_header``
+     - XOFF resent for a header accepted by a SAQ in Xoff
+     - R5
+   * - ``c_in_iso_off_live``
+     - Isolation enable clear while input entries are valid
+     - R8
+   * - ``c_in_timeout_waits_request``
+     - Timed-out head kept while its request is in the allocator
+     - C2
+   * - ``c_in_fence_waits_request``
+     - Head for a fenced output kept while its request is in the allocator
+     - C2
+   * - ``c_in_timeout_discard``
+     - Input head discarded by the head-of-queue timeout
+     - C2
+   * - ``c_in_port_reset_markers``
+     - A port in reset while an input marker is outstanding
+     - Port reset with markers
+   * - ``c_out_xoff_cam_full``
+     - Unmatched link XOFF while every output entry is valid
+     - Xoff with the CAM full
+   * - ``c_out_xoff_no_entry``
+     - Unmatched link XOFF with no free entry and no overflow entry
+     - R4
+   * - ``c_out_alloc``
+     - Output SAQ allocated
+     - Output allocation
+   * - ``c_out_alloc_nested``
+     - Output SAQ allocated under a shorter-prefix SAQ
+     - Longer prefix allocated
+   * - ``c_out_xoff_aged``
+     - Output Xoff cleared at the third refresh tick
+     - Xoff flag
+   * - ``c_out_release``
+     - Output SAQ released
+     - Release
+   * - ``c_out_release_vs_grant``
+     - Output SAQ kept by a grant in the cycle it would be released
+     - Release coincides
+   * - ``c_out_release_vs_xoff``
+     - Output SAQ kept by a link XOFF in the cycle it would be released
+     - Release coincides
+   * - ``c_ltx_null_after_start``
+     - END_NULL after the packet's START
+     - Nullified after the header left
+   * - ``c_ltx_replay_nak``
+     - Go-back-N on a NAK
+     - R7
+   * - ``c_ltx_replay_timeout``
+     - Go-back-N on the ACK timeout
+     - R7
+   * - ``c_ltx_retrain_request``
+     - Retrain requested by the transmitter
+     - Link errors
+   * - ``c_fc_link_resume``
+     - Link up with resume
+     - D2
+   * - ``c_fc_link_restart``
+     - Link up without resume
+     - Resets
+   * - ``c_alloc_parked``
+     - A pick refused for room is parked
+     - R6
+   * - ``c_alloc_grant_discard``
+     - Grant into an output fenced since the request, shown as a discard
+     - C2
+   * - ``c_cam_repair``
+     - One CAM copy rewritten from the other
+     - C5
+   * - ``c_cam_lost``
+     - Both copies of a CAM entry failed
+     - C5
+   * - ``c_cbuf_fault``
+     - Buffer fault, answered by a flush
+     - Pointer error
+   * - ``c_cbuf_free_link``
+     - Double error in a free cell's link entry rewritten
+     - C4
+   * - ``c_cbuf_free_list_empty``
+     - Free list empty while the buffer is in use
+     - Cells conserved
+
+Verilator 5.052 miscounts functions that return from inside an ``if`` or a
+``case``: the arms after the return show as never run although the calls
+are made, as in ``severity`` of ``pc_cbuf`` and ``is_kind`` of ``pc_ras``.
+We keep those lines in the figures.
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+The figures below were taken on the tree of commit 81832ea. The counts of
+every row were merged, except ``fabric-hotspot`` and ``fabric-hotspot-noiso``,
+which had not finished in a harness built without optimization when the
+figures were taken. ``unit-inq-s2`` and ``unit-cbuf-s2`` failed on that tree,
+so their counts are missing. Four lines are excluded.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Unit
+     - Lines
+     - Branches
+   * - pc_alloc
+     - 146 of 146 (100.0%)
+     - 24 of 24 (100.0%)
+   * - pc_cam
+     - 56 of 56 (100.0%)
+     - 22 of 22 (100.0%)
+   * - pc_cbuf
+     - 427 of 433 (98.6%)
+     - 183 of 186 (98.4%)
+   * - Shared pieces
+     - 53 of 58 (91.4%)
+     - 37 of 42 (88.1%)
+   * - pc_csr
+     - 188 of 188 (100.0%)
+     - 32 of 32 (100.0%)
+   * - pc_fc
+     - 213 of 213 (100.0%)
+     - 72 of 72 (100.0%)
+   * - pc_inq
+     - 552 of 552 (100.0%)
+     - 201 of 202 (99.5%)
+   * - pc_lrx, pc_ltx
+     - 393 of 420 (93.6%)
+     - 142 of 152 (93.4%)
+   * - pc_notify
+     - 10 of 10 (100.0%)
+     - 4 of 4 (100.0%)
+   * - pc_outq
+     - 669 of 690 (97.0%)
+     - 243 of 256 (94.9%)
+   * - pc_ras
+     - 57 of 62 (91.9%)
+     - 22 of 22 (100.0%)
+   * - pc_xbar
+     - 60 of 60 (100.0%)
+     - 20 of 20 (100.0%)
+   * - Total
+     - 2824 of 2888 (97.8%)
+     - 1002 of 1034 (96.9%)
+
+The other rows passed, apart from the known issues ``fabric-line-rate`` and
+``fabric-cam-parity``. The report still fails on two cover points that
+no row reaches, ``c_out_release_vs_grant`` and ``c_out_release_vs_xoff``,
+so ``make coverage`` does not pass on that tree. The figures were measured by
+merging the data of those runs with ``dv/coverage/report.py``.
