@@ -61,8 +61,8 @@ Synthesis results
 
 Slack is the synthesis estimate of the layout at the slow corner. A negative figure is a miss.
 Area holds the macros. The rows of the register block, flow control, allocator, crossbar,
-notification bus, RAS block and the whole switch are from commit ``81832ea`` with the changes
-of the last round of timing closure, and the other rows are older.
+notification bus and RAS block are from commit ``81832ea`` with the changes of the last round
+of timing closure, the whole switch is from commit ``fc8af72``, and the other rows are older.
 
 ==================  ==========  =========  ==========  ======  =======  ==========================
 Block               Cells       Flops      Area mm2    Macros  Slack    Make target
@@ -79,7 +79,7 @@ pc_xbar                 15,141      1,728       0.216       0    +0.40  ``make s
 pc_notify                  457         47       0.006       0    +0.30  ``make synth-pc_notify``
 pc_ras                  10,012      2,241       0.182       0    +0.93  ``make synth-pc_ras``
 pc_csr                  19,460      3,335       0.311       0    +0.06  ``make synth-pc_csr``
-pc_switch              938,173    122,618      34.249     232    -1.42  ``make synth``
+pc_switch            1,055,272    134,058      35.816     232    -1.12  ``make synth``
 ==================  ==========  =========  ==========  ======  =======  ==========================
 
 Layout results
@@ -415,6 +415,14 @@ compare. Both meet the clock when the unit is synthesized alone, where synthesis
 works on them. In the whole netlist it leaves paths at some distance from the worst one
 unrepaired while the clock is out of reach.
 
+On commit ``fc8af72``, which adds the input and output queue changes, the data scrub of the
+cell buffers and the split of ``pc_outq``, ``make synth`` gives 1,055,272 cells with 134,058
+registers and 35.82 mm2, and misses the clock by 1.12 ns in the layout estimate (6 minutes of
+wall time). The worst endpoints of the timing of the whole netlist are now the transmit room
+of ``pc_fc`` from a received credit word (-2.98 ns) and the CAM marks of an output queue
+(-2.97 ns). The path that synthesis names as the latest runs from ``phy_link_up_i`` into the
+flush count of ``pc_outq_free``.
+
 Open issues
 -----------
 
@@ -422,15 +430,16 @@ The switch does not yet meet 96 MHz, so ``make synth`` and ``make pnr`` fail. We
 clock and fix the paths in the RTL.
 
 - Three rounds of fixes took the miss of ``make synth`` from 7.84 ns to 3.54 ns, then to
-  1.79 ns, and then to 1.42 ns (the sections above). The worst paths left are the CAM marks
-  and the flush count of ``pc_outq`` and the available-cell count of ``pc_inq``. Flow
-  control still misses in the whole netlist on the START charge from the transmitter.
+  1.79 ns, then to 1.42 ns, and 1.12 ns on the final tree (the sections above). The worst
+  paths left are the CAM marks and the flush count of ``pc_outq``, and the transmit room and
+  START charge of ``pc_fc`` in the whole netlist.
 - ``make pnr-pc_alloc`` now meets the clock at both corners and its routed netlist is
   proved equal. It missed by 0.92 ns before, on the path from the queue heads to the grant
   outputs that the allocator no longer has.
 - ``pc_inq``, ``pc_outq`` and ``pc_alloc`` are above 40,000 cells. Of these, only
   ``pc_alloc`` has been laid out.
-- The layout and equivalence results of the other units predate the changes of this round.
+- The layout and equivalence results of the other units predate the changes of this round,
+  and those of ``pc_alloc`` and ``pc_xbar`` predate the last round of timing closure.
 - The synthesized netlist has not been run in the simulator from unknown values.
 
 Cell buffer
