@@ -1487,6 +1487,11 @@ module inq_tb;
     model_used = 0;
     writing_active = 0;
     rx_state = RX_IDLE;
+
+    // Requests in flight go too. The allocator checks a picked head again before it requests
+    // and withdraws a held grant while the input is in reset, so none survives the reset.
+    rq_q.delete();
+    rq_due.delete();
   endtask
 
   // DIRECTED: IDLE LATENCY
