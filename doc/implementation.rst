@@ -95,12 +95,12 @@ Block               Cells    Die mm2   Setup slow  Hold slow  Setup fast  Hold f
 pc_lrx                2,728     0.109       2.356      0.608       5.171      0.185  yes
 pc_ltx               22,136     1.334       1.089      0.437       2.422      0.134  yes
 pc_fc                 2,885     0.103       1.133      0.635       2.991      0.195  yes
-pc_xbar              22,310     0.570       2.151      0.630       2.820      0.197  yes
+pc_xbar              23,553     0.593       2.227      0.601       2.858      0.177  yes
 pc_notify               890     0.025       1.125      0.609       2.386      0.199  yes
 pc_ras               10,845     0.329       3.927      0.600       5.560      0.165  yes
 pc_csr               27,517     0.806       0.698      0.673       2.317      0.184  yes
 pc_cbuf_out          50,987     3.638       0.346      0.473       2.403      0.155  yes
-pc_alloc             61,125     1.507       0.480      0.662       2.363      0.165  yes
+pc_alloc             71,498     1.751       0.504      0.598       2.370      0.164  yes
 ==================  =======  ========  ==========  =========  ==========  =========  ========
 
 Slacks are in ns, from the parasitics extracted after routing.
@@ -433,13 +433,14 @@ clock and fix the paths in the RTL.
   1.79 ns, then to 1.42 ns, and 1.12 ns on the final tree (the sections above). The worst
   paths left are the CAM marks and the flush count of ``pc_outq``, and the transmit room and
   START charge of ``pc_fc`` in the whole netlist.
-- ``make pnr-pc_alloc`` now meets the clock at both corners and its routed netlist is
-  proved equal. It missed by 0.92 ns before, on the path from the queue heads to the grant
-  outputs that the allocator no longer has.
+- ``make pnr-pc_alloc`` meets the clock at both corners on commit ``3fd2166``, after the
+  registered headroom of the last round, and its routed netlist is proved equal (5 minutes
+  of wall time). It missed by 0.92 ns two rounds ago, on the path from the queue heads to
+  the grant outputs that the allocator no longer has.
 - ``pc_inq``, ``pc_outq`` and ``pc_alloc`` are above 40,000 cells. Of these, only
   ``pc_alloc`` has been laid out.
-- The layout and equivalence results of the other units predate the changes of this round,
-  and those of ``pc_alloc`` and ``pc_xbar`` predate the last round of timing closure.
+- ``make pnr-pc_xbar`` also passes on commit ``3fd2166``. The layout and equivalence
+  results of the other units predate the changes of this round.
 - The synthesized netlist has not been run in the simulator from unknown values.
 
 Cell buffer

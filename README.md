@@ -36,14 +36,15 @@ The specification of the ports and registers is `doc/interface.rst` (with the re
 - Cell buffers: 32-byte payload cells in linked lists, 8 KiB per input and 4 KiB per output
   on SG13G2 two-port SRAM macros, SECDED on data, descriptors, links and free-list entries.
   Cells are reserved by count and taken one at a time from a free list on a RAM. A background
-  scrub corrects link and free-list entries, an ownership bit per cell catches a double pop
+  scrub corrects data rows, link and free-list entries in idle RAM slots, an ownership bit per cell catches a double pop
   or push at once, and a sweep finds a lost cell. A pointer error or an audit failure
   flushes that buffer and rebuilds its free list while the port's other side runs on.
 - Input queues: eight detection queues and four SAQs with a longest-prefix CAM, a two-cycle
   lookup that commits in its second cycle, allocation on detection and on internal XOFF,
   markers (nested parents included), upstream XOFF/XON with refresh, release, 40-cell
   reserves taken from space not promised to the upstream, and the 1,280 B bound enforced by
-  a busy NAK. A queue offers its next head in the cycle after a grant.
+  a busy NAK. A queue offers its next head in the cycle after a grant. A head whose trailer
+  arrived bad is dropped before it is granted.
 - Allocator and crossbar: separable input-first allocator, 8 inputs by 12 queues to 8 outputs,
   round robin, exact output allowance, parking, 128-bit registered crossbar, speedup 2. A
   head with a request in the allocator is never discarded, and a grant into an output fenced
@@ -92,7 +93,8 @@ make lint elab test formal mutants
 
 - `make formal`: the SymbiYosys proofs of `dv/formal/`.
 - `make mutants`: the deliberate one-line faults of `dv/mutants/table.tsv`, each applied to a
-  copy of the tree and run against its test.
+  copy of the tree and run against its test. `dv/mutants/run.py --check` builds nothing and
+  confirms that every row names the line that holds its text.
 - Outside CI: `make coverage` (line and branch coverage of the RTL over the whole test list),
   `make model` (the rumur protocol models), `make sim4-NAME` (a unit testbench in four-state
   simulation), `make synth`, `make synth-BLOCK`, `make pnr`.
@@ -110,16 +112,17 @@ Figures from the runs of this tree. Each names the make target or command that m
 | Hot spot with isolation off (`--iso off`) | shows that the scenario needs isolation | 81.0% of before | `make test` (`fabric-hotspot-noiso`) |
 | Hot spot, every SAQ free after the last hot-spot delivery | within 1,000 cycles | 178 cycles | `make test` (`fabric-hotspot`) |
 | Link errors, same seed, packets and load as the error-free run | none lost, duplicated or reordered, goodput at least 90% | none lost, goodput 99.5% (single) and 98.7% (fabric) | `make test` (`fabric-linkerr-single`, `fabric-linkerr-fabric`) |
-| Link errors, 200,000 packets | as above | all 200,000 delivered, none lost, 97.6% of the error-free goodput; the run fails on three reference-model mismatches (see known issues) | `./obj/pc_fabric --topo leaf4spine2 --scenario linkerr --packets 200000 --seed 4` |
-| Line rate, 1-word packets, every output | 0.219 payload words per cycle (1.34 Gb/s) | 0.215 | `make test` (`fabric-line-rate`) |
-| Line rate, 32-word packets | 0.802 words per cycle (4.93 Gb/s) | 0.852 (5.24 Gb/s) | `make test` (`fabric-line-rate`) |
-| Line rate, 1 to 32 words | 0.726 to 0.733 words per cycle | 0.745 to 0.750 | `make test` (`fabric-line-rate`) |
+| Link errors, 200,000 packets | as above | all 200,000 delivered, none lost, 97.9% of the error-free goodput; the error-free reference run has no mismatch, the link-error run fails on one reference-model mismatch (see known issues) | `./obj/pc_fabric --topo leaf4spine2 --scenario linkerr --packets 200000 --seed 4` |
+| Line rate, 1-word packets, every output | 0.219 payload words per cycle (1.34 Gb/s) | 0.219 | `make test` (`fabric-line-rate`) |
+| Line rate, 32-word packets | 0.800 words per cycle (4.92 Gb/s) | 0.865 (5.31 Gb/s) | `make test` (`fabric-line-rate`) |
+| Line rate, 1 to 32 words | 0.728 to 0.735 words per cycle | 0.758 to 0.763 | `make test` (`fabric-line-rate`) |
+| One input queue of 1-word packets into an empty output | one grant per 2 cycles | 0.500 packets per cycle | `make test` (`fabric-one-queue`, also `unit-inq`, `unit-alloc`) |
 | Pointer error in an input buffer | port recovers, other ports lose nothing | flush and rebuild, headers taken again 292 cycles after the error, no loss elsewhere; a leaked cell found by the audit after 411 cycles (one sweep is 1,024) | `make test` (`fabric-pointer-error`) |
-| One input queue, minimum packets | one grant per 2 cycles | 0.500 grants per cycle in the unit testbenches; not measured at the top level | `make test` (`unit-inq`, `unit-alloc`) |
 | Protocol models | no error | `link.m` 4,017,666 states, `port.m` 91,384 states, no error; each rule switched off fails | `make model` |
 | Formal proofs | proved | 7 of 7 (six unbounded, the crossbar bounded at depth 8) | `make formal` |
-| Mutants | every row killed or waived (at most two) | 22 killed and 2 waived; 6 link-receiver rows, whose lines had moved by one, were corrected after the last full run and not rerun (see known issues) | `make mutants`, and `dv/mutants/run.py --units cbuf` for M37 |
-| Clock, whole switch at the slow corner | 96 MHz | missed by 1.79 ns (see known issues) | `make synth` |
+| Mutants | every row killed or waived (at most two) | 28 killed and 2 waived in a full run of the new runner on the previous RTL with the new link tests; on this tree the input-queue rows were run again and all 7 killed, and the full run of this tree's CI had not ended when this table was written | `make mutants` |
+| Line and branch coverage | 90% of lines and branches, every cover point hit | 97.8% of lines and 96.9% of branches on an earlier tree, without the two hot-spot runs, 33 of 35 cover points hit (see known issues) | `dv/coverage/report.py` over the runs listed in `doc/verification.rst` |
+| Clock, whole switch at the slow corner | 96 MHz | missed by 1.12 ns (see known issues) | `make synth` |
 
 The line-rate targets are the link rate less START, header and END per packet and one ACK
 and one CREDIT per 16 cycles (the specification, Line rate). Synthesis and layout figures
@@ -128,53 +131,44 @@ per unit are in `doc/implementation.rst`, and the results of every scenario are 
 
 ## Known issues
 
-Each line is a failing test, a missed target or a part not built yet, with its reason.
+Each line is a failing test, a missed target, a check not run or a part not built yet, with
+its reason.
 
-- Clock: after two rounds of fixes in the RTL, the whole switch still misses 96 MHz at the
-  slow corner by 1.79 ns (`make synth`, from 7.84 ns and then 3.54 ns). The worst paths are
-  the port counters of `pc_csr`, whose per-port write-mask copies synthesis merges into one
-  flop, and the available-cell count of `pc_inq`. Each unit met the clock alone in its last
-  `make synth-BLOCK` run of this round (`doc/implementation.rst`). `make synth` and
-  `make pnr` fail until these paths are fixed.
-- Layout: `pc_alloc`, `pc_xbar` and `pc_notify` were laid out after this round's changes and
-  proved equal to their RTL. `pc_inq`, `pc_outq`, the cell buffers and the whole switch have
-  not passed `make pnr`, and the other units' layouts predate this round. The synthesized
-  netlist has not been simulated from unknown values.
-- `fabric-line-rate` fails for 1-word packets: the lowest output carries 0.215 payload words
-  per cycle against 0.219, and mixed sizes leave an output idle for one word while a whole
-  packet waits. 32-word and mixed packets reach their goodput.
-- One grant every two cycles from a single input queue (review finding R10) is measured and
-  asserted in the input-queue and allocator testbenches only. No top-level scenario drains a
-  backlog of minimum-size packets from one input queue yet.
-- `fabric-cam-parity` fails in the reference model only. When both copies of an input CAM
-  entry fail, the monitor shows the failing copy's prefix, and the model takes the change as
-  a release and a new allocation. The run also reports one credit-limit mismatch that has
-  not been traced. The design's outcome (repair, one `CAM_LOST`, refusals, drain, free, no
-  loss or reorder) is as specified.
-- The 200,000-packet link-error run (outside the test list) ends with three reference-model
-  mismatches that have not been traced: an output SAQ released before its internal XON went
-  out (twice, on switches 0 and 2) and one output drop that the model matched to an intact
-  copy of the packet. Its error-free reference run reports the first kind once, and the
-  harness does not yet fail the reference run on a mismatch.
-- Coverage: `make coverage` is built but has not been run on this tree, so the 90% line and
-  branch target is not shown and coverage is not in CI.
+- Clock: after three rounds of fixes in the RTL, the whole switch still misses 96 MHz at
+  the slow corner by 1.12 ns (`make synth`, from 7.84, 3.54 and 1.79 ns). The worst paths
+  are the transmit room and START charge of `pc_fc`, the CAM marks and the flush count of
+  `pc_outq`. Each unit but `pc_inq` met the clock alone in its last `make synth-BLOCK` run
+  (`doc/implementation.rst`). `pc_inq` alone misses by 4.40 ns in the estimate, on paths of
+  its cell buffer and isolation logic. `make synth` and `make pnr` fail until these paths are
+  fixed.
+- Layout: `make pnr-pc_alloc` and `make pnr-pc_xbar` pass on this tree (allocator +0.50 ns
+  slow and +2.37 ns fast, crossbar +2.23 ns and +2.86 ns, no router DRC, both proved equal).
+  The layouts of the other small units predate this round. `pc_inq`, `pc_outq`, the cell buffers and the whole switch have not passed
+  `make pnr`. The
+  synthesized netlist has not been simulated from unknown values.
+- Coverage is not in CI. `make coverage` builds the harness with coverage and without
+  optimization, in which the two hot-spot runs take far too long, and two cover points of
+  the output queues (a release meeting a grant, a release meeting an XOFF) are never hit,
+  so the report fails. The figures above were merged from runs of an earlier tree
+  (`doc/verification.rst`, Coverage) and have not been repeated on this one.
 - The cell audit does not find a cell that stays owned after its packet has gone (a cell
   link rewritten to another valid codeword whose target is in use); it finds it only when
   that cell is freed twice. Discards of a packet run in the reader's place, up to about ten
-  cycles per packet. Data rows are checked only when read, not scrubbed.
-- A packet whose trailer is known bad is not dropped at an input queue head; it is passed on
-  and nullified downstream.
-- In four-state simulation (`make sim4-inq`), the cell buffer's held-row assertion fires once
-  per buffer flush; the two-state runs do not report it. The other unit testbenches pass in
-  four-state simulation where they were run (cell buffer, output queues, link, flow control,
-  registers).
-- The reference model does not check marker clearing at the outputs, allows 400 cycles after
-  a reset or fence before it reports a missing packet, and excuses every packet of an input
-  in flight during a flush.
-- `pc_outq.sv` holds about 850 lines of logic, above the size at which we split a file. The
-  marker logic is written twice, in `pc_inq_iso` and `pc_outq_iso`.
-- Mutants: two rows are waived with their reasons in `dv/mutants/table.tsv` (M31, M32). Nine
-  rows left the table because their lines are gone, and nine were drawn to replace them. M37
-  (the start of a discard in the cell buffer) survived the last full run and is killed by a
-  test added after it. Six link-receiver rows reported their lines gone in that run because
-  they had moved by one line; their line numbers were corrected and they were not rerun.
+  cycles per packet.
+- The input keeps records of eight queued packets with a bad trailer. A ninth is passed on
+  and dropped or nullified by the output, as the specification states.
+- The reference model does not check marker clearing at the outputs (the specification
+  gives no bound), allows 400 cycles after a reset or fence before it reports a missing
+  packet, allows two cycles between a changed CAM prefix and the lost flag, and reports a
+  packet lost in a transfer during a flush of empty input queues as lost rather than
+  flushed.
+- The 200,000-packet link-error run (outside the test list) delivers every packet, but its
+  link-error half reports one reference-model mismatch that has not been traced: an output
+  SAQ of switch 0 whose Xoff flag cleared in the cycle of its last XOFF without an XON.
+- The marker logic is written twice, in `pc_inq_iso` and `pc_outq_iso`.
+- Mutants: two rows are waived with their reasons in `dv/mutants/table.tsv` (M31, M32). M27
+  repeats the line and fault of M24, because the draw picked that line twice. Rows leave the
+  table only when their line is gone, and three output-queue rows followed their lines into
+  the files split from `pc_outq.sv`.
+- CI takes about 45 minutes on 8 cores, above the half hour aimed at; the mutant step is
+  the largest part.
