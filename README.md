@@ -120,7 +120,7 @@ Figures from the runs of this tree. Each names the make target or command that m
 | Pointer error in an input buffer | port recovers, other ports lose nothing | flush and rebuild, headers taken again 292 cycles after the error, no loss elsewhere; a leaked cell found by the audit after 411 cycles (one sweep is 1,024) | `make test` (`fabric-pointer-error`) |
 | Protocol models | no error | `link.m` 4,017,666 states, `port.m` 91,384 states, no error; each rule switched off fails | `make model` |
 | Formal proofs | proved | 7 of 7 (six unbounded, the crossbar bounded at depth 8) | `make formal` |
-| Mutants | every row killed or waived (at most two) | 28 killed and 2 waived in a full run of the new runner on the previous RTL with the new link tests; on this tree the input-queue rows were run again and all 7 killed, and the full run of this tree's CI had not ended when this table was written | `make mutants` |
+| Mutants | every row killed or waived (at most two) | 28 killed and 2 waived (the RTL of this tree; the 7 input-queue rows also after the last testbench fix) | `make mutants` |
 | Line and branch coverage | 90% of lines and branches, every cover point hit | 97.8% of lines and 96.9% of branches on an earlier tree, without the two hot-spot runs, 33 of 35 cover points hit (see known issues) | `dv/coverage/report.py` over the runs listed in `doc/verification.rst` |
 | Clock, whole switch at the slow corner | 96 MHz | missed by 1.12 ns (see known issues) | `make synth` |
 
@@ -170,5 +170,6 @@ its reason.
   repeats the line and fault of M24, because the draw picked that line twice. Rows leave the
   table only when their line is gone, and three output-queue rows followed their lines into
   the files split from `pc_outq.sv`.
-- CI takes about 45 minutes on 8 cores, above the half hour aimed at; the mutant step is
-  the largest part.
+- CI took 89 minutes on 8 cores in its last run, which shared the machine with a layout and
+  a 200,000-packet run, far above the half hour aimed at. The mutant step took 49 minutes
+  of it.
