@@ -15,7 +15,7 @@ SLANG ?= slang
 VERILATOR_TB := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -j $(NPROC)
 
-.PHONY: all lint elab test coverage mutants formal model fabric clean units synth synth-units pnr
+.PHONY: all lint elab test coverage mutants mutants-ci formal model fabric clean units synth synth-units pnr
 
 all: lint elab test
 
@@ -73,6 +73,10 @@ coverage:
 # Each row of dv/mutants/table.tsv is applied to a copy of the tree and run against its test.
 mutants:
 	python3 dv/mutants/run.py --jobs $(NPROC)
+
+# Rows marked ci in the share column
+mutants-ci:
+	python3 dv/mutants/run.py --jobs $(NPROC) --share ci
 
 # SYNTHESIS AND LAYOUT (outside CI)
 # Each layout block takes four cores, so pnr runs without -j.

@@ -98,12 +98,12 @@ def main():
         sys.exit(f"only {len(drawn)} lines could be drawn")
 
     next_id = max((int(line.split("\t")[0][1:]) for line in rows[1:]), default=-1) + 1
-    lines = existing or ["id\tfile\tline\tunit\tkind\toperator\told\tnew\ttest"]
+    lines = existing or ["id\tfile\tline\tunit\tkind\toperator\told\tnew\ttest\tshare"]
     for key in drawn:
         unit, path, number, kind, test = key.split("\t")
         old = (ROOT / path).read_text().splitlines()[int(number) - 1]
         operator, new = mutate(old)
-        lines.append("\t".join([f"M{next_id:02d}", path, number, unit, kind, operator, old.strip(), new.strip(), test]))
+        lines.append("\t".join([f"M{next_id:02d}", path, number, unit, kind, operator, old.strip(), new.strip(), test, "full"]))
         next_id += 1
     TABLE.write_text("\n".join(lines) + "\n")
 

@@ -29,10 +29,24 @@ def tests():
     return found
 
 
+SHARES = ("ci", "full")
+
+
+# A row with the wrong number of fields or an unknown share stops the run, so that no row is
+# left out of a run without notice.
 def read_table():
-    header, *body = [line for line in TABLE.read_text().splitlines() if not line.startswith("#")]
+    header, *body = [line for line in TABLE.read_text().splitlines() if line and not line.startswith("#")]
     keys = header.split("\t")
-    return [dict(zip(keys, line.split("\t"))) for line in body]
+    rows = []
+    for number, line in enumerate(body, start=2):
+        fields = line.split("\t")
+        if len(fields) != len(keys):
+            sys.exit(f"table row {number}: {len(fields)} fields, the header has {len(keys)}")
+        row = dict(zip(keys, fields))
+        if row["share"] not in SHARES:
+            sys.exit(f"table row {number}: share '{row['share']}' is neither ci nor full")
+        rows.append(row)
+    return rows
 
 
 # LINE CHECK
@@ -63,7 +77,11 @@ def check_lines(rows):
         print(f"{row['id']}  {row['file']}:{number}  {where}")
         wrong += 1
     print(f"{len(rows) - wrong} rows on their lines, {wrong} not")
-    return wrong == 0
+    units = sorted({row["unit"] for row in rows})
+    missing = [unit for unit in units if not any(row["unit"] == unit and row["share"] == "ci" for row in rows)]
+    for unit in missing:
+        print(f"unit {unit} has no row in the ci share")
+    return wrong == 0 and not missing
 
 
 # OBJECT CACHE
@@ -221,6 +239,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", default="", help="comma-separated units whose mutants run")
     parser.add_argument("--rows", default="", help="comma-separated row ids that run")
+    parser.add_argument("--share", choices=SHARES, help="only the rows of this share")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--check", action="store_true",
                         help="only confirm that every row names a line holding its old text")
@@ -236,7 +255,8 @@ def main():
     units = set(options.units.split(",")) if options.units else None
     chosen = set(options.rows.split(",")) if options.rows else None
     rows = [row for row in rows if (units is None or row["unit"] in units)
-            and (chosen is None or row["id"] in chosen)]
+            and (chosen is None or row["id"] in chosen)
+            and (options.share is None or row["share"] == options.share)]
     test_table = tests()
     started = time.time()
 
