@@ -59,7 +59,10 @@ Units and pipelines
   buffer room, and commits the packet. The response to ``pc_lrx`` is
   registered in the next cycle. The allocation unit serves one request per
   cycle (internal XOFF, then detection). Markers and release are evaluated
-  every cycle against the registered state. Granted packets join a transfer
+  every cycle against the registered state. The marker table is the shared
+  ``pc_marker`` unit, which is parameterized by queue count and count width
+  and can also take its tag a cycle after the allocation and count cancelled
+  enqueues, as the output side needs. Granted packets join a transfer
   queue of up to four and are read out to the crossbar in grant order, one
   128-bit row per cycle.
 

@@ -32,7 +32,7 @@ module pc_inq_iso
     input logic                  deq_valid,
     input iq_t                   deq_q,
     input cell_cnt_t  [ NDQ-1:0] dq_cells,
-    input cell_cnt_t  [NSAQ-1:0] saq_cells,      // queued and granted, not yet freed
+    input cell_cnt_t  [NSAQ-1:0] saq_cells,       // queued and granted, not yet freed
     input logic       [NSAQ-1:0] saq_empty,
     input cell_cnt_t             avail_cells,
     input cell_cnt_t             promised_cells,
@@ -65,19 +65,6 @@ module pc_inq_iso
     output prefix_t refused_prefix
 );
 
-  typedef logic [COUNT_W-1:0] count_t;
-
-  // Queue counts
-  count_t enq_count[NIQ];
-  count_t deq_count[NIQ];
-
-  // Markers
-  iq_t mark_parent[NSAQ];
-  count_t mark_tag[NSAQ];
-  logic [NSAQ-1:0] mark_reached;  // parent's dequeue count has met the tag
-  logic [NSAQ-1:0] reached_now;
-  logic [NSAQ-1:0] unblock;
-
   // Internal notification
   logic notify_len_ok;
   prefix_t notify_masked;
@@ -100,10 +87,6 @@ module pc_inq_iso
   logic [IW-1:0] free_slot;
   logic reserve_ok;
   logic allocate;
-  iq_t parent_q;
-  turns_t parent_len;
-  logic parent_idle;
-  logic parent_commit;
 
   // Link Xoff
   logic [NSAQ-1:0] link_xoff;
@@ -127,22 +110,6 @@ module pc_inq_iso
   // Entry copies for link words and heads
   prefix_t [NSAQ-1:0] link_prefix;
   logic [NSAQ-1:0] usable;  // valid and not lost
-
-  // QUEUE COUNTS
-  always_ff @(posedge clk) begin
-    if (flush) begin
-      for (int q = 0; q < NIQ; q++) begin
-        enq_count[q] <= '0;
-        deq_count[q] <= '0;
-      end
-    end else begin
-      for (int q = 0; q < NIQ; q++) begin
-        if (enq_valid && enq_q == iq_t'(q)) enq_count[q] <= enq_count[q] + COUNT_W'(1);
-        if (drop_all) deq_count[q] <= enq_count[q];
-        else if (deq_valid && deq_q == iq_t'(q)) deq_count[q] <= deq_count[q] + COUNT_W'(1);
-      end
-    end
-  end
 
   always_comb begin
     for (int k = 0; k < NSAQ; k++) begin
@@ -170,8 +137,7 @@ module pc_inq_iso
   always_comb begin
     notify_hit = 1'b0;
     for (int k = 0; k < NSAQ; k++) begin
-      notify_exact[k] = notify_valid && notify_len_ok && usable[k]
-          && cam_entry[k] == notify_masked;
+      notify_exact[k] = notify_valid && notify_len_ok && usable[k] && cam_entry[k] == notify_masked;
       notify_hit |= notify_exact[k];
     end
   end
@@ -251,78 +217,32 @@ module pc_inq_iso
   assign cam_set_prefix = alloc_prefix;
 
   // MARKERS
-  // The parent is what the lookup gives for the new prefix without the new entry.
-  always_comb begin
-    parent_q   = iq_t'(alloc_prefix.prefix[TURN_W-1:0]);
-    parent_len = '0;
-    for (int k = 0; k < NSAQ; k++) begin
-      if (usable[k] && cam_entry[k].len < alloc_prefix.len && prefix_match(
-              alloc_prefix.prefix, cam_entry[k]
-          ) && cam_entry[k].len > parent_len) begin
-        parent_q   = iq_t'(IQ_SAQ_BASE + k);
-        parent_len = cam_entry[k].len;
-      end
-    end
-  end
-
-  // Queues are picked by comparison, so a number past the last queue reads nothing.
-  count_t parent_enq_count;
-  count_t parent_deq_count;
-  count_t [NSAQ-1:0] mark_parent_deq_count;
-
-  always_comb begin
-    parent_enq_count = '0;
-    parent_deq_count = '0;
-    mark_parent_deq_count = '0;
-    for (int q = 0; q < NIQ; q++) begin
-      if (parent_q == iq_t'(q)) begin
-        parent_enq_count = enq_count[q];
-        parent_deq_count = deq_count[q];
-      end
-      for (int k = 0; k < NSAQ; k++) begin
-        if (mark_parent[k] == iq_t'(q)) mark_parent_deq_count[k] = deq_count[q];
-      end
-    end
-  end
-
-  assign parent_commit = enq_valid && enq_q == parent_q;
-  assign parent_idle = parent_enq_count == parent_deq_count && !parent_commit && !(parent_q >= iq_t'(NDQ) && blocked[parent_q[IW-1:0]]);
-
-  // A parent head discarded for a fenced output can pass the tag while the parent is blocked,
-  // so meeting the tag is remembered until the parent unblocks. A flush moves every dequeue
-  // count past its tags at once, so it marks every tag as met.
-  always_comb begin
-    for (int k = 0; k < NSAQ; k++) begin
-      reached_now[k] = mark_reached[k] || mark_parent_deq_count[k] == mark_tag[k];
-      unblock[k] = blocked[k] && reached_now[k]
-          && !(mark_parent[k] >= iq_t'(NDQ) && blocked[mark_parent[k][IW-1:0]]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (flush) begin
-      blocked <= '0;
-      mark_reached <= '0;
-    end else begin
-      for (int k = 0; k < NSAQ; k++) begin
-        if (allocate && free_slot == IW'(k)) begin
-          blocked[k] <= !parent_idle;
-          mark_reached[k] <= 1'b0;
-        end else if (unblock[k]) begin
-          blocked[k] <= 1'b0;
-        end else if (blocked[k]) begin
-          mark_reached[k] <= reached_now[k] || drop_all;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (allocate) begin
-      mark_parent[free_slot] <= parent_q;
-      mark_tag[free_slot] <= parent_enq_count + COUNT_W'(parent_commit);
-    end
-  end
+  pc_marker #(
+      .NQ      (NIQ),
+      .SAQ_BASE(IQ_SAQ_BASE),
+      .COUNT_W (COUNT_W),
+      .TAG_LATE(1'b0)
+  ) u_marker (
+      .clk          (clk),
+      .rst          (flush),
+      .enq_valid    (enq_valid),
+      .enq_q        (enq_q),
+      .cancel_valid (1'b0),
+      .cancel_q     ('0),
+      .cancel_behind('0),
+      .deq_valid    (deq_valid),
+      .deq_q        (deq_q),
+      .drop_valid   (1'b0),
+      .drop_q       ('0),
+      .drop_all     (drop_all),
+      .alloc_valid  (allocate),
+      .alloc_index  (free_slot),
+      .alloc_prefix (alloc_prefix),
+      .base_parent  (iq_t'(alloc_prefix.prefix[TURN_W-1:0])),
+      .entry_live   (usable),
+      .entry        (cam_entry),
+      .blocked      (blocked)
+  );
 
   // INTERNAL XOFF FLAGS
   always_ff @(posedge clk) begin
@@ -332,8 +252,7 @@ module pc_inq_iso
       for (int k = 0; k < NSAQ; k++) begin
         if (allocate && free_slot == IW'(k)) begin
           xoff[k] <= alloc_from_notify;
-        end else if (cam_valid[k] && (output_gone[saq_out[k]] || cam_fault[k]))
-        begin
+        end else if (cam_valid[k] && (output_gone[saq_out[k]] || cam_fault[k])) begin
           xoff[k] <= 1'b0;
         end else if (notify_exact[k]) begin
           xoff[k] <= !notify_xon;

@@ -34,6 +34,7 @@ rtl/pc_lrx.sv
 rtl/pc_ltx_rbuf.sv
 rtl/pc_ltx.sv
 rtl/pc_fc.sv
+rtl/pc_marker.sv
 rtl/pc_inq_lookup.sv
 rtl/pc_inq_rx.sv
 rtl/pc_inq_head.sv

@@ -1779,12 +1779,12 @@ module inq_tb;
     // the inner entry gets an empty but blocked parent
     if (broken) begin
       quiet = 1;
-      force dut.u_iso.parent_idle = 1'b1;
+      force dut.u_iso.u_marker.parent_idle = 1'b1;
     end
     notify_now(inner, 0, port_t'(PORT));
     if (broken) begin
       step();
-      release dut.u_iso.parent_idle;
+      release dut.u_iso.u_marker.parent_idle;
     end
     notify_now(inner, 1, port_t'(PORT));
     check(entry_of(inner) >= 0, "inner entry allocated");

@@ -1,0 +1,214 @@
+// Ordering markers of the isolation queues at one end of a port.
+module pc_marker
+  import pc_pkg::*;
+#(
+    parameter  int NQ       = NIQ,          // queues counted
+    parameter  int SAQ_BASE = IQ_SAQ_BASE,  // queue number of entry 0
+    parameter  int COUNT_W  = 10,           // packets per queue, modulo
+    parameter  bit TAG_LATE = 1'b0,         // tag taken in the cycle after allocation
+    localparam int QW       = $clog2(NQ),
+    localparam int IW       = $clog2(NSAQ)
+) (
+    input logic clk,
+    input logic rst,
+
+    // QUEUE EVENTS
+    input logic               enq_valid,
+    input logic [     QW-1:0] enq_q,
+    input logic               cancel_valid,   // an earlier enqueue is taken back
+    input logic [     QW-1:0] cancel_q,
+    input logic [COUNT_W-1:0] cancel_behind,  // later enqueues to its queue not yet arrived
+    input logic               deq_valid,
+    input logic [     QW-1:0] deq_q,
+    input logic               drop_valid,
+    input logic [     QW-1:0] drop_q,
+    input logic               drop_all,       // every queued packet leaves
+
+    // ALLOCATION
+    input logic               alloc_valid,
+    input logic    [  IW-1:0] alloc_index,
+    input prefix_t            alloc_prefix,
+    input logic    [  QW-1:0] base_parent,   // queue of the prefix when no entry is shorter
+    input logic    [NSAQ-1:0] entry_live,
+    input prefix_t [NSAQ-1:0] entry,
+
+    output logic [NSAQ-1:0] blocked
+);
+
+  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [QW-1:0] queue_t;
+
+  // Counts per queue
+  count_t enq_count[NQ];
+  count_t deq_count[NQ];
+  count_t enq_next[NQ];
+
+  // Marker table
+  queue_t mark_parent[NSAQ];
+  count_t mark_tag[NSAQ];
+  logic [NSAQ-1:0] mark_blocked;
+  logic [NSAQ-1:0] mark_pending;  // tag still to be taken
+  logic [NSAQ-1:0] mark_reached;  // parent's dequeue count has met the tag
+
+  // Allocation
+  queue_t parent_q;
+  turns_t parent_len;
+  count_t parent_enq_next;
+  count_t parent_deq_count;
+  logic parent_held;
+  logic parent_idle;
+
+  // Entries
+  count_t [NSAQ-1:0] mark_enq_next;
+  count_t [NSAQ-1:0] mark_deq_count;
+  logic [NSAQ-1:0] mark_parent_held;
+  count_t cancel_enq_count;
+  logic [NSAQ-1:0] reached_now;
+  logic [NSAQ-1:0] unblock;
+  logic [NSAQ-1:0] tag_cancelled;
+
+  assign blocked = mark_blocked | mark_pending;
+
+  // QUEUE COUNTS
+  always_comb begin
+    for (int q = 0; q < NQ; q++) begin
+      enq_next[q] = enq_count[q] + count_t'(enq_valid && enq_q == queue_t'(q))
+          - count_t'(cancel_valid && cancel_q == queue_t'(q));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int q = 0; q < NQ; q++) begin
+        enq_count[q] <= '0;
+        deq_count[q] <= '0;
+      end
+    end else begin
+      for (int q = 0; q < NQ; q++) begin
+        enq_count[q] <= enq_next[q];
+        if (drop_all) begin
+          deq_count[q] <= enq_count[q];
+        end else begin
+          deq_count[q] <= deq_count[q] + count_t'(deq_valid && deq_q == queue_t'(q))
+              + count_t'(drop_valid && drop_q == queue_t'(q));
+        end
+      end
+    end
+  end
+
+  // PARENT OF A NEW ENTRY
+  // The parent is the queue that the lookup gives for the new prefix without the new entry.
+  always_comb begin
+    parent_q   = base_parent;
+    parent_len = '0;
+    for (int k = 0; k < NSAQ; k++) begin
+      if (entry_live[k] && entry[k].len < alloc_prefix.len && prefix_match(
+              alloc_prefix.prefix, entry[k]
+          ) && entry[k].len > parent_len) begin
+        parent_q   = queue_t'(SAQ_BASE + k);
+        parent_len = entry[k].len;
+      end
+    end
+  end
+
+  // COUNT SELECTION
+  // Queues are picked by comparison, so a number past the last queue reads nothing.
+  always_comb begin
+    parent_enq_next = '0;
+    parent_deq_count = '0;
+    cancel_enq_count = '0;
+    mark_enq_next = '0;
+    mark_deq_count = '0;
+    for (int q = 0; q < NQ; q++) begin
+      if (parent_q == queue_t'(q)) begin
+        parent_enq_next  = enq_next[q];
+        parent_deq_count = deq_count[q];
+      end
+      if (cancel_q == queue_t'(q)) cancel_enq_count = enq_count[q];
+      for (int k = 0; k < NSAQ; k++) begin
+        if (mark_parent[k] == queue_t'(q)) begin
+          mark_enq_next[k]  = enq_next[q];
+          mark_deq_count[k] = deq_count[q];
+        end
+      end
+    end
+  end
+
+  // NESTED PARENTS
+  // A marker whose parent is an isolation queue also waits for the parent's own marker,
+  // because older packets of the new prefix can still sit in the grandparent.
+  always_comb begin
+    parent_held = 1'b0;
+    mark_parent_held = '0;
+    for (int j = 0; j < NSAQ; j++) begin
+      if (parent_q == queue_t'(SAQ_BASE + j)) parent_held = blocked[j];
+      for (int k = 0; k < NSAQ; k++) begin
+        if (mark_parent[k] == queue_t'(SAQ_BASE + j)) mark_parent_held[k] = blocked[j];
+      end
+    end
+  end
+
+  // TAG REACHED
+  // The tag counts as reached up to half the count range past it. A parent head discarded for
+  // a fenced output can pass the tag while the parent is blocked, so meeting the tag is also
+  // remembered until the parent unblocks. A drop of every packet marks every tag as met.
+  always_comb begin
+    count_t past_now;
+    past_now = parent_deq_count - parent_enq_next;
+    parent_idle = !past_now[COUNT_W-1] && !parent_held;
+    for (int k = 0; k < NSAQ; k++) begin
+      count_t past_tag;
+      past_tag = mark_deq_count[k] - mark_tag[k];
+      reached_now[k] = mark_reached[k] || !past_tag[COUNT_W-1];
+      unblock[k] = mark_blocked[k] && !mark_pending[k] && reached_now[k] && !mark_parent_held[k];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      mark_blocked <= '0;
+      mark_pending <= '0;
+      mark_reached <= '0;
+    end else begin
+      for (int k = 0; k < NSAQ; k++) begin
+        if (alloc_valid && alloc_index == IW'(k)) begin
+          mark_blocked[k] <= TAG_LATE || !parent_idle;
+          mark_pending[k] <= TAG_LATE;
+          mark_reached[k] <= 1'b0;
+        end else if (mark_pending[k]) begin
+          mark_pending[k] <= 1'b0;
+        end else if (unblock[k]) begin
+          mark_blocked[k] <= 1'b0;
+        end else if (mark_blocked[k]) begin
+          mark_reached[k] <= reached_now[k] || drop_all;
+        end
+      end
+    end
+  end
+
+  // TAGS
+  // A late tag lets an enqueue decided on the old entries in the allocation cycle still count
+  // ahead of the marker. A cancelled enqueue that a tag counted takes one off the tag. Its place
+  // is found from the enqueues to its queue that are still on their way.
+  always_comb begin
+    for (int k = 0; k < NSAQ; k++) begin
+      count_t ahead;
+      ahead = mark_tag[k] - (cancel_enq_count - cancel_behind);
+      tag_cancelled[k] = cancel_valid && mark_parent[k] == cancel_q && !ahead[COUNT_W-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < NSAQ; k++) begin
+      if (alloc_valid && alloc_index == IW'(k)) begin
+        mark_parent[k] <= parent_q;
+        if (!TAG_LATE) mark_tag[k] <= parent_enq_next;
+      end else if (mark_pending[k]) begin
+        mark_tag[k] <= mark_enq_next[k];
+      end else if (tag_cancelled[k]) begin
+        mark_tag[k] <= mark_tag[k] - count_t'(1);
+      end
+    end
+  end
+
+endmodule
