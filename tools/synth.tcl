@@ -49,6 +49,8 @@ foreach parameter $parameters { lappend options -parameter $parameter }
 read_rtl {*}$options {*}$files
 
 # CONSTRAINTS AND BUILD
+# The unit constraints pick their same-cycle ports by the name of the design, as in the flow.
+set ::env(DESIGN_NAME) $top
 read_sdc $sdc
 synthesize -stages $out_dir/stages
 

@@ -32,10 +32,12 @@ synth_top = $(or $(SYNTH_TOP_$(1)),$(1))
 synth_dir = $(BUILD)/syn/$(1)
 
 # $(1): block
-SYNTH_CMD = mkdir -p $(call synth_dir,$(1)) && SYNTH_THREADS=$(NPROC) \
+# gatesyn only warns (SDC-002) where an SDC command fails, so the run fails on that warning.
+SYNTH_CMD = mkdir -p $(call synth_dir,$(1)) && SYNTH_THREADS=$(NPROC) SDC_FILE=$(call block_sdc,$(1)) \
 	$(GATESYN) tools/synth.tcl $(call synth_top,$(1)) $(RTL_F) $(call synth_dir,$(1)) \
 	$(SYNTH_PARAMETERS_$(1)) >$(call synth_dir,$(1))/synth.log 2>&1 \
 	|| (grep -v SV-276 $(call synth_dir,$(1))/synth.log | tail -20; exit 1); \
+	! grep -h 'SDC-002' $(call synth_dir,$(1))/synth.log || exit 1; \
 	grep -h 'FLOW-040' $(call synth_dir,$(1))/synth.log; \
 	! grep -q 'FLOW-040.*is missed' $(call synth_dir,$(1))/synth.log
 
