@@ -15,6 +15,7 @@ kit=${PDK_ROOT:-/opt/pdk}/ihp-sg13g2/libs.ref
 
 # eqcheck refuses inputs in its working folder, so they go one folder below it.
 mkdir -p "$work/in"
+rm -f "$work/equivalence.txt"
 cp "$netlist" "$work/in/netlist.v"
 cp "$routed" "$work/in/routed.v"
 rm -rf "$work/in/stages"
@@ -59,9 +60,11 @@ JOB
 cd "$work"
 eqcheck --config job.yaml >eqcheck.log 2>&1 || { tail -20 eqcheck.log; exit 1; }
 grep -h "Verdict" eqcheck.log
+echo "rtl_to_synthesized equal" >>equivalence.txt
 
 # ROUTED AGAINST SYNTHESIZED
 eqcheck in/netlist.v in/routed.v --top "$top" $(printf -- '--lib %s ' "$kit/sg13g2_stdcell/lib/sg13g2_stdcell_typ_1p20V_25C.lib" "${libs[@]}") \
   --paired --clock clk --threads "${EQCHECK_THREADS:-2}" --wall 1200 --report routed.json >routed.log 2>&1 \
   || { tail -20 routed.log; exit 1; }
 grep -h "^EQUIVALENT" routed.log
+echo "synthesized_to_routed equal" >>equivalence.txt

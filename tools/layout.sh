@@ -24,9 +24,11 @@ flow=(env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -C "$work" -f "$FLOW_HOME/Mak
 reports=$work/reports/ihp-sg13g2/$block/base
 logs=$work/logs/ihp-sg13g2/$block/base
 drc=$(sed -n 's/.*"detailedroute__route__drc_errors": *\([0-9]*\).*/\1/p' "$logs/5_2_route.json")
-echo "$block: router DRC violations ${drc:-missing}"
+echo "router_drc_errors ${drc:-missing}" >>"$reports/layout_summary.txt"
+echo "$block:"
 cat "$reports/layout_summary.txt"
-awk -v drc="${drc:-missing}" '
-  $1 == "unrouted_nets" { seen = 1; if ($2 != 0) bad = 1; next }
-  NR > 1 && ($2 < 0 || $4 < 0) { bad = 1 }
-  END { exit (bad || !seen || drc != "0") }' "$reports/layout_summary.txt"
+awk '
+  $1 == "unrouted_nets" { seen_nets = 1; if ($2 != 0) bad = 1 }
+  $1 == "router_drc_errors" { seen_drc = 1; if ($2 != "0") bad = 1 }
+  $1 == "slow" || $1 == "fast" { corners++; if ($2 < 0 || $4 < 0) bad = 1 }
+  END { exit (bad || !seen_nets || !seen_drc || corners != 2) }' "$reports/layout_summary.txt"

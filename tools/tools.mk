@@ -49,7 +49,19 @@ PNR_CMD = PNR_CORES=4 LAYPNR=$(LAYPNR) tools/layout.sh $(1) $(call synth_top,$(1
 EQUIV_CMD = EQCHECK_THREADS=$(NPROC) tools/eqcheck.sh $(call synth_top,$(1)) \
 	$(call synth_dir,$(1))/$(call synth_top,$(1)).v \
 	$(BUILD)/syn/pnr/$(1)/results/ihp-sg13g2/$(1)/base/6_final.v $(call synth_dir,$(1))/stages \
-	$(BUILD)/syn/eqcheck/$(1) $(RTL_F) $(SYNTH_PARAMETERS_$(1))
+	$(BUILD)/syn/equiv/$(1) $(RTL_F) $(SYNTH_PARAMETERS_$(1))
+
+# GATE-LEVEL SIMULATION
+# $(1): unit, $(2): value of its PORT parameter or none. The netlist is simulated whether or
+# not it meets the clock, so the timing verdict is not checked here.
+GLS_SYNTH_CMD = mkdir -p $(BUILD)/gls/$(1)/$(2) && SYNTH_THREADS=$(NPROC) SDC_FILE=$(call block_sdc,$(1)) \
+	$(GATESYN) tools/synth.tcl $(1) $(RTL_F) $(BUILD)/gls/$(1)/$(2) $(if $(filter none,$(2)),,PORT=$(2)) \
+	>$(BUILD)/gls/$(1)/$(2)/synth.log 2>&1 || (grep -v SV-276 $(BUILD)/gls/$(1)/$(2)/synth.log | tail -20; exit 1)
+
+# $(1): testbench name, $(2): its file list with the wrapped netlists
+GLS_CELLS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+GLS_CMD = $(POPPY) sim -f $(2) -f dv/sim.f -v $(GLS_CELLS)/sg13g2_stdcell.v -v $(GLS_CELLS)/sg13g2_udp.v \
+	-nospecify --top $(1)_tb --seed 1 +seed=1
 
 # UNIT TESTBENCH IN FOUR-STATE SIMULATION
 # $(1): testbench name, $(2): seed
