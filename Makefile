@@ -75,6 +75,9 @@ mutants:
 	python3 dv/mutants/run.py --jobs $(NPROC)
 
 # SYNTHESIS AND LAYOUT (outside CI)
+# A unit alone is given the port budgets that it has inside the switch.
+block_sdc = syn/$(if $(filter pc_switch,$(1)),pc_switch,pc_unit).sdc
+
 # Each layout block takes four cores, so pnr runs without -j.
 PNR_BLOCKS ?= pc_lrx pc_ltx pc_fc pc_xbar pc_notify pc_ras pc_csr pc_cbuf_out pc_alloc
 synth:

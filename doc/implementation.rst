@@ -13,26 +13,38 @@ listed in ``tools/README.rst``.
 Constraints
 -----------
 
-All blocks share ``syn/pc_switch.sdc``. A unit synthesized or laid out on its own gets the
-same port budgets as the switch top. Inside the switch its ports face other units instead,
-so a unit that meets the clock alone can still miss it in the switch.
+The switch top has ``syn/pc_switch.sdc``. Every unit has ``syn/pc_unit.sdc``, which gives a
+unit alone the budget that each of its ports has inside the switch, by the classes of the
+specification (Timing at unit boundaries). The same-cycle ports and their shares are listed
+by unit and port pattern in ``syn/same_cycle.tcl``. A pattern that matches no port of its
+unit stops synthesis and layout, so a renamed port cannot fall back to the default budget
+unnoticed.
 
-=======================  =========================================================
-Item                     Value
-=======================  =========================================================
-Clock ``clk``            10.417 ns (96 MHz)
-Clock uncertainty        0.25 ns
-Input delay              max 3.44 ns (a third of the period; ``rst_n`` 1.04 ns), min 0.2 ns
-Output delay             max 3.44 ns, min 0.2 ns
-Input drive              ``sg13g2_buf_4``
-Output load              0.02 pF
-=======================  =========================================================
+=========================================  ==================================================
+Item                                       Value
+=========================================  ==================================================
+Clock ``clk``                              10.417 ns (96 MHz)
+Clock uncertainty                          0.25 ns
+Registered input of a unit                 max 3.13 ns (30% of the period)
+Registered output of a unit                max 7.29 ns (70%)
+Top-level port, at the switch or a unit    max 3.44 ns (33%), in and out
+Same-cycle port with share s               max (100 - s)% of the period
+``obs`` ports of the queue units           max 0 ns
+``rst_n``                                  max 1.04 ns
+Every port                                 min 0.2 ns
+Input drive                                ``sg13g2_buf_4``
+Output load                                0.02 pF
+=========================================  ==================================================
 
-The links and the PHY handshake are registered at both ends, and APB gets the same budget.
-There are no timing exceptions. ``rst_n`` has a maximum input delay of a tenth of the period,
-because it comes from the chip's reset synchronizer beside the switch and must then reach
-every control flop through its buffer tree. The figures below were measured before this
-budget was set.
+There are no timing exceptions. ``rst_n`` comes from the chip's reset synchronizer beside the
+switch and must then reach every control flop through its buffer tree, so it gets a tenth of
+the period. The ``obs`` ports of ``pc_inq`` and ``pc_outq`` only feed the monitors of the
+testbenches and are left unconnected in the switch, so a unit may use the whole period to
+reach them.
+
+Synthesis flattens an interface port of a unit into one port per member of its modport,
+named ``port.member`` (``room.grant_valid``), and an array of interface ports into
+``port[i].member`` (``req[3].head_len``). The patterns put ``*`` in place of the index.
 
 Flow
 ----
@@ -110,6 +122,122 @@ Timing closure
 
 We measure every unit alone and the whole switch with one clock at the slow corner. Slack is
 the synthesis estimate of the layout (the figure that fails ``make synth``), in ns.
+
+Unit budgets
+~~~~~~~~~~~~
+
+Until the unit budgets of the specification (Timing at unit boundaries), a unit alone was
+synthesized with a third of the period at each port, like the switch top. These are the
+figures of ``make synth NPROC=3`` and ``make synth-units NPROC=2`` on commit ``a5ca8dc``
+with those budgets.
+
+==============  ==========  =========  =======  ================================================================
+Block           Cells       Registers  Slack    Latest path
+==============  ==========  =========  =======  ================================================================
+pc_lrx               1,872        366    +0.06  ``crc_state[4]`` to ``crc_state[17]``
+pc_ltx              15,318      3,300    +0.12  ``link.link_up`` to ``u_end_table.memory[16][6]``
+pc_fc                2,645        458    +0.07  ``ctl.cw_body[9]`` to ``tx_room[5]``
+pc_inq              52,501      6,803    -6.07  ``u_cbuf.u_free.owned[255]`` to ``u_cbuf.err[8]``
+pc_outq             70,648     10,334    +0.09  ``u_cbuf.u_link`` SRAM read data to ``u_cbuf.u_queue.u_scrub.entry[1]``
+pc_cbuf_in          32,442      4,421    +0.25  ``u_read.u_fifo.read_ptr[0]`` to ``rd_bad``
+pc_cbuf_out         19,924      2,561    +0.14  ``u_read.u_fifo.read_ptr[1]`` to ``rd_row[59]``
+pc_alloc            55,679      2,960    +0.11  ``req[7].head_route[63]`` to ``g_output[6].u_output.headroom[30]``
+pc_xbar             15,141      1,728    +0.40  ``beat_in[3].port[0]`` to ``head_ready_q[63]``
+pc_notify              457         47    +0.30  ``req[0].valid`` to ``req[5].ready``
+pc_ras              10,012      2,241    +0.93  ``event_q[33]`` to ``ras.err_pulse``
+pc_csr              19,460      3,335    +0.06  ``paddr_i[9]`` to ``count_bytes_q[27]``
+pc_switch        1,055,272    134,058    -1.12  ``phy_link_up_i[6]`` to ``g_port[6].u_outq.u_free.flush[44]``
+==============  ==========  =========  =======  ================================================================
+
+The switch takes 35.82 mm\ :sup:`2` with its 232 macros. These are its ten worst endpoints in
+the timing of the whole netlist, which has longer wires and less repair than the estimate.
+
+==  ================================================  ================================================  =======
+#   Startpoint                                        Endpoint                                          Slack
+==  ================================================  ================================================  =======
+1   ``g_port[4].u_lrx.ctl.cw_body[0]``                ``g_port[4].u_fc.tx_room[0]``                     -2.98
+2   ``g_port[4].u_lrx.ctl.cw_body[0]``                ``g_port[4].u_fc.tx_room[3]``                     -2.98
+3   ``g_port[4].u_lrx.ctl.cw_body[0]``                ``g_port[4].u_fc.tx_room[4]``                     -2.98
+4   ``g_port[4].u_lrx.ctl.cw_body[0]``                ``g_port[4].u_fc.tx_room[5]``                     -2.98
+5   ``g_port[4].u_lrx.ctl.cw_body[0]``                ``g_port[4].u_fc.tx_room[6]``                     -2.98
+6   ``g_port[4].u_lrx.ctl.cw_body[0]``                ``g_port[4].u_fc.tx_room[8]``                     -2.98
+7   ``g_port[4].u_lrx.ctl.cw_body[0]``                ``g_port[4].u_fc.tx_room[12]``                    -2.98
+8   ``g_port[4].u_lrx.ctl.cw_body[0]``                ``g_port[4].u_fc.tx_room[14]``                    -2.98
+9   ``g_port[3].u_outq.u_cam.copy_q[1]``              ``g_port[3].u_outq.u_iso.mark_parent[0][1]``      -2.97
+10  ``g_port[3].u_outq.u_cam.copy_q[1]``              ``g_port[3].u_outq.u_iso.mark_parent[1][1]``      -2.96
+==  ================================================  ================================================  =======
+
+The worst path runs from a received credit word of the receiver into the transmit room of
+flow control, across a registered boundary. The next runs from the CAM of an output queue
+into its marks, inside that unit.
+
+Same-cycle shares
+~~~~~~~~~~~~~~~~~
+
+We took the shares of the specification from the unit netlists above. Each was timed with
+ideal clocks and wire loads by fan-out, before repair, as synthesis reports its worst paths,
+with the ports of one signal group given no external delay. The figure is the time that the
+unit takes from the clock edge to the port (sender) or from the port to the setup of a
+register (receiver), in percent of the 10.417 ns period. Since these netlists were built for
+67% at every port, a figure above 67% already missed there.
+
+=============================================  ======================  ======================  ========
+Signals                                        Sender                  Receiver                Shares
+=============================================  ======================  ======================  ========
+``room.grant_*``                               ``pc_alloc`` 26%        ``pc_outq`` 76%         25/75
+``req.head_*``                                 ``pc_inq`` 38%          ``pc_alloc`` 65%        35/65
+``req.head_busy``, ``req.grant_*``             ``pc_alloc`` 26%        ``pc_inq`` 119%         25/75
+``pkt.valid``, ``pkt.sop``, ``pkt.cells``      ``pc_outq`` 8%          ``pc_ltx`` 61%          30/70
+``pkt.ready``                                  ``pc_ltx`` 24%          ``pc_outq`` 70%         30/70
+``bufstat.avail_cells``                        ``pc_inq`` 5%           ``pc_fc`` 71%           25/75
+``bufstat.promised_cells``                     ``pc_fc`` 3%            ``pc_inq`` 62%          30/70
+=============================================  ======================  ======================  ========
+
+The grant paths into ``pc_outq`` end in the flush count of ``pc_outq_free`` (76% from
+``grant_q``), and those into ``pc_inq`` end in the bad-head records and the buffer's error
+register (110% from ``grant_valid``, 119% from ``head_busy``). No split of the period holds
+the second, so ``pc_inq`` must shorten it. The receiver gets the larger share wherever the
+sender drives from registers today.
+
+With the unit budgets
+~~~~~~~~~~~~~~~~~~~~~
+
+``make synth-units NPROC=2`` on commit ``a5ca8dc`` with ``syn/pc_unit.sdc``. A path from an
+input port straight to an output port cannot meet registered budgets (30% + 70%), and most of
+the misses are of that kind.
+
+==============  =======  ======================================================================
+Block           Slack    Latest path
+==============  =======  ======================================================================
+pc_lrx           +0.007  ``crc_state[3]`` to ``crc_state[19]``
+pc_ltx            -1.16  ``link.tx_room[4]`` to ``link.charge_valid``, port to port
+pc_fc             -0.20  ``bufstat.xoff_req`` to ``bufstat.xoff_ack``, port to port
+pc_inq            -6.75  ``u_cbuf.u_free.owned[253]`` to ``u_cbuf.err[8]``
+pc_outq           -0.39  ``u_cam.copy_q[32]`` to ``room.cam_entry[0]``, 46% behind the register
+pc_cbuf_in        -2.33  ``u_read.u_fifo.read_ptr[0]`` to ``rd_bad``
+pc_cbuf_out       -2.14  ``u_read.u_fifo.read_ptr[1]`` to ``rd_bad``
+pc_alloc          -1.26  ``room[4].cam_change`` to ``req[5].grant_discard``, port to port
+pc_xbar           -0.81  ``beat_in[3].port[2]`` to ``beat_in[3].ready``, port to port
+pc_notify         -0.69  ``req[1].valid`` to ``req[0].ready``, port to port
+pc_ras            +0.02  ``event_q[1121]`` to ``ras.err_pulse``
+pc_csr            +0.03  ``write_addr_q[5]`` to ``ras.cap_clear``
+==============  =======  ======================================================================
+
+Timing the netlists of the table before with every port at zero delay shows these paths
+from an input port to an output port, which the unit budgets refuse:
+
+- ``pc_fc``: ``bufstat.xoff_req`` to ``bufstat.xoff_ack``, and ``phy_link_up_i`` to
+  ``link.cw_req``. The second also breaks the rule that a top-level input is registered
+  before any logic.
+- ``pc_ltx``: ``link.tx_room`` to ``link.charge_cells`` and ``link.charge_valid``, and
+  ``ctl.nak_req`` to ``link.cw_ack``, ``pkt.ready`` and ``ctl.ack_sent``.
+- ``pc_alloc``: ``cfg.port_fence`` and ``room.cam_change`` to ``req.grant_discard``.
+- ``pc_outq``: ``cfg.port_rst`` to ``room.ready`` and ``pkt.valid``.
+- ``pc_xbar``: ``beat_in.port`` to ``beat_in.ready``. ``pc_notify``: ``req.valid`` to
+  ``req.ready``.
+
+The cell buffer is a unit of its own here, so its read outputs (``rd_bad``, ``rd_row``) get
+the registered budget. They feed the queue logic inside ``pc_inq`` and ``pc_outq``.
 
 Before
 ~~~~~~

@@ -1377,6 +1377,113 @@ state at its start together with the bypasses named here.
    * - NAK and ACK timeout in the same cycle
      - One replay, from the NAK's sequence.
 
+Timing at unit boundaries
+-------------------------
+
+The switch runs on one clock of 10.417 ns (96 MHz) with 0.25 ns of
+uncertainty, timed at the slow corner. There is no false path and no
+multicycle path. Every port of every unit is in exactly one of three
+classes, and a unit synthesized alone is given the budget of its class at
+each port.
+
+Signals between units are registered by default. The sending unit drives
+such a signal from a register, or through a little logic behind its
+registers, and the receiving unit may use the rest of the period. Every
+top-level input goes into a register before any logic, and every top-level
+output comes from a register.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 19 19
+
+   * - Class
+     - Ports
+     - Sender
+     - Receiver
+   * - Registered
+     - Every port between units that is not named below
+     - 30%
+     - 70%
+   * - Top level
+     - Ports of ``pc_switch`` and the unit ports that carry them
+     - 33%
+     - 67%
+   * - Same cycle
+     - The handshakes of the table below
+     - As listed
+     - As listed
+
+Signals are named as ports of the unit (interface port, then member). At
+``pc_alloc`` the ``room`` and ``req`` ports are arrays with one element per
+port of the switch.
+
+A same-cycle signal is used by both units in the cycle in which it is
+driven, and it is never retimed on one side only. Only the signals of this
+table may cross a unit boundary that way. A designer who keeps another one
+adds it here, with its shares and the reason. The shares are of the period,
+and the two shares of a signal add up to 100%. Each side meets its share
+less the clock uncertainty.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 12 8 8 32
+
+   * - Signals
+     - Sender
+     - Receiver
+     - Sender share
+     - Receiver share
+     - Reason
+   * - ``room.grant_valid``, ``grant_q``, ``grant_src``, ``grant_cells``
+     - ``pc_alloc``
+     - ``pc_outq``
+     - 25%
+     - 75%
+     - A grant meets a release, flush, fence or reset of its output in
+       its own cycle (see Simultaneous requests).
+   * - ``req.head_valid``, ``head_eligible``, ``head_out``,
+       ``head_route``, ``head_len``
+     - ``pc_inq``
+     - ``pc_alloc``
+     - 35%
+     - 65%
+     - One queue gets a grant every second cycle, so the next head is
+       shown in the cycle after a grant.
+   * - ``req.head_busy``, ``grant_valid``, ``grant_q``, ``grant_discard``
+     - ``pc_alloc``
+     - ``pc_inq``
+     - 25%
+     - 75%
+     - The same rate. The input replaces a granted head from the next
+       cycle.
+   * - ``pkt.valid``, ``sop``, ``cells`` of ``pc_txpkt_if``
+     - ``pc_outq``
+     - ``pc_ltx``
+     - 30%
+     - 70%
+     - The transmitter decides a START on the offered header and its
+       cells against its room in that cycle.
+   * - ``pkt.ready`` of ``pc_txpkt_if``
+     - ``pc_ltx``
+     - ``pc_outq``
+     - 30%
+     - 70%
+     - A word moves when valid and ready are both high, and both units
+       take that decision on the same state.
+   * - ``bufstat.avail_cells``
+     - ``pc_inq``
+     - ``pc_fc``
+     - 25%
+     - 75%
+     - The received count and the free cells of an input buffer move in
+       the same cycle.
+   * - ``bufstat.promised_cells``
+     - ``pc_fc``
+     - ``pc_inq``
+     - 30%
+     - 70%
+     - The same pair, seen from the input queues.
+
 Registers
 ---------
 

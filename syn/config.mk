@@ -1,12 +1,12 @@
 # Layout of one block on IHP SG13G2 from its synthesized netlist.
-# DESIGN_NAME picks the block; every block shares this file, pc_switch.sdc and pdn.tcl.
+# DESIGN_NAME picks the block. Units share pc_unit.sdc, and the switch has pc_switch.sdc.
 SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 
 export PLATFORM = ihp-sg13g2
 export DESIGN_NAME ?= pc_fc
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 export SYNTH_NETLIST_FILES ?= $(SYN_DIR)/../build/syn/$(DESIGN_NAME)/$(DESIGN_NAME).v
-export SDC_FILE = $(SYN_DIR)/pc_switch.sdc
+export SDC_FILE = $(SYN_DIR)/$(if $(filter pc_switch,$(DESIGN_NAME)),pc_switch,pc_unit).sdc
 
 # CORNERS
 export CORNERS = slow fast
