@@ -15,7 +15,8 @@ SLANG ?= slang
 VERILATOR_TB := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -j $(NPROC)
 
-.PHONY: all lint elab test coverage mutants formal model fabric clean units synth synth-units pnr
+.PHONY: all lint elab test coverage mutants formal model fabric clean units synth synth-units pnr \
+	layout-table gls
 
 all: lint elab test
 
@@ -79,7 +80,8 @@ mutants:
 block_sdc = syn/$(if $(filter pc_switch,$(1)),pc_switch,pc_unit).sdc
 
 # Each layout block takes four cores, so pnr runs without -j.
-PNR_BLOCKS ?= pc_lrx pc_ltx pc_fc pc_xbar pc_notify pc_ras pc_csr pc_cbuf_out pc_alloc
+PNR_BLOCKS ?= pc_lrx pc_ltx pc_fc pc_inq pc_outq pc_cbuf_in pc_cbuf_out pc_alloc pc_xbar \
+	pc_notify pc_ras pc_csr pc_switch
 synth:
 	$(call SYNTH_CMD,pc_switch)
 
@@ -95,9 +97,53 @@ pnr-%:
 	$(call PNR_CMD,$*)
 	$(call EQUIV_CMD,$*)
 
-# FOUR-STATE RUN OF A UNIT TESTBENCH
-sim4-%:
-	$(call SIM4_CMD,$*,$(or $(SEED),1))
+# Lays out the netlist of the last synthesis as it is, also one that missed the clock.
+layout-%:
+	$(call PNR_CMD,$*)
+	$(call EQUIV_CMD,$*)
+
+# Writes the layout table of doc/implementation.rst from the reports of the blocks laid out.
+layout-table:
+	python3 syn/layout_table.py $(BUILD)/syn doc/implementation.rst $(or $(LAYOUT_BLOCKS),$(PNR_BLOCKS))
+
+# The PDK's own DRC deck on the GDS of one layout.
+DRC_DECK := $(PDK_ROOT)/ihp-sg13g2/libs.tech/klayout/tech/drc/run_drc.py
+drc-%:
+	rm -rf $(BUILD)/syn/drc/$*
+	python3 $(DRC_DECK) --path=$(BUILD)/syn/pnr/$*/results/ihp-sg13g2/$*/base/6_final.gds \
+		--topcell=$(call synth_top,$*) --run_dir=$(BUILD)/syn/drc/$* --mp=$(NPROC) \
+		>$(BUILD)/syn/drc-$*.log 2>&1 || (tail -20 $(BUILD)/syn/drc-$*.log; exit 1)
+	tail -5 $(BUILD)/syn/drc-$*.log
+
+# GATE-LEVEL SIMULATION FROM X
+# The netlist of a unit runs under the unit's own testbench with the kit's cell models, from
+# unknown values, once for each PORT that the testbench gives it. The wrapper fails the run
+# if a register with a reset is unknown after reset or a control output is ever unknown.
+GLS_UNITS := pc_fc pc_lrx pc_ltx pc_alloc pc_xbar pc_csr
+GLS_TB_pc_fc := fc
+GLS_PORTS_pc_fc := 0 1
+GLS_TB_pc_lrx := link
+GLS_PORTS_pc_lrx := 2 5
+GLS_TB_pc_ltx := link
+GLS_PORTS_pc_ltx := 2 5
+GLS_TB_pc_alloc := alloc
+GLS_TB_pc_xbar := xbar
+GLS_TB_pc_csr := csr
+
+gls_ports = $(or $(GLS_PORTS_$(1)),none)
+gls_netlists = $(foreach port,$(call gls_ports,$(1)),$(BUILD)/gls/$(1)/$(port)/$(1).v$(if $(filter none,$(port)),,:$(port)))
+
+gls: $(addprefix gls-,$(GLS_UNITS))
+
+gls-%:
+	rm -rf $(BUILD)/gls/$*
+	$(foreach port,$(call gls_ports,$*),{ $(call GLS_SYNTH_CMD,$*,$(port)); } &&) true
+	python3 dv/gls/wrap.py rtl/$*.sv $(BUILD)/gls/$*/$*_gate.sv $(call gls_netlists,$*)
+	grep -v -x -e rtl/$*.sv -e rtl/sva/$*_chk.sv dv/tb/$(GLS_TB_$*)/tb.f >$(BUILD)/gls/$*/tb.f
+	echo $(BUILD)/gls/$*/$*_gate.sv >>$(BUILD)/gls/$*/tb.f
+	$(call GLS_CMD,$(GLS_TB_$*),$(BUILD)/gls/$*/tb.f) >$(BUILD)/gls/$*/sim.log 2>&1 \
+		|| (grep -v warning $(BUILD)/gls/$*/sim.log | head -20; exit 1)
+	tail -2 $(BUILD)/gls/$*/sim.log
 
 # FORMAL PROOFS
 formal:
