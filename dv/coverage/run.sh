@@ -8,13 +8,13 @@ data=$work/data
 
 # A calling make passes its command-line settings down through the environment. They are
 # dropped here, because the copy names its targets with its own defaults (BUILD=build).
-unset MAKEFLAGS MFLAGS MAKELEVEL BUILD VERILATOR FABRIC_CFLAGS
+unset MAKEFLAGS MFLAGS MAKELEVEL BUILD VERILATOR FABRIC_CFLAGS SIM_OPT SIM_OPT_SLOW OBJCACHE MUTANT_OBJECT_CACHE
 
 # COVERAGE BUILD OF A COPY OF THE TREE
 # The copy keeps obj/pc_fabric and the testbenches of the plain build untouched. Testbenches
-# are compiled without optimization. The harness is built without its -O flag, because that
-# flag also reaches the unoptimized set-up files that hold the coverage points, and with it
-# they take longer to compile than everything else together.
+# are compiled without optimization. The set-up files of the harness, which hold the coverage
+# points, are compiled without optimization too, because with it they take longer to compile
+# than everything else together.
 rm -rf "$tree" "$data"
 mkdir -p "$tree" "$data"
 for part in rtl dv include tools Makefile; do
@@ -26,11 +26,10 @@ units=$(awk '$3 ~ /^build\/tb\// {print $3}' "$work/runs.list" | sort -u)
 half=$((jobs > 3 ? jobs / 2 : 2))
 coverage="verilator --coverage-line --coverage-user -f dv/coverage/cover.f"
 start=$SECONDS
-make NPROC="$half" VERILATOR="$coverage -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0" \
-  $units >"$work/build-units.log" 2>&1 &
+make -j"$half" VERILATOR="$coverage" SIM_OPT=-O0 $units >"$work/build-units.log" 2>&1 &
 units_job=$!
 if grep -q ' obj/pc_fabric ' "$work/runs.list"; then
-  make NPROC="$half" VERILATOR="$coverage" FABRIC_CFLAGS=-std=c++17 obj/pc_fabric \
+  make -j"$half" VERILATOR="$coverage" SIM_OPT=-Os SIM_OPT_SLOW= obj/pc_fabric \
     >"$work/build-fabric.log" 2>&1 || { tail -30 "$work/build-fabric.log"; echo "coverage build failed"; exit 1; }
 fi
 wait $units_job || { tail -30 "$work/build-units.log"; echo "coverage build failed"; exit 1; }
