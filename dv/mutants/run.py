@@ -15,7 +15,8 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).with_name("table.tsv")
 WORK = ROOT / "build" / "mutants"
-CACHE = WORK / "objects"
+CACHE = ROOT / "build" / "objects"
+RESULTS = ROOT / "build" / "test-logs"
 TIMEOUT = 900
 PARTS = ("rtl", "dv", "tools", "include", "Makefile")
 
@@ -85,12 +86,18 @@ def check_lines(rows):
 
 
 # OBJECT CACHE
-# Every compiler call of a Verilator build is keyed on its arguments, its source, the files that
-# the source includes by quoted name, and every header in the object folder (the precompiled
-# header is made from them). Verilator groups several .cpp files into one by #include, so the
-# included files must be in the key. A mutant changes only a few of the generated files, and the
-# others are taken from the reference build of the same testbench. The cache is emptied at the
-# start of every run, because the compiler itself is not in the key.
+# Every compiler call of a Verilator build is keyed on the compiler, its arguments, its source,
+# the files that the source includes by quoted name, and every header in the object folder (the
+# precompiled header is made from them). The path of the tree is taken out of the key, so that
+# a copy of the tree finds the objects of the tree it was copied from. A mutant changes only a
+# few of the generated files, and the others are taken from the build of the test step.
+def tree_root(folder):
+    for candidate in [folder, *folder.parents]:
+        if (candidate / "rtl" / "pc_switch.f").is_file():
+            return str(candidate)
+    return None
+
+
 def included_files(source):
     found = []
     pending = [source]
@@ -120,11 +127,23 @@ def compile_cached(command):
     if "-MMD" in args:
         outputs.append(Path(output).with_suffix(".d"))
 
+    root = tree_root(Path.cwd().resolve())
+    def neutral(text):
+        return text.replace(root, "<tree>") if root else text
+
     digest = hashlib.sha256()
+    compiler = Path(shutil.which(command[0]) or command[0]).resolve()
+    if compiler.is_file():
+        stat = compiler.stat()
+        digest.update(f"{compiler} {stat.st_size} {stat.st_mtime_ns}\0".encode())
     for part in command:
-        digest.update(part.encode() + b"\0")
-    for path in included_files(source) + sorted(Path(".").glob("*.h")):
-        digest.update(str(path).encode() + b"\0" + path.read_bytes())
+        digest.update(neutral(part).encode() + b"\0")
+    # Verilator's own library files see no header of the object folder, so every testbench
+    # shares their objects.
+    library = (source.resolve().parent / "verilated.h").is_file() and "-include" not in args
+    headers = [] if library else sorted(Path(".").glob("*.h"))
+    for path in included_files(source) + headers:
+        digest.update(neutral(str(path)).encode() + b"\0" + path.read_bytes())
     entry = Path(cache) / digest.hexdigest()
 
     if entry.is_dir():
@@ -143,6 +162,32 @@ def compile_cached(command):
         except OSError:
             shutil.rmtree(staging, ignore_errors=True)
     return status
+
+
+# TREE DIGEST
+# The test step records it with its results, and the mutant runner takes those results for the
+# unmutated tree only where the digest is unchanged.
+def tree_digest():
+    files = []
+    for part in PARTS:
+        path = ROOT / part
+        found = [path] if path.is_file() else sorted(path.rglob("*"))
+        files += [item for item in found if item.is_file() and "mutants" not in item.relative_to(ROOT).parts
+                  and "__pycache__" not in item.parts]
+    digest = hashlib.sha256()
+    for path in files:
+        digest.update(str(path.relative_to(ROOT)).encode() + b"\0" + path.read_bytes())
+    return digest.hexdigest()
+
+
+def test_step_results():
+    try:
+        if (RESULTS / "tree").read_text().strip() != tree_digest():
+            return {}
+        lines = (RESULTS / "results.tsv").read_text().splitlines()
+    except OSError:
+        return {}
+    return {fields[0]: fields[2] for fields in (line.split("\t") for line in lines) if len(fields) == 4}
 
 
 # MUTANT RUNS
@@ -173,17 +218,13 @@ def apply(row, tree):
 
 
 def build(tree, target, options):
-    environment = dict(os.environ)
-    if options.cache:
-        environment["OBJCACHE"] = f"{sys.executable} {Path(__file__).resolve()} --compile"
-        environment["MUTANT_OBJECT_CACHE"] = str(CACHE)
+    environment = {key: value for key, value in os.environ.items()
+                   if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "BUILD")}
+    environment["OBJCACHE"] = f"{sys.executable} {Path(__file__).resolve()} --compile" if options.cache else ""
+    environment["MUTANT_OBJECT_CACHE"] = str(CACHE)
     command = ["make", "-s", target, "NPROC=1", "BUILD=build"]
-    if options.cache:
-        # Ungrouped .cpp files, so that a mutant's few changed files compile alone
-        verilator = os.environ.get("VERILATOR", "verilator")
-        command.append(f"VERILATOR={verilator} --output-groups 0")
     if options.opt:
-        command += [f"OPT_FAST=-{options.opt}", f"OPT_SLOW=-{options.opt}", f"OPT_GLOBAL=-{options.opt}"]
+        command.append(f"SIM_OPT=-{options.opt}")
     return subprocess.run(command, cwd=tree, env=environment, capture_output=True, text=True).returncode == 0
 
 
@@ -235,6 +276,9 @@ def run_one(row, test_table, options):
 def main():
     if len(sys.argv) > 1 and sys.argv[1] == "--compile":
         sys.exit(compile_cached(sys.argv[2:]))
+    if sys.argv[1:] == ["--digest"]:
+        print(tree_digest())
+        return
 
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", default="", help="comma-separated units whose mutants run")
@@ -243,8 +287,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--check", action="store_true",
                         help="only confirm that every row names a line holding its old text")
-    parser.add_argument("--opt", default="O1",
-                        help="C++ optimization level of the mutant builds, empty for Verilator's own")
+    parser.add_argument("--opt", default="",
+                        help="C++ optimization level of the mutant builds, empty for the Makefile's own")
     parser.add_argument("--no-cache", dest="cache", action="store_false",
                         help="compile every mutant build in full")
     options = parser.parse_args()
@@ -260,15 +304,19 @@ def main():
     test_table = tests()
     started = time.time()
 
-    # The unmutated tree builds and passes each test first, which also fills the object cache.
-    if options.cache:
-        shutil.rmtree(CACHE, ignore_errors=True)
-        CACHE.mkdir(parents=True)
+    # Every test must pass on the unmutated tree. A test that passed in the test step on the same
+    # sources is taken as it is, and the others are built and run on an unmutated copy first.
+    CACHE.mkdir(parents=True, exist_ok=True)
+    earlier = test_step_results()
     targets = {}
     for name in sorted({row["test"] for row in rows if row["test"] in test_table}):
-        targets.setdefault(test_table[name][0], []).append(name)
-    copy_tree(WORK / "reference")
+        if earlier.get(name) == "PASS" and (ROOT / test_table[name][0]).is_file():
+            print(f"{name} passed in the test step on these sources")
+        else:
+            targets.setdefault(test_table[name][0], []).append(name)
     broken = {}
+    if targets:
+        copy_tree(WORK / "reference")
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
         for problems in pool.map(lambda item: run_reference(*item, test_table, options), targets.items()):
             broken.update(problems)
@@ -293,7 +341,6 @@ def main():
     for row in rows:
         print(f"{row['id']}  {row['unit']:6} {row['test']:28} {results[row['id']]}")
     survivors = len(rows) - killed
-    shutil.rmtree(CACHE, ignore_errors=True)
     print(f"{killed} passed, {survivors} failed in {time.time() - started:.0f} s")
     sys.exit(0 if survivors == 0 else 1)
 
