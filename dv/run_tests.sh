@@ -1,35 +1,66 @@
 #!/usr/bin/env bash
-# Runs every test of a list and prints one summary line.
 # A list line is: NAME STATUS TARGET COMMAND..., STATUS is "pass" (must pass) or "known" (a listed
-# known issue), TARGET the make target that builds what COMMAND runs.
+# known issue), TARGET the make target that builds what COMMAND runs. Tests start in list order,
+# JOBS at a time, and a test that runs past TEST_TIMEOUT seconds fails.
 set -u
 list=$1
+root=$(cd "$(dirname "$0")/.." && pwd)
 log_dir=${BUILD:-build}/test-logs
+jobs=${JOBS:-$(nproc)}
+limit=${TEST_TIMEOUT:-900}
+rm -rf "$log_dir"
 mkdir -p "$log_dir"
+
+# The mutant runner reuses these results only for the same sources
+python3 "$root/dv/mutants/run.py" --digest >"$log_dir/tree" || exit 1
+
+run_one() {
+  local name=$1 status=$2 command=$3 start=$SECONDS result=PASS
+  timeout "$limit" bash -c "$command" >"$log_dir/$name.log" 2>&1
+  case $? in
+    0) ;;
+    124) result=TIMEOUT ;;
+    *) result=FAIL ;;
+  esac
+  printf '%s\t%s\t%s\t%d\n' "$name" "$status" "$result" $((SECONDS - start)) >"$log_dir/$name.result"
+  printf '%-36s %-6s %-7s %4ds\n' "$name" "$status" "$result" $((SECONDS - start))
+}
+
+# RUNS
+names=()
+running=0
+while read -r name status target command; do
+  [[ -z "$name" || "$name" == \#* ]] && continue
+  names+=("$name")
+  if ((running >= jobs)); then
+    wait -n
+    running=$((running - 1))
+  fi
+  run_one "$name" "$status" "$command" &
+  running=$((running + 1))
+done <"$list"
+wait
+
+# SUMMARY
 passed=0
 failed=0
 known=0
-while read -r name status target command; do
-  [[ -z "$name" || "$name" == \#* ]] && continue
-  start=$SECONDS
-  if timeout 900 bash -c "$command" >"$log_dir/$name.log" 2>&1; then
-    result=PASS
-  else
+for name in "${names[@]}"; do
+  if ! IFS=$'\t' read -r _ status result _ <"$log_dir/$name.result"; then
+    status=pass
     result=FAIL
   fi
-  elapsed=$((SECONDS - start))
   if [[ $result == PASS ]]; then
     passed=$((passed + 1))
-    [[ $status == known ]] && result="PASS (listed as a known issue)"
+    [[ $status == known ]] && echo "$name passes but is listed as a known issue"
   elif [[ $status == known ]]; then
     known=$((known + 1))
-    result="FAIL (known issue)"
   else
     failed=$((failed + 1))
     tail -20 "$log_dir/$name.log" | sed "s/^/  $name: /"
   fi
-  printf '%-36s %-32s %4ds\n' "$name" "$result" "$elapsed"
-done <"$list"
+done
+cat "$log_dir"/*.result >"$log_dir/results.tsv"
 echo "known issues failing: $known"
 echo "$passed passed, $failed failed"
 [[ $failed -eq 0 ]]
