@@ -871,6 +871,16 @@ now killed after about 50,000 cycles (under a second). The whole table (28
 rows killed, 2 waived) took 3,007 s with two jobs on the same machine
 (3,118 s of CPU), of which the five unmutated builds took the first 1,400 s.
 
+CI runs the rows marked ``ci`` in the last column of the table (``make
+mutants-ci``), at least one per unit, and ``make mutants`` runs every row. We
+chose the CI rows among those whose test is a unit testbench, because a
+mutated harness takes far longer to build. The test step compiles the
+testbenches and the harness with the same options and through the same
+object cache as the mutant builds, and records its results with a digest of
+the sources. A test that passed there on the same sources is not built and
+run again on an unmutated copy, and each mutant build takes the objects of
+the test step for every file that its line leaves unchanged.
+
 ``dv/mutants/run.py --check`` builds nothing. It confirms that every row
 names a line holding its old text, prints the nearest line that holds it
 (or "line gone") for every row that does not, and exits non-zero if any row
