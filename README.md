@@ -71,35 +71,71 @@ The specification of the ports and registers is `doc/interface.rst` (with the re
 
 ## Building and testing
 
-The test command, which CI runs on a clean clone, is:
+CI runs `.ci/run` on a clean clone. It installs the packages it needs, stops if a tool is
+missing, and runs the steps below in order, each on every core that the run may use (`nproc`).
+A step that fails stops the run, and each step prints its time.
+
+| Step | Command | Checks |
+| --- | --- | --- |
+| lint | `make -j lint` | Verilator `-Wall` and slang on the design, with and without the checkers |
+| elab | `make elab` | synthesis reads the whole design and refuses latches, combinational loops, undriven and multiply driven nets |
+| build | `make -j fabric units` | every unit testbench and the harness `obj/pc_fabric`, all at once |
+| test | `make test` | the unit testbenches and top-level scenarios of `dv/tests.list`, one per core |
+| formal | `make formal` | the SymbiYosys proofs of `dv/formal/` |
+| mutants | `make mutants-ci` | the rows of `dv/mutants/table.tsv` marked `ci` |
+
+The harness takes a topology and a scenario:
 
 ```
-make lint elab test formal mutants
+./obj/pc_fabric --topo single --scenario idle-latency
+./obj/pc_fabric --topo leaf4spine2 --scenario hotspot --seed 11
+./obj/pc_fabric --topo leaf4spine2 --scenario linkerr --packets 200000 --seed 4
+./obj/pc_fabric --topo single --scenario port-reset --port 5 --seed 2
 ```
 
-- `make lint`: Verilator `-Wall` and slang on the design, with and without the checkers.
-- `make elab`: the synthesis tool reads the whole design and refuses latches, combinational
-  loops, undriven and multiply driven nets.
-- `make test`: the unit testbenches and the top-level scenarios of `dv/tests.list`, with
-  assertions on and the reference model checking every queue, CAM and credit event. The
-  harness is built as `obj/pc_fabric` and takes a topology and a scenario:
+Notes on the steps:
 
-  ```
-  ./obj/pc_fabric --topo single --scenario idle-latency
-  ./obj/pc_fabric --topo leaf4spine2 --scenario hotspot --seed 11
-  ./obj/pc_fabric --topo leaf4spine2 --scenario linkerr --packets 200000 --seed 4
-  ./obj/pc_fabric --topo single --scenario port-reset --port 5 --seed 2
-  ```
+- The testbenches and the harness are compiled at `-O1` (`SIM_OPT`) by one `make -j`, which
+  runs Verilator for each of them and shares its job slots with their C++ builds.
+- The tests of the list start in list order, longest first, and each fails after 900 s
+  (`TEST_TIMEOUT`). A test with status `known` is a listed known issue and may fail. The
+  runner ends with one line, `N passed, N failed`, and keeps a log per test in
+  `build/test-logs/`. No scenario is shortened for CI.
+- Every C++ compile goes through the object cache of `dv/mutants/run.py`. The mutant step
+  takes the test results of the test step when its sources are the same, so it builds no
+  unmutated copy, and a mutant build compiles only the files that its line changes.
+- `dv/mutants/run.py --check` builds nothing. It confirms that every row names the line
+  that holds its text and that every unit has a row in the CI share.
 
-- `make formal`: the SymbiYosys proofs of `dv/formal/`.
-- `make mutants`: the deliberate one-line faults of `dv/mutants/table.tsv`, each applied to a
-  copy of the tree and run against its test. `dv/mutants/run.py --check` builds nothing and
-  confirms that every row names the line that holds its text.
-- Outside CI: `make coverage` (line and branch coverage of the RTL over the whole test list),
-  `make model` (the rumur protocol models), `make sim4-NAME` (a unit testbench in four-state
-  simulation), `make synth`, `make synth-BLOCK`, `make pnr`.
+CI time of the whole `.ci/run` on a clean clone with an empty HOME, in seconds per step:
 
-The tools that run each step and their versions are listed in `tools/README.rst`.
+| Cores | lint | elab | build | test | formal | mutants | Total | Commit |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| 2 (`taskset -c 0,1`, the other six cores busy) | 79 | 2 | 1,824 | 302 | 166 | 169 | 2,542 (42 min) | a51d073 |
+| 8 | not measured on this tree | | | | | | | |
+
+The limits are 30 minutes on 8 cores and 100 minutes on 2. The build step is most of the
+run. The cell-buffer testbench alone is 164 MB of generated C++, more than the harness,
+because its cycle task is inlined at every call, and on 2 cores its compile ran for 25 of
+the 30 minutes of the build step. The longest test is `fabric-hotspot-noiso` (206 s), which
+bounds the test step on many cores. A new testbench adds its build to the build step, and a
+new CI mutant row adds one mutant build and one test run (the six rows on unit testbenches
+took 169 s on 2 cores).
+
+CI does not run the checks below. Each is a make target, listed with its last result.
+
+| Check | Command | Last result | Commit |
+| --- | --- | --- | --- |
+| Every mutant row, `full` and `ci` | `make mutants` | 28 killed and 2 waived | RTL of 830b519, input-queue rows again on d1524a4 |
+| Line and branch coverage | `make coverage` | fails, 97.8% of lines and 96.9% of branches without the two hot-spot runs, 33 of 35 cover points | 81832ea |
+| Link errors, 200,000 packets | `make linkerr-200k` | fails on one reference-model mismatch, all 200,000 packets delivered at 97.9% of the error-free goodput | fc8af72 (RTL and harness unchanged since) |
+| Protocol models | `make model` | passes | e769f24 (models unchanged since) |
+| Synthesis of the whole switch | `make synth` | fails, 96 MHz missed by 1.12 ns at the slow corner | fc8af72 |
+| Layout | `make pnr` | fails, only `pnr-pc_alloc` and `pnr-pc_xbar` pass on this RTL | 3fd2166 |
+
+Other targets are `make sim4-NAME` (a unit testbench in four-state simulation) and
+`make synth-BLOCK`. The tools that run each step and their versions are listed in
+`tools/README.rst`.
 
 ## Measured results
 
