@@ -78,11 +78,15 @@ def check_lines(rows):
         print(f"{row['id']}  {row['file']}:{number}  {where}")
         wrong += 1
     print(f"{len(rows) - wrong} rows on their lines, {wrong} not")
+    return wrong == 0 and check_share(rows)
+
+
+def check_share(rows):
     units = sorted({row["unit"] for row in rows})
     missing = [unit for unit in units if not any(row["unit"] == unit and row["share"] == "ci" for row in rows)]
     for unit in missing:
         print(f"unit {unit} has no row in the ci share")
-    return wrong == 0 and not missing
+    return not missing
 
 
 # OBJECT CACHE
@@ -296,6 +300,8 @@ def main():
     rows = read_table()
     if options.check:
         sys.exit(0 if check_lines(rows) else 1)
+    if options.share == "ci" and not check_share(rows):
+        sys.exit(1)
     units = set(options.units.split(",")) if options.units else None
     chosen = set(options.rows.split(",")) if options.rows else None
     rows = [row for row in rows if (units is None or row["unit"] in units)
