@@ -15,10 +15,10 @@ SLANG ?= slang
 VERILATOR_SIM := $(VERILATOR) --cc --exe --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique --output-groups 0
 
-# C++ optimization of the testbenches and the harness, for the model code (FAST) and the
-# set-up code that runs once (SLOW)
+# C++ optimization of the testbenches and the harness. The set-up code that runs once is
+# compiled without optimization, because it is 40% of the harness C++.
 SIM_OPT ?= -O1
-SIM_OPT_SLOW ?= $(SIM_OPT)
+SIM_OPT_SLOW ?= -O0
 
 # The generated C++ is compiled by a recursive make, so that every testbench and the harness
 # share the job slots of the calling make -j. Command-line settings of this make are not passed
