@@ -54,6 +54,8 @@ module link_tb;
   int fixed_len;  // payload length of every packet, 0 random, -1 alternately 1 and 32
   int release_max = 120;  // cycles until a received packet's cells are freed, at most
   bit strict;  // no errors, NAKs or replays expected
+  bit eager_pick;  // the output model picks its next head in the cycle after a header is taken
+  bit room_watch;  // rooms offered to the output are checked against the headers taken
 
   // DIRECTED CHANNEL FAULTS, indexed by the receiving side
   bit blackout[2];  // every word dropped
@@ -187,6 +189,12 @@ module link_tb;
   bit first_start_due[2];  // the next START is the first after a sequence restart
   int first_start_seq[2];
   int first_start_charge[2];
+
+  // LEVEL VALUES ON THE WIRE since the last sequence restart, indexed by the sending side
+  int last_ack_value[2];  // sequence of the last ACK or NAK
+  int last_credit_value[2];  // last credit limit, CREDIT or ACK with the credit field
+  int good_ends[2];  // END words, the partner's expected sequence in a clean run
+  int received_count[2];  // charge of the last START plus its cells, the partner's R
 
   // CONFIGURATION
   pc_cfg_if cfg ();
@@ -566,13 +574,34 @@ module link_tb;
 
     // OUTPUT QUEUE MODEL, the source of packets on this side
     packet current;
+    packet upcoming;  // picked while the current packet streams, eager mode only
+    bit upcoming_fit;
     int word_index;
     int cooldown;
     int offered_at;
 
+    function automatic packet make_packet();
+      int len;
+      packet made;
+      len = $urandom_range(MAX_PLEN, 1);
+      if ($urandom_range(3, 0) == 0) len = $urandom_range(2, 1);
+      if (fixed_len > 0) len = fixed_len;
+      if (fixed_len < 0) len = (next_id[s] % 2 == 0) ? 1 : MAX_PLEN;
+      made = new(next_id[s], len, $urandom_range(99, 0) < bad_pct);
+      if (header_type_top >= 0) begin
+        made.hdr[47:44] = 4'(header_type_top);
+        made.hdr[63:48] = ref_crc16_48(made.hdr[47:0]);
+      end
+      next_id[s]++;
+      packets_left[s]--;
+      return made;
+    endfunction
+
     always @(posedge clk) begin
       if (!rst_n || model_rst[s]) begin
         current = null;
+        upcoming = null;
+        upcoming_fit = 1'b0;
         word_index = 0;
         cooldown = 0;
         txp[s].valid <= 1'b0;
@@ -602,20 +631,27 @@ module link_tb;
           word_index++;
         end
 
+        // EAGER PICK
+        // Like the output queues, the next head is picked on the room of the cycles after the
+        // header of the current packet was taken, and is offered once the current one ends.
+        if (upcoming != null && !upcoming_fit && int'(txp[s].room_cells) >= upcoming.cells() &&
+            int'(txp[s].room_words) >= upcoming.len() + 1)
+          upcoming_fit = 1'b1;
+        if (eager_pick && current != null && word_index > 0 && upcoming == null &&
+            packets_left[s] > 0)
+          upcoming = make_packet();
+        if (current == null && upcoming != null) begin
+          current = upcoming;
+          word_index = upcoming_fit ? 0 : -1;
+          if (upcoming_fit) offered_at = cycle + 1;
+          upcoming = null;
+          upcoming_fit = 1'b0;
+          cooldown = 0;
+        end
+
         // New head, selected only with room for all of it
         if (current == null && cooldown == 0 && packets_left[s] > 0) begin
-          int len;
-          len = $urandom_range(MAX_PLEN, 1);
-          if ($urandom_range(3, 0) == 0) len = $urandom_range(2, 1);
-          if (fixed_len > 0) len = fixed_len;
-          if (fixed_len < 0) len = (next_id[s] % 2 == 0) ? 1 : MAX_PLEN;
-          current = new(next_id[s], len, $urandom_range(99, 0) < bad_pct);
-          if (header_type_top >= 0) begin
-            current.hdr[47:44] = 4'(header_type_top);
-            current.hdr[63:48] = ref_crc16_48(current.hdr[47:0]);
-          end
-          next_id[s]++;
-          packets_left[s]--;
+          current = make_packet();
           word_index = -1;
         end
         if (cooldown > 0) cooldown--;
@@ -639,6 +675,49 @@ module link_tb;
           end
         end
         outq_idle[s] = (current == null);
+      end
+    end
+
+    // ROOM WATCH
+    // From the cycle after a header is taken, the rooms offered to the output leave out its
+    // cells and words. Returns may lag, so the model's limit and the ACKs seen so far bound the
+    // rooms from above. Packets carry sequences from 0 after the restart that starts a test.
+    cred_t taken_cells;
+    int taken_words[$];
+    int oldest_seq;
+
+    always @(posedge clk) begin
+      if (!rst_n || fcl[s].seq_restart) begin
+        taken_cells = '0;
+        taken_words.delete();
+        oldest_seq = 0;
+      end else begin
+        if (lc[s].cw_valid && lc[s].cw_type inside {CW_ACK, CW_NAK}) begin
+          int step;
+          step = (int'(lc[s].cw_body[BODY_SEQ_LSB+:LSEQ_W]) - oldest_seq + 256) % 256;
+          if (step <= taken_words.size()) begin
+            repeat (step) void'(taken_words.pop_front());
+            oldest_seq = (oldest_seq + step) % 256;
+          end
+        end
+        if (txp[s].valid && txp[s].ready && txp[s].sop) begin
+          taken_cells = taken_cells + cred_t'(txp[s].cells);
+          taken_words.push_back(int'(txp[s].data[35:30]) + 1);
+        end
+      end
+    end
+
+    always @(negedge clk) begin
+      if (rst_n && room_watch && !use_real_fc && fcl[s].link_up) begin
+        int words;
+        words = 0;
+        foreach (taken_words[i]) words += taken_words[i];
+        check(!ahead(cred_t'(txp[s].room_cells) + taken_cells, limit), $sformatf(
+              "side %0d: room of %0d cells, limit %0d, %0d cells taken", s, txp[s].room_cells,
+              limit, taken_cells));
+        check(int'(txp[s].room_words) + words <= REPLAY_WORDS, $sformatf(
+              "side %0d: room of %0d words with %0d words taken and not acknowledged", s,
+              txp[s].room_words, words));
       end
     end
 
@@ -813,6 +892,39 @@ module link_tb;
     cred_t charge_expect;
     bit in_reset;
     int open_seq;
+
+    bit header_charge_due;
+    int header_charge;
+
+    always @(posedge clk) begin
+      if (!rst_n || fcl[0].seq_restart || fcl[1].seq_restart) begin
+        last_ack_value[s] = 0;
+        last_credit_value[s] = 0;
+        good_ends[s] = 0;
+        received_count[s] = 0;
+        header_charge_due = 1'b0;
+      end else if (fcl[s].link_up) begin
+        if (!tx_ctrl[s] && header_charge_due) begin
+          received_count[s] = (header_charge + (int'(tx_data[s][35:30]) + 3) / 4) % 65536;
+          header_charge_due = 1'b0;
+        end else if (tx_ctrl[s]) begin
+          case (tx_data[s][47:44])
+            CW_START: begin
+              header_charge = int'(tx_data[s][BODY_CHARGE_LSB+:CRED_W]);
+              header_charge_due = 1'b1;
+            end
+            CW_END: good_ends[s]++;
+            CW_ACK, CW_NAK: begin
+              last_ack_value[s] = int'(tx_data[s][BODY_SEQ_LSB+:LSEQ_W]);
+              if (tx_data[s][47:44] == CW_ACK && tx_data[s][BODY_CRVALID_BIT])
+                last_credit_value[s] = int'(tx_data[s][BODY_CREDIT_LSB+:CRED_W]);
+            end
+            CW_CREDIT: last_credit_value[s] = int'(tx_data[s][BODY_CREDIT_LSB+:CRED_W]);
+            default: ;
+          endcase
+        end
+      end
+    end
 
     always @(posedge clk) begin
       if (!rst_n) begin
@@ -1722,6 +1834,63 @@ module link_tb;
     release_max = release_before;
   endtask
 
+  // OWN CHARGES IN THE ROOMS
+  // Short packets on scarce credits, with the output model picking its next head as soon as
+  // the current header is taken. The room watch checks every cycle that neither room counts
+  // a taken header as still free.
+  task automatic test_own_room();
+    int release_before;
+    directed_start();
+    strict = 1'b1;
+    fixed_len = 0;
+    release_before = release_max;
+    release_max = 600;
+    eager_pick = 1'b1;
+    room_watch = 1'b1;
+    packets_left[0] = 600;
+    wait_drain("own room", 400_000);
+    eager_pick = 1'b0;
+    room_watch = 1'b0;
+    release_max = release_before;
+  endtask
+
+  // LEVEL REQUESTS
+  // Bursts of short packets in both directions with the ports' own flow control. Once a
+  // burst has settled, the last ACK on each wire must carry the partner's expected sequence
+  // and the last credit limit must be R plus the window. The check comes long before the
+  // ACK timeout and the credit refresh could resend a value that was lost.
+  localparam int SETTLE_CYCLES = 4 * LATENCY + 2 * CTRL_MIN_GAP + 20;
+
+  task automatic test_level_values();
+    int release_before;
+    real_fc_start();
+    strict = 1'b1;
+    gap_pct = 20;
+    release_before = release_max;
+    release_max = 40;
+    for (int burst = 0; burst < 150; burst++) begin
+      int start;
+      packets_left = '{$urandom_range(3, 1), $urandom_range(3, 0)};
+      start = cycle;
+      while ((packets_left[0] + packets_left[1] > 0 || !outq_idle[0] || !outq_idle[1]) &&
+             cycle - start < 5000)
+        @(posedge clk);
+      repeat (release_max + SETTLE_CYCLES) @(posedge clk);
+      for (int d = 0; d < 2; d++) begin
+        check(last_ack_value[1-d] == good_ends[d] % 256, $sformatf(
+              "level values, burst %0d: last ACK towards side %0d carries %0d, %0d packets ended",
+              burst, d, last_ack_value[1-d], good_ends[d] % 256));
+        check(last_credit_value[1-d] == (received_count[d] + WINDOW) % 65536, $sformatf(
+              "level values, burst %0d: last limit towards side %0d is %0d, R %0d", burst, d,
+              last_credit_value[1-d], received_count[d]));
+      end
+      if (failed != 0) break;
+    end
+    wait_drain("level values", 50_000);
+    release_max = release_before;
+    gap_pct = 0;
+  endtask
+
   task automatic run_directed();
     test_end_sequence();
     report("end seq");
@@ -1745,6 +1914,8 @@ module link_tb;
     test_line_rate(1, "rate 1");
     test_line_rate(MAX_PLEN, "rate 32");
     test_line_rate(-1, "rate mix");
+    test_own_room();
+    report("own room");
 
     test_real_fc_dbe();
     report("fc DBE");
@@ -1756,6 +1927,8 @@ module link_tb;
     test_line_rate(1, "fc rate 1");
     test_line_rate(MAX_PLEN, "fc rate 32");
     test_line_rate(-1, "fc rate mix");
+    test_level_values();
+    report("level values");
   endtask
 
   // CRC PACKAGE CHECK VALUES
