@@ -42,6 +42,16 @@ module pc_fc
 
   assign srst = !rst_n || cfg.port_rst[PORT];
 
+  // PHY STATE
+  // The PHY's link state is registered before any use, so a bring-up or a drop reaches the
+  // link state a cycle later.
+  logic phy_up;
+
+  always_ff @(posedge clk) begin
+    if (srst) phy_up <= 1'b0;
+    else phy_up <= phy_link_up_i;
+  end
+
   // True when a is ahead of b on the wrapping counter circle.
   function automatic logic ahead(input cred_t a, input cred_t b);
     cred_t diff;
@@ -95,22 +105,23 @@ module pc_fc
   logic retrain_start;
   logic retrain_fail;
   logic phy_drop;
+  logic word_taken;
 
   // A bring-up begins in the first cycle with the PHY up, and an INIT received in that cycle
   // already counts.
-  assign bring_start = state == LINK_DOWN && phy_link_up_i;
+  assign bring_start = state == LINK_DOWN && phy_up;
   assign first_heard = rx_init && (bring_start || (state == LINK_INIT && !heard));
-  assign init_acked = link.cw_ack && state == LINK_INIT;
+  assign word_taken = link.cw_req && link.cw_ready;
+  assign init_acked = word_taken && state == LINK_INIT;
   assign init_resend = init_timer == INIT_TIMER_W'(INIT_RESEND_CYCLES - 2);
 
-  assign go_up = state == LINK_INIT && phy_link_up_i && !link.retrain_req && reply_sent &&
+  assign go_up = state == LINK_INIT && phy_up && !link.retrain_req && reply_sent &&
       (rx_init_reply || rx_other);
   assign up_resume = own_resume && (rx_init ? rx_init_resume : peer_resume);
   assign up_restart = go_up && !up_resume;
-  assign peer_restart = state == LINK_UP && phy_link_up_i && !link.retrain_req && rx_init_request;
-  assign retrain_start = phy_link_up_i && link.retrain_req &&
-      (state == LINK_INIT || state == LINK_UP);
-  assign phy_drop = state == LINK_UP && !phy_link_up_i;
+  assign peer_restart = state == LINK_UP && phy_up && !link.retrain_req && rx_init_request;
+  assign retrain_start = phy_up && link.retrain_req && (state == LINK_INIT || state == LINK_UP);
+  assign phy_drop = state == LINK_UP && !phy_up;
 
   always_ff @(posedge clk) begin
     if (srst) begin
@@ -125,7 +136,7 @@ module pc_fc
       link.seq_restart <= 1'b0;
       link.resume <= 1'b0;
 
-      if (!phy_link_up_i) begin
+      if (!phy_up) begin
         state <= LINK_DOWN;
       end else begin
         case (state)
@@ -175,11 +186,15 @@ module pc_fc
     end
   end
 
-  assign link.link_up  = state == LINK_UP;
-  assign phy_retrain_o = state == LINK_RETRAIN;
+  assign link.link_up = state == LINK_UP;
+
+  always_ff @(posedge clk) begin
+    if (srst) phy_retrain_o <= 1'b0;
+    else phy_retrain_o <= phy_up && (retrain_start || state == LINK_RETRAIN);
+  end
 
   // INIT SCHEDULE
-  // The body of a pending INIT is built when it goes out, so an INIT that waits while the
+  // The body of a pending INIT is built when it is taken, so an INIT that waits while the
   // first partner INIT arrives already carries reply 1.
   always_ff @(posedge clk) begin
     if (srst) begin
@@ -234,9 +249,22 @@ module pc_fc
   end
 
   // TRANSMIT CREDITS
-  // The word that brings the link up is taken after the counters restart.
-  // The room is a register built from the next limit and charge, so it still shows a START's
-  // charge in the following cycle while the transmitter sees no arithmetic in front of it.
+  // A received limit is registered first and applied in the next cycle, so the room is built
+  // from flops only. The word that brings the link up is staged like any other and lands after
+  // the counters restart. The room is a register, and it shows a START's charge in the cycle
+  // after the transmitter reports it.
+  logic  credit_staged;
+  cred_t credit_value;
+
+  always_ff @(posedge clk) begin
+    if (srst) credit_staged <= 1'b0;
+    else credit_staged <= rx_credit && (state == LINK_UP || go_up);
+  end
+
+  always_ff @(posedge clk) begin
+    credit_value <= rx_credit_value;
+  end
+
   cred_t tx_limit;
   cred_t tx_charge;
   cred_t tx_room;
@@ -246,11 +274,11 @@ module pc_fc
   cred_t tx_room_next;
   logic  credit_take;
 
-  assign credit_take = rx_credit && (state == LINK_UP || go_up);
+  assign credit_take = credit_staged && state == LINK_UP;
   assign tx_limit_base = up_restart ? '0 : tx_limit;
   assign tx_limit_next = (credit_take && ahead(
-      rx_credit_value, tx_limit_base
-  )) ? rx_credit_value : tx_limit_base;
+      credit_value, tx_limit_base
+  )) ? credit_value : tx_limit_base;
 
   always_comb begin
     tx_charge_next = tx_charge;
@@ -262,8 +290,7 @@ module pc_fc
   end
 
   // NEXT ROOM
-  // The charge of a START and the link state come late through the transmitter, so every
-  // candidate room is formed from registers and the received word, and they only select one.
+  // Every candidate room is formed at once and the charge only selects one.
   cred_t kept_base;
   cred_t credit_base;
   cred_t kept_charged;
@@ -274,14 +301,14 @@ module pc_fc
   endfunction
 
   assign kept_base = tx_limit - tx_charge;
-  assign credit_base = rx_credit_value - tx_charge;
+  assign credit_base = credit_value - tx_charge;
   assign kept_charged = kept_base - CRED_W'(link.charge_cells);
   assign credit_charged = credit_base - CRED_W'(link.charge_cells);
 
   always_comb begin
     if (up_restart) begin
-      tx_room_next = (credit_take && ahead(rx_credit_value, '0)) ? rx_credit_value : '0;
-    end else if (credit_take && ahead(rx_credit_value, tx_limit)) begin
+      tx_room_next = '0;
+    end else if (credit_take && ahead(credit_value, tx_limit)) begin
       tx_room_next = link.charge_valid ? room_of(credit_charged) : room_of(credit_base);
     end else begin
       tx_room_next = link.charge_valid ? room_of(kept_charged) : room_of(kept_base);
@@ -391,7 +418,7 @@ module pc_fc
   logic word_acked;
   logic credit_acked;
 
-  assign word_acked = link.cw_ack && state == LINK_UP;
+  assign word_acked = word_taken && state == LINK_UP;
   assign refresh_period = (cfg.refresh_cycles < REFRESH_W'(CTRL_MIN_GAP)) ?
       REFRESH_W'(CTRL_MIN_GAP) : cfg.refresh_cycles;
   assign refresh_due = cfg.refresh_cycles != '0 && refresh_timer >= refresh_period;
@@ -464,7 +491,9 @@ module pc_fc
 
   // WORD TO SEND WHILE UP
   // XOFF and XON go ahead of CREDIT. A loaded word waits over a link drop instead of being
-  // withdrawn, so a popped XOFF is never lost. A CREDIT takes the limit of the cycle it goes.
+  // withdrawn. A word the transmitter has taken can still be lost with the link, like a word on
+  // the line, and the Xoff refresh sends it again. A CREDIT takes the limit of the cycle it is
+  // taken.
   logic word_valid;
   cw_type_e word_type;
   prefix_t word_prefix;
@@ -475,7 +504,7 @@ module pc_fc
 
   assign credit_acked = word_acked && word_type == CW_CREDIT;
   assign load_ready = !word_valid || word_acked;
-  assign load_open = state == LINK_UP && phy_link_up_i && !link.retrain_req && !peer_restart;
+  assign load_open = state == LINK_UP && phy_up && !link.retrain_req && !peer_restart;
   assign load_xoff = load_open && !xq_empty;
   assign load_credit = load_open && xq_empty && credit_due && gap_open;
   assign xq_pop = load_ready && load_xoff;
@@ -504,12 +533,12 @@ module pc_fc
     link.cw_type = word_type;
     link.cw_body = '0;
     if (state == LINK_INIT) begin
-      link.cw_req = phy_link_up_i && init_pending;
+      link.cw_req = phy_up && init_pending;
       link.cw_type = CW_INIT;
       link.cw_body[BODY_RESUME_BIT] = own_resume;
       link.cw_body[BODY_REPLY_BIT] = heard;
     end else if (state == LINK_UP) begin
-      link.cw_req = phy_link_up_i && word_valid;
+      link.cw_req = phy_up && word_valid;
       if (word_type == CW_CREDIT) begin
         link.cw_body[BODY_CREDIT_LSB+:CRED_W] = adv_limit;
       end else begin
@@ -529,10 +558,10 @@ module pc_fc
       next_err.valid = 1'b1;
       next_err.code  = ERR_RETRAIN_FAIL;
       next_err.addr  = ERR_ADDR_W'(cfg.retrain_limit);
-    end else if (credit_take && ahead(tx_limit_base, rx_credit_value)) begin
+    end else if (credit_take && ahead(tx_limit_base, credit_value)) begin
       next_err.valid = 1'b1;
       next_err.code = ERR_CREDIT;
-      next_err.addr = rx_credit_value;
+      next_err.addr = credit_value;
       next_err.syndrome = SYND_LIMIT_BACK;
     end else if (link.charge_valid && CRED_W'(link.charge_cells) > link.tx_room) begin
       next_err.valid = 1'b1;

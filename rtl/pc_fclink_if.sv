@@ -12,14 +12,14 @@ interface pc_fclink_if;
   // TRANSMIT CREDITS
   cred_t tx_room;  // cells the transmitter may still start, limit minus charge
   cred_t tx_charge;  // cumulative charge, carried in START
-  logic charge_valid;  // from the transmitter, a START went out
+  logic charge_valid;  // from the transmitter, a START is on tx_data_o
   pkt_cells_t charge_cells;
 
   // CONTROL WORDS TO SEND
   logic cw_req;
   cw_type_e cw_type;
   logic [CW_BODY_W-1:0] cw_body;
-  logic cw_ack;  // from the transmitter, the word went out this cycle
+  logic cw_ready;  // from the transmitter, a word is taken this cycle if cw_req is set
 
   modport fc(
       output link_up,
@@ -34,7 +34,7 @@ interface pc_fclink_if;
       output cw_req,
       output cw_type,
       output cw_body,
-      input cw_ack
+      input cw_ready
   );
 
   modport ltx(
@@ -50,7 +50,7 @@ interface pc_fclink_if;
       input cw_req,
       input cw_type,
       input cw_body,
-      output cw_ack
+      output cw_ready
   );
 
   modport lrx(input link_up, input seq_restart);
@@ -68,6 +68,6 @@ interface pc_fclink_if;
       input cw_req,
       input cw_type,
       input cw_body,
-      input cw_ack
+      input cw_ready
   );
 endinterface

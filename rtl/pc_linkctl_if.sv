@@ -17,8 +17,10 @@ interface pc_linkctl_if;
   logic ack_req;  // an ACK carrying ack_seq is owed
   logic nak_req;  // a NAK carrying ack_seq is owed, takes precedence over ack_req
   logic nak_busy;  // with nak_req, the NAK carries the busy bit
-  logic ack_sent;  // from the transmitter, an ACK with ack_seq went out
-  logic nak_sent;  // from the transmitter, a NAK with ack_seq went out
+  logic ack_sent;  // from the transmitter, an ACK went out last cycle
+  logic nak_sent;  // from the transmitter, a NAK went out last cycle
+  lseq_t sent_seq;  // sequence carried by that ACK or NAK
+  logic sent_busy;  // busy bit carried by that NAK
 
   modport lrx(
       output cw_valid,
@@ -32,7 +34,9 @@ interface pc_linkctl_if;
       output nak_req,
       output nak_busy,
       input ack_sent,
-      input nak_sent
+      input nak_sent,
+      input sent_seq,
+      input sent_busy
   );
 
   modport ltx(
@@ -44,7 +48,9 @@ interface pc_linkctl_if;
       input nak_req,
       input nak_busy,
       output ack_sent,
-      output nak_sent
+      output nak_sent,
+      output sent_seq,
+      output sent_busy
   );
 
   modport fc(
@@ -70,6 +76,8 @@ interface pc_linkctl_if;
       input nak_req,
       input nak_busy,
       input ack_sent,
-      input nak_sent
+      input nak_sent,
+      input sent_seq,
+      input sent_busy
   );
 endinterface

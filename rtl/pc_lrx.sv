@@ -343,8 +343,9 @@ module pc_lrx
       nak_mode  <= 1'b0;
       nak_timer <= '0;
     end else begin
+      // The sent report is a cycle late, so it clears only a request whose value is unchanged
       if (owe_ack) ack_req <= 1'b1;
-      else if (ctl.ack_sent) ack_req <= 1'b0;
+      else if (ctl.ack_sent && ctl.sent_seq == expected_seq) ack_req <= 1'b0;
 
       if (leave_nak) begin
         nak_mode <= 1'b0;
@@ -353,7 +354,7 @@ module pc_lrx
         nak_mode <= 1'b1;
         nak_req  <= 1'b1;
         nak_busy <= refused && pkt.hdr_resp_valid && pkt.hdr_busy;
-      end else if (ctl.nak_sent) begin
+      end else if (ctl.nak_sent && ctl.sent_seq == expected_seq && ctl.sent_busy == nak_busy) begin
         nak_req <= 1'b0;
       end else if (nak_mode && !nak_req && nak_timer >= cfg.ack_timeout) begin
         nak_req <= 1'b1;

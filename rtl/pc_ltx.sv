@@ -25,6 +25,10 @@ module pc_ltx
   localparam int TIMER_W = 16;
   localparam int ATTEMPT_W = 4;
   localparam int CHECK_W = pc_secded_pkg::check_bits(WORD_W);
+  localparam int SKID_DEPTH = 2;
+  localparam int SKID_CW = $clog2(SKID_DEPTH + 1);
+  localparam int SKID_W = WORD_W + 1 + $bits(pkt_cells_t) + 2 + CRC32_W;
+  localparam int CW_W = CW_TYPE_W + CW_BODY_W;
 
   typedef enum logic [2:0] {
     TX_IDLE,
@@ -47,7 +51,10 @@ module pc_ltx
   assign srst = !rst_n || cfg.port_rst[PORT];
 
   logic on_line;
+  logic start_open;  // neither START nor CHARGE goes out in the cycle the sequences restart
+
   assign on_line = link.link_up;
+  assign start_open = on_line && !link.seq_restart;
 
   tx_state_e tx_state;
   rp_state_e rp_state;
@@ -61,6 +68,50 @@ module pc_ltx
   logic rb_broken;  // a replay word had a double error, nothing starts until the link drops
   logic rb_dbe_stop;
 
+  // FLOW-CONTROL WORD SKID
+  // Flow control hands its words over on a registered ready, and the word it hands over keeps
+  // the value of that cycle. It goes out from here after NAK and ACK.
+  logic cw_push;
+  logic cw_pop;
+  logic cw_ready;
+  logic cw_empty;
+  logic cw_head_valid;
+  cw_type_e cw_head_type;
+  logic [CW_BODY_W-1:0] cw_head_body;
+  logic [SKID_CW-1:0] cw_count;
+  logic [SKID_CW-1:0] cw_count_next;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic cw_full;  // the registered ready keeps pushes off a full skid
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign cw_push = link.cw_req && cw_ready;
+  assign cw_head_valid = !cw_empty;
+
+  pc_fifo #(
+      .WIDTH(CW_W),
+      .DEPTH(SKID_DEPTH)
+  ) u_cw_skid (
+      .clk      (clk),
+      .rst_n    (!srst),
+      .clear    (1'b0),
+      .push     (cw_push),
+      .push_data({link.cw_type, link.cw_body}),
+      .full     (cw_full),
+      .pop      (cw_pop),
+      .pop_data ({cw_head_type, cw_head_body}),
+      .empty    (cw_empty),
+      .count    (cw_count)
+  );
+
+  assign cw_count_next = cw_count + SKID_CW'(cw_push) - SKID_CW'(cw_pop);
+
+  always_ff @(posedge clk) begin
+    if (srst) cw_ready <= 1'b0;
+    else cw_ready <= cw_count_next < SKID_CW'(SKID_DEPTH);
+  end
+
+  assign link.cw_ready = cw_ready;
+
   // CONTROL WORD PRIORITY
   logic [GAP_W-1:0] nak_gap;
   logic [GAP_W-1:0] ack_gap;
@@ -72,13 +123,27 @@ module pc_ltx
 
   assign send_nak = on_line && ctl.nak_req && (nak_gap == '1);
   assign send_ack = on_line && !send_nak && ctl.ack_req && (ack_gap == '1);
-  assign merge_credit = send_ack && link.cw_req && (link.cw_type == CW_CREDIT);
-  assign send_fc = !send_nak && !send_ack && link.cw_req;
+  assign merge_credit = send_ack && cw_head_valid && (cw_head_type == CW_CREDIT);
+  assign send_fc = !send_nak && !send_ack && cw_head_valid;
   assign slot_free = !send_nak && !send_ack && !send_fc;
+  assign cw_pop = send_fc || merge_credit;
 
-  assign ctl.nak_sent = send_nak;
-  assign ctl.ack_sent = send_ack;
-  assign link.cw_ack = send_fc || merge_credit;
+  // The receiver clears an owed ACK or NAK only when the value reported here is still the one
+  // it owes, because the report comes a cycle after the word was chosen.
+  always_ff @(posedge clk) begin
+    if (srst) begin
+      ctl.ack_sent <= 1'b0;
+      ctl.nak_sent <= 1'b0;
+    end else begin
+      ctl.ack_sent <= send_ack;
+      ctl.nak_sent <= send_nak;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ctl.sent_seq  <= ctl.ack_seq;
+    ctl.sent_busy <= ctl.nak_busy;
+  end
 
   always_ff @(posedge clk) begin
     if (srst) begin
@@ -91,6 +156,54 @@ module pc_ltx
       else if (ack_gap != '1) ack_gap <= ack_gap + GAP_W'(1);
     end
   end
+
+  // PACKET WORD SKID
+  // Words from the output queues land here against a registered ready, so the output never
+  // sees a take that depends on its own valid in the same cycle.
+  logic sk_push;
+  logic sk_pop;
+  logic sk_ready;
+  logic sk_empty;
+  logic sk_valid;
+  logic [WORD_W-1:0] sk_data;
+  logic sk_sop;
+  pkt_cells_t sk_cells;
+  logic sk_eop;
+  logic sk_bad;
+  logic [CRC32_W-1:0] sk_crc;
+  logic [SKID_CW-1:0] sk_count;
+  logic [SKID_CW-1:0] sk_count_next;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic sk_full;  // the registered ready keeps pushes off a full skid
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign sk_push  = pkt.valid && sk_ready;
+  assign sk_valid = !sk_empty;
+
+  pc_fifo #(
+      .WIDTH(SKID_W),
+      .DEPTH(SKID_DEPTH)
+  ) u_skid (
+      .clk      (clk),
+      .rst_n    (!srst),
+      .clear    (1'b0),
+      .push     (sk_push),
+      .push_data({pkt.data, pkt.sop, pkt.cells, pkt.eop, pkt.bad, pkt.crc}),
+      .full     (sk_full),
+      .pop      (sk_pop),
+      .pop_data ({sk_data, sk_sop, sk_cells, sk_eop, sk_bad, sk_crc}),
+      .empty    (sk_empty),
+      .count    (sk_count)
+  );
+
+  assign sk_count_next = sk_count + SKID_CW'(sk_push) - SKID_CW'(sk_pop);
+
+  always_ff @(posedge clk) begin
+    if (srst) sk_ready <= 1'b0;
+    else sk_ready <= sk_count_next < SKID_CW'(SKID_DEPTH);
+  end
+
+  assign pkt.ready = sk_ready;
 
   // FIRST TRANSMISSION
   plen_t in_len;
@@ -106,18 +219,19 @@ module pc_ltx
   logic [CRC32_W-1:0] pkt_crc;
   plen_t pkt_len;
 
-  assign in_len = pkt.data[ROUTE_W+:PLEN_W];
+  assign in_len = sk_data[ROUTE_W+:PLEN_W];
   assign rp_busy = (rp_state != RP_OFF) || rp_pending || replay_due;
-  // Replays charge credits too, so the room that pc_outq saw at head select
-  // is checked again before START.
-  assign start_new = (tx_state == TX_IDLE) && on_line && slot_free && !rp_busy && !rb_broken &&
-      pkt.valid && pkt.sop && (cred_t'(pkt.cells) <= link.tx_room);
+  // Replays charge credits too, so the room that pc_outq saw at head select is checked again
+  // before START. The room shows a START's charge two cycles later, so no START follows one
+  // directly. Packets are three words apart at least, so this never costs a cycle.
+  assign start_new = (tx_state == TX_IDLE) && start_open && slot_free && !rp_busy && !rb_broken &&
+      sk_valid && sk_sop && !link.charge_valid && (cred_t'(sk_cells) <= link.tx_room);
 
   // While the link is down the packet in progress keeps filling the replay
   // buffer without being sent, so a resumed link can replay it whole.
   assign in_packet = tx_state inside {TX_HDR, TX_PAY, TX_DRAIN};
-  assign pkt.ready = in_packet && (slot_free || !on_line);
-  assign take = pkt.valid && pkt.ready;
+  assign take = sk_valid && in_packet && (slot_free || !on_line);
+  assign sk_pop = take;
   assign end_go = (tx_state == TX_END) && (slot_free || !on_line);
   assign end_good = end_go && !pkt_bad;
   assign end_null = end_go && pkt_bad;
@@ -126,14 +240,14 @@ module pc_ltx
     if (srst) begin
       tx_state <= TX_IDLE;
     end else if (link.seq_restart) begin
-      tx_state <= (in_packet && !(take && pkt.eop)) ? TX_DRAIN : TX_IDLE;
+      tx_state <= (in_packet && !(take && sk_eop)) ? TX_DRAIN : TX_IDLE;
     end else begin
       unique case (tx_state)
         TX_IDLE:  if (start_new) tx_state <= TX_HDR;
         TX_HDR:   if (take) tx_state <= TX_PAY;
-        TX_PAY:   if (take && pkt.eop) tx_state <= TX_END;
+        TX_PAY:   if (take && sk_eop) tx_state <= TX_END;
         TX_END:   if (end_go) tx_state <= TX_IDLE;
-        TX_DRAIN: if (take && pkt.eop) tx_state <= TX_IDLE;
+        TX_DRAIN: if (take && sk_eop) tx_state <= TX_IDLE;
         default:  tx_state <= TX_IDLE;
       endcase
     end
@@ -141,9 +255,9 @@ module pc_ltx
 
   always_ff @(posedge clk) begin
     if (take && tx_state == TX_HDR) pkt_len <= in_len;
-    if (take && pkt.eop) begin
-      pkt_bad <= pkt.bad;
-      pkt_crc <= pkt.crc;
+    if (take && sk_eop) begin
+      pkt_bad <= sk_bad;
+      pkt_crc <= sk_crc;
     end
   end
 
@@ -159,29 +273,34 @@ module pc_ltx
   logic ack_apply;
   logic [PTR_W-1:0] ack_ptr;
 
+  logic [PTR_W-1:0] resv_next;
+
   assign write_word = take && (tx_state inside {TX_HDR, TX_PAY});
 
+  // A nullified packet gives its words back and its sequence is reused
+  always_comb begin
+    resv_next = resv_ptr;
+    if (srst || link.seq_restart) resv_next = '0;
+    else if (end_null) resv_next = pkt_start_ptr;
+    else if (end_good) resv_next = wr_ptr;
+    else if (write_word && tx_state == TX_HDR) resv_next = wr_ptr + PTR_W'(1) + PTR_W'(in_len);
+  end
+
   always_ff @(posedge clk) begin
+    resv_ptr <= resv_next;
     if (srst || link.seq_restart) begin
       wr_ptr <= '0;
-      resv_ptr <= '0;
       retire_ptr <= '0;
       pkt_start_ptr <= '0;
       next_seq <= '0;
       acked_seq <= '0;
     end else begin
       if (write_word) wr_ptr <= wr_ptr + PTR_W'(1);
-      if (write_word && tx_state == TX_HDR) begin
-        pkt_start_ptr <= wr_ptr;
-        resv_ptr <= wr_ptr + PTR_W'(1) + PTR_W'(in_len);
-      end
+      if (write_word && tx_state == TX_HDR) pkt_start_ptr <= wr_ptr;
 
-      // A nullified packet gives its words back and its sequence is reused
       if (end_null) begin
-        wr_ptr   <= pkt_start_ptr;
-        resv_ptr <= pkt_start_ptr;
+        wr_ptr <= pkt_start_ptr;
       end else if (end_good) begin
-        resv_ptr <= wr_ptr;
         next_seq <= next_seq + LSEQ_W'(1);
       end
 
@@ -189,11 +308,6 @@ module pc_ltx
       if (ack_apply) acked_seq <= ack_seq_q;
     end
   end
-
-  logic [PTR_W-1:0] used_words;
-  assign used_words = resv_ptr - retire_ptr;
-  assign pkt.room_words = PTR_W'(REPLAY_WORDS) - used_words;
-  assign pkt.room_cells = link.tx_room;
 
   // PACKET TABLES
   // Each sent packet leaves its end pointer, for retiring on a cumulative
@@ -357,19 +471,36 @@ module pc_ltx
   logic rp_hdr_bad;
   pkt_cells_t rp_cells;
   logic rp_slot;
+  logic rp_seen;  // the replayed header has been at the head for a cycle, its fields are below
 
-  assign rp_hdr_len = rb_head_data[ROUTE_W+:PLEN_W];
-  assign rp_hdr_bad = rp_hdr_len == '0 || rp_hdr_len > PLEN_W'(MAX_PLEN);
   assign rb_dbe_stop = rb_head_valid && rb_head_dbe && (rp_state inside {RP_START, RP_HDR, RP_PAY});
   assign rp_slot = on_line && slot_free;
   assign rb_rd_valid = (rp_state != RP_OFF) && (rp_issue_ptr != wr_ptr) && rb_rd_ready;
 
+  // REPLAYED HEADER
+  // The fields of a replayed header are registered in its first cycle at the head, so that the
+  // START decision starts from flops and not from the replay read. The head cannot move while
+  // the replay waits in RP_START.
+  always_ff @(posedge clk) begin
+    if (srst || rp_state != RP_START || rp_send_start || rp_pending) rp_seen <= 1'b0;
+    else if (rb_head_valid) rp_seen <= 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rp_seen) begin
+      rp_hdr_len <= rb_head_data[ROUTE_W+:PLEN_W];
+      rp_cells <= cells_of(rb_head_data[ROUTE_W+:PLEN_W]);
+      rp_hdr_bad <= rb_head_data[ROUTE_W+:PLEN_W] == '0 ||
+          rb_head_data[ROUTE_W+:PLEN_W] > PLEN_W'(MAX_PLEN);
+    end
+  end
+
   // A header that cannot be trusted ends the replay, and the ACK timeout retries it
   assign rp_abort = (rp_state != RP_OFF) && (!on_line || rb_dbe_stop ||
-      (rp_state == RP_START && rp_slot && rb_head_valid && rp_hdr_bad));
-  assign rp_cells = cells_of(rp_hdr_len);
-  assign rp_send_start = (rp_state == RP_START) && rp_slot && rb_head_valid && !rb_head_dbe &&
-      !rp_hdr_bad && !rp_pending && (cred_t'(rp_cells) <= link.tx_room);
+      (rp_state == RP_START && rp_slot && rp_seen && rp_hdr_bad));
+  // A head with a double error has stopped the replay by the time rp_seen is set
+  assign rp_send_start = (rp_state == RP_START) && rp_slot && start_open && rp_seen &&
+      !rp_hdr_bad && !rp_pending && !link.charge_valid && (cred_t'(rp_cells) <= link.tx_room);
   assign rp_send_end = (rp_state == RP_END) && rp_slot;
   assign rp_last = (rp_seq + LSEQ_W'(1) == next_seq);
   assign crc_lookup = rp_send_start;
@@ -412,7 +543,7 @@ module pc_ltx
       .srst        (srst),
       .wr_valid    (write_word),
       .wr_addr     (wr_ptr[REPLAY_W-1:0]),
-      .wr_data     (pkt.data),
+      .wr_data     (sk_data),
       .flush       (rp_state == RP_OFF),
       .rd_valid    (rb_rd_valid),
       .rd_addr     (rp_issue_ptr[REPLAY_W-1:0]),
@@ -437,10 +568,10 @@ module pc_ltx
   logic send_charge;
 
   assign credit_wait = on_line && (tx_state == TX_IDLE) && !rb_broken &&
-      ((rp_state == RP_START && rb_head_valid && cred_t'(rp_cells) > link.tx_room) ||
+      ((rp_state == RP_START && rp_seen && cred_t'(rp_cells) > link.tx_room) ||
        (!rp_busy && link.tx_room < CRED_W'(MAX_PKT_CELLS)));
   assign charge_tick = cfg.refresh_cycles != '0 && charge_timer >= cfg.refresh_cycles;
-  assign send_charge = rp_slot && (tx_state == TX_IDLE) && !send_start &&
+  assign send_charge = rp_slot && start_open && (tx_state == TX_IDLE) && !send_start &&
       ((rp_state == RP_CHARGE) || (charge_tick && credit_wait));
 
   always_ff @(posedge clk) begin
@@ -456,11 +587,11 @@ module pc_ltx
   pkt_cells_t start_cells;
 
   assign send_start  = start_new || rp_send_start;
-  assign start_cells = rp_send_start ? rp_cells : pkt.cells;
+  assign start_cells = rp_send_start ? rp_cells : sk_cells;
 
   always_comb begin
     out_data = 1'b0;
-    out_word = pkt.data;
+    out_word = sk_data;
     out_type = CW_IDLE;
     out_body = '0;
 
@@ -473,11 +604,11 @@ module pc_ltx
       out_body[BODY_SEQ_LSB+:LSEQ_W] = ctl.ack_seq;
       if (merge_credit) begin
         out_body[BODY_CRVALID_BIT] = 1'b1;
-        out_body[BODY_CREDIT_LSB+:CRED_W] = link.cw_body[BODY_CREDIT_LSB+:CRED_W];
+        out_body[BODY_CREDIT_LSB+:CRED_W] = cw_head_body[BODY_CREDIT_LSB+:CRED_W];
       end
     end else if (send_fc) begin
-      out_type = link.cw_type;
-      out_body = link.cw_body;
+      out_type = cw_head_type;
+      out_body = cw_head_body;
     end else if (!on_line) begin
       out_type = CW_IDLE;
     end else if (send_start) begin
@@ -514,8 +645,61 @@ module pc_ltx
   end
 
   // CHARGE TO FLOW CONTROL
-  assign link.charge_valid = send_start;
-  assign link.charge_cells = start_cells;
+  // Registered, so flow control sees the charge with the START on tx_data_o
+  always_ff @(posedge clk) begin
+    if (srst) link.charge_valid <= 1'b0;
+    else link.charge_valid <= send_start;
+  end
+
+  always_ff @(posedge clk) begin
+    link.charge_cells <= start_cells;
+  end
+
+  // ROOMS OFFERED TO THE OUTPUT QUEUES
+  // Both rooms are registered and leave out everything this unit has taken or spent that the
+  // credit room and the replay pointers do not show yet: the header waiting in the skid, the
+  // START of this cycle and the charge on its way to flow control. Credits and ACKs may lag.
+  cred_t held_cells;
+  cred_t held_cells_next;
+  logic [PTR_W-1:0] held_words;
+  logic [PTR_W-1:0] held_words_next;
+  cred_t own_cells;
+  logic [PTR_W-1:0] own_words;
+
+  always_comb begin
+    held_cells_next = held_cells;
+    held_words_next = held_words;
+    if (sk_push && pkt.sop) begin
+      held_cells_next = held_cells_next + cred_t'(pkt.cells);
+      held_words_next = held_words_next + PTR_W'(pkt.data[ROUTE_W+:PLEN_W]) + PTR_W'(1);
+    end
+    if (start_new) held_cells_next = held_cells_next - cred_t'(sk_cells);
+    if (take && sk_sop) held_words_next = held_words_next - PTR_W'(in_len) - PTR_W'(1);
+  end
+
+  always_ff @(posedge clk) begin
+    if (srst) begin
+      held_cells <= '0;
+      held_words <= '0;
+    end else begin
+      held_cells <= held_cells_next;
+      held_words <= held_words_next;
+    end
+  end
+
+  assign own_cells = held_cells_next + (send_start ? cred_t'(start_cells) : '0) +
+      (link.charge_valid ? cred_t'(link.charge_cells) : '0);
+  assign own_words = (resv_next - retire_ptr) + held_words_next;
+
+  always_ff @(posedge clk) begin
+    if (srst) begin
+      pkt.room_cells <= '0;
+      pkt.room_words <= '0;
+    end else begin
+      pkt.room_cells <= (link.tx_room > own_cells) ? link.tx_room - own_cells : '0;
+      pkt.room_words <= (own_words < PTR_W'(REPLAY_WORDS)) ? PTR_W'(REPLAY_WORDS) - own_words : '0;
+    end
+  end
 
   // STATISTICS AND ERRORS
   always_ff @(posedge clk) begin

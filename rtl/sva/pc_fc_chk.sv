@@ -4,7 +4,7 @@ module pc_fc_chk
 (
     input logic clk,
     input logic srst,
-    input logic phy_link_up_i,
+    input logic phy_up,  // phy_link_up_i, registered
     input logic phy_retrain_o,
     input logic link_up,
     input logic seq_restart,
@@ -12,7 +12,7 @@ module pc_fc_chk
     input logic cw_req,
     input cw_type_e cw_type,
     input logic [CW_BODY_W-1:0] cw_body,
-    input logic cw_ack,
+    input logic cw_ready,
     input logic reply_sent,
     input logic up_restart,
     input cred_t tx_limit,
@@ -29,9 +29,13 @@ module pc_fc_chk
   endclocking
   default disable iff (srst);
 
+  logic cw_taken;
+
+  assign cw_taken = cw_req && cw_ready;
+
   // LINK STATE
   a_up_needs_phy :
-  assert property (link_up |-> $past(phy_link_up_i));
+  assert property (link_up |-> $past(phy_up));
   a_up_needs_reply :
   assert property (link_up && !$past(link_up) |-> $past(reply_sent));
   a_pulse_on_up :
@@ -47,20 +51,17 @@ module pc_fc_chk
   a_others_up :
   assert property (cw_req && cw_type != CW_INIT |-> link_up);
   a_word_held :
-  assert property (cw_req && !cw_ack && link_up |=>
-      !link_up || !phy_link_up_i || (cw_req && $stable(
+  assert property (cw_req && !cw_taken && link_up |=> !link_up || !phy_up || (cw_req && $stable(
       cw_type
   )));
   a_xoff_body_held :
-  assert property (cw_req && !cw_ack && link_up && cw_type inside {CW_XOFF, CW_XON} |=>
-      !link_up || !phy_link_up_i || $stable(
+  assert property (cw_req && !cw_taken && link_up && cw_type inside {CW_XOFF, CW_XON} |=>
+      !link_up || !phy_up || $stable(
       cw_body
   ));
-  a_ack_needs_req :
-  assert property (cw_ack |-> cw_req);
   a_credit_gap :
-  assert property (cw_ack && cw_type == CW_CREDIT |=>
-      !(cw_ack && cw_type == CW_CREDIT) [* CTRL_MIN_GAP - 1]);
+  assert property (cw_taken && cw_type == CW_CREDIT |=>
+      !(cw_taken && cw_type == CW_CREDIT) [* CTRL_MIN_GAP - 1]);
   a_xoff_ack :
   assert property (xoff_ack |-> xoff_req);
 
@@ -88,7 +89,7 @@ module pc_fc_chk
   // The figure is taken from a received count that is never ahead of the current one, so it
   // covers L - R of the cycle before.
   cred_t promise_gap;
-  logic promise_positive;
+  logic  promise_positive;
 
   assign promise_gap = adv_limit - rx_count;
   assign promise_positive = promise_gap != '0 && !promise_gap[CRED_W-1];
@@ -97,14 +98,16 @@ module pc_fc_chk
   assert property (seq_restart |-> promised_cells == '0);
   a_promised_covers :
   assert property (!up_restart && promise_positive && promise_gap < cred_t'(2 ** CELL_CNT_W) |=>
-      promised_cells >= cell_cnt_t'($past(promise_gap)));
+      promised_cells >= cell_cnt_t'($past(
+      promise_gap
+  )));
 
 endmodule
 
 bind pc_fc pc_fc_chk u_pc_fc_chk (
     .clk           (clk),
     .srst          (srst),
-    .phy_link_up_i (phy_link_up_i),
+    .phy_up        (phy_up),
     .phy_retrain_o (phy_retrain_o),
     .link_up       (link.link_up),
     .seq_restart   (link.seq_restart),
@@ -112,7 +115,7 @@ bind pc_fc pc_fc_chk u_pc_fc_chk (
     .cw_req        (link.cw_req),
     .cw_type       (link.cw_type),
     .cw_body       (link.cw_body),
-    .cw_ack        (link.cw_ack),
+    .cw_ready      (link.cw_ready),
     .reply_sent    (reply_sent),
     .up_restart    (up_restart),
     .tx_limit      (tx_limit),

@@ -12,7 +12,8 @@ module pc_ltx_chk
     input pkt_cells_t replay_cells,
     input plen_t start_len,
     input cred_t tx_room,
-    input logic [PTR_W-1:0] room_words,
+    input logic [PTR_W-1:0] room_words,  // replay words not reserved
+    input logic charge_pending,
     input logic ack_sent,
     input logic nak_sent,
     input logic write_word,  // payload words only
@@ -40,6 +41,11 @@ module pc_ltx_chk
   assert property (replay_start |-> CRED_W'(replay_cells) <= tx_room);
   a_room_words :
   assert property (start_new |-> PTR_W'(start_len) + PTR_W'(1) <= room_words);
+
+  // OWN CHARGES
+  // The credit room shows a START two cycles later, so no START may follow one directly.
+  a_own_charge :
+  assert property (charge_pending |-> !(start_new || replay_start));
 
   // RATE LIMITS
   a_ack_gap :
@@ -71,12 +77,13 @@ bind pc_ltx pc_ltx_chk u_pc_ltx_chk (
     .clk(clk),
     .srst(srst),
     .start_new(start_new),
-    .cells(pkt.cells),
+    .cells(sk_cells),
     .replay_start(rp_send_start),
     .replay_cells(rp_cells),
-    .start_len(pkt.data[ROUTE_W+:PLEN_W]),
+    .start_len(in_len),
     .tx_room(link.tx_room),
-    .room_words(pkt.room_words),
+    .room_words(PTR_W'(REPLAY_WORDS) - (resv_ptr - retire_ptr)),
+    .charge_pending(link.charge_valid),
     .ack_sent(ctl.ack_sent),
     .nak_sent(ctl.nak_sent),
     .write_word(write_word && tx_state == TX_PAY),

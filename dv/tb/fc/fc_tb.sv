@@ -87,7 +87,7 @@ module fc_tb;
     assign link[s].restart_req = restart_req_d[s];
     assign link[s].charge_valid = charge_valid_d[s];
     assign link[s].charge_cells = charge_cells_d[s];
-    assign link[s].cw_ack = cw_ack_d[s];
+    assign link[s].cw_ready = cw_ack_d[s];
     assign ctl[s].cw_valid = cw_valid_d[s];
     assign ctl[s].cw_type = cw_type_d[s];
     assign ctl[s].cw_body = cw_body_d[s];
@@ -248,6 +248,7 @@ module fc_tb;
       reserved[s] = 0;
       model_limit[s] = '0;
       synced[s] = 1'b0;
+      staged_valid[s] = 1'b0;
       model_charge[s] = '0;
       last_credit_sent[s] = '0;
       last_credit_cycle[s] = 0;
@@ -289,11 +290,28 @@ module fc_tb;
   endtask
 
   // A credit limit reaches side p. It counts while the link is up and in the word that
-  // brings the link up, after the counters restart.
+  // brings the link up, after the counters restart. Flow control registers the limit first,
+  // so it is staged here and reaches the room one cycle later.
+  cred_t staged_limit[NSIDE];
+  bit staged_valid[NSIDE];
+  bit staged_sync[NSIDE];
+
   function automatic void take_limit(int p, cred_t value);
-    if (ahead(value, model_limit[p])) model_limit[p] = value;
-    synced[p] = 1'b1;
+    staged_valid[p] = 1'b1;
+    staged_limit[p] = value;
+    staged_sync[p]  = 1'b1;
   endfunction
+
+  function automatic void apply_limit(int p);
+    if (staged_valid[p]) begin
+      if (ahead(staged_limit[p], model_limit[p])) model_limit[p] = staged_limit[p];
+      if (staged_sync[p]) synced[p] = 1'b1;
+    end
+    staged_valid[p] = 1'b0;
+  endfunction
+
+  // The link state sees phy_link_up_i through a register
+  logic [NSIDE-1:0] phy_seen = '0;
 
   function automatic bit is_credit(cw_type_e t, logic [CW_BODY_W-1:0] body);
     return t == CW_CREDIT || (t == CW_ACK && body[BODY_CRVALID_BIT]);
@@ -384,7 +402,7 @@ module fc_tb;
       return;
     end
     if (restart_req_d[p]) m_been_up[p] = 1'b0;
-    if (!phy_up[p]) begin
+    if (!phy_seen[p]) begin
       m_state[p] = M_DOWN;
       return;
     end
@@ -450,8 +468,11 @@ module fc_tb;
             model_limit[p] = '0;
             rx_model[p] = '0;
             synced[p] = 1'b0;
+            staged_valid[p] = 1'b0;
           end
           if (is_credit(rx_type[p], rx_body[p])) take_limit(p, rx_body[p][15:0]);
+          if (rx_type[p] == CW_CHARGE && ahead(rx_body[p][BODY_CHARGE_LSB+:CRED_W], rx_model[p]))
+            rx_model[p] = rx_body[p][BODY_CHARGE_LSB+:CRED_W];
         end
         if (rx_init) begin
           if (!m_heard[p]) m_first_heard[p] = cycle;
@@ -484,6 +505,7 @@ module fc_tb;
     if (rst_n) begin
       for (int s = 0; s < NSIDE; s++) model_step(s);
     end
+    for (int s = 0; s < NSIDE; s++) phy_seen[s] = rst_n && !port_rst[s] && phy_up[s];
   end
 
   // Transmitter, link and receive buffer of both sides, one cycle at a time.
@@ -648,6 +670,7 @@ module fc_tb;
       end
 
       // deliveries, one word a cycle each way
+      for (int s = 0; s < NSIDE; s++) apply_limit(s);
       for (int s = 0; s < NSIDE; s++) begin
         int peer;
         peer = 1 - s;
@@ -673,7 +696,9 @@ module fc_tb;
           rx_type[peer]    = inject_type;
           rx_body[peer]    = inject_body;
           if (link_up[peer] && is_credit(inject_type, inject_body)) begin
-            if (ahead(inject_body[15:0], model_limit[peer])) model_limit[peer] = inject_body[15:0];
+            staged_valid[peer] = 1'b1;
+            staged_limit[peer] = inject_body[15:0];
+            staged_sync[peer]  = 1'b0;
           end
           if (link_up[peer] && inject_type == CW_CHARGE && ahead(
                   inject_body[BODY_CHARGE_LSB+:CRED_W], rx_model[peer]

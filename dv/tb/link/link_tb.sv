@@ -171,7 +171,8 @@ module link_tb;
   int room_cells[2];
   int header_taken[2];
   int header_latency[2];
-  int min_header_latency[2] = '{1000, 1000};
+  int min_header_latency[2] = '{1000, 1000};  // offered header to its word on the link
+  int offered_q[2][$];  // offer cycles of headers taken, until they show on the link
 
   // WIRE COUNTS while the link is up, indexed by the sending side
   int wire_payload[2];
@@ -420,7 +421,7 @@ module link_tb;
     assign fcr.restart_req = fcl[s].restart_req;
     assign fcr.charge_valid = fcl[s].charge_valid;
     assign fcr.charge_cells = fcl[s].charge_cells;
-    assign fcr.cw_ack = fcl[s].cw_ack && use_real_fc;
+    assign fcr.cw_ready = fcl[s].cw_ready && use_real_fc;
     assign bst.avail_cells = avail_q;
     assign bst.xoff_req = 1'b0;
     assign bst.xoff_xon = 1'b0;
@@ -520,7 +521,7 @@ module link_tb;
         end
 
         // Requests taken by the transmitter
-        if (fcl[s].cw_req && fcl[s].cw_ack) begin
+        if (fcl[s].cw_req && fcl[s].cw_ready) begin
           if (fcl[s].cw_type == CW_CREDIT) begin
             credit_owed = 1'b0;
             last_credit = cycle;
@@ -619,10 +620,8 @@ module link_tb;
             sent_q[s].push_back(current);
             if (trace_from > 0 && cycle >= trace_from && cycle <= trace_to)
               $display("%0d outq%0d taken id %0d bad %0d", cycle, s, current.id, current.bad);
-            header_taken[s]   = cycle;
-            header_latency[s] = cycle + 1 - offered_at;
-            if (header_latency[s] < min_header_latency[s])
-              min_header_latency[s] = header_latency[s];
+            header_taken[s] = cycle;
+            if (strict) offered_q[s].push_back(offered_at);
           end
           if (word_index == current.len()) begin
             current  = null;
@@ -936,9 +935,15 @@ module link_tb;
         logic [3:0] word_type;
         word_type = tx_data[s][47:44];
         if (fcl[s].retrain_req) retrain_asked[s]++;
+        if (fcl[s].seq_restart || !strict) offered_q[s].delete();
         if (fcl[s].link_up && !tx_ctrl[s]) begin
           if (header_next) wire_headers[s]++;
           else wire_payload[s]++;
+          if (header_next && offered_q[s].size() > 0) begin
+            header_latency[s] = cycle - offered_q[s].pop_front();
+            if (header_latency[s] < min_header_latency[s])
+              min_header_latency[s] = header_latency[s];
+          end
           header_next = 1'b0;
         end else if (fcl[s].link_up) begin
           case (word_type)
@@ -1013,12 +1018,12 @@ module link_tb;
             $display("%0d outq%0d sop %h", cycle, s, txp[s].data);
         end
 
-        // START carries the charge from the cycle it was chosen
-        if (charge_due) begin
+        // START carries the charge from the cycle it was chosen, and flow control sees the
+        // charge while the START is on the wire
+        if (fcl[s].charge_valid) begin
           check(tx_ctrl[s] && word_type == CW_START && tx_data[s][35:20] == charge_expect,
                 $sformatf("side %0d: START without the sampled charge", s));
         end
-        charge_due = fcl[s].charge_valid;
         charge_expect = fcl[s].tx_charge;
 
         if (in_reset) begin
@@ -2003,7 +2008,7 @@ module link_tb;
       run_phase("clean", 700, 200_000);
       check(fc_lost[0] == 0 && fc_lost[1] == 0, "XOFF/XON words lost on a clean link");
       check(fc_seen[0] > 0 && fc_seen[1] > 0, "no XOFF/XON words seen");
-      check(min_header_latency[0] == 2 && min_header_latency[1] == 2, $sformatf(
+      check(min_header_latency[0] == 3 && min_header_latency[1] == 3, $sformatf(
             "transmit latency from an offered header to its word on the link %0d/%0d",
             min_header_latency[0],
             min_header_latency[1]
