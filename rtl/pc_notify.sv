@@ -9,7 +9,16 @@ module pc_notify
     pc_notify_if.bcast bcast
 );
 
-  // FLAT VIEW OF THE REQUESTS
+  // REQUEST HOLD
+  // Each output hands its request over on a registered ready. A request that loses the
+  // arbitration waits in a one-entry hold, which covers the full rate of one output, because
+  // an output raises its next request two cycles after a take at the earliest.
+  logic [NPORT-1:0] arrive;
+  logic [NPORT-1:0] hold_valid;
+  logic [NPORT-1:0] hold_xon;
+  prefix_t [NPORT-1:0] hold_prefix;
+  port_t [NPORT-1:0] hold_sender;
+  logic [NPORT-1:0] ready;
   logic [NPORT-1:0] request;
   logic [NPORT-1:0] request_xon;
   prefix_t [NPORT-1:0] request_prefix;
@@ -17,11 +26,30 @@ module pc_notify
   logic [NPORT-1:0] taken;
 
   for (genvar o = 0; o < NPORT; o++) begin : g_req
-    assign request[o] = req[o].valid;
-    assign request_xon[o] = req[o].xon;
-    assign request_prefix[o] = req[o].prefix;
-    assign request_sender[o] = req[o].sender;
-    assign req[o].ready = taken[o];
+    assign arrive[o] = req[o].valid && ready[o];
+    assign request[o] = hold_valid[o] || arrive[o];
+    assign request_xon[o] = hold_valid[o] ? hold_xon[o] : req[o].xon;
+    assign request_prefix[o] = hold_valid[o] ? hold_prefix[o] : req[o].prefix;
+    assign request_sender[o] = hold_valid[o] ? hold_sender[o] : req[o].sender;
+    assign req[o].ready = ready[o];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        hold_valid[o] <= 1'b0;
+        ready[o] <= 1'b0;
+      end else begin
+        hold_valid[o] <= request[o] && !taken[o];
+        ready[o] <= !(request[o] && !taken[o]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (arrive[o]) begin
+        hold_xon[o] <= req[o].xon;
+        hold_prefix[o] <= req[o].prefix;
+        hold_sender[o] <= req[o].sender;
+      end
+    end
   end
 
   // ARBITER
