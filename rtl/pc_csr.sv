@@ -5,7 +5,9 @@ module pc_csr
     input logic clk,
     input logic rst_n,
     input logic psel_i,
-    input logic penable_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic penable_i,  // a transfer is framed by psel_i and pready_o
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic pwrite_i,
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [11:0] paddr_i,  // bits 1:0 are ignored
@@ -64,14 +66,34 @@ module pc_csr
   localparam int IRQ_LINK_DOWN_LSB = 16;
   localparam logic [31:0] IRQ_MASK = 32'h00FF_FF03;
 
-  // APB PHASES
-  logic setup;
-  logic access;
+  // APB INPUT REGISTER
+  // Every APB input is registered before any decode, so each transfer takes one wait state.
+  // A transfer starts in the cycle after its setup was seen here, or in the cycle after an
+  // access whose setup fell in reset. pready then rises in the second access cycle.
+  logic psel_q;
+  logic pwrite_q;
+  logic [11:2] paddr_q;
+  logic [31:0] pwdata_q;
+  logic [3:0] pstrb_q;
+  logic pready_q;
+  logic done_q;  // the transfer completed in the last cycle
+  logic start;
   logic [11:0] addr;
 
-  assign setup  = psel_i && !penable_i;
-  assign access = psel_i && penable_i;
-  assign addr   = {paddr_i[11:2], 2'b00};
+  always_ff @(posedge clk) begin
+    if (!rst_n) psel_q <= 1'b0;
+    else psel_q <= psel_i;
+  end
+
+  always_ff @(posedge clk) begin
+    pwrite_q <= pwrite_i;
+    paddr_q  <= paddr_i[11:2];
+    pwdata_q <= pwdata_i;
+    pstrb_q  <= pstrb_i;
+  end
+
+  assign start = psel_q && !pready_q && !done_q;
+  assign addr  = {paddr_q, 2'b00};
 
   // REGISTERS
   logic iso_en;
@@ -186,7 +208,7 @@ module pc_csr
     end
   end
 
-  // RESPONSE, SAMPLED IN THE SETUP CYCLE
+  // RESPONSE, SAMPLED IN THE FIRST ACCESS CYCLE
   logic [31:0] read_data_q;
   logic error_q;
 
@@ -194,32 +216,23 @@ module pc_csr
     if (!rst_n) begin
       read_data_q <= '0;
       error_q <= 1'b0;
-    end else if (setup) begin
-      read_data_q <= (mapped && !pwrite_i) ? read_value : '0;
-      error_q <= !mapped || (pwrite_i && read_only);
-    end
-  end
-
-  // Transfers wait while the block is in reset.
-  logic ready_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ready_q <= 1'b0;
+      pready_q <= 1'b0;
+      done_q <= 1'b0;
     end else begin
-      ready_q <= 1'b1;
+      if (start) read_data_q <= (mapped && !pwrite_q) ? read_value : '0;
+      error_q  <= start && (!mapped || (pwrite_q && read_only));
+      pready_q <= start;
+      done_q   <= pready_q;
     end
   end
 
-  assign pready_o  = ready_q;
+  assign pready_o  = pready_q;
   assign prdata_o  = read_data_q;
-  assign pslverr_o = access && error_q;
+  assign pslverr_o = error_q;
 
   // WRITES
-  // A write is decoded in the setup cycle, or in an access cycle that waits, and is applied in
-  // the next cycle from the registered decode. No APB input then reaches a register or a
-  // counter adder, and the write still lands on the edge that completes the access. A decode
-  // is registered only out of reset, so the cycle that applies it always completes the access.
+  // A write is decoded in the first access cycle and applied in the second from the registered
+  // decode, on the edge that completes the access. A decode is registered only out of reset.
   logic transfer_write;
   logic global_hit_q;
   logic [11:0] write_addr_q;
@@ -230,7 +243,7 @@ module pc_csr
   logic [NPORT-1:0] port_ctrl_write;
   logic [NPORT-1:0] errors_write;
 
-  assign transfer_write = psel_i && (!penable_i || !ready_q) && pwrite_i && mapped && !read_only;
+  assign transfer_write = start && pwrite_q && mapped && !read_only;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -241,10 +254,10 @@ module pc_csr
   end
 
   always_ff @(posedge clk) begin
-    if (psel_i) begin
+    if (start) begin
       write_addr_q   <= addr;
-      write_data_q   <= pwdata_i;
-      write_strobe_q <= pstrb_i;
+      write_data_q   <= pwdata_q;
+      write_strobe_q <= pstrb_q;
     end
   end
 
@@ -285,10 +298,10 @@ module pc_csr
       for (int i = 0; i < NCOUNT; i++) begin
         counter_hit[p][i] = port_hit[p] && count_index == 4'(i);
       end
-      errors_hit[p] = port_hit[p] && count_index == 4'(ERRORS_INDEX) && pstrb_i != '0;
+      errors_hit[p] = port_hit[p] && count_index == 4'(ERRORS_INDEX) && pstrb_q != '0;
       for (int k = 0; k < RAS_COUNTS; k++) begin
         ras_count_hit[p][k] = transfer_write && ras_count_page && ras_port == port_t'(p) &&
-            ras_count_index == RAS_COUNT_W'(k) && pstrb_i != '0;
+            ras_count_index == RAS_COUNT_W'(k) && pstrb_q != '0;
       end
     end
   end
@@ -301,7 +314,7 @@ module pc_csr
     end else begin
       for (int p = 0; p < NPORT; p++) begin
         for (int i = 0; i < NCOUNT; i++) begin
-          count_bytes_q[p][i] <= counter_hit[p][i] ? pstrb_i : '0;
+          count_bytes_q[p][i] <= counter_hit[p][i] ? pstrb_q : '0;
         end
       end
       errors_hit_q <= errors_hit;
@@ -311,7 +324,7 @@ module pc_csr
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < NPORT; p++) begin
-      if (port_hit[p]) count_data_q[p] <= pwdata_i;
+      if (port_hit[p]) count_data_q[p] <= pwdata_q;
     end
   end
 
@@ -403,21 +416,29 @@ module pc_csr
   assign irq_clear = (global_write && write_addr_q == ADDR_IRQ_STATUS) ?
       (write_data_q & write_mask_q) : '0;
 
+  logic [31:0] irq_status_next;
+  logic [31:0] irq_enable_next;
+
+  assign irq_status_next = ((irq_status & ~irq_clear) | irq_event) & IRQ_MASK;
+  assign irq_enable_next = (global_write && write_addr_q == ADDR_IRQ_ENABLE) ? merge(
+      irq_enable, write_data_q, write_mask_q
+  ) & IRQ_MASK : irq_enable;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       irq_status  <= '0;
       link_up_q   <= '0;
       cap_valid_q <= 1'b0;
       cap_clear_q <= 1'b0;
+      irq_o       <= 1'b0;
     end else begin
-      irq_status  <= ((irq_status & ~irq_clear) | irq_event) & IRQ_MASK;
+      irq_status  <= irq_status_next;
       link_up_q   <= link_up_now;
       cap_valid_q <= ras.cap_valid;
       cap_clear_q <= ras.cap_clear;
+      irq_o       <= |(irq_status_next & irq_enable_next);
     end
   end
-
-  assign irq_o = |(irq_status & irq_enable);
 
   // PORT COUNTERS
   for (genvar p = 0; p < NPORT; p++) begin : g_port

@@ -24,10 +24,13 @@ module pc_csr_chk
   default disable iff (!rst_n);
 
   // APB
-  a_no_wait :
-  assert property ($past(rst_n) |-> pready_o);
+  // One wait state, because the APB inputs are registered
+  a_one_wait :
+  assert property (psel_i && !penable_i && $past(rst_n) |=> !pready_o ##1 pready_o);
+  a_ready_in_access :
+  assert property (pready_o |-> psel_i && penable_i);
   a_access_after_setup :
-  assert property (psel_i && penable_i |-> $past(psel_i && !penable_i));
+  assert property (psel_i && penable_i |-> $past(psel_i && (!penable_i || !pready_o)));
   logic [44:0] request;
 
   assign request = {pwrite_i, paddr_i, pwdata_i};
@@ -35,7 +38,7 @@ module pc_csr_chk
   a_access_stable :
   assert property (psel_i && penable_i |-> $stable(request));
   a_error_in_access :
-  assert property (pslverr_o |-> psel_i && penable_i);
+  assert property (pslverr_o |-> psel_i && penable_i && pready_o);
 
   // INTERRUPT
   a_irq_level :

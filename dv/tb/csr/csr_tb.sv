@@ -283,6 +283,16 @@ module csr_tb;
     for (int i = 0; i < NERR; i++) m_err_q[i] = '0;
   endtask
 
+  // APB pins as the block saw them at the last two edges
+  logic psel_d = 1'b0;
+  logic penable_d = 1'b0;
+  logic psel_dd = 1'b0;
+  logic penable_dd = 1'b0;
+  logic pwrite_d;
+  logic [11:0] paddr_d;
+  logic [31:0] pwdata_d;
+  logic [3:0] pstrb_d;
+
   // One clock edge of the documented behaviour, from the inputs seen at that edge.
   task automatic m_step();
     bit setup;
@@ -301,11 +311,14 @@ module csr_tb;
     logic cap_valid_before;
 
     cap_valid_before = m_cap_valid;
-    setup = psel && !penable;
-    access = psel && penable;
-    a = {paddr[11:2], 2'b00};
-    mask = strobe_mask(pstrb);
-    write = access && pwrite && m_kind(a) == 2;
+    // The block registers the APB pins, so it sees every transfer one edge late and takes one
+    // wait state: the setup is seen at the end of the first access cycle and the write lands
+    // at the end of the second.
+    setup = psel_d && !penable_d;
+    access = psel_d && penable_d && psel_dd && !penable_dd;
+    a = {paddr_d[11:2], 2'b00};
+    mask = strobe_mask(pstrb_d);
+    write = access && pwrite_d && m_kind(a) == 2;
     clear_bits = '0;
     cap_clear = 1'b0;
     errors_clear = '0;
@@ -313,8 +326,8 @@ module csr_tb;
 
     // read response sampled in the setup cycle
     if (setup) begin
-      m_read_error = m_kind(a) == 0 || (pwrite && m_kind(a) == 1);
-      m_read_data  = (!pwrite && m_kind(a) != 0) ? m_read(a) : '0;
+      m_read_error = m_kind(a) == 0 || (pwrite_d && m_kind(a) == 1);
+      m_read_data  = (!pwrite_d && m_kind(a) != 0) ? m_read(a) : '0;
     end
 
     // interrupt events from the state before the edge
@@ -328,29 +341,29 @@ module csr_tb;
     fence_next = m_port_fence | m_fence_req;
     if (write) begin
       if (a >= 12'h300) begin
-        if (pstrb != 0) ras_clear[(a-12'h300)/12'h20][(a&12'h01F)/4] = 1'b1;
+        if (pstrb_d != 0) ras_clear[(a-12'h300)/12'h20][(a&12'h01F)/4] = 1'b1;
       end else if (a >= 12'h100) begin
         int p;
         int index;
         p = (a - 12'h100) / 12'h40;
         index = (a & 12'h03F) / 4;
-        if (index < NCOUNT) m_count[p][index] = (m_count[p][index] & ~mask) | (pwdata & mask);
-        else if (pstrb != 0) errors_clear[p] = 1'b1;
+        if (index < NCOUNT) m_count[p][index] = (m_count[p][index] & ~mask) | (pwdata_d & mask);
+        else if (pstrb_d != 0) errors_clear[p] = 1'b1;
       end else if (a >= 12'h080) begin
         int p;
         p = (a - 12'h080) / 4;
-        if (pstrb[0]) begin
-          m_port_rst[p] = pwdata[0];
-          fence_next[p] = pwdata[1] || m_fence_req[p];
+        if (pstrb_d[0]) begin
+          m_port_rst[p] = pwdata_d[0];
+          fence_next[p] = pwdata_d[1] || m_fence_req[p];
         end
       end else if (rw_index(a) >= 0) begin
         int i;
         i = rw_index(a);
-        m_rw[i] = ((m_rw[i] & ~mask) | (pwdata & mask)) & RW_MASK[i];
+        m_rw[i] = ((m_rw[i] & ~mask) | (pwdata_d & mask)) & RW_MASK[i];
       end else if (a == A_IRQ_STATUS) begin
-        clear_bits = pwdata & mask;
+        clear_bits = pwdata_d & mask;
       end else if (a == A_ERR_CAP) begin
-        cap_clear = pstrb[0] && pwdata[0];
+        cap_clear = pstrb_d[0] && pwdata_d[0];
       end
     end
     m_irq_status = ((m_irq_status & ~clear_bits) | events) & IRQ_BITS;
@@ -432,6 +445,14 @@ module csr_tb;
     end else begin
       m_step();
     end
+    psel_dd = rst_n && psel_d;
+    penable_dd = penable_d;
+    psel_d = rst_n && psel;
+    penable_d = penable;
+    pwrite_d = pwrite;
+    paddr_d = paddr;
+    pwdata_d = pwdata;
+    pstrb_d = pstrb;
   end
 
   // Outputs that must match the model in every cycle
@@ -472,9 +493,12 @@ module csr_tb;
     @(negedge clk);
     penable = 1'b1;
     #1;
+    check(pready === 1'b0, "pready in the first access cycle");
+    @(negedge clk);
+    #1;
     rdata = prdata;
     error = pslverr;
-    check(pready === 1'b1, "pready");
+    check(pready === 1'b1, "pready in the second access cycle");
     check(error === m_read_error, $sformatf(
           "%s 0x%03h pslverr %0b, expected %0b", write ? "write" : "read", addr, error, m_read_error
           ));
@@ -486,6 +510,12 @@ module csr_tb;
     #1;
     psel = 1'b0;
     penable = 1'b0;
+  endtask
+
+  // From the start of apb() to the cycle whose events meet the write at its edge: the setup
+  // cycle and the one wait state.
+  task automatic to_write_cycle();
+    repeat (2) @(negedge clk);
   endtask
 
   task automatic write_reg(input logic [11:0] addr, input logic [31:0] data);
@@ -668,7 +698,7 @@ module csr_tb;
       fork
         apb(1'b1, a_count(p, 0), 32'h0000_0100, 4'hF, rdata, error);
         begin
-          @(negedge clk);
+          to_write_cycle();
           rx_pkt_drive[p] = 1'b1;
           rx_len_drive[p] = 6'd5;
           @(negedge clk);
@@ -721,7 +751,7 @@ module csr_tb;
     fork
       apb(1'b1, a_count(1, 7), 32'h1200_0000, 4'b1000, rdata, error);
       begin
-        @(negedge clk);
+        to_write_cycle();
         tx_replay_drive[1] = 1'b1;
         @(negedge clk);
         tx_replay_drive[1] = 1'b0;
@@ -735,7 +765,7 @@ module csr_tb;
     fork
       apb(1'b1, a_count(4, 5), 32'h0000_FF00, 4'b0010, rdata, error);
       begin
-        @(negedge clk);
+        to_write_cycle();
         in_drop_drive[4] = 1'b1;
         @(negedge clk);
         in_drop_drive[4] = 1'b0;
@@ -809,7 +839,7 @@ module csr_tb;
     fork
       apb(1'b1, A_ERR_CAP, 32'h1, 4'h1, rdata, error);
       begin
-        @(negedge clk);
+        to_write_cycle();
         err_drive[40] = '{
             valid: 1'b1,
             code: ERR_ALLOC_REFUSED,
@@ -843,7 +873,7 @@ module csr_tb;
     fork
       apb(1'b1, a_count(2, 8), 32'h0, 4'h1, rdata, error);
       begin
-        @(negedge clk);
+        to_write_cycle();
         err_drive[11] = quiet_event(11);
         err_drive[13] = quiet_event(13);
         @(negedge clk);
@@ -892,7 +922,7 @@ module csr_tb;
     fork
       apb(1'b1, A_IRQ_STATUS, 32'h0010_0000, 4'hF, rdata, error);
       begin
-        @(negedge clk);
+        to_write_cycle();
         link_drive[4] = 1'b1;
         @(negedge clk);
         link_drive[4] = 1'b0;  // falls, seen at the access edge
@@ -956,7 +986,7 @@ module csr_tb;
     fork
       apb(1'b1, a_port_ctrl(1), 32'h0, 4'h1, rdata, error);
       begin
-        @(negedge clk);
+        to_write_cycle();
         clear_events();
       end
     join
@@ -1066,7 +1096,7 @@ module csr_tb;
     fork
       apb(1'b1, a_ras(4, 2), 32'h0, 4'h1, rdata, error);
       begin
-        @(negedge clk);
+        to_write_cycle();
         err_drive[4*5+3] = make_event(ERR_CAM_LOST, UNIT_INQ, 1, 0);
         err_drive[4*5+4] = make_event(ERR_CAM_LOST, UNIT_OUTQ, 2, 0);
         @(negedge clk);
