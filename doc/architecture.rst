@@ -152,9 +152,11 @@ Link events (``pc_linkctl_if``, from ``pc_lrx``):
   START and the packet's cells. ``pc_fc`` sets the received count from them.
 - ``ack_seq`` is the next expected sequence. ``ack_req`` and ``nak_req`` are
   levels that say a word is owed (NAK first). ``pc_ltx`` pulses ``ack_sent``
-  or ``nak_sent`` when the word goes out, and ``pc_lrx`` drops the request
-  unless something new happened in that cycle. The busy flag of a NAK goes
-  with ``nak_req``.
+  or ``nak_sent`` from a flop in the cycle after the word was chosen, with
+  the sequence (``sent_seq``) and busy bit (``sent_busy``) it carried.
+  ``pc_lrx`` drops the request only if those still equal what it owes, so a
+  change made while the report was on its way is not lost. The busy flag of
+  a NAK goes with ``nak_req``.
 
 Link state and credits (``pc_fclink_if``, ``pc_fc`` with ``pc_ltx`` and
 ``pc_lrx``):
@@ -163,13 +165,19 @@ Link state and credits (``pc_fclink_if``, ``pc_fc`` with ``pc_ltx`` and
   when the link comes up without resume, and ``resume`` when it comes up with
   resume.
 - ``tx_room`` is the limit minus ``tx_charge``, clamped at 0. ``pc_ltx``
-  pulses ``charge_valid`` with ``charge_cells`` in the START cycle, and
-  ``tx_room`` reflects it in the next cycle. START and CHARGE carry
-  ``tx_charge`` as sampled in their own cycle.
-- ``pc_fc`` asks for CREDIT, XOFF, XON and INIT words with ``cw_req`` and
-  ``pc_ltx`` pulses ``cw_ack`` when one goes out.
+  pulses ``charge_valid`` with ``charge_cells`` from a flop while the START
+  is on ``tx_data_o``, and ``tx_room`` reflects it in the next cycle, two
+  cycles after the START was chosen. ``pc_ltx`` therefore never chooses a
+  START in the cycle after another. START and CHARGE carry ``tx_charge`` as
+  sampled in the cycle they are chosen. A received limit is registered in
+  ``pc_fc`` before it reaches the room.
+- ``pc_fc`` offers CREDIT, XOFF, XON and INIT words with ``cw_req``. The
+  word is taken in a cycle in which ``cw_req`` and ``cw_ready`` are both high,
+  and ``cw_ready`` is a flop of ``pc_ltx`` that says its two-word skid
+  buffer has room. The body is taken as it stands in that cycle.
 - ``retrain_req`` from ``pc_ltx`` makes ``pc_fc`` raise ``phy_retrain_o``
-  until the PHY link falls.
+  until the PHY link falls. ``pc_fc`` registers ``phy_link_up_i`` before
+  any use.
 
 Buffer state (``pc_bufstat_if``, ``pc_inq`` to ``pc_fc``):
 
@@ -216,22 +224,31 @@ Output queues and the allocator (``pc_room_if``):
 
 Output queues to the transmitter (``pc_txpkt_if``):
 
-- ``pc_ltx`` offers the credit room and the free replay words. ``pc_outq``
-  starts a packet only if it fits both.
-- The header word comes first with ``sop`` and the packet's cells, then
-  exactly ``length`` payload words, the last with ``eop``, ``bad`` and
-  ``crc``. ``pc_ltx`` sends START in the cycle it takes the header word.
-  ``pc_outq`` may withdraw a header word that has not been taken when the
-  packet becomes held by an Xoff. Payload words may come late, and
-  ``pc_ltx`` then sends IDLE inside the packet.
+- ``pc_ltx`` offers the credit room and the free replay words, both from
+  flops. They leave out every header that ``pc_ltx`` has taken and not yet
+  charged or written to the replay buffer, and every START whose charge
+  ``tx_room`` does not show yet, so ``pc_outq`` only needs to count its own
+  packets up to the cycle their header is taken. ``pc_outq`` starts a
+  packet only if it fits both.
+- ``ready`` is a flop of ``pc_ltx``: its two-word skid buffer has room. A
+  word is taken in every cycle with ``valid`` and ``ready``, and ``pc_ltx``
+  sends START once the header is at the head of the skid buffer. The header
+  word comes first with ``sop`` and the packet's cells, then exactly
+  ``length`` payload words, the last with ``eop``, ``bad`` and ``crc``.
+  ``pc_outq`` applies an Xoff hold before a header enters its output
+  register and never withdraws a word it has offered. Payload words may
+  come late, and ``pc_ltx`` then sends IDLE inside the packet.
 - A packet that is known bad before its header is taken is dropped by
   ``pc_outq``.
 
 Internal notification (``pc_notify_if``):
 
 - An output raises ``valid`` with the extended prefix, XON or XOFF and the
-  sender. ``pc_notify`` picks one output per cycle, pulses its ``ready`` and
-  broadcasts the event for one cycle.
+  sender. ``ready`` is a flop of ``pc_notify`` and a request is taken in a
+  cycle with both high. ``pc_notify`` picks one request per cycle, among
+  the held ones and those arriving, and broadcasts the event for one cycle
+  in the next. A request that loses waits in a one-entry hold of its
+  output, and ``ready`` stays low while the hold is full.
 
 Errors and statistics (``pc_err_if``, ``pc_stat_if``): each unit instance
 reports at most one error event per cycle (the more severe one if two meet)
@@ -254,8 +271,8 @@ Input RAM read                        2
 Output write, bypass to the read side 2
 ``pc_outq`` head select               2
 Output RAM read                       2
-``pc_ltx`` START, then header         2
-Margin                                5
+``pc_ltx`` skid, START, then header   3
+Margin                                4
 Total                                 24
 ===================================== ======
 

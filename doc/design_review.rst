@@ -245,6 +245,38 @@ of ``make test`` that cover each case.
      - ``unit-cbuf`` C4 test at both sizes, from random macro contents. It
        failed on the buffer as it stood (invalid entries after the rebuild,
        no ``FREE_LINK``).
+   * - T2
+     - A link has a room of one cell. The transmitter starts A, but the room
+       that reflects A's charge reaches the output a few registers later,
+       and the head select offers B on the old room. B starts on credits it
+       does not have, and the replay room can lag the same way.
+     - protocol error, retrain
+     - A room may lag on returns, never on its spender's own charges. The
+       transmitter offers both rooms from flops, less the header it holds
+       and the charges that ``tx_room`` does not show yet, and never chooses
+       a START in the cycle after another.
+     - ``unit-link`` own-room test: an output model that picks its next
+       head in the cycle after a header is taken, on scarce credits, with a
+       check every cycle that neither room counts a taken header as free.
+       It passed on the transmitter as it stood, which took the header only
+       after its START.
+   * - T5
+     - The transmitter takes header H in the cycle in which the output,
+       seeing an Xoff on H's prefix, withdraws it, so H is started and also
+       held. Level requests cleared by a done pulse lose a change made in
+       the cycle the word went out (the last ACK, the final credit limit).
+     - duplicate, stall
+     - The taker decides. The transmitter takes packet words and flow
+       control words into skid buffers against a registered ready, and the
+       output never withdraws. The transmitter reports each ACK and NAK with
+       the value it carried, and the receiver clears its request only if
+       the value is still the one owed. A CREDIT keeps the limit of the
+       cycle it was taken.
+     - ``unit-link`` level-value test: 150 bursts in both directions with
+       the ports' own flow control, then the last ACK and credit limit on
+       each wire against the packets ended and the received count. It
+       passed on the design as it stood, where the done pulse came in the
+       same cycle.
 
 Model counterexamples
 ---------------------

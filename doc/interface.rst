@@ -18,8 +18,8 @@ Ports
 -----
 
 There is one clock and one reset. Every input is sampled on the rising edge
-of ``clk`` and every output changes only after it. The link outputs
-``tx_data_o`` and ``tx_ctrl_o`` are driven from flops.
+of ``clk`` and every output changes only after it. Every input goes into a
+flop before any logic, and every output is driven from a flop.
 
 .. list-table::
    :header-rows: 1
@@ -64,7 +64,8 @@ of ``clk`` and every output changes only after it. The link outputs
    * - ``phy_retrain_o[p]``
      - out
      - 8 x 1
-     - Retrain request, held until ``phy_link_up_i[p]`` falls
+     - Retrain request, held until two cycles after ``phy_link_up_i[p]``
+       falls
    * - ``psel_i``
      - in
      - 1
@@ -96,7 +97,7 @@ of ``clk`` and every output changes only after it. The link outputs
    * - ``pready_o``
      - out
      - 1
-     - APB4 ready, always high
+     - APB4 ready, high in the second access cycle of every transfer
    * - ``prdata_o``
      - out
      - 32
@@ -403,8 +404,10 @@ goes down, the receiver closes any open packet with its trailer marked bad.
 A packet that the transmitter was sending is still taken from the output
 queues into the replay buffer.
 
-A bring-up begins in the first cycle in which ``phy_link_up_i`` is high and
-the link is down, and an INIT received in that cycle already counts. The port
+The port registers ``phy_link_up_i`` before it uses it, so the link state
+follows the PHY one cycle late. A bring-up begins in the cycle after
+``phy_link_up_i`` is first high while the link is down, and an INIT received
+in that cycle already counts. The port
 sends INIT at once, and again whenever 64 cycles have passed since its last
 INIT. The reply bit of an INIT says whether the port has heard an INIT from
 the partner in this bring-up, and the first INIT heard is answered at once.
@@ -442,7 +445,7 @@ one too, with the partner already heard. It answers with reply 1 at once and
 comes up again with or without resume by the same rules.
 
 A retrain is asked for by raising ``phy_retrain_o``, which stays high until
-``phy_link_up_i`` falls. While it is high the link is not up, and the port
+two cycles after ``phy_link_up_i`` falls. While it is high the link is not up, and the port
 sends IDLE and ignores every received word. Each retrain request is reported
 as ``RETRAIN``, and so is a fall of ``phy_link_up_i`` while the link is up.
 
@@ -470,8 +473,11 @@ word's cycle:
   16 cycles.
 
 An ACK and a credit limit that are both due go out as one ACK with the
-credit field valid. A word that is held back by a gap carries the latest
-value when it goes. Other control words have no gap of their own.
+credit field valid. An ACK or NAK that is held back by a gap carries the
+latest value when it goes. Flow control hands CREDIT, XOFF, XON and INIT to
+the transmitter one cycle before they can go out, and such a word carries
+the value of the cycle in which it was handed over. Other control words
+have no gap of their own.
 
 A NAK owed for a received word (a CRC, framing or sequence error) goes out
 on ``tx_data_o`` at most 4 cycles after that word was on ``rx_data_i``
@@ -550,7 +556,9 @@ Sender:
 - The sender's room is L - C, or 0 if that is negative. A packet starts only
   when its cells fit in the room.
 - L is taken from every CREDIT and every ACK with the credit field valid,
-  forward only. A limit behind L is ignored and reported as ``CREDIT``.
+  forward only. A limit behind L is ignored and reported as ``CREDIT``. The
+  received limit is registered first, so the room shows it two cycles after
+  the receiver decoded the word.
 - Before every replay, and once per refresh period while it waits for credits
   for its next packet, the sender sends CHARGE with C. CHARGE needs no
   credits.
@@ -573,7 +581,9 @@ Receiver:
   moves.
 - CREDIT is sent when L moves, when the link comes up, and whenever
   ``REFRESH`` cycles have passed since the last credit limit went out, within
-  the rate limit. It carries L as it stands in the cycle it goes out.
+  the rate limit. It carries L as it stands in the cycle the transmitter
+  takes it, and flow control keeps that value as the last L sent. A CREDIT
+  is owed again whenever L differs from it.
 
 These rules keep L - R no larger than A, so the cells that the receiver has
 promised always fit. A START beyond L can only come from a faulty sender. It
@@ -597,7 +607,58 @@ for a few cycles. It is 0 from the cycle after the link comes up without
 resume.
 
 The credit window default of 32 cells covers the 64-cycle round trip (16
-cells) and one packet (8 cells). Output queues use no credits. The
+cells) and one packet (8 cells). The credit round trip runs from the cycle in
+which input cells are freed (cycle 0) to the START that spends them, back on
+``rx_data_i``. The PHY delay is 20 cycles each way, as for the XOFF round
+trip.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 58 12 14
+
+   * - Step
+     - Cycles
+     - Ends at
+   * - A registered, L moves
+     - 1
+     - 1
+   * - Flow control loads the CREDIT word
+     - 1
+     - 2
+   * - Transmitter takes it into its skid buffer
+     - 1
+     - 3
+   * - Transmitter CRC-16 and output flop, CREDIT on ``tx_data_o``
+     - 1
+     - 4
+   * - PHY to the upstream ``rx_data_i``
+     - 20
+     - 24
+   * - Upstream receiver decode and CRC-16
+     - 3
+     - 27
+   * - Upstream flow control registers the limit, then the room
+     - 2
+     - 29
+   * - Upstream transmitter registers the room offered to the output
+     - 1
+     - 30
+   * - Upstream head select and output RAM read, header offered
+     - 4
+     - 34
+   * - Upstream START from the skid buffer on ``tx_data_o``
+     - 2
+     - 36
+   * - PHY back to ``rx_data_i``
+     - 20
+     - 56
+   * - Margin
+     - 8
+     - 64
+
+The CREDIT can also wait up to 15 cycles for its rate limit and 6 more behind
+other control words. The 8 cells of the window above the round trip and one
+packet cover 32 cycles, so the window still covers that wait. Output queues use no credits. The
 allocator admits a packet into an output queue only within that queue's
 allowance (see Isolation queue bounds).
 
@@ -874,26 +935,30 @@ to its partner's ``rx_data_i`` must be at most 20 cycles.
    * - Wait behind NAK, ACK, CREDIT and three other XOFFs
      - 6
      - 14
-   * - Transmitter CRC-16 and output flop, XOFF on ``tx_data_o``
+   * - Transmitter takes the XOFF into its skid buffer
      - 1
      - 15
+   * - Transmitter CRC-16 and output flop, XOFF on ``tx_data_o``
+     - 1
+     - 16
    * - PHY to the upstream ``rx_data_i``
      - 20
-     - 35
+     - 36
    * - Upstream receiver decode and CRC-16
      - 3
-     - 38
+     - 39
    * - Upstream Xoff flag written (the last header taken without it)
      - 0
-     - 38
-   * - Upstream START of that last packet on ``tx_data_o``
-     - 1
      - 39
+   * - Upstream START of that last packet, from the skid buffer, on
+       ``tx_data_o``
+     - 2
+     - 41
    * - PHY back to ``rx_data_i``
      - 20
-     - 59
+     - 61
    * - Margin
-     - 5
+     - 3
      - 64
 
 Output SAQ
@@ -1354,9 +1419,13 @@ state at its start together with the bypasses named here.
    * - ACK and NAK owed
      - The NAK goes, the ACK is dropped (the NAK acknowledges the same
        packets).
-   * - A new ACK or NAK reason in the cycle the owed word goes out
-     - The request stays, so one more word is sent within the rate limit.
-   * - CHARGE or START sets R in the cycle a CREDIT goes out
+   * - A new ACK or NAK reason in the cycle the owed word goes out, or in the
+       next cycle
+     - The transmitter reports the word a cycle later with the sequence (and
+       the busy bit) it carried. The receiver drops the request only if
+       these still equal what it owes, so one more word is sent within the
+       rate limit otherwise.
+   * - CHARGE or START sets R in the cycle the transmitter takes a CREDIT
      - The CREDIT carries L computed before the change. The next CREDIT
        carries the new L.
    * - APB write to a counter that is counting

@@ -1,19 +1,24 @@
 The register block is a 32-bit APB4 slave with a 12-bit byte address. Every
-register is one aligned 32-bit word, and ``paddr[1:0]`` are ignored. The slave
-inserts no wait states, so a transfer takes its setup cycle and one access
-cycle. ``pready`` is low only while ``rst_n`` is low and in the cycle in which
-``rst_n`` rises, so no transfer completes in reset.
+register is one aligned 32-bit word, and ``paddr[1:0]`` are ignored. The APB
+inputs are registered before any decode, so the slave inserts exactly one
+wait state: a transfer takes its setup cycle and two access cycles, and
+``pready`` is high in the second access cycle only. ``pready``,
+``prdata`` and ``pslverr`` come from flops. ``pready`` is low while
+``rst_n`` is low, so no transfer completes in reset. A transfer whose setup
+cycle fell in reset completes in the second cycle after its first access
+cycle out of reset.
 
 Bus behaviour
 ~~~~~~~~~~~~~
 
-- A write takes effect at the clock edge that ends its access cycle. Byte
+- A write takes effect at the clock edge that ends its second access
+  cycle. Byte
   lanes whose ``pstrb`` bit is low are left unchanged, and a write with no
   strobe bit set changes nothing.
-- A read returns the register as it stood at the edge that ends the setup
-  cycle. A change in the access cycle is seen by the next read.
-- ``pslverr`` is asserted in the access cycle of a transfer to an address that
-  is not in the map, and of a write to a read-only register. Such a write has
+- A read returns the register as it stood at the edge that ends the first
+  access cycle. A later change is seen by the next read.
+- ``pslverr`` is asserted with ``pready`` for a transfer to an address that
+  is not in the map, and for a write to a read-only register. Such a write has
   no effect, and such a read returns zero.
 - Reserved bits read as zero and ignore writes, without an error.
 - ``pprot`` is ignored, and so is ``pstrb`` on reads.
@@ -128,9 +133,9 @@ Interrupts
 ~~~~~~~~~~
 
 ``irq_o`` is a level interrupt, high while any bit is set in both
-``IRQ_STATUS`` and ``IRQ_ENABLE``. It is decoded from the two registers
-without a further register, so it changes at the clock edge at which they
-change. Status bits are set by their event whatever the enable, so software
+``IRQ_STATUS`` and ``IRQ_ENABLE``. It comes from a flop that is loaded with
+the next values of both registers, so it changes at the clock edge at which
+they change. Status bits are set by their event whatever the enable, so software
 can poll them.
 
 ``IRQ_STATUS`` (W1C, reset 0) and ``IRQ_ENABLE`` (RW, reset 0) share one

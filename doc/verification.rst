@@ -618,6 +618,16 @@ scenario is run by the row ``fabric-*`` of the same name.
    * - C5 CAM copies and the lost entry
      - ``unit-inq`` repair and lost-entry tests, ``cam-parity``
      -
+   * - T2 rooms lag only on returns
+     - ``unit-link`` own-room test
+     - Checked every cycle of that test against the model's limit and the
+       ACKs seen. The transmitter checker asserts that no START follows
+       another directly.
+   * - T5 the taker decides, level requests carry values
+     - ``unit-link`` level-value test, ``unit-fc``
+     - The link test checks the last ACK and credit limit after each
+       burst, well before the ACK timeout or the refresh could hide a
+       lost value.
    * - M1 to M6
      - As listed with their review rows
      - Each model counterexample is a unit test.
