@@ -8,6 +8,7 @@ rtl/sva/pc_inq_chk.sv
 rtl/sva/pc_outq_chk.sv
 rtl/sva/pc_alloc_chk.sv
 rtl/sva/pc_xbar_chk.sv
+rtl/sva/pc_notify_chk.sv
 rtl/sva/pc_ras_chk.sv
 rtl/sva/pc_csr_port_chk.sv
 rtl/sva/pc_csr_chk.sv
