@@ -119,13 +119,11 @@ drc-%:
 # The netlist of a unit runs under the unit's own testbench with the kit's cell models, from
 # unknown values, once for each PORT that the testbench gives it. The wrapper fails the run
 # if a register with a reset is unknown after reset or a control output is ever unknown.
-GLS_UNITS := pc_fc pc_lrx pc_ltx pc_alloc pc_xbar pc_csr
+GLS_UNITS := pc_fc pc_lrx pc_alloc pc_xbar pc_csr
 GLS_TB_pc_fc := fc
 GLS_PORTS_pc_fc := 0 1
 GLS_TB_pc_lrx := link
 GLS_PORTS_pc_lrx := 2 5
-GLS_TB_pc_ltx := link
-GLS_PORTS_pc_ltx := 2 5
 GLS_TB_pc_alloc := alloc
 GLS_TB_pc_xbar := xbar
 GLS_TB_pc_csr := csr

@@ -56,66 +56,139 @@ Flow
   paths. ``make synth-BLOCK`` does the same for one unit, and ``make synth-units`` for all.
   ``pc_cbuf`` is built twice, as ``pc_cbuf_in`` (256 cells, 12 queues) and
   ``pc_cbuf_out`` (128 cells, 5 queues).
-- ``make pnr`` takes each block of ``PNR_BLOCKS`` through synthesis, placement and routing
-  with ``syn/config.mk``. It then proves the synthesized netlist equal to the RTL for every
-  run that starts with a reset, and the routed netlist equal to the synthesized one register
-  by register. It fails on a router DRC violation, an unrouted net, a negative setup or hold
-  slack at either corner, or a failed equivalence check. ``make pnr-BLOCK`` runs one block.
+- ``make pnr`` takes each block of ``PNR_BLOCKS`` (every unit, both cell buffers and the
+  whole switch) through synthesis, placement and routing with ``syn/config.mk``. It then
+  proves the synthesized netlist equal to the RTL for every run that starts with a reset,
+  and the routed netlist equal to the synthesized one register by register. It fails on a
+  synthesis estimate that misses the clock, a router DRC violation, an unrouted net, a
+  negative setup or hold slack at either corner, or a failed equivalence check.
+  ``make pnr-BLOCK`` runs one block. ``make layout-BLOCK`` lays out the netlist of the last
+  synthesis as it stands and checks it the same way, also where synthesis missed the clock.
+- ``make layout-table`` writes the table of layout results below from the reports of the
+  blocks in ``PNR_BLOCKS`` (or ``LAYOUT_BLOCKS``), and fails on a missing report or a line
+  it cannot read.
+- ``make drc-BLOCK`` runs the PDK's own DRC deck on the GDS of a layout.
+- ``make gls-UNIT`` simulates the synthesized netlist of a unit under the unit's own
+  testbench (see Gate-level simulation). ``make gls`` runs every unit that has one.
 
-The whole switch held about 1.2 million cells before the cell buffers moved their free lists
-and links into RAMs, far above the 40,000 at which we lay out
-unit by unit. Every unit uses the same config and SDC. The SRAM macros get a power grid of
-their own in ``syn/pdn.tcl``, where Metal5 stripes cross their Metal4 supply pins and join
-the TopMetal1 straps of the core grid. Both ``VDD!`` and ``VDDARRAY!`` go to ``VDD``.
+Every unit uses ``syn/pc_unit.sdc`` and the switch ``syn/pc_switch.sdc``, with the same config.
+The whole switch holds about a million cells, far above the 40,000 at which we lay out unit
+by unit. The SRAM macros get a power grid of their own in ``syn/pdn.tcl``, where Metal5
+stripes cross their Metal4 supply pins and join the TopMetal1 straps of the core grid. Both
+``VDD!`` and ``VDDARRAY!`` go to ``VDD``.
 
 Synthesis results
 -----------------
 
-Slack is the synthesis estimate of the layout at the slow corner. A negative figure is a miss.
-Area holds the macros. The rows of the register block, flow control, allocator, crossbar,
-notification bus and RAS block are from commit ``81832ea`` with the changes of the last round
-of timing closure, the whole switch is from commit ``fc8af72``, and the other rows are older.
+Slack is the synthesis estimate of the layout at the slow corner, in ns, and a negative
+figure is a miss. Area holds the macros. Every unit row is from ``make synth-units NPROC=2``
+on commit ``a5ca8dc`` with the unit budgets of ``syn/pc_unit.sdc``, and the switch row is
+from ``make synth NPROC=3`` on the same commit, whose top budgets did not change.
 
-==================  ==========  =========  ==========  ======  =======  ==========================
-Block               Cells       Flops      Area mm2    Macros  Slack    Make target
-==================  ==========  =========  ==========  ======  =======  ==========================
-pc_lrx                   1,831        365       0.035       0    +0.26  ``make synth-pc_lrx``
-pc_ltx                  15,290      3,298       0.501       3    +0.27  ``make synth-pc_ltx``
-pc_fc                    2,645        458       0.042       0    +0.07  ``make synth-pc_fc``
-pc_inq                  69,227     13,599       2.238      10    +0.10  ``make synth-pc_inq``
-pc_outq                 50,415      7,870       1.605      10    +0.04  ``make synth-pc_outq``
-pc_cbuf_in              67,111     13,215       2.203      10    +0.06  ``make synth-pc_cbuf_in``
-pc_cbuf_out             34,925      6,502       1.402      10    +0.03  ``make synth-pc_cbuf_out``
-pc_alloc                55,679      2,960       0.663       0    +0.11  ``make synth-pc_alloc``
-pc_xbar                 15,141      1,728       0.216       0    +0.40  ``make synth-pc_xbar``
-pc_notify                  457         47       0.006       0    +0.30  ``make synth-pc_notify``
-pc_ras                  10,012      2,241       0.182       0    +0.93  ``make synth-pc_ras``
-pc_csr                  19,460      3,335       0.311       0    +0.06  ``make synth-pc_csr``
-pc_switch            1,055,272    134,058      35.816     232    -1.12  ``make synth``
-==================  ==========  =========  ==========  ======  =======  ==========================
+==================  ==========  =========  ==========  ======  =======
+Block               Cells       Flops      Area mm2    Macros  Slack
+==================  ==========  =========  ==========  ======  =======
+pc_lrx                   1,866        366       0.035       0   +0.007
+pc_ltx                  15,552      3,300       0.506       3    -1.16
+pc_fc                    2,646        458       0.042       0    -0.20
+pc_inq                  52,051      6,803       2.049      13    -6.75
+pc_outq                 71,213     10,334       2.130      13    -0.39
+pc_cbuf_in              33,178      4,421       1.778      13    -2.33
+pc_cbuf_out             20,596      2,561       1.341      13    -2.14
+pc_alloc                56,062      2,960       0.666       0    -1.26
+pc_xbar                 15,226      1,728       0.217       0    -0.81
+pc_notify                  427         47       0.006       0    -0.69
+pc_ras                  10,033      2,241       0.182       0    +0.02
+pc_csr                  19,433      3,335       0.311       0    +0.03
+pc_switch            1,055,272    134,058      35.816     232    -1.12
+==================  ==========  =========  ==========  ======  =======
 
 Layout results
 --------------
 
-Each row is one run of ``make pnr-BLOCK``. Cells count standard cells after repair and clock
-tree synthesis, without fill. Every run listed has every net routed and no router DRC
-violation. The last column says whether the routed netlist was proved equal to its RTL.
+Each row is one run of ``make pnr-BLOCK NPROC=3`` on the RTL of commit ``a5ca8dc`` with
+the unit budgets, written into this table by ``make layout-table``. Cells count standard
+cells after repair and clock tree synthesis, without fill, tap and end cells. Utilization is
+that of the core, macros included. DRC counts the router's violations, and the last column
+says whether the routed netlist was proved equal to the synthesized one and that to the
+RTL. Slacks are in ns, from the parasitics extracted after routing. Hold is repaired to
+0.2 ns above zero and must end at zero or more.
 
-==================  =======  ========  ==========  =========  ==========  =========  ========
-Block               Cells    Die mm2   Setup slow  Hold slow  Setup fast  Hold fast  Equal
-==================  =======  ========  ==========  =========  ==========  =========  ========
-pc_lrx                2,728     0.109       2.356      0.608       5.171      0.185  yes
-pc_ltx               22,136     1.334       1.089      0.437       2.422      0.134  yes
-pc_fc                 2,885     0.103       1.133      0.635       2.991      0.195  yes
-pc_xbar              23,553     0.593       2.227      0.601       2.858      0.177  yes
-pc_notify               890     0.025       1.125      0.609       2.386      0.199  yes
-pc_ras               10,845     0.329       3.927      0.600       5.560      0.165  yes
-pc_csr               27,517     0.806       0.698      0.673       2.317      0.184  yes
-pc_cbuf_out          50,987     3.638       0.346      0.473       2.403      0.155  yes
-pc_alloc             71,498     1.751       0.504      0.598       2.370      0.164  yes
-==================  =======  ========  ==========  =========  ==========  =========  ========
+============  ========  ======  ========  ======  ==========  =========  ==========  =========  =====  =====
+Block            Cells  Macros   Die mm2  Util %  Setup slow  Hold slow  Setup fast  Hold fast    DRC  Equal
+============  ========  ======  ========  ======  ==========  =========  ==========  =========  =====  =====
+pc_lrx           2,732       0     0.110      52       1.484      0.622       2.484      0.190      0    yes
+pc_ras          17,057       0     0.503      59       0.743      0.653       1.954      0.178      0    yes
+pc_csr          26,019       0     0.842      50       1.053      0.566       2.092      0.163      0    yes
+============  ========  ======  ========  ======  ==========  =========  ==========  =========  =====  =====
 
-Slacks are in ns, from the parasitics extracted after routing.
+The other blocks miss the clock in synthesis (Synthesis results), so ``make pnr-BLOCK``
+stops before the layout. Their best figure so far is that estimate.
+
+We laid out the ``pc_fc`` netlist that misses by 0.20 ns with ``make layout-pc_fc NPROC=3``.
+It has 3,722 cells on 0.130 mm\ :sup:`2` at 53% utilization, every net routed and no router
+DRC violation. Setup misses by 0.901 ns at the slow corner and by 0.709 ns at the fast one,
+on the path from ``phy_link_up_i`` to ``link.cw_req``, whose port budgets alone (33% and
+70%) exceed the period. Hold is +0.466 ns and +0.191 ns. The run stops at the timing check,
+so this layout was not proved equal.
+
+``make drc-pc_fc NPROC=3`` ran the PDK's own DRC deck on that layout. Every table of rules
+passes except the global density minimums, which fail once each: Activ below 35% (AFil.g),
+Metal1 to Metal5 below 35% (M1.j to M5.j) and TopMetal1 and TopMetal2 below 25% (TM1.c,
+TM2.c). The flow puts no fill shapes into a block, so these are left to the chip.
+The deck's remaining rules (table ``sg13g2_maximal``), which run on one core, had not
+finished after 25 minutes on the shared machine, so their result is not known.
+
+We tried the whole switch flat once, with ``make layout-pc_switch NPROC=3`` on the netlist
+of ``make synth`` (1,055,272 cells and 232 macros, which misses the clock by 1.12 ns). The
+floorplan took 2 minutes and 3.4 GB, macro placement 11 minutes and 3.1 GB, and the tap
+cells and power grid another minute, with the design at 42% utilization. We stopped the run
+about a minute into global placement, when the free memory of the shared machine fell
+below 2.5 GB, although the layout itself held only about 1.3 GB then. It has not been run
+again, so we do not know yet whether it fits four cores and 24 GiB.
+
+Gate-level simulation
+---------------------
+
+``make gls-UNIT`` synthesizes the unit once for each value of ``PORT`` that its testbench
+uses, with ``syn/pc_unit.sdc``, and simulates the netlists in the four-state simulator with
+the kit's cell models and no timing. ``dv/gls/wrap.py`` wraps them in a module with the
+unit's own name and ports, so the testbench is the one that runs on the RTL. The unit's
+bound checker is left out because it reads internal signals. Every register starts
+unknown, and the wrapper fails the run in either of these cases:
+
+- A register that synthesis built with a synchronous set or clear is still unknown in the
+  first cycle after ``rst_n`` rises.
+- A control output (a valid, ready, request, acknowledge, busy, eligible or change flag, a
+  link state, retrain, interrupt or error response) is unknown in any cycle after reset.
+  Data outputs may stay unknown while they are not qualified.
+
+A copy of the ``pc_fc`` netlist in which one reset register holds its own value fails both
+checks. The runs below used seed 1 on the RTL of commit ``a5ca8dc``.
+
+===========  ===========  =========  ===========================================
+Unit         Testbench    PORT       Result
+===========  ===========  =========  ===========================================
+pc_fc        fc           0, 1       1,860,321 checks passed, as ``make sim4-fc`` on the RTL
+pc_lrx       link         2, 5       249,576 checks passed
+pc_alloc     alloc                   56 tests passed
+pc_xbar      xbar                    6 tests passed
+pc_csr       csr                     128,951 checks passed
+===========  ===========  =========  ===========================================
+
+The other blocks have no run:
+
+- The testbenches of ``pc_inq``, ``pc_outq`` and ``pc_cbuf`` read or force internal signals
+  of the RTL, so they cannot drive a netlist. The link testbench flips bits in the replay
+  buffer of ``pc_ltx`` through its RAM wrapper (``u_rbuf.u_ram``), which the netlist of
+  ``pc_ltx`` does not have, so only ``pc_lrx`` runs there as a netlist. ``pc_notify`` and
+  ``pc_ras`` have no testbench of their own.
+- The top-level harness binds its monitor and its fault code into the internal interfaces
+  of ``pc_switch`` and reaches into the simulated RTL to inject faults. None of these
+  exist in a flat netlist, so it cannot run the switch netlist under the idle-latency or
+  the uniform scenario. That needs a harness build without the monitor and the fault code,
+  whose reference model then checks delivery and order at the ports only, and a simulator
+  that takes the kit's cell models with a C++ harness, for a netlist of a million cells.
 
 Timing closure
 --------------
@@ -128,8 +201,7 @@ Unit budgets
 
 Until the unit budgets of the specification (Timing at unit boundaries), a unit alone was
 synthesized with a third of the period at each port, like the switch top. These are the
-figures of ``make synth NPROC=3`` and ``make synth-units NPROC=2`` on commit ``a5ca8dc``
-with those budgets.
+figures of ``make synth-units NPROC=2`` on commit ``a5ca8dc`` with those budgets.
 
 ==============  ==========  =========  =======  ================================================================
 Block           Cells       Registers  Slack    Latest path
@@ -146,11 +218,12 @@ pc_xbar             15,141      1,728    +0.40  ``beat_in[3].port[0]`` to ``head
 pc_notify              457         47    +0.30  ``req[0].valid`` to ``req[5].ready``
 pc_ras              10,012      2,241    +0.93  ``event_q[33]`` to ``ras.err_pulse``
 pc_csr              19,460      3,335    +0.06  ``paddr_i[9]`` to ``count_bytes_q[27]``
-pc_switch        1,055,272    134,058    -1.12  ``phy_link_up_i[6]`` to ``g_port[6].u_outq.u_free.flush[44]``
 ==============  ==========  =========  =======  ================================================================
 
-The switch takes 35.82 mm\ :sup:`2` with its 232 macros. These are its ten worst endpoints in
-the timing of the whole netlist, which has longer wires and less repair than the estimate.
+The whole switch misses by 1.12 ns in the estimate of ``make synth NPROC=3`` on the same
+commit, on a path from ``phy_link_up_i[6]`` to ``g_port[6].u_outq.u_free.flush[44]``. These
+are its ten worst endpoints in the timing of the whole netlist, which has longer wires and
+less repair than the estimate.
 
 ==  ================================================  ================================================  =======
 #   Startpoint                                        Endpoint                                          Slack
@@ -202,26 +275,24 @@ sender drives from registers today.
 With the unit budgets
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make synth-units NPROC=2`` on commit ``a5ca8dc`` with ``syn/pc_unit.sdc``. A path from an
-input port straight to an output port cannot meet registered budgets (30% + 70%), and most of
-the misses are of that kind.
+Under the unit budgets only ``pc_lrx``, ``pc_ras`` and ``pc_csr`` meet the clock (slacks in
+Synthesis results). A path from an input port straight to an output port cannot meet the
+registered budgets (30% + 70%), and most of the misses are of that kind. These are the
+latest paths of the others.
 
-==============  =======  ======================================================================
-Block           Slack    Latest path
-==============  =======  ======================================================================
-pc_lrx           +0.007  ``crc_state[3]`` to ``crc_state[19]``
-pc_ltx            -1.16  ``link.tx_room[4]`` to ``link.charge_valid``, port to port
-pc_fc             -0.20  ``bufstat.xoff_req`` to ``bufstat.xoff_ack``, port to port
-pc_inq            -6.75  ``u_cbuf.u_free.owned[253]`` to ``u_cbuf.err[8]``
-pc_outq           -0.39  ``u_cam.copy_q[32]`` to ``room.cam_entry[0]``, 46% behind the register
-pc_cbuf_in        -2.33  ``u_read.u_fifo.read_ptr[0]`` to ``rd_bad``
-pc_cbuf_out       -2.14  ``u_read.u_fifo.read_ptr[1]`` to ``rd_bad``
-pc_alloc          -1.26  ``room[4].cam_change`` to ``req[5].grant_discard``, port to port
-pc_xbar           -0.81  ``beat_in[3].port[2]`` to ``beat_in[3].ready``, port to port
-pc_notify         -0.69  ``req[1].valid`` to ``req[0].ready``, port to port
-pc_ras            +0.02  ``event_q[1121]`` to ``ras.err_pulse``
-pc_csr            +0.03  ``write_addr_q[5]`` to ``ras.cap_clear``
-==============  =======  ======================================================================
+==============  ======================================================================
+Block           Latest path
+==============  ======================================================================
+pc_ltx          ``link.tx_room[4]`` to ``link.charge_valid``, port to port
+pc_fc           ``bufstat.xoff_req`` to ``bufstat.xoff_ack``, port to port
+pc_inq          ``u_cbuf.u_free.owned[253]`` to ``u_cbuf.err[8]``
+pc_outq         ``u_cam.copy_q[32]`` to ``room.cam_entry[0]``, 46% behind the register
+pc_cbuf_in      ``u_read.u_fifo.read_ptr[0]`` to ``rd_bad``
+pc_cbuf_out     ``u_read.u_fifo.read_ptr[1]`` to ``rd_bad``
+pc_alloc        ``room[4].cam_change`` to ``req[5].grant_discard``, port to port
+pc_xbar         ``beat_in[3].port[2]`` to ``beat_in[3].ready``, port to port
+pc_notify       ``req[1].valid`` to ``req[0].ready``, port to port
+==============  ======================================================================
 
 Timing the netlists of the table before with every port at zero delay shows these paths
 from an input port to an output port, which the unit budgets refuse:
@@ -558,18 +629,14 @@ The switch does not yet meet 96 MHz, so ``make synth`` and ``make pnr`` fail. We
 clock and fix the paths in the RTL.
 
 - Three rounds of fixes took the miss of ``make synth`` from 7.84 ns to 3.54 ns, then to
-  1.79 ns, then to 1.42 ns, and 1.12 ns on the final tree (the sections above). The worst
-  paths left are the CAM marks and the flush count of ``pc_outq``, and the transmit room and
-  START charge of ``pc_fc`` in the whole netlist.
-- ``make pnr-pc_alloc`` meets the clock at both corners on commit ``3fd2166``, after the
-  registered headroom of the last round, and its routed netlist is proved equal (5 minutes
-  of wall time). It missed by 0.92 ns two rounds ago, on the path from the queue heads to
-  the grant outputs that the allocator no longer has.
-- ``pc_inq``, ``pc_outq`` and ``pc_alloc`` are above 40,000 cells. Of these, only
-  ``pc_alloc`` has been laid out.
-- ``make pnr-pc_xbar`` also passes on commit ``3fd2166``. The layout and equivalence
-  results of the other units predate the changes of this round.
-- The synthesized netlist has not been run in the simulator from unknown values.
+  1.79 ns, then to 1.42 ns, and 1.12 ns on the final tree (the sections above).
+- Under the unit budgets nine of the twelve unit builds miss the clock alone, most on a
+  path from an input port to an output port (Timing closure, With the unit budgets). Their
+  layouts wait for those fixes.
+- ``pc_inq``, ``pc_outq``, ``pc_alloc`` and the whole switch are above 40,000 cells. None of
+  them has been laid out under the unit budgets.
+- Four unit testbenches and the top-level harness cannot drive a netlist (Gate-level
+  simulation).
 
 Cell buffer
 -----------

@@ -1394,23 +1394,19 @@ output comes from a register.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 40 19 19
+   :widths: 20 45 35
 
    * - Class
      - Ports
-     - Sender
-     - Receiver
+     - Share of the period
    * - Registered
      - Every port between units that is not named below
-     - 30%
-     - 70%
+     - 30% to the sender, 70% to the receiver
    * - Top level
      - Ports of ``pc_switch`` and the unit ports that carry them
-     - 33%
-     - 67%
+     - 33% outside the switch, 67% inside, in either direction
    * - Same cycle
      - The handshakes of the table below
-     - As listed
      - As listed
 
 Signals are named as ports of the unit (interface port, then member). At
@@ -1419,8 +1415,8 @@ port of the switch.
 
 A same-cycle signal is used by both units in the cycle in which it is
 driven, and it is never retimed on one side only. Only the signals of this
-table may cross a unit boundary that way. A designer who keeps another one
-adds it here, with its shares and the reason. The shares are of the period,
+table may cross a unit boundary that way, and any other must be added here
+with its shares and the reason. The shares are of the period,
 and the two shares of a signal add up to 100%. Each side meets its share
 less the clock uncertainty.
 

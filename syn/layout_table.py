@@ -1,8 +1,5 @@
 #!/usr/bin/env python3
-"""Writes the layout table of the implementation notes from the reports of each block.
-
-usage: layout_table.py BUILD_SYN_DIR DOC BLOCK ..
-"""
+"""usage: layout_table.py BUILD_SYN_DIR DOC BLOCK .."""
 import pathlib
 import re
 import sys

@@ -1,11 +1,5 @@
 #!/usr/bin/env python3
-"""Wraps synthesized netlists of one unit in a module with the unit's own ports.
-
-usage: wrap.py RTL_FILE OUT_FILE NETLIST[:PORT] ..
-
-The wrapper takes the module header of RTL_FILE as it is, so a testbench instantiates it
-like the RTL. A unit with a PORT parameter gets one netlist per value, synthesized with it.
-"""
+"""usage: wrap.py RTL_FILE OUT_FILE NETLIST[:PORT] .."""
 import re
 import sys
 
@@ -55,6 +49,8 @@ def main():
     if len(sys.argv) < 4:
         sys.exit(__doc__)
     rtl_file, out_file = sys.argv[1:3]
+
+    # The wrapper keeps the RTL header as it is, so the testbench instantiates it unchanged.
     top, top_header = header(open(rtl_file).read())
     has_port_parameter = re.search(r"parameter\s+int\s+PORT\b", top_header) is not None
     out = []

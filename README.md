@@ -97,7 +97,9 @@ make lint elab test formal mutants
   confirms that every row names the line that holds its text.
 - Outside CI: `make coverage` (line and branch coverage of the RTL over the whole test list),
   `make model` (the rumur protocol models), `make sim4-NAME` (a unit testbench in four-state
-  simulation), `make synth`, `make synth-BLOCK`, `make pnr`.
+  simulation), `make synth`, `make synth-BLOCK`, `make pnr` (also `make pnr-BLOCK` and
+  `make layout-BLOCK`), `make layout-table`, `make drc-BLOCK` (the PDK's DRC deck) and
+  `make gls` (unit netlists under their own testbenches, from unknown values).
 
 The tools that run each step and their versions are listed in `tools/README.rst`.
 
@@ -134,18 +136,22 @@ per unit are in `doc/implementation.rst`, and the results of every scenario are 
 Each line is a failing test, a missed target, a check not run or a part not built yet, with
 its reason.
 
-- Clock: after three rounds of fixes in the RTL, the whole switch still misses 96 MHz at
-  the slow corner by 1.12 ns (`make synth`, from 7.84, 3.54 and 1.79 ns). The worst paths
-  are the transmit room and START charge of `pc_fc`, the CAM marks and the flush count of
-  `pc_outq`. Each unit but `pc_inq` met the clock alone in its last `make synth-BLOCK` run
-  (`doc/implementation.rst`). `pc_inq` alone misses by 4.40 ns in the estimate, on paths of
-  its cell buffer and isolation logic. `make synth` and `make pnr` fail until these paths are
-  fixed.
-- Layout: `make pnr-pc_alloc` and `make pnr-pc_xbar` pass on this tree (allocator +0.50 ns
-  slow and +2.37 ns fast, crossbar +2.23 ns and +2.86 ns, no router DRC, both proved equal).
-  The layouts of the other small units predate this round. `pc_inq`, `pc_outq`, the cell buffers and the whole switch have not passed
-  `make pnr`. The
-  synthesized netlist has not been simulated from unknown values.
+- Clock: the whole switch misses 96 MHz at the slow corner by 1.12 ns (`make synth`, from
+  7.84, 3.54 and 1.79 ns in earlier rounds). Each unit is now synthesized with the port
+  budgets of the specification (Timing at unit boundaries), under which only `pc_lrx`,
+  `pc_ras` and `pc_csr` meet the clock alone (`make synth-units`). Most of the others have
+  a path from an input port straight to an output port, and `pc_inq` misses by 6.75 ns in
+  its cell buffer. The paths are listed in `doc/implementation.rst`. `make synth` and
+  `make pnr` fail until they are fixed.
+- Layout: `make pnr-pc_lrx`, `make pnr-pc_ras` and `make pnr-pc_csr` pass under the unit
+  budgets (no router DRC, proved equal). `make layout-pc_fc` of a netlist that misses the
+  clock by 0.20 ns routes cleanly but misses setup by 0.90 ns, from `phy_link_up_i` to
+  `link.cw_req`. The other blocks stop at synthesis, and the whole switch has not been laid
+  out (`doc/implementation.rst`, Layout results).
+- Gate-level simulation: the netlists of `pc_fc`, `pc_lrx`, `pc_alloc`, `pc_xbar` and
+  `pc_csr` pass their unit testbenches from unknown values (`make gls`). The testbenches of
+  `pc_ltx`, `pc_inq`, `pc_outq` and `pc_cbuf` reach into the RTL and cannot drive a netlist,
+  and the top-level harness cannot run the switch netlist.
 - Coverage is not in CI. `make coverage` builds the harness with coverage and without
   optimization, in which the two hot-spot runs take far too long, and two cover points of
   the output queues (a release meeting a grant, a release meeting an XOFF) are never hit,
