@@ -132,12 +132,14 @@ on the path from ``phy_link_up_i`` to ``link.cw_req``, whose port budgets alone 
 70%) exceed the period. Hold is +0.466 ns and +0.191 ns. The run stops at the timing check,
 so this layout was not proved equal.
 
-``make drc-pc_fc NPROC=3`` ran the PDK's own DRC deck on that layout. Every table of rules
-passes except the global density minimums, which fail once each: Activ below 35% (AFil.g),
-Metal1 to Metal5 below 35% (M1.j to M5.j) and TopMetal1 and TopMetal2 below 25% (TM1.c,
-TM2.c). The flow puts no fill shapes into a block, so these are left to the chip.
-The deck's remaining rules (table ``sg13g2_maximal``), which run on one core, had not
-finished after 25 minutes on the shared machine, so their result is not known.
+``make drc-pc_fc NPROC=3`` ran the PDK's own DRC deck on that layout. It finds only the
+global density minimums, each failed once: Activ below 35% (AFil.g), Metal1 to Metal5 below
+35% (M1.j to M5.j) and TopMetal1 and TopMetal2 below 25% (TM1.c, TM2.c). The flow puts no
+fill shapes into a block, so these are left to the chip. We stopped the run after 30
+minutes, when the shared machine ran short of memory. By then the density check and 34 of
+the 36 rule tables had finished with no other finding, the angle and off-grid tables had
+reached their TopMetal2 rules with none, and the remaining rules (``sg13g2_maximal``, on one
+core) had not reported, so their result is not known.
 
 We tried the whole switch flat once, with ``make layout-pc_switch NPROC=3`` on the netlist
 of ``make synth`` (1,055,272 cells and 232 macros, which misses the clock by 1.12 ns). The
