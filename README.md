@@ -141,13 +141,13 @@ its reason.
   budgets of the specification (Timing at unit boundaries), under which only `pc_lrx`,
   `pc_ras` and `pc_csr` meet the clock alone (`make synth-units`). Most of the others have
   a path from an input port straight to an output port, and `pc_inq` misses by 6.75 ns in
-  its cell buffer. The paths are listed in `doc/implementation.rst`. `make synth` and
+  its cell buffer. The paths are listed in the implementation notes. `make synth` and
   `make pnr` fail until they are fixed.
 - Layout: `make pnr-pc_lrx`, `make pnr-pc_ras` and `make pnr-pc_csr` pass under the unit
   budgets (no router DRC, proved equal). `make layout-pc_fc` of a netlist that misses the
   clock by 0.20 ns routes cleanly but misses setup by 0.90 ns, from `phy_link_up_i` to
   `link.cw_req`. The other blocks stop at synthesis, and the whole switch has not been laid
-  out (`doc/implementation.rst`, Layout results).
+  out (implementation notes, Layout results).
 - Gate-level simulation: the netlists of `pc_fc`, `pc_lrx`, `pc_alloc`, `pc_xbar` and
   `pc_csr` pass their unit testbenches from unknown values (`make gls`). The testbenches of
   `pc_ltx`, `pc_inq`, `pc_outq` and `pc_cbuf` reach into the RTL and cannot drive a netlist,
