@@ -250,12 +250,12 @@ Unit and step                         Cycles
 ``pc_inq`` lookup and enqueue         2
 ``pc_alloc`` pipeline                 3
 Input RAM read                        2
-``pc_xbar``                           1
+``pc_xbar``, grant register and beat  2
 Output write, bypass to the read side 2
 ``pc_outq`` head select               2
 Output RAM read                       2
 ``pc_ltx`` START, then header         2
-Margin                                5
+Margin                                4
 Total                                 24
 ===================================== ======
 

@@ -60,9 +60,27 @@ module pc_alloc
     assign room[p].grant_cells = output_grant_cells[p];
   end
 
-  assign conn.grant_valid = output_grant_valid;
-  assign conn.grant_src = output_grant_src;
-  assign conn.grant_oq = output_grant_oq;
+  // CROSSBAR GRANTS
+  // The crossbar takes each grant a cycle after the queues, from registers, so the late grant
+  // decision ends at this unit. The input's header beat leaves a cycle after its grant at the
+  // earliest, so only the first beat of an idle output waits.
+  logic  [NPORT-1:0] conn_valid;
+  port_t [NPORT-1:0] conn_src;
+  oq_t   [NPORT-1:0] conn_oq;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) conn_valid <= '0;
+    else conn_valid <= output_grant_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    conn_src <= output_grant_src;
+    conn_oq  <= output_grant_oq;
+  end
+
+  assign conn.grant_valid = conn_valid;
+  assign conn.grant_src = conn_src;
+  assign conn.grant_oq = conn_oq;
 
   // The allocator raises no error events of its own.
   assign err.ev = '0;
@@ -90,6 +108,7 @@ module pc_alloc
   logic [NPORT-1:0] output_blocked;
   logic [NPORT-1:0] output_full;
   logic [NPORT-1:0] output_stale;
+  logic [NPORT-1:0] output_giveback;
   logic [NPORT-1:0] output_refusing;
   logic [NPORT-1:0] port_blocked_last;
   logic [NPORT-1:0] output_blocked_last;
@@ -177,7 +196,8 @@ module pc_alloc
   // OUTPUT STAGE
 
   for (genvar o = 0; o < NPORT; o++) begin : g_output
-    assign room_changed[o] = free_valid[o] || cam_change[o]
+    // The cells of a withdrawn grant return a cycle later, so both cycles count as a change.
+    assign room_changed[o] = free_valid[o] || cam_change[o] || output_giveback[o]
         || (output_held[o] && !output_grant_valid[o]);
 
     pc_alloc_output #(
@@ -203,6 +223,7 @@ module pc_alloc
         .done             (conn.done[o]),
         .full             (output_full[o]),
         .stale            (output_stale[o]),
+        .giveback         (output_giveback[o]),
         .pick_onehot      (output_pick_onehot[o]),
         .grant_held       (output_held[o]),
         .grant_valid      (output_grant_valid[o]),

@@ -28,6 +28,7 @@ module pc_alloc_output
     input logic done,  // a granted packet left the crossbar
     output logic full,
     output logic stale,  // blocked or a CAM change last cycle
+    output logic giveback,  // cells of last cycle's withdrawn grant return now
 
     // HELD GRANT
     output logic [NPORT-1:0] pick_onehot,  // winner of this cycle, held from the next
@@ -46,15 +47,21 @@ module pc_alloc_output
   logic [PEND_W-1:0] pending;  // granted, eop not yet through the crossbar
 
   // HEADROOM PER QUEUE
-  // The headroom register already holds the grants shown so far and the held grant, so a
-  // request's length is compared with flops. It is kept in payload words (four to a cell) at
-  // the compare, so no adder sits behind the input arbiter's inputs.
+  // The headroom register holds the grants shown so far but not the held grant, whose cells
+  // are taken off here from flops. The room is compared in payload words (four to a cell).
+  // The arbiter's winner then only loads registers, so a queue head reaches no adder.
   logic [NOQ-1:0] grant_queue;  // one-hot, of the held grant
   logic [NOQ-1:0][ALLOW_W-1:0] headroom;
+  logic [NOQ-1:0][ALLOW_W-1:0] held_charge;
+  logic [NOQ-1:0][ALLOW_W-1:0] room_now;
   logic [NOQ-1:0][ROOM_W-1:0] word_room;
 
   always_comb begin
-    for (int q = 0; q < NOQ; q++) word_room[q] = {headroom[q], 2'b00};
+    for (int q = 0; q < NOQ; q++) begin
+      held_charge[q] = (grant_held && grant_queue[q]) ? ALLOW_W'(grant_cells) : '0;
+      room_now[q] = headroom[q] - held_charge[q];
+      word_room[q] = {room_now[q], 2'b00};
+    end
   end
 
   assign full = {1'b0, pending} + (PEND_W + 1)'(grant_held) == (PEND_W + 1)'(XBAR_PEND);
@@ -221,26 +228,30 @@ module pc_alloc_output
   end
 
   // NEXT HEADROOM
-  // A held grant that is not made and a free give their cells back. The cells of every
-  // input's request are taken off that base in parallel, and the winner picks one result at
-  // the end of the arbiter, so no adder follows it.
-  logic [NOQ-1:0][ALLOW_W-1:0] room_base;
-  logic [NPORT-1:0][NOQ-1:0][ALLOW_W-1:0] room_taken;
+  // A held grant that is not made gives its cells back a cycle later, from a register, so
+  // the late grant decision reaches no adder. The return may lag, the charge never does.
+  logic [NOQ-1:0] giveback_queue;
+  pkt_cells_t giveback_cells;
   logic [NOQ-1:0][ALLOW_W-1:0] headroom_next;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      giveback <= 1'b0;
+    end else begin
+      giveback <= grant_held && !grant_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    giveback_queue <= grant_queue;
+    giveback_cells <= grant_cells;
+  end
 
   always_comb begin
     for (int q = 0; q < NOQ; q++) begin
-      room_base[q] = headroom[q]
-          + ((grant_held && !grant_valid && grant_queue[q]) ? ALLOW_W'(grant_cells) : '0)
+      headroom_next[q] = room_now[q]
+          + ((giveback && giveback_queue[q]) ? ALLOW_W'(giveback_cells) : '0)
           + ((free_valid && free_q == oq_t'(q)) ? ALLOW_W'(free_cells) : '0);
-      for (int i = 0; i < NPORT; i++) begin
-        room_taken[i][q] = room_base[q] -
-            (lookup_queue[i][q] ? ALLOW_W'(cells_of(request_len[i])) : '0);
-      end
-      headroom_next[q] = winner_valid ? '0 : room_base[q];
-      for (int i = 0; i < NPORT; i++) begin
-        headroom_next[q] |= winner_onehot[i] ? room_taken[i][q] : '0;
-      end
     end
   end
 

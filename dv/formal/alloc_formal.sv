@@ -280,18 +280,28 @@ module alloc_formal
     logic [NOQ-1:0] held_queue;
     logic [ALLOW_W-1:0] held_cells;
 
+    logic returning;
+    logic [NOQ-1:0] return_queue;
+    logic [ALLOW_W-1:0] return_cells;
+
     assign held = u_alloc.g_output[p].u_output.grant_held;
     assign held_queue = u_alloc.g_output[p].u_output.grant_queue;
     assign held_cells = ALLOW_W'(u_alloc.g_output[p].u_output.grant_cells);
+    assign returning = u_alloc.g_output[p].u_output.giveback;
+    assign return_queue = u_alloc.g_output[p].u_output.giveback_queue;
+    assign return_cells = ALLOW_W'(u_alloc.g_output[p].u_output.giveback_cells);
 
+    // The headroom leaves out the held grant and the cells of a withdrawn grant on their way
+    // back.
     always_comb begin
       admitted_match   = 1'b1;
       committed_within = 1'b1;
       for (int q = 0; q < NOQ; q++) begin
-        admitted_match &= admitted[p][q] + ((held && held_queue[q]) ? held_cells : '0)
+        admitted_match &= admitted[p][q] + ((returning && return_queue[q]) ? return_cells : '0)
             + ALLOW_W'(u_alloc.g_output[p].u_output.headroom[q])
             == ALLOW_W'((q == 0) ? OUT_NQ_ALLOW_CELLS : OUT_SAQ_ALLOW_CELLS);
         committed_within &= admitted[p][q] + ((held && held_queue[q]) ? held_cells : '0)
+            + ((returning && return_queue[q]) ? return_cells : '0)
             <= ALLOW_W'((q == 0) ? OUT_NQ_ALLOW_CELLS : OUT_SAQ_ALLOW_CELLS);
       end
     end
@@ -311,6 +321,8 @@ module alloc_formal
         && input_pending[p] == PEND_W'(u_alloc.g_input[p].u_input.outstanding);
     assign held_within[p] = committed_within && (!held || $countones(
         held_queue
+    ) <= 1) && (!returning || $countones(
+        return_queue
     ) <= 1) && output_pending[p] + PEND_W'(held) <= PEND_W'(XBAR_PEND) &&
         input_pending[p] + PEND_W'(u_alloc.g_input[p].u_input.grant_held) +
         PEND_W'(u_alloc.g_input[p].u_input.pick_valid) <= PEND_W'(XFER_PEND);

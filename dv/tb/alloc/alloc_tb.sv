@@ -59,6 +59,9 @@ module alloc_tb;
   oq_t [NPORT-1:0] out_grant_q;
   port_t [NPORT-1:0] out_grant_src;
   pkt_cells_t [NPORT-1:0] out_grant_cells;
+  logic [NPORT-1:0] last_out_grant = '0;  // the crossbar takes grants a cycle late
+  oq_t [NPORT-1:0] last_out_grant_q = '0;
+  port_t [NPORT-1:0] last_out_grant_src = '0;
 
   for (genvar p = 0; p < NPORT; p++) begin : g_if
     assign req[p].head_valid = head_valid[p];
@@ -358,9 +361,13 @@ module alloc_tb;
       packet_t p;
       int oq;
       transfer_t t;
-      if (conn.grant_valid[o] != out_grant[o] || (out_grant[o]
-          && (conn.grant_src[o] != out_grant_src[o] || conn.grant_oq[o] != out_grant_q[o])))
-        error($sformatf("output %0d crossbar grant differs from room grant", o));
+      if (conn.grant_valid[o] != last_out_grant[o] || (last_out_grant[o]
+          && (conn.grant_src[o] != last_out_grant_src[o]
+              || conn.grant_oq[o] != last_out_grant_q[o])))
+        error($sformatf("output %0d crossbar grant differs from last cycle's room grant", o));
+      last_out_grant[o] = out_grant[o];
+      last_out_grant_src[o] = out_grant_src[o];
+      last_out_grant_q[o] = out_grant_q[o];
       if (!out_grant[o]) continue;
       i = int'(out_grant_src[o]);
       q = int'(in_grant_q[i]);
