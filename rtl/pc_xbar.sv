@@ -68,10 +68,81 @@ module pc_xbar
     assign head_abort[o] = connected[o] && slot_doomed[o][read_slot[o]];
   end
 
+  // INPUT ORDER
+  // An input sends its packets in the order of its grants, one grant per cycle at most. That
+  // order is kept here per input, so the input's ready is a flop selected by a flop and never
+  // depends on the port that the input presents. A port reset of the input keeps only a
+  // transfer that has started, which the input closes with its own eop beat.
+  localparam int ORDER_W = $clog2(XFER_PEND);
+  localparam int ORDER_CNT_W = $clog2(XFER_PEND + 1);
+
+  port_t [NPORT-1:0][XFER_PEND-1:0] order_out;
+  logic [NPORT-1:0][ORDER_W-1:0] order_read;
+  logic [NPORT-1:0][ORDER_W-1:0] order_write;
+  logic [NPORT-1:0][ORDER_CNT_W-1:0] order_count;
+  logic [NPORT-1:0] order_started;  // a beat of the input's oldest transfer has moved
+  port_t [NPORT-1:0] order_head;
+  logic [NPORT-1:0] order_push;
+  port_t [NPORT-1:0] order_push_out;
+  logic [NPORT-1:0] order_pop;
+
+  function automatic logic [ORDER_W-1:0] next_order(input logic [ORDER_W-1:0] index);
+    return (index == ORDER_W'(XFER_PEND - 1)) ? '0 : index + ORDER_W'(1);
+  endfunction
+
+  always_comb begin
+    for (int i = 0; i < NPORT; i++) begin
+      order_push[i] = 1'b0;
+      order_push_out[i] = '0;
+      for (int o = 0; o < NPORT; o++) begin
+        if (conn.grant_valid[o] && conn.grant_src[o] == port_t'(i)) begin
+          order_push[i] = !cfg.port_rst[i];
+          order_push_out[i] = port_t'(o);
+        end
+      end
+      order_head[i] = order_out[i][order_read[i]];
+      order_pop[i]  = in_valid[i] && in_ready[i] && in_eop[i];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      order_read <= '0;
+      order_write <= '0;
+      order_count <= '0;
+      order_started <= '0;
+    end else begin
+      for (int i = 0; i < NPORT; i++) begin
+        if (cfg.port_rst[i]) begin
+          order_read[i] <= order_pop[i] ? next_order(order_read[i]) : order_read[i];
+          order_write[i] <= (order_started[i] && !order_pop[i]) ? next_order(
+              order_read[i]
+          ) : (order_pop[i] ? next_order(
+              order_read[i]
+          ) : order_read[i]);
+          order_count[i] <= ORDER_CNT_W'(order_started[i] && !order_pop[i]);
+        end else begin
+          if (order_pop[i]) order_read[i] <= next_order(order_read[i]);
+          if (order_push[i]) order_write[i] <= next_order(order_write[i]);
+          order_count[i] <= order_count[i] + ORDER_CNT_W'(order_push[i])
+              - ORDER_CNT_W'(order_pop[i]);
+        end
+        if (order_pop[i]) order_started[i] <= 1'b0;
+        else if (in_valid[i] && in_ready[i]) order_started[i] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NPORT; i++) begin
+      if (order_push[i]) order_out[i][order_write[i]] <= order_push_out[i];
+    end
+  end
+
   // INPUT HANDSHAKE
-  // An input is ready only towards the output whose oldest grant it holds. Readiness stays on
-  // through a port reset, because the input closes its running transfer with its own eop beat.
-  // It is kept per output and input in a register, so the input's port only selects a flop.
+  // An input is ready only towards the output whose oldest grant it holds, and only while that
+  // is also its own oldest transfer. Readiness stays on through a port reset, because the input
+  // closes its running transfer with its own eop beat.
   logic [NPORT-1:0][NPORT-1:0] head_ready_q;  // [output][input]
   logic [NPORT-1:0][NPORT-1:0] ready_for;  // [input][output]
   logic [NPORT-1:0] move;  // per output, a beat moves this cycle
@@ -80,7 +151,7 @@ module pc_xbar
   always_comb begin
     for (int i = 0; i < NPORT; i++) begin
       for (int o = 0; o < NPORT; o++) ready_for[i][o] = head_ready_q[o][i];
-      in_ready[i] = ready_for[i][in_port[i]];
+      in_ready[i] = (order_count[i] != '0) && ready_for[i][order_head[i]];
     end
     for (int o = 0; o < NPORT; o++) begin
       move[o] = 1'b0;

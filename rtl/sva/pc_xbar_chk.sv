@@ -21,7 +21,8 @@ module pc_xbar_chk
     input logic [NPORT-1:0] connected,
     input logic [NPORT-1:0] head_abort,
     input port_t [NPORT-1:0] head_src,
-    input logic [NPORT-1:0][NPORT-1:0] head_ready
+    input logic [NPORT-1:0][NPORT-1:0] head_ready,
+    input port_t [NPORT-1:0] order_head
 );
 
   localparam int OPEN_W = COUNT_W + 1;
@@ -105,6 +106,8 @@ module pc_xbar_chk
 
   // PER INPUT
   for (genvar i = 0; i < NPORT; i++) begin : g_input
+    a_ready_port :
+    assert property (in_valid[i] && in_ready[i] |-> in_port[i] == order_head[i]);
     a_beat_arrives :
     assert property (in_valid[i] && in_ready[i] |=> out_valid[$past(
         in_port[i]
@@ -133,5 +136,6 @@ bind pc_xbar pc_xbar_chk u_pc_xbar_chk (
     .connected  (connected),
     .head_abort (head_abort),
     .head_src   (head_src),
-    .head_ready (head_ready_q)
+    .head_ready (head_ready_q),
+    .order_head (order_head)
 );
