@@ -85,6 +85,17 @@ module pc_outq_free
   assign flush_take = flush_found && !engine_free && !cancel_free;
 
   // COUNTS
+  // The allocator makes no grant in a flush cycle, so the flush count is formed without the
+  // grant and no grant reaches its subtractors.
+  cell_cnt_t [NOQ-1:0] owed_kept;
+
+  always_comb begin
+    for (int q = 0; q < NOQ; q++) begin
+      owed_kept[q] = owed[q]
+          - ((free_valid && (free_q == oq_t'(q))) ? cell_cnt_t'(free_cells) : '0);
+    end
+  end
+
   always_comb begin
     for (int q = 0; q < NOQ; q++) begin
       owed_next[q] = owed[q];
@@ -105,7 +116,7 @@ module pc_outq_free
       owed <= owed_next;
       for (int q = 0; q < NOQ; q++) begin
         if (flush_now) begin
-          flush[q] <= owed_next[q]
+          flush[q] <= owed_kept[q]
               - ((flush_take && (flush_q == oq_t'(q))) ? cell_cnt_t'(flush_cells) : '0)
               - ((engine_free && (engine_q == oq_t'(q))) ? cell_cnt_t'(engine_cells) : '0);
         end else begin

@@ -68,7 +68,8 @@ module pc_outq_iso
   logic [AGE_W-1:0] xoff_age[NSAQ];
   logic [NSAQ-1:0] cam_live;
   logic [NSAQ-1:0] mark_blocked;
-  logic [NSAQ-1:0] mark_pending;  // tag is taken in the cycle after allocation
+  logic [NSAQ-1:0] mark_pending;  // parent is found in the cycle after allocation
+  logic [NSAQ-1:0] mark_tagging;  // tag is taken in the cycle after that
   logic [NSAQ-1:0] parent_blocked;
   logic [NSAQ-1:0] tag_reached;
   oq_t mark_parent[NSAQ];
@@ -106,9 +107,10 @@ module pc_outq_iso
   logic allocate;
   logic ovf_fill;
   logic ovf_none;
-  oq_t parent_q;
-  turns_t parent_len;
   logic [NSAQ-1:0] release_ok;
+  logic release_wait;  // a release decided last cycle takes effect in this one
+  logic [IW-1:0] release_index;
+  logic set_done;  // an entry was written at the end of last cycle
   logic [NOVF-1:0] ovf_expire;
   logic ovf_freed;
   logic [NROUTE-1:0] held_next;
@@ -202,40 +204,54 @@ module pc_outq_iso
   assign cam_set_index = cam_free_slot;
   assign cam_set_prefix = event_prefix;
 
-  // The marker parent is the queue that the lookup gives for the new prefix without it.
+  // RELEASE
+  // A release is decided from registers and shown to the allocator as a CAM change in the
+  // next cycle, in which the allocator makes no grant into this port. The entry is freed at
+  // the end of that cycle if it still qualifies then. A grant that arrived in the decision
+  // cycle has made the queue busy, and an Xoff on the entry in either cycle keeps it, so the
+  // grant path never reaches the decision.
   always_comb begin
-    parent_q   = '0;
-    parent_len = '0;
     for (int k = 0; k < NSAQ; k++) begin
-      if (cam_live[k] && (cam_entry[k].len < event_prefix.len) && prefix_match(
-              event_prefix.prefix, cam_entry[k]
-          ) && (cam_entry[k].len > parent_len)) begin
-        parent_q   = oq_t'(k + 1);
-        parent_len = cam_entry[k].len;
-      end
+      release_ok[k] = cam_valid[k] && !xoff[k] && !(mark_blocked[k] || mark_pending[k]
+          || mark_tagging[k]) && queue_empty[k+1] && !(xoff_event && cam_exact[k])
+          && !notify_busy[k];
     end
   end
 
-  // RELEASE
-  // An Xoff or a grant for the entry in the same cycle keeps it.
-  always_comb begin
-    cam_free_valid = 1'b0;
-    cam_free_index = '0;
-    for (int k = 0; k < NSAQ; k++) begin
-      release_ok[k] = cam_valid[k] && !xoff[k] && !mark_blocked[k] && !mark_pending[k]
-          && queue_empty[k+1] && !(grant_valid && (grant_q == oq_t'(k + 1)))
-          && !(xoff_event && cam_exact[k]) && !notify_busy[k];
-      if (release_ok[k] && !cam_free_valid) begin
-        cam_free_valid = 1'b1;
-        cam_free_index = IW'(k);
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      release_wait <= 1'b0;
+    end else begin
+      release_wait <= 1'b0;
+      if (!release_wait) begin
+        for (int k = NSAQ - 1; k >= 0; k--) begin
+          if (release_ok[k]) begin
+            release_wait <= 1'b1;
+          end
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rst) cam_change <= 1'b0;
-    else cam_change <= cam_set_valid || cam_free_valid;
+    if (!release_wait) begin
+      for (int k = NSAQ - 1; k >= 0; k--) begin
+        if (release_ok[k]) release_index <= IW'(k);
+      end
+    end
   end
+
+  assign cam_free_valid = release_wait && release_ok[release_index];
+  assign cam_free_index = release_index;
+
+  // An allocation writes its entry at once. The allocator's copy of the CAM lags a cycle
+  // behind, so its change flag may follow the write.
+  always_ff @(posedge clk) begin
+    if (rst) set_done <= 1'b0;
+    else set_done <= cam_set_valid;
+  end
+
+  assign cam_change   = release_wait || set_done;
 
   // REFRESH PERIODS
   assign refresh_tick = (refresh_cycles != '0) && (refresh_count >= refresh_cycles - 16'd1);
@@ -391,7 +407,7 @@ module pc_outq_iso
       parent_blocked[k] = 1'b0;
       for (int j = 0; j < NSAQ; j++) begin
         if (mark_parent[k] == oq_t'(j + 1)) begin
-          parent_blocked[k] = mark_blocked[j] || mark_pending[j];
+          parent_blocked[k] = mark_blocked[j] || mark_pending[j] || mark_tagging[j];
         end
       end
     end
@@ -401,22 +417,48 @@ module pc_outq_iso
     if (rst) begin
       mark_blocked <= '0;
       mark_pending <= '0;
+      mark_tagging <= '0;
     end else begin
       for (int k = 0; k < NSAQ; k++) begin
+        mark_tagging[k] <= mark_pending[k];
         if (allocate && (cam_free_slot == IW'(k))) begin
           mark_blocked[k] <= 1'b1;
           mark_pending[k] <= 1'b1;
         end else if (mark_pending[k]) begin
           mark_pending[k] <= 1'b0;
-        end else if (mark_blocked[k] && tag_reached[k] && !parent_blocked[k]) begin
+        end else if (mark_blocked[k] && !mark_tagging[k] && tag_reached[k]
+                     && !parent_blocked[k]) begin
           mark_blocked[k] <= 1'b0;
         end
       end
     end
   end
 
-  // The tag is taken in the cycle after allocation, so that a grant from a lookup of the old
-  // entries in that cycle still counts ahead of the marker.
+  // PARENT OF A NEW ENTRY
+  // The parent is the queue that the lookup gives for the new prefix without the new entry. It
+  // is found from the CAM registers in the cycle after the allocation, which keeps the Xoff
+  // decode and the exact-prefix test off this path. An entry freed in the allocation cycle was
+  // empty and past its own marker, so the queue above it serves as well.
+  oq_t [NSAQ-1:0] parent_of;
+
+  always_comb begin
+    for (int k = 0; k < NSAQ; k++) begin
+      turns_t longest;
+      parent_of[k] = '0;
+      longest = '0;
+      for (int j = 0; j < NSAQ; j++) begin
+        if (j != k && cam_live[j] && (cam_entry[j].len < cam_entry[k].len) && prefix_match(
+                cam_entry[k].prefix, cam_entry[j]
+            ) && (cam_entry[j].len > longest)) begin
+          parent_of[k] = oq_t'(j + 1);
+          longest = cam_entry[j].len;
+        end
+      end
+    end
+  end
+
+  // The tag is taken two cycles after the allocation. The allocator makes no grant into this
+  // port in those two cycles, and every grant made before them is already counted.
   logic [NSAQ-1:0] tag_cancelled;
 
   always_comb begin
@@ -429,8 +471,8 @@ module pc_outq_iso
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < NSAQ; k++) begin
-      if (allocate && (cam_free_slot == IW'(k))) mark_parent[k] <= parent_q;
-      if (mark_pending[k]) mark_tag[k] <= parent_enq_next[k];
+      if (mark_pending[k]) mark_parent[k] <= parent_of[k];
+      if (mark_tagging[k]) mark_tag[k] <= parent_enq_next[k];
       else if (tag_cancelled[k]) mark_tag[k] <= mark_tag[k] - count_t'(1);
     end
   end
@@ -453,6 +495,6 @@ module pc_outq_iso
     else held <= held_next;
   end
 
-  assign blocked = {mark_blocked | mark_pending, 1'b0};
+  assign blocked = {mark_blocked | mark_pending | mark_tagging, 1'b0};
 
 endmodule

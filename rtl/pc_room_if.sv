@@ -5,7 +5,7 @@ interface pc_room_if;
   logic ready;  // the output buffer can take grants
   logic [NSAQ-1:0] cam_valid;
   prefix_t [NSAQ-1:0] cam_entry;  // entry k is output queue k+1
-  logic cam_change;  // an entry changed, lookups in flight are cancelled
+  logic cam_change;  // an entry is freed this cycle or was set last cycle, no grant now
   logic free_valid;  // a packet's cells left the output buffer
   oq_t free_q;
   pkt_cells_t free_cells;

@@ -110,6 +110,8 @@ module pc_outq_chk
   assert property (enq_valid |-> cbuf_ready && !port_reset);
   a_grant_ready :
   assert property (grant_valid |-> room_ready);
+  a_grant_no_flush :
+  assert property (grant_valid |-> !flush_now);
   a_room_ready :
   assert property (room_ready |-> cbuf_ready);
   a_beat_ready :

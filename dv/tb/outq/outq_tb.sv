@@ -247,6 +247,7 @@ module outq_tb;
     end
     if (rst_n && granting && !hold_grants && room.ready && !cfg.port_rst[PORT]
         && !cfg.port_fence[PORT] && !dut.u_iso.cam_set_valid && !dut.u_iso.cam_free_valid
+        && !(!dut.u_iso.release_wait && dut.u_iso.release_ok != '0)
         && pending_grants < XBAR_PEND && ($urandom_range(
             99
         ) < grant_rate)) begin
@@ -282,7 +283,9 @@ module outq_tb;
 
   task automatic grant_now(input int f, input int len, input int src, input bit cancel = 1'b0);
     int seq;
-    do @(negedge clk); while (!room.ready || pending_grants >= XBAR_PEND);
+    do
+      @(negedge clk);
+    while (!room.ready || cfg.port_rst[PORT] || room.cam_change || pending_grants >= XBAR_PEND);
     seq = book_grant(f, len, src, 1'b0, cancel);
     last_grant = seq;
     check(seq >= 0, $sformatf("directed grant of flow %0d over its allowance", f));
@@ -1717,6 +1720,155 @@ module outq_tb;
   endtask
 
   // PHASES
+  // TWO-PHASE CAM CHANGES
+  // An entry is freed only at the end of a cycle in which the output shows its change flag, so
+  // an allocator that withdraws against the flag never grants into a freed entry. A freed entry
+  // must also have nothing owed. A port reset clears the CAM without the flag.
+  logic [NSAQ-1:0] last_cam_valid = '0;
+  bit last_cam_change = 1'b0;
+  bit last_port_rst = 1'b0;
+  int unannounced_frees = 0;
+  int frees_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && !cfg.port_rst[PORT] && !last_port_rst) begin
+      for (int k = 0; k < NSAQ; k++) begin
+        if (last_cam_valid[k] && !room.cam_valid[k]) begin
+          frees_seen++;
+          if (!last_cam_change) unannounced_frees++;
+          check(last_cam_change, $sformatf(
+                "SAQ %0d freed without the change flag a cycle ahead", k + 1));
+          check(owed[k+1] == 0, $sformatf("SAQ %0d freed with %0d cells owed", k + 1, owed[k+1]));
+        end
+      end
+      if (room.cam_change) begin
+        check(!room.grant_valid, "grant made while the output shows a CAM change");
+      end
+    end
+    last_cam_valid  <= room.cam_valid;
+    last_cam_change <= room.cam_change;
+    last_port_rst   <= cfg.port_rst[PORT];
+  end
+
+  // T1: grants against a release, a new SAQ and a buffer flush
+  // The SAQ of flow F drains and is released while grants of flow F arrive at every cycle offset
+  // around the release. Then the XOFF that makes the SAQ arrives at every offset around grants
+  // into its parent, and a buffer fault at every offset after a grant.
+  task automatic test_grant_release();
+    prefix_t prefix_f;
+    int k;
+    int released = 0;
+    int kept = 0;
+    int frees_before;
+    $display("cycle %0d: grants against release, new SAQ and flush", cycle);
+    prefix_f = make_prefix(flow_route[FLOW_F], 1);
+    frees_before = frees_seen;
+    ready_rate = 100;
+    for (int offset = 0; offset < 10; offset++) begin
+      xoff(prefix_f);
+      wait_cycles(8);
+      k = entry_of(prefix_f);
+      check(k >= 0, "no SAQ for flow F");
+      grant_now(FLOW_F, 1, 2);
+      check(packets[last_grant].queue == oq_t'(k + 1), "flow F not in its SAQ");
+      wait_cycles(20);
+      xon(prefix_f);
+      do @(posedge clk); while (!(pkt.valid && pkt.ready && pkt.sop));
+      wait_cycles(offset);
+      grant_now(FLOW_F, 1, 3);
+      grant_now(FLOW_F, 1, 3);
+      if (packets[last_grant].queue == oq_t'(k + 1)) kept++;
+      else released++;
+      wait_cycles(40);
+    end
+    $display("release sweep: %0d grants kept the SAQ, %0d found it released", kept, released);
+    check(frees_seen > frees_before, "no SAQ was released in the sweep");
+    drain("grant against release");
+    wait_cycles(NOTE_CYCLES);
+
+    for (int offset = 0; offset < 6; offset++) begin
+      fork
+        begin
+          wait_cycles(offset);
+          xoff(prefix_f);
+        end
+        begin
+          for (int n = 0; n < 6; n++) grant_now(FLOW_F, 2, 4);
+        end
+      join
+      wait_cycles(10);
+      grant_now(FLOW_F, 2, 4);
+      check(packets[last_grant].queue != 0, "flow F not in its new SAQ");
+      xon(prefix_f);
+      drain("grant against new SAQ");
+      wait_cycles(NOTE_CYCLES);
+    end
+    check(room.cam_valid == '0, "SAQ left after the new-SAQ sweep");
+
+    expect_ras = 1'b1;
+    for (int offset = 0; offset < 4; offset++) begin
+      grant_now(FLOW_G, 4, 1);
+      if (offset > 0) wait_cycles(offset - 1);
+      foreach (packets[s]) begin
+        packets[s].may_drop = 1'b1;
+        packets[s].faulted  = 1'b1;
+      end
+      @(negedge clk);
+      force dut.buffer_fault = 1'b1;
+      @(negedge clk);
+      release dut.buffer_fault;
+      while (!room.ready) @(posedge clk);
+      drain("grant against flush");
+    end
+    expect_ras = 1'b0;
+    ready_rate = 70;
+  endtask
+
+  // T5: the Xoff hold comes before the header is offered
+  // A header offered to a transmitter that does not take it stays offered through an XOFF on
+  // its prefix and goes out when the transmitter takes it. A header granted after the XOFF is
+  // not offered until the XON.
+  task automatic test_offer_hold();
+    prefix_t prefix_f;
+    header_t offered;
+    bit stayed = 1'b1;
+    bit early = 1'b0;
+    int delivered_before;
+    $display("cycle %0d: Xoff against an offered header", cycle);
+    prefix_f = make_prefix(flow_route[FLOW_F], 1);
+    cfg.refresh_cycles <= 16'(20 * REFRESH);
+    flow_delivered = '{default: 0};
+    ltx_on = 1'b0;
+    grant_now(FLOW_F, 4, 1);
+    while (!(pkt.valid && pkt.sop)) @(negedge clk);
+    offered = header_t'(pkt.data);
+    xoff(prefix_f);
+    for (int n = 0; n < 60; n++) begin
+      @(negedge clk);
+      if (!(pkt.valid && pkt.sop && header_t'(pkt.data) == offered)) stayed = 1'b0;
+    end
+    check(stayed, "offered header withdrawn or changed after an XOFF on its prefix");
+    grant_now(FLOW_F, 4, 1);
+    ltx_on = 1'b1;
+    delivered_before = flow_delivered[FLOW_F];
+    for (int n = 0; n < 200; n++) begin
+      header_t seen;
+      @(negedge clk);
+      seen = header_t'(pkt.data);
+      if (pkt.valid && pkt.sop && seen != offered && flow_of(seen.route) == FLOW_F) early = 1'b1;
+    end
+    check(flow_delivered[FLOW_F] == delivered_before + 1, $sformatf(
+          "%0d packets of flow F sent during the XOFF, expected the one offered before it",
+          flow_delivered[FLOW_F] - delivered_before
+          ));
+    check(!early, "header granted after the XOFF offered during it");
+    xon(prefix_f);
+    cfg.refresh_cycles <= 16'(REFRESH);
+    drain("offer hold");
+    check(flow_delivered[FLOW_F] == 2, $sformatf(
+          "flow F delivered %0d of 2 packets", flow_delivered[FLOW_F]));
+  endtask
+
   task automatic finish();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "outq_tb failed");
@@ -1741,6 +1893,8 @@ module outq_tb;
     test_ovf_parity();
     test_free_entry_unusable();
     test_flush();
+    test_grant_release();
+    test_offer_hold();
   endtask
 
   initial begin
@@ -1774,6 +1928,8 @@ module outq_tb;
         "ovf_parity": test_ovf_parity();
         "free_entry_unusable": test_free_entry_unusable();
         "flush": test_flush();
+        "grant_release": test_grant_release();
+        "offer_hold": test_offer_hold();
         default: check(1'b0, {"unknown test ", only});
       endcase
       finish();
