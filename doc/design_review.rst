@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and
 reported the faults they could show. A second review of the revised plan
-found six more (D1 to D6). The cases listed as M come from the protocol
+found six more (D1 to D6), and a review of the timing rule found the T
+cases. The cases listed as M come from the protocol
 models.
 Every case below has been fixed in the plan and in the interface
 specification. The last column names the protocol model runs and the tests
@@ -245,6 +246,42 @@ of ``make test`` that cover each case.
      - ``unit-cbuf`` C4 test at both sizes, from random macro contents. It
        failed on the buffer as it stood (invalid entries after the rebuild,
        no ``FREE_LINK``).
+   * - T1
+     - Output SAQ 2 is empty. The allocator checks a grant for it in cycle
+       t. If the grant is registered on its way, the output sees nothing in
+       t+1 and releases SAQ 2, and the grant lands in a freed or reused
+       entry. A SAQ allocated in t+1 takes its marker tag without that
+       packet. A grant checked just before a flush, fence or reset lands
+       inside it.
+     - loss, reorder
+     - Grants keep their cycle against the output. An output release is
+       decided from registers, shown as ``cam_change`` in the next cycle,
+       in which the allocator makes no grant into that output, and applied
+       at the end of that cycle only if the SAQ is still empty, so a grant
+       of the decision cycle keeps it. A new entry's parent and tag are
+       taken in the two cycles after its allocation, in which no grant is
+       made. A flush drops ``ready`` in its own cycle and the grant of the
+       cycle before is moved to the flush count.
+     - ``unit-outq`` test ``grant_release`` (grants at every offset
+       around a release, a new SAQ and a buffer flush, with a check that
+       every free is announced a cycle ahead and leaves nothing owed).
+       On the output queues as they stood it found every release
+       unannounced, because the release was decided with the grant of
+       its own cycle. ``unit-alloc`` (CAM change a cycle ahead of the
+       write, fence in flight), formal proof ``alloc``
+   * - T5
+     - The transmitter takes header H in the cycle in which the output,
+       seeing Xoff on H's prefix, withdraws it. H is started and charged
+       and also held at its queue head, so it is padded with IDLE for the
+       whole Xoff and may go out twice.
+     - duplicate, stall
+     - The output applies the Xoff hold before a header is offered and
+       never withdraws an offered header. The transmitter alone decides
+       the take.
+     - ``unit-outq`` test ``offer_hold`` (XOFF while a header is offered
+       and not taken) and the checker's hold assertion. The output queues
+       as they stood passed it. The transmitter side is covered by the
+       link tests.
 
 Model counterexamples
 ---------------------

@@ -770,10 +770,11 @@ Output SAQ, from the downstream switch:
   and ages like a CAM entry. If an XOFF finds both the CAM and the overflow
   table full, the output holds every queue until an overflow entry frees.
 - A queue head (normal queue or SAQ) is held while its route matches a
-  prefix in Xoff in the CAM or the overflow table. The check is made on the
-  header word until the transmitter takes it, so a packet whose header has
-  not been taken when the Xoff takes effect is not started. This holds back
-  packets queued ahead of a marker and covers the full CAM.
+  prefix in Xoff in the CAM or the overflow table. The check is made before
+  the header is offered to the transmitter. An offered header is never
+  withdrawn, and it goes out when the transmitter takes it, so the
+  transmitter alone decides each take. This holds back packets queued ahead
+  of a marker and covers the full CAM.
 
 Output SAQ, towards the inputs of this switch:
 
@@ -815,6 +816,14 @@ There are no tokens or timers. When two entries of one side meet the
 conditions in one cycle, the lowest is released and the other can go in a
 later cycle. The entry is invalid from the next cycle, and
 at an input its reserve returns to the free space.
+
+At an output the release takes two cycles, because a grant must see it
+before it happens. The release is decided in cycle t from the state at the
+start of t, without the grants of t. In cycle t+1 the output raises
+``cam_change`` towards the allocator, which makes no grant into that output
+in t+1, and the entry is freed at the end of t+1 if the conditions still hold
+then. A grant made in t has made the SAQ busy by t+1, so it keeps the entry.
+An output releases at most one entry every two cycles.
 
 Isolation queue bounds
 ----------------------
@@ -883,7 +892,7 @@ to its partner's ``rx_data_i`` must be at most 20 cycles.
    * - Upstream receiver decode and CRC-16
      - 3
      - 38
-   * - Upstream Xoff flag written (the last header taken without it)
+   * - Upstream Xoff flag written (the last header offered without it)
      - 0
      - 38
    * - Upstream START of that last packet on ``tx_data_o``
@@ -1308,9 +1317,19 @@ state at its start together with the bypasses named here.
    * - Output CAM change (allocation, release) and a grant into that output
      - The grant uses the old CAM and is counted in the new entry's tag.
        Lookups made before the change are cancelled, so every later grant
-       uses the new CAM.
+       uses the new CAM. The output shows ``cam_change`` in the cycle at
+       whose end a release frees its entry and in the cycle after an
+       allocation writes one, and the allocator makes no grant into that
+       output in either.
    * - Grant into output SAQ k, and k meets the release conditions
-     - The grant wins. k stays.
+     - The grant wins. k stays, because the release decided in that cycle
+       is checked again in the next one, where the grant makes k busy.
+   * - Allocation of output entry j, and the marker of j
+     - j's parent is found from the CAM in the cycle after the allocation
+       and its tag is taken in the cycle after that. No grant goes into the
+       output in either cycle, so the tag counts every grant made before
+       the allocation. An entry freed in the allocation cycle is not taken
+       as parent, and its own parent serves instead.
    * - Grant into output SAQ k, and the free of cells of an earlier packet
        of k
      - ``OUT_XOFF`` and ``OUT_XON`` are compared with the count after both,
@@ -1374,6 +1393,14 @@ state at its start together with the bypasses named here.
    * - Fence or port reset written, and a grant in the same cycle
      - Both take effect from the cycle after the APB write. A grant made in
        the write's cycle stands and is treated as already running.
+   * - Buffer flush at an output, and a grant into it
+     - The output drops ``ready`` in the flush cycle and the allocator makes
+       no grant in it. A grant made in the cycle before is already owed and
+       moves to the flush count.
+   * - XOFF on the prefix of a header that the output offers to the
+       transmitter
+     - The header stays offered until the transmitter takes it. The Xoff
+       holds only headers not yet offered.
    * - NAK and ACK timeout in the same cycle
      - One replay, from the NAK's sequence.
 

@@ -618,6 +618,15 @@ scenario is run by the row ``fabric-*`` of the same name.
    * - C5 CAM copies and the lost entry
      - ``unit-inq`` repair and lost-entry tests, ``cam-parity``
      -
+   * - T1 output changes in two phases against grants
+     - ``unit-outq`` test ``grant_release``, ``unit-alloc``, formal proof
+       ``alloc``
+     - Release, new SAQ and buffer flush at the output. Fence and port
+       reset are covered in ``unit-alloc``.
+   * - T5 Xoff hold before the offer, no withdraw
+     - ``unit-outq`` test ``offer_hold``, hold assertion in the output
+       queue checker
+     - Output side only.
    * - M1 to M6
      - As listed with their review rows
      - Each model counterexample is a unit test.
