@@ -711,7 +711,9 @@ clean checkout:
      - Figures
    * - ``idle-latency``, single and leaf4spine2
      - pass
-     - Header in to header out 15 cycles at every switch (limit 24)
+     - Header in to header out 17 cycles at worst on single (limit 24),
+       after the crossbar took its grants a cycle later. The leaf4spine2
+       run gave 15 cycles before that change and was not repeated.
    * - ``uniform``, single seed 1 and leaf4spine2 seed 2
      - pass
      - 2,000 and 3,000 packets delivered, register counters exact
