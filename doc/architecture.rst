@@ -270,12 +270,12 @@ Unit and step                         Cycles
 ``pc_inq`` lookup and enqueue         2
 ``pc_alloc`` pipeline                 3
 Input RAM read                        2
-``pc_xbar``                           1
+``pc_xbar``, grant register and beat  2
 Output write, bypass to the read side 2
 ``pc_outq`` head select               2
 Output RAM read                       2
 ``pc_ltx`` skid, START, then header   3
-Margin                                4
+Margin                                3
 Total                                 24
 ===================================== ======
 

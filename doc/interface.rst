@@ -831,10 +831,11 @@ Output SAQ, from the downstream switch:
   and ages like a CAM entry. If an XOFF finds both the CAM and the overflow
   table full, the output holds every queue until an overflow entry frees.
 - A queue head (normal queue or SAQ) is held while its route matches a
-  prefix in Xoff in the CAM or the overflow table. The check is made on the
-  header word until the transmitter takes it, so a packet whose header has
-  not been taken when the Xoff takes effect is not started. This holds back
-  packets queued ahead of a marker and covers the full CAM.
+  prefix in Xoff in the CAM or the overflow table. The check is made before
+  the header is offered to the transmitter. An offered header is never
+  withdrawn, and it goes out when the transmitter takes it, so the
+  transmitter alone decides each take. This holds back packets queued ahead
+  of a marker and covers the full CAM.
 
 Output SAQ, towards the inputs of this switch:
 
@@ -877,6 +878,14 @@ conditions in one cycle, the lowest is released and the other can go in a
 later cycle. The entry is invalid from the next cycle, and
 at an input its reserve returns to the free space.
 
+At an output the release takes two cycles, because a grant must see it
+before it happens. The release is decided in cycle t from the state at the
+start of t, without the grants of t. In cycle t+1 the output raises
+``cam_change`` towards the allocator, which makes no grant into that output
+in t+1, and the entry is freed at the end of t+1 if the conditions still hold
+then. A grant made in t has made the SAQ busy by t+1, so it keeps the entry.
+An output releases at most one entry every two cycles.
+
 Isolation queue bounds
 ----------------------
 
@@ -895,10 +904,10 @@ and one packet add up to the bound:
 
 - Before the packet P0 that crosses the threshold, the SAQ holds at most 15
   cells.
-- The upstream stops starting matching packets within 64 cycles of the START
+- The upstream stops starting matching packets within 67 cycles of the START
   of P0 on ``rx_data_i``. Every packet takes at least four link words per
   cell (START, header and END fill a short last cell), so the packets that
-  start and end in those 64 cycles, P0 included, hold at most 16 cells.
+  start and end in those 67 cycles, P0 included, hold at most 16 cells.
 - The packet whose START falls last in that window holds at most 8 cells.
 
 That gives 15 + 16 + 8 = 39 cells. A link error breaks the argument in two
@@ -947,19 +956,21 @@ to its partner's ``rx_data_i`` must be at most 20 cycles.
    * - Upstream receiver decode and CRC-16
      - 3
      - 39
-   * - Upstream Xoff flag written (the last header taken without it)
+   * - Upstream Xoff flag written (the last header offered without it)
      - 0
      - 39
-   * - Upstream START of that last packet, from the skid buffer, on
-       ``tx_data_o``
-     - 2
-     - 41
+   * - Upstream START of that last packet, from the skid buffer, behind up
+       to six control words, on ``tx_data_o``
+     - 8
+     - 47
    * - PHY back to ``rx_data_i``
      - 20
-     - 61
-   * - Margin
-     - 3
-     - 64
+     - 67
+
+The round trip takes 67 cycles, 3 more than the 64 of the budget, because a
+header offered to the transmitter before the Xoff flag is never withdrawn
+and its START can wait behind control words. The bound still holds, since 67
+cycles carry at most 16 cells at four link words per cell.
 
 Output SAQ
 ~~~~~~~~~~
@@ -1373,9 +1384,19 @@ state at its start together with the bypasses named here.
    * - Output CAM change (allocation, release) and a grant into that output
      - The grant uses the old CAM and is counted in the new entry's tag.
        Lookups made before the change are cancelled, so every later grant
-       uses the new CAM.
+       uses the new CAM. The output shows ``cam_change`` in the cycle at
+       whose end a release frees its entry and in the cycle after an
+       allocation writes one, and the allocator makes no grant into that
+       output in either.
    * - Grant into output SAQ k, and k meets the release conditions
-     - The grant wins. k stays.
+     - The grant wins. k stays, because the release decided in that cycle
+       is checked again in the next one, where the grant makes k busy.
+   * - Allocation of output entry j, and the marker of j
+     - j's parent is found from the CAM in the cycle after the allocation
+       and its tag is taken in the cycle after that. No grant goes into the
+       output in either cycle, so the tag counts every grant made before
+       the allocation. An entry freed in the allocation cycle is not taken
+       as parent, and its own parent serves instead.
    * - Grant into output SAQ k, and the free of cells of an earlier packet
        of k
      - ``OUT_XOFF`` and ``OUT_XON`` are compared with the count after both,
@@ -1443,6 +1464,14 @@ state at its start together with the bypasses named here.
    * - Fence or port reset written, and a grant in the same cycle
      - Both take effect from the cycle after the APB write. A grant made in
        the write's cycle stands and is treated as already running.
+   * - Buffer flush at an output, and a grant into it
+     - The output drops ``ready`` in the flush cycle and the allocator makes
+       no grant in it. A grant made in the cycle before is already owed and
+       moves to the flush count.
+   * - XOFF on the prefix of a header that the output offers to the
+       transmitter
+     - The header stays offered until the transmitter takes it. The Xoff
+       holds only headers not yet offered.
    * - NAK and ACK timeout in the same cycle
      - One replay, from the NAK's sequence.
 

@@ -618,13 +618,19 @@ scenario is run by the row ``fabric-*`` of the same name.
    * - C5 CAM copies and the lost entry
      - ``unit-inq`` repair and lost-entry tests, ``cam-parity``
      -
+   * - T1 output changes in two phases against grants
+     - ``unit-outq`` test ``grant_release``, ``unit-alloc``, formal proof
+       ``alloc``
+     - Release, new SAQ and buffer flush at the output. Fence and port
+       reset are covered in ``unit-alloc``.
    * - T2 rooms lag only on returns
      - ``unit-link`` own-room test
      - Checked every cycle of that test against the model's limit and the
        ACKs seen. The transmitter checker asserts that no START follows
        another directly.
    * - T5 the taker decides, level requests carry values
-     - ``unit-link`` level-value test, ``unit-fc``
+     - ``unit-link`` level-value test, ``unit-fc``, ``unit-outq`` test
+       ``offer_hold`` and the hold assertion of the output queue checker
      - The link test checks the last ACK and credit limit after each
        burst, well before the ACK timeout or the refresh could hide a
        lost value.
@@ -712,7 +718,9 @@ clean checkout:
      - Figures
    * - ``idle-latency``, single and leaf4spine2
      - pass
-     - Header in to header out 15 cycles at every switch (limit 24)
+     - Header in to header out 17 cycles at worst on single (limit 24),
+       after the crossbar took its grants a cycle later. The leaf4spine2
+       run gave 15 cycles before that change and was not repeated.
    * - ``uniform``, single seed 1 and leaf4spine2 seed 2
      - pass
      - 2,000 and 3,000 packets delivered, register counters exact
