@@ -656,48 +656,54 @@ module pc_ltx
   end
 
   // ROOMS OFFERED TO THE OUTPUT QUEUES
-  // Both rooms are registered and leave out everything this unit has taken or spent that the
-  // credit room and the replay pointers do not show yet: the header waiting in the skid, the
-  // START of this cycle and the charge on its way to flow control. Credits and ACKs may lag.
+  // Both rooms are registered and leave out everything this unit holds or may spend that the
+  // credit room and the replay pointers do not show yet: the header in the skid, a replayed
+  // header waiting for its START and the charge on its way to flow control. They are formed
+  // from flops, and a header arriving from the output only selects. Credits and ACKs may lag.
   cred_t held_cells;
-  cred_t held_cells_next;
   logic [PTR_W-1:0] held_words;
-  logic [PTR_W-1:0] held_words_next;
   cred_t own_cells;
   logic [PTR_W-1:0] own_words;
+  logic arrive_sop;
+  cred_t room_cells_kept;
+  cred_t room_cells_arrive;
+  logic [PTR_W-1:0] room_words_kept;
+  logic [PTR_W-1:0] room_words_arrive;
+  logic [PTR_W-1:0] arrive_words;
 
-  always_comb begin
-    held_cells_next = held_cells;
-    held_words_next = held_words;
-    if (sk_push && pkt.sop) begin
-      held_cells_next = held_cells_next + cred_t'(pkt.cells);
-      held_words_next = held_words_next + PTR_W'(pkt.data[ROUTE_W+:PLEN_W]) + PTR_W'(1);
-    end
-    if (start_new) held_cells_next = held_cells_next - cred_t'(sk_cells);
-    if (take && sk_sop) held_words_next = held_words_next - PTR_W'(in_len) - PTR_W'(1);
-  end
+  assign arrive_sop   = sk_push && pkt.sop;
+  assign arrive_words = PTR_W'(pkt.data[ROUTE_W+:PLEN_W]) + PTR_W'(1);
 
   always_ff @(posedge clk) begin
     if (srst) begin
       held_cells <= '0;
       held_words <= '0;
     end else begin
-      held_cells <= held_cells_next;
-      held_words <= held_words_next;
+      held_cells <= held_cells + (arrive_sop ? cred_t'(pkt.cells) : '0) -
+          (start_new ? cred_t'(sk_cells) : '0);
+      held_words <= held_words + (arrive_sop ? arrive_words : '0) -
+          ((take && sk_sop) ? PTR_W'(in_len) + PTR_W'(1) : '0);
     end
   end
 
-  assign own_cells = held_cells_next + (send_start ? cred_t'(start_cells) : '0) +
-      (link.charge_valid ? cred_t'(link.charge_cells) : '0);
-  assign own_words = (resv_next - retire_ptr) + held_words_next;
+  assign own_cells = held_cells + (link.charge_valid ? cred_t'(link.charge_cells) : '0) +
+      ((rp_state == RP_START && rp_seen) ? cred_t'(rp_cells) : '0);
+  assign own_words = (resv_ptr - retire_ptr) + held_words;
+
+  assign room_cells_kept = (link.tx_room > own_cells) ? link.tx_room - own_cells : '0;
+  assign room_cells_arrive = (room_cells_kept > cred_t'(pkt.cells)) ?
+      room_cells_kept - cred_t'(pkt.cells) : '0;
+  assign room_words_kept = (own_words < PTR_W'(REPLAY_WORDS)) ?
+      PTR_W'(REPLAY_WORDS) - own_words : '0;
+  assign room_words_arrive = (room_words_kept > arrive_words) ? room_words_kept - arrive_words : '0;
 
   always_ff @(posedge clk) begin
     if (srst) begin
       pkt.room_cells <= '0;
       pkt.room_words <= '0;
     end else begin
-      pkt.room_cells <= (link.tx_room > own_cells) ? link.tx_room - own_cells : '0;
-      pkt.room_words <= (own_words < PTR_W'(REPLAY_WORDS)) ? PTR_W'(REPLAY_WORDS) - own_words : '0;
+      pkt.room_cells <= arrive_sop ? room_cells_arrive : room_cells_kept;
+      pkt.room_words <= arrive_sop ? room_words_arrive : room_words_kept;
     end
   end
 
