@@ -226,9 +226,10 @@ Output queues to the transmitter (``pc_txpkt_if``):
 
 - ``pc_ltx`` offers the credit room and the free replay words, both from
   flops. They leave out every header that ``pc_ltx`` has taken and not yet
-  charged or written to the replay buffer, and every START whose charge
-  ``tx_room`` does not show yet, so ``pc_outq`` only needs to count its own
-  packets up to the cycle their header is taken. ``pc_outq`` starts a
+  charged or written to the replay buffer, a replayed header waiting for
+  its START, and every START whose charge ``tx_room`` does not show yet, so
+  ``pc_outq`` only needs to count its own packets up to the cycle their
+  header is taken. ``pc_outq`` starts a
   packet only if it fits both.
 - ``ready`` is a flop of ``pc_ltx``: its two-word skid buffer has room. A
   word is taken in every cycle with ``valid`` and ``ready``, and ``pc_ltx``
