@@ -665,11 +665,11 @@ module pc_ltx
   cred_t own_cells;
   logic [PTR_W-1:0] own_words;
   logic arrive_sop;
-  cred_t room_cells_kept;
-  cred_t room_cells_arrive;
-  logic [PTR_W-1:0] room_words_kept;
-  logic [PTR_W-1:0] room_words_arrive;
   logic [PTR_W-1:0] arrive_words;
+  logic [CRED_W:0] spare_cells;  // negative when the top bit is set
+  logic [CRED_W:0] spare_cells_arrive;
+  logic [PTR_W:0] spare_words;
+  logic [PTR_W:0] spare_words_arrive;
 
   assign arrive_sop   = sk_push && pkt.sop;
   assign arrive_words = PTR_W'(pkt.data[ROUTE_W+:PLEN_W]) + PTR_W'(1);
@@ -690,20 +690,24 @@ module pc_ltx
       ((rp_state == RP_START && rp_seen) ? cred_t'(rp_cells) : '0);
   assign own_words = (resv_ptr - retire_ptr) + held_words;
 
-  assign room_cells_kept = (link.tx_room > own_cells) ? link.tx_room - own_cells : '0;
-  assign room_cells_arrive = (room_cells_kept > cred_t'(pkt.cells)) ?
-      room_cells_kept - cred_t'(pkt.cells) : '0;
-  assign room_words_kept = (own_words < PTR_W'(REPLAY_WORDS)) ?
-      PTR_W'(REPLAY_WORDS) - own_words : '0;
-  assign room_words_arrive = (room_words_kept > arrive_words) ? room_words_kept - arrive_words : '0;
+  // Each room is one subtraction of every term, and its sign bit clamps it at zero
+  assign spare_cells = {1'b0, link.tx_room} - {1'b0, own_cells};
+  assign spare_cells_arrive = {1'b0, link.tx_room} - {1'b0, own_cells} - (CRED_W + 1)'(pkt.cells);
+  assign spare_words = (PTR_W + 1)'(REPLAY_WORDS) - {1'b0, own_words};
+  assign spare_words_arrive = (PTR_W + 1)'(REPLAY_WORDS) - {1'b0, own_words} - {1'b0, arrive_words};
 
   always_ff @(posedge clk) begin
     if (srst) begin
       pkt.room_cells <= '0;
       pkt.room_words <= '0;
     end else begin
-      pkt.room_cells <= arrive_sop ? room_cells_arrive : room_cells_kept;
-      pkt.room_words <= arrive_sop ? room_words_arrive : room_words_kept;
+      if (arrive_sop) begin
+        pkt.room_cells <= spare_cells_arrive[CRED_W] ? '0 : spare_cells_arrive[CRED_W-1:0];
+        pkt.room_words <= spare_words_arrive[PTR_W] ? '0 : spare_words_arrive[PTR_W-1:0];
+      end else begin
+        pkt.room_cells <= spare_cells[CRED_W] ? '0 : spare_cells[CRED_W-1:0];
+        pkt.room_words <= spare_words[PTR_W] ? '0 : spare_words[PTR_W-1:0];
+      end
     end
   end
 
