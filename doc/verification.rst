@@ -712,7 +712,9 @@ clean checkout:
      - Figures
    * - ``idle-latency``, single and leaf4spine2
      - pass
-     - Header in to header out 15 cycles at every switch (limit 24)
+     - Header in to header out 17 cycles on single (limit 24). The
+       leaf4spine2 run (15 cycles at every switch) predates the
+       transmitter's skid buffers, which add one cycle.
    * - ``uniform``, single seed 1 and leaf4spine2 seed 2
      - pass
      - 2,000 and 3,000 packets delivered, register counters exact
@@ -729,8 +731,9 @@ clean checkout:
      - 39 register and counter checks
    * - ``linkerr``, single seed 1 and leaf4spine2 seed 4
      - pass
-     - Goodput 99.5% and 98.7% of the error-free run with the same seed,
-       packets and load
+     - Goodput 99.1% (single) and 98.7% (leaf4spine2, before the
+       transmitter's skid buffers) of the error-free run with the same
+       seed, packets and load
    * - ``port-reset``, single, port 5
      - pass
      - SAQs in use at the reset, all released after. INIT on the port, a

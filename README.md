@@ -107,11 +107,11 @@ Figures from the runs of this tree. Each names the make target or command that m
 
 | Item | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Idle switch, header in to header out | at most 24 cycles | 16 cycles at worst | `make test` (`fabric-idle-single`) |
+| Idle switch, header in to header out | at most 24 cycles | 17 cycles at worst | `make test` (`fabric-idle-single`) |
 | Hot spot, throughput to other destinations during the window | within 10% of before | 98.0% of before | `make test` (`fabric-hotspot`) |
 | Hot spot with isolation off (`--iso off`) | shows that the scenario needs isolation | 81.0% of before | `make test` (`fabric-hotspot-noiso`) |
 | Hot spot, every SAQ free after the last hot-spot delivery | within 1,000 cycles | 178 cycles | `make test` (`fabric-hotspot`) |
-| Link errors, same seed, packets and load as the error-free run | none lost, duplicated or reordered, goodput at least 90% | none lost, goodput 99.5% (single) and 98.7% (fabric) | `make test` (`fabric-linkerr-single`, `fabric-linkerr-fabric`) |
+| Link errors, same seed, packets and load as the error-free run | none lost, duplicated or reordered, goodput at least 90% | none lost, goodput 99.1% (single) and 98.7% (fabric, not run again since the transmitter's skid buffers) | `make test` (`fabric-linkerr-single`, `fabric-linkerr-fabric`) |
 | Link errors, 200,000 packets | as above | all 200,000 delivered, none lost, 97.9% of the error-free goodput; the error-free reference run has no mismatch, the link-error run fails on one reference-model mismatch (see known issues) | `./obj/pc_fabric --topo leaf4spine2 --scenario linkerr --packets 200000 --seed 4` |
 | Line rate, 1-word packets, every output | 0.219 payload words per cycle (1.34 Gb/s) | 0.219 | `make test` (`fabric-line-rate`) |
 | Line rate, 32-word packets | 0.800 words per cycle (4.92 Gb/s) | 0.865 (5.31 Gb/s) | `make test` (`fabric-line-rate`) |
