@@ -737,8 +737,9 @@ clean checkout:
      - 39 register and counter checks
    * - ``linkerr``, single seed 1 and leaf4spine2 seed 4
      - pass
-     - Goodput 99.5% and 98.7% of the error-free run with the same seed,
-       packets and load
+     - Goodput 99.1% (single) and 98.7% (leaf4spine2, before the
+       transmitter's skid buffers) of the error-free run with the same
+       seed, packets and load
    * - ``port-reset``, single, port 5
      - pass
      - SAQs in use at the reset, all released after. INIT on the port, a
