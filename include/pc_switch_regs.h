@@ -16,6 +16,7 @@
 #define PC_SW_ACK_TIMEOUT            0x028u
 #define PC_SW_HOL_TIMEOUT            0x02Cu
 #define PC_SW_RETRAIN_LIMIT          0x030u
+#define PC_SW_RESIDENCY              0x034u
 #define PC_SW_IRQ_STATUS             0x040u
 #define PC_SW_IRQ_ENABLE             0x044u
 #define PC_SW_LINK_STATUS            0x048u
@@ -56,6 +57,7 @@
 #define PC_SW_ACK_TIMEOUT_RESET      512u
 #define PC_SW_HOL_TIMEOUT_RESET      65535u
 #define PC_SW_RETRAIN_LIMIT_RESET    4u
+#define PC_SW_RESIDENCY_RESET        4100u
 
 /* VERSION */
 #define PC_SW_VERSION_MAJOR_SHIFT    16u
@@ -74,6 +76,9 @@
 #define PC_SW_HOL_TIMEOUT_MASK       0x0000FFFFu
 #define PC_SW_HOL_TIMEOUT_OFF        0u
 #define PC_SW_RETRAIN_LIMIT_MASK     0x0000000Fu
+#define PC_SW_RESIDENCY_MASK         0x0000FFFFu
+#define PC_SW_RESIDENCY_OFF          0u
+#define PC_SW_RESIDENCY_UNIT_CYCLES  4096u
 
 /* IRQ_STATUS AND IRQ_ENABLE */
 #define PC_SW_IRQ_ERR_CAPTURED       0x00000001u
@@ -92,7 +97,7 @@
 /* ERR_CAP */
 #define PC_SW_ERR_CAP_VALID          0x00000001u
 #define PC_SW_ERR_CAP_CODE_SHIFT     8u
-#define PC_SW_ERR_CAP_CODE_MASK      0x00001F00u
+#define PC_SW_ERR_CAP_CODE_MASK      0x00003F00u
 #define PC_SW_ERR_CAP_UNIT_SHIFT     16u
 #define PC_SW_ERR_CAP_UNIT_MASK      0x000F0000u
 #define PC_SW_ERR_CAP_PORT_SHIFT     24u
@@ -150,6 +155,8 @@
 #define PC_SW_ERR_AUDIT_LOST         29u
 #define PC_SW_ERR_FREE_LINK          30u
 #define PC_SW_ERR_FLUSH_DROP         31u
+#define PC_SW_ERR_AUDIT_LINK         32u
+#define PC_SW_ERR_AUDIT_AGE          33u
 
 /* UNIT CODES */
 #define PC_SW_UNIT_LRX               0u

@@ -32,7 +32,7 @@ module pc_cbuf
     // DEQUEUE, the head packet of deq_q leaves its queue
     input logic deq_valid,
     input logic [QW-1:0] deq_q,
-    output logic [CELL_W-1:0] deq_cell,  // handle of the dequeued packet
+    output logic [NQ-1:0][CELL_W-1:0] head_cell,  // handle of each head packet
     // READ, stream a dequeued packet and free its cells
     input logic rd_start,
     input logic [CELL_W-1:0] rd_cell,
@@ -48,7 +48,8 @@ module pc_cbuf
     output logic [CRC32_W-1:0] rd_crc,  // with rd_last
     // ERRORS
     output err_event_t err,
-    output logic fault  // pointer or audit failure, answered by a flush
+    output logic fault,  // pointer or audit failure, answered by a flush
+    input logic [RESIDENCY_W-1:0] residency  // cell age limit, units of 4,096 cycles
 );
 
   localparam int ROWS_W = $clog2(MAX_PKT_CELLS * CELL_ROWS + 1);
@@ -58,16 +59,18 @@ module pc_cbuf
   localparam int TRAILER_W = ROWS_W + PKT_CELLS_W + 1 + CRC32_W;
   localparam int TRAILER_CODE_W = TRAILER_W + pc_secded_pkg::check_bits(TRAILER_W);
   localparam int COUNT_W = CELL_W + 1;
-  localparam int NSOURCE = 6;  // events that cannot wait
+  localparam int NSOURCE = 7;  // events that cannot wait
   localparam int RELEASE_DELAY = 3;
 
   logic reset_n;  // port reset or flush
   logic list_ready;
   logic read_ready;
 
-  // Nothing is taken while the flush is asserted or the free list rebuilds.
+  // Nothing is taken while the flush is asserted or the free list rebuilds. The ready outputs
+  // leave the flush out, so they come from registers alone, and the caller must not commit or
+  // start a read in a flush cycle.
   assign reset_n = rst_n && !srst;
-  assign ready = list_ready && reset_n;
+  assign ready = list_ready && rst_n;
   assign rd_start_ready = read_ready && ready;
 
   // FREE LIST
@@ -108,6 +111,7 @@ module pc_cbuf
       .push_cell(push_cell),
       .count(list_count),
       .owned(owned),
+      .residency(residency),
       .err(list_err),
       .fault(list_fault)
   );
@@ -136,10 +140,10 @@ module pc_cbuf
       .enq_cells(enq_cells),
       .deq_valid(deq_valid),
       .deq_q(deq_q),
-      .deq_cell(deq_cell),
       .deq_cells(deq_cells),
       .head_valid(head_valid),
       .head_hdr(head_hdr),
+      .head_cell(head_cell),
       .q_cells(q_cells),
       .q_pkts(q_pkts),
       .link_err(queue_link_err),
@@ -178,9 +182,7 @@ module pc_cbuf
       ({1'b0, write_cell_index} + ROWS_W'(1) < ROWS_W'(write_total_cells));
 
   assign final_rows = write_rows + ROWS_W'(row_write);
-  assign trailer = {
-    final_rows, write_taken, wr_bad || (final_rows < write_total_rows), wr_crc
-  };
+  assign trailer = {final_rows, write_taken, wr_bad || (final_rows < write_total_rows), wr_crc};
 
   always_ff @(posedge clk) begin
     if (!reset_n) begin
@@ -367,6 +369,25 @@ module pc_cbuf
       .rd_data(trailer_rd_data)
   );
 
+  // CHAIN TAGS
+  // Each cell taken records the cell whose link names it, and a first cell records itself.
+  logic tag_rd_en;
+  logic [CELL_W-1:0] tag_rd_addr;
+  logic [CELL_W-1:0] tag_rd_data;
+
+  pc_ram_2p #(
+      .DEPTH(CELLS),
+      .WIDTH(CELL_W)
+  ) u_tag (
+      .clk(clk),
+      .wr_en(pop),
+      .wr_addr(pop_cell),
+      .wr_data(enq_valid ? pop_cell : write_cell),
+      .rd_en(tag_rd_en),
+      .rd_addr(tag_rd_addr),
+      .rd_data(tag_rd_data)
+  );
+
   // READER
   logic free_valid;
   logic [CELL_W-1:0] free_cell;
@@ -374,13 +395,14 @@ module pc_cbuf
   err_event_t data_err;
   err_event_t trailer_err;
   err_event_t read_link_err;
+  err_event_t chain_err;
 
   pc_cbuf_read #(
       .CELLS(CELLS)
   ) u_read (
       .clk(clk),
       .rst_n(reset_n),
-      .rd_start(rd_start && ready),
+      .rd_start(rd_start && ready && !srst),
       .rd_cell(rd_cell),
       .rd_len(rd_len),
       .rd_discard(rd_discard),
@@ -406,12 +428,17 @@ module pc_cbuf
       .trailer_rd_en(trailer_rd_en),
       .trailer_rd_addr(trailer_rd_addr),
       .trailer_rd_data(trailer_rd_data),
+      .owned(owned),
+      .tag_rd_en(tag_rd_en),
+      .tag_rd_addr(tag_rd_addr),
+      .tag_rd_data(tag_rd_data),
       .free_valid(free_valid),
       .free_cell(free_cell),
       .free_count(free_count),
       .data_err(data_err),
       .trailer_err(trailer_err),
-      .link_err(read_link_err)
+      .link_err(read_link_err),
+      .chain_err(chain_err)
   );
 
   // RETURNS TO THE FREE LIST
@@ -449,7 +476,8 @@ module pc_cbuf
   function automatic int severity(input logic valid, input err_e code);
     if (!valid) return 0;
     case (code)
-      ERR_PTR_DBE, ERR_AUDIT_POP, ERR_AUDIT_PUSH, ERR_AUDIT_LOST: return 6;
+      ERR_PTR_DBE, ERR_AUDIT_POP, ERR_AUDIT_PUSH, ERR_AUDIT_LOST, ERR_AUDIT_LINK, ERR_AUDIT_AGE:
+      return 6;
       ERR_DESC_DBE: return 5;
       ERR_DATA_DBE: return 4;
       ERR_PTR_SBE: return 3;
@@ -462,7 +490,9 @@ module pc_cbuf
   err_event_t chosen_err;
   err_event_t scrub_err;
 
-  assign source_err = {list_err, queue_link_err, read_link_err, header_err, trailer_err, data_err};
+  assign source_err = {
+    chain_err, list_err, queue_link_err, read_link_err, header_err, trailer_err, data_err
+  };
 
   always_comb begin
     event_busy = 1'b0;
@@ -501,7 +531,7 @@ module pc_cbuf
     end else begin
       err <= event_busy ? chosen_err : scrub_err;
       err.unit <= UNIT;
-      fault <= list_fault || cell_scrub_fault || packet_scrub_fault ||
+      fault <= list_fault || cell_scrub_fault || packet_scrub_fault || chain_err.valid ||
           (queue_link_err.valid && queue_link_err.code == ERR_PTR_DBE) ||
           (read_link_err.valid && read_link_err.code == ERR_PTR_DBE);
     end

@@ -21,6 +21,7 @@ module pc_cbuf_free
     input logic [CELL_W-1:0] push_cell,
     output logic [COUNT_W-1:0] count,
     output logic [CELLS-1:0] owned,
+    input logic [RESIDENCY_W-1:0] residency,  // units of 4,096 cycles, 0 for never
     output err_event_t err,
     output logic fault
 );
@@ -93,8 +94,7 @@ module pc_cbuf_free
 
   assign walk_ahead = walk_end - read_pointer;
   assign walk_remaining = walk_end - walk_slot;
-  assign walk_done = (walk_remaining == '0) || (walk_ahead == '0) ||
-      (walk_ahead > COUNT_W'(CELLS));
+  assign walk_done = (walk_remaining == '0) || (walk_ahead == '0) || (walk_ahead > COUNT_W'(CELLS));
 
   // Slots already fetched are skipped, because the landing marks their cells.
   assign walk_address = (walk_ahead < walk_remaining) ? read_pointer : walk_slot;
@@ -210,6 +210,57 @@ module pc_cbuf_free
     end
   end
 
+  // RESIDENCY
+  // A cell is old once it has been owned, with no pop, since the previous age check. Checks are
+  // at least the limit apart, so an old cell has been owned for longer than the limit.
+  logic [RESIDENCY_UNIT_W-1:0] age_prescale;
+  logic [RESIDENCY_W-1:0] age_units;
+  logic age_due;
+  logic age_check;
+  logic [CELLS-1:0] aged;
+  logic [CELLS-1:0] stale;
+  logic stale_found;
+  logic [CELL_W-1:0] stale_cell;
+
+  assign age_check = age_due && (sweep_state == SWEEP_COMPARE);
+  assign stale = owned & aged;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || residency == '0) begin
+      age_prescale <= '0;
+      age_units <= '0;
+      age_due <= 1'b0;
+    end else if (age_check) begin
+      age_prescale <= '0;
+      age_units <= '0;
+      age_due <= 1'b0;
+    end else begin
+      age_prescale <= age_prescale + RESIDENCY_UNIT_W'(1);
+      if (age_prescale == '1 && !age_due) age_units <= age_units + RESIDENCY_W'(1);
+      if (age_units >= residency) age_due <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || residency == '0) begin
+      aged <= '0;
+    end else begin
+      if (age_check) aged <= owned;
+      if (pop) aged[pop_cell] <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    stale_found = 1'b0;
+    stale_cell  = '0;
+    for (int index = CELLS - 1; index >= 0; index--) begin
+      if (stale[index]) begin
+        stale_found = 1'b1;
+        stale_cell  = CELL_W'(index);
+      end
+    end
+  end
+
   // SWEEP
   // A mark says the cell was seen in the list since the sweep began: in the RAM by the walk,
   // held or landing, or pushed. At the end every cell must be marked or owned, not both.
@@ -287,12 +338,14 @@ module pc_cbuf_free
   logic read_checked;
   logic [CELL_W-1:0] read_slot;
   logic audit_lost;
+  logic audit_age;
 
   assign read_checked = landing || walk_landing;
   assign read_slot = landing ? landing_slot : walk_landing_slot[CELL_W-1:0];
   assign audit_lost = (sweep_state == SWEEP_COMPARE) && lost_found;
+  assign audit_age = age_check && stale_found;
   assign fault = !rebuilding && ((read_checked && read_double) || audit_pop || audit_push ||
-                                 audit_lost);
+                                 audit_lost || audit_age);
 
   err_event_t read_err;
   err_event_t audit_err;
@@ -307,7 +360,7 @@ module pc_cbuf_free
     end
 
     audit_err = '0;
-    audit_err.valid = audit_pop || audit_push || audit_lost;
+    audit_err.valid = audit_pop || audit_push || audit_lost || audit_age;
     if (audit_pop) begin
       audit_err.code = ERR_AUDIT_POP;
       audit_err.addr = ERR_ADDR_W'(pop_cell);
@@ -317,6 +370,9 @@ module pc_cbuf_free
     end else if (audit_lost) begin
       audit_err.code = ERR_AUDIT_LOST;
       audit_err.addr = ERR_ADDR_W'(lost_cell);
+    end else if (audit_age) begin
+      audit_err.code = ERR_AUDIT_AGE;
+      audit_err.addr = ERR_ADDR_W'(stale_cell);
     end
   end
 

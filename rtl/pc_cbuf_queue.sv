@@ -19,11 +19,11 @@ module pc_cbuf_queue
     // DEQUEUE
     input logic deq_valid,
     input logic [QW-1:0] deq_q,
-    output logic [CELL_W-1:0] deq_cell,
     output pkt_cells_t deq_cells,
     // QUEUE STATE
     output logic [NQ-1:0] head_valid,
     output header_t [NQ-1:0] head_hdr,
+    output logic [NQ-1:0][CELL_W-1:0] head_cell,
     output cell_cnt_t [NQ-1:0] q_cells,
     output cell_cnt_t [NQ-1:0] q_pkts,
     output err_event_t link_err,
@@ -63,6 +63,7 @@ module pc_cbuf_queue
       unloaded[q]   = q_pkts[q] - cell_cnt_t'(reserved[q]);
       head_valid[q] = loaded[q][head_slot[q]];
       head_hdr[q]   = slot_hdr[q][head_slot[q]];
+      head_cell[q]  = slot_cell[q][head_slot[q]];
     end
   end
 
@@ -90,7 +91,6 @@ module pc_cbuf_queue
   logic fetch_link;
 
   always_comb begin
-    deq_cell = '0;
     deq_len = '0;
     enq_tail = '0;
     enq_pkts = '0;
@@ -99,8 +99,7 @@ module pc_cbuf_queue
     fetch_link = 1'b0;
     for (int q = 0; q < NQ; q++) begin
       if (deq_q == QW'(q)) begin
-        deq_cell = slot_cell[q][head_slot[q]];
-        deq_len  = head_hdr[q].len;
+        deq_len = head_hdr[q].len;
       end
       if (enq_q == QW'(q)) begin
         enq_tail = tail_cell[q];

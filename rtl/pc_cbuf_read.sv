@@ -42,6 +42,11 @@ module pc_cbuf_read
     output logic trailer_rd_en,
     output logic [CELL_W-1:0] trailer_rd_addr,
     input logic [TRAILER_CODE_W-1:0] trailer_rd_data,
+    // CHAIN CHECK
+    input logic [CELLS-1:0] owned,
+    output logic tag_rd_en,
+    output logic [CELL_W-1:0] tag_rd_addr,
+    input logic [CELL_W-1:0] tag_rd_data,  // cell that linked to the cell read
     // FREED CELLS
     output logic free_valid,  // a cell goes back to the ring
     output logic [CELL_W-1:0] free_cell,
@@ -49,7 +54,8 @@ module pc_cbuf_read
     // ERRORS
     output err_event_t data_err,
     output err_event_t trailer_err,
-    output err_event_t link_err
+    output err_event_t link_err,
+    output err_event_t chain_err
 );
 
   localparam int CODE_WORD_W = WORD_W + pc_secded_pkg::check_bits(WORD_W);
@@ -136,7 +142,7 @@ module pc_cbuf_read
 
   // An uncorrectable trailer counts every row as written.
   assign written_rows = held_double ? view_total_rows : held_trailer[TRAILER_ROWS+:ROWS_W];
-  assign taken_cells = held_double ? view_total_cells : held_trailer[TRAILER_TAKEN+:PKT_CELLS_W];
+  assign taken_cells  = held_double ? view_total_cells : held_trailer[TRAILER_TAKEN+:PKT_CELLS_W];
 
   // Link to the next cell, read when the previous cell was freed. The scrub shares the read
   // port, so the word is held here rather than on the RAM output.
@@ -211,18 +217,84 @@ module pc_cbuf_read
 
   // RAM READS AND FREES
   logic cell_done;
+  logic release_cell;
+  logic chain_broken;  // a link left its packet, set until the flush
+  logic chain_fail;
 
   assign cell_done = step || (issue && (view_row[0] || last_row));
+  assign release_cell = cell_done && kept;
 
   assign data_rd_en = issue && !null_row;
   assign data_rd_addr = {row_cell, view_row[0]};
   assign trailer_rd_en = start && !view_live;
   assign trailer_rd_addr = rd_cell;
-  assign link_rd_en = cell_done && kept;
+  assign link_rd_en = release_cell;
   assign link_rd_addr = row_cell;
-  assign free_valid = cell_done && kept;
-  assign free_cell = row_cell;
-  assign free_count = cell_done;
+
+  // Frees wait a cycle for the chain check of their cell. Once a link has left its packet no
+  // cell is freed or counted, so the flush finds every cell it must rebuild.
+  logic free_valid_q;
+  logic free_count_q;
+  logic [CELL_W-1:0] free_cell_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_valid_q <= 1'b0;
+      free_count_q <= 1'b0;
+    end else begin
+      free_valid_q <= release_cell;
+      free_count_q <= cell_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    free_cell_q <= row_cell;
+  end
+
+  assign free_valid = free_valid_q && !chain_broken && !chain_fail;
+  assign free_cell  = free_cell_q;
+  assign free_count = free_count_q && !chain_broken && !chain_fail;
+
+  // CHAIN CHECK
+  // Every cell but a first one records the cell that linked to it when it was taken. A link
+  // followed here must name an owned cell that records the cell just left.
+  logic chain_valid;
+  logic chain_discard;
+  logic broken_packet;
+  logic chain_owned;
+  logic [CELL_W-1:0] chain_from;
+  logic [CELL_W-1:0] chain_to;
+
+  assign tag_rd_en   = link_used;
+  assign tag_rd_addr = link_cell;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chain_valid  <= 1'b0;
+      chain_broken <= 1'b0;
+    end else begin
+      chain_valid <= link_used;
+      if (chain_fail) chain_broken <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    chain_discard <= view_discard;
+    chain_owned <= owned[link_cell];
+    chain_from  <= current_cell;
+    chain_to    <= link_cell;
+  end
+
+  assign chain_fail = chain_valid && !chain_broken &&
+      !(chain_owned && tag_rd_data == chain_from && chain_to != chain_from);
+
+  always_comb begin
+    chain_err = '0;
+    chain_err.valid = chain_fail;
+    chain_err.code = ERR_AUDIT_LINK;
+    chain_err.addr = ERR_ADDR_W'(chain_from);
+    chain_err.syndrome = ERR_SYND_W'(chain_to);
+  end
 
   // ISSUE STATE UPDATE
   always_ff @(posedge clk) begin
@@ -312,6 +384,7 @@ module pc_cbuf_read
     logic last;
     logic attached;
     logic [ROW_WORDS-1:0] wmask;
+    logic broken;  // the packet followed a link out of its chain
   } entry_t;
 
   entry_t push_entry;
@@ -333,6 +406,15 @@ module pc_cbuf_read
     push_entry.last = stage1_last;
     push_entry.attached = stage1_attached;
     push_entry.wmask = stage1_wmask;
+    push_entry.broken = chain_fail || broken_packet;
+  end
+
+  // The packet being read when the chain check fails ends bad. Its last row is issued with or
+  // after the cell that failed, so it is pushed no earlier than the failure.
+  always_ff @(posedge clk) begin
+    if (!rst_n) broken_packet <= 1'b0;
+    else if (stage1_valid && stage1_last) broken_packet <= 1'b0;
+    else if (chain_fail && !chain_discard) broken_packet <= 1'b1;
   end
 
   pc_fifo #(
@@ -400,7 +482,8 @@ module pc_cbuf_read
   assign rd_wmask = head.wmask;
   assign rd_last = head.last;
   assign rd_crc = trailer[CRC32_W-1:0];
-  assign rd_bad = head.last && (trailer[TRAILER_BAD] || trailer_double || poison || row_double);
+  assign rd_bad = head.last && (trailer[TRAILER_BAD] || trailer_double || poison || row_double ||
+                                head.broken);
 
   always_ff @(posedge clk) begin
     if (!rst_n) poison <= 1'b0;

@@ -12,6 +12,7 @@ interface pc_cfg_if;
   logic [15:0] ack_timeout;
   logic [15:0] hol_timeout;
   logic [3:0] retrain_limit;
+  logic [RESIDENCY_W-1:0] residency;  // units of 4,096 cycles, 0 for never
   logic [NPORT-1:0] port_rst;  // soft reset, held while set
   logic [NPORT-1:0] port_fence;
 
@@ -26,6 +27,7 @@ interface pc_cfg_if;
       output ack_timeout,
       output hol_timeout,
       output retrain_limit,
+      output residency,
       output port_rst,
       output port_fence
   );
@@ -41,6 +43,7 @@ interface pc_cfg_if;
       input ack_timeout,
       input hol_timeout,
       input retrain_limit,
+      input residency,
       input port_rst,
       input port_fence
   );

@@ -37,6 +37,7 @@ module pc_csr
   localparam logic [11:0] ADDR_ACK_TIMEOUT = 12'h028;
   localparam logic [11:0] ADDR_HOL_TIMEOUT = 12'h02C;
   localparam logic [11:0] ADDR_RETRAIN_LIMIT = 12'h030;
+  localparam logic [11:0] ADDR_RESIDENCY = 12'h034;
   localparam logic [11:0] ADDR_IRQ_STATUS = 12'h040;
   localparam logic [11:0] ADDR_IRQ_ENABLE = 12'h044;
   localparam logic [11:0] ADDR_LINK_STATUS = 12'h048;
@@ -84,6 +85,7 @@ module pc_csr
   logic [15:0] ack_timeout;
   logic [15:0] hol_timeout;
   logic [3:0] retrain_limit;
+  logic [RESIDENCY_W-1:0] residency;
   logic [31:0] irq_status;
   logic [31:0] irq_enable;
   logic [NPORT-1:0] port_rst;
@@ -160,6 +162,7 @@ module pc_csr
         ADDR_ACK_TIMEOUT: read_value = 32'(ack_timeout);
         ADDR_HOL_TIMEOUT: read_value = 32'(hol_timeout);
         ADDR_RETRAIN_LIMIT: read_value = 32'(retrain_limit);
+        ADDR_RESIDENCY: read_value = 32'(residency);
         ADDR_IRQ_STATUS: read_value = irq_status;
         ADDR_IRQ_ENABLE: read_value = irq_enable;
         ADDR_LINK_STATUS: begin
@@ -169,7 +172,7 @@ module pc_csr
         ADDR_ERR_CAP: begin
           if (ras.cap_valid) begin
             read_value[0] = 1'b1;
-            read_value[12:8] = ras.cap_code;
+            read_value[13:8] = ras.cap_code;
             read_value[19:16] = ras.cap_unit;
             read_value[26:24] = ras.cap_port;
           end
@@ -335,6 +338,7 @@ module pc_csr
       ack_timeout <= 16'(DEF_ACK_TIMEOUT);
       hol_timeout <= 16'(DEF_HOL_TIMEOUT);
       retrain_limit <= 4'(DEF_RETRAIN_LIMIT);
+      residency <= RESIDENCY_W'(DEF_RESIDENCY);
       irq_enable <= '0;
     end else if (global_write) begin
       case (write_addr_q)
@@ -350,6 +354,8 @@ module pc_csr
         ADDR_HOL_TIMEOUT: hol_timeout <= 16'(merge(32'(hol_timeout), write_data_q, write_mask_q));
         ADDR_RETRAIN_LIMIT:
         retrain_limit <= 4'(merge(32'(retrain_limit), write_data_q, write_mask_q));
+        ADDR_RESIDENCY:
+        residency <= RESIDENCY_W'(merge(32'(residency), write_data_q, write_mask_q));
         ADDR_IRQ_ENABLE: irq_enable <= merge(irq_enable, write_data_q, write_mask_q) & IRQ_MASK;
         default: ;
       endcase
@@ -383,6 +389,7 @@ module pc_csr
   assign cfg.ack_timeout = ack_timeout;
   assign cfg.hol_timeout = hol_timeout;
   assign cfg.retrain_limit = retrain_limit;
+  assign cfg.residency = residency;
   assign cfg.port_rst = port_rst;
   assign cfg.port_fence = port_fence;
 

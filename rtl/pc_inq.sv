@@ -79,6 +79,7 @@ module pc_inq
   logic deq_valid;
   iq_t deq_q;
   logic [CELL_W-1:0] deq_cell;
+  logic [NIQ-1:0][CELL_W-1:0] head_cell;
   logic rd_start;
   logic [CELL_W-1:0] rd_cell;
   plen_t rd_len;
@@ -318,7 +319,7 @@ module pc_inq
       .free_cells    (free_cells),
       .deq_valid     (deq_valid),
       .deq_q         (deq_q),
-      .deq_cell      (deq_cell),
+      .head_cell     (head_cell),
       .rd_start      (rd_start),
       .rd_cell       (rd_cell),
       .rd_len        (rd_len),
@@ -332,8 +333,14 @@ module pc_inq
       .rd_bad        (rd_bad),
       .rd_crc        (rd_crc),
       .fault         (buf_fault),
-      .err           (buf_err)
+      .err           (buf_err),
+      .residency     (cfg.residency)
   );
+
+  always_comb begin
+    deq_cell = '0;
+    for (int q = 0; q < NIQ; q++) if (deq_q == iq_t'(q)) deq_cell = head_cell[q];
+  end
 
   // BUFFER FLUSH
   // A buffer fault fences this side. Heads are withdrawn first, and the flush starts once the

@@ -151,6 +151,7 @@ module pc_outq
   logic deq_valid;
   oq_t deq_q;
   logic [CELL_W-1:0] deq_cell;
+  logic [NOQ-1:0][CELL_W-1:0] head_cell;
   logic rd_start;
   logic [CELL_W-1:0] rd_cell;
   plen_t rd_len;
@@ -186,7 +187,7 @@ module pc_outq
       .free_cells    (buffer_free_cells),
       .deq_valid     (deq_valid),
       .deq_q         (deq_q),
-      .deq_cell      (deq_cell),
+      .head_cell     (head_cell),
       .rd_start      (rd_start),
       .rd_cell       (rd_cell),
       .rd_len        (rd_len),
@@ -200,8 +201,14 @@ module pc_outq
       .rd_bad        (rd_bad),
       .rd_crc        (rd_crc),
       .err           (cbuf_err),
-      .fault         (cbuf_fault)
+      .fault         (cbuf_fault),
+      .residency     (cfg.residency)
   );
+
+  always_comb begin
+    deq_cell = '0;
+    for (int q = 0; q < NOQ; q++) if (deq_q == oq_t'(q)) deq_cell = head_cell[q];
+  end
 
   // BAD FLAGS AND RECORDS PER QUEUED PACKET
   // The records outlive a flush of the buffer, so that every packet lost in it is reported.

@@ -129,6 +129,9 @@ package pc_pkg;
   localparam int DEF_ACK_TIMEOUT = 512;
   localparam int DEF_HOL_TIMEOUT = 65535;  // 0 disables the timeout
   localparam int DEF_RETRAIN_LIMIT = 4;
+  localparam int RESIDENCY_W = 16;
+  localparam int RESIDENCY_UNIT_W = 12;  // 4,096 cycles per unit
+  localparam int DEF_RESIDENCY = 4100;
 
   // ERRORS AND RAS
   typedef enum logic [3:0] {
@@ -143,39 +146,41 @@ package pc_pkg;
     UNIT_CSR   = 4'd8
   } unit_e;
 
-  typedef enum logic [4:0] {
-    ERR_NONE        = 5'd0,
-    ERR_CW_CRC      = 5'd1,   // control word failed its CRC-16, dropped
-    ERR_CW_TYPE     = 5'd2,   // unknown control word type
-    ERR_HDR_CRC     = 5'd3,   // header CRC-16, packet discarded and NAKed
-    ERR_PAY_CRC     = 5'd4,   // payload CRC-32, trailer marked bad
-    ERR_FRAMING     = 5'd5,
-    ERR_SEQ_GAP     = 5'd6,   // START ahead of the expected sequence
-    ERR_SEQ_DUP     = 5'd7,   // START behind the expected sequence
-    ERR_DATA_SBE    = 5'd8,   // data SECDED, corrected
-    ERR_DATA_DBE    = 5'd9,   // data SECDED, packet poisoned
-    ERR_PTR_SBE     = 5'd10,
-    ERR_PTR_DBE     = 5'd11,  // port fenced, free list rebuilt
-    ERR_DESC_SBE    = 5'd12,
-    ERR_DESC_DBE    = 5'd13,
-    ERR_CAM_PARITY  = 5'd14,  // one copy of a CAM entry failed parity, repaired
-    ERR_HOL_TIMEOUT = 5'd15,
-    ERR_ACK_TIMEOUT = 5'd16,
-    ERR_NAK_RX      = 5'd17,
-    ERR_RETRAIN     = 5'd18,
-    ERR_RETRAIN_FAIL = 5'd19,
-    ERR_CREDIT      = 5'd20,  // packet beyond the advertised credit
-    ERR_BOUND       = 5'd21,  // isolation queue past its bound
-    ERR_ALLOC_REFUSED = 5'd22,
-    ERR_FENCED_DROP = 5'd23,
-    ERR_REPLAY_SBE  = 5'd24,
-    ERR_REPLAY_DBE  = 5'd25,
-    ERR_CAM_LOST    = 5'd26,  // both copies of a CAM entry failed, entry retired
-    ERR_AUDIT_POP   = 5'd27,  // a cell popped while owned
-    ERR_AUDIT_PUSH  = 5'd28,  // a cell pushed while free
-    ERR_AUDIT_LOST  = 5'd29,  // a cell neither free nor owned at a sweep
-    ERR_FREE_LINK   = 5'd30,  // double error in a free cell's link entry, rewritten
-    ERR_FLUSH_DROP  = 5'd31   // packet dropped by a buffer flush
+  typedef enum logic [5:0] {
+    ERR_NONE          = 6'd0,
+    ERR_CW_CRC        = 6'd1,   // control word failed its CRC-16, dropped
+    ERR_CW_TYPE       = 6'd2,   // unknown control word type
+    ERR_HDR_CRC       = 6'd3,   // header CRC-16, packet discarded and NAKed
+    ERR_PAY_CRC       = 6'd4,   // payload CRC-32, trailer marked bad
+    ERR_FRAMING       = 6'd5,
+    ERR_SEQ_GAP       = 6'd6,   // START ahead of the expected sequence
+    ERR_SEQ_DUP       = 6'd7,   // START behind the expected sequence
+    ERR_DATA_SBE      = 6'd8,   // data SECDED, corrected
+    ERR_DATA_DBE      = 6'd9,   // data SECDED, packet poisoned
+    ERR_PTR_SBE       = 6'd10,
+    ERR_PTR_DBE       = 6'd11,  // port fenced, free list rebuilt
+    ERR_DESC_SBE      = 6'd12,
+    ERR_DESC_DBE      = 6'd13,
+    ERR_CAM_PARITY    = 6'd14,  // one copy of a CAM entry failed parity, repaired
+    ERR_HOL_TIMEOUT   = 6'd15,
+    ERR_ACK_TIMEOUT   = 6'd16,
+    ERR_NAK_RX        = 6'd17,
+    ERR_RETRAIN       = 6'd18,
+    ERR_RETRAIN_FAIL  = 6'd19,
+    ERR_CREDIT        = 6'd20,  // packet beyond the advertised credit
+    ERR_BOUND         = 6'd21,  // isolation queue past its bound
+    ERR_ALLOC_REFUSED = 6'd22,
+    ERR_FENCED_DROP   = 6'd23,
+    ERR_REPLAY_SBE    = 6'd24,
+    ERR_REPLAY_DBE    = 6'd25,
+    ERR_CAM_LOST      = 6'd26,  // both copies of a CAM entry failed, entry retired
+    ERR_AUDIT_POP     = 6'd27,  // a cell popped while owned
+    ERR_AUDIT_PUSH    = 6'd28,  // a cell pushed while free
+    ERR_AUDIT_LOST    = 6'd29,  // a cell neither free nor owned at a sweep
+    ERR_FREE_LINK     = 6'd30,  // double error in a free cell's link entry, rewritten
+    ERR_FLUSH_DROP    = 6'd31,  // packet dropped by a buffer flush
+    ERR_AUDIT_LINK    = 6'd32,  // a followed cell link left its packet
+    ERR_AUDIT_AGE     = 6'd33   // a cell owned past the residency limit
   } err_e;
 
   localparam int ERR_ADDR_W = 16;

@@ -31,7 +31,8 @@ module pc_ras
       KIND_CAM_REPAIR: return code == ERR_CAM_PARITY;
       KIND_CAM_LOST: return code == ERR_CAM_LOST;
       KIND_FLUSH: return code == ERR_FLUSH_DROP;
-      KIND_AUDIT: return code inside {ERR_AUDIT_POP, ERR_AUDIT_PUSH, ERR_AUDIT_LOST};
+      KIND_AUDIT:
+      return code inside {ERR_AUDIT_POP, ERR_AUDIT_PUSH, ERR_AUDIT_LOST, ERR_AUDIT_LINK, ERR_AUDIT_AGE};
       default: return 1'b0;
     endcase
   endfunction
