@@ -46,6 +46,7 @@ module cbuf_unit
   logic deq_valid;
   logic [QW-1:0] deq_q;
   logic [CELL_W-1:0] deq_cell;
+  logic [NQ-1:0][CELL_W-1:0] head_cell;
   logic rd_start;
   logic [CELL_W-1:0] rd_cell;
   plen_t rd_len;
@@ -60,6 +61,7 @@ module cbuf_unit
   logic [CRC32_W-1:0] rd_crc;
   err_event_t err;
   logic fault;
+  logic [RESIDENCY_W-1:0] residency;
 
   pc_cbuf #(
       .CELLS(CELLS),
@@ -85,7 +87,7 @@ module cbuf_unit
       .free_cells(free_cells),
       .deq_valid(deq_valid),
       .deq_q(deq_q),
-      .deq_cell(deq_cell),
+      .head_cell(head_cell),
       .rd_start(rd_start),
       .rd_cell(rd_cell),
       .rd_len(rd_len),
@@ -99,8 +101,11 @@ module cbuf_unit
       .rd_bad(rd_bad),
       .rd_crc(rd_crc),
       .err(err),
-      .fault(fault)
+      .fault(fault),
+      .residency(residency)
   );
+
+  assign deq_cell = head_cell[deq_q];
 
   // CHECKING
   cbuf_model model;
@@ -152,6 +157,7 @@ module cbuf_unit
   bit start_hold;  // stop new reads
   int only_queue;  // -1, or the one queue used
   int held_queue;  // -1, or a queue that is never dequeued, holding up to HELD_PACKETS
+  int discard_queue;  // -1, or a queue whose packets are always discarded
 
   function automatic int chance(input int percent);
     return ($urandom % 100) < percent;
@@ -166,7 +172,7 @@ module cbuf_unit
   expected_error_t expected[$];
   bit reported[logic [$bits(err_e)+ERR_ADDR_W-1:0]];
   int no_head[NQ];
-  int observed_errors[32];  // by error code
+  int observed_errors[64];  // by error code
   int cut_through_reads;
   int aborted_reads;
   int discards;
@@ -184,6 +190,7 @@ module cbuf_unit
   int scrub_write_backs;
 
   int free_low_bound;
+  int leaked_cells;  // frees suppressed by a test
   int cycle_count;
   int handshake_count;
   int dequeue_cycle[$];
@@ -245,9 +252,11 @@ module cbuf_unit
     // A discard is over once the reader takes a new start again.
     if (model.discarding.size() > 0 && rd_start_ready) model.discarding.delete();
 
-    // Released cells reach the free count RELEASE_LAG cycles late, so those still on the way
-    // are added before the comparison.
-    free_low_bound = int'(free_cells) + $countones(u_dut.release_line);
+    // Released cells reach the free count RELEASE_LAG cycles late, and the reader holds each
+    // one a cycle for its chain check, so those still on the way are added before the
+    // comparison.
+    free_low_bound = int'(free_cells) + $countones(u_dut.release_line) +
+        int'(u_dut.free_count === 1'b1) + leaked_cells;
     check(free_low_bound >= model.free_low() && free_low_bound <= model.free_high(), $sformatf(
           "free cells %0d and %0d on the way, outside %0d..%0d", free_cells,
           free_low_bound - int'(free_cells), model.free_low(), model.free_high()));
@@ -474,7 +483,8 @@ module cbuf_unit
         rd_start = 1'b1;
         rd_cell = (next == model.waiting[0]) ? CELL_W'(next.handle) : deq_cell;
         rd_len = next.hdr.len;
-        rd_discard = !injected_ids.exists(next.id) && chance(discard_rate);
+        rd_discard = next.queue == discard_queue ||
+            (!injected_ids.exists(next.id) && chance(discard_rate));
       end
     end
 
@@ -562,6 +572,7 @@ module cbuf_unit
   // RESETS
   task automatic flush_model();
     model.flush();
+    leaked_cells = 0;
     writing = null;
     expected.delete();
     reported.delete();
@@ -630,7 +641,7 @@ module cbuf_unit
         break;
       end
     end
-    repeat (4) step_cycle();
+    repeat (6) step_cycle();
     check(int'(free_cells) == CELLS, $sformatf("free cells %0d after drain", free_cells));
     enqueue_hold = 1'b0;
   endtask
@@ -736,9 +747,13 @@ module cbuf_unit
   // cycle, the write-back cycle, either the writer writes a row, which holds the write-back,
   // or the packet is discarded, which frees the cell so that the write-back is dropped.
   task automatic wait_scrub_check(input int row);
+    wait_scrub_state(row, 2'd2);
+  endtask
+
+  task automatic wait_scrub_state(input int row, input logic [1:0] state);
     int waited;
     waited = 0;
-    while (!(u_dut.u_data_scrub.state == 2'd2 && int'(u_dut.u_data_scrub.row) == row) &&
+    while (!(u_dut.u_data_scrub.state == state && int'(u_dut.u_data_scrub.row) == row) &&
            waited < scrub_limit) begin
       step_cycle();
       waited++;
@@ -768,11 +783,12 @@ module cbuf_unit
     while (!writing.ended) step_cycle();
     held = model.queues[0][0];
 
-    // Write-back cycle in which the cell is freed by a discard
+    // Write-back cycle in which the cell is freed by a discard. The free reaches the list a
+    // cycle after the discard starts, so the start goes in the check cycle.
     row = 2 * held.first_cell;
     void'(u_dut.u_data.pc_ram_flip(row, $urandom % DATA_CODE_W));
     expected.push_back('{ERR_DATA_SBE, row});
-    wait_scrub_check(row);
+    wait_scrub_state(row, 2'd1);
     write_backs_before = scrub_write_backs;
     dequeue_rate = 100;
     start_hold = 1'b0;
@@ -781,7 +797,7 @@ module cbuf_unit
     step_cycle();
     dequeue_rate = 0;
     start_hold = 1'b1;
-    step_cycle();
+    repeat (2) step_cycle();
     check(!u_dut.u_free.owned[held.first_cell], "packet not discarded in the write-back cycle");
     repeat (8) step_cycle();
     check(expected.size() == 0, "single error not reported");
@@ -1337,7 +1353,7 @@ module cbuf_unit
     check(faults == faults_before + 1, "no fault for a lost cell");
     repeat (4) step_cycle();
 
-    // Cell link naming a free cell, so a discard pushes a cell that is already free
+    // Cell link naming a free cell, found when the discard follows it
     faults_before = faults;
     enqueue_hold = 1'b0;
     only_queue = 0;
@@ -1353,13 +1369,13 @@ module cbuf_unit
     for (int c = 0; c < CELLS; c++) if (spare < 0 && !u_dut.u_free.owned[c]) spare = c;
     rewrite_entry(1, p.first_cell, cell_link_entry(p.first_cell), spare);
     mark_injected(p);
-    expected.push_back('{ERR_AUDIT_PUSH, spare});
+    expected.push_back('{ERR_AUDIT_LINK, p.first_cell});
     dequeue_rate = 100;
     start_hold = 1'b0;
     start_rate = 100;
     discard_rate = 100;
     wait_events(sweep_limit);
-    check(faults == faults_before + 1, "no fault for a push of a free cell");
+    check(faults == faults_before + 1, "no fault for a link to a free cell");
     check(discards > 0 || faults > faults_before, "the packet was not discarded");
 
     // Free-list entry naming an owned cell, found by the pop or by the sweep
@@ -1387,6 +1403,231 @@ module cbuf_unit
     wait_any_event(sweep_limit);
     check(faults == faults_before + 1, "no fault for a pop of an owned cell");
     default_knobs();
+    drain();
+    end_test();
+  endtask
+
+
+  // DIRECTED: CHAIN CHECK
+  // A cell link of a queued packet is rewritten to the valid codeword of another cell. The
+  // buffer must report AUDIT_LINK at that link and free no cell outside the packet's true
+  // chain before the flush, whether the packet is read or discarded.
+  int push_log[$];
+  bit push_logging;
+
+  always @(posedge clk) begin
+    if (push_logging && u_dut.push === 1'b1) push_log.push_back(int'(u_dut.push_cell));
+  end
+
+  function automatic int link_target(input int index);
+    return int'(cell_link_entry(index)) % CELLS;
+  endfunction
+
+  task automatic fill_queue(input int queue, input int packets, input int length);
+    enqueue_hold = 1'b0;
+    only_queue = queue;
+    fixed_len = length;
+    enqueue_rate = 100;
+    while (model.queues[queue].size() < packets) step_cycle();
+    enqueue_hold = 1'b1;
+    while (!writing.ended) step_cycle();
+  endtask
+
+  task automatic chain_case(input int kind, input bit discard);
+    packet p;
+    packet other;
+    int chain[$];
+    int target;
+    int waited;
+    bit wrong_free;
+    string what;
+    default_knobs();
+    inject_rate = 0;
+    abort_rate = 0;
+    bad_rate = 0;
+    dequeue_rate = 0;
+    start_hold = 1'b1;
+    fill_queue(0, 2, MAX_PLEN);
+    p = model.queues[0][0];
+    other = model.queues[0][1];
+    chain.push_back(p.first_cell);
+    for (int c = 1; c < MAX_PKT_CELLS; c++) chain.push_back(link_target(chain[c-1]));
+    case (kind)
+      0: begin
+        target = link_target(other.first_cell);
+        what = "a cell of another packet";
+      end
+      1: begin
+        target = -1;
+        for (int c = 0; c < CELLS; c++) if (target < 0 && !u_dut.u_free.owned[c]) target = c;
+        what = "a free cell";
+      end
+      default: begin
+        target = chain[2];
+        what = "a later cell of the same packet";
+      end
+    endcase
+    rewrite_entry(1, chain[0], cell_link_entry(chain[0]), target);
+    mark_injected(p);
+    expected.push_back('{ERR_AUDIT_LINK, chain[0]});
+    push_log.delete();
+    push_logging = 1'b1;
+    fault_flushes = 0;
+    dequeue_rate = 100;
+    start_hold = 1'b0;
+    start_rate = 100;
+    ready_rate = discard ? 100 : 50;
+    discard_rate = discard ? 100 : 0;
+    waited = 0;
+    while (fault_flushes == 0 && waited < 200) begin
+      step_cycle();
+      waited++;
+    end
+    push_logging = 1'b0;
+    wrong_free = 1'b0;
+    foreach (push_log[i]) if (push_log[i] != chain[0]) wrong_free = 1'b1;
+    $display("  link of cell %0d rewritten to %s (%0d), %s: flush after %0d cycles, %0d cells freed",
+             chain[0], what, target, discard ? "discarded" : "read", waited, push_log.size());
+    check(fault_flushes == 1, $sformatf("no flush after a link to %s", what));
+    check(expected.size() == 0, $sformatf("AUDIT_LINK not reported for a link to %s", what));
+    check(!wrong_free, $sformatf("a cell other than %0d freed after the link to %s", chain[0], what));
+    check(int'(free_cells) == CELLS, $sformatf("free cells %0d after the rebuild", free_cells));
+    expected.delete();
+  endtask
+
+  task automatic chain_test();
+    begin_test("chain check: rewritten cell links found before a wrong free");
+    for (int kind = 0; kind < 3; kind++) begin
+      chain_case(kind, 1'b1);
+      chain_case(kind, 1'b0);
+    end
+    default_knobs();
+    drain();
+    end_test();
+  endtask
+
+  // DIRECTED: RESIDENCY
+  localparam realtime CLOCK_PERIOD = 10;
+  realtime age_report_time;
+
+  always @(posedge clk) begin
+    if (err.valid === 1'b1 && err.code == ERR_AUDIT_AGE) age_report_time = $realtime;
+  end
+
+  // The free of one cell is suppressed, so it stays owned with no packet. With the limit at one
+  // unit the sweep must report it after more than one unit and within two units and a sweep.
+  task automatic residency_test();
+    int unit_cycles;
+    packet p;
+    int target;
+    realtime taken_at;
+    int flushes_before;
+    int age_cycles;
+    begin_test("residency check finds a cell whose free was lost");
+    unit_cycles = 1 << RESIDENCY_UNIT_W;
+    default_knobs();
+    inject_rate = 0;
+    abort_rate = 0;
+    dequeue_rate = 0;
+    start_hold = 1'b1;
+    residency = RESIDENCY_W'(1);
+    fill_queue(0, 1, CELL_WORDS);
+    p = model.queues[0][0];
+    target = p.first_cell;
+    taken_at = $realtime;
+    mark_injected(p);
+    dequeue_rate = 100;
+    discard_rate = 100;
+    start_rate = 100;
+    start_hold = 1'b0;
+    while (!(u_dut.free_valid === 1'b1 && int'(u_dut.free_cell) == target)) step_cycle();
+    force u_dut.free_valid = 1'b0;
+    force u_dut.free_count = 1'b0;
+    leaked_cells = 1;
+    step_cycle();
+    release u_dut.free_valid;
+    release u_dut.free_count;
+    check(u_dut.u_free.owned[target], "cell not left owned");
+    expected.push_back('{ERR_AUDIT_AGE, target});
+    flushes_before = fault_flushes;
+    age_report_time = 0;
+    while (fault_flushes == flushes_before && ($realtime - taken_at) / CLOCK_PERIOD < 3 * unit_cycles + sweep_limit) begin
+      step_cycle();
+    end
+    age_cycles = int'((age_report_time - taken_at) / CLOCK_PERIOD);
+    if (age_report_time == 0) $display("  residency: cell %0d not reported", target);
+    else
+      $display("  residency: cell %0d reported %0d cycles after its packet was taken (unit %0d cycles)",
+               target, age_cycles, unit_cycles);
+    check(expected.size() == 0, "AUDIT_AGE not reported");
+    check(age_report_time == 0 || age_cycles > unit_cycles, "reported before the limit");
+    check(age_cycles <= 2 * unit_cycles + sweep_limit, "reported later than two units and a sweep");
+    expected.delete();
+    residency = RESIDENCY_W'(DEF_RESIDENCY);
+    default_knobs();
+    drain();
+    end_test();
+  endtask
+
+  // DIRECTED: DISCARDS BESIDE A READ STREAM
+  // Reads start first, and a discard of a timed-out head takes the reader only when no read
+  // waits. The worst case puts one discard of a whole packet in front of every read start.
+  task automatic dequeue_one(input int queue);
+    packet p;
+    while (!head_valid[queue]) step_cycle();
+    @(negedge clk);
+    cycle_count++;
+    observe();
+    enq_valid = 1'b0;
+    wr_valid = 1'b0;
+    wr_end = 1'b0;
+    rd_start = 1'b0;
+    rd_discard = 1'b0;
+    deq_valid = 1'b1;
+    deq_q = QW'(queue);
+    #1;
+    p = model.dequeue(queue);
+    p.handle = int'(deq_cell);
+    p.handle_known = 1'b1;
+    @(negedge clk);
+    cycle_count++;
+    deq_valid = 1'b0;
+  endtask
+
+  task automatic discard_share_test(input int read_len);
+    int packets;
+    int start;
+    int cycles;
+    int words;
+    begin_test($sformatf("reads of %0d words with a discard of 8 cells before each", read_len));
+    default_knobs();
+    inject_rate = 0;
+    abort_rate = 0;
+    discard_rate = 0;
+    bad_rate = 0;
+    dequeue_rate = 0;
+    start_hold = 1'b1;
+    packets = 6;
+    fill_queue(0, packets, read_len);
+    fill_queue(1, packets, MAX_PLEN);
+    for (int n = 0; n < packets; n++) begin
+      dequeue_one(1);
+      dequeue_one(0);
+    end
+    discard_queue = 1;
+    ready_rate = 100;
+    start_rate = 100;
+    handshake_count = 0;
+    start = cycle_count;
+    start_hold = 1'b0;
+    while (model.waiting.size() != 0 || model.reading.size() != 0) step_cycle();
+    cycles = cycle_count - start;
+    words = packets * read_len;
+    $display("  %0d-word reads behind 8-cell discards: %0d rows (%0d words) in %0d cycles, %0d words per 100 cycles",
+             read_len, handshake_count, words, cycles, 100 * words / cycles);
+    check(handshake_count == packets * ((read_len + 1) / 2), "rows missing");
+    if (read_len == MAX_PLEN) check(words >= cycles, "reader below one word per cycle");
+    discard_queue = -1;
     drain();
     end_test();
   endtask
@@ -1437,6 +1678,8 @@ module cbuf_unit
     end_test();
   endtask
 
+  string only;
+
   initial begin
     passed = 0;
     failed = 0;
@@ -1456,6 +1699,10 @@ module cbuf_unit
     read_row = 0;
     faults = 0;
     flush_due = 1'b0;
+    residency = RESIDENCY_W'(DEF_RESIDENCY);
+    push_logging = 1'b0;
+    leaked_cells = 0;
+    discard_queue = -1;
     sweep_limit = 4 * CELLS + 64;
     scrub_limit = 6 * CELLS + 64;
     default_knobs();
@@ -1467,18 +1714,30 @@ module cbuf_unit
     wait_ready(1'b0);
     end_test();
 
-    latency_test();
-    discard_time_test();
-    c1_test();
-    c4_test();
-    audit_test();
-    data_scrub_test();
-    data_scrub_race_test();
-    data_scrub_rate_test();
-    read_rate_test();
-    dequeue_rate_test();
-    random_test(RANDOM_CYCLES, 0);
-    random_test(RANDOM_CYCLES / 2, 3);
+    // +only=NAME runs one group of directed tests after the reset
+    if (!$value$plusargs("only=%s", only)) only = "";
+    if (only == "") begin
+      latency_test();
+      discard_time_test();
+      c1_test();
+      c4_test();
+      audit_test();
+      data_scrub_test();
+      data_scrub_race_test();
+      data_scrub_rate_test();
+      read_rate_test();
+      dequeue_rate_test();
+    end
+    if (only inside {"", "chain"}) chain_test();
+    if (only inside {"", "residency"}) residency_test();
+    if (only inside {"", "discard"}) begin
+      discard_share_test(MAX_PLEN);
+      discard_share_test(1);
+    end
+    if (only == "") begin
+      random_test(RANDOM_CYCLES, 0);
+      random_test(RANDOM_CYCLES / 2, 3);
+    end
     done = 1'b1;
   end
 

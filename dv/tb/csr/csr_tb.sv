@@ -22,6 +22,7 @@ module csr_tb;
   localparam logic [11:0] A_ACK_TIMEOUT = 12'h028;
   localparam logic [11:0] A_HOL_TIMEOUT = 12'h02C;
   localparam logic [11:0] A_RETRAIN_LIMIT = 12'h030;
+  localparam logic [11:0] A_RESIDENCY = 12'h034;
   localparam logic [11:0] A_IRQ_STATUS = 12'h040;
   localparam logic [11:0] A_IRQ_ENABLE = 12'h044;
   localparam logic [11:0] A_LINK_STATUS = 12'h048;
@@ -42,7 +43,7 @@ module csr_tb;
   endfunction
 
   // RW registers with their writable bits and reset values
-  localparam int NRW = 11;
+  localparam int NRW = 12;
   localparam logic [11:0] RW_ADDR[NRW] = '{
       A_CTRL,
       A_IN_XOFF,
@@ -54,6 +55,7 @@ module csr_tb;
       A_ACK_TIMEOUT,
       A_HOL_TIMEOUT,
       A_RETRAIN_LIMIT,
+      A_RESIDENCY,
       A_IRQ_ENABLE
   };
   localparam logic [31:0] RW_MASK[NRW] = '{
@@ -67,9 +69,10 @@ module csr_tb;
       32'hFFFF,
       32'hFFFF,
       32'hF,
+      32'hFFFF,
       IRQ_BITS
   };
-  localparam logic [31:0] RW_RESET[NRW] = '{1, 16, 8, 8, 4, 32, 256, 512, 65535, 4, 0};
+  localparam logic [31:0] RW_RESET[NRW] = '{1, 16, 8, 8, 4, 32, 256, 512, 65535, 4, 4100, 0};
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -241,7 +244,7 @@ module csr_tb;
       A_IRQ_STATUS: return m_irq_status;
       A_LINK_STATUS: return 32'(m_link_q);
       A_ERR_CAP:
-      return m_cap_valid ? {5'b0, m_cap_port, 4'b0, 4'(m_cap.unit), 3'b0, 5'(m_cap.code), 7'b0, 1'b1}
+      return m_cap_valid ? {5'b0, m_cap_port, 4'b0, 4'(m_cap.unit), 2'b0, 6'(m_cap.code), 7'b0, 1'b1}
           : '0;
       A_ERR_INFO: return m_cap_valid ? {8'b0, m_cap.syndrome, m_cap.addr} : '0;
       default: return '0;
@@ -255,7 +258,7 @@ module csr_tb;
       ERR_CAM_PARITY: return 1;
       ERR_CAM_LOST: return 2;
       ERR_FLUSH_DROP: return 3;
-      ERR_AUDIT_POP, ERR_AUDIT_PUSH, ERR_AUDIT_LOST: return 4;
+      ERR_AUDIT_POP, ERR_AUDIT_PUSH, ERR_AUDIT_LOST, ERR_AUDIT_LINK, ERR_AUDIT_AGE: return 4;
       default: return -1;
     endcase
   endfunction
@@ -451,7 +454,8 @@ module csr_tb;
                 cfg.xon_cells == m_rw[2][8:0] && cfg.out_xoff_cells == m_rw[3][8:0] &&
                 cfg.out_xon_cells == m_rw[4][8:0] && cfg.credit_window == m_rw[5][7:0] &&
                 cfg.refresh_cycles == m_rw[6][15:0] && cfg.ack_timeout == m_rw[7][15:0] &&
-                cfg.hol_timeout == m_rw[8][15:0] && cfg.retrain_limit == m_rw[9][3:0],
+                cfg.hol_timeout == m_rw[8][15:0] && cfg.retrain_limit == m_rw[9][3:0] &&
+                cfg.residency == m_rw[10][15:0],
           "configuration outputs");
     end
   end
@@ -516,7 +520,7 @@ module csr_tb;
   function automatic err_event_t random_event(int source);
     err_event_t ev;
     ev.valid = 1'b1;
-    ev.code = err_e'(1 + $urandom_range(30));
+    ev.code = err_e'(1 + $urandom_range(32));
     ev.unit = (source < PORT_SOURCES) ? unit_e'(source % 5) : unit_e'(5 + source - PORT_SOURCES);
     ev.addr = 16'($urandom);
     ev.syndrome = 8'($urandom);
@@ -616,7 +620,7 @@ module csr_tb;
   task automatic test_errors_on_bus();
     logic [11:0] unmapped[] = '{
         12'h00C,
-        12'h034,
+        12'h038,
         12'h03C,
         12'h04C,
         12'h058,
@@ -1024,7 +1028,9 @@ module csr_tb;
     err_e kind_code[NRAS] = '{
         ERR_HOL_TIMEOUT, ERR_CAM_PARITY, ERR_CAM_LOST, ERR_FLUSH_DROP, ERR_AUDIT_POP
     };
-    err_e audit_codes[3] = '{ERR_AUDIT_POP, ERR_AUDIT_PUSH, ERR_AUDIT_LOST};
+    err_e audit_codes[5] = '{
+        ERR_AUDIT_POP, ERR_AUDIT_PUSH, ERR_AUDIT_LOST, ERR_AUDIT_LINK, ERR_AUDIT_AGE
+    };
     int expected;
 
     for (int p = 0; p < NPORT; p++) begin
@@ -1037,7 +1043,7 @@ module csr_tb;
           for (int k = 3; k <= 4; k++) begin
             if ($urandom_range(1)) begin
               err_e code;
-              code = (r == 4) ? audit_codes[$urandom_range(2)] : kind_code[r];
+              code = (r == 4) ? audit_codes[$urandom_range(4)] : kind_code[r];
               err_drive[p*5+k] = make_event(code, unit_e'(k), $urandom, $urandom);
               expected++;
             end

@@ -319,6 +319,7 @@ module inq_tb;
     cfg.refresh_cycles = 16'(DEF_REFRESH_CYCLES);
     cfg.ack_timeout = 16'(DEF_ACK_TIMEOUT);
     cfg.hol_timeout = 16'(DEF_HOL_TIMEOUT);
+    cfg.residency = RESIDENCY_W'(DEF_RESIDENCY);
     cfg.retrain_limit = 4'(DEF_RETRAIN_LIMIT);
     cfg.port_rst = '0;
     cfg.port_fence = '0;
