@@ -36,14 +36,14 @@ int cam_bit(int copy, int entry, int bit) { return (copy * kCamEntries + entry) 
 // ERROR CAPTURE
 
 const char* error_name(uint32_t code) {
-  static const char* names[32] = {"NONE",         "CW_CRC",     "CW_TYPE",    "HDR_CRC",      "PAY_CRC",
+  static const char* names[34] = {"NONE",         "CW_CRC",     "CW_TYPE",    "HDR_CRC",      "PAY_CRC",
                                   "FRAMING",      "SEQ_GAP",    "SEQ_DUP",    "DATA_SBE",     "DATA_DBE",
                                   "PTR_SBE",      "PTR_DBE",    "DESC_SBE",   "DESC_DBE",     "CAM_PARITY",
                                   "HOL_TIMEOUT",  "ACK_TIMEOUT", "NAK_RX",    "RETRAIN",      "RETRAIN_FAIL",
                                   "CREDIT",       "BOUND",      "ALLOC_REFUSED", "FENCED_DROP", "REPLAY_SBE",
                                   "REPLAY_DBE",   "CAM_LOST",   "AUDIT_POP",  "AUDIT_PUSH",   "AUDIT_LOST",
-                                  "FREE_LINK",    "FLUSH_DROP"};
-  return names[code & 31];
+                                  "FREE_LINK",    "FLUSH_DROP", "AUDIT_LINK", "AUDIT_AGE"};
+  return code < 34 ? names[code] : "UNKNOWN";
 }
 
 bool take_error(Fabric& f, int sw, ErrorEvent* event) {
@@ -95,6 +95,14 @@ uint32_t cell_code(int sw, uint32_t cell) {
   if (!handle) return 0;
   svSetScope(handle);
   return uint32_t(pc_cell_code(int(cell)));
+}
+
+int cell_back(int sw, int port, uint32_t cell) {
+  std::string scope = "sw" + std::to_string(sw) + ".pc_switch.u_fault_code";
+  svScope handle = svGetScopeFromName(scope.c_str());
+  if (!handle) return -1;
+  svSetScope(handle);
+  return pc_cell_back(port, int(cell));
 }
 
 bool rewrite_entry(Fabric& f, int sw, const std::string& ram, int address, uint32_t from, uint32_t to) {

@@ -41,6 +41,10 @@ uint64_t refusals(int sw, int port);
 uint32_t cell_code(int sw, uint32_t cell);
 bool rewrite_entry(Fabric& f, int sw, const std::string& ram, int address, uint32_t from, uint32_t to);
 
+// The cell whose link names an owned cell of a port's input buffer (the cell
+// itself for the first cell of a packet), or -1 for a free cell.
+int cell_back(int sw, int port, uint32_t cell);
+
 // CAM COPIES
 // Entry k of copy c of the CAM in a port's input or output queues, as
 // {parity, length, prefix}.

@@ -256,6 +256,79 @@ void pointer_error(Fabric& f, Checks& checks, const Options& o) {
   uint32_t later = f.apb_read(0, PC_SW_RX_PKTS(quiet));
   checks.check(later != committed, "input %d commits packets after the audit flush (%u)", quiet, later - committed);
 
+  // REWRITTEN LINK
+  // The port's buffer fills again behind the held credit. The cell link of a
+  // waiting packet is rewritten to the valid codeword of a cell of another
+  // packet, which the reader must find as AUDIT_LINK before it frees a wrong
+  // cell. The port then recovers like after the flip.
+  f.apb_write(0, PC_SW_CTRL, f.apb_read(0, PC_SW_CTRL) & ~PC_SW_CTRL_ISO_EN);
+  f.nodes[target]->freeze_credit = true;
+  f.sources[port].dst = target;
+  f.sources[port].load = 1.0;
+  f.run(6000, nullptr);
+  f.apb_write(0, PC_SW_ERR_CAP, PC_SW_ERR_CAP_VALID);
+  f.apb_write(0, PC_SW_FLUSHES(port), 0);
+  f.apb_write(0, PC_SW_AUDIT_FAILS(port), 0);
+  int from = -1;
+  int to = -1;
+  int wrong = -1;
+  for (uint32_t cell = 0; cell < 256 && from < 0; cell++) {
+    int back = cell_back(0, port, cell);
+    if (back >= 0 && uint32_t(back) != cell && cell_back(0, port, uint32_t(back)) >= 0) {
+      from = back;
+      to = int(cell);
+    }
+  }
+  for (uint32_t cell = 0; cell < 256 && from >= 0 && wrong < 0; cell++) {
+    int back = cell_back(0, port, cell);
+    if (back >= 0 && back != from && int(cell) != from && int(cell) != to) wrong = int(cell);
+  }
+  std::string link_ram = "g_port[" + std::to_string(port) + "].u_inq.u_cbuf.u_link";
+  bool relinked = from >= 0 && wrong >= 0 && rewrite_entry(f, 0, link_ram, from, to, wrong);
+  uint64_t relink_cycle = f.cycle;
+  checks.check(relinked, "cell link of cell %d of input %d rewritten from cell %d to cell %d, which another packet holds",
+               from, port, to, wrong);
+  f.nodes[target]->freeze_credit = false;
+  f.sources[port].dst = -1;
+  f.sources[port].load = o.load;
+  std::vector<ErrorEvent> chain;
+  uint64_t chain_found = 0;
+  bool wrong_free = false;
+  f.run(20000, [&] {
+    ErrorEvent e;
+    if (!take_error(f, 0, &e)) return false;
+    chain.push_back(e);
+    bool here = e.unit == PC_SW_UNIT_INQ && e.port == uint32_t(port);
+    if (here && !chain_found && (e.code == PC_SW_ERR_AUDIT_PUSH || e.code == PC_SW_ERR_AUDIT_POP ||
+                                 e.code == PC_SW_ERR_AUDIT_LOST))
+      wrong_free = true;
+    if (here && e.code == PC_SW_ERR_AUDIT_LINK && e.address == uint32_t(from)) chain_found = e.cycle;
+    return chain_found != 0;
+  });
+  collect_errors(f, 0, 400, &chain);
+  print_events("Errors after the rewritten link", chain);
+  committed = f.apb_read(0, PC_SW_RX_PKTS(port));
+  uint64_t relinked_again = 0;
+  f.run(5000, [&] {
+    if (f.cycle % 8 == 0 && f.apb_read(0, PC_SW_RX_PKTS(port)) != committed) relinked_again = f.cycle;
+    return relinked_again != 0;
+  });
+  uint32_t chain_flushes = f.apb_read(0, PC_SW_FLUSHES(port));
+  uint32_t chain_fails = f.apb_read(0, PC_SW_AUDIT_FAILS(port));
+  bool chain_fenced = f.apb_read(0, PC_SW_PORT_CTRL(port)) & PC_SW_PORT_CTRL_FENCE;
+  printf("Port %d: link rewritten at cycle %llu, AUDIT_LINK at %llu, first commit after it at %llu, FLUSHES %u, "
+         "AUDIT_FAILS %u\n",
+         port, (unsigned long long)relink_cycle, (unsigned long long)chain_found, (unsigned long long)relinked_again,
+         chain_flushes, chain_fails);
+  checks.check(chain_found != 0, "AUDIT_LINK of input %d at cell %d captured in ERR_CAP", port, from);
+  checks.check(!wrong_free, "no audit event of input %d for a wrong free before AUDIT_LINK", port);
+  checks.check(chain_flushes == 1 && chain_fails >= 1, "FLUSHES (%u) and AUDIT_FAILS (%u) of port %d count it",
+               chain_flushes, chain_fails, port);
+  checks.check(!chain_fenced, "AUDIT_LINK leaves PORT_CTRL.FENCE clear");
+  checks.check(relinked_again && relinked_again - chain_found <= 5000, "input %d commits packets again after the flush",
+               port);
+  f.apb_write(0, PC_SW_CTRL, f.apb_read(0, PC_SW_CTRL) | PC_SW_CTRL_ISO_EN);
+
   bool done = drain(f, o.cycles ? o.cycles : 400000);
   checks.check(done, "every packet delivered or excused after the flush, other ports lose nothing");
   report(f, checks, start, f.cycle, false);
