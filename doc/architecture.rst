@@ -107,7 +107,9 @@ Units and pipelines
   a free list, descriptors indexed by the first cell of a packet, SECDED on
   data, descriptors and pointers, and a background audit in idle read slots.
   Cells are conserved every cycle: free cells, queued cells and cells in
-  flight add up to the buffer size.
+  flight add up to the buffer size. A tag per cell lets the reader check
+  every link it follows, and the audit reports a cell owned past the
+  residency limit.
 
 ``pc_ras`` and ``pc_csr``
   First-error capture, error counts and fencing, and the APB4 register block
@@ -303,6 +305,12 @@ write one address in the same cycle.
      - 256 x 13 and 128 x 12
      - 1 each
      - Flops, SECDED per entry, one link and one unlink per cycle.
+   * - Chain tags
+     - 256 x 8 and 128 x 7
+     - 1 each
+     - Flops without ECC, like the ownership bits. Written at every pop
+       with the cell that links to the new cell, read when the reader
+       follows a link.
 
 Protocol models
 ---------------

@@ -494,3 +494,32 @@ pc_cbuf_out, after          19,924    2,561     1.333    +0.14
 
 The worst path of both buffers now runs from the reader's output FIFO to the row and
 trailer outputs.
+
+Chain tags, residency and registered ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The chain check keeps one tag per cell, the cell that links to it, in a flop array behind the
+RAM wrapper (2,048 flops at the input, 896 at the output). The tag is read in the cycle in
+which the reader follows a link and compared in the next, so every free is held for one cycle.
+The residency check adds an age bit per cell and a 28-bit timer. The buffer's ready outputs
+no longer include the flush input, and the queue units pick the dequeued handle from a
+registered handle per queue (``head_cell``) instead of a handle that the buffer selected
+with their dequeue input.
+
+Measured with ``make synth-pc_cbuf_in synth-pc_cbuf_out NPROC=3``, before on commit
+``a5ca8dc`` and after with the change. Area holds the macros.
+
+========================  ========  =======  ========  =======
+Block                     Cells     Flops    Area mm2  Slack
+========================  ========  =======  ========  =======
+pc_cbuf_in, before          32,442    4,421     1.772    +0.25
+pc_cbuf_in, after           44,083    6,788     1.966    +0.13
+pc_cbuf_out, before         19,924    2,561     1.333    +0.14
+pc_cbuf_out, after          25,552    3,645     1.424    +0.18
+========================  ========  =======  ========  =======
+
+Both buffers meet the clock. The worst path of the input buffer now runs from the cell-link
+macro output through the SECDED decoder into the tag array's read register, and that of the
+output buffer from ``wr_valid`` into the data macro's write data. A 256 x 8 macro for the tags
+would take about 0.04 mm2 where the flops take about 0.1 mm2, but it would hold the tags
+without ECC in a RAM, so we kept them in flops like the ownership bits.

@@ -976,6 +976,16 @@ syndrome. The register block captures the first one and counts them per port
      - The cell audit found a cell popped while owned, pushed while free, or
        neither free nor owned. The buffer is flushed and its free list
        rebuilt as for ``PTR_DBE``, but the RAS block sets no fence.
+   * - ``AUDIT_LINK``
+     - A cell link that the reader followed names a cell outside the
+       packet's chain. The buffer frees no cell from then on, the packet
+       being read ends with a bad trailer, and the buffer is flushed and
+       rebuilt as for ``AUDIT_LOST``. The address is the cell whose link
+       failed and the syndrome is the cell it named.
+   * - ``AUDIT_AGE``
+     - A cell has stayed owned past the residency limit (``RESIDENCY``).
+       The buffer is flushed and rebuilt as for ``AUDIT_LOST``. The address
+       is the lowest such cell.
    * - ``FREE_LINK``
      - Double error in the link entry of a free cell. The entry is rewritten.
        Traffic is unaffected.
@@ -1030,7 +1040,7 @@ advances.
 
 Every event is counted in the ``ERRORS`` count of its port. The
 ``HOL_TIMEOUT``, ``CAM_PARITY``, ``CAM_LOST`` and ``FLUSH_DROP`` events and the
-three audit codes are also counted per port in the RAS counts (see Registers).
+five audit codes are also counted per port in the RAS counts (see Registers).
 
 The traffic counters of the register block count these events:
 
@@ -1082,7 +1092,15 @@ the cell.
   error is corrected, written back and reported as ``PTR_SBE``. A double
   error is ``FREE_LINK`` if the cell is free, and the entry gets the null
   codeword, or ``PTR_DBE`` if it is owned.
-- ``PTR_DBE`` and the three audit events raise the buffer's fault. A single
+- Every cell records, when it is taken, the cell whose link names it, and a
+  first cell records itself. When the reader follows the link of cell X to
+  cell Y, Y must be owned, must record X and must not be X. Otherwise the
+  buffer reports ``AUDIT_LINK`` in the next cycle. Each free waits one
+  cycle for this check, so the wrong cell and every cell after it stay
+  owned until the flush.
+- The sweep also ages the cells, as described under Residency limit below.
+  A cell owned for longer than the limit is ``AUDIT_AGE``.
+- ``PTR_DBE`` and the five audit events raise the buffer's fault. A single
   error in a free-list entry is corrected in the same way as a link.
 - A data scrub reads every data row that the writer has filled since its
   cell was taken. A single error is corrected, written back and reported as
@@ -1124,6 +1142,53 @@ once per 16 x C cycles, not counting the time that a write-back or an event
 waits. At an input the writer leaves every other cycle free, so a write-back
 waits at most one cycle. An event of the data scrub ranks below every other
 event of the buffer and waits for a cycle in which no other goes out.
+
+Residency limit
+^^^^^^^^^^^^^^^
+
+A timer counts ``RESIDENCY`` units of 4,096 cycles from the last age check,
+and the first sweep compare after it runs out is the next age check. A cell
+that was owned at one age check and is still owned at the next, with no pop
+in between, is reported at that check. Checks are at least the limit apart,
+and a sweep takes at most 4 x C cycles, so a cell owned for R cycles is
+never reported while R <= 4,096 x ``RESIDENCY`` and is always reported once
+R > 2 x 4,096 x ``RESIDENCY`` + 4 x C. A ``RESIDENCY`` of 0 turns the check
+off.
+
+The limit must cover the longest time that a legal packet holds a cell. A
+packet's cells are owned from its commit until the reader frees them. Each
+packet ahead of it in its queue leaves the head within ``HOL_TIMEOUT``
+cycles and a few more for the grant or the discard, and at most C packets
+are ahead of it. We allow 64 cycles per packet beyond the timeout, which
+covers the two ineligible cycles, a request still in the allocator, the read
+of a 32-word packet that arrives at link rate and the reader's backlog. A
+legal cell is therefore owned for at most C x (``HOL_TIMEOUT`` + 64) cycles,
+and with C = 256 for both sides the rule is:
+
+- ``RESIDENCY`` >= (``HOL_TIMEOUT`` + 64) / 16, rounded up.
+
+The default of 4,100 covers the default ``HOL_TIMEOUT`` of 65,535, so a
+leaked cell is found within about 350 ms at 96 MHz. Software that lowers
+``HOL_TIMEOUT`` may lower ``RESIDENCY`` by the same rule. It must set
+``RESIDENCY`` to 0 whenever ``HOL_TIMEOUT`` is 0, because a head that never
+times out may hold its cells for any time. Note that a sender that stops
+inside a packet while its link stays up keeps that packet's cells owned, and
+the check then reports them and flushes the buffer.
+
+Discard cost
+^^^^^^^^^^^^
+
+A discard holds the reader for at most cells + 1 cycles, 9 for a packet of
+eight cells. The input queues start a granted read ahead of any discard, so
+a discard delays a read start by at most 9 cycles however many heads time
+out. With ``HOL_TIMEOUT`` at its shortest setting (1), a queue of timed-out
+heads keeps the reader discarding whenever no read waits, and in the worst
+case every read start then waits behind one discard of eight cells. A
+32-word packet then takes 16 + 9 cycles of the reader, 1.28 words per cycle,
+which is above the one word per cycle of the output link. One-word packets
+get one packet per 10 cycles in the same case, well below the link rate.
+``unit-cbuf-discard`` measures 1.26 and 0.10 words per cycle for the two
+cases over six packets each.
 
 Reset and every flush write the null codeword into every cell-link and
 packet-link entry and each cell's index into the free list, one cell per

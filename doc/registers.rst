@@ -49,6 +49,7 @@ Offset          Name              Contents
 0x028           ``ACK_TIMEOUT``   Replay timeout
 0x02C           ``HOL_TIMEOUT``   Head-of-queue timeout
 0x030           ``RETRAIN_LIMIT`` Retrains before a link is declared failed
+0x034           ``RESIDENCY``     Cell residency limit of the cell buffers
 0x040           ``IRQ_STATUS``    Interrupt status
 0x044           ``IRQ_ENABLE``    Interrupt enable
 0x048           ``LINK_STATUS``   Link state of every port
@@ -85,6 +86,7 @@ REFRESH       15:0    RW     256           Refresh period in cycles
 ACK_TIMEOUT   15:0    RW     512           Cycles without an ACK before a replay
 HOL_TIMEOUT   15:0    RW     65535         Cycles a queue head may wait before it is discarded, 0 for never
 RETRAIN_LIMIT 3:0     RW     4             Replays in a row before a retrain, retrains in a row before a fence
+RESIDENCY     15:0    RW     4100          Cycles a cell may stay owned, in units of 4,096, 0 for never
 ============= ======= ====== ============= =====================================
 
 Notes on the values:
@@ -101,6 +103,9 @@ Notes on the values:
 - A ``RETRAIN_LIMIT`` of 0 turns off both the retrain request and the
   failed-link fence.
 - A ``HOL_TIMEOUT`` of 0 turns the head-of-queue timeout off.
+- ``RESIDENCY`` must be at least (``HOL_TIMEOUT`` + 64) / 16, rounded up, and
+  0 while ``HOL_TIMEOUT`` is 0 (see Residency limit). A change takes effect
+  from the next age check.
 
 Port control
 ~~~~~~~~~~~~
@@ -168,7 +173,7 @@ in the same cycle, the one with the lowest source number is captured. Source
 Register Bits  Access Field
 ======== ===== ====== ================================================================
 ERR_CAP  0     W1C    ``VALID``, an error is held. Writing 1 clears the capture
-ERR_CAP  12:8  RO     ``CODE``, error code
+ERR_CAP  13:8  RO     ``CODE``, error code
 ERR_CAP  19:16 RO     ``UNIT``, unit code
 ERR_CAP  26:24 RO     ``PORT``, port of the source, 0 for the allocator and crossbar
 ERR_INFO 15:0  RO     ``ADDR``, unit-specific address (RAM address, sequence, count)
@@ -184,22 +189,23 @@ Error codes:
 ==== ==================== ==== ====================
 Code Name                 Code Name
 ==== ==================== ==== ====================
-1    ``CW_CRC``           17   ``NAK_RX``
-2    ``CW_TYPE``          18   ``RETRAIN``
-3    ``HDR_CRC``          19   ``RETRAIN_FAIL``
-4    ``PAY_CRC``          20   ``CREDIT``
-5    ``FRAMING``          21   ``BOUND``
-6    ``SEQ_GAP``          22   ``ALLOC_REFUSED``
-7    ``SEQ_DUP``          23   ``FENCED_DROP``
-8    ``DATA_SBE``         24   ``REPLAY_SBE``
-9    ``DATA_DBE``         25   ``REPLAY_DBE``
-10   ``PTR_SBE``          26   ``CAM_LOST``
-11   ``PTR_DBE``          27   ``AUDIT_POP``
-12   ``DESC_SBE``         28   ``AUDIT_PUSH``
-13   ``DESC_DBE``         29   ``AUDIT_LOST``
-14   ``CAM_PARITY``       30   ``FREE_LINK``
-15   ``HOL_TIMEOUT``      31   ``FLUSH_DROP``
-16   ``ACK_TIMEOUT``
+1    ``CW_CRC``           18   ``RETRAIN``
+2    ``CW_TYPE``          19   ``RETRAIN_FAIL``
+3    ``HDR_CRC``          20   ``CREDIT``
+4    ``PAY_CRC``          21   ``BOUND``
+5    ``FRAMING``          22   ``ALLOC_REFUSED``
+6    ``SEQ_GAP``          23   ``FENCED_DROP``
+7    ``SEQ_DUP``          24   ``REPLAY_SBE``
+8    ``DATA_SBE``         25   ``REPLAY_DBE``
+9    ``DATA_DBE``         26   ``CAM_LOST``
+10   ``PTR_SBE``          27   ``AUDIT_POP``
+11   ``PTR_DBE``          28   ``AUDIT_PUSH``
+12   ``DESC_SBE``         29   ``AUDIT_LOST``
+13   ``DESC_DBE``         30   ``FREE_LINK``
+14   ``CAM_PARITY``       31   ``FLUSH_DROP``
+15   ``HOL_TIMEOUT``      32   ``AUDIT_LINK``
+16   ``ACK_TIMEOUT``      33   ``AUDIT_AGE``
+17   ``NAK_RX``
 ==== ==================== ==== ====================
 
 Unit codes: 0 receiver, 1 transmitter, 2 flow control, 3 input queues,
@@ -255,7 +261,7 @@ Offset Name             Access Counts
 0x04   ``CAM_REPAIRS``  WC     ``CAM_PARITY``, CAM entry copies repaired
 0x08   ``CAM_LOST``     WC     ``CAM_LOST``, CAM entries with both copies failed
 0x0C   ``FLUSHES``      WC     ``FLUSH_DROP``, buffer flushes
-0x10   ``AUDIT_FAILS``  WC     ``AUDIT_POP``, ``AUDIT_PUSH`` and ``AUDIT_LOST``
+0x10   ``AUDIT_FAILS``  WC     ``AUDIT_POP``, ``AUDIT_PUSH``, ``AUDIT_LOST``, ``AUDIT_LINK`` and ``AUDIT_AGE``
 ====== ================ ====== =========================================================
 
 ``FREE_LINK`` is counted in ``ERRORS`` only, because a rewritten link entry of

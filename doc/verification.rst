@@ -403,16 +403,21 @@ words against one word per cycle.
        holds its credit and the endnode on that port sends only to it, so
        the port's input buffer fills. Two bits are flipped in cell link
        entry 64 of that buffer (the next entry if the buffer answers
-       ``FREE_LINK``), then the credit resumes. Last, a free-list slot of the
+       ``FREE_LINK``), then the credit resumes. Next, a free-list slot of the
        input buffer of port ``--port`` + 2, whose endnode has sent nothing
-       since reset, is flipped to hold another free cell.
+       since reset, is flipped to hold another free cell. Last, the port's
+       buffer fills again and the cell link of a waiting packet is rewritten
+       to the valid codeword of a cell that another packet holds.
      - ``PTR_DBE`` of the port's input queues captured, ``ERRORS``,
        ``IN_DROPS`` and ``FLUSHES`` count it, the port commits packets again
        within 320 cycles. Only packets held by that input buffer at the flush
        may be lost. Nothing is duplicated or reordered and the other ports
        lose nothing. The leaked cell is reported by the audit within one
        sweep (1,088 cycles), counted in ``AUDIT_FAILS`` and ``FLUSHES``, and
-       the port takes packets again.
+       the port takes packets again. The rewritten link is captured in
+       ``ERR_CAP`` as ``AUDIT_LINK`` at that cell with no audit event of a
+       wrong free before it, counted in ``AUDIT_FAILS`` and ``FLUSHES``, and
+       the port takes packets again without a fence.
    * - ``hol-timeout``
      - Uniform traffic with ``HOL_TIMEOUT`` at 2,000 cycles. The endnode on
        ``--port`` stops returning credit for good.
@@ -537,6 +542,22 @@ scenario is run by the row ``fabric-*`` of the same name.
      - Buffer checker assertions in ``unit-cbuf`` and in every fabric
        scenario
      -
+   * - Cell link rewritten to another valid codeword
+     - ``unit-cbuf-chain``, ``pointer-error``
+     - The unit test aims the link at a cell of another packet, a free cell
+       and a later cell of the same packet, each with the packet read and
+       discarded, and checks that no cell outside the true chain is freed
+       before the flush. The fabric run aims it at a cell of another packet.
+   * - Cell left owned with no packet
+     - ``unit-cbuf-residency``
+     - The free of one cell is suppressed in the testbench. With
+       ``RESIDENCY`` at 1 the report must come after 4,096 cycles and within
+       8,192 cycles and one sweep of the cell's pop.
+   * - Discards of timed-out heads beside a read stream
+     - ``unit-cbuf-discard``
+     - Every read of 32 words waits behind one discard of eight cells, and
+       the reader must still give one word per cycle. The figure for
+       1-word reads is printed, not checked.
    * - No isolation queue beyond its bound
      - Queue checker assertions, ``unit-inq`` bound test, every fabric
        scenario

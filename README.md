@@ -37,7 +37,9 @@ The specification of the ports and registers is `doc/interface.rst` (with the re
   on SG13G2 two-port SRAM macros, SECDED on data, descriptors, links and free-list entries.
   Cells are reserved by count and taken one at a time from a free list on a RAM. A background
   scrub corrects data rows, link and free-list entries in idle RAM slots, an ownership bit per cell catches a double pop
-  or push at once, and a sweep finds a lost cell. A pointer error or an audit failure
+  or push at once, and a sweep finds a lost cell. A tag per cell catches a followed link that
+  leaves its packet before any wrong cell is freed, and the sweep reports a cell owned past
+  the residency limit (`RESIDENCY`). A pointer error or an audit failure
   flushes that buffer and rebuilds its free list while the port's other side runs on.
 - Input queues: eight detection queues and four SAQs with a longest-prefix CAM, a two-cycle
   lookup that commits in its second cycle, allocation on detection and on internal XOFF,
@@ -151,10 +153,12 @@ its reason.
   the output queues (a release meeting a grant, a release meeting an XOFF) are never hit,
   so the report fails. The figures above were merged from runs of an earlier tree
   (`doc/verification.rst`, Coverage) and have not been repeated on this one.
-- The cell audit does not find a cell that stays owned after its packet has gone (a cell
-  link rewritten to another valid codeword whose target is in use); it finds it only when
-  that cell is freed twice. Discards of a packet run in the reader's place, up to about ten
-  cycles per packet.
+- The chain check covers cell links only. A packet link rewritten to another valid codeword
+  is not found when it is followed, and the cells of the packets it skips are found by the
+  residency check, within twice the limit (about 350 ms at the default `RESIDENCY`).
+- A discard holds the reader for up to nine cycles. When every read waits behind one
+  discard of eight cells, 32-word packets still leave at 1.26 words per cycle, but 1-word
+  packets get 0.10 words per cycle, below the link rate (`unit-cbuf-discard`).
 - The input keeps records of eight queued packets with a bad trailer. A ninth is passed on
   and dropped or nullified by the output, as the specification states.
 - The reference model does not check marker clearing at the outputs (the specification
