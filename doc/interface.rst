@@ -1096,8 +1096,8 @@ the cell.
   first cell records itself. When the reader follows the link of cell X to
   cell Y, Y must be owned, must record X and must not be X. Otherwise the
   buffer reports ``AUDIT_LINK`` in the next cycle. Each free waits one
-  cycle for this check, so the wrong cell and every cell after it stay
-  owned until the flush.
+  cycle for this check, and after a failed check the buffer frees no cell
+  until the flush, so the wrong cell is never freed.
 - The sweep also ages the cells, as described under Residency limit below.
   A cell owned for longer than the limit is ``AUDIT_AGE``.
 - ``PTR_DBE`` and the five audit events raise the buffer's fault. A single

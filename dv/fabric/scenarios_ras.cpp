@@ -279,10 +279,13 @@ void pointer_error(Fabric& f, Checks& checks, const Options& o) {
       to = int(cell);
     }
   }
-  for (uint32_t cell = 0; cell < 256 && from >= 0 && wrong < 0; cell++) {
-    int back = cell_back(0, port, cell);
-    if (back >= 0 && back != from && int(cell) != from && int(cell) != to) wrong = int(cell);
-  }
+  // The first cell of the packet that holds the link, found through the tags, so that the
+  // new target is the first cell of another packet.
+  int first = from;
+  for (int step = 0; step < 8 && first >= 0 && cell_back(0, port, uint32_t(first)) != first; step++)
+    first = cell_back(0, port, uint32_t(first));
+  for (uint32_t cell = 0; cell < 256 && from >= 0 && wrong < 0; cell++)
+    if (cell_back(0, port, cell) == int(cell) && int(cell) != first) wrong = int(cell);
   std::string link_ram = "g_port[" + std::to_string(port) + "].u_inq.u_cbuf.u_link";
   bool relinked = from >= 0 && wrong >= 0 && rewrite_entry(f, 0, link_ram, from, to, wrong);
   uint64_t relink_cycle = f.cycle;
