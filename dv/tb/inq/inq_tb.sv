@@ -1070,7 +1070,7 @@ module inq_tb;
 
   // Compares what the port shows of the isolation state at the start of the cycle.
   int avail_skip = 0;  // the model does not time the flush and rebuild
-  localparam int FREE_SETTLE = 12;
+  localparam int FREE_SETTLE = 13;
   int last_free_cycle = 0;
   int drop_skip = 0;
 

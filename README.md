@@ -156,6 +156,10 @@ its reason.
 - The chain check covers cell links only. A packet link rewritten to another valid codeword
   is not found when it is followed, and the cells of the packets it skips are found by the
   residency check, within twice the limit (about 350 ms at the default `RESIDENCY`).
+- The chain check, the residency check and the registered buffer ports have been run in
+  the unit testbenches of the cell buffer, the queue units and the register block in the
+  four-state simulator only. The rewritten-link case of `pointer-error` and the other fabric
+  scenarios have not been run on them yet.
 - A discard holds the reader for up to nine cycles. When every read waits behind one
   discard of eight cells, 32-word packets still leave at 1.26 words per cycle, but 1-word
   packets get 0.10 words per cycle, below the link rate (`unit-cbuf-discard`).
