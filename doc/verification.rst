@@ -789,7 +789,13 @@ clean checkout:
        wrote off exactly the 47 dropped packets. The leaked
        free-list cell of port 4 is reported by the audit 411 cycles after
        the flip (bound 1,024). Every other packet delivered, no model
-       mismatch.
+       mismatch. In a later run with the chain check, the cell link of
+       cell 255 of port 2, rewritten to the first cell of another packet,
+       was captured as ``AUDIT_LINK`` 678 cycles after the rewrite with no
+       audit event of a wrong free before it, one flush, no fence and
+       commits again 435 cycles later. The model delivered 3,949 packets
+       and excused 51 with no mismatch. That run used a harness built by
+       the four-state simulator, and its earlier phases passed as before.
    * - ``hol-timeout``, single, port 5
      - pass
      - First ``HOL_TIMEOUT`` 2,546 cycles after the credit stopped, 81
