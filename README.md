@@ -158,10 +158,10 @@ its reason.
   residency check, within twice the limit (about 350 ms at the default `RESIDENCY`).
 - The chain check, the residency check and the registered buffer ports have been run in
   the unit testbenches of the cell buffer, the queue units and the register block in the
-  four-state simulator only, and `pointer-error`, `sram` and `uniform` on `single` in a
-  harness built by that simulator's Verilator-compatible front end. The Verilator builds
-  of the cell-buffer testbench and the harness did not finish on the loaded machine, and
-  the other fabric scenarios have not been run on this change.
+  four-state simulator only, and `pointer-error`, `sram`, `hol-timeout`, `random-init` and
+  `uniform` on `single` in a harness built by that simulator's Verilator-compatible front
+  end. The Verilator builds of the cell-buffer testbench and the harness did not finish on
+  the loaded machine, and the other fabric scenarios have not been run on this change.
 - A discard holds the reader for up to nine cycles. When every read waits behind one
   discard of eight cells, 32-word packets still leave at 1.26 words per cycle, but 1-word
   packets get 0.10 words per cycle, below the link rate (`unit-cbuf-discard`).
