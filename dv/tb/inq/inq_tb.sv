@@ -319,6 +319,7 @@ module inq_tb;
     cfg.refresh_cycles = 16'(DEF_REFRESH_CYCLES);
     cfg.ack_timeout = 16'(DEF_ACK_TIMEOUT);
     cfg.hol_timeout = 16'(DEF_HOL_TIMEOUT);
+    cfg.residency = RESIDENCY_W'(DEF_RESIDENCY);
     cfg.retrain_limit = 4'(DEF_RETRAIN_LIMIT);
     cfg.port_rst = '0;
     cfg.port_fence = '0;
@@ -1069,7 +1070,7 @@ module inq_tb;
 
   // Compares what the port shows of the isolation state at the start of the cycle.
   int avail_skip = 0;  // the model does not time the flush and rebuild
-  localparam int FREE_SETTLE = 12;
+  localparam int FREE_SETTLE = 13;
   int last_free_cycle = 0;
   int drop_skip = 0;
 
