@@ -33,6 +33,8 @@ OPERATORS = [
 CONTROL_WORDS = re.compile(r"\b(if|case|valid|ready|state|req|grant|enable|start|done|busy|full|empty)\b|==|!=|&&|\|\|")
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|logic|assert|assume|cover|a_|$)")
 
+# The notification merge has only four lines the operators apply to, so the arbiter it
+# instantiates is drawn with it and its rows run against the notification testbench.
 UNITS = {
     "lrx": ("rtl/pc_lrx*.sv", "unit-link"),
     "ltx": ("rtl/pc_ltx*.sv", "unit-link"),
@@ -42,15 +44,20 @@ UNITS = {
     "outq": ("rtl/pc_outq*.sv", "unit-outq"),
     "alloc": ("rtl/pc_alloc*.sv", "unit-alloc"),
     "xbar": ("rtl/pc_xbar.sv", "unit-xbar"),
+    "notify": ("rtl/pc_notify.sv rtl/pc_rr_arb.sv", "unit-notify"),
     "ras": ("rtl/pc_ras.sv", "unit-csr"),
     "csr": ("rtl/pc_csr*.sv", "unit-csr"),
 }
 
 
-def candidates():
+def candidates(unit_names=None, files=None):
     rows = []
     for unit, (pattern, test) in UNITS.items():
-        for path in sorted(ROOT.glob(pattern)):
+        if unit_names and unit not in unit_names:
+            continue
+        for path in sorted(path for part in pattern.split() for path in ROOT.glob(part)):
+            if files and not any(path.match(name) for name in files):
+                continue
             for number, text in enumerate(path.read_text().splitlines(), start=1):
                 if SKIP.match(text) or "assert" in text:
                     continue
@@ -84,28 +91,55 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--kind", choices=("both", "control", "data"), default="both",
                         help="draw only one kind, to replace rows of that kind that left the table")
+    parser.add_argument("--unit", action="append", choices=sorted(UNITS),
+                        help="draw only from this unit's files (repeatable)")
+    parser.add_argument("--file", action="append",
+                        help="draw only from files matching this pattern, such as rtl/pc_ltx_rbuf.sv")
+    parser.add_argument("--share", choices=("ci", "full"), default="full",
+                        help="share column of the new rows")
+    parser.add_argument("--dry-run", action="store_true", help="print the rows, leave the table")
     args = parser.parse_args()
 
     existing = TABLE.read_text().splitlines() if TABLE.exists() else []
-    rows = [line for line in existing if not line.startswith("#")]
+    comments = [line for line in existing if line.startswith("#")]
+    rows = [line for line in existing if line and not line.startswith("#")]
     taken = {tuple(line.split("\t")[1:3]) for line in rows[1:]}
-    pool = [row for row in candidates() if (row[1], str(row[2])) not in taken]
+    pool = [row for row in candidates(args.unit, args.file) if (row[1], str(row[2])) not in taken]
     keyed = [f"{unit}\t{path}\t{number}\t{kind}\t{test}" for unit, path, number, kind, test in pool]
+    control = [k for k in keyed if k.split("\t")[3] == "control"]
+    data = [k for k in keyed if k.split("\t")[3] == "data"]
+
+    # A small unit may hold fewer lines of one kind than half the count. Its other kind then
+    # makes up the rest, so the draw still has its count, and the note says so.
     half = {"both": args.count // 2, "control": args.count, "data": 0}[args.kind]
-    drawn = shuf([k for k in keyed if k.split("\t")[3] == "control"], half, args.seed)
-    drawn += shuf([k for k in keyed if k.split("\t")[3] == "data"], args.count - half, args.seed)
+    if args.kind == "both" and len(control) + len(data) >= args.count:
+        half = max(min(half, len(control)), args.count - len(data))
+        if half != args.count // 2:
+            print(f"{half} control and {args.count - half} data lines: the unit has too few of one kind")
+    drawn = shuf(control, half, args.seed) if half else []
+    drawn += shuf(data, args.count - half, args.seed) if args.count > half else []
     if len(drawn) < args.count:
         sys.exit(f"only {len(drawn)} lines could be drawn")
 
     next_id = max((int(line.split("\t")[0][1:]) for line in rows[1:]), default=-1) + 1
-    lines = existing or ["id\tfile\tline\tunit\tkind\toperator\told\tnew\ttest"]
+    first_id = next_id
+    header = rows[:1] or ["id\tfile\tline\tunit\tkind\toperator\told\tnew\ttest\tshare"]
+    added = []
     for key in drawn:
         unit, path, number, kind, test = key.split("\t")
         old = (ROOT / path).read_text().splitlines()[int(number) - 1]
         operator, new = mutate(old)
-        lines.append("\t".join([f"M{next_id:02d}", path, number, unit, kind, operator, old.strip(), new.strip(), test]))
+        added.append("\t".join([f"M{next_id:02d}", path, number, unit, kind, operator, old.strip(), new.strip(),
+                                test, args.share]))
         next_id += 1
-    TABLE.write_text("\n".join(lines) + "\n")
+    if args.dry_run:
+        print("\n".join(added))
+        return
+
+    # The command of every draw goes into the header comment, so a draw can be repeated.
+    command = " ".join(["dv/mutants/draw.py"] + sys.argv[1:])
+    comments.append(f"# M{first_id:02d}-M{next_id - 1:02d}: {command}")
+    TABLE.write_text("\n".join(comments + header + rows[1:] + added) + "\n")
 
 
 if __name__ == "__main__":
