@@ -23,9 +23,17 @@ def unit_of(source):
     return "common"
 
 
+def run_name(path):
+    # NAME.dat from a unit testbench, NAME-N.dat from the harness (one file per context)
+    stem = Path(path).stem
+    head, _, tail = stem.rpartition("-")
+    return head if head and tail.isdigit() else stem
+
+
 def points(files):
     counts = defaultdict(int)
     spans = {}
+    hit_by = defaultdict(set)
     for path in files:
         with open(path, encoding="latin-1") as data:
             for text in data:
@@ -37,7 +45,9 @@ def points(files):
                          fields.get("t", ""), fields.get("o", ""))
                 counts[ident] += int(count)
                 spans[ident] = fields.get("S", "")
-    return counts, spans
+                if ident[3] == "user" and int(count):
+                    hit_by[ident[4]].add(run_name(path))
+    return counts, spans, hit_by
 
 
 def span_lines(line, span):
@@ -88,7 +98,7 @@ def main():
     args = parser.parse_args()
     root = Path(args.root)
 
-    counts, spans = points(args.data)
+    counts, spans, hit_by = points(args.data)
     excluded = exclusions(args.exclusions, root)
 
     # LINES AND BRANCHES PER FILE
@@ -151,7 +161,9 @@ def main():
     print()
     failed = []
     for label in cover_labels(args.covers, root):
-        print(f"{label:40} {user_hit.get(label, 0):10}")
+        rows = sorted(hit_by.get(label, ()))
+        shown = ", ".join(rows[:4]) + (f" and {len(rows) - 4} more" if len(rows) > 4 else "")
+        print(f"{label:40} {user_hit.get(label, 0):10}  {shown}".rstrip())
         if not user_hit.get(label):
             failed.append(f"cover point {label} never hit")
 

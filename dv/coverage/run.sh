@@ -11,26 +11,30 @@ data=$work/data
 unset MAKEFLAGS MFLAGS MAKELEVEL BUILD VERILATOR FABRIC_CFLAGS
 
 # COVERAGE BUILD OF A COPY OF THE TREE
-# The copy keeps obj/pc_fabric and the testbenches of the plain build untouched. Testbenches
-# are compiled without optimization. The harness is built without its -O flag, because that
-# flag also reaches the unoptimized set-up files that hold the coverage points, and with it
-# they take longer to compile than everything else together.
+# The copy keeps obj/pc_fabric and the testbenches of the plain build untouched. The -O level
+# goes to the hot files and the harness's own C++ through OPT_FAST and OPT_GLOBAL, never
+# through CFLAGS. CFLAGS also reach the set-up files that declare the coverage points, which
+# then take longer to compile than everything else together. OPT_SLOW stays empty for them.
 rm -rf "$tree" "$data"
 mkdir -p "$tree" "$data"
 for part in rtl dv include tools Makefile; do
   cp -r "$root/$part" "$tree/"
 done
 cd "$tree"
-awk '!/^#/ && NF >= 4 && $3 != "obj/fabric_selftest"' dv/tests.list >"$work/runs.list"
+# The hot-spot runs are the longest and the other leaf4spine2 runs next, so they start first.
+awk '!/^#/ && NF >= 4 && $3 != "obj/fabric_selftest" {
+  print (/hotspot/ ? 0 : /leaf4spine2/ ? 1 : $3 == "obj/pc_fabric" ? 2 : 3), $0 }' dv/tests.list |
+  sort -s -k1,1n | cut -d' ' -f2- >"$work/runs.list"
 units=$(awk '$3 ~ /^build\/tb\// {print $3}' "$work/runs.list" | sort -u)
 half=$((jobs > 3 ? jobs / 2 : 2))
 coverage="verilator --coverage-line --coverage-user -f dv/coverage/cover.f"
 start=$SECONDS
-make NPROC="$half" VERILATOR="$coverage -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0" \
+make NPROC="$half" VERILATOR="$coverage -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1" \
   $units >"$work/build-units.log" 2>&1 &
 units_job=$!
 if grep -q ' obj/pc_fabric ' "$work/runs.list"; then
-  make NPROC="$half" VERILATOR="$coverage" FABRIC_CFLAGS=-std=c++17 obj/pc_fabric \
+  make NPROC="$half" VERILATOR="$coverage -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2" \
+    FABRIC_CFLAGS=-std=c++17 obj/pc_fabric \
     >"$work/build-fabric.log" 2>&1 || { tail -30 "$work/build-fabric.log"; echo "coverage build failed"; exit 1; }
 fi
 wait $units_job || { tail -30 "$work/build-units.log"; echo "coverage build failed"; exit 1; }
