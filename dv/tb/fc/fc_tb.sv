@@ -1317,6 +1317,26 @@ module fc_tb;
     room_check = 1'b1;
   endtask
 
+  // A START whose charge is behind the cells already received is reported, and R stays.
+  task automatic test_start_behind();
+    int errors_before;
+    idle(4 * LINK_LATENCY + 2 * DEF_REFRESH_CYCLES);
+    room_check = 1'b0;
+    errors_before = credit_errors;
+    inject_charge = rx_model[0] - cred_t'(20);
+    inject_cells = pkt_cells_t'(1);
+    inject_start = 1'b1;
+    inject_pending = 1'b1;
+    idle(PROMISE_LAG + 4);
+    check(credit_errors == errors_before + 1, "ERR_CREDIT for a START behind R");
+    port_rst[1:0] = 2'b11;
+    idle(30);
+    port_rst[1:0] = 2'b00;
+    wait_up("restart after a START behind R");
+    idle(FIRST_CREDIT_CYCLES);
+    room_check = 1'b1;
+  endtask
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
@@ -1368,6 +1388,8 @@ module fc_tb;
     test_traffic(1000, "traffic after a held transmitter");
     test_start_ahead();
     test_traffic(1000, "traffic after a START far ahead");
+    test_start_behind();
+    test_traffic(1000, "traffic after a START behind R");
     $display(
         "packets %0d %0d, CREDIT words %0d %0d, CHARGE words %0d, restarts %0d %0d, resumes %0d %0d",
         packets[0], packets[1], credit_words[0], credit_words[1], charge_words, restarts[0],
