@@ -491,6 +491,31 @@ SECDED code. A packet that the input queues refuse after it has
 crossed the pins whole (the port sends a NAK at or behind it) is taken back
 from the reference model, so its replay counts as its arrival.
 
+Unit testbenches
+----------------
+
+Most units have a testbench of their own in ``dv/tb``, run by the rows
+``unit-*`` of the test list on two or more seeds. The notification bus got
+one when the mutants reached it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus and checks
+   * - ``unit-notify``, ``unit-notify-s2``
+     - Eight request sources, each holding its owed events in order and its
+       oldest on the bus until it is taken. All eight requesting at once,
+       single requests with idle gaps, random load at 20%, 40% and 70%, and
+       a chip reset under traffic with requests in the first cycle after
+       it. Every taken event is broadcast with its prefix, XON or XOFF and
+       sender in the next cycle, and nothing else is. At most one request is
+       taken per cycle, one is taken whenever any waits, and the winner is
+       the first requesting output after the last winner (counting upwards
+       and wrapping), so no output is passed over eight times. The first
+       winner after a reset is free.
+
 Requirements and review cases
 -----------------------------
 
@@ -838,6 +863,102 @@ first run.
   a queue number that grants never carry.
 - Every other row is killed by its test. ``make mutants`` runs them all.
 
+A second draw gave every unit at least five rows and reached the parts of
+the units that had none: the replay buffer of ``pc_ltx``, the free list,
+queue and scrub of ``pc_cbuf``, the lookup and head of ``pc_inq``, and the
+pick and purge of ``pc_outq``. ``draw.py`` takes ``--unit`` and ``--file``
+to aim a draw at one unit's files, ``--seed`` for ``shuf``'s random source
+and ``--kind`` for a draw of one kind. Lines already in the table are never
+drawn again. Each draw writes its command into the header comment of the
+table, so every draw since this one can be repeated. The seed of the first
+thirty rows was not recorded.
+
+- Rows M43 to M80 come from fifteen draws with seeds 101 to 115, 16 rows in
+  control logic and 22 in data. A draw of five lines takes two control and
+  three data lines, so the whole table holds 31 control and 37 data rows.
+  A later draw should lean to control lines to even this out.
+- ``pc_notify`` has only four lines that an operator applies to, so its
+  draw includes the arbiter it instantiates (``pc_rr_arb``), and those rows
+  run against the notification testbench.
+- The rows of ``pc_ras`` run against ``unit-csr``, whose testbench holds the
+  RAS block and checks its captures and counts.
+- One row per unit that had none is in the CI share (M43, M48, M54, M58,
+  M63) and the others are in the full share.
+- M55 and M60 left the table because they do not build (a generate loop
+  past the last port). M81 (notification) and M82 (RAS) were drawn in their
+  place.
+
+The new rows ran with ``dv/mutants/run.py --jobs 3`` on commit 790ba1d,
+except M53 to M57, which ran on b7a437c with the notification testbench.
+Equivalence proofs ran with ``dv/mutants/equivalence/prove.py``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - Rows
+     - Unit
+     - Result
+   * - M44, M45, M46
+     - ``pc_fc``
+     - killed by ``unit-fc``
+   * - M43
+     - ``pc_fc``
+     - survived, then killed by the new START-behind step of ``unit-fc``
+   * - M47
+     - ``pc_fc``
+     - survived (INIT timer reset value), open
+   * - M48 to M51
+     - ``pc_xbar``
+     - killed by ``unit-xbar``
+   * - M52
+     - ``pc_xbar``
+     - survived (CRC of the single beat of a cancelled grant), open
+   * - M53, M54, M56, M57
+     - ``pc_notify``
+     - killed by ``unit-notify``
+   * - M81
+     - ``pc_notify``
+     - equivalent (``M81.eqy``)
+   * - M58, M59, M62
+     - ``pc_ras``
+     - killed by ``unit-csr``
+   * - M61
+     - ``pc_ras``
+     - survived (reset value of the captured port), open
+   * - M82
+     - ``pc_ras``
+     - not run yet
+   * - M63, M64, M66, M67
+     - ``pc_csr``
+     - killed by ``unit-csr``
+   * - M65
+     - ``pc_csr``
+     - equivalent (``M65.eqy``)
+   * - M68, M69, M70
+     - ``pc_ltx``
+     - killed by ``unit-link``
+   * - M71, M72, M73
+     - ``pc_cbuf``
+     - not run, the unmutated cell buffer testbench had not finished
+       building on the shared machine when the other rows started
+   * - M74, M75
+     - ``pc_inq``
+     - killed by ``unit-inq``
+   * - M76
+     - ``pc_outq``
+     - killed by ``unit-outq``
+   * - M77
+     - ``pc_outq``
+     - survived (reset value of the purge's flush edge detector), open
+   * - M78, M79, M80
+     - ``pc_alloc``
+     - killed by ``unit-alloc``
+
+The run took 5,165 s with three jobs on 6 cores shared with seven other
+engineers' builds (load average 30 to 38). Of that, about 3,000 s went to the
+unmutated builds of the eight testbenches.
+
 Before the rows run, each of their tests is built and run once on an
 unmutated copy. A test that fails there fails all its rows, because a kill
 means nothing when the test fails anyway. The copies are compiled at
@@ -897,6 +1018,18 @@ has no RTL, and merges the counts of all runs.
   issue may fail, and its counts are still merged.
 - ``build/coverage/missed.txt`` lists every line and branch that no run
   reached, and ``build/coverage/data`` keeps the log of every run.
+- The report lists, for every cover point, its hits and the rows that hit
+  it.
+
+The coverage build keeps Verilator's own optimization on. Its C++ is
+optimized through ``OPT_FAST`` and ``OPT_GLOBAL`` (``-O1`` for the
+testbenches, ``-O2`` for the harness), and ``OPT_SLOW`` stays empty, so
+the set-up files that declare the coverage points compile without
+optimization. The compiler's optimization level should not change the
+counts, which the generated code increments as it runs, but no two builds
+have been compared on the same run. The runs
+start with the two hot-spot rows and the other ``leaf4spine2`` rows, which
+are the longest.
 
 Exclusions
 ~~~~~~~~~~
@@ -1096,7 +1229,14 @@ so their counts are missing. Four lines are excluded.
      - 1002 of 1034 (96.9%)
 
 The other rows passed, apart from the known issues ``fabric-line-rate`` and
-``fabric-cam-parity``. The report still fails on two cover points that
+``fabric-cam-parity``.
+
+``make coverage NPROC=2`` has not completed on the present tree. One attempt
+was stopped after 21 minutes, still in the build, on 6 cores shared with
+seven other engineers' jobs (load average about 35). By then one of the
+nine testbenches and 15 of the harness's 191 compiler calls had finished.
+The hour on 8 cores that the run must fit in has therefore not been
+measured, and the figures above are still those of commit 81832ea. The report still fails on two cover points that
 no row reaches, ``c_out_release_vs_grant`` and ``c_out_release_vs_xoff``,
 so ``make coverage`` does not pass on that tree. The figures were measured by
 merging the data of those runs with ``dv/coverage/report.py``.

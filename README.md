@@ -146,11 +146,12 @@ its reason.
   The layouts of the other small units predate this round. `pc_inq`, `pc_outq`, the cell buffers and the whole switch have not passed
   `make pnr`. The
   synthesized netlist has not been simulated from unknown values.
-- Coverage is not in CI. `make coverage` builds the harness with coverage and without
-  optimization, in which the two hot-spot runs take far too long, and two cover points of
-  the output queues (a release meeting a grant, a release meeting an XOFF) are never hit,
-  so the report fails. The figures above were merged from runs of an earlier tree
-  (`doc/verification.rst`, Coverage) and have not been repeated on this one.
+- Coverage is not in CI. `make coverage` now builds the C++ of the harness at -O2 and of the
+  testbenches at -O1 with Verilator's own optimization on, but it has not completed on this
+  tree: one run was stopped in its build on a shared machine, so the hour on 8 cores is not
+  measured. Two cover points of the output queues (a release meeting a grant, a release
+  meeting an XOFF) were never hit in the last completed run, so the report fails. The
+  figures above were merged from runs of an earlier tree (`doc/verification.rst`, Coverage).
 - The cell audit does not find a cell that stays owned after its packet has gone (a cell
   link rewritten to another valid codeword whose target is in use); it finds it only when
   that cell is freed twice. Discards of a packet run in the reader's place, up to about ten
@@ -168,8 +169,14 @@ its reason.
 - The marker logic is written twice, in `pc_inq_iso` and `pc_outq_iso`.
 - Mutants: two rows are waived with their reasons in `dv/mutants/table.tsv` (M31, M32). M27
   repeats the line and fault of M24, because the draw picked that line twice. Rows leave the
-  table only when their line is gone, and three output-queue rows followed their lines into
-  the files split from `pc_outq.sv`.
+  table only when their line is gone or they do not build, and three output-queue rows
+  followed their lines into the files split from `pc_outq.sv`. Of the rows M43 to M82, four
+  survive and are neither killed, proved nor waived: M47 (INIT timer reset value in
+  `pc_fc`), M52 (CRC of a cancelled grant's beat in `pc_xbar`), M61 (reset value of the
+  captured port in `pc_ras`) and M77 (reset value of the flush edge in `pc_outq_purge`).
+  Each changes a reset value or the data of a beat marked bad, which the design looks
+  likely to overwrite or drop before it is seen, but no equivalence proof has been written.
+  M71 to M73 (`pc_cbuf`) and M82 (`pc_ras`) have not been run.
 - CI took 89 minutes on 8 cores in its last run, which shared the machine with a layout and
   a 200,000-packet run, far above the half hour aimed at. The mutant step took 49 minutes
   of it.
