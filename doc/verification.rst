@@ -889,7 +889,8 @@ thirty rows was not recorded.
   place.
 
 The new rows ran with ``dv/mutants/run.py --jobs 3`` on commit 790ba1d,
-except M53 to M57, which ran on b7a437c with the notification testbench.
+except M53 to M57, which ran on b7a437c with the notification testbench,
+and M82, which ran on bc784d5.
 Equivalence proofs ran with ``dv/mutants/equivalence/prove.py``.
 
 .. list-table::
@@ -928,7 +929,7 @@ Equivalence proofs ran with ``dv/mutants/equivalence/prove.py``.
      - survived (reset value of the captured port), open
    * - M82
      - ``pc_ras``
-     - not run yet
+     - killed by ``unit-csr``
    * - M63, M64, M66, M67
      - ``pc_csr``
      - killed by ``unit-csr``

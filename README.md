@@ -176,7 +176,7 @@ its reason.
   captured port in `pc_ras`) and M77 (reset value of the flush edge in `pc_outq_purge`).
   Each changes a reset value or the data of a beat marked bad, which the design looks
   likely to overwrite or drop before it is seen, but no equivalence proof has been written.
-  M71 to M73 (`pc_cbuf`) and M82 (`pc_ras`) have not been run.
+  M71 to M73 (`pc_cbuf`) have not been run.
 - CI took 89 minutes on 8 cores in its last run, which shared the machine with a layout and
   a 200,000-packet run, far above the half hour aimed at. The mutant step took 49 minutes
   of it.
