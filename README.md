@@ -95,8 +95,9 @@ The harness takes a topology and a scenario:
 
 Notes on the steps:
 
-- The testbenches and the harness are compiled at `-O1` (`SIM_OPT`) by one `make -j`, which
-  runs Verilator for each of them and shares its job slots with their C++ builds.
+- The testbenches and the harness are compiled at `-O1` (`SIM_OPT`), and their set-up code
+  that runs once at `-O0` (`SIM_OPT_SLOW`), by one `make -j`. It runs Verilator for each of
+  them and shares its job slots with their C++ builds.
 - The tests of the list start in list order, longest first, and each fails after 900 s
   (`TEST_TIMEOUT`). A test with status `known` is a listed known issue and may fail. The
   runner ends with one line, `N passed, N failed`, and keeps a log per test in
@@ -111,8 +112,14 @@ CI time of the whole `.ci/run` on a clean clone with an empty HOME, in seconds p
 
 | Cores | lint | elab | build | test | formal | mutants | Total | Commit |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| 2 (`taskset -c 0,1`, the other six cores busy) | 79 | 2 | 1,824 | 302 | 166 | 169 | 2,542 (42 min) | a51d073 |
+| 2 (`taskset -c 0,1`) | 79 | 2 | 1,824 | 302 | 166 | 169 | 2,542 (42 min) | a51d073 |
+| 2 (`taskset -c 0,1`) | 95 | 3 | 2,039 | 311 | 173 | 164 | 2,785 (46 min) | 19a1a06 |
 | 8 | not measured on this tree | | | | | | | |
+
+Both 2-core runs shared the machine with builds on the other six cores. The second used
+3% less CPU time (4,029 s against 4,166 s of user time) after the set-up code went to
+`-O0`, but got less of its two cores (153% against 173%), so its longer wall time does not
+measure that change.
 
 The limits are 30 minutes on 8 cores and 100 minutes on 2. The build step is most of the
 run. The cell-buffer testbench alone is 164 MB of generated C++, more than the harness,
