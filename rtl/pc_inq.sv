@@ -46,6 +46,7 @@ module pc_inq
   port_t [NSAQ-1:0] saq_out;
   logic [NPORT-1:0] output_gone;
   logic [NSAQ-1:0] lookup_hold;
+  logic alloc_next;
   logic alloc_refused;
   prefix_t refused_prefix;
 
@@ -142,6 +143,8 @@ module pc_inq
   cell_cnt_t avail_taken;  // the same and the header in lookup stage 1
   cell_cnt_t alloc_taken;  // the same and the reserve of a SAQ allocated now
   cell_cnt_t avail_cells;  // registered, used for every decision
+  cell_cnt_t avail_shown;  // registered, what flow control may promise
+  cell_cnt_t shown_before;
 
   assign soft_rst = cfg.port_rst[PORT];
   assign flush = !rst_n || soft_rst;
@@ -152,7 +155,7 @@ module pc_inq
   end
 
   // ISOLATION SLOTS
-  assign cam_clear = soft_rst;
+  assign cam_clear   = soft_rst;
   assign output_gone = cfg.port_rst | cfg.port_fence;
   assign lookup_hold = (pkt.hdr_valid ? lookup_match : '0) | (stage_valid ? stage_match : '0);
 
@@ -182,6 +185,8 @@ module pc_inq
       .saq_empty     (saq_empty),
       .avail_cells   (avail_cells),
       .promised_cells(bufstat.promised_cells),
+      .shown_before  (shown_before),
+      .credit_window (cfg.credit_window),
       .lookup_hold   (lookup_hold),
       .drop_all      (buf_flush),
       .cam_set_valid (saq_set_valid),
@@ -199,6 +204,7 @@ module pc_inq
       .xoff_xon      (bufstat.xoff_xon),
       .xoff_prefix   (bufstat.xoff_prefix),
       .xoff_ack      (bufstat.xoff_ack),
+      .alloc_next    (alloc_next),
       .alloc_refused (alloc_refused),
       .refused_prefix(refused_prefix)
   );
@@ -383,10 +389,10 @@ module pc_inq
   always_comb begin
     for (int q = 0; q < NIQ; q++) begin
       if (q < NDQ) begin
-        queue_out[q] = port_t'(q);
+        queue_out[q]  = port_t'(q);
         head_ready[q] = 1'b1;
       end else begin
-        queue_out[q] = saq_out[q-NDQ];
+        queue_out[q]  = saq_out[q-NDQ];
         head_ready[q] = !(saq_blocked[q-NDQ] || saq_xoff[q-NDQ]);
       end
       head_present[q] = !flush && !buf_flush && !rebuilding && buf_head_valid[q];
@@ -441,7 +447,7 @@ module pc_inq
   // SELECTED QUEUES
   // Each queue is picked by comparison, so a number past the last queue reads nothing.
   header_t grant_hdr;
-  port_t   grant_dest;
+  port_t grant_dest;
   logic [ROUTE_W-TURN_W-1:0] deq_route;  // turn 9 of a stored route is always zero
   plen_t deq_len;
   logic [FSEQ_W-1:0] deq_fseq;
@@ -461,9 +467,9 @@ module pc_inq
       end
       if (deq_q == iq_t'(q)) begin
         deq_route = buf_head_hdr[q].route[ROUTE_W-TURN_W-1:0];
-        deq_len = buf_head_hdr[q].len;
-        deq_fseq = buf_head_hdr[q].fseq;
-        deq_out = queue_out[q];
+        deq_len   = buf_head_hdr[q].len;
+        deq_fseq  = buf_head_hdr[q].fseq;
+        deq_out   = queue_out[q];
       end
     end
   end
@@ -552,15 +558,27 @@ module pc_inq
     for (int k = 0; k < NSAQ; k++) head_cells[k] = cells_of(buf_head_hdr[NDQ+k].len);
   end
 
+  // Both outcomes are formed from registers, and the grant, which comes late, only selects.
+  cell_cnt_t [NSAQ-1:0] granted_kept;
+  cell_cnt_t [NSAQ-1:0] granted_taken;
+  logic [NSAQ-1:0] saq_deq;
+
+  always_comb begin
+    for (int k = 0; k < NSAQ; k++) begin
+      granted_kept[k] = granted_cells[k]
+          - ((xfer_freed_q == iq_t'(IQ_SAQ_BASE + k)) ? cell_cnt_t'(xfer_freed) : '0)
+          - ((discard_freed_q == iq_t'(IQ_SAQ_BASE + k)) ? cell_cnt_t'(discard_freed) : '0);
+      granted_taken[k] = granted_kept[k] + cell_cnt_t'(head_cells[k]);
+      saq_deq[k] = deq_valid && deq_q == iq_t'(IQ_SAQ_BASE + k);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (flush || buf_flush) begin
       granted_cells <= '0;
     end else begin
       for (int k = 0; k < NSAQ; k++) begin
-        granted_cells[k] <= granted_cells[k]
-            + ((deq_valid && deq_q == iq_t'(IQ_SAQ_BASE + k)) ? cell_cnt_t'(head_cells[k]) : '0)
-            - ((xfer_freed_q == iq_t'(IQ_SAQ_BASE + k)) ? cell_cnt_t'(xfer_freed) : '0)
-            - ((discard_freed_q == iq_t'(IQ_SAQ_BASE + k)) ? cell_cnt_t'(discard_freed) : '0);
+        granted_cells[k] <= saq_deq[k] ? granted_taken[k] : granted_kept[k];
       end
     end
   end
@@ -599,31 +617,61 @@ module pc_inq
   end
 
   // The buffer's own free count also bounds the room, in case it frees cells later than here.
-  assign avail_now = (free_cells < unused_cells) ? free_cells : unused_cells;
+  assign avail_now   = (free_cells < unused_cells) ? free_cells : unused_cells;
 
   // AVAILABLE CELLS REGISTER
   // Flow control raises its received count in the cycle after a header, so the register takes
   // the cells of a header in either lookup stage and a new SAQ's reserve off at once, until the
   // commit reaches the counts. Otherwise the limit would run ahead of the buffer. A refused
   // header is taken off too and comes back two cycles later.
-  assign avail_held = reserved_cells + (stage_valid ? cell_cnt_t'(enq_cells) : '0);
+  assign avail_held  = reserved_cells + (stage_valid ? cell_cnt_t'(enq_cells) : '0);
   assign avail_taken = avail_held + (pkt.hdr_valid ? cell_cnt_t'(cells_of(pkt.hdr.len)) : '0);
   assign alloc_taken = avail_taken + cell_cnt_t'(SAQ_BOUND_CELLS);
 
-  // Both results are formed ahead of the allocation decision, which comes late through the
-  // CAM and only selects between them. A flush and an unready buffer likewise only clear the
-  // register, because the buffer's ready falls in the cycle of a flush.
+  // Every result is formed ahead of the allocation decisions, which come late through the
+  // CAM and only select. A flush and an unready buffer likewise only clear the registers,
+  // because the buffer's ready falls in the cycle of a flush.
+  cell_cnt_t avail_kept;
+  cell_cnt_t avail_reserved;
+  cell_cnt_t shown_kept;
+  cell_cnt_t shown_reserved;
+
+  always_comb begin
+    avail_kept = (avail_now > avail_taken) ? avail_now - avail_taken : '0;
+    avail_reserved = (avail_now > alloc_taken) ? avail_now - alloc_taken : '0;
+    shown_kept = (avail_kept > cell_cnt_t'(SAQ_BOUND_CELLS)) ?
+        avail_kept - cell_cnt_t'(SAQ_BOUND_CELLS) : '0;
+    shown_reserved = (avail_reserved > cell_cnt_t'(SAQ_BOUND_CELLS)) ?
+        avail_reserved - cell_cnt_t'(SAQ_BOUND_CELLS) : '0;
+  end
+
   always_ff @(posedge clk) begin
     if (flush || !buf_ready || side_busy) begin
       avail_cells <= '0;
-    end else if (saq_set_valid) begin
-      avail_cells <= (avail_now > alloc_taken) ? avail_now - alloc_taken : '0;
     end else begin
-      avail_cells <= (avail_now > avail_taken) ? avail_now - avail_taken : '0;
+      avail_cells <= saq_set_valid ? avail_reserved : avail_kept;
     end
   end
 
-  assign bufstat.avail_cells = avail_cells;
+  // SHOWN TO FLOW CONTROL
+  // A request in the second allocation stage may take a reserve, so flow control is shown 40
+  // cells fewer in that cycle and cannot promise them at the same time.
+  always_ff @(posedge clk) begin
+    if (flush || !buf_ready || side_busy) begin
+      avail_shown <= '0;
+    end else if (alloc_next) begin
+      avail_shown <= saq_set_valid ? shown_reserved : shown_kept;
+    end else begin
+      avail_shown <= saq_set_valid ? avail_reserved : avail_kept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flush) shown_before <= '0;
+    else shown_before <= avail_shown;
+  end
+
+  assign bufstat.avail_cells = avail_shown;
 
   // OBSERVATION
   always_comb begin
@@ -639,7 +687,7 @@ module pc_inq
     obs.in_drop_fseq = '0;
     if (!walk_valid) begin
       obs.in_drop_route = {deq_route, deq_out};
-      obs.in_drop_fseq = deq_fseq;
+      obs.in_drop_fseq  = deq_fseq;
     end
     obs.in_valid = saq_valid;
     obs.in_prefix = saq_prefix;
@@ -652,23 +700,23 @@ module pc_inq
 
   // ERRORS
   pc_inq_events u_events (
-      .clk            (clk),
-      .flush          (flush),
-      .buf_err        (buf_err),
-      .repair_valid   (repair_valid),
-      .repair_index   (repair_index),
-      .lost_valid     (lost_valid),
-      .lost_index     (lost_index),
-      .timeout_valid  (discard_deq && discard_timeout),
-      .fence_valid    ((discard_deq && discard_fenced) || grant_drop),
-      .drop_q         (deq_q),
-      .flush_valid    (buf_flush),
-      .credit_error   (credit_error),
-      .credit_addr    (ERR_ADDR_W'(avail_cells)),
-      .credit_cells   (enq_cells),
-      .alloc_refused  (alloc_refused),
-      .refused_prefix (refused_prefix),
-      .ev             (err.ev)
+      .clk           (clk),
+      .flush         (flush),
+      .buf_err       (buf_err),
+      .repair_valid  (repair_valid),
+      .repair_index  (repair_index),
+      .lost_valid    (lost_valid),
+      .lost_index    (lost_index),
+      .timeout_valid (discard_deq && discard_timeout),
+      .fence_valid   ((discard_deq && discard_fenced) || grant_drop),
+      .drop_q        (deq_q),
+      .flush_valid   (buf_flush),
+      .credit_error  (credit_error),
+      .credit_addr   (ERR_ADDR_W'(avail_cells)),
+      .credit_cells  (enq_cells),
+      .alloc_refused (alloc_refused),
+      .refused_prefix(refused_prefix),
+      .ev            (err.ev)
   );
 
 endmodule

@@ -36,6 +36,8 @@ module pc_inq_iso
     input logic       [NSAQ-1:0] saq_empty,
     input cell_cnt_t             avail_cells,
     input cell_cnt_t             promised_cells,
+    input cell_cnt_t             shown_before,    // available cells flow control saw last cycle
+    input logic       [     7:0] credit_window,
     input logic       [NSAQ-1:0] lookup_hold,     // a header in either lookup stage matches
     input logic                  drop_all,        // buffer flush, every packet leaves
 
@@ -61,6 +63,7 @@ module pc_inq_iso
     input  logic    xoff_ack,
 
     // EVENTS
+    output logic    alloc_next,     // a request enters the second allocation stage
     output logic    alloc_refused,
     output prefix_t refused_prefix
 );
@@ -79,12 +82,35 @@ module pc_inq_iso
   logic detect_found;
   port_t detect_port;
 
-  // Allocation
+  // Allocation, first stage
   logic alloc_want;
   logic alloc_from_notify;
   prefix_t alloc_prefix;
+  logic [NSAQ-1:0] alloc_exact;
+  logic [NSAQ-1:0] alloc_shorter;  // entry prefix is a proper prefix of the request
+
+  // Allocation, second stage
+  logic req_valid;
+  logic req_from_notify;
+  prefix_t req_prefix;
+  logic [NSAQ-1:0] req_exact;
+  logic [NSAQ-1:0] req_shorter;
+  logic [NSAQ-1:0] req_usable;
+  turns_t [NSAQ-1:0] req_len;
+  logic last_set_valid;
+  logic [IW-1:0] last_set_index;
+  prefix_t last_set_prefix;
+  logic [NSAQ-1:0] live_now;
+  logic [NSAQ-1:0] exact_now;
+  logic [NSAQ-1:0] shorter_now;
+  turns_t [NSAQ-1:0] len_now;
+  logic [NSAQ-1:0] parent_onehot;
+  iq_t parent_q;
+  logic req_notified;  // an internal XOFF or XON for the request's prefix in this cycle
   logic free_found;
   logic [IW-1:0] free_slot;
+  cell_cnt_t shown_window;
+  logic [CELL_CNT_W:0] avail_spare;  // available cells less the reserve
   logic reserve_ok;
   logic allocate;
 
@@ -184,7 +210,9 @@ module pc_inq_iso
     end
   end
 
-  // ALLOCATION
+  // ALLOCATION, FIRST STAGE
+  // The request is picked and compared with the CAM as it stands now. The second stage fixes
+  // up the one entry written and the entries freed in this cycle.
   always_comb begin
     alloc_from_notify = notify_alloc;
     alloc_prefix = notify_masked;
@@ -193,6 +221,71 @@ module pc_inq_iso
       alloc_prefix.prefix = route_t'(detect_port);
     end
     alloc_want = notify_alloc || (detect_found && iso_en && !detect_exact[detect_port]);
+    for (int k = 0; k < NSAQ; k++) begin
+      alloc_exact[k] = cam_entry[k] == alloc_prefix;
+      alloc_shorter[k] = cam_entry[k].len < alloc_prefix.len &&
+          prefix_match(alloc_prefix.prefix, cam_entry[k]);
+    end
+  end
+
+  assign alloc_next = alloc_want;
+
+  always_ff @(posedge clk) begin
+    if (flush) begin
+      req_valid <= 1'b0;
+      last_set_valid <= 1'b0;
+    end else begin
+      req_valid <= alloc_want;
+      last_set_valid <= cam_set_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    req_from_notify <= alloc_from_notify;
+    req_prefix <= alloc_prefix;
+    req_exact <= alloc_exact;
+    req_shorter <= alloc_shorter;
+    req_usable <= usable;
+    for (int k = 0; k < NSAQ; k++) req_len[k] <= cam_entry[k].len;
+    last_set_index  <= cam_set_index;
+    last_set_prefix <= cam_set_prefix;
+  end
+
+  // ALLOCATION, SECOND STAGE
+  // The entry written last cycle is compared here, from registers, and every other entry
+  // keeps its first-stage result while it stays valid. The lost flags are also those of the
+  // first stage, to keep the parity checks of the CAM copies off this path.
+  always_comb begin
+    for (int k = 0; k < NSAQ; k++) begin
+      live_now[k] = cam_valid[k] && req_usable[k];
+      exact_now[k] = req_exact[k];
+      shorter_now[k] = req_shorter[k];
+      len_now[k] = req_len[k];
+      if (last_set_valid && last_set_index == IW'(k)) begin
+        live_now[k] = 1'b1;
+        exact_now[k] = last_set_prefix == req_prefix;
+        shorter_now[k] = last_set_prefix.len < req_prefix.len &&
+            prefix_match(req_prefix.prefix, last_set_prefix);
+        len_now[k] = last_set_prefix.len;
+      end
+      exact_now[k] &= live_now[k];
+      shorter_now[k] &= live_now[k];
+    end
+  end
+
+  // Longest shorter entry, lowest first on a tie.
+  always_comb begin
+    for (int k = 0; k < NSAQ; k++) begin
+      parent_onehot[k] = shorter_now[k];
+      for (int j = 0; j < NSAQ; j++) begin
+        if (j < k && shorter_now[j] && len_now[j] >= len_now[k]) parent_onehot[k] = 1'b0;
+        if (j > k && shorter_now[j] && len_now[j] > len_now[k]) parent_onehot[k] = 1'b0;
+      end
+    end
+    parent_q = iq_t'(req_prefix.prefix[TURN_W-1:0]);
+    for (int k = 0; k < NSAQ; k++) begin
+      if (parent_onehot[k]) parent_q = iq_t'(IQ_SAQ_BASE + k);
+    end
   end
 
   always_comb begin
@@ -206,15 +299,25 @@ module pc_inq_iso
     end
   end
 
-  assign reserve_ok = {1'b0, avail_cells}
-      >= {1'b0, promised_cells} + (CELL_CNT_W + 1)'(SAQ_BOUND_CELLS);
-  assign allocate = alloc_want && free_found && reserve_ok;
-  assign alloc_refused = alloc_want && !(free_found && reserve_ok);
-  assign refused_prefix = alloc_prefix;
+  // Flow control may have raised its limit last cycle by up to the window of what it was
+  // shown, and that raise is not yet in the promised cells. The reserve must fit beside both,
+  // so a cell is never both promised and reserved. The promised cells come late from flow
+  // control and meet only the last compare.
+  assign shown_window = (cell_cnt_t'(credit_window) < shown_before) ?
+      cell_cnt_t'(credit_window) : shown_before;
+  assign avail_spare = {1'b0, avail_cells} - (CELL_CNT_W + 1)'(SAQ_BOUND_CELLS);
+  assign reserve_ok = !avail_spare[CELL_CNT_W]
+      && avail_spare[CELL_CNT_W-1:0] >= shown_window
+      && avail_spare[CELL_CNT_W-1:0] >= promised_cells;
+
+  assign allocate = req_valid && iso_en && exact_now == '0 && free_found && reserve_ok;
+  assign alloc_refused = req_valid && iso_en && exact_now == '0 && !(free_found && reserve_ok);
+  assign refused_prefix = req_prefix;
+  assign req_notified = notify_valid && notify_len_ok && notify_masked == req_prefix;
 
   assign cam_set_valid = allocate;
   assign cam_set_index = free_slot;
-  assign cam_set_prefix = alloc_prefix;
+  assign cam_set_prefix = req_prefix;
 
   // MARKERS
   pc_marker #(
@@ -237,10 +340,7 @@ module pc_inq_iso
       .drop_all     (drop_all),
       .alloc_valid  (allocate),
       .alloc_index  (free_slot),
-      .alloc_prefix (alloc_prefix),
-      .base_parent  (iq_t'(alloc_prefix.prefix[TURN_W-1:0])),
-      .entry_live   (usable),
-      .entry        (cam_entry),
+      .alloc_parent (parent_q),
       .blocked      (blocked)
   );
 
@@ -251,7 +351,7 @@ module pc_inq_iso
     end else begin
       for (int k = 0; k < NSAQ; k++) begin
         if (allocate && free_slot == IW'(k)) begin
-          xoff[k] <= alloc_from_notify;
+          xoff[k] <= req_notified ? !notify_xon : req_from_notify;
         end else if (cam_valid[k] && (output_gone[saq_out[k]] || cam_fault[k])) begin
           xoff[k] <= 1'b0;
         end else if (notify_exact[k]) begin

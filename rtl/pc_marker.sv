@@ -25,12 +25,10 @@ module pc_marker
     input logic               drop_all,       // every queued packet leaves
 
     // ALLOCATION
-    input logic               alloc_valid,
-    input logic    [  IW-1:0] alloc_index,
-    input prefix_t            alloc_prefix,
-    input logic    [  QW-1:0] base_parent,   // queue of the prefix when no entry is shorter
-    input logic    [NSAQ-1:0] entry_live,
-    input prefix_t [NSAQ-1:0] entry,
+    // The parent is the queue that the lookup gives for the new prefix without the new entry.
+    input logic          alloc_valid,
+    input logic [IW-1:0] alloc_index,
+    input logic [QW-1:0] alloc_parent,
 
     output logic [NSAQ-1:0] blocked
 );
@@ -51,14 +49,12 @@ module pc_marker
   logic [NSAQ-1:0] mark_reached;  // parent's dequeue count has met the tag
 
   // Allocation
-  queue_t parent_q;
-  turns_t parent_len;
   count_t parent_enq_next;
-  count_t parent_deq_count;
   logic parent_held;
   logic parent_idle;
 
   // Entries
+  logic [NQ-1:0] queue_idle;  // every enqueue, this cycle's included, has been dequeued
   count_t [NSAQ-1:0] mark_enq_next;
   count_t [NSAQ-1:0] mark_deq_count;
   logic [NSAQ-1:0] mark_parent_held;
@@ -96,33 +92,16 @@ module pc_marker
     end
   end
 
-  // PARENT OF A NEW ENTRY
-  // The parent is the queue that the lookup gives for the new prefix without the new entry.
-  always_comb begin
-    parent_q   = base_parent;
-    parent_len = '0;
-    for (int k = 0; k < NSAQ; k++) begin
-      if (entry_live[k] && entry[k].len < alloc_prefix.len && prefix_match(
-              alloc_prefix.prefix, entry[k]
-          ) && entry[k].len > parent_len) begin
-        parent_q   = queue_t'(SAQ_BASE + k);
-        parent_len = entry[k].len;
-      end
-    end
-  end
-
   // COUNT SELECTION
   // Queues are picked by comparison, so a number past the last queue reads nothing.
   always_comb begin
     parent_enq_next = '0;
-    parent_deq_count = '0;
     cancel_enq_count = '0;
     mark_enq_next = '0;
     mark_deq_count = '0;
     for (int q = 0; q < NQ; q++) begin
-      if (parent_q == queue_t'(q)) begin
-        parent_enq_next  = enq_next[q];
-        parent_deq_count = deq_count[q];
+      if (alloc_parent == queue_t'(q)) begin
+        parent_enq_next = enq_next[q];
       end
       if (cancel_q == queue_t'(q)) cancel_enq_count = enq_count[q];
       for (int k = 0; k < NSAQ; k++) begin
@@ -141,7 +120,7 @@ module pc_marker
     parent_held = 1'b0;
     mark_parent_held = '0;
     for (int j = 0; j < NSAQ; j++) begin
-      if (parent_q == queue_t'(SAQ_BASE + j)) parent_held = blocked[j];
+      if (alloc_parent == queue_t'(SAQ_BASE + j)) parent_held = blocked[j];
       for (int k = 0; k < NSAQ; k++) begin
         if (mark_parent[k] == queue_t'(SAQ_BASE + j)) mark_parent_held[k] = blocked[j];
       end
@@ -152,10 +131,16 @@ module pc_marker
   // The tag counts as reached up to half the count range past it. A parent head discarded for
   // a fenced output can pass the tag while the parent is blocked, so meeting the tag is also
   // remembered until the parent unblocks. A drop of every packet marks every tag as met.
+  // The idle test is made for every queue ahead of the parent choice, which only selects.
   always_comb begin
-    count_t past_now;
-    past_now = parent_deq_count - parent_enq_next;
-    parent_idle = !past_now[COUNT_W-1] && !parent_held;
+    parent_idle = 1'b0;
+    for (int q = 0; q < NQ; q++) begin
+      count_t past_now;
+      past_now = deq_count[q] - enq_next[q];
+      queue_idle[q] = !past_now[COUNT_W-1];
+      if (alloc_parent == queue_t'(q)) parent_idle = queue_idle[q];
+    end
+    parent_idle = parent_idle && !parent_held;
     for (int k = 0; k < NSAQ; k++) begin
       count_t past_tag;
       past_tag = mark_deq_count[k] - mark_tag[k];
@@ -201,7 +186,7 @@ module pc_marker
   always_ff @(posedge clk) begin
     for (int k = 0; k < NSAQ; k++) begin
       if (alloc_valid && alloc_index == IW'(k)) begin
-        mark_parent[k] <= parent_q;
+        mark_parent[k] <= alloc_parent;
         if (!TAG_LATE) mark_tag[k] <= parent_enq_next;
       end else if (mark_pending[k]) begin
         mark_tag[k] <= mark_enq_next[k];

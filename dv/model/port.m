@@ -19,6 +19,8 @@ const
   PARENT_UNBLOCKED: true;     -- a new SAQ starts unblocked only under an unblocked parent
   XON_BEFORE_RELEASE: true;   -- an owed XON goes out before the release
   BUSY_HOLDS_DISCARD: true;   -- no discard of a head with a request in flight
+  REQUEST_RECHECKED: true;    -- the write cycle of an allocation tests the exact prefix again
+  EVENTS_MEET_REQUEST: true;  -- an XOFF or XON in the write cycle acts on the new entry
 
   -- Allocator outcomes
   GRANT: 1;
@@ -81,6 +83,12 @@ type
     flow: flow_t;
   end;
 
+  request_t: record
+    valid: boolean;
+    prefix: prefix_e;
+    start_xoff: boolean;
+  end;
+
   cam_t: array [saq_t] of entry_t;
   marker_table_t: array [saq_t] of marker_t;
 
@@ -98,6 +106,8 @@ var
   xfer: array [0..NXFER-1] of xfer_t;
   nxfer: 0..NXFER;
   detect_pending: boolean;
+  alloc_req: request_t;               -- allocation in its write cycle
+  ox_xoff_last: boolean;              -- the last internal event for o.x was XOFF
   link_xoff: array [saq_t] of boolean;
   xon_owed: array [saq_t] of boolean;
   upstream: array [prefix_e] of upstream_e;
@@ -362,6 +372,10 @@ begin
   undefine xfer;
   nxfer := 0;
   detect_pending := false;
+  alloc_req.valid := false;
+  undefine alloc_req.prefix;
+  undefine alloc_req.start_xoff;
+  ox_xoff_last := false;
   for p: prefix_e do upstream[p] := UP_OPEN; endfor;
   drops := 0;
   for f: flow_t do
@@ -402,6 +416,9 @@ var
   granted: packet_t;
   discard: boolean;
   entering: boolean;
+  next_req: request_t;
+  start_xoff: boolean;
+  found: choice_t;
 begin
   next_cam := cam;
   next_marker := marker;
@@ -409,6 +426,9 @@ begin
   commit_q := NONE;
   xoff_q := NONE;
   slot := NONE;
+  next_req.valid := false;
+  undefine next_req.prefix;
+  undefine next_req.start_xoff;
   for k: saq_t do start_cells[k] := saq_cells(k); endfor;
   start_dq_cells := dq_cells();
 
@@ -454,24 +474,45 @@ begin
   endfor;
 
   -- INTERNAL XOFF AND XON
+  -- An XOFF without an exact entry becomes a request, written in the next cycle.
   if event = EV_XOFF then
+    ox_xoff_last := true;
     xoff_q := exact_entry(PFX_OX);
     if xoff_q != NONE then
       next_cam[xoff_q].xoff := true;
     else
-      allocate(PFX_OX, true, commit_q, slot, next_cam, next_marker);
+      next_req.valid := true;
+      next_req.prefix := PFX_OX;
+      next_req.start_xoff := true;
     endif;
   elsif event = EV_XON then
-    slot := exact_entry(PFX_OX);
-    if slot != NONE then next_cam[slot].xoff := false; endif;
-    slot := NONE;
+    ox_xoff_last := false;
+    found := exact_entry(PFX_OX);
+    if found != NONE then next_cam[found].xoff := false; endif;
+  endif;
+
+  -- ALLOCATION WRITE CYCLE
+  if alloc_req.valid then
+    if !REQUEST_RECHECKED | exact_entry(alloc_req.prefix) = NONE then
+      start_xoff := alloc_req.start_xoff;
+      if EVENTS_MEET_REQUEST & alloc_req.prefix = PFX_OX then
+        if event = EV_XOFF then
+          start_xoff := true;
+        elsif event = EV_XON then
+          start_xoff := false;
+        endif;
+      endif;
+      allocate(alloc_req.prefix, start_xoff, commit_q, slot, next_cam, next_marker);
+    endif;
   endif;
 
   -- DETECTION
-  if detect_pending & slot = NONE then
+  if detect_pending & !next_req.valid then
     detect_pending := false;
     if exact_entry(PFX_O) = NONE then
-      allocate(PFX_O, false, commit_q, slot, next_cam, next_marker);
+      next_req.valid := true;
+      next_req.prefix := PFX_O;
+      next_req.start_xoff := false;
     endif;
   endif;
   if committed & commit_q = NSAQ then
@@ -625,6 +666,7 @@ begin
   cam := next_cam;
   marker := next_marker;
   stage2 := next_stage;
+  alloc_req := next_req;
 end;
 end;
 
@@ -653,6 +695,11 @@ invariant "no SAQ past its bound"
 
 invariant "a stage-2 match names only valid entries"
   stage2.valid -> forall k: saq_t do stage2.match[k] -> cam[k].valid end;
+
+invariant "an entry in Xoff follows an XOFF for its prefix"
+  forall k: saq_t do
+    cam[k].valid & cam[k].xoff -> cam[k].prefix = PFX_OX & ox_xoff_last
+  end;
 
 liveness "every packet leaves the input"
   sent[1] = NPF & sent[2] = NPF & nxfer = 0

@@ -142,6 +142,12 @@ module inq_tb;
   int m_deq[NIQ];
   bit m_detect[NPORT];
   int m_refresh = 0;
+  bit m_req;  // an allocation request in its second cycle
+  bit m_req_notify;
+  prefix_t m_req_prefix;
+  bit m_req_lost[NSAQ];  // lost flags as the request's first cycle saw them
+  int m_last_set = -1;  // entry written in the last cycle
+  int shown_last = 0;  // available cells the port showed in the last cycle
   prefix_t refusals[$];
   bit refused_now;  // a refusal in the last cycle, lost if a port reset follows at once
   bit last_word_xoff[longint];  // per prefix, the last word sent upstream was XOFF
@@ -152,6 +158,7 @@ module inq_tb;
   int s_saq_cells[NSAQ];
   int s_avail;  // the registered figure the port shows
   int s_avail_now;  // from this cycle's counts
+  int s_free_now;  // the same, not floored at zero
   int s_avail_next = 0;
   int max_saq_cells = 0;
 
@@ -242,8 +249,9 @@ module inq_tb;
     best = -1;
     best_len = 0;
     for (int k = 0; k < NSAQ; k++) begin
-      if (m_valid[k] && !m_lost[k] && prefix_match(route, m_prefix[k])
-          && int'(m_prefix[k].len) > best_len) begin
+      if (m_valid[k] && !m_lost[k] && prefix_match(
+              route, m_prefix[k]
+          ) && int'(m_prefix[k].len) > best_len) begin
         best = k;
         best_len = int'(m_prefix[k].len);
       end
@@ -451,11 +459,17 @@ module inq_tb;
     check(obs.in_commit === rx_expect_accept && obs.in_refuse === !rx_expect_accept,
           "commit and refusal shown to the monitor");
     if (rx_expect_accept) begin
-      check(obs.in_commit_q === rx_packet.queue && obs.in_commit_route === rx_packet.route_in
+      check(
+          obs.in_commit_q === rx_packet.queue && obs.in_commit_route === rx_packet.route_in
               && obs.in_commit_fseq === rx_packet.hdr.fseq
               && obs.in_commit_len === rx_packet.hdr.len,
-            $sformatf("monitor commit queue %0d route %h, expected %0d %h", obs.in_commit_q,
-                      obs.in_commit_route, rx_packet.queue, rx_packet.route_in));
+          $sformatf(
+          "monitor commit queue %0d route %h, expected %0d %h",
+          obs.in_commit_q,
+          obs.in_commit_route,
+          rx_packet.queue,
+          rx_packet.route_in
+          ));
     end
   endtask
 
@@ -507,7 +521,7 @@ module inq_tb;
     bit found;
     if (!bad_due || cycle != bad_due_cycle) return;
     bad_due = 0;
-    found = 0;
+    found   = 0;
     foreach (queues[bad_due_packet.queue][i]) begin
       if (queues[bad_due_packet.queue][i].hdr === bad_due_packet.hdr) begin
         found = 1;
@@ -515,8 +529,8 @@ module inq_tb;
         else bad_unrecorded++;
       end
     end
-    if (trace && found) $display("[%0d] bad trailer recorded, queue %0d", cycle,
-                                 bad_due_packet.queue);
+    if (trace && found)
+      $display("[%0d] bad trailer recorded, queue %0d", cycle, bad_due_packet.queue);
   endtask
 
   function automatic bit known_bad(input packet_t p);
@@ -565,8 +579,9 @@ module inq_tb;
       void'(rq_due.pop_front());
       if (cfg.port_rst[PORT]) begin
         // the allocator drops requests of a port in reset
-      end else if (refuse_next || cfg.port_fence[PORT] || $urandom_range(0, 99) < refuse_percent)
-      begin
+      end else if (refuse_next || cfg.port_fence[PORT] || $urandom_range(
+              0, 99
+          ) < refuse_percent) begin
         refuse_next = 0;
         model_refusals++;
       end else begin
@@ -594,28 +609,34 @@ module inq_tb;
     if ($urandom_range(0, 99) >= grant_percent) return;
     for (int q = 0; q < NIQ; q++) begin
       if (req.head_valid[q] && (pick_on_last ? eligible_last[q] : req.head_eligible[q])
-          && grant_mask[q] && !pending_request(q) && q != granted_now) begin
+          && grant_mask[q] && !pending_request(
+              q
+          ) && q != granted_now) begin
         choices.push_back(iq_t'(q));
       end
     end
     if (choices.size() == 0) return;
-    rq_q.push_back(int'(grant_prefer_high ? choices[choices.size()-1] :
-                       choices[$urandom_range(0, choices.size()-1)]));
+    rq_q.push_back(int'(grant_prefer_high ? choices[choices.size()-1] : choices[$urandom_range(
+                   0, choices.size()-1)]));
     rq_due.push_back(cycle + $urandom_range(grant_latency_min, grant_latency_max));
   endtask
 
   task automatic take_head(input int q);
     packet_t p;
     longint  flow;
-    e_deq   = 1;
+    e_deq = 1;
     e_deq_q = iq_t'(q);
     p = queues[q][0];
     flow = longint'(p.route_in);
     if (flow_granted.exists(flow) && flow_granted[flow] >= p.flow_seq) begin
       reorders++;
       if (!order_fault_expected) begin
-        fail($sformatf("flow %h packet %0d granted after packet %0d", p.route_in, p.flow_seq,
-                       flow_granted[flow]));
+        fail($sformatf(
+             "flow %h packet %0d granted after packet %0d",
+             p.route_in,
+             p.flow_seq,
+             flow_granted[flow]
+             ));
       end
     end
     flow_granted[flow] = p.flow_seq;
@@ -659,8 +680,15 @@ module inq_tb;
         bad = known_bad(queues[q][0]);
         check(req.head_eligible[q] === (ready && !expired && !fenced && !bad && !side_fenced),
               $sformatf(
-              "queue %0d eligible %b, model ready %b timed out %b fenced %b bad %b flush %b", q,
-              req.head_eligible[q], ready, expired, fenced, bad, side_fenced));
+              "queue %0d eligible %b, model ready %b timed out %b fenced %b bad %b flush %b",
+              q,
+              req.head_eligible[q],
+              ready,
+              expired,
+              fenced,
+              bad,
+              side_fenced
+              ));
       end
       eligible_now[q] = req.head_eligible[q] === 1'b1;
     end
@@ -853,8 +881,12 @@ module inq_tb;
       check(fenced || expired || bad, $sformatf(
             "queue %0d head dropped, neither fenced, timed out nor known bad", q));
       check(!busy_vec[q] && !eligible_now[q] && !eligible_last[q], $sformatf(
-            "queue %0d head dropped with busy %b eligible %b, %b before", q, busy_vec[q],
-            eligible_now[q], eligible_last[q]));
+            "queue %0d head dropped with busy %b eligible %b, %b before",
+            q,
+            busy_vec[q],
+            eligible_now[q],
+            eligible_last[q]
+            ));
       if (expired && !fenced) begin
         expected_timeout_events++;
         timeouts++;
@@ -867,7 +899,7 @@ module inq_tb;
     if (trace) $display("[%0d] drop queue %0d route %h grant %b", cycle, q, p.route_in, by_grant);
     void'(queues[q].pop_front());
     discard_wait.push_back(p);
-    e_deq = 1;
+    e_deq   = 1;
     e_deq_q = iq_t'(q);
     drops++;
     expected_stat_drops++;
@@ -898,6 +930,8 @@ module inq_tb;
 
   // ISOLATION MODEL
   task automatic model_reset();
+    m_req = 0;
+    m_last_set = -1;
     for (int k = 0; k < NSAQ; k++) begin
       m_valid[k] = 0;
       m_lost[k] = 0;
@@ -933,8 +967,8 @@ module inq_tb;
     end
     reserved = 0;
     for (int k = 0; k < NSAQ; k++) begin
-      s_saq_cells[k] = s_qcells[IQ_SAQ_BASE+k] + sum_cells(transfers, iq_t'(IQ_SAQ_BASE + k), 0)
-          + sum_cells(discard_wait, iq_t'(IQ_SAQ_BASE + k), 0);
+      s_saq_cells[k] = s_qcells[IQ_SAQ_BASE+k] + sum_cells(transfers, iq_t'(IQ_SAQ_BASE + k), 0) +
+          sum_cells(discard_wait, iq_t'(IQ_SAQ_BASE + k), 0);
       if (m_valid[k] && s_saq_cells[k] < SAQ_BOUND_CELLS)
         reserved += SAQ_BOUND_CELLS - s_saq_cells[k];
       if (s_saq_cells[k] > max_saq_cells) max_saq_cells = s_saq_cells[k];
@@ -942,8 +976,8 @@ module inq_tb;
             "SAQ %0d holds %0d cells", k, s_saq_cells[k]));
     end
     // The port shows last cycle's figure less a header or a new reserve taken in that cycle.
-    s_avail_now = IN_CELLS - model_used - reserved;
-    if (s_avail_now < 0) s_avail_now = 0;
+    s_free_now = IN_CELLS - model_used - reserved;
+    s_avail_now = s_free_now < 0 ? 0 : s_free_now;
     s_avail = s_avail_next;
     for (int k = 0; k < NSAQ; k++) hold1[k] = 0;
     stage_cells_now = 0;
@@ -1084,13 +1118,20 @@ module inq_tb;
     // and the port shows the smaller figure meanwhile.
     if (iso_checks && avail_skip == 0 && drop_skip == 0 && cycle - last_free_cycle > FREE_SETTLE)
     begin
-      check(int'(bufstat.avail_cells) == s_avail, $sformatf(
-            "avail %0d, model %0d", bufstat.avail_cells, s_avail));
+      check(int'(bufstat.avail_cells) == shown_of(s_avail), $sformatf(
+            "avail %0d, model %0d", bufstat.avail_cells, shown_of(s_avail)));
     end else if (iso_checks && avail_skip == 0) begin
-      check(int'(bufstat.avail_cells) <= s_avail, $sformatf(
-            "avail %0d above the model's %0d after a drop", bufstat.avail_cells, s_avail));
+      check(int'(bufstat.avail_cells) <= shown_of(s_avail), $sformatf(
+            "avail %0d above the model's %0d after a drop", bufstat.avail_cells, shown_of(s_avail)
+            ));
     end
   endtask
+
+  // Flow control is shown 40 cells fewer while a request is in its second cycle.
+  function automatic int shown_of(input int avail);
+    if (!m_req) return avail;
+    return avail > SAQ_BOUND_CELLS ? avail - SAQ_BOUND_CELLS : 0;
+  endfunction
 
   // Applies one cycle of allocation, marker, Xoff and release rules to the model.
   task automatic model_update();
@@ -1106,6 +1147,10 @@ module inq_tb;
     prefix_t alloc_prefix;
     int slot;
     bit allocate;
+    bit req_exact;
+    bit req_live[NSAQ];
+    int bound;
+    bit req_xoff;
     int parent;
     int parent_len;
     bit parent_commit;
@@ -1134,7 +1179,7 @@ module inq_tb;
     detect_port = -1;
     for (int o = NPORT - 1; o >= 0; o--) if (m_detect[o]) detect_port = o;
 
-    // allocation
+    // allocation request, first cycle
     want = 0;
     from_notify = 0;
     if (notify_alloc) begin
@@ -1145,28 +1190,38 @@ module inq_tb;
       alloc_prefix = make_prefix(1, route_t'(detect_port));
       want = cfg.iso_en && !detect_exact(detect_port);
     end
+
+    // second cycle: the CAM as it stands now, the reserve against what flow control may
+    // have promised, including a raise made last cycle from the figure it was shown
+    req_exact = 0;
+    for (int k = 0; k < NSAQ; k++) begin
+      req_live[k] = m_valid[k] && (k == m_last_set || !m_req_lost[k]);
+      if (m_req) req_exact |= req_live[k] && m_prefix[k] == m_req_prefix;
+    end
     slot = -1;
     for (int k = NSAQ - 1; k >= 0; k--) if (!m_valid[k]) slot = k;
-    // The rule is checked against the figure the port shows, which the checks above compare
-    // with the model.
-    allocate = want && slot >= 0
-        && int'(bufstat.avail_cells) >= SAQ_BOUND_CELLS + int'(bufstat.promised_cells);
+    bound = int'(cfg.credit_window) < shown_last ? int'(cfg.credit_window) : shown_last;
+    if (int'(bufstat.promised_cells) > bound) bound = int'(bufstat.promised_cells);
+    allocate = m_req && cfg.iso_en && !req_exact && slot >= 0
+        && int'(dut.avail_cells) >= SAQ_BOUND_CELLS + bound;
     e_alloc = allocate;
     refused_now = 0;
-    if (want && !allocate) begin
-      refusals.push_back(alloc_prefix);
+    if (m_req && cfg.iso_en && !req_exact && !allocate) begin
+      refusals.push_back(m_req_prefix);
       refused_allocs++;
       refused_now = 1;
     end
+    req_xoff = m_req_notify;
+    if (notify_ok && masked == m_req_prefix) req_xoff = !e_notify_xon;
 
     // marker parent
     parent = 0;
     parent_len = 0;
-    if (want) begin
-      parent = int'(alloc_prefix.prefix[TURN_W-1:0]);
+    if (m_req) begin
+      parent = int'(m_req_prefix.prefix[TURN_W-1:0]);
       for (int k = 0; k < NSAQ; k++) begin
-        if (m_valid[k] && !m_lost[k] && m_prefix[k].len < alloc_prefix.len && prefix_match(
-                alloc_prefix.prefix, m_prefix[k]
+        if (req_live[k] && m_prefix[k].len < m_req_prefix.len && prefix_match(
+                m_req_prefix.prefix, m_prefix[k]
             ) && int'(m_prefix[k].len) > parent_len) begin
           parent = IQ_SAQ_BASE + k;
           parent_len = int'(m_prefix[k].len);
@@ -1196,9 +1251,8 @@ module inq_tb;
 
     // internal Xoff flags
     for (int k = 0; k < NSAQ; k++) begin
-      if (allocate && slot == k) m_xoff[k] = from_notify;
-      else if (m_valid[k] && (gone[m_prefix[k].prefix[TURN_W-1:0]] || m_lost[k]))
-        m_xoff[k] = 0;
+      if (allocate && slot == k) m_xoff[k] = req_xoff;
+      else if (m_valid[k] && (gone[m_prefix[k].prefix[TURN_W-1:0]] || m_lost[k])) m_xoff[k] = 0;
       else if (exact[k]) m_xoff[k] = !e_notify_xon;
     end
 
@@ -1259,21 +1313,28 @@ module inq_tb;
       check(!(last_word_xoff.exists(longint'(m_prefix[released])
             ) && last_word_xoff[longint'(m_prefix[released])]), "released SAQ has sent its XON");
       m_valid[released] = 0;
-      m_lost[released] = 0;
+      m_lost[released]  = 0;
       releases++;
       if (trace) $display("[%0d] model release SAQ %0d", cycle, released);
     end
     if (allocate) begin
       m_valid[slot]  = 1;
       m_lost[slot]   = 0;
-      m_prefix[slot] = alloc_prefix;
+      m_prefix[slot] = m_req_prefix;
       allocations++;
       if (trace) begin
         $display("[%0d] model allocate SAQ %0d prefix %h/%0d parent %0d blocked %b xoff %b", cycle,
-                 slot, alloc_prefix.prefix, alloc_prefix.len, parent, m_blocked[slot],
+                 slot, m_req_prefix.prefix, m_req_prefix.len, parent, m_blocked[slot],
                  m_xoff[slot]);
       end
     end
+
+    // the request moves to its second cycle
+    m_req = want;
+    m_req_notify = from_notify;
+    m_req_prefix = alloc_prefix;
+    for (int k = 0; k < NSAQ; k++) m_req_lost[k] = m_lost[k];
+    m_last_set = allocate ? slot : -1;
   endtask
 
   // CYCLE LOOP
@@ -1325,6 +1386,8 @@ module inq_tb;
     check_misc();
     if (!cfg.port_rst[PORT]) model_update();
     if (dut.buf_flush === 1'b1) model_flush();
+    fc_update();
+    shown_last = cfg.port_rst[PORT] ? 0 : int'(bufstat.avail_cells);
     update_timers();
     for (int k = 0; k < NSAQ; k++) begin
       hold2[k] = pkt.hdr_valid === 1'b1 && !cfg.port_rst[PORT] && m_valid[k] && !m_lost[k]
@@ -1339,6 +1402,48 @@ module inq_tb;
     if (s_avail_next < 0 || cfg.port_rst[PORT] || side_fenced || dut.buf_ready !== 1'b1) begin
       s_avail_next = 0;
     end
+  endtask
+
+  // FLOW CONTROL MODEL
+  // Plays the credit limit of flow control where a test needs it. The limit follows the
+  // available cells that the port shows, within the window, and the promised figure is formed
+  // from the limit and the received count of six cycles earlier.
+  localparam int PROMISE_LAG_CYCLES = 6;
+  bit fc_on = 0;
+  int fc_limit = 0;
+  int fc_received = 0;
+  int fc_lag[PROMISE_LAG_CYCLES];
+  int fc_excess = 0;  // cycles that start with more cells promised than free
+  int fc_worst = 0;  // largest excess seen, in cells
+
+  task automatic fc_start();
+    int window;
+    window = int'(cfg.credit_window);
+    fc_limit = fc_received + (int'(bufstat.avail_cells) < window ? int'(bufstat.avail_cells) : window);
+    for (int i = 0; i < PROMISE_LAG_CYCLES; i++) fc_lag[i] = fc_received;
+    promised = fc_limit - fc_received;
+    fc_excess = 0;
+    fc_worst = 0;
+    fc_on = 1;
+  endtask
+
+  task automatic fc_update();
+    int window;
+    int room;
+    if (!fc_on) return;
+    if (fc_limit - fc_received > s_free_now) begin
+      fc_excess++;
+      if (fc_limit - fc_received - s_free_now > fc_worst)
+        fc_worst = fc_limit - fc_received - s_free_now;
+    end
+    window = int'(cfg.credit_window);
+    room = int'(bufstat.avail_cells) < window ? int'(bufstat.avail_cells) : window;
+    promised = fc_limit - fc_lag[PROMISE_LAG_CYCLES-1];
+    if (promised < 0) promised = 0;
+    for (int i = PROMISE_LAG_CYCLES - 1; i > 0; i--) fc_lag[i] = fc_lag[i-1];
+    fc_lag[0] = fc_received;
+    if (fc_received + room > fc_limit) fc_limit = fc_received + room;
+    if (pkt.hdr_valid === 1'b1) fc_received += cells_for(int'(pkt.hdr.len));
   endtask
 
   // FAULT INJECTION
@@ -1639,6 +1744,12 @@ module inq_tb;
     while (rx_state != RX_IDLE) step();
   endtask
 
+  // Internal XOFF from this port's own output, returning after the cycle that writes the entry.
+  task automatic alloc_now(input prefix_t prefix);
+    notify_now(prefix, 0, port_t'(PORT));
+    step();
+  endtask
+
   task automatic notify_now(input prefix_t prefix, input bit xon, input port_t sender);
     notify_pending = 1;
     notify_next_prefix = prefix;
@@ -1868,7 +1979,7 @@ module inq_tb;
     entry = make_prefix(2, turns(6, 2, 0));
 
     // an XON makes the entry free to go in the next cycle, where a header hits it
-    notify_now(entry, 0, port_t'(PORT));
+    alloc_now(entry);
     k = entry_of(entry);
     run(4);
     notify_now(entry, 1, port_t'(PORT));
@@ -1887,7 +1998,7 @@ module inq_tb;
     check(model_entries() == 0, "released once empty");
 
     // the header arrives with the XON, so it is in lookup stage 2 when the entry could go
-    notify_now(entry, 0, port_t'(PORT));
+    alloc_now(entry);
     k = entry_of(entry);
     run(4);
     force_header = 1;
@@ -1906,7 +2017,7 @@ module inq_tb;
     check(model_entries() == 0, "released once empty after the stage 2 hit");
 
     // the same with an internal XOFF in the release cycle
-    notify_now(entry, 0, port_t'(PORT));
+    alloc_now(entry);
     k = entry_of(entry);
     run(4);
     notify_now(entry, 1, port_t'(PORT));
@@ -1935,7 +2046,7 @@ module inq_tb;
     iso_start("before bound");
     flow  = turns(6, 3, 0);
     entry = make_prefix(2, flow);
-    notify_now(entry, 0, port_t'(PORT));
+    alloc_now(entry);
     k = entry_of(entry);
     check(k >= 0, "stalled entry allocated");
     max_saq_cells = 0;
@@ -2001,7 +2112,7 @@ module inq_tb;
     int events_before;
     iso_start("before repair");
     entry = make_prefix(2, turns(7, 7, 0));
-    notify_now(entry, 0, port_t'(PORT));
+    alloc_now(entry);
     k = entry_of(entry);
     check(k >= 0, "entry for the repair test");
     busy_before = busy_refusals;
@@ -2013,8 +2124,8 @@ module inq_tb;
     for (int c = 0; c < 2; c++) begin
       run(50);
       flip_mask = 1 << c;
-      flip_bit = $urandom_range(0, $bits(prefix_t));
-      flip_now = 1;
+      flip_bit  = $urandom_range(0, $bits(prefix_t));
+      flip_now  = 1;
       step();
       run(5);
       check(dut.u_cam.copy_q[c][k] === dut.u_cam.copy_q[1-c][k], "flipped copy rewritten");
@@ -2022,15 +2133,18 @@ module inq_tb;
     for (int n = 0; n < 4; n++) send(turns(7, 7, 3), 8);
     run(50);
     iso_traffic = 0;
-    rx_enable = 0;
+    rx_enable   = 0;
     while (rx_state != RX_IDLE) step();
     run(10);
     check(busy_refusals == busy_before && m_valid[k] && !m_lost[k],
           "repaired entry refuses nothing and stays");
-    check(seen_parity_errors == expected_parity_errors
-          && expected_parity_errors == events_before + 2, $sformatf(
-          "one CAM_PARITY per repair, %0d seen, %0d expected", seen_parity_errors,
-          expected_parity_errors));
+    check(
+        seen_parity_errors == expected_parity_errors && expected_parity_errors == events_before + 2,
+        $sformatf(
+        "one CAM_PARITY per repair, %0d seen, %0d expected",
+        seen_parity_errors,
+        expected_parity_errors
+        ));
     begin
       int sent;
       sent = 0;
@@ -2058,7 +2172,7 @@ module inq_tb;
     iso_start("before lost entry");
     flow  = turns(1, 6, 2);
     entry = make_prefix(2, flow);
-    notify_now(entry, 0, port_t'(PORT));
+    alloc_now(entry);
     k = entry_of(entry);
     check(k >= 0 && m_xoff[k], "entry in Xoff for the lost test");
     for (int n = 0; n < 5; n++) send(flow, 16);
@@ -2077,11 +2191,11 @@ module inq_tb;
     check(expected_lost_events == lost_before + 1 && !m_xoff[k], "lost entry leaves Xoff");
 
     // headers are refused until the SAQ has drained
-    rx_enable = 1;
+    rx_enable   = 1;
     iso_traffic = 1;
     run(60);
     check(busy_refusals > busy_before, "headers refused while the entry is lost");
-    grant_enable = 1;
+    grant_enable  = 1;
     grant_percent = 100;
     while (m_valid[k] && cycle < 200000) step();
     check(!m_valid[k] && xon_words > xon_before, "lost entry drained, sent its XON and was freed");
@@ -2116,10 +2230,11 @@ module inq_tb;
     flow = turns(4, 6, 0);
     entry = make_prefix(2, flow);
 
-    // entry allocated between the stages: A is committed to the new entry, B behind it
+    // entry written between the stages: A is committed to the new entry, B behind it
     reorders_before = reorders;
-    header_now(flow, 4);
     notify_now(entry, 0, port_t'(PORT));
+    header_now(flow, 4);
+    step();
     k = entry_of(entry);
     step();
     check(k >= 0 && obs.in_commit === 1'b1 && obs.in_commit_q === iq_t'(IQ_SAQ_BASE + k),
@@ -2130,18 +2245,18 @@ module inq_tb;
     step();
     run(3);
     check(k >= 0 && queues[IQ_SAQ_BASE+k].size() == 2, "model case new entry: B behind A");
-    grant_enable = 1;
+    grant_enable  = 1;
     grant_percent = 100;
     while (model_packets() > 0 || transfers.size() > 0) step();
     grant_enable = 0;
     run(6);
     check(reorders == reorders_before && model_entries() == 0, "model case new entry: order kept");
 
-    // allocation in the commit cycle: A in DQ[4], the entry blocked behind it
+    // entry written in the commit cycle: A in DQ[4], the entry blocked behind it
     header_now(flow, 4);
-    step();
-    commit_at = cycle + 1;
+    commit_at = cycle + 2;
     notify_now(entry, 0, port_t'(PORT));
+    step();
     k = entry_of(entry);
     check(k >= 0 && queues[4].size() == 1, "model case commit cycle: A in the old queue");
     step();
@@ -2160,7 +2275,7 @@ module inq_tb;
           "model case commit cycle: A leaves before B");
 
     // release against a header in stage 1
-    notify_now(entry, 0, port_t'(PORT));
+    alloc_now(entry);
     k = entry_of(entry);
     notify_now(entry, 1, port_t'(PORT));
     header_now(flow, 4);
@@ -2177,13 +2292,14 @@ module inq_tb;
     check(model_entries() == 0, "model case stage 1: released after the packet left");
 
     // release against a header in stage 2
-    notify_now(entry, 0, port_t'(PORT));
+    alloc_now(entry);
     k = entry_of(entry);
     header_now(flow, 4);
     notify_now(entry, 1, port_t'(PORT));
     step();
-    check(k >= 0 && m_valid[k] && queues[IQ_SAQ_BASE+k].size() == 1
-            && stat.in_saq_valid[k] === 1'b1, "model case stage 2: header committed, entry kept");
+    check(
+        k >= 0 && m_valid[k] && queues[IQ_SAQ_BASE+k].size() == 1 && stat.in_saq_valid[k] === 1'b1,
+        "model case stage 2: header committed, entry kept");
     grant_enable = 1;
     while (model_packets() > 0 || transfers.size() > 0) step();
     grant_enable = 0;
@@ -2197,19 +2313,19 @@ module inq_tb;
     for (int n = 0; n < 5; n++) send(flow, 16);
     run(4);
     check(k >= 0 && m_link_xoff[k], "model case XON: SAQ in link Xoff");
-    ack_percent = 0;
+    ack_percent   = 0;
     want_fence[4] = 1'b1;
-    grant_enable = 1;
+    grant_enable  = 1;
     while (model_packets() > 0 || transfers.size() > 0) step();
     run(20);
     want_fence[4] = 1'b0;
-    grant_enable = 0;
+    grant_enable  = 0;
     check(k >= 0 && m_valid[k] && m_xon_owed[k] && stat.in_saq_valid[k] === 1'b1,
           "model case XON: empty SAQ kept while its XON is owed");
     ack_percent = 100;
     run(6);
-    check(model_entries() == 0 && last_word_xoff.exists(longint'(entry))
-            && !last_word_xoff[longint'(entry)], "model case XON: XON sent, then released");
+    check(model_entries() == 0 && last_word_xoff.exists(longint'(entry)
+          ) && !last_word_xoff[longint'(entry)], "model case XON: XON sent, then released");
     iso_end("model cases");
     cfg_iso_en = 1'b0;
 
@@ -2245,8 +2361,10 @@ module inq_tb;
       resolved = cycle + 1;
       run(30);
       if (refuse == 0) begin
-        check(drops == drops_before && delivered == delivered_before + 1
-                && timeouts == timeouts_before, "model case timeout: grant transfers the head");
+        check(
+            drops == drops_before && delivered == delivered_before + 1
+                && timeouts == timeouts_before,
+            "model case timeout: grant transfers the head");
       end else begin
         check(drops == drops_before + 1 && timeouts == timeouts_before + 1,
               "model case timeout: refused head discarded once");
@@ -2275,14 +2393,15 @@ module inq_tb;
     entry = make_prefix(2, flow);
     reorders_before = reorders;
 
-    // commit cycle: DQ[3] is empty before the header
+    // commit cycle: DQ[3] is empty before the header, which commits in the cycle that writes
+    // the entry
     while (rx_state != RX_IDLE || rx_gap > 0) step();
     force_header = 1;
     force_header_len = 4;
     force_route_valid = 1;
     force_route = flow;
-    step();
     notify_now(entry, 0, port_t'(PORT));
+    step();
     k = entry_of(entry);
     check(k >= 0 && queues[3].size() == 1, "header committed to DQ[3] as the allocation is made");
     check(k >= 0 && m_blocked[k], "entry allocated in the commit cycle starts blocked");
@@ -2301,19 +2420,185 @@ module inq_tb;
     run(6);
     check(model_entries() == 0, "entry released after the commit-cycle case");
 
-    // first stage: the header sees the new entry through the bypass
+    // first stage: a header in the cycle that writes the entry sees it through the bypass
     while (rx_state != RX_IDLE || rx_gap > 0) step();
+    notify_now(entry, 0, port_t'(PORT));
     force_header = 1;
     force_header_len = 4;
     force_route_valid = 1;
     force_route = flow;
-    notify_now(entry, 0, port_t'(PORT));
+    step();
     k = entry_of(entry);
     step();
     check(k >= 0 && queues[IQ_SAQ_BASE+k].size() == 1 && queues[3].size() == 0,
           "header in stage 1 during the allocation goes to the new entry");
     notify_now(entry, 1, port_t'(PORT));
     iso_end("lookup allocation");
+    cfg_iso_en = 1'b0;
+  endtask
+
+  // ISOLATION STATE AS THE PORT SHOWS IT
+  function automatic int shown_entry(input prefix_t prefix);
+    for (int k = 0; k < NSAQ; k++) begin
+      if (obs.in_valid[k] === 1'b1 && obs.in_prefix[k] === prefix) return k;
+    end
+    return -1;
+  endfunction
+
+  function automatic int shown_count(input prefix_t prefix);
+    int n;
+    n = 0;
+    for (int k = 0; k < NSAQ; k++)
+    n += int'(obs.in_valid[k] === 1'b1 && obs.in_prefix[k] === prefix);
+    return n;
+  endfunction
+
+  // Sets up a header for the next cycle without waiting for it.
+  task automatic header_next(input route_t route, input int len);
+    while (rx_state != RX_IDLE || rx_gap > 0) step();
+    force_header = 1;
+    force_header_len = len;
+    force_route_valid = 1;
+    force_route = route;
+  endtask
+
+  // DIRECTED: ONE SPENDER OF THE FREE CELLS
+  // Flow control promises what the port shows, up to a window of 255 cells. A SAQ release
+  // returns 40 cells to a nearly full buffer, and an internal XOFF asks for a new entry some
+  // cycles later. The new reserve and the raised limit must never take the same cells.
+  task automatic spender_test();
+    prefix_t held;
+    prefix_t late;
+    for (int offset = 0; offset < 6; offset++) begin
+      iso_start($sformatf("before one spender, offset %0d", offset));
+      cfg_xoff_cells = 9'd300;
+      held = make_prefix(2, turns(6, 3, 0));
+      late = make_prefix(2, turns(6, 4, 0));
+      notify_now(held, 0, port_t'(PORT));
+      run(3);
+      for (int n = 0; n < 24; n++) send(turns(2, 0, 0), 32);
+      run(4);
+      check(entry_of(held) >= 0 && int'(bufstat.avail_cells) < SAQ_BOUND_CELLS,
+            "buffer nearly full and the entry holds its reserve");
+      cfg.credit_window = 8'd255;
+      fc_start();
+      run(8);
+      fc_excess = 0;
+      notify_now(held, 1, port_t'(PORT));
+      run(offset);
+      notify_now(late, 0, port_t'(PORT));
+      run(12);
+      $display(
+          "[%0d] one spender, offset %0d: new entry %0d, promised beyond free in %0d cycles by up to %0d cells",
+          cycle, offset, entry_of(late) >= 0, fc_excess, fc_worst);
+      check(fc_excess == 0, $sformatf(
+            "offset %0d: %0d cycles with up to %0d promised cells that are not free",
+            offset,
+            fc_excess,
+            fc_worst
+            ));
+      fc_on = 0;
+      promised = 0;
+      cfg.credit_window = 8'(DEF_CREDIT_WINDOW);
+      cfg_xoff_cells = cell_cnt_t'(DEF_XOFF_CELLS);
+      if (entry_of(late) >= 0) notify_now(late, 1, port_t'(PORT));
+      iso_end($sformatf("one spender, offset %0d", offset));
+    end
+    cfg_iso_en = 1'b0;
+  endtask
+
+  // DIRECTED: EVENTS MEETING AN ALLOCATION
+  // Notifications in the cycle after an allocating XOFF act on the new entry, the next
+  // allocation sees it, and packets of its flow keep their order whatever the header's cycle.
+  task automatic alloc_events_test();
+    prefix_t first;
+    prefix_t second;
+    route_t flow;
+    int k;
+    int refused_before;
+    int reorders_before;
+    iso_start("before events meeting an allocation");
+    first  = make_prefix(2, turns(3, 5, 0));
+    second = make_prefix(2, turns(3, 6, 0));
+
+    // XON right behind the XOFF
+    notify_now(first, 0, port_t'(PORT));
+    notify_now(first, 1, port_t'(PORT));
+    run(2);
+    k = shown_entry(first);
+    check(k < 0 || obs.in_xoff[k] === 1'b0,
+          "XON in the cycle after the allocating XOFF leaves the new entry in Xon");
+    run(20);
+    check(shown_entry(first) < 0 && int'(bufstat.avail_cells) == IN_CELLS,
+          "that entry is released and its reserve returned");
+
+    // the same XOFF twice, then two prefixes back to back
+    notify_now(first, 0, port_t'(PORT));
+    notify_now(first, 0, port_t'(PORT));
+    run(2);
+    k = shown_entry(first);
+    check(shown_count(first) == 1 && obs.in_xoff[k] === 1'b1,
+          "an XOFF repeated in the next cycle allocates one entry, in Xoff");
+    notify_now(first, 1, port_t'(PORT));
+    run(20);
+    notify_now(first, 0, port_t'(PORT));
+    notify_now(second, 0, port_t'(PORT));
+    run(2);
+    check(shown_count(first) == 1 && shown_count(second) == 1,
+          "XOFFs for two prefixes in consecutive cycles take two entries");
+    notify_now(first, 1, port_t'(PORT));
+    notify_now(second, 1, port_t'(PORT));
+    run(20);
+    check(model_entries() == 0 && stat.in_saq_valid === '0, "both entries released");
+
+    // room for one reserve only: 72 cells free, nothing promised
+    cfg_xoff_cells = 9'd300;
+    for (int n = 0; n < 23; n++) send(turns(2, 0, 0), 32);
+    run(4);
+    check(int'(bufstat.avail_cells) == SAQ_BOUND_CELLS + 32, "72 cells free");
+    refused_before = seen_refusals;
+    notify_now(first, 0, port_t'(PORT));
+    notify_now(second, 0, port_t'(PORT));
+    run(4);
+    check(shown_count(first) == 1 && shown_count(second
+          ) == 0 && seen_refusals == refused_before + 1,
+          "the second of two allocations in consecutive cycles finds the reserve taken");
+    cfg_xoff_cells = cell_cnt_t'(DEF_XOFF_CELLS);
+    notify_now(first, 1, port_t'(PORT));
+    iso_end("events meeting an allocation");
+
+    // a header of the flow in each cycle around the allocation
+    flow = turns(4, 1, 0);
+    for (int offset = -1; offset <= 2; offset++) begin
+      iso_start($sformatf("before header at offset %0d", offset));
+      reorders_before = reorders;
+      for (int n = 0; n < 2; n++) send(flow, 8);
+      while (rx_state != RX_IDLE || rx_gap > 0) step();
+      if (offset < 0) begin
+        header_next(flow, 4);
+        step();
+        notify_now(make_prefix(2, flow), 0, port_t'(PORT));
+      end else begin
+        notify_pending = 1;
+        notify_next_prefix = make_prefix(2, flow);
+        notify_next_xon = 0;
+        notify_next_sender = port_t'(PORT);
+        for (int c = 0; c < offset; c++) step();
+        header_next(flow, 4);
+        step();
+      end
+      for (int n = 0; n < 3; n++) send(flow, 2);
+      notify_now(make_prefix(2, flow), 1, port_t'(PORT));
+      grant_prefer_high = 1;
+      grant_enable = 1;
+      grant_percent = 100;
+      while (model_packets() > 0 || transfers.size() > 0) step();
+      grant_enable = 0;
+      grant_prefer_high = 0;
+      check(reorders == reorders_before, $sformatf(
+            "header %0d cycles after the allocating XOFF: flow order kept", offset));
+      iso_end($sformatf("header at offset %0d", offset));
+    end
     cfg_iso_en = 1'b0;
   endtask
 
@@ -2400,7 +2685,7 @@ module inq_tb;
 
     // timeout while a request is in flight, then the request is refused: the discard waits
     hold_requests = 1;
-    grant_enable = 1;
+    grant_enable  = 1;
     hol_one(2, 4);
     run(3);
     grant_enable = 0;
@@ -2418,7 +2703,7 @@ module inq_tb;
 
     // timeout while a request is in flight, then the request is granted: the grant wins
     hold_requests = 1;
-    grant_enable = 1;
+    grant_enable  = 1;
     hol_one(2, 4);
     run(3);
     grant_enable = 0;
@@ -2547,8 +2832,8 @@ module inq_tb;
     grant_enable = 1;
     run(30);
     grant_enable = 0;
-    check(bad_drops == bad_before + 1 && delivered == delivered_before + 1
-            && queues[6].size() == 0, "good head sent, bad packet behind it dropped");
+    check(bad_drops == bad_before + 1 && delivered == delivered_before + 1 && queues[6].size() == 0,
+          "good head sent, bad packet behind it dropped");
 
     // trailer known while the request is in flight, then the request is refused
     drops_before = drops;
@@ -2568,9 +2853,10 @@ module inq_tb;
     bad_head_request(1, 24);
     hold_requests = 0;
     run(30);
-    check(drops == drops_before && delivered == delivered_before + 1
+    check(
+        drops == drops_before && delivered == delivered_before + 1
             && bad_delivered == bad_delivered_before + 1,
-          "late grant of a bad head sends it with a bad end");
+        "late grant of a bad head sends it with a bad end");
 
     // trailer arrives after the grant, so the transfer ends bad
     drops_before = drops;
@@ -2581,8 +2867,10 @@ module inq_tb;
     send(turns(5, 0, 0), MAX_PLEN, 1);
     run(30);
     grant_enable = 0;
-    check(drops == drops_before && delivered == delivered_before + 1
-            && bad_delivered == bad_delivered_before + 1, "bad trailer after the grant");
+    check(
+        drops == drops_before && delivered == delivered_before + 1
+            && bad_delivered == bad_delivered_before + 1,
+        "bad trailer after the grant");
 
     // more bad packets behind one head than the port has records
     bad_before = bad_drops;
@@ -2597,10 +2885,11 @@ module inq_tb;
     grant_enable = 1;
     run(200);
     grant_enable = 0;
-    check(bad_drops == bad_before + BAD_RECORDS && delivered == delivered_before + 2
+    check(
+        bad_drops == bad_before + BAD_RECORDS && delivered == delivered_before + 2
             && bad_delivered == bad_delivered_before + 1 && queues[2].size() == 0,
-          $sformatf("%0d bad packets dropped at the head, the unrecorded one sent",
-                    bad_drops - bad_before));
+        $sformatf(
+        "%0d bad packets dropped at the head, the unrecorded one sent", bad_drops - bad_before));
 
     grant_mask = '1;
     grant_percent = 50;
@@ -2825,9 +3114,10 @@ module inq_tb;
       check(cam_hit === (best >= 0) && (best < 0 || cam_index === SAQ_W'(best)), $sformatf(
             "cam lookup %h hit %b index %0d, expected %0d", cam_route, cam_hit, cam_index, best));
       for (int k = 0; k < NSAQ; k++) begin
-        check(cam_entry_valid[k] === model_valid[k] && cam_lost[k] === 1'b0
-                && cam_match[k] === (model_valid[k] && prefix_match(cam_route, model_entry[k])),
-              "cam entry state and match vector");
+        check(
+            cam_entry_valid[k] === model_valid[k] && cam_lost[k] === 1'b0
+                && cam_match[k] === (model_valid[k] && prefix_match(
+            cam_route, model_entry[k])), "cam entry state and match vector");
       end
       if (cam_clear) begin
         for (int k = 0; k < NSAQ; k++) model_valid[k] = 0;
@@ -2857,17 +3147,20 @@ module inq_tb;
           "clean entry after a set");
     u_cam.copy_q[0][1] = u_cam.copy_q[0][1] ^ 35'h4;
     #1;
-    check(cam_repair_valid === 1'b1 && cam_repair_index === 2'd1 && cam_lost[1] === 1'b0
+    check(
+        cam_repair_valid === 1'b1 && cam_repair_index === 2'd1 && cam_lost[1] === 1'b0
             && cam_match[1] === 1'b1 && cam_entry[1] === cam_set_prefix,
-          "one bad copy is repaired and the entry still matches");
+        "one bad copy is repaired and the entry still matches");
     @(posedge clk);
     #1;
     check(cam_repair_valid === 1'b0 && u_cam.copy_q[0][1] === u_cam.copy_q[1][1], "copy rewritten");
     u_cam.copy_q[0][1] = u_cam.copy_q[0][1] ^ 35'h10;
     u_cam.copy_q[1][1] = u_cam.copy_q[1][1] ^ 35'h10;
     #1;
-    check(cam_lost[1] === 1'b1 && cam_lost_valid === 1'b1 && cam_lost_index === 2'd1
-            && cam_match[1] === 1'b0, "both copies bad: the entry is lost and stops matching");
+    check(
+        cam_lost[1] === 1'b1 && cam_lost_valid === 1'b1 && cam_lost_index === 2'd1
+            && cam_match[1] === 1'b0,
+        "both copies bad: the entry is lost and stops matching");
     @(posedge clk);
     #1;
     check(cam_lost[1] === 1'b1 && cam_lost_valid === 1'b0, "lost reported once, entry stays lost");
@@ -2933,6 +3226,8 @@ module inq_tb;
     lookup_alloc_test();
     model_case_tests();
     reserve_boundary_test();
+    alloc_events_test();
+    spender_test();
     hol_test();
     bad_trailer_test();
     rate_test();
