@@ -144,7 +144,6 @@ module pc_inq
   cell_cnt_t alloc_taken;  // the same and the reserve of a SAQ allocated now
   cell_cnt_t avail_cells;  // registered, used for every decision
   cell_cnt_t avail_shown;  // registered, what flow control may promise
-  cell_cnt_t shown_before;
 
   assign soft_rst = cfg.port_rst[PORT];
   assign flush = !rst_n || soft_rst;
@@ -185,7 +184,7 @@ module pc_inq
       .saq_empty     (saq_empty),
       .avail_cells   (avail_cells),
       .promised_cells(bufstat.promised_cells),
-      .shown_before  (shown_before),
+      .avail_shown   (avail_shown),
       .credit_window (cfg.credit_window),
       .lookup_hold   (lookup_hold),
       .drop_all      (buf_flush),
@@ -664,11 +663,6 @@ module pc_inq
     end else begin
       avail_shown <= saq_set_valid ? avail_reserved : avail_kept;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (flush) shown_before <= '0;
-    else shown_before <= avail_shown;
   end
 
   assign bufstat.avail_cells = avail_shown;

@@ -36,7 +36,7 @@ module pc_inq_iso
     input logic       [NSAQ-1:0] saq_empty,
     input cell_cnt_t             avail_cells,
     input cell_cnt_t             promised_cells,
-    input cell_cnt_t             shown_before,    // available cells flow control saw last cycle
+    input cell_cnt_t             avail_shown,     // available cells shown to flow control
     input logic       [     7:0] credit_window,
     input logic       [NSAQ-1:0] lookup_hold,     // a header in either lookup stage matches
     input logic                  drop_all,        // buffer flush, every packet leaves
@@ -109,8 +109,10 @@ module pc_inq_iso
   logic req_notified;  // an internal XOFF or XON for the request's prefix in this cycle
   logic free_found;
   logic [IW-1:0] free_slot;
-  cell_cnt_t shown_window;
-  logic [CELL_CNT_W:0] avail_spare;  // available cells less the reserve
+  logic [CELL_CNT_W:0] window_need;
+  logic [CELL_CNT_W:0] window_need_last;
+  logic [CELL_CNT_W:0] window_need_before;
+  logic [CELL_CNT_W:0] promised_need_last;
   logic reserve_ok;
   logic allocate;
 
@@ -299,16 +301,24 @@ module pc_inq_iso
     end
   end
 
-  // Flow control may have raised its limit last cycle by up to the window of what it was
-  // shown, and that raise is not yet in the promised cells. The reserve must fit beside both,
-  // so a cell is never both promised and reserved. The promised cells come late from flow
-  // control and meet only the last compare.
-  assign shown_window = (cell_cnt_t'(credit_window) < shown_before) ?
-      cell_cnt_t'(credit_window) : shown_before;
-  assign avail_spare = {1'b0, avail_cells} - (CELL_CNT_W + 1)'(SAQ_BOUND_CELLS);
-  assign reserve_ok = !avail_spare[CELL_CNT_W]
-      && avail_spare[CELL_CNT_W-1:0] >= shown_window
-      && avail_spare[CELL_CNT_W-1:0] >= promised_cells;
+  // RESERVE CHECK
+  // Flow control may have raised its limit in each of the last two cycles by up to the window
+  // of what it was shown, and those raises are not yet in the promised cells of the cycle
+  // before. The reserve must fit beside each of the three, so a cell is never both promised
+  // and reserved. Every term is registered, so the late promised cells stay off this path.
+  assign window_need = (cell_cnt_t'(credit_window) < avail_shown) ?
+      (CELL_CNT_W + 1)'(credit_window) + (CELL_CNT_W + 1)'(SAQ_BOUND_CELLS) :
+      {1'b0, avail_shown} + (CELL_CNT_W + 1)'(SAQ_BOUND_CELLS);
+
+  always_ff @(posedge clk) begin
+    window_need_last   <= window_need;
+    window_need_before <= window_need_last;
+    promised_need_last <= {1'b0, promised_cells} + (CELL_CNT_W + 1)'(SAQ_BOUND_CELLS);
+  end
+
+  assign reserve_ok = {1'b0, avail_cells} >= window_need_last
+      && {1'b0, avail_cells} >= window_need_before
+      && {1'b0, avail_cells} >= promised_need_last;
 
   assign allocate = req_valid && iso_en && exact_now == '0 && free_found && reserve_ok;
   assign alloc_refused = req_valid && iso_en && exact_now == '0 && !(free_found && reserve_ok);

@@ -147,7 +147,10 @@ module inq_tb;
   prefix_t m_req_prefix;
   bit m_req_lost[NSAQ];  // lost flags as the request's first cycle saw them
   int m_last_set = -1;  // entry written in the last cycle
-  int shown_last = 0;  // available cells the port showed in the last cycle
+  // What flow control may have promised, as the last two cycles showed it
+  int window_last = 0;
+  int window_before = 0;
+  int promised_last = 0;
   prefix_t refusals[$];
   bit refused_now;  // a refusal in the last cycle, lost if a port reset follows at once
   bit last_word_xoff[longint];  // per prefix, the last word sent upstream was XOFF
@@ -1200,8 +1203,9 @@ module inq_tb;
     end
     slot = -1;
     for (int k = NSAQ - 1; k >= 0; k--) if (!m_valid[k]) slot = k;
-    bound = int'(cfg.credit_window) < shown_last ? int'(cfg.credit_window) : shown_last;
-    if (int'(bufstat.promised_cells) > bound) bound = int'(bufstat.promised_cells);
+    bound = promised_last;
+    if (window_last > bound) bound = window_last;
+    if (window_before > bound) bound = window_before;
     allocate = m_req && cfg.iso_en && !req_exact && slot >= 0
         && int'(dut.avail_cells) >= SAQ_BOUND_CELLS + bound;
     e_alloc = allocate;
@@ -1387,7 +1391,10 @@ module inq_tb;
     if (!cfg.port_rst[PORT]) model_update();
     if (dut.buf_flush === 1'b1) model_flush();
     fc_update();
-    shown_last = cfg.port_rst[PORT] ? 0 : int'(bufstat.avail_cells);
+    window_before = window_last;
+    window_last = int'(bufstat.avail_cells) < int'(cfg.credit_window) ? int'(bufstat.avail_cells) :
+        int'(cfg.credit_window);
+    promised_last = int'(bufstat.promised_cells);
     update_timers();
     for (int k = 0; k < NSAQ; k++) begin
       hold2[k] = pkt.hdr_valid === 1'b1 && !cfg.port_rst[PORT] && m_valid[k] && !m_lost[k]
