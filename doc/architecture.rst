@@ -58,7 +58,10 @@ Units and pipelines
   The lookup cycle reads the CAM, picks the queue, checks the bound and the
   buffer room, and commits the packet. The response to ``pc_lrx`` is
   registered in the next cycle. The allocation unit serves one request per
-  cycle (internal XOFF, then detection). Markers and release are evaluated
+  cycle (internal XOFF, then detection) in two stages. The first picks the
+  request and compares it with the CAM, and the second, from registers,
+  corrects for the CAM writes of the first cycle, chooses the free entry and
+  writes the entry, the marker and the reserve. Markers and release are evaluated
   every cycle against the registered state. The marker table is the shared
   ``pc_marker`` unit, which is parameterized by queue count and count width
   and can also take its tag a cycle after the allocation and count cancelled
@@ -179,7 +182,11 @@ Buffer state (``pc_bufstat_if``, ``pc_inq`` to ``pc_fc``):
 - ``avail_cells`` counts input cells that hold no data, are not committed to
   a packet and are not reserved for a SAQ. A packet counts as committed from
   the cycle after its lookup, and ``pc_fc`` moves the received count in that
-  same cycle, so that the two are always sampled together.
+  same cycle, so that the two are always sampled together. While an
+  allocation is in its write cycle the figure is 40 cells lower, and the
+  allocation checks its reserve against what ``pc_fc`` may have promised from
+  the figures of the two cycles before, so the input decides both spenders of
+  its free cells in one place.
 - ``xoff_req`` asks ``pc_fc`` to send XOFF or XON with a prefix, and
   ``xoff_ack`` says it was taken.
 
@@ -395,62 +402,81 @@ marker's parent is not released while the marker waits, and progress.
      - No error, because CHARGE before each replay also writes off the
        charges (R7)
    * - ``port.m``
-     - 91,384
-     - 1,429,936
-     - 50 s
+     - 133,412
+     - 2,083,443
+     - 633 s
      - No error
    * - ``port.m``, counts raised a cycle after the commit
        (``COMMIT_AT_LOOKUP``)
-     - 1,134
-     - 3,471
-     - < 1 s
+     - 12,430
+     - 97,888
+     - 7 s
      - Packet committed to a freed entry (R1)
    * - ``port.m``, no recompute of an entry allocated in the stage-1 cycle
        (``RECOMPUTE_NEW_ENTRY``)
-     - 10,598
-     - 68,416
-     - 2 s
+     - 46,680
+     - 389,089
+     - 34 s
      - Flow reordered, the header goes to the parent on its stale match
    * - ``port.m``, marker without the commit of its own cycle
        (``TAG_SEES_COMMIT``)
-     - 20,777
-     - 202,936
-     - 3 s
+     - 36,481
+     - 338,435
+     - 19 s
      - Flow reordered (C3)
    * - ``port.m``, release of an entry the stage-1 header matches
        (``STAGE1_HOLDS_ENTRY``)
-     - 17
-     - 46
+     - 25
+     - 64
      - < 1 s
      - Stage-2 match names a freed entry
    * - ``port.m``, release wins over the stage-2 header
        (``HIT_WINS_RELEASE``)
-     - 17
-     - 51
+     - 27
+     - 81
      - < 1 s
      - Packet committed to a freed entry
    * - ``port.m``, new SAQ unblocked under a blocked parent
        (``PARENT_UNBLOCKED``)
-     - 24,771
-     - 237,195
-     - 5 s
+     - 69,666
+     - 839,973
+     - 39 s
      - Flow reordered (D1)
    * - ``port.m``, release with an XON owed (``XON_BEFORE_RELEASE``)
-     - 117,395
-     - 1,760,899
-     - 77 s
+     - 177,891
+     - 2,659,529
+     - 608 s
      - Liveness violated, the XON is lost and the upstream holds the
        prefix for good
    * - ``port.m``, discard of a head with a request in flight
        (``BUSY_HOLDS_DISCARD``)
-     - 956
-     - 4,620
+     - 1,434
+     - 6,222
      - < 1 s
      - The grant finds no head (C2)
+   * - ``port.m``, no second exact-prefix test in the allocation's write
+       cycle (``REQUEST_RECHECKED``)
+     - 25
+     - 52
+     - < 1 s
+     - Two entries hold one prefix (M12)
+   * - ``port.m``, no XOFF or XON applied to the entry being written
+       (``EVENTS_MEET_REQUEST``)
+     - 8
+     - 12
+     - < 1 s
+     - An entry stays in Xoff after its XON (M13)
 
-``make model`` measured the ``link.m`` and ``port.m`` rows with two threads
-per verifier, 4 min 50 s in all. The ``link.m`` variants were run by hand
-with one thread. A run that stops on an error reports the states it had
+``make model`` measured the ``link.m`` rows with two threads per verifier.
+The ``link.m`` variants were run by hand with one thread. The ``port.m`` rows
+were measured after the input allocation got its second cycle, with the
+commands of ``make model`` but a 900 s limit, on a machine whose load
+average was about 35 on 8 cores. The earlier ``port.m`` took 50 s for 91,384
+states on a quiet machine and did not finish its liveness check within 300 s
+under that load, so the times above are not comparable with the
+``link.m`` rows. The state count grew by half, and ``make model`` has not
+been run on a quiet machine since, so it is not known whether ``port.m``
+still stays within its 300 s limit there. A run that stops on an error reports the states it had
 explored by then, which vary from run to run with two threads.
 
 We also ran two looser forms of the release rule by hand. When stage 2 masks

@@ -245,6 +245,37 @@ of ``make test`` that cover each case.
      - ``unit-cbuf`` C4 test at both sizes, from random macro contents. It
        failed on the buffer as it stood (invalid entries after the rebuild,
        no ``FREE_LINK``).
+   * - T3
+     - An input has 8 free cells and 8 promised. A SAQ release returns 40
+       cells, and an internal XOFF asks for a new entry in the same cycle in
+       which flow control raises its limit from the new figure. Both spend
+       the same 40 cells, so the upstream is promised cells that are
+       reserved.
+     - loss of credit, port fenced
+     - The received count and the available cells move in the same cycle.
+       The input decides both spenders. Flow control is shown 40 cells
+       fewer in the write cycle of an allocation, and the reserve is checked
+       against the promised cells and against what flow control may have
+       promised from the figures of the two cycles before.
+     - ``unit-inq`` one-spender test (a release into a nearly full buffer,
+       an internal XOFF 0 to 5 cycles later, a flow-control model with a
+       255-cell window). It failed on the single-cycle allocation at offsets
+       2 and 3, with 40 cells promised beyond the free cells.
+   * - T4
+     - An internal XOFF names input 3 at t and the matching XON follows at
+       t+1. With a two-stage allocation the entry is written only at the end
+       of t+1, the XON finds nothing, and the SAQ and its reserve are never
+       freed.
+     - hang
+     - The write cycle matches the request against the internal XOFF and
+       XON of its own cycle and checks the CAM again, which already holds
+       the entry written in the cycle before. Reserve and marker tag are
+       taken in the write cycle. ``port.m`` models the second cycle (M12,
+       M13).
+     - ``unit-inq`` allocation events test (XON and a repeated XOFF in the
+       cycle after the allocating XOFF, two prefixes in consecutive cycles,
+       room for one reserve, a header of the flow 1 cycle before to 2
+       cycles after the XOFF). It passed on the single-cycle allocation.
 
 Model counterexamples
 ---------------------
@@ -370,3 +401,19 @@ took the words after a skipped duplicate START as framing errors.
      - No discard while ``head_busy`` is high. On the grant the packet is
        transferred and no timeout is counted. On the refusal the head is
        discarded once, no earlier than the next cycle.
+   * - M12
+     - An internal XOFF for o.x arrives in the write cycle of an allocation
+       for o.x. Its first cycle saw no entry, so it makes a second request,
+       and without a second check the next write cycle gives o.x two entries.
+       Model: ``port.m`` with ``REQUEST_RECHECKED`` off.
+     - ``pc_inq`` test (``unit-inq``, allocation events test). Internal XOFF
+       for a new prefix in two consecutive cycles.
+     - One entry holds the prefix, in Xoff.
+   * - M13
+     - An internal XON for o.x arrives in the write cycle of the allocation
+       that its XOFF started. The new entry starts in Xoff with no XON left
+       to clear it. Model: ``port.m`` with ``EVENTS_MEET_REQUEST`` off.
+     - ``pc_inq`` test (``unit-inq``, allocation events test). Internal XOFF
+       for a new prefix, internal XON for it in the next cycle.
+     - The new entry is never shown in Xoff after the XON's cycle, and it is
+       released with its reserve.

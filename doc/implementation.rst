@@ -317,6 +317,54 @@ synthesis builds that adder. Before the change the register paths were worse and
 paths were not reported. The unit still misses the clock (by 4.40 ns in the layout
 estimate, 4.91 ns before) on paths of the cell buffer and of the isolation logic.
 
+Input allocation in two stages
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The isolation allocation of ``pc_inq`` ran in one cycle from the CAM copies through their
+parity checks, the exact-prefix and parent searches and the allocation decision into the
+marker tag, the CAM write and the available-cell count. It now takes two cycles (see the
+specification, Allocation).
+
+- The first stage picks the request and compares it with every entry. The second works from
+  registers. It fixes up the one entry written in the cycle before, picks the parent by
+  comparing every pair of lengths at once, and uses the lost flags of the first stage.
+- The reserve is compared with three registered bounds (the promised cells and the window
+  of the two figures flow control was shown), so the promised cells from ``pc_fc`` reach
+  only a register.
+- The marker unit makes the idle test of every queue before the parent is known, and the
+  parent only selects.
+- The grant selects between granted-cell counts formed ahead.
+
+Measured with the synthesis script of ``make synth-pc_inq`` and three threads, with the
+endpoints restricted as shown (ideal clocks, before repair, slow corner, in ns, ports at a
+third of the period). Before is the tree without the change, after is the tree with it.
+
+======================================================  ========  ========
+Paths                                                   Before    After
+======================================================  ========  ========
+Worst path into the isolation logic                     -7.27     -3.22
+Worst path into ``avail_cells``                         -0.39     -0.24
+Grant inputs to ``granted_cells``                       -3.12     -0.19
+Worst path of the cell buffer                           -7.11     -8.24
+Layout estimate of the unit, clock missed by            6.07      6.87
+Cells                                                   52,501    53,375
+Registers                                               6,803     6,941
+======================================================  ========  ========
+
+The worst path into ``avail_cells`` starts at the header from the receiver, as before. The
+worst path into the isolation logic after the change starts at the CAM copies and runs
+through the lost flag, the busy refusal of the lookup and the enqueue into the marker's idle
+test. We tried forming the idle tests and counts with and without that enqueue, and the
+shown figure from a third precomputed difference. One run of the script gave -6.24 ns into
+the marker (from the registered prefix of the last write, through the parent choice) and
+-1.43 ns into ``avail_cells``, so both changes were dropped. Runs of different trees also
+differ on paths that no change touched (the cell buffer moved from -7.11 to -8.24 ns), so a
+single run is a rough figure. The unit still misses the clock, first
+on paths of the cell buffer (its error register from the owned-cell flags, and its scrub
+registers from the link RAM), then on paths from the port reset and fence inputs
+(``cfg.port_rst`` into ``granted_cells`` and the marker counts at -3.5 ns, ``cfg.port_fence``
+into the bad-trailer records at -5.7 ns).
+
 Register block, flow control, allocator and crossbar
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -565,12 +565,14 @@ Receiver:
   is behind R is reported as ``CREDIT``.
 - CHARGE that arrives inside a packet closes that packet as a framing error
   (its END was lost).
-- The receiver advertises L = max(L, R + min(``CREDIT_WINDOW``, A)), where A
-  is the number of input buffer cells that hold no data, are not committed
-  to an accepted packet and are not reserved for a SAQ. L never decreases.
-  A is registered, so freed cells raise L one cycle later. The cells of a
-  header leave A in the cycle after the header, the same cycle in which R
-  moves.
+- The receiver advertises L = max(L, R + min(``CREDIT_WINDOW``, A')), where
+  A is the number of input buffer cells that hold no data, are not committed
+  to an accepted packet and are not reserved for a SAQ, and A' is the figure
+  that flow control is shown (``avail_cells``). A' equals A, except in the
+  second cycle of an input SAQ allocation (see Allocation), where it is
+  A - 40, or 0 if A is smaller. L never decreases. A and A' are registered,
+  so freed cells raise L one cycle later. The cells of a header leave A and
+  A' in the cycle after the header, the same cycle in which R moves.
 - CREDIT is sent when L moves, when the link comes up, and whenever
   ``REFRESH`` cycles have passed since the last credit limit went out, within
   the rate limit. It carries L as it stands in the cycle it goes out.
@@ -585,8 +587,14 @@ the free space when it is allocated. A packet that lands in a SAQ takes its
 cells from that reserve and not from A, so its credits come back at once. The
 cells go back to the reserve when they are freed, and the whole reserve goes
 back to A when the SAQ is released. A SAQ allocation takes 40 cells of free
-space that is neither promised nor reserved, so it needs A - (L - R) >= 40,
-and it is refused otherwise.
+space that is neither promised nor reserved, so it needs A - P >= 40, and it
+is refused otherwise. P is the largest of ``promised_cells`` of the cycle
+before and min(``CREDIT_WINDOW``, A') of each of the two cycles before,
+because flow control may have raised L in each of those cycles by up to that
+much, and ``promised_cells`` does not show those raises yet. Together with
+the 40 cells held back from A' in the allocation cycle, this gives the free
+cells one spender per cycle: a cell is either promised to the upstream or
+reserved for a SAQ, never both.
 
 Flow control gives the input queues the promised cells L - R as an unsigned
 count (``promised_cells``), which is 0 once R has passed L. The figure is
@@ -634,7 +642,7 @@ cycle in which the receiver presents the header, its route is matched
 against every CAM entry. In the second, the commit cycle, the longest
 matching valid entry gives the SAQ, and if none matches the packet goes to
 DQ[turn 0]. The commit cycle uses the CAM as it stands at the start of that
-cycle, so an entry allocated in the first cycle already takes the header.
+cycle, so an entry written in the first cycle already takes the header.
 The commit cycle is the commit point. The packet is counted in its queue's
 packet count, cell count and enqueue count in that cycle, before any payload
 is written, so that a release or a marker tag in any later cycle already
@@ -668,7 +676,21 @@ Input triggers:
 
 When both are present in one cycle, the internal XOFF is served and the
 detection request waits for the next cycle. Pending detection requests are
-served lowest output first. The count compared with the threshold is the
+served lowest output first.
+
+An input allocation takes two cycles. In the first, the request is picked
+(internal XOFF, else detection) as above, against the CAM as it stands in
+that cycle. In the second, the write cycle, the request is checked again
+against the CAM as it stands at the start of the write cycle, which already
+holds an entry written in the first cycle. A request whose prefix an entry
+then holds exactly is dropped and not reported. Otherwise the free entry is
+chosen and the reserve checked (see Credits), and the entry, its marker tag
+and its reserve are taken in the write cycle. An internal XOFF or XON in the
+write cycle whose prefix equals the request's, whatever its sender, sets or
+clears the new entry's Xoff flag as it would for an existing entry. No
+packet can be committed to the new entry before the cycle after the write
+cycle, so its link Xoff state starts clear. The second cycle lies on no path
+of the idle-latency and XOFF round-trip budgets. The count compared with the threshold is the
 DQ's cell count at the start of the commit cycle plus the packet's cells, and
 a DQ's count drops when a packet is granted from it. While ``ISO_EN`` is
 clear no detection request is raised and an internal XOFF allocates nothing,
@@ -699,7 +721,9 @@ prefix of k's, or otherwise DQ[turn 0] at an input and the normal queue at an
 output. To keep flow order, k is blocked until Q has sent every packet that
 was committed to it before k existed. Each side of a port has a marker
 table with one entry {Q, tag} per SAQ. The tag is Q's enqueue count,
-including every packet committed to Q in the allocation cycle.
+including every packet committed to Q in the allocation cycle. At an input
+the allocation cycle is the write cycle, and Q is found from the entries
+valid at its start.
 
 - k starts unblocked only if, at the start of the allocation cycle, Q is
   unblocked and its dequeue count already equals the tag. A packet committed

@@ -618,6 +618,14 @@ scenario is run by the row ``fabric-*`` of the same name.
    * - C5 CAM copies and the lost entry
      - ``unit-inq`` repair and lost-entry tests, ``cam-parity``
      -
+   * - T3 one spender of the free cells
+     - ``unit-inq`` one-spender test
+     - The testbench plays flow control with a 255-cell window and checks
+       every cycle that the cells promised fit in the cells that are neither
+       committed nor reserved.
+   * - T4 events meeting a two-stage allocation
+     - ``unit-inq`` allocation events test, ``port.m`` (M12, M13)
+     -
    * - M1 to M6
      - As listed with their review rows
      - Each model counterexample is a unit test.

@@ -118,7 +118,7 @@ Figures from the runs of this tree. Each names the make target or command that m
 | Line rate, 1 to 32 words | 0.728 to 0.735 words per cycle | 0.758 to 0.763 | `make test` (`fabric-line-rate`) |
 | One input queue of 1-word packets into an empty output | one grant per 2 cycles | 0.500 packets per cycle | `make test` (`fabric-one-queue`, also `unit-inq`, `unit-alloc`) |
 | Pointer error in an input buffer | port recovers, other ports lose nothing | flush and rebuild, headers taken again 292 cycles after the error, no loss elsewhere; a leaked cell found by the audit after 411 cycles (one sweep is 1,024) | `make test` (`fabric-pointer-error`) |
-| Protocol models | no error | `link.m` 4,017,666 states, `port.m` 91,384 states, no error; each rule switched off fails | `make model` |
+| Protocol models | no error | `link.m` 4,017,666 states, `port.m` 133,412 states (in 633 s on a loaded machine), no error; each rule switched off fails | `make model` |
 | Formal proofs | proved | 7 of 7 (six unbounded, the crossbar bounded at depth 8) | `make formal` |
 | Mutants | every row killed or waived (at most two) | 28 killed and 2 waived (the RTL of this tree; the 7 input-queue rows also after the last testbench fix) | `make mutants` |
 | Line and branch coverage | 90% of lines and branches, every cover point hit | 97.8% of lines and 96.9% of branches on an earlier tree, without the two hot-spot runs, 33 of 35 cover points hit (see known issues) | `dv/coverage/report.py` over the runs listed in `doc/verification.rst` |
@@ -138,9 +138,21 @@ its reason.
   the slow corner by 1.12 ns (`make synth`, from 7.84, 3.54 and 1.79 ns). The worst paths
   are the transmit room and START charge of `pc_fc`, the CAM marks and the flush count of
   `pc_outq`. Each unit but `pc_inq` met the clock alone in its last `make synth-BLOCK` run
-  (`doc/implementation.rst`). `pc_inq` alone misses by 4.40 ns in the estimate, on paths of
-  its cell buffer and isolation logic. `make synth` and `make pnr` fail until these paths are
-  fixed.
+  (`doc/implementation.rst`). `pc_inq` alone misses by 6.87 ns in the estimate (the
+  script of `make synth-pc_inq`), first on paths of its cell buffer, then on paths from the
+  port reset and fence inputs, and its isolation logic by 3.2 ns on the enqueue into the
+  marker. `make synth` and
+  `make pnr` fail until these paths are fixed.
+- `pc_inq` still has combinational paths from input ports to output ports. Timing the
+  synthesized unit from every input to every output found these:
+  - `cfg.port_rst` to the beat outputs (the close of a transfer cut by a port reset),
+    `hdr_accept`, `hdr_busy`, `head_valid` and `xfer_done`,
+  - `cfg.port_fence` to `head_eligible`,
+  - `req.head_busy` to `head_valid`, through the start of a buffer flush,
+  - the grant, port reset and fence inputs to the observation outputs.
+
+  The RTL also has `beat.ready` to `xfer_done`. Each needs a register, or a row in the
+  specification's table of same-cycle signals.
 - Layout: `make pnr-pc_alloc` and `make pnr-pc_xbar` pass on this tree (allocator +0.50 ns
   slow and +2.37 ns fast, crossbar +2.23 ns and +2.86 ns, no router DRC, both proved equal).
   The layouts of the other small units predate this round. `pc_inq`, `pc_outq`, the cell buffers and the whole switch have not passed
