@@ -674,6 +674,14 @@ scenario is run by the row ``fabric-*`` of the same name.
      - Checked every cycle of that test against the model's limit and the
        ACKs seen. The transmitter checker asserts that no START follows
        another directly.
+   * - T3 one spender of the free cells
+     - ``unit-inq`` one-spender test
+     - The testbench plays flow control with a 255-cell window and checks
+       every cycle that the cells promised fit in the cells that are neither
+       committed nor reserved.
+   * - T4 events meeting a two-stage allocation
+     - ``unit-inq`` allocation events test, ``port.m`` (M12, M13)
+     -
    * - T5 the taker decides, level requests carry values
      - ``unit-link`` level-value test, ``unit-fc``, ``unit-outq`` test
        ``offer_hold`` and the hold assertion of the output queue checker
