@@ -33,6 +33,18 @@ uint64_t order_key(const SwitchModel::InFlight& f) { return (uint64_t(f.in) << 3
 // at once can already be the last word heard when the flag is set.
 constexpr uint64_t kXoffDecodeSlack = 16;
 
+// A link XOFF or XON on the receive pins in cycle a is decoded into the output
+// flags in cycle a + 4. The round-trip budget gives the receiver decode three
+// cycles and the flag write none, and the design takes one cycle more, within the
+// budget's margin. A word that the budget would decode in the cycle of a tick
+// is therefore taken as not decoded.
+constexpr uint64_t kXoffDecode = 4;
+constexpr size_t kWordsKept = 4;
+
+// Missing packets are not reported for this long after a chip reset is asserted. No
+// packet can arrive within 512 cycles of the reset's end, so the window hides nothing.
+constexpr uint64_t kResetSettle = 400;
+
 bool heard_xoff(const PortQueues& q, uint64_t key, uint64_t now) {
   auto heard = q.rx_xoff.find(key);
   if (heard == q.rx_xoff.end()) return false;
@@ -316,7 +328,7 @@ void Model::reset_switch(int sw, uint64_t cycle) {
   for (auto& g : s.granted) g.clear();
   for (auto& g : s.room_waiting) g.clear();
   s.bcast.clear();
-  s.quiet_until = std::max(s.quiet_until, cycle + 400);
+  s.quiet_until = std::max(s.quiet_until, cycle + kResetSettle);
 }
 
 void Model::finish(uint64_t cycle) {
@@ -427,12 +439,14 @@ void HeaderLatency::clear() {
 
 namespace {
 
-constexpr uint64_t kSettle = 400;       // cycles after a reset or fence before missing packets count
+constexpr uint64_t kSettle = 400;       // cycles after a fence changes before missing packets count
+constexpr uint64_t kPortReady = 130;    // a port's output buffer is ready at most this long after its reset ends
 constexpr uint64_t kXonSlack = 8;       // flow control to the transmit pins
 constexpr uint64_t kHeaderWindow = 64;  // receive pins to the commit stage, with margin
 constexpr uint64_t kLostWindow = 24;    // failed copies to the lost flag, the input scrub period with margin
-constexpr uint64_t kLostSlack = 2;      // lookup and grant pipeline behind a lost flag
+constexpr uint64_t kLostSlack = 0;      // a lost flag shown at the start of a cycle already applies to its decisions
 constexpr uint64_t kFlushTransfer = 64;  // a granted packet crossing to its output, with margin
+constexpr uint64_t kOutMarkerBound = 1;  // header of the last packet ahead on the pins to the output marker clear
 
 uint64_t prefix_key(uint32_t prefix, int len) { return (uint64_t(len) << 32) | (prefix & prefix_mask(len)); }
 
@@ -475,10 +489,18 @@ bool Model::queue_model_ran() const {
 void Model::obs_config(int sw, const SwitchConfig& config) {
   SwitchModel& s = switches[sw];
   uint32_t rising = (config.port_rst | config.port_fence) & ~(s.config.port_rst | s.config.port_fence);
-  uint32_t falling = (s.config.port_rst | s.config.port_fence) & ~(config.port_rst | config.port_fence);
+
+  // A port in reset is flushed without a report of each packet, so the switch is not
+  // checked while a port is held and until its output buffer is ready again.
+  uint32_t fences = (config.port_fence ^ s.config.port_fence) | config.port_fence;
+  uint32_t released_ports = s.config.port_rst & ~config.port_rst;
+  if (config.port_rst)
+    s.quiet_until = UINT64_MAX;
+  else if (released_ports)
+    s.quiet_until = s.quiet_until == UINT64_MAX ? now + kPortReady : std::max(s.quiet_until, now + kPortReady);
+  if (fences && s.quiet_until != UINT64_MAX) s.quiet_until = std::max(s.quiet_until, now + kSettle);
   s.iso_was_on = s.config.iso_en;
   s.config = config;
-  if (rising || falling || config.port_rst || config.port_fence) s.quiet_until = std::max(s.quiet_until, now + kSettle);
 
   // A port reset flushes its queues, CAMs and markers without reporting each packet.
   for (int p = 0; p < kPorts; p++) {
@@ -560,6 +582,10 @@ void Model::obs_entry(int sw, int port, int side, int entry, bool set, uint32_t 
         mismatch(now, "switch %d output %d: overflow entry %d set for prefix %x/%d without a link XOFF for it", sw, port,
                  entry, prefix, len);
     }
+    int used = 0;
+    for (const auto& oe : q.out_entry) used += oe.valid;
+    if (set && !e.valid && used == kSaqs) s.corners.overflow_cam_full++;
+    if (!set && e.valid) s.corners.overflow_freed++;
     e.valid = set;
     e.prefix = prefix;
     e.len = len;
@@ -655,8 +681,15 @@ void Model::allocate(int sw, int port, int side, int entry, uint32_t prefix, int
     from = parent >= 0 ? &q.in_q[kPorts + parent] : &q.in_q[prefix & 7];
   else
     from = parent >= 0 ? &q.out_q[1 + parent] : &q.out_q[0];
-  for (const auto& c : *from)
-    if (!(input ? c->in_gone : c->out_gone)) e.ahead.push_back(c);
+  e.parent_queue = input ? (parent >= 0 ? kPorts + parent : int(prefix & 7)) : (parent >= 0 ? 1 + parent : 0);
+  e.allocated = now;
+  bool nested = false;
+  for (const auto& c : *from) {
+    if (input ? c->in_gone : c->out_gone) continue;
+    e.ahead.push_back(c);
+    nested |= parent >= 0 && prefix_match(input ? c->route : c->route >> kTurnBits, e.prefix, e.len);
+  }
+  if (nested) (input ? s.corners.in_nested : s.corners.out_nested)++;
   if (parent >= 0)
     for (const auto& c : start[parent].ahead)
       if (!(input ? c->in_gone : c->out_gone)) e.ahead.push_back(c);
@@ -691,6 +724,9 @@ void Model::release(int sw, int port, int side, int entry, bool blocked, bool xo
     if (cells) mismatch(now, "%s: released while its count shows %d cells", where, cells);
     if (blocked) mismatch(now, "%s: released while blocked", where);
     if (xoff) mismatch(now, "%s: released with its Xoff flag set", where);
+    auto named = s.bcast.find(prefix_key(e.prefix, e.len));
+    if (input && named != s.bcast.end() && named->second.xoff && named->second.cycle == now - 1)
+      mismatch(now, "%s: released in the cycle an internal XOFF named it", where);
     if (input) {
       auto sent = q.tx_xoff.find(prefix_key(e.prefix, e.len));
       if (sent != q.tx_xoff.end() && sent->second) q.xon_due[prefix_key(e.prefix, e.len)] = now + kXonSlack;
@@ -728,6 +764,31 @@ void Model::obs_prefix(int sw, int port, int side, int entry, uint32_t prefix, i
   e.shown_len = len;
 }
 
+// Every release condition met at the start of the cycle, apart from the request
+// that meets it. The internal Xoff state follows the SAQ count, and an XON taken by
+// the bus in the cycle itself was still owed at its start.
+bool Model::out_releasable(const PortQueues& q, int entry, uint64_t cycle) const {
+  const QueueEntry& e = q.out_entry[entry];
+  return e.valid && !e.lost && !e.blocked && !e.xoff && q.out_cells[1 + entry] == 0 && q.out_cells_shown[entry] == 0 &&
+         q.out_q[1 + entry].empty() && !q.out_internal[entry] && !q.out_xon_owed[entry] &&
+         q.out_xon_sent[entry] < cycle;
+}
+
+// Link Xoff is not visible, so only SAQs that never reached IN_XOFF are counted. A
+// granted packet keeps its cells in the buffer until its last beat has left.
+bool Model::in_releasable(const SwitchModel& s, const PortQueues& q, int entry) const {
+  const QueueEntry& e = q.in_entry[entry];
+  for (const auto& t : q.transfers)
+    if (t.second == kPorts + entry) return false;
+  return e.valid && !e.lost && !e.blocked && !e.xoff && q.in_cells_shown[entry] == 0 &&
+         q.in_q[kPorts + entry].empty() && e.peak_cells < s.config.xoff_cells;
+}
+
+void Model::obs_xfer(int sw, int port) {
+  auto& transfers = switches[sw].port[port].transfers;
+  if (!transfers.empty()) transfers.pop_front();
+}
+
 void Model::obs_flag(int sw, int port, int side, int entry, int kind, int value) {
   SwitchModel& s = switches[sw];
   PortQueues& q = s.port[port];
@@ -744,6 +805,8 @@ void Model::obs_flag(int sw, int port, int side, int entry, int kind, int value)
       if (input && value > kSaqBound) mismatch(now, "%s: input SAQ holds %d cells, past its bound of 40", where, value);
       if (!input && value > kOutSaqAllowance)
         mismatch(now, "%s: output SAQ holds %d cells, past its allowance of 16", where, value);
+      e.peak_cells = std::max(e.peak_cells, value);
+      if (input) q.in_cells_shown[entry] = value;
 
       // The internal Xoff state of an output SAQ follows its own count, which the
       // frees to the allocator can trail.
@@ -776,7 +839,10 @@ void Model::obs_flag(int sw, int port, int side, int entry, int kind, int value)
       // At an output a packet counts as gone only once its first payload word shows
       // on the link, and the transmitter may hold several packets that it has taken
       // from the queue, so an early clear shows only as a reorder at departure.
-      if (!value) q.count.markers++;
+      if (!value) {
+        q.count.markers++;
+        e.unblock_due = UINT64_MAX;
+      }
       e.blocked = value;
       return;
 
@@ -794,14 +860,28 @@ void Model::obs_flag(int sw, int port, int side, int entry, int kind, int value)
                    "faulty", where, out);
       }
       if (checked && !input) {
-        auto last = q.rx_xoff.find(key);
-        bool by_xoff = last != q.rx_xoff.end() && last->second.xoff;
         if (value && !heard_xoff(q, key, now))
           mismatch(now, "%s: Xoff flag set without a link XOFF for its prefix", where);
-        bool aged = by_xoff && s.config.refresh && now >= last->second.cycle + 2 * uint64_t(s.config.refresh);
-        if (!value && by_xoff && !aged && !e.lost && !(((s.config.port_rst | s.config.port_fence) >> port) & 1))
-          mismatch(now, "%s: Xoff flag cleared %llu cycles after its last XOFF, without an XON", where,
-                   (unsigned long long)(now - last->second.cycle));
+
+        // The clear was decided in the cycle before this report. A word that reached
+        // the pins less than kXoffDecode cycles before that had not been decoded, so
+        // the age runs from the last XOFF decoded by then, and an XOFF decoded in the
+        // cycle of the third tick wins over the tick.
+        auto last = q.rx_xoff.find(key);
+        uint64_t decided = now - 1;
+        const std::pair<uint64_t, bool>* word = nullptr;
+        if (last != q.rx_xoff.end())
+          for (const auto& w : last->second.words)
+            if (w.first + kXoffDecode <= decided) word = &w;
+        bool held = ((s.config.port_rst | s.config.port_fence) >> port) & 1;
+        if (!value && word && word->second && !e.lost && !held) {
+          uint64_t age = decided - (word->first + kXoffDecode);
+          if (!s.config.refresh || age <= 2 * uint64_t(s.config.refresh))
+            mismatch(now, "%s: Xoff flag cleared in cycle %llu, %llu cycles after the XOFF of cycle %llu was decoded, "
+                     "without an XON (refresh %d)", where, (unsigned long long)decided, (unsigned long long)age,
+                     (unsigned long long)word->first, s.config.refresh);
+        }
+        if (value && !e.xoff && out_releasable(q, entry, now - 1)) s.corners.out_release_vs_xoff++;
       }
       e.xoff = value;
       e.xoff_since = now;
@@ -848,8 +928,8 @@ void Model::obs_commit(int sw, int port, int queue, uint32_t route, int fseq, in
   for (int e = 0; e < kSaqs; e++) {
     const QueueEntry& entry = q.in_entry[e];
     if (!entry.valid) continue;
-    settling |= entry.garbled || (entry.lost && now <= entry.lost_since + kLostSlack);
-    if (entry.lost && now > entry.lost_since + kLostSlack && !quiet(s))
+    settling |= entry.garbled || (entry.lost && now < entry.lost_since + kLostSlack);
+    if (entry.lost && now >= entry.lost_since + kLostSlack && !quiet(s))
       mismatch(now, "switch %d input %d: route %08x, flow sequence %d committed while entry %d is lost", sw, port,
                route, fseq, e);
   }
@@ -872,6 +952,12 @@ void Model::obs_commit(int sw, int port, int queue, uint32_t route, int fseq, in
   if (queue >= kPorts && cells_before + cells > kSaqBound)
     mismatch(now, "switch %d input %d: commit of %d cells takes SAQ %d from %d past 40 cells", sw, port, cells,
              queue - kPorts, cells_before);
+
+  // A header in either lookup cycle keeps a SAQ that meets the release conditions.
+  if (queue >= kPorts && queue < kInQueues) {
+    QueueEntry& e = q.in_entry[queue - kPorts];
+    if (in_releasable(s, q, queue - kPorts) || (e.valid && e.releasable == now - 1)) s.corners.in_release_vs_packet++;
+  }
 
   // DETECTION REQUEST
   if (queue < kPorts && s.config.iso_en && cells_before + cells >= s.config.xoff_cells) {
@@ -990,6 +1076,8 @@ void Model::obs_grant(int sw, int port, int queue, bool discard, int head_out, u
   SwitchModel& s = switches[sw];
   PortQueues& q = s.port[port];
   q.count.grants++;
+  if (!discard) q.transfers.push_back({now, queue});
+  while (!q.transfers.empty() && q.transfers.front().first + kFlushTransfer < now) q.transfers.pop_front();
   char where[64];
   snprintf(where, sizeof where, "switch %d input %d queue %d", sw, port, queue);
 
@@ -1123,12 +1211,19 @@ void Model::out_enqueue(int sw, int out, int queue, int src, int cells, const Co
   if (checked && cells != cells_of(c->len))
     mismatch(now, "%s: grant of %d cells for a packet of %d", where, cells, cells_of(c->len));
   for (int e = 0; e < kSaqs; e++)
-    if (checked && q.out_entry[e].valid && q.out_entry[e].lost && now > q.out_entry[e].lost_since + kLostSlack)
+    if (checked && q.out_entry[e].valid && q.out_entry[e].lost && now >= q.out_entry[e].lost_since + kLostSlack)
       mismatch(now, "%s: grant from input %d while entry %d is lost", where, src, e);
   int allowance = queue == 0 ? kOutNormalAllowance : kOutSaqAllowance;
   if (checked && q.out_cells[queue] + cells > allowance)
     mismatch(now, "%s: grant of %d cells into queue %d, which already holds %d of its %d", where, cells, queue,
              q.out_cells[queue], allowance);
+  if (queue > 0 && out_releasable(q, queue - 1, now)) s.corners.out_release_vs_grant++;
+
+  // A grant in the allocation cycle of an entry is counted in its tag, and the
+  // monitor reports entries before grants.
+  for (auto& e : q.out_entry)
+    if (e.valid && e.allocated == now && e.parent_queue == queue) e.ahead.insert(e.ahead.begin(), c);
+
   c->out_queue = queue;
   c->granted = ++q.grant_order;
   if (queue > 0) q.count.out_saq_grants++;
@@ -1161,7 +1256,7 @@ void Model::out_dequeue(int sw, int out, const CopyRef& c, bool departed) {
 }
 
 // A new packet's first payload word left the switch on this port.
-void Model::tx_packet(int sw, int port, uint64_t id, uint64_t header) {
+void Model::tx_packet(int sw, int port, uint64_t id, uint64_t header, uint64_t header_cycle) {
   SwitchModel& s = switches[sw];
   PortQueues& q = s.port[port];
   uint32_t route = header_route(header);
@@ -1198,6 +1293,17 @@ void Model::tx_packet(int sw, int port, uint64_t id, uint64_t header) {
       mismatch(now, "%s: packet %llu left before the packets ahead of its marker", where, (unsigned long long)id);
   }
   out_dequeue(sw, port, found, true);
+
+  // MARKER BOUND
+  // A packet is dequeued before its header is on the pins, so a marker that waited
+  // for it must be gone in the cycle after that header.
+  if (header_cycle == UINT64_MAX) header_cycle = now - 1;
+  for (auto& e : q.out_entry) {
+    if (!e.valid || !e.blocked || e.unblock_due != UINT64_MAX) continue;
+    if (std::find(e.ahead.begin(), e.ahead.end(), found) == e.ahead.end() || outstanding(e.ahead, true)) continue;
+    e.unblock_due = header_cycle + kOutMarkerBound;
+    s.corners.marker_bounds++;
+  }
 }
 
 void Model::obs_notify(int sw, int port, bool xon, uint32_t prefix, int len, int sender) {
@@ -1208,8 +1314,10 @@ void Model::obs_notify(int sw, int port, bool xon, uint32_t prefix, int len, int
   auto clear_owed = [&](int out) {
     PortQueues& q = s.port[out];
     for (int k = 0; k < kSaqs; k++)
-      if (q.out_entry[k].valid && extended_key(out, q.out_entry[k].prefix, q.out_entry[k].len) == key)
+      if (q.out_entry[k].valid && extended_key(out, q.out_entry[k].prefix, q.out_entry[k].len) == key) {
         q.out_xon_owed[k] = false;
+        q.out_xon_sent[k] = now;
+      }
   };
   if (port != kBroadcast) {
     if (xon) clear_owed(port);
@@ -1217,10 +1325,21 @@ void Model::obs_notify(int sw, int port, bool xon, uint32_t prefix, int len, int
   }
   if (xon) clear_owed(int(prefix & 7));
   s.bcast[key] = {!xon, now};
+
+  // An internal XOFF keeps an input SAQ that meets the release conditions in its cycle.
+  if (!xon)
+    for (auto& q : s.port)
+      for (int k = 0; k < kSaqs; k++)
+        if (prefix_key(q.in_entry[k].prefix, q.in_entry[k].len) == key && in_releasable(s, q, k))
+          s.corners.in_release_vs_xoff++;
   if (xon || sender < 0 || sender >= kPorts || !s.config.iso_en) return;
   PortQueues& q = s.port[sender];
-  for (const auto& e : q.in_entry)
+  int used = 0;
+  for (const auto& e : q.in_entry) {
     if (e.valid && prefix_key(e.prefix, e.len) == key) return;
+    used += e.valid;
+  }
+  if (used == kSaqs) s.corners.in_xoff_cam_full++;
   q.internal[key] = now;
 }
 
@@ -1273,6 +1392,8 @@ void Model::link_rx(int sw, int port, const Word& w) {
       heard.xoff = ctrl_type(w.data) == kXoff;
       heard.cycle = now;
       if (heard.xoff) heard.xoff_cycle = now;
+      heard.words.push_back({now, heard.xoff});
+      if (heard.words.size() > kWordsKept) heard.words.pop_front();
       return;
     }
     default:
@@ -1329,6 +1450,30 @@ void Model::link_tx(int sw, int port, const Word& w) {
   }
 }
 
+// An Xoff flag or overflow entry must be gone at the third refresh tick after the
+// last XOFF for its prefix, so that a lost XON cannot stall the output.
+void Model::check_ageing(int sw, int port) {
+  SwitchModel& s = switches[sw];
+  PortQueues& q = s.port[port];
+  bool held = ((s.config.port_rst | s.config.port_fence) >> port) & 1;
+  if (!s.observed || !s.config.refresh || held || quiet(s)) return;
+  uint64_t limit = kXoffDecode + 3 * uint64_t(s.config.refresh) + 1;
+  auto overdue = [&](QueueEntry& e, const char* what, int index) {
+    auto heard = q.rx_xoff.find(prefix_key(e.prefix, e.len));
+    if (heard == q.rx_xoff.end() || heard->second.words.empty()) return;
+    const auto& last = heard->second.words.back();
+    if (!last.second || now <= last.first + limit || e.age_reported == last.first) return;
+    e.age_reported = last.first;
+    mismatch(now, "switch %d output %d %s %d, prefix %x/%d: still in Xoff %llu cycles after its last XOFF (cycle "
+             "%llu) with refresh %d", sw, port, what, index, e.prefix, e.len, (unsigned long long)(now - last.first),
+             (unsigned long long)last.first, s.config.refresh);
+  };
+  for (int k = 0; k < kSaqs; k++)
+    if (q.out_entry[k].valid && q.out_entry[k].xoff && !q.out_entry[k].lost) overdue(q.out_entry[k], "entry", k);
+  for (int k = 0; k < kOverflow; k++)
+    if (q.overflow[k].valid) overdue(q.overflow[k], "overflow entry", k);
+}
+
 void Model::tick() {
   for (int sw = 0; sw < int(switches.size()); sw++) {
     for (int p = 0; p < kPorts; p++) {
@@ -1344,6 +1489,21 @@ void Model::tick() {
           e.garbled = false;
         }
       }
+
+      SwitchModel& s = switches[sw];
+      for (int k = 0; k < kSaqs; k++) {
+        QueueEntry& e = q.in_entry[k];
+        if (in_releasable(s, q, k)) e.releasable = now;
+        QueueEntry& out = q.out_entry[k];
+        if (out.valid && out.blocked && now >= out.unblock_due) {
+          if (!quiet(s))
+            mismatch(now, "switch %d output %d entry %d, prefix %x/%d: marker still shown in cycle %llu, after the "
+                     "header of the last packet ahead of it left in cycle %llu", sw, p, k, out.prefix, out.len,
+                     (unsigned long long)now, (unsigned long long)(out.unblock_due - kOutMarkerBound));
+          out.unblock_due = UINT64_MAX;
+        }
+      }
+      check_ageing(sw, p);
 
       auto& due = switches[sw].port[p].xon_due;
       for (auto it = due.begin(); it != due.end();) {

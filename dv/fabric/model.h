@@ -104,6 +104,12 @@ using CopyRef = std::shared_ptr<Copy>;
 
 struct QueueEntry {
   bool valid = false;
+  int parent_queue = -1;  // queue its marker waits on
+  uint64_t allocated = 0;
+  int peak_cells = 0;
+  uint64_t unblock_due = UINT64_MAX;  // output: last cycle its marker may still be shown
+  uint64_t releasable = UINT64_MAX;   // last cycle that started with every release condition met
+  uint64_t age_reported = UINT64_MAX;
   uint32_t prefix = 0;
   int len = 0;
   bool blocked = false;
@@ -146,6 +152,8 @@ struct PortQueues {
   bool out_internal[kSaqs] = {};   // in internal Xoff
   bool out_xon_owed[kSaqs] = {};
   int out_cells_shown[kSaqs] = {};  // output SAQ counts from the observation interface
+  int in_cells_shown[kSaqs] = {};
+  uint64_t out_xon_sent[kSaqs] = {};  // cycle the bus took the last internal XON
   bool detect[kPorts] = {};        // detection requests not yet served
   std::map<uint64_t, uint64_t> internal;  // internal XOFFs naming this input, by prefix key
   uint64_t grant_order = 0;
@@ -157,6 +165,7 @@ struct PortQueues {
     bool xoff;
     uint64_t cycle;
     uint64_t xoff_cycle = UINT64_MAX;  // last XOFF, which a quick XON may already follow
+    std::deque<std::pair<uint64_t, bool>> words;  // the last few XOFF (true) and XON words, oldest first
   };
   std::map<uint64_t, Heard> rx_xoff;   // last XOFF or XON received per prefix key
   std::map<uint64_t, bool> tx_xoff;    // an XOFF sent and not yet followed by its XON
@@ -184,9 +193,37 @@ struct PortQueues {
   std::deque<CopyRef> discarded;  // heads discarded by a fenced grant
   std::deque<CopyRef> overtaken;  // passed in their output queue by a later packet
   std::deque<std::pair<uint64_t, CopyRef>> recent_grants;  // with their cycle
+  std::deque<std::pair<uint64_t, int>> transfers;  // grants whose last beat has not left the input, with their queue
   uint64_t flush_at = UINT64_MAX;  // first drop of the last input buffer flush
 
   QueueCounts count;
+};
+
+// Corner cases that the queue model saw happen, from the observation interface.
+struct CornerCounts {
+  uint64_t out_release_vs_grant = 0;  // grant into an output SAQ that met every release condition
+  uint64_t out_release_vs_xoff = 0;
+  uint64_t in_release_vs_packet = 0;  // header in lookup for an input SAQ that met every release condition
+  uint64_t in_release_vs_xoff = 0;
+  uint64_t in_nested = 0;  // allocation under a shorter-prefix SAQ holding packets of the new prefix
+  uint64_t out_nested = 0;
+  uint64_t overflow_cam_full = 0;  // overflow entry set with every output entry valid
+  uint64_t overflow_freed = 0;
+  uint64_t in_xoff_cam_full = 0;  // internal XOFF naming an input whose four entries are valid
+  uint64_t marker_bounds = 0;     // output markers timed against their bound
+  CornerCounts& operator+=(const CornerCounts& o) {
+    out_release_vs_grant += o.out_release_vs_grant;
+    out_release_vs_xoff += o.out_release_vs_xoff;
+    in_release_vs_packet += o.in_release_vs_packet;
+    in_release_vs_xoff += o.in_release_vs_xoff;
+    in_nested += o.in_nested;
+    out_nested += o.out_nested;
+    overflow_cam_full += o.overflow_cam_full;
+    overflow_freed += o.overflow_freed;
+    in_xoff_cam_full += o.in_xoff_cam_full;
+    marker_bounds += o.marker_bounds;
+    return *this;
+  }
 };
 
 struct SwitchModel {
@@ -211,6 +248,7 @@ struct SwitchModel {
   bool observed = false;             // the monitor has reported a commit
   uint64_t quiet_until = 0;          // a reset or fence is settling
   std::map<uint64_t, PortQueues::Heard> bcast;  // last internal XOFF or XON per prefix key
+  CornerCounts corners;
   struct Placed {
     int src;
     CopyRef copy;
@@ -279,6 +317,7 @@ class Model {
   void obs_grant(int sw, int port, int queue, bool discard, int head_out, uint32_t head_route, int head_len,
                  int busy_cycles = 0);  // cycles its request was in the allocator before the grant
   void obs_room(int sw, int port, bool free, int queue, int src, int cells);
+  void obs_xfer(int sw, int port);  // the last beat of a granted packet left the input
   void obs_notify(int sw, int port, bool xon, uint32_t prefix, int len, int sender);
   void obs_config(int sw, const SwitchConfig& config);
 
@@ -286,7 +325,7 @@ class Model {
   void link_rx(int sw, int port, const Word& w);
   void link_tx(int sw, int port, const Word& w);
   void link_restart(int sw, int port);
-  void tx_packet(int sw, int port, uint64_t id, uint64_t header);
+  void tx_packet(int sw, int port, uint64_t id, uint64_t header, uint64_t header_cycle = UINT64_MAX);
   void header_seen(int sw, int port, uint64_t header, uint64_t cycle);
   void tick();
   bool queue_model_ran() const;
@@ -325,6 +364,9 @@ class Model {
   void allocate(int sw, int port, int side, int entry, uint32_t prefix, int len, bool blocked, bool xoff, int extra,
                 bool flags_known);
   void release(int sw, int port, int side, int entry, bool blocked, bool xoff, int cells, bool flags_known);
+  bool out_releasable(const PortQueues& q, int entry, uint64_t cycle) const;
+  bool in_releasable(const SwitchModel& s, const PortQueues& q, int entry) const;
+  void check_ageing(int sw, int port);
 
   int nodes_;
   bool finished_ = false;

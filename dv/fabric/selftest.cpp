@@ -373,7 +373,7 @@ void test_queue_model(Checks& checks) {
       x->at(4).commit(0, 3, 0x13, 32);
       x->at(5).link_in(3, kXoff, xoff_body(0x2, 1));
       x->at(8).entry(3, kSideOut, 0, true, 0x2, 1, false, true);
-      x->at(9).m.obs_flag(0, 3, kSideOut, 0, kFlagXoff, 0);
+      x->at(10).m.obs_flag(0, 3, kSideOut, 0, kFlagXoff, 0);
       x->at(12).grant(0, 3, 3, 1, 8);
       x->at(13).m.obs_flag(0, 3, kSideOut, 0, kFlagCells, 8);
       x->at(30).m.obs_room(0, 3, true, 1, 0, 8);
@@ -702,9 +702,9 @@ void test_lost_and_drops(Checks& checks) {
     Stream s;
     s.at(4).commit(0, 3, 0x1B, 4);
     s.at(5).link_in(3, kXoff, xoff_body(0x2, 1));
+    s.at(6).link_in(3, kXon, xoff_body(0x2, 1));
     s.at(8).entry(3, kSideOut, 0, true, 0x2, 1, false, true);
-    s.at(9).link_in(3, kXon, xoff_body(0x2, 1));
-    s.at(10).m.obs_flag(0, 3, kSideOut, 0, kFlagXoff, 0);
+    s.at(11).m.obs_flag(0, 3, kSideOut, 0, kFlagXoff, 0);
     s.at(12).grant(0, 3, 3, 0, 1);
     s.at(15).link_in(3, kXoff, xoff_body(0x12, 2));
     s.at(20).entry(3, kSideOut, 0, false, 0x2, 1, false, false);
@@ -719,9 +719,9 @@ void test_lost_and_drops(Checks& checks) {
     Stream s;
     s.at(4).commit(0, 3, 0x13, 28, 0, 1);
     s.at(5).link_in(3, kXoff, xoff_body(0x2, 1));
+    s.at(6).link_in(3, kXon, xoff_body(0x2, 1));
     s.at(8).entry(3, kSideOut, 0, true, 0x2, 1, false, true);
-    s.at(9).link_in(3, kXon, xoff_body(0x2, 1));
-    s.at(10).m.obs_flag(0, 3, kSideOut, 0, kFlagXoff, 0);
+    s.at(11).m.obs_flag(0, 3, kSideOut, 0, kFlagXoff, 0);
     s.at(12).grant(0, 3, 3, 1, 7);
     s.at(13).m.obs_flag(0, 3, kSideOut, 0, kFlagCells, 7);
     s.at(20).commit(1, 3, 0x13, 16, 0, 1);
@@ -733,6 +733,64 @@ void test_lost_and_drops(Checks& checks) {
     s.at(44).entry(3, kSideOut, 0, false, 0x2, 1, false, false);
     checks.check(s.mismatches() == 0,
                  "queue model: a grant and a free in one cycle count together against OUT_XOFF at an output");
+  }
+  {
+    // Output 3 holds SAQ 0 for 2/1 in Xoff from the XOFF of cycle 5, and the flag
+    // ages out at the refresh tick of cycle 530. A refreshing XOFF on the pins in
+    // that cycle is not decoded yet, so the clear stands and the XOFF sets the flag
+    // again. One on the pins four cycles earlier is decoded in the cycle of the
+    // tick and wins over it.
+    Stream s, t;
+    for (Stream* x : {&s, &t}) {
+      x->at(4).commit(0, 3, 0x13, 4);
+      x->at(5).link_in(3, kXoff, xoff_body(0x2, 1));
+      x->at(9).entry(3, kSideOut, 0, true, 0x2, 1, false, true);
+    }
+    s.at(530).link_in(3, kXoff, xoff_body(0x2, 1));
+    s.at(531).m.obs_flag(0, 3, kSideOut, 0, kFlagXoff, 0);
+    s.at(534).m.obs_flag(0, 3, kSideOut, 0, kFlagXoff, 1);
+    t.at(526).link_in(3, kXoff, xoff_body(0x2, 1));
+    t.at(531).m.obs_flag(0, 3, kSideOut, 0, kFlagXoff, 0);
+    checks.check(s.mismatches() == 0 && t.mismatches() == 1,
+                 "queue model: an output Xoff flag ages from the last XOFF decoded four cycles after the pins, and an "
+                 "XOFF decoded in the cycle of the third tick wins over it");
+  }
+  {
+    // The same flag must be gone at the third tick, 4 + 3 x 256 cycles after the
+    // pins at the latest.
+    Stream s, t;
+    for (Stream* x : {&s, &t}) {
+      x->at(4).commit(0, 3, 0x13, 4);
+      x->at(5).link_in(3, kXoff, xoff_body(0x2, 1));
+      x->at(9).entry(3, kSideOut, 0, true, 0x2, 1, false, true);
+    }
+    s.at(700).m.obs_flag(0, 3, kSideOut, 0, kFlagXoff, 0);
+    s.at(779).m.tick();
+    t.at(778).m.tick();
+    uint64_t in_time = t.mismatches();
+    t.at(779).m.tick();
+    checks.check(s.mismatches() == 0 && in_time == 0 && t.mismatches() == 1,
+                 "queue model: an output Xoff flag still set past the third refresh tick after its last XOFF is "
+                 "flagged");
+  }
+  {
+    // Output 3 allocates SAQ 0 for 2/1 behind a packet of its normal queue. That
+    // packet's header leaves in cycle 30, so the marker must be gone in cycle 31.
+    Stream s, t;
+    for (Stream* x : {&s, &t}) {
+      x->at(4).commit(0, 3, 0x13, 4);
+      x->at(6).grant(0, 3, 3, 0, 1);
+      x->at(10).link_in(3, kXoff, xoff_body(0x2, 1));
+      x->at(14).entry(3, kSideOut, 0, true, 0x2, 1, true, true);
+      x->at(31).m.tx_packet(0, 3, 0, make_header(0x2, 4, 1), 30);
+    }
+    s.at(31).m.obs_flag(0, 3, kSideOut, 0, kFlagBlocked, 0);
+    s.at(31).m.tick();
+    t.at(31).m.tick();
+    t.at(33).m.obs_flag(0, 3, kSideOut, 0, kFlagBlocked, 0);
+    checks.check(s.mismatches() == 0 && t.mismatches() == 1,
+                 "queue model: an output marker still shown after the cycle that follows the header of the last "
+                 "packet ahead of it is flagged");
   }
   {
     uint64_t inside = flush_stream(40);
