@@ -160,7 +160,7 @@ void Fabric::wire_events() {
       };
 
       mon.on_tx_packet = [this, sw, p](uint64_t id, uint64_t header, uint64_t header_cycle) {
-        model.tx_packet(sw, p, id, header);
+        model.tx_packet(sw, p, id, header, header_cycle);
         switches[sw].header_latency.header_out(id, header_cycle);
         latency(sw);
       };

@@ -571,6 +571,11 @@ Word Endnode::transmit(uint64_t cycle) {
   uint16_t limit = advertised_limit();
 
   // CONTROL WORDS
+  if (!scripted_.empty()) {
+    Word w = scripted_.front();
+    scripted_.pop_front();
+    return w;
+  }
   if (rx.nak_owed && cycle - last_nak_ >= kCtrlMinGap) {
     rx.nak_owed = false;
     rx.ack_owed = false;

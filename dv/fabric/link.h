@@ -148,6 +148,10 @@ class Endnode {
   void hold_xoff(uint32_t prefix, int len);
   void release_xoff(uint32_t prefix, int len);
 
+  // Control words sent ahead of everything else, one per cycle in order, for
+  // scenarios that need an exact word sequence on the link.
+  void send_control(int type, uint64_t body) { scripted_.push_back(ctrl_word(type, body)); }
+
   bool freeze_credit = false;  // stop raising the advertised limit
   std::function<void(int node, const RxPacket&, uint64_t cycle)> on_delivery;
 
@@ -225,6 +229,7 @@ class Endnode {
   uint64_t credit_wait_ = 0;
   std::vector<XoffEntry> xoff_;
   std::vector<HeldPrefix> held_;
+  std::deque<Word> scripted_;
 
   // receive credits and control word timing
   uint16_t received_ = 0;

@@ -86,6 +86,11 @@ void pc_mon_grant(int port, int queue, int discard, int head_out, int head_route
     m->obs_grant(sw, port, queue, discard, head_out, uint32_t(head_route), head_len, busy_cycles);
 }
 
+void pc_mon_xfer(int port) {
+  int sw;
+  if (Model* m = pc::model_for(&sw)) m->obs_xfer(sw, port);
+}
+
 void pc_mon_room(int port, int free, int queue, int src, int cells) {
   int sw;
   if (Model* m = pc::model_for(&sw)) m->obs_room(sw, port, free, queue, src, cells);

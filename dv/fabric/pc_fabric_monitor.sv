@@ -71,6 +71,7 @@ module pc_fabric_monitor
     input int head_len,
     input int busy_cycles
   );
+  import "DPI-C" context function void pc_mon_xfer(input int port);
   import "DPI-C" context function void pc_mon_room(
     input int port,
     input int freed,
@@ -141,6 +142,7 @@ module pc_fabric_monitor
   logic [NPORT-1:0] grant_valid;
   iq_t [NPORT-1:0] grant_q;
   logic [NPORT-1:0] grant_discard;
+  logic [NPORT-1:0] xfer_done;
   port_t [NPORT-1:0][NIQ-1:0] head_out;
   route_t [NPORT-1:0][NIQ-1:0] head_route;
   plen_t [NPORT-1:0][NIQ-1:0] head_len;
@@ -192,6 +194,7 @@ module pc_fabric_monitor
     assign grant_valid[p] = req[p].grant_valid;
     assign grant_q[p] = req[p].grant_q;
     assign grant_discard[p] = req[p].grant_discard;
+    assign xfer_done[p] = req[p].xfer_done;
     assign head_out[p] = req[p].head_out;
     assign head_route[p] = req[p].head_route;
     assign head_len[p] = req[p].head_len;
@@ -361,6 +364,7 @@ module pc_fabric_monitor
           pc_mon_grant(p, int'(grant_q[p]), int'(grant_discard[p]), int'(head_out[p][grant_q[p]]),
                        int'(head_route[p][grant_q[p]]), int'(head_len[p][grant_q[p]]),
                        int'(busy_run[p][grant_q[p]]));
+      for (int p = 0; p < NPORT; p++) if (xfer_done[p]) pc_mon_xfer(p);
       for (int p = 0; p < NPORT; p++) begin
         if (room_grant[p])
           pc_mon_room(p, 0, int'(room_grant_q[p]), int'(room_grant_src[p]), int'(room_grant_cells[p]));
