@@ -847,7 +847,8 @@ void usage() {
   printf("usage: pc_fabric --topo single|leaf4spine2 --scenario NAME [--seed N] [--packets N] [--port P] "
          "[--cycles N] [--load F] [--iso on|off] [--trace SWITCH:PORT]\n"
          "scenarios: idle-latency uniform backpressure reset random-init apb hotspot linkerr port-reset sram line-rate\n"
-         "  pointer-error hol-timeout hol-timeout-xoff cam-parity one-queue\n  shared-route-drop saq-threshold\n");
+         "  pointer-error hol-timeout hol-timeout-xoff cam-parity one-queue\n  shared-route-drop saq-threshold xoff-cam-full "
+         "nested-prefix release-race null-after-header\n  port-reset-markers xoff-age\n");
 }
 
 }  // namespace pc
@@ -941,6 +942,18 @@ int main(int argc, char** argv) {
       shared_route_drop(f, checks, o);
     else if (o.scenario == "saq-threshold")
       saq_threshold(f, checks, o);
+    else if (o.scenario == "xoff-cam-full")
+      xoff_cam_full(f, checks, o);
+    else if (o.scenario == "nested-prefix")
+      nested_prefix(f, checks, o);
+    else if (o.scenario == "release-race")
+      release_race(f, checks, o);
+    else if (o.scenario == "null-after-header")
+      null_after_header(f, checks, o);
+    else if (o.scenario == "port-reset-markers")
+      port_reset_markers(f, checks, o);
+    else if (o.scenario == "xoff-age")
+      xoff_age(f, checks, o);
     else {
       usage();
       return 2;

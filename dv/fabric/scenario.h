@@ -29,5 +29,11 @@ void cam_parity(Fabric& f, Checks& checks, const Options& o);
 void one_queue(Fabric& f, Checks& checks, const Options& o);
 void shared_route_drop(Fabric& f, Checks& checks, const Options& o);
 void saq_threshold(Fabric& f, Checks& checks, const Options& o);
+void xoff_cam_full(Fabric& f, Checks& checks, const Options& o);
+void nested_prefix(Fabric& f, Checks& checks, const Options& o);
+void release_race(Fabric& f, Checks& checks, const Options& o);
+void null_after_header(Fabric& f, Checks& checks, const Options& o);
+void port_reset_markers(Fabric& f, Checks& checks, const Options& o);
+void xoff_age(Fabric& f, Checks& checks, const Options& o);
 
 }  // namespace pc

@@ -1,0 +1,606 @@
+#include <algorithm>
+#include <cstdio>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "faults.h"
+#include "pc_switch_regs.h"
+#include "scenario.h"
+
+namespace pc {
+
+namespace {
+
+constexpr uint64_t kHoldSlack = 40;     // an XOFF on the wire to the last START it may let through, with margin
+constexpr uint64_t kRoundSettle = 300;  // a round's packets leave and its SAQs are released
+
+uint32_t in_saqs(Fabric& f, int sw, int port) {
+  uint32_t status = f.apb_read(sw, PC_SW_ISO_STATUS(port));
+  return (status & PC_SW_ISO_STATUS_IN_MASK) >> PC_SW_ISO_STATUS_IN_SHIFT;
+}
+
+uint32_t out_saqs(Fabric& f, int sw, int port) {
+  uint32_t status = f.apb_read(sw, PC_SW_ISO_STATUS(port));
+  return (status & PC_SW_ISO_STATUS_OUT_MASK) >> PC_SW_ISO_STATUS_OUT_SHIFT;
+}
+
+CornerCounts corners_of(Fabric& f) {
+  CornerCounts sum;
+  for (const auto& s : f.model.switches) sum += s.corners;
+  return sum;
+}
+
+bool every_saq_free(Fabric& f) {
+  if (!f.sample_isolation()) return false;
+  for (uint32_t v : f.iso_history.back().status)
+    if (saqs_in_use(v)) return false;
+  return true;
+}
+
+int overflow_used(Fabric& f, int sw, int port) {
+  int used = 0;
+  for (const auto& e : f.model.switches[sw].port[port].overflow) used += e.valid;
+  return used;
+}
+
+// The queue model checks a switch from its first commit that matches a header at
+// its pins, so one packet crosses switch 0 before a scenario starts.
+void go_live(Fabric& f) {
+  f.nodes[1]->enqueue(f.model.create(1, 2, 1, f.cycle));
+  drain(f, 2000);
+}
+
+// New STARTs that switch sw sends on port p.
+struct StartCount {
+  Fabric& f;
+  int sw;
+  int port;
+  uint64_t starts = 0;
+  void step() {
+    const Word& w = f.switches[sw].tx[port];
+    if (w.valid && w.ctrl && ctrl_type(w.data) == kStart) starts++;
+  }
+  uint64_t over(uint64_t cycles) {
+    uint64_t before = starts;
+    f.run(cycles, nullptr);
+    return starts - before;
+  }
+};
+
+}  // namespace
+
+// XOFF WITH THE CAM FULL
+// Packets to endnode 0 leave switch 0 with route 0, so XOFFs for prefixes with a
+// non-zero turn match none of them. Four such prefixes fill the output CAM, and
+// the XOFF for 0/1 that follows must go to the overflow table and hold every
+// packet to endnode 0 until its XON. Eight more prefixes fill the overflow
+// table, and a ninth must hold every queue of the output until an overflow
+// entry frees. At the input side, input 1 gets four SAQs from the internal
+// XOFFs of four outputs, and the XOFF of a fifth output finds its CAM full.
+void xoff_cam_full(Fabric& f, Checks& checks, const Options& o) {
+  if (!bring_up(f, checks, 16)) return;
+  go_live(f);
+  follow_refusals(f);
+  const int sw = 0;
+  const int sink = 0;
+  Endnode& node = *f.nodes[sink];
+  const CornerCounts& seen = f.model.switches[sw].corners;
+  uint64_t start = f.cycle;
+  StartCount out{f, sw, sink};
+  f.on_step = [&] { out.step(); };
+
+  // OUTPUT CAM FULL
+  for (uint32_t p = 1; p <= 4; p++) node.hold_xoff(p, 1);
+  f.run(200, nullptr);
+  uint32_t cam = out_saqs(f, sw, sink);
+  checks.check(cam == 0xF, "output %d allocates four SAQs for prefixes that no packet matches (ISO_STATUS output %x)",
+               sink, cam);
+  for (int n = 1; n <= 3; n++) {
+    f.sources[n].load = 0.25;
+    f.sources[n].dst = sink;
+  }
+  f.run(500, nullptr);
+  uint64_t before = out.over(500);
+
+  // XOFF INTO THE OVERFLOW TABLE
+  uint64_t into_overflow = seen.overflow_cam_full;
+  node.hold_xoff(0, 1);
+  f.run(kHoldSlack, nullptr);
+  uint64_t held = out.over(1000);
+  checks.check(seen.overflow_cam_full > into_overflow,
+               "the XOFF for 0/1 enters the overflow table while every entry of output %d is valid", sink);
+  checks.check(before > 0 && held == 0,
+               "packets to endnode %d start before the XOFF (%llu in 500 cycles) and none while the overflow entry "
+               "holds them (%llu in 1,000)",
+               sink, (unsigned long long)before, (unsigned long long)held);
+  uint64_t freed = seen.overflow_freed;
+  node.release_xoff(0, 1);
+  f.run(kHoldSlack, nullptr);
+  uint64_t resumed = out.over(500);
+  checks.check(seen.overflow_freed > freed && overflow_used(f, sw, sink) == 0 && resumed > 0,
+               "the XON frees the overflow entry and the held packets drain (%llu STARTs in 500 cycles)",
+               (unsigned long long)resumed);
+
+  // OVERFLOW TABLE FULL
+  std::vector<std::pair<uint32_t, int>> spare;
+  for (uint32_t turn = 1; turn <= 7; turn++) spare.push_back({turn << kTurnBits, 2});
+  spare.push_back({5, 1});
+  for (const auto& [prefix, len] : spare) node.hold_xoff(prefix, len);
+  f.run(200, nullptr);
+  int full = overflow_used(f, sw, sink);
+  uint64_t beside = out.over(300);
+  checks.check(full == 8 && beside > 0,
+               "eight more XOFFs fill the overflow table (%d entries) and packets to endnode %d still start (%llu)", full,
+               sink, (unsigned long long)beside);
+  node.hold_xoff(6, 1);
+  f.run(kHoldSlack, nullptr);
+  uint64_t stalled = out.over(600);
+  checks.check(stalled == 0,
+               "a ninth XOFF with the CAM and the overflow table full holds every queue of output %d (%llu STARTs in "
+               "600 cycles)",
+               sink, (unsigned long long)stalled);
+  node.release_xoff(5, 1);
+  f.run(kHoldSlack, nullptr);
+  uint64_t unstalled = out.over(500);
+  checks.check(unstalled > 0, "the output starts packets again once an overflow entry frees (%llu STARTs)",
+               (unsigned long long)unstalled);
+
+  // RELEASE
+  for (uint32_t p = 1; p <= 4; p++) node.release_xoff(p, 1);
+  for (const auto& [prefix, len] : spare) node.release_xoff(prefix, len);
+  node.release_xoff(6, 1);
+  stop_sources(f);
+  bool drained = drain(f, 20000);
+  f.run(200, nullptr);
+  checks.check(drained && out_saqs(f, sw, sink) == 0 && overflow_used(f, sw, sink) == 0,
+               "after the XONs every packet is delivered, every output entry released and the overflow table empty");
+
+  // INPUT CAM FULL
+  // A 32-word packet brings an output SAQ to OUT_XOFF, so its internal XOFF names
+  // the input it came from.
+  if (f.node_count == kPorts) {
+    const int in = 1;
+    for (int out_port = 3; out_port <= 7; out_port++) f.nodes[out_port]->hold_xoff(0, 1);
+    f.run(200, nullptr);
+    for (int out_port = 3; out_port <= 6; out_port++) f.nodes[in]->enqueue(f.model.create(in, out_port, kMaxLen, f.cycle));
+    f.run(500, nullptr);
+    uint32_t used = in_saqs(f, sw, in);
+    checks.check(used == 0xF, "input %d holds four SAQs made from internal XOFFs of outputs 3 to 6 (ISO_STATUS input %x)",
+                 in, used);
+    f.apb_write(sw, PC_SW_ERR_CAP, PC_SW_ERR_CAP_VALID);
+    uint64_t refused_before = seen.in_xoff_cam_full;
+    f.nodes[in]->enqueue(f.model.create(in, 7, kMaxLen, f.cycle));
+    std::vector<ErrorEvent> events;
+    collect_errors(f, sw, 400, &events);
+    bool refused = false;
+    for (const auto& e : events)
+      refused |= e.code == PC_SW_ERR_ALLOC_REFUSED && e.unit == PC_SW_UNIT_INQ && e.port == uint32_t(in);
+    checks.check(seen.in_xoff_cam_full > refused_before,
+                 "output 7 sends an internal XOFF naming input %d while all four of its entries are valid", in);
+    checks.check(refused, "the allocation is refused and reported as ALLOC_REFUSED of the input queues of port %d", in);
+    for (int out_port = 3; out_port <= 7; out_port++) f.nodes[out_port]->release_xoff(0, 1);
+    bool done = drain(f, 20000);
+    f.run(500, nullptr);
+    checks.check(done && every_saq_free(f), "every packet delivered and every SAQ released after the XONs");
+  }
+  f.on_step = nullptr;
+  report(f, checks, start, f.cycle, false);
+}
+
+// LONGER PREFIX UNDER A SHORTER ONE
+// Endnode 3 holds its credit, so output 3 of switch 0 fills and the inputs
+// that send to it allocate detection SAQs for prefix 3/1, which fill behind
+// their markers. Endnode 3 then sends XOFF 0/1 and takes its credit back: output
+// 3 allocates a SAQ that the queued packets enter, and its internal XOFFs make
+// the inputs allocate 3/2 under their 3/1 SAQs. The XOFF for 0/2 that follows
+// makes output 3 allocate 0/2 under 0/1 while 0/1 holds packets. On
+// leaf4spine2 two of the senders are on other leaves, so their packets reach
+// switch 0 through the spines, whose outputs get the XOFFs of the leaf inputs.
+void nested_prefix(Fabric& f, Checks& checks, const Options& o) {
+  if (!bring_up(f, checks, 16)) return;
+  go_live(f);
+  follow_refusals(f);
+  const int sink = 3;
+  std::vector<int> senders = {1, 2};
+  if (f.node_count > kPorts) senders = {1, 2, 5, 9};
+  uint64_t start = f.cycle;
+  Endnode& node = *f.nodes[sink];
+
+  node.freeze_credit = true;
+  for (int n : senders) {
+    f.sources[n].load = 1.0;
+    f.sources[n].dst = sink;
+    f.sources[n].queue_limit = 16;
+  }
+  auto detection_with_packets = [&] {
+    for (int p = 0; p < kPorts; p++) {
+      const PortQueues& q = f.model.switches[0].port[p];
+      for (int k = 0; k < kSaqs; k++)
+        if (q.in_entry[k].valid && q.in_entry[k].len == 1 && q.in_entry[k].prefix == uint32_t(sink) &&
+            !q.in_q[kPorts + k].empty())
+          return true;
+    }
+    return false;
+  };
+  bool detected = f.run(4000, detection_with_packets);
+  checks.check(detected, "an input of switch 0 holds packets in a SAQ for prefix %d/1 while endnode %d holds its credit",
+               sink, sink);
+
+  CornerCounts before = corners_of(f);
+  node.hold_xoff(0, 1);
+  node.freeze_credit = false;
+  f.run(800, nullptr);
+  node.hold_xoff(0, 2);
+  f.run(800, nullptr);
+  CornerCounts during = corners_of(f);
+  printf("Nested allocations with packets in the parent SAQ: %llu at inputs, %llu at outputs\n",
+         (unsigned long long)(during.in_nested - before.in_nested),
+         (unsigned long long)(during.out_nested - before.out_nested));
+  checks.check(during.in_nested > before.in_nested,
+               "an input SAQ allocated under a shorter-prefix SAQ that holds packets of its prefix");
+  checks.check(during.out_nested > before.out_nested,
+               "an output SAQ allocated under a shorter-prefix SAQ that holds packets of its prefix");
+
+  node.release_xoff(0, 2);
+  node.release_xoff(0, 1);
+  f.run(2000, nullptr);
+  stop_sources(f);
+  bool done = drain(f, 40000);
+  checks.check(done, "every packet delivered once and in order after the XONs");
+  f.run(1000, nullptr);
+  checks.check(every_saq_free(f), "every SAQ of the fabric released after the drain");
+  report(f, checks, start, f.cycle, false);
+}
+
+// RELEASE MEETS A PACKET OR AN XOFF
+// Each case is a round that leaves an isolation queue of switch 0 empty and in
+// Xon in a known cycle, with the meeting packet or XOFF sent a little earlier
+// or later in every round, until the queue model sees the case.
+void release_race(Fabric& f, Checks& checks, const Options& o) {
+  if (!bring_up(f, checks, 16)) return;
+  go_live(f);
+  const int sw = 0;
+  const int sink = 0;
+  uint64_t start = f.cycle;
+  Endnode& node = *f.nodes[sink];
+  const CornerCounts& seen = f.model.switches[sw].corners;
+  const int sweep = o.packets ? o.packets : 40;
+  auto send_at = [&](int offset, const std::function<void()>& first, const std::function<void()>& second) {
+    if (offset < 0) {
+      second();
+      f.run(uint64_t(-offset), nullptr);
+      first();
+    } else {
+      first();
+      f.run(uint64_t(offset), nullptr);
+      second();
+    }
+  };
+
+  // OUTPUT, GRANT
+  // An empty output SAQ for 0/1 leaves Xoff when its XON is decoded. A one-word
+  // packet from endnode 1 is granted into it about then.
+  int rounds = 0;
+  for (int offset = -24; offset < -24 + sweep && !seen.out_release_vs_grant; offset++, rounds++) {
+    node.send_control(kXoff, xoff_body(0, 1));
+    f.run(60, nullptr);
+    send_at(
+        offset, [&] { node.send_control(kXon, xoff_body(0, 1)); },
+        [&] { f.nodes[1]->enqueue(f.model.create(1, sink, 1, f.cycle)); });
+    f.run(kRoundSettle, nullptr);
+  }
+  checks.check(seen.out_release_vs_grant > 0,
+               "output: a grant into an empty SAQ in the first cycle it meets the release conditions keeps it (%d "
+               "rounds)",
+               rounds);
+
+  // OUTPUT, XOFF
+  // XON and XOFF for 0/1 in consecutive words, so the XOFF is decoded in the
+  // first cycle the empty SAQ meets the release conditions.
+  for (rounds = 0; rounds < 4 && !seen.out_release_vs_xoff; rounds++) {
+    node.send_control(kXoff, xoff_body(0, 1));
+    f.run(60, nullptr);
+    node.send_control(kXon, xoff_body(0, 1));
+    node.send_control(kXoff, xoff_body(0, 1));
+    f.run(60, nullptr);
+    node.send_control(kXon, xoff_body(0, 1));
+    f.run(kRoundSettle, nullptr);
+  }
+  checks.check(seen.out_release_vs_xoff > 0,
+               "output: a link XOFF in the first cycle an empty SAQ meets the release conditions keeps it, in Xoff (%d "
+               "rounds)",
+               rounds);
+
+  // INPUT ROUND
+  // A 32-word packet from endnode 1 brings output 0's SAQ for 0/1 to OUT_XOFF, so
+  // input 1 allocates SAQ 0/2 in Xoff. Two one-word packets wait in it. At the
+  // XON of endnode 0 the output drains, its internal XON clears the input SAQ,
+  // which sends its two packets and becomes releasable. The meeting packet or
+  // XOFF goes at the offset from that XON. For the XOFF, a one-word packet from
+  // endnode 3 waits behind the 32 words, so that the output SAQ is still in use
+  // when the input SAQ empties.
+  auto input_round = [&](int offset, const std::function<void()>& meet, bool keep) {
+    node.send_control(kXoff, xoff_body(0, 1));
+    f.run(40, nullptr);
+    f.nodes[1]->enqueue(f.model.create(1, sink, kMaxLen, f.cycle));
+    if (keep) {
+      f.run(20, nullptr);
+      f.nodes[3]->enqueue(f.model.create(3, sink, 1, f.cycle));
+    }
+    f.run(150, nullptr);
+    for (int k = 0; k < 2; k++) f.nodes[1]->enqueue(f.model.create(1, sink, 1, f.cycle));
+    f.run(80, nullptr);
+    uint64_t xon = f.cycle;
+    if (meet)
+      send_at(offset, [&] { node.send_control(kXon, xoff_body(0, 1)); }, meet);
+    else
+      node.send_control(kXon, xoff_body(0, 1));
+    f.run(2 * kRoundSettle, nullptr);
+    return xon;
+  };
+
+  // Calibration rounds: the cycle at which input 1 releases its SAQ after the XON.
+  const PortQueues& in_q = f.model.switches[sw].port[1];
+  auto calibrate = [&](bool keep) {
+    uint64_t xon = input_round(0, nullptr, keep);
+    int released = -1;
+    for (int k = 0; k < kSaqs; k++) {
+      uint64_t at = in_q.released_at[kSideIn][k];
+      if (at > xon && at != UINT64_MAX && in_q.released[kSideIn][k].len == 2) released = int(at - xon);
+    }
+    printf("Input 1 released its SAQ for 0/2 %d cycles after the XON of endnode 0%s\n", released,
+           keep ? ", with a packet of endnode 3 behind the 32 words" : "");
+    checks.check(released > 0, "input 1 allocates and releases a SAQ for 0/2 in the calibration round");
+    return released;
+  };
+  int released = calibrate(false);
+
+  // INPUT, PACKET
+  // A one-word header from endnode 1 needs about 14 cycles from the endnode to the
+  // commit stage.
+  rounds = 0;
+  for (int offset = released - 30; released > 0 && offset < released - 30 + sweep && !seen.in_release_vs_packet;
+       offset++, rounds++)
+    input_round(offset, [&] { f.nodes[1]->enqueue(f.model.create(1, sink, 1, f.cycle)); }, false);
+  checks.check(seen.in_release_vs_packet > 0,
+               "input: a header in lookup in the first cycle the SAQ meets the release conditions keeps it (%d rounds)",
+               rounds);
+
+  // INPUT, XOFF
+  // A 32-word packet from endnode 2 is granted into output 0's SAQ, whose count
+  // reaches OUT_XOFF again, and the internal XOFF names the prefix of input 1's SAQ.
+  released = calibrate(true);
+  rounds = 0;
+  for (int offset = released - 40; released > 0 && offset < released - 40 + sweep && !seen.in_release_vs_xoff;
+       offset++, rounds++)
+    input_round(
+        offset, [&] { f.nodes[2]->enqueue(f.model.create(2, sink, kMaxLen, f.cycle)); }, true);
+  checks.check(seen.in_release_vs_xoff > 0,
+               "input: an internal XOFF in the first cycle the SAQ meets the release conditions keeps it, in Xoff (%d "
+               "rounds)",
+               rounds);
+
+  printf("Release cases seen: output grant %llu, output XOFF %llu, input packet %llu, input XOFF %llu\n",
+         (unsigned long long)seen.out_release_vs_grant, (unsigned long long)seen.out_release_vs_xoff,
+         (unsigned long long)seen.in_release_vs_packet, (unsigned long long)seen.in_release_vs_xoff);
+  bool done = drain(f, 20000);
+  f.run(500, nullptr);
+  checks.check(done && every_saq_free(f), "every packet delivered and every SAQ released at the end");
+  report(f, checks, start, f.cycle, true);
+}
+
+// NULLIFIED AFTER THE HEADER LEFT
+// Endnode 1 sends one 32-word packet through an idle fabric. Word 28 of its
+// payload is damaged on the wire into switch 0 after switch 0 has sent the
+// header on, so every switch on the path ends the packet with END_NULL, and the
+// replay delivers it.
+void null_after_header(Fabric& f, Checks& checks, const Options& o) {
+  if (!bring_up(f, checks, 16)) return;
+  const int src = 1;
+  const int dst = f.node_count > kPorts ? 14 : 2;
+  const int damaged_word = 28;
+  f.run(200, nullptr);
+  uint64_t start = f.cycle;
+
+  Hop path[kMaxHops];
+  uint32_t route = 0;
+  int hops = f.route(src, dst, path, &route);
+  Channel* toward = nullptr;
+  for (auto& link : f.links)
+    if (link.a.node && link.a.index == src) toward = &link.ab;
+
+  // The newest word in the channel is followed, so the flip lands on a word
+  // that switch 0 has not seen yet.
+  int payload = -1;
+  bool damaged = false;
+  uint64_t header_out = 0;
+  uint64_t damaged_in = 0;
+  std::vector<int> nulls(hops, 0);
+  f.on_step = [&] {
+    const Word& w = toward->ahead(toward->latency() - 1);
+    if (w.valid && !damaged) {
+      if (w.ctrl && ctrl_type(w.data) == kStart) payload = -2;
+      else if (!w.ctrl && ++payload == damaged_word) {
+        toward->damage(toward->latency() - 1, 9);
+        damaged = true;
+      }
+    }
+    const Word& in = f.switches[path[0].sw].rx[path[0].in];
+    if (in.valid && in.corrupt && !damaged_in) damaged_in = f.cycle;
+    for (int h = 0; h < hops; h++) {
+      const Word& out = f.switches[path[h].sw].tx[path[h].out];
+      if (!out.ctrl && h == 0 && !header_out) header_out = f.cycle;
+      if (out.ctrl && ctrl_type(out.data) == kEndNull) nulls[h]++;
+    }
+  };
+
+  f.nodes[src]->enqueue(f.model.create(src, dst, kMaxLen, f.cycle));
+  bool done = drain(f, 20000);
+  f.run(100, nullptr);
+  f.on_step = nullptr;
+  printf("Header left switch %d at cycle %llu, damaged word arrived at cycle %llu. END_NULL per hop:", path[0].sw,
+         (unsigned long long)header_out, (unsigned long long)damaged_in);
+  for (int n : nulls) printf(" %d", n);
+  printf("\n");
+  checks.check(damaged && toward->corrupted == 1, "payload word %d damaged on the wire into switch %d", damaged_word,
+               path[0].sw);
+  checks.check(header_out && damaged_in > header_out,
+               "the header had left switch %d before the damaged word arrived (%lld cycles before)", path[0].sw,
+               (long long)(damaged_in - header_out));
+  bool every_hop = true;
+  for (int n : nulls) every_hop &= n == 1;
+  checks.check(every_hop, "every switch on the path ended the packet once with END_NULL");
+  checks.check(f.nodes[dst]->rx.count.null_ends == 1, "endnode %d received one END_NULL (%llu)", dst,
+               (unsigned long long)f.nodes[dst]->rx.count.null_ends);
+  checks.check(done, "the packet delivered once by its replay");
+  report(f, checks, start, f.cycle, false);
+}
+
+// PORT RESET WITH MARKERS OUTSTANDING
+// Endnode p holds its credit, so its output fills and the inputs that send to
+// it allocate detection SAQs behind their DQ[p] packets. Endnode p also holds
+// an XOFF for 0/1, so output p allocates a SAQ behind its normal queue. The
+// port is reset while the observation interface shows markers outstanding at
+// inputs and at the output.
+void port_reset_markers(Fabric& f, Checks& checks, const Options& o) {
+  if (!bring_up(f, checks, 16)) return;
+  go_live(f);
+  follow_refusals(f);
+  const int port = o.port & 7;
+  const int victim = f.switches[0].peer[port].index;
+  uint64_t start = f.cycle;
+  Endnode& node = *f.nodes[victim];
+  std::vector<int> others;
+  for (int p = 0; p < kPorts; p++)
+    if (p != port && f.switches[0].peer[p].node) others.push_back(f.switches[0].peer[p].index);
+  for (size_t k = 0; k < others.size(); k++) {
+    f.sources[others[k]].load = 0.5;
+    f.sources[others[k]].dst = k < 3 ? victim : others[(k + 1) % others.size()];
+    f.sources[others[k]].queue_limit = 16;
+  }
+  node.freeze_credit = true;
+  f.run(1500, nullptr);
+  node.hold_xoff(0, 1);
+
+  auto markers = [&](bool output) {
+    int blocked = 0;
+    for (const auto& q : f.model.switches[0].port)
+      for (const auto& e : output ? q.out_entry : q.in_entry) blocked += e.valid && e.blocked;
+    return blocked;
+  };
+  f.run(3000, [&] { return markers(false) > 0 && markers(true) > 0; });
+  int in_markers = markers(false);
+  int out_markers = markers(true);
+  f.apb_write(0, PC_SW_PORT_CTRL(port), PC_SW_PORT_CTRL_RESET);
+  printf("Port %d reset with %d input and %d output markers outstanding\n", port, in_markers, out_markers);
+  checks.check(in_markers > 0 && out_markers > 0,
+               "markers outstanding at inputs (%d) and at outputs (%d) when port %d is reset, from the observation "
+               "interface",
+               in_markers, out_markers, port);
+  f.run(200, nullptr);
+  node.freeze_credit = false;
+  node.release_xoff(0, 1);
+  f.apb_write(0, PC_SW_PORT_CTRL(port), 0);
+
+  bool up = f.run(4000, [&] { return f.all_links_up(); });
+  checks.check(up, "port %d link up again after its reset", port);
+  f.run(3000, nullptr);
+  stop_sources(f);
+  bool done = drain(f, 40000);
+  checks.check(done, "traffic delivered after the reset, only packets held for or from port %d may be lost", port);
+  f.run(500, nullptr);
+  checks.check(every_saq_free(f), "every SAQ released after the drain");
+  report(f, checks, start, f.cycle, false);
+}
+
+// XOFF AGEING AGAINST A REFRESHING XOFF
+// Endnode 0 sends single XOFFs for prefix 1/1, which no packet matches. The
+// first one shows the refresh tick phase (the flag clears at a tick) and the
+// cycles from the pins to the flag. Each later round sends a second XOFF whose
+// decode falls a few cycles before, on or after the third tick after the
+// first. Only a decode after the tick lets the flag clear at that tick. In the
+// last round the XOFF is on the pins in the cycle after the tick, when the
+// clear shows.
+void xoff_age(Fabric& f, Checks& checks, const Options& o) {
+  if (!bring_up(f, checks, 16)) return;
+  go_live(f);
+  const int sw = 0;
+  const int sink = 0;
+  const int refresh = 64;
+  const uint32_t prefix = 1;
+  uint64_t start = f.cycle;
+  Endnode& node = *f.nodes[sink];
+  f.apb_write(sw, PC_SW_REFRESH, refresh);
+  f.switches[sw].monitor[sink].refresh = refresh;
+  const PortQueues& q = f.model.switches[sw].port[sink];
+  const uint64_t key = (uint64_t(1) << 32) | prefix;
+
+  // FLAG FOLLOWER
+  // The mirror shows the flag as it stood in the cycle just simulated, and a
+  // change shows one cycle after the cycle that decided it.
+  uint64_t set_at = 0;
+  uint64_t cleared_at = 0;
+  bool was_set = false;
+  f.on_step = [&] {
+    bool set = false;
+    for (const auto& e : q.out_entry) set |= e.valid && e.len == 1 && e.prefix == prefix && e.xoff;
+    if (set && !was_set) set_at = f.cycle - 2;
+    if (!set && was_set) cleared_at = f.cycle - 2;
+    was_set = set;
+  };
+  auto xoff_heard = [&] {
+    auto it = q.rx_xoff.find(key);
+    return it == q.rx_xoff.end() ? UINT64_MAX : it->second.xoff_cycle;
+  };
+
+  // CALIBRATION
+  node.send_control(kXoff, xoff_body(prefix, 1));
+  f.run(4 * refresh, [&] { return cleared_at != 0; });
+  uint64_t heard = xoff_heard();
+  int decode = int(set_at - heard);
+  uint64_t tick = cleared_at;
+  printf("XOFF at the pins in cycle %llu, flag set in cycle %llu (%d later), cleared at the tick of cycle %llu\n",
+         (unsigned long long)heard, (unsigned long long)set_at, decode, (unsigned long long)tick);
+  checks.check(cleared_at && decode > 0 && cleared_at > heard + 2 * refresh && cleared_at <= set_at + 3 * refresh,
+               "a single XOFF sets the flag and it clears two to three refresh periods later");
+  f.run(refresh, nullptr);
+
+  // ROUNDS
+  bool met = false;
+  bool outcomes = true;
+  for (int delta = -3; delta <= 5 && cleared_at; delta++) {
+    node.send_control(kXoff, xoff_body(prefix, 1));
+    f.run(20, nullptr);
+    uint64_t first = set_at;
+    uint64_t next_tick = tick + ((first - tick) / refresh + 1) * refresh;
+    uint64_t third = next_tick + 2 * refresh;
+    uint64_t target = third + uint64_t(int64_t(delta)) - uint64_t(decode);  // at the pins
+    uint64_t send = target - uint64_t(f.options.phy_latency);
+    cleared_at = 0;
+    f.run(send - f.cycle, nullptr);
+    node.send_control(kXoff, xoff_body(prefix, 1));
+    f.run(uint64_t(f.options.phy_latency) + 2 * uint64_t(decode) + 8, nullptr);
+    uint64_t second = xoff_heard();
+    bool at_tick = second + uint64_t(decode) == third;
+    met |= at_tick;
+    bool cleared = cleared_at == third;
+    bool expected = second + uint64_t(decode) > third;
+    outcomes &= cleared == expected;
+    printf("  round %+d: first flag %llu, third tick %llu, second XOFF decoded %llu, flag %s at the tick\n", delta,
+           (unsigned long long)first, (unsigned long long)third, (unsigned long long)(second + decode),
+           cleared ? "cleared" : "kept");
+
+    // The last XOFF ages out by itself before the next round.
+    f.run(5 * refresh, [&] { return cleared_at > third; });
+    tick = cleared_at > third ? cleared_at : tick;
+    f.run(refresh, nullptr);
+  }
+  f.on_step = nullptr;
+  checks.check(met, "a round decoded the refreshing XOFF in the cycle of the third refresh tick");
+  checks.check(outcomes, "the flag cleared at the third tick only where the refreshing XOFF was decoded after it");
+  f.apb_write(sw, PC_SW_REFRESH, kDefaultRefresh);
+  report(f, checks, start, f.cycle, true);
+}
+
+}  // namespace pc
