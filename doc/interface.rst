@@ -716,6 +716,14 @@ rises when its head packet is granted or discarded. At an output, enqueue and
 dequeue counts follow grant order, and a grant cancelled by a port reset
 (see Reset) counts as both. Markers occupy no cells.
 
+At an output a packet is dequeued before its header is on ``tx_data_o``,
+because the link outputs are driven from flops, so the dequeue is in the
+cycle before the header at the latest. By the rule above, an output SAQ whose
+tag is reached by a packet that is sent is therefore unblocked at the latest
+in the cycle after the header of that packet is on ``tx_data_o``. A packet
+that is dropped at the output advances the dequeue count in the cycle of its
+drop.
+
 Note that Q may itself be a blocked SAQ. A new SAQ that started unblocked
 because its parent was empty but still blocked would overtake the packets
 that wait in the queue before the parent, so the rule asks for both.
