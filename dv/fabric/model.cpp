@@ -954,9 +954,11 @@ void Model::obs_commit(int sw, int port, int queue, uint32_t route, int fseq, in
              queue - kPorts, cells_before);
 
   // A header in either lookup cycle keeps a SAQ that meets the release conditions.
+  // The cells of a transfer may be freed a cycle after its last beat, so the model
+  // can see an input SAQ releasable one cycle early, and the earlier cycle is used.
   if (queue >= kPorts && queue < kInQueues) {
     QueueEntry& e = q.in_entry[queue - kPorts];
-    if (in_releasable(s, q, queue - kPorts) || (e.valid && e.releasable == now - 1)) s.corners.in_release_vs_packet++;
+    if (e.valid && e.releasable == now - 1) s.corners.in_release_vs_packet++;
   }
 
   // DETECTION REQUEST
@@ -1330,7 +1332,8 @@ void Model::obs_notify(int sw, int port, bool xon, uint32_t prefix, int len, int
   if (!xon)
     for (auto& q : s.port)
       for (int k = 0; k < kSaqs; k++)
-        if (prefix_key(q.in_entry[k].prefix, q.in_entry[k].len) == key && in_releasable(s, q, k))
+        if (prefix_key(q.in_entry[k].prefix, q.in_entry[k].len) == key && in_releasable(s, q, k) &&
+            q.in_entry[k].releasable == now - 1)
           s.corners.in_release_vs_xoff++;
   if (xon || sender < 0 || sender >= kPorts || !s.config.iso_en) return;
   PortQueues& q = s.port[sender];

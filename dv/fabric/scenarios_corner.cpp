@@ -317,19 +317,20 @@ void release_race(Fabric& f, Checks& checks, const Options& o) {
   // input 1 allocates SAQ 0/2 in Xoff. Two one-word packets wait in it. At the
   // XON of endnode 0 the output drains, its internal XON clears the input SAQ,
   // which sends its two packets and becomes releasable. The meeting packet or
-  // XOFF goes at the offset from that XON. For the XOFF, a one-word packet from
+  // XOFF goes at the offset from that XON. For the XOFF, a 4-cell packet from
   // endnode 3 waits behind the 32 words, so that the output SAQ is still in use
-  // when the input SAQ empties.
-  auto input_round = [&](int offset, const std::function<void()>& meet, bool keep) {
+  // and at OUT_XON when the input SAQ empties.
+  auto input_round = [&](int offset, const std::function<void()>& meet, bool keep, int last_len = 1) {
     node.send_control(kXoff, xoff_body(0, 1));
     f.run(40, nullptr);
     f.nodes[1]->enqueue(f.model.create(1, sink, kMaxLen, f.cycle));
     if (keep) {
       f.run(20, nullptr);
-      f.nodes[3]->enqueue(f.model.create(3, sink, 1, f.cycle));
+      f.nodes[3]->enqueue(f.model.create(3, sink, 4 * kCellWords, f.cycle));
     }
     f.run(150, nullptr);
-    for (int k = 0; k < 2; k++) f.nodes[1]->enqueue(f.model.create(1, sink, 1, f.cycle));
+    f.nodes[1]->enqueue(f.model.create(1, sink, 1, f.cycle));
+    f.nodes[1]->enqueue(f.model.create(1, sink, last_len, f.cycle));
     f.run(80, nullptr);
     uint64_t xon = f.cycle;
     if (meet)
@@ -368,14 +369,16 @@ void release_race(Fabric& f, Checks& checks, const Options& o) {
                rounds);
 
   // INPUT, XOFF
-  // A 32-word packet from endnode 2 is granted into output 0's SAQ, whose count
+  // A 4-cell packet from endnode 2 is granted into output 0's SAQ, whose count
   // reaches OUT_XOFF again, and the internal XOFF names the prefix of input 1's SAQ.
+  // Its grant moves in steps of two cycles, so the last packet of the input SAQ
+  // is made one to four words long, which moves the cycle the SAQ empties.
   released = calibrate(true);
   rounds = 0;
-  for (int offset = released - 40; released > 0 && offset < released - 40 + sweep && !seen.in_release_vs_xoff;
-       offset++, rounds++)
-    input_round(
-        offset, [&] { f.nodes[2]->enqueue(f.model.create(2, sink, kMaxLen, f.cycle)); }, true);
+  for (int last_len = 1; last_len <= 4 && released > 0 && !seen.in_release_vs_xoff; last_len++)
+    for (int offset = released - 26; offset <= released - 16 && !seen.in_release_vs_xoff; offset++, rounds++)
+      input_round(
+          offset, [&] { f.nodes[2]->enqueue(f.model.create(2, sink, 4 * kCellWords, f.cycle)); }, true, last_len);
   checks.check(seen.in_release_vs_xoff > 0,
                "input: an internal XOFF in the first cycle the SAQ meets the release conditions keeps it, in Xoff (%d "
                "rounds)",
