@@ -202,12 +202,16 @@ For every switch the model keeps:
        may clear without an XON. It is released by the rules above once its
        SAQ has drained.
    * - Marker cleared
-     - At an input, every packet ahead of the marker has gone.
+     - At an input, every packet ahead of the marker has gone. At an output,
+       the marker is gone in the cycle after the header of the last packet
+       ahead of it was on the transmit pins.
    * - Xoff flag
      - At an input, set or cleared only by an internal XOFF or XON for the
        prefix, or cleared while its output is reset, fenced or faulty. At an
-       output, set only by a link XOFF, and cleared by XON or two refresh
-       periods after the last XOFF.
+       output, set only by a link XOFF, and cleared by XON or more than two
+       refresh periods after the last XOFF that was decoded before the clear.
+       A flag or overflow entry must be gone three refresh periods after the
+       decode of its last XOFF.
    * - SAQ count
      - An input SAQ never passes 40 cells and an output SAQ never passes 16.
    * - Drop
@@ -231,29 +235,92 @@ promised credit as the last limit sent less the charges received at the
 pins. A legal allocation is never flagged, but an allocation just short of
 its reserve can pass.
 
+A link XOFF or XON on the receive pins in cycle a is taken as decoded into
+the output flags in cycle a + 4, which is what the design does (``xoff-age``
+measures it). The round-trip budget of the interface specification gives the
+receiver decode three cycles and the flag write none, so the design takes one
+cycle of the budget's margin. The Xoff age runs from the last XOFF decoded
+before the clear, and an XOFF that reaches the pins in the cycle of the clear
+does not count.
+
+An output marker has to clear by the bound in the Markers section of the
+interface specification, the cycle after the header of the last packet ahead
+of it is on ``tx_data_o``. The model sets that deadline when the first payload
+word of that packet shows, and only when the packet left by the link. A marker
+whose last packet was dropped is not timed. An early clear shows as a SAQ
+packet leaving ahead of the packets of its marker, which the departure check
+reports.
+
 Some checks are looser than the specification, and these are deliberate:
 
-- An output packet counts as gone when its first payload word shows on the
-  link, some cycles after the transmitter took it from its queue. The
-  specification does not bound how many packets the transmitter may have
-  taken and not yet started (three short ones were seen at one clear), so the
-  clearing of an output marker is not checked. An early clear would show as
-  a SAQ packet leaving ahead of the packets of the marker, which the
-  departure check reports.
 - A grant of a SAQ is allowed when its Xoff flag rose in the cycle of the
   pick itself, a margin of one cycle for the flag's report.
-- For 400 cycles after a chip reset, a port reset or a fence, packets that
-  the model cannot find are not reported.
+- For 400 cycles after a chip reset is asserted, packets that the model
+  cannot find are not reported. No packet can arrive within 512 cycles of the
+  end of a chip reset, so this hides no arrival.
+- For 400 cycles after a fence is set or cleared, and while it is set, the
+  same holds. The specification does not bound how long the transfers that
+  were running when the fence was set take to complete.
+- While a port is held in soft reset the switch is not checked, and for 130
+  cycles after the reset ends, the time by which its output buffer must be
+  ready again (Port soft reset in the interface specification).
 - A drop names no source, and packets from different sources can share a
   route and a flow sequence at one queue. Among such copies the model takes
   one that may be dropped.
-- The commit and grant checks of a lost entry allow 2 cycles after its lost
-  flag rises, and between a changed prefix and the lost flag a commit may go
-  to the entry or past it.
+- Between a changed prefix and the lost flag, at most 24 cycles (the
+  16-cycle scrub with margin), a commit may go to the entry or past it. From
+  the cycle in which the lost flag shows, no commit or grant may use the
+  entry.
+- A flush whose input queues held no packet reports no drop, and the
+  observation interface has no flush signal, so the model does not see it. A
+  packet that such a flush loses in transfer is reported lost.
 
-A flush whose input queues held no packet reports no drop, so the model does
-not see it, and a packet that such a flush loses in transfer is reported
-lost.
+Corner cases
+~~~~~~~~~~~~
+
+The model counts the corner cases that it sees on the observation interface,
+so that a scenario can fail when its case did not happen. A SAQ meets the
+release conditions at the start of a cycle when its entry is valid, not lost,
+unblocked and out of Xoff, and its count and its queue in the model are
+empty. At an output it must also be out of internal Xoff and owe no XON, and
+an XON that the bus takes in that cycle is still owed. At an input, no
+granted packet of the SAQ may still be crossing (its ``xfer_done`` not yet
+seen), and only SAQs that never reached ``IN_XOFF`` are counted, because link
+Xoff is not visible. The cells of a transfer can be freed a cycle after its
+last beat, so the model can see an input SAQ as releasable one cycle early.
+An input case is therefore counted only when the SAQ also met the conditions
+in the cycle before.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Count
+     - Event
+   * - ``out_release_vs_grant``
+     - A grant into an output SAQ that meets the release conditions
+   * - ``out_release_vs_xoff``
+     - An output Xoff flag set on an entry that met the release conditions
+       in the cycle of the decision
+   * - ``in_release_vs_packet``
+     - A commit into an input SAQ that met the release conditions in the
+       cycle before (the first lookup cycle)
+   * - ``in_release_vs_xoff``
+     - An internal XOFF for the prefix of an input SAQ that meets the release
+       conditions
+   * - ``in_nested``, ``out_nested``
+     - An allocation whose parent is a SAQ that holds packets matching the
+       new prefix
+   * - ``overflow_cam_full``, ``overflow_freed``
+     - An overflow entry set while every output entry is valid, and an
+       overflow entry freed
+   * - ``in_xoff_cam_full``
+     - An internal XOFF naming an input whose four entries are valid and none
+       holds its prefix
+
+The model also fails a release that the specification says a request wins:
+an input SAQ released in the cycle of an internal XOFF for its prefix, and any
+SAQ released with a packet committed or granted to it.
 
 The model starts checking the input side of a switch at its first commit
 that matches a header received at its pins, so an observation interface that
@@ -466,6 +533,62 @@ words against one word per cycle.
        cycle.
      - A SAQ in every round and all released at the end, all delivered, no
        model mismatch
+   * - ``xoff-cam-full``
+     - Endnode 0 holds XOFFs for four prefixes that no packet to it matches,
+       which fill the CAM of output 0, while endnodes 1 to 3 send to it at
+       25%. Then an XOFF for 0/1, its XON, eight more unmatched prefixes and
+       a ninth. Last, endnodes 3 to 7 hold 0/1, and endnode 1 sends a
+       32-word packet to each of 3 to 6 and then to 7.
+     - The 0/1 XOFF enters the overflow table with every entry valid, no
+       START to endnode 0 while it holds, the XON frees it and the packets
+       drain. With the overflow table full the ninth XOFF stops every START
+       of output 0 until an overflow entry frees. Input 1 holds four SAQs,
+       output 7's internal XOFF finds its CAM full and ``ALLOC_REFUSED`` of
+       input 1 is captured. Every entry released at the end.
+   * - ``nested-prefix``
+     - Endnode 3 holds its credit while endnodes 1 and 2 (and, on
+       leaf4spine2, 5 and 9 across the spines) send to it at full rate, until
+       an input holds packets in a SAQ for 3/1. Endnode 3 then holds XOFF 0/1,
+       takes its credit back, and after 800 cycles holds XOFF 0/2 as well.
+     - An input SAQ and an output SAQ are each allocated under a
+       shorter-prefix SAQ that holds packets of the new prefix. After the
+       XONs every packet is delivered in order and every SAQ is released.
+   * - ``release-race``
+     - Rounds on output 0 and input 1 with isolation queues that become
+       empty and unblocked in a known cycle: an empty output SAQ whose XON
+       meets a grant, its XON followed at once by an XOFF, and an input SAQ
+       for 0/2 that drains when output 0's SAQ sends its internal XON, met by
+       a header from endnode 1 or by an internal XOFF caused by a 4-cell
+       packet from endnode 2. The meeting packet moves by one cycle per
+       round, up to 40 rounds, after a calibration round. The XOFF rounds
+       also make the input SAQ's last packet one to four words long, because
+       the grant of the 4-cell packet moves in steps of two cycles.
+     - Each of the four cases seen by the queue model (``Corner cases``), the
+       SAQ kept, all delivered and every SAQ released at the end
+   * - ``null-after-header``
+     - One 32-word packet from endnode 1 to endnode 2 (single) or 14
+       (leaf4spine2). Payload word 28 is damaged on the wire into the first
+       switch.
+     - The header had left the first switch before the damaged word arrived,
+       every switch on the path ends the packet once with END_NULL, and the
+       replay delivers it once
+   * - ``port-reset-markers``
+     - Endnodes on three other ports send to the endnode on ``--port`` at 50%,
+       which holds its credit and an XOFF for 0/1. The port is reset for 200
+       cycles once the model's mirror shows markers outstanding on both
+       sides.
+     - Markers outstanding at inputs and at the output at the reset, the
+       link comes up again, only packets of the port are excused, every SAQ
+       released after the drain
+   * - ``xoff-age``
+     - ``REFRESH`` at 64. Single XOFFs from endnode 0 for prefix 1/1, which
+       no packet matches. The first gives the decode cycles and the tick
+       phase. Nine rounds then send a second XOFF whose decode falls from
+       three cycles before to five cycles after the third tick after the
+       first. In the last round the XOFF is on the pins in the cycle in which
+       the clear shows, as in the 200,000-packet ``linkerr`` run.
+     - A round whose XOFF is decoded in the cycle of the tick, and the flag
+       cleared at that tick only in the rounds that decoded the XOFF after it
 
 Common checks in every run: the reference model reports no mismatch, no packet
 is lost, the watchdog never fires, no CRC fails on a word the PHY left
@@ -507,19 +630,28 @@ scenario is run by the row ``fabric-*`` of the same name.
      - Test
      - Note
    * - Xoff arrives with the CAM full
-     - ``unit-outq`` (CAM and overflow table full)
-     - No fabric scenario fills an output CAM on purpose.
+     - ``unit-outq`` (CAM and overflow table full), ``xoff-cam-full``
+     - At the output the overflow table is used, drained and filled. At the
+       input an internal XOFF finds the CAM full and is refused.
    * - Longer prefix allocated while its packets sit in a shorter-prefix
        queue
-     - ``unit-inq`` and ``unit-outq`` nested-marker tests, ``port.m`` (M6)
-     - The fabric runs allocate nested SAQs only by chance.
+     - ``unit-inq`` and ``unit-outq`` nested-marker tests, ``port.m`` (M6),
+       ``nested-prefix`` on ``leaf4spine2``
+     - At an input and at an output, with packets of the new prefix in the
+       parent SAQ
    * - Release coincides with a matching packet or Xoff
-     - ``unit-inq`` release-cycle tests (M5)
-     -
+     - ``unit-inq`` release-cycle tests (M5), ``release-race``
+     - A grant and a link XOFF at an output, a header and an internal XOFF at
+       an input
    * - Packet nullified after its header has left the switch
      - ``unit-link`` (packets marked bad after their START), ``linkerr``
-       on ``leaf4spine2``
-     - The fabric run counts the END_NULL words that reach the endnodes.
+       on ``leaf4spine2``, ``null-after-header`` on ``single`` and
+       ``leaf4spine2``
+     - The header had left before the damaged word arrived, and every switch
+       on the path nullifies the packet once.
+   * - Output Xoff ageing meets a refreshing XOFF
+     - ``xoff-age``, self test
+     - The XOFF decoded in the cycle of the third tick keeps the flag.
    * - Bad trailer known at an input head before the grant
      - ``unit-inq`` bad-trailer test, ``linkerr`` on ``single`` and
        ``leaf4spine2``
@@ -527,9 +659,9 @@ scenario is run by the row ``fabric-*`` of the same name.
        request is in flight (then refused, then granted), after the grant,
        and with every record in use.
    * - Port reset under traffic with markers outstanding
-     - ``port-reset``
-     - SAQs are in use at the reset. Outstanding markers are not visible at
-       the pins.
+     - ``port-reset``, ``port-reset-markers``
+     - ``port-reset-markers`` reads the markers at the reset from the
+       observation interface, at inputs and at the output.
    * - Exactly-once, in-order delivery per flow
      - Reference model in every fabric scenario
      -
@@ -666,7 +798,12 @@ clean and one that breaks a rule for each check of the queue model table.
 Among them are a lost CAM entry at an input and at an output, an allocation
 whose parent is released in the same cycle, a grant of a SAQ in Xoff, a grant
 and a free of one output SAQ in one cycle, a buffer flush and a copy with a
-bad trailer dropped at its input head. A broken stream must raise the
+bad trailer dropped at its input head. Three more cover the output Xoff age
+and markers: a flag that ages out at a tick while a refreshing XOFF is on the
+pins but not yet decoded (clean) or decoded in the cycle of the tick
+(flagged), a flag still set past three refresh periods, and an output marker
+still shown after its bound. The first of these fails when the age is taken
+from the pins, as the model did before. A broken stream must raise the
 model's mismatch count, which every fabric run checks, the error-free
 reference run of ``linkerr`` included.
 
@@ -785,7 +922,43 @@ clean checkout:
        was lost, the entry freed 306 cycles after the flip and its packets
        delivered after their replay, no model mismatch
 
-The figures of this table come from the run logs of ``make test``. One
+   * - ``xoff-cam-full``, single
+     - pass
+     - The 0/1 XOFF entered the overflow table with all four entries valid.
+       No START to endnode 0 in 1,000 cycles of its hold, 27 in the 500
+       cycles after its XON. With the overflow table full the ninth XOFF
+       stopped every START for 600 cycles. Input 1 held four SAQs and
+       reported ``ALLOC_REFUSED`` for the fifth XOFF.
+   * - ``nested-prefix``, leaf4spine2
+     - pass
+     - Two input SAQs and one output SAQ allocated under a shorter-prefix
+       SAQ that held packets of their prefix, all delivered in order, every
+       SAQ released
+   * - ``release-race``, single
+     - pass
+     - Output grant case in round 22 of its sweep, output XOFF case in
+       round 1, input header case in round 18, input XOFF case in round 40
+       (last packet of four words). Every SAQ kept, all delivered.
+   * - ``null-after-header``, single and leaf4spine2
+     - pass
+     - Header out of switch 0 17 cycles before the damaged word arrived,
+       one END_NULL at each of the one and three switches on the path,
+       delivered once by the replay
+   * - ``port-reset-markers``, single, port 5
+     - pass
+     - Three input markers and one output marker outstanding at the reset,
+       every SAQ released after the drain, no model mismatch
+   * - ``xoff-age``, single
+     - pass
+     - Link XOFF on the pins to the flag in 4 cycles. The flag stayed at the
+       third tick in the rounds that decoded the refreshing XOFF 3, 2 and 1
+       cycles before it and in the cycle of the tick, and cleared at the
+       tick in the rounds that decoded it 1 to 5 cycles after. The clear
+       took 194 cycles after the pins with ``REFRESH`` at 64.
+
+The figures of this table come from the run logs of ``make test``, and
+those of the six rows above from runs of the corner-case scenarios on a
+loaded machine. One
 ``linkerr`` run of 200,000 packets on leaf4spine2 (seed 4, outside the test
 list) delivered all 200,000 packets with none lost, at 11.446 payload words
 per cycle against 11.724 in an error-free run with the same seed, packet count
@@ -814,6 +987,22 @@ drop that matches several copies takes one that may be dropped, so
 200,000-packet run passed both parts with no mismatch, 200,000 packets
 delivered and 97.6% of the error-free goodput, in 30 minutes. It ran on the
 RTL before the input queues dropped bad-trailer heads.
+
+On the RTL of this tree the error-free part passes and the link-error part
+reports one mismatch: an output SAQ of switch 0 whose Xoff flag cleared, with
+no XON, in the cycle in which an XOFF for its prefix was on the receive pins.
+The model took the age of the flag from the last XOFF on the pins. A word on
+the pins in the cycle of the report cannot have been decoded when the flag
+cleared, so the switch had cleared it at the third refresh tick after the
+XOFF before, as the specification asks. In ``xoff-age`` such an XOFF sets the
+flag again four cycles after the pins. The model was wrong. It now takes the age from the last XOFF
+decoded before the clear, and the self test has a stream that fails on the
+old rule. ``xoff-age`` drives the same cycle on purpose in its last round, and
+its round whose XOFF is decoded in the cycle of the tick shows that the
+switch keeps the flag, as Simultaneous requests in the interface
+specification gives. The diagnosis rests on the mismatch report and on
+``xoff-age``. A rerun of the 200,000-packet run with the corrected model was
+started and had not finished when this was written.
 
 Mutants
 -------
