@@ -28,7 +28,8 @@ of ``make test`` that cover each case.
      - The input lookup is the commit point. Counts rise in the lookup cycle,
        and a tag counts a commit made in its own cycle.
      - ``port.m`` (M4, M5); ``unit-inq``: commit-cycle assertion in
-       ``pc_inq_chk`` and the release-cycle tests
+       ``pc_inq_chk`` and the release-cycle tests; ``fabric-release-race``
+       (a header keeps an input SAQ that meets the release conditions)
    * - R2
      - An output SAQ drains while its internal XON waits on the bus behind
        other outputs. It is released, its entry reused, and the XON is lost,
@@ -59,7 +60,9 @@ of ``make test`` that cover each case.
        allowance is fixed, so here a free entry is unusable while its slot
        still owes an internal XON after a port reset. The XOFF goes to the
        overflow table and holds its packets. The test passed on the design
-       as it stood
+       as it stood. ``fabric-xoff-cam-full`` (an XOFF with the CAM full
+       enters the overflow table, and with the table full too the output
+       holds every queue until an entry frees)
    * - R5
      - The PHY drops an XOFF. The upstream keeps sending for up to a refresh
        period and the downstream SAQ passes its bound.
@@ -132,7 +135,7 @@ of ``make test`` that cover each case.
        waits until Q is unblocked and Q's dequeue count reaches the tag. The
        output CAM uses the same rule.
      - ``port.m`` (M6); ``unit-inq`` and ``unit-outq`` nested-marker
-       tests
+       tests; ``fabric-nested-prefix``
    * - D2
      - Two link errors in a row. The copies discarded after the first use up
        the credits, so the replay after the second cannot start and the port
@@ -162,7 +165,8 @@ of ``make test`` that cover each case.
        for it are held.
      - ``unit-inq`` and ``unit-outq`` port resets under traffic,
        ``unit-outq`` cancelled grants, formal proof ``xbar``,
-       ``fabric-port-reset``
+       ``fabric-port-reset``, ``fabric-port-reset-markers`` (markers
+       outstanding at inputs and at the output)
    * - D5
      - An output SAQ sends its internal XOFF once, naming the last sender.
        Another input that also feeds it is never named and keeps the queue
