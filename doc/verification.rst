@@ -235,13 +235,14 @@ promised credit as the last limit sent less the charges received at the
 pins. A legal allocation is never flagged, but an allocation just short of
 its reserve can pass.
 
-A link XOFF or XON on the receive pins in cycle a is taken as decoded into
-the output flags in cycle a + 4, which is what the design does (``xoff-age``
-measures it). The round-trip budget of the interface specification gives the
-receiver decode three cycles and the flag write none, so the design takes one
-cycle of the budget's margin. The Xoff age runs from the last XOFF decoded
-before the clear, and an XOFF that reaches the pins in the cycle of the clear
-does not count.
+The model takes a link XOFF or XON on the receive pins in cycle a as decoded
+into the output flags in cycle a + 4. The round-trip budget of the interface
+specification gives the receiver decode three cycles and the flag write none,
+and the design takes four (``xoff-age`` measures it), one cycle of the
+budget's margin. A word that the budget would decode in the cycle of a tick is
+therefore not checked against that tick. The Xoff age runs from the last XOFF
+decoded before the clear, and an XOFF that reaches the pins in the cycle of
+the clear does not count.
 
 An output marker has to clear by the bound in the Markers section of the
 interface specification, the cycle after the header of the last packet ahead
