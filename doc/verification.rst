@@ -1290,3 +1290,9 @@ The other rows passed, apart from the known issues ``fabric-line-rate`` and
 no row reaches, ``c_out_release_vs_grant`` and ``c_out_release_vs_xoff``,
 so ``make coverage`` does not pass on that tree. The figures were measured by
 merging the data of those runs with ``dv/coverage/report.py``.
+
+``fabric-release-race`` now drives the events of ``c_out_release_vs_grant``
+and ``c_out_release_vs_xoff`` as the queue model sees them at the
+observation interface, and those of ``c_in_release_vs_packet`` and
+``c_in_release_vs_xoff``. A coverage build to confirm the hits in the RTL was
+started for this tree and had not finished when this was written.
