@@ -352,6 +352,7 @@ void Model::finish(uint64_t cycle) {
       total.credit_checks += c.credit_checks;
     }
     if (!total.grants && !total.commits && !total.credit_checks) continue;
+    const CornerCounts& seen = switches[sw].corners;
     granted |= total.grants > 0;
     printf("Queue model, switch %d: %llu commits, %llu grants (%llu into output SAQs), %llu departures, allocations "
            "%llu in and %llu out, releases %llu in and %llu out, %llu markers cleared, %llu drops, %llu credit words\n",
@@ -362,6 +363,9 @@ void Model::finish(uint64_t cycle) {
            (unsigned long long)total.releases, (unsigned long long)total.out_releases,
            (unsigned long long)total.markers, (unsigned long long)total.drops,
            (unsigned long long)total.credit_checks);
+    if (seen.marker_bounds)
+      printf("Queue model, switch %d: %llu output markers whose last packet left, each gone by its bound\n", sw,
+             (unsigned long long)seen.marker_bounds);
   }
   if (!queue_model_ran() && granted)
     printf("Queue model: the monitors reported no commit, so the input queues, input CAMs and markers were not "
@@ -1301,10 +1305,10 @@ void Model::tx_packet(int sw, int port, uint64_t id, uint64_t header, uint64_t h
   // for it must be gone in the cycle after that header.
   if (header_cycle == UINT64_MAX) header_cycle = now - 1;
   for (auto& e : q.out_entry) {
-    if (!e.valid || !e.blocked || e.unblock_due != UINT64_MAX) continue;
+    if (!e.valid || e.unblock_due != UINT64_MAX) continue;
     if (std::find(e.ahead.begin(), e.ahead.end(), found) == e.ahead.end() || outstanding(e.ahead, true)) continue;
-    e.unblock_due = header_cycle + kOutMarkerBound;
     s.corners.marker_bounds++;
+    if (e.blocked) e.unblock_due = header_cycle + kOutMarkerBound;
   }
 }
 

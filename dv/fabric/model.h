@@ -210,7 +210,7 @@ struct CornerCounts {
   uint64_t overflow_cam_full = 0;  // overflow entry set with every output entry valid
   uint64_t overflow_freed = 0;
   uint64_t in_xoff_cam_full = 0;  // internal XOFF naming an input whose four entries are valid
-  uint64_t marker_bounds = 0;     // output markers timed against their bound
+  uint64_t marker_bounds = 0;     // output markers whose last packet left by the link
   CornerCounts& operator+=(const CornerCounts& o) {
     out_release_vs_grant += o.out_release_vs_grant;
     out_release_vs_xoff += o.out_release_vs_xoff;
