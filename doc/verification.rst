@@ -248,7 +248,8 @@ An output marker has to clear by the bound in the Markers section of the
 interface specification, the cycle after the header of the last packet ahead
 of it is on ``tx_data_o``. The model sets that deadline when the first payload
 word of that packet shows, and only when the packet left by the link. A marker
-whose last packet was dropped is not timed. An early clear shows as a SAQ
+whose last packet was dropped is not timed. Each run prints, per switch, how
+many output markers were checked this way. An early clear shows as a SAQ
 packet leaving ahead of the packets of its marker, which the departure check
 reports.
 
