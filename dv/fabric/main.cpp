@@ -19,6 +19,9 @@
 
 namespace pc {
 
+// Setup, wait state and access of one APB transfer.
+constexpr size_t kApbWriteCycles = 3;
+
 // Coverage builds write the counts of each context when a run ends, to a file named from the
 // environment so that every run of the test list keeps its own. Declare the writer after the
 // Fabric, so that it writes before the model that holds the counters is freed.
@@ -445,12 +448,13 @@ void port_reset(Fabric& f, Checks& checks, const Options& o) {
   f.run(100, nullptr);
 
   // RESET RELEASE
-  // The write that clears RESET takes its setup and access cycles. Meanwhile
-  // the other endnodes send at full rate among themselves, and the endnode on
-  // the port restarts its link every cycle, so that an INIT is always two
-  // cycles away. The write starts when a packet or control word is also two
-  // cycles away on every other port, so the first cycle after the reset
-  // carries an INIT on the port, a word on every other port and an APB read.
+  // The write that clears RESET takes its setup cycle, the register block's
+  // wait state and its access cycle. Meanwhile the other endnodes send at full
+  // rate among themselves, and the endnode on the port restarts its link every
+  // cycle, so that an INIT is always near. The write starts when an INIT and a
+  // packet or control word on every other port are three cycles away, so the
+  // first cycle after the reset carries an INIT on the port, a word on every
+  // other port and an APB read.
   LinkEnd peer = f.switches[0].peer[port];
   Channel& toward = toward_switch(f, 0, port);
   auto init_at = [](const Word& w) { return w.valid && w.ctrl && ctrl_type(w.data) == kInit; };
@@ -466,8 +470,8 @@ void port_reset(Fabric& f, Checks& checks, const Options& o) {
   bool aligned = false;
   for (int i = 0; i < 4000 && !aligned; i++) {
     if (peer.node) f.nodes[peer.index]->reset_link();
-    aligned = !peer.node || init_at(toward.ahead(2));
-    for (int p : others) aligned &= busy_at(toward_switch(f, 0, p).ahead(2));
+    aligned = !peer.node || init_at(toward.ahead(kApbWriteCycles));
+    for (int p : others) aligned &= busy_at(toward_switch(f, 0, p).ahead(kApbWriteCycles));
     if (!aligned) f.step();
   }
   f.queue_apb(0, true, PC_SW_PORT_CTRL(port), 0);

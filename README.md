@@ -32,7 +32,9 @@ The specification of the ports and registers is `doc/interface.rst` (with the re
   go-back-N replay from a 1 KiB SECDED replay buffer, END_NULL for packets that went bad
   after cut-through, CHARGE resynchronization, retrain request after repeated replays.
 - Flow control: INIT bring-up with resume after a retrain, cumulative credits in cells with
-  the charge carried in START, ACK and CREDIT at most once per 16 cycles.
+  the charge carried in START, ACK and CREDIT at most once per 16 cycles. The transmitter
+  takes packet words and control words into skid buffers against a registered ready, and
+  offers its credit and replay rooms from flops.
 - Cell buffers: 32-byte payload cells in linked lists, 8 KiB per input and 4 KiB per output
   on SG13G2 two-port SRAM macros, SECDED on data, descriptors, links and free-list entries.
   Cells are reserved by count and taken one at a time from a free list on a RAM. A background
@@ -45,7 +47,8 @@ The specification of the ports and registers is `doc/interface.rst` (with the re
   lookup that commits in its second cycle, allocation on detection and on internal XOFF,
   markers (nested parents included), upstream XOFF/XON with refresh, release, 40-cell
   reserves taken from space not promised to the upstream, and the 1,280 B bound enforced by
-  a busy NAK. A queue offers its next head in the cycle after a grant. A head whose trailer
+  a busy NAK. A SAQ allocation takes two cycles, and the SAQ reserve and the credit raise to
+  the upstream are decided in one place. A queue offers its next head in the cycle after a grant. A head whose trailer
   arrived bad is dropped before it is granted.
 - Allocator and crossbar: separable input-first allocator, 8 inputs by 12 queues to 8 outputs,
   round robin, exact output allowance, parking, 128-bit registered crossbar, speedup 2. A
@@ -53,12 +56,14 @@ The specification of the ports and registers is `doc/interface.rst` (with the re
   meanwhile becomes a discard.
 - Output queues: normal queue and four SAQs, allocation on an unmatched link XOFF, overflow
   table, Xoff ageing, markers in grant order, internal XOFF/XON to the inputs, packets handed
-  to the transmitter back to back.
+  to the transmitter back to back. A release is announced to the allocator a cycle before it
+  takes effect, and an offered header is never withdrawn.
 - RAS and registers: head-of-queue timeout on every input and output queue, CAM and overflow
   entries in two parity-checked copies with repair and a drain-then-free outcome when both
   fail, first-error capture, per-port error, timeout, repair, flush and audit counters,
   fencing, port soft reset, per-port traffic counters, isolation status, interrupt status and
-  enable.
+  enable. Every APB transfer takes one wait state, because the register block registers its
+  inputs.
 
 ## Repository
 
