@@ -221,7 +221,7 @@ module pc_inq_iso
       .NQ      (NIQ),
       .SAQ_BASE(IQ_SAQ_BASE),
       .COUNT_W (COUNT_W),
-      .TAG_LATE(1'b0)
+      .TAG_DELAY(0)
   ) u_marker (
       .clk          (clk),
       .rst          (flush),

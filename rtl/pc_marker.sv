@@ -2,12 +2,13 @@
 module pc_marker
   import pc_pkg::*;
 #(
-    parameter  int NQ       = NIQ,          // queues counted
-    parameter  int SAQ_BASE = IQ_SAQ_BASE,  // queue number of entry 0
-    parameter  int COUNT_W  = 10,           // packets per queue, modulo
-    parameter  bit TAG_LATE = 1'b0,         // tag taken in the cycle after allocation
-    localparam int QW       = $clog2(NQ),
-    localparam int IW       = $clog2(NSAQ)
+    parameter  int NQ           = NIQ,          // queues counted
+    parameter  int SAQ_BASE     = IQ_SAQ_BASE,  // queue number of entry 0
+    parameter  int COUNT_W      = 10,           // packets per queue, modulo
+    parameter  int TAG_DELAY    = 0,            // cycles from allocation to tag, at most 2
+    parameter  bit HOLD_REACHED = 1'b1,         // a met tag stays met until the parent unblocks
+    localparam int QW           = $clog2(NQ),
+    localparam int IW           = $clog2(NSAQ)
 ) (
     input logic clk,
     input logic rst,
@@ -47,6 +48,7 @@ module pc_marker
   queue_t mark_parent[NSAQ];
   count_t mark_tag[NSAQ];
   logic [NSAQ-1:0] mark_blocked;
+  logic [NSAQ-1:0] mark_seeking;  // parent still to be found
   logic [NSAQ-1:0] mark_pending;  // tag still to be taken
   logic [NSAQ-1:0] mark_reached;  // parent's dequeue count has met the tag
 
@@ -59,6 +61,7 @@ module pc_marker
   logic parent_idle;
 
   // Entries
+  queue_t [NSAQ-1:0] parent_of;
   count_t [NSAQ-1:0] mark_enq_next;
   count_t [NSAQ-1:0] mark_deq_count;
   logic [NSAQ-1:0] mark_parent_held;
@@ -67,7 +70,7 @@ module pc_marker
   logic [NSAQ-1:0] unblock;
   logic [NSAQ-1:0] tag_cancelled;
 
-  assign blocked = mark_blocked | mark_pending;
+  assign blocked = mark_blocked | mark_seeking | mark_pending;
 
   // QUEUE COUNTS
   always_comb begin
@@ -107,6 +110,27 @@ module pc_marker
           ) && entry[k].len > parent_len) begin
         parent_q   = queue_t'(SAQ_BASE + k);
         parent_len = entry[k].len;
+      end
+    end
+  end
+
+  // PARENT FROM THE ENTRIES
+  // With a delay of two the parent is found from the entries in the cycle after allocation,
+  // which keeps the allocation decision off this path. The new entry is then among them. An
+  // entry freed in the allocation cycle was empty and past its own marker, so the queue above
+  // it serves as well.
+  always_comb begin
+    for (int k = 0; k < NSAQ; k++) begin
+      turns_t longest;
+      parent_of[k] = base_parent;
+      longest = '0;
+      for (int j = 0; j < NSAQ; j++) begin
+        if (j != k && entry_live[j] && entry[j].len < entry[k].len && prefix_match(
+                entry[k].prefix, entry[j]
+            ) && entry[j].len > longest) begin
+          parent_of[k] = queue_t'(SAQ_BASE + j);
+          longest = entry[j].len;
+        end
       end
     end
   end
@@ -159,24 +183,29 @@ module pc_marker
     for (int k = 0; k < NSAQ; k++) begin
       count_t past_tag;
       past_tag = mark_deq_count[k] - mark_tag[k];
-      reached_now[k] = mark_reached[k] || !past_tag[COUNT_W-1];
-      unblock[k] = mark_blocked[k] && !mark_pending[k] && reached_now[k] && !mark_parent_held[k];
+      reached_now[k] = (HOLD_REACHED && mark_reached[k]) || !past_tag[COUNT_W-1];
+      unblock[k] = mark_blocked[k] && !mark_seeking[k] && !mark_pending[k] && reached_now[k]
+          && !mark_parent_held[k];
     end
   end
 
   always_ff @(posedge clk) begin
     if (rst) begin
       mark_blocked <= '0;
+      mark_seeking <= '0;
       mark_pending <= '0;
       mark_reached <= '0;
     end else begin
       for (int k = 0; k < NSAQ; k++) begin
+        mark_seeking[k] <= alloc_valid && alloc_index == IW'(k) && TAG_DELAY == 2;
+        mark_pending[k] <= (alloc_valid && alloc_index == IW'(k) && TAG_DELAY == 1)
+            || mark_seeking[k];
+
         if (alloc_valid && alloc_index == IW'(k)) begin
-          mark_blocked[k] <= TAG_LATE || !parent_idle;
-          mark_pending[k] <= TAG_LATE;
+          mark_blocked[k] <= TAG_DELAY != 0 || !parent_idle;
           mark_reached[k] <= 1'b0;
-        end else if (mark_pending[k]) begin
-          mark_pending[k] <= 1'b0;
+        end else if (mark_seeking[k] || mark_pending[k]) begin
+          mark_blocked[k] <= 1'b1;
         end else if (unblock[k]) begin
           mark_blocked[k] <= 1'b0;
         end else if (mark_blocked[k]) begin
@@ -200,9 +229,14 @@ module pc_marker
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < NSAQ; k++) begin
-      if (alloc_valid && alloc_index == IW'(k)) begin
+      if (alloc_valid && alloc_index == IW'(k) && TAG_DELAY < 2) begin
         mark_parent[k] <= parent_q;
-        if (!TAG_LATE) mark_tag[k] <= parent_enq_next;
+      end else if (mark_seeking[k]) begin
+        mark_parent[k] <= parent_of[k];
+      end
+
+      if (alloc_valid && alloc_index == IW'(k) && TAG_DELAY == 0) begin
+        mark_tag[k] <= parent_enq_next;
       end else if (mark_pending[k]) begin
         mark_tag[k] <= mark_enq_next[k];
       end else if (tag_cancelled[k]) begin

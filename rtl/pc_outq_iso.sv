@@ -57,8 +57,6 @@ module pc_outq_iso
     output logic overflow_refused  // an Xoff went to the overflow table or was lost
 );
 
-  typedef logic [COUNT_W-1:0] count_t;
-
   // Xoff words decoded
   logic xoff_event;
   logic xon_event;
@@ -67,13 +65,7 @@ module pc_outq_iso
   // CAM entry state
   logic [AGE_W-1:0] xoff_age[NSAQ];
   logic [NSAQ-1:0] cam_live;
-  logic [NSAQ-1:0] mark_blocked;
-  logic [NSAQ-1:0] mark_pending;  // parent is found in the cycle after allocation
-  logic [NSAQ-1:0] mark_tagging;  // tag is taken in the cycle after that
-  logic [NSAQ-1:0] parent_blocked;
-  logic [NSAQ-1:0] tag_reached;
-  oq_t mark_parent[NSAQ];
-  count_t mark_tag[NSAQ];
+  logic [NSAQ-1:0] marker_blocked;
 
   // Overflow table, two copies of every prefix
   typedef struct packed {
@@ -87,11 +79,6 @@ module pc_outq_iso
   logic [NOVF-1:0] ovf_live;
   logic [AGE_W-1:0] ovf_age[NOVF];
   logic hold_all;
-
-  // Counts in grant order
-  count_t enq_count[NOQ];
-  count_t deq_count[NOQ];
-  count_t enq_count_next[NOQ];
 
   logic [15:0] refresh_count;
   logic refresh_tick;
@@ -212,9 +199,8 @@ module pc_outq_iso
   // grant path never reaches the decision.
   always_comb begin
     for (int k = 0; k < NSAQ; k++) begin
-      release_ok[k] = cam_valid[k] && !xoff[k] && !(mark_blocked[k] || mark_pending[k]
-          || mark_tagging[k]) && queue_empty[k+1] && !(xoff_event && cam_exact[k])
-          && !notify_busy[k];
+      release_ok[k] = cam_valid[k] && !xoff[k] && !marker_blocked[k] && queue_empty[k+1]
+          && !(xoff_event && cam_exact[k]) && !notify_busy[k];
     end
   end
 
@@ -347,135 +333,38 @@ module pc_outq_iso
     end
   end
 
-  // GRANT ORDER COUNTS
-  // A cancelled grant is taken out of the counts instead of being dequeued, because it arrives
-  // while older packets of its queue may still wait. Tags that counted it drop by one. Its place
-  // is found from the grants into its queue that are still on their way.
-  always_comb begin
-    for (int q = 0; q < NOQ; q++) begin
-      enq_count_next[q] = enq_count[q] + count_t'(grant_valid && (grant_q == oq_t'(q)))
-          - count_t'(cancel_valid && (cancel_q == oq_t'(q)));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      for (int q = 0; q < NOQ; q++) begin
-        enq_count[q] <= '0;
-        deq_count[q] <= '0;
-      end
-    end else begin
-      for (int q = 0; q < NOQ; q++) begin
-        enq_count[q] <= enq_count_next[q];
-        deq_count[q] <= deq_count[q] + count_t'(deq_valid && (deq_q == oq_t'(q)))
-            + count_t'(drop_valid && (drop_q == oq_t'(q)));
-      end
-    end
-  end
-
-  // MARKER PARENTS
-  // Queues are picked by comparison, so a number past the last queue reads nothing.
-  count_t [NSAQ-1:0] parent_deq_count;
-  count_t [NSAQ-1:0] parent_enq_next;
-  count_t cancel_enq_count;
-
-  always_comb begin
-    parent_deq_count = '0;
-    parent_enq_next  = '0;
-    cancel_enq_count = '0;
-    for (int q = 0; q < NOQ; q++) begin
-      for (int k = 0; k < NSAQ; k++) begin
-        if (mark_parent[k] == oq_t'(q)) begin
-          parent_deq_count[k] = deq_count[q];
-          parent_enq_next[k]  = enq_count_next[q];
-        end
-      end
-      if (cancel_q == oq_t'(q)) cancel_enq_count = enq_count[q];
-    end
-  end
-
   // MARKERS
-  // A marker whose parent is an isolation queue also waits for the parent's own marker,
-  // because older packets of the new prefix can still sit in the grandparent. The tag counts
-  // as reached up to half the count range past it, since fenced discards move the parent's
-  // count while the marker waits.
-  always_comb begin
-    for (int k = 0; k < NSAQ; k++) begin
-      count_t past_tag;
-      past_tag = parent_deq_count[k] - mark_tag[k];
-      tag_reached[k] = !past_tag[COUNT_W-1];
-      parent_blocked[k] = 1'b0;
-      for (int j = 0; j < NSAQ; j++) begin
-        if (mark_parent[k] == oq_t'(j + 1)) begin
-          parent_blocked[k] = mark_blocked[j] || mark_pending[j] || mark_tagging[j];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      mark_blocked <= '0;
-      mark_pending <= '0;
-      mark_tagging <= '0;
-    end else begin
-      for (int k = 0; k < NSAQ; k++) begin
-        mark_tagging[k] <= mark_pending[k];
-        if (allocate && (cam_free_slot == IW'(k))) begin
-          mark_blocked[k] <= 1'b1;
-          mark_pending[k] <= 1'b1;
-        end else if (mark_pending[k]) begin
-          mark_pending[k] <= 1'b0;
-        end else if (mark_blocked[k] && !mark_tagging[k] && tag_reached[k]
-                     && !parent_blocked[k]) begin
-          mark_blocked[k] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // PARENT OF A NEW ENTRY
-  // The parent is the queue that the lookup gives for the new prefix without the new entry. It
-  // is found from the CAM registers in the cycle after the allocation, which keeps the Xoff
-  // decode and the exact-prefix test off this path. An entry freed in the allocation cycle was
-  // empty and past its own marker, so the queue above it serves as well.
-  oq_t [NSAQ-1:0] parent_of;
-
-  always_comb begin
-    for (int k = 0; k < NSAQ; k++) begin
-      turns_t longest;
-      parent_of[k] = '0;
-      longest = '0;
-      for (int j = 0; j < NSAQ; j++) begin
-        if (j != k && cam_live[j] && (cam_entry[j].len < cam_entry[k].len) && prefix_match(
-                cam_entry[k].prefix, cam_entry[j]
-            ) && (cam_entry[j].len > longest)) begin
-          parent_of[k] = oq_t'(j + 1);
-          longest = cam_entry[j].len;
-        end
-      end
-    end
-  end
-
-  // The tag is taken two cycles after the allocation. The allocator makes no grant into this
-  // port in those two cycles, and every grant made before them is already counted.
-  logic [NSAQ-1:0] tag_cancelled;
-
-  always_comb begin
-    for (int k = 0; k < NSAQ; k++) begin
-      count_t ahead;
-      ahead = mark_tag[k] - (cancel_enq_count - cancel_behind);
-      tag_cancelled[k] = cancel_valid && (mark_parent[k] == cancel_q) && !ahead[COUNT_W-1];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < NSAQ; k++) begin
-      if (mark_pending[k]) mark_parent[k] <= parent_of[k];
-      if (mark_tagging[k]) mark_tag[k] <= parent_enq_next[k];
-      else if (tag_cancelled[k]) mark_tag[k] <= mark_tag[k] - count_t'(1);
-    end
-  end
+  // The parent is found from the CAM registers in the cycle after the allocation and the tag is
+  // taken in the cycle after that. The allocator makes no grant into this port in those two
+  // cycles, and every grant made before them is already counted. A cancelled grant is taken out
+  // of the counts instead of being dequeued, because older packets of its queue may still wait.
+  pc_marker #(
+      .NQ          (NOQ),
+      .SAQ_BASE    (1),
+      .COUNT_W     (COUNT_W),
+      .TAG_DELAY   (2),
+      .HOLD_REACHED(1'b0)
+  ) u_marker (
+      .clk          (clk),
+      .rst          (rst),
+      .enq_valid    (grant_valid),
+      .enq_q        (grant_q),
+      .cancel_valid (cancel_valid),
+      .cancel_q     (cancel_q),
+      .cancel_behind(cancel_behind),
+      .deq_valid    (deq_valid),
+      .deq_q        (deq_q),
+      .drop_valid   (drop_valid),
+      .drop_q       (drop_q),
+      .drop_all     (1'b0),
+      .alloc_valid  (allocate),
+      .alloc_index  (cam_free_slot),
+      .alloc_prefix (event_prefix),
+      .base_parent  ('0),
+      .entry_live   (cam_live),
+      .entry        (cam_entry),
+      .blocked      (marker_blocked)
+  );
 
   // HEAD HOLD
   always_comb begin
@@ -495,6 +384,6 @@ module pc_outq_iso
     else held <= held_next;
   end
 
-  assign blocked = {mark_blocked | mark_pending | mark_tagging, 1'b0};
+  assign blocked = {marker_blocked, 1'b0};
 
 endmodule

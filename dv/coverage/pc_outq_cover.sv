@@ -40,12 +40,16 @@ bind pc_outq_iso pc_outq_cover u_cover (
     .xoff_cam_full(xoff_event && event_len_ok && !cam_hit && !ovf_hit && &cam_valid),
     .xoff_no_entry(ovf_none),
     .alloc_entry(allocate),
-    .alloc_nested(mark_pending[0] && parent_of[0] != '0 || mark_pending[1] && parent_of[1] != '0
-        || mark_pending[2] && parent_of[2] != '0 || mark_pending[3] && parent_of[3] != '0),
+    .alloc_nested(|(u_marker.mark_seeking & {
+        u_marker.parent_of[3] != '0,
+        u_marker.parent_of[2] != '0,
+        u_marker.parent_of[1] != '0,
+        u_marker.parent_of[0] != '0
+    })),
     .release_entry(cam_free_valid),
     .release_vs_grant(grant_valid && grant_q != '0 && release_ok[grant_q-1] && !release_wait),
-    .release_vs_xoff (xoff_event && |(cam_valid & ~xoff & ~mark_blocked & ~mark_pending
-        & ~mark_tagging & queue_empty[NSAQ:1] & ~notify_busy & cam_exact)),
+    .release_vs_xoff (xoff_event && |(cam_valid & ~xoff & ~marker_blocked & queue_empty[NSAQ:1]
+        & ~notify_busy & cam_exact)),
     .xoff_aged       (refresh_tick && (xoff[0] && xoff_age[0] == 2'd2
         || xoff[1] && xoff_age[1] == 2'd2 || xoff[2] && xoff_age[2] == 2'd2
         || xoff[3] && xoff_age[3] == 2'd2))

@@ -29,6 +29,7 @@ rtl/pc_outq_hol.sv
 rtl/pc_outq_err.sv
 rtl/pc_outq_free.sv
 rtl/pc_outq_purge.sv
+rtl/pc_marker.sv
 rtl/pc_outq_iso.sv
 rtl/pc_outq_notify.sv
 rtl/pc_outq_arrive.sv
