@@ -60,20 +60,26 @@ Units and pipelines
   registered in the next cycle. The allocation unit serves one request per
   cycle (internal XOFF, then detection). Markers and release are evaluated
   every cycle against the registered state. The marker table is the shared
-  ``pc_marker`` unit, which is parameterized by queue count and count width
-  and can also take its tag a cycle after the allocation and count cancelled
-  enqueues, as the output side needs. Granted packets join a transfer
-  queue of up to four and are read out to the crossbar in grant order, one
-  128-bit row per cycle.
+  ``pc_marker`` unit, which the output queues use as well. Granted packets
+  join a transfer queue of up to four and are read out to the crossbar in
+  grant order, one 128-bit row per cycle.
 
 ``pc_outq``
   Beats from the crossbar are written one row per cycle, with a bypass to
   the read side for cut-through. The output CAM, the overflow table, the
-  markers (counted in grant order) and the owed internal notifications live
-  here. Head select takes two cycles. It picks one of the five queues round
-  robin among those whose head is not held and fits the transmitter's room,
-  and it checks the Xoff hold on the header word until the transmitter takes
-  it.
+  markers and the owed internal notifications live here. Head select takes
+  two cycles. It picks one of the five queues round robin among those whose
+  head is not held and fits the transmitter's room, and it checks the Xoff
+  hold on the header word until the transmitter takes it.
+
+  The markers are a second instance of ``pc_marker``. Its counts are kept in
+  grant order, and a cancelled grant is taken out of them, with the tags that
+  counted it. We find a new entry's parent from the CAM registers in the
+  cycle after the allocation, which keeps the Xoff decode and the
+  exact-prefix test off the parent search, and take its tag in the cycle
+  after that. The allocator makes no grant into the port in those two
+  cycles. Unlike the input side, a tag that the parent
+  count has met is not remembered while the parent is still blocked.
 
 ``pc_alloc``
   Three stages, with the grant registered. Stage 1 picks one eligible queue

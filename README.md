@@ -201,9 +201,6 @@ its reason.
 - The 200,000-packet link-error run (outside the test list) delivers every packet, but its
   link-error half reports one reference-model mismatch that has not been traced: an output
   SAQ of switch 0 whose Xoff flag cleared in the cycle of its last XOFF without an XON.
-- The output queues still keep their own copy of the marker logic in `pc_outq_iso`. The input
-  queues use the shared `pc_marker`, which has a mode for the output side that has not yet
-  been simulated there.
 - Mutants: two rows are waived with their reasons in `dv/mutants/table.tsv` (M31, M32). M27
   repeats the line and fault of M24, because the draw picked that line twice. Rows leave the
   table only when their line is gone, and three output-queue rows followed their lines into
