@@ -518,6 +518,54 @@ synthesis builds that adder. Before the change the register paths were worse and
 paths were not reported. The unit still misses the clock (by 4.40 ns in the layout
 estimate, 4.91 ns before) on paths of the cell buffer and of the isolation logic.
 
+Input allocation in two stages
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The isolation allocation of ``pc_inq`` ran in one cycle from the CAM copies through their
+parity checks, the exact-prefix and parent searches and the allocation decision into the
+marker tag, the CAM write and the available-cell count. It now takes two cycles (see the
+specification, Allocation).
+
+- The first stage picks the request and compares it with every entry. The second works from
+  registers. It fixes up the one entry written in the cycle before, picks the parent by
+  comparing every pair of lengths at once, and uses the lost flags of the first stage.
+- The reserve is compared with three registered bounds (the promised cells and the window
+  of the two figures flow control was shown), so the promised cells from ``pc_fc`` reach
+  only a register.
+- The marker unit makes the idle test of every queue before the parent is known, and the
+  parent only selects.
+- The grant selects between granted-cell counts formed ahead.
+
+Measured with the synthesis script of ``make synth-pc_inq`` and three threads, with the
+endpoints restricted as shown (ideal clocks, before repair, slow corner, in ns, ports at a
+third of the period). Before is the tree without the change, after is the tree with it.
+
+======================================================  ========  ========
+Paths                                                   Before    After
+======================================================  ========  ========
+Worst path into the isolation logic                     -7.27     -3.22
+Worst path into ``avail_cells``                         -0.39     -0.24
+Grant inputs to ``granted_cells``                       -3.12     -0.19
+Worst path of the cell buffer                           -7.11     -8.24
+Layout estimate of the unit, clock missed by            6.07      6.87
+Cells                                                   52,501    53,375
+Registers                                               6,803     6,941
+======================================================  ========  ========
+
+The worst path into ``avail_cells`` starts at the header from the receiver, as before. The
+worst path into the isolation logic after the change starts at the CAM copies and runs
+through the lost flag, the busy refusal of the lookup and the enqueue into the marker's idle
+test. We tried forming the idle tests and counts with and without that enqueue, and the
+shown figure from a third precomputed difference. One run of the script gave -6.24 ns into
+the marker (from the registered prefix of the last write, through the parent choice) and
+-1.43 ns into ``avail_cells``, so both changes were dropped. Runs of different trees also
+differ on paths that no change touched (the cell buffer moved from -7.11 to -8.24 ns), so a
+single run is a rough figure. The unit still misses the clock, first
+on paths of the cell buffer (its error register from the owned-cell flags, and its scrub
+registers from the link RAM), then on paths from the port reset and fence inputs
+(``cfg.port_rst`` into ``granted_cells`` and the marker counts at -3.5 ns, ``cfg.port_fence``
+into the bad-trailer records at -5.7 ns).
+
 Register block, flow control, allocator and crossbar
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -691,3 +739,32 @@ pc_cbuf_out, after          19,924    2,561     1.333    +0.14
 
 The worst path of both buffers now runs from the reader's output FIFO to the row and
 trailer outputs.
+
+Chain tags, residency and registered ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The chain check keeps one tag per cell, the cell that links to it, in a flop array behind the
+RAM wrapper (2,048 flops at the input, 896 at the output). The tag is read in the cycle in
+which the reader follows a link and compared in the next, so every free is held for one cycle.
+The residency check adds an age bit per cell and a 28-bit timer. The buffer's ready outputs
+no longer include the flush input, and the queue units pick the dequeued handle from a
+registered handle per queue (``head_cell``) instead of a handle that the buffer selected
+with their dequeue input.
+
+Measured with ``make synth-pc_cbuf_in synth-pc_cbuf_out NPROC=3``, before on commit
+``a5ca8dc`` and after with the change. Area holds the macros.
+
+========================  ========  =======  ========  =======
+Block                     Cells     Flops    Area mm2  Slack
+========================  ========  =======  ========  =======
+pc_cbuf_in, before          32,442    4,421     1.772    +0.25
+pc_cbuf_in, after           44,083    6,788     1.966    +0.13
+pc_cbuf_out, before         19,924    2,561     1.333    +0.14
+pc_cbuf_out, after          25,552    3,645     1.424    +0.18
+========================  ========  =======  ========  =======
+
+Both buffers meet the clock. The worst path of the input buffer now runs from the cell-link
+macro output through the SECDED decoder into the tag array's read register, and that of the
+output buffer from ``wr_valid`` into the data macro's write data. A 256 x 8 macro for the tags
+would take about 0.04 mm2 where the flops take about 0.1 mm2, but it would hold the tags
+without ECC in a RAM, so we kept them in flops like the ownership bits.

@@ -573,12 +573,14 @@ Receiver:
   is behind R is reported as ``CREDIT``.
 - CHARGE that arrives inside a packet closes that packet as a framing error
   (its END was lost).
-- The receiver advertises L = max(L, R + min(``CREDIT_WINDOW``, A)), where A
-  is the number of input buffer cells that hold no data, are not committed
-  to an accepted packet and are not reserved for a SAQ. L never decreases.
-  A is registered, so freed cells raise L one cycle later. The cells of a
-  header leave A in the cycle after the header, the same cycle in which R
-  moves.
+- The receiver advertises L = max(L, R + min(``CREDIT_WINDOW``, A')), where
+  A is the number of input buffer cells that hold no data, are not committed
+  to an accepted packet and are not reserved for a SAQ, and A' is the figure
+  that flow control is shown (``avail_cells``). A' equals A, except in the
+  second cycle of an input SAQ allocation (see Allocation), where it is
+  A - 40, or 0 if A is smaller. L never decreases. A and A' are registered,
+  so freed cells raise L one cycle later. The cells of a header leave A and
+  A' in the cycle after the header, the same cycle in which R moves.
 - CREDIT is sent when L moves, when the link comes up, and whenever
   ``REFRESH`` cycles have passed since the last credit limit went out, within
   the rate limit. It carries L as it stands in the cycle the transmitter
@@ -595,8 +597,14 @@ the free space when it is allocated. A packet that lands in a SAQ takes its
 cells from that reserve and not from A, so its credits come back at once. The
 cells go back to the reserve when they are freed, and the whole reserve goes
 back to A when the SAQ is released. A SAQ allocation takes 40 cells of free
-space that is neither promised nor reserved, so it needs A - (L - R) >= 40,
-and it is refused otherwise.
+space that is neither promised nor reserved, so it needs A - P >= 40, and it
+is refused otherwise. P is the largest of ``promised_cells`` of the cycle
+before and min(``CREDIT_WINDOW``, A') of each of the two cycles before,
+because flow control may have raised L in each of those cycles by up to that
+much, and ``promised_cells`` does not show those raises yet. Together with
+the 40 cells held back from A' in the allocation cycle, this gives the free
+cells one spender per cycle: a cell is either promised to the upstream or
+reserved for a SAQ, never both.
 
 Flow control gives the input queues the promised cells L - R as an unsigned
 count (``promised_cells``), which is 0 once R has passed L. The figure is
@@ -695,7 +703,7 @@ cycle in which the receiver presents the header, its route is matched
 against every CAM entry. In the second, the commit cycle, the longest
 matching valid entry gives the SAQ, and if none matches the packet goes to
 DQ[turn 0]. The commit cycle uses the CAM as it stands at the start of that
-cycle, so an entry allocated in the first cycle already takes the header.
+cycle, so an entry written in the first cycle already takes the header.
 The commit cycle is the commit point. The packet is counted in its queue's
 packet count, cell count and enqueue count in that cycle, before any payload
 is written, so that a release or a marker tag in any later cycle already
@@ -729,7 +737,21 @@ Input triggers:
 
 When both are present in one cycle, the internal XOFF is served and the
 detection request waits for the next cycle. Pending detection requests are
-served lowest output first. The count compared with the threshold is the
+served lowest output first.
+
+An input allocation takes two cycles. In the first, the request is picked
+(internal XOFF, else detection) as above, against the CAM as it stands in
+that cycle. In the second, the write cycle, the request is checked again
+against the CAM as it stands at the start of the write cycle, which already
+holds an entry written in the first cycle. A request whose prefix an entry
+then holds exactly is dropped and not reported. Otherwise the free entry is
+chosen and the reserve checked (see Credits), and the entry, its marker tag
+and its reserve are taken in the write cycle. An internal XOFF or XON in the
+write cycle whose prefix equals the request's, whatever its sender, sets or
+clears the new entry's Xoff flag as it would for an existing entry. No
+packet can be committed to the new entry before the cycle after the write
+cycle, so its link Xoff state starts clear. The second cycle lies on no path
+of the idle-latency and XOFF round-trip budgets. The count compared with the threshold is the
 DQ's cell count at the start of the commit cycle plus the packet's cells, and
 a DQ's count drops when a packet is granted from it. While ``ISO_EN`` is
 clear no detection request is raised and an internal XOFF allocates nothing,
@@ -760,7 +782,9 @@ prefix of k's, or otherwise DQ[turn 0] at an input and the normal queue at an
 output. To keep flow order, k is blocked until Q has sent every packet that
 was committed to it before k existed. Each side of a port has a marker
 table with one entry {Q, tag} per SAQ. The tag is Q's enqueue count,
-including every packet committed to Q in the allocation cycle.
+including every packet committed to Q in the allocation cycle. At an input
+the allocation cycle is the write cycle, and Q is found from the entries
+valid at its start.
 
 - k starts unblocked only if, at the start of the allocation cycle, Q is
   unblocked and its dequeue count already equals the tag. A packet committed
@@ -776,6 +800,14 @@ A blocked SAQ is not eligible for the allocator. A queue's dequeue count
 rises when its head packet is granted or discarded. At an output, enqueue and
 dequeue counts follow grant order, and a grant cancelled by a port reset
 (see Reset) counts as both. Markers occupy no cells.
+
+At an output a packet is dequeued before its header is on ``tx_data_o``,
+because the link outputs are driven from flops, so the dequeue is in the
+cycle before the header at the latest. By the rule above, an output SAQ whose
+tag is reached by a packet that is sent is therefore unblocked at the latest
+in the cycle after the header of that packet is on ``tx_data_o``. A packet
+that is dropped at the output advances the dequeue count in the cycle of its
+drop.
 
 Note that Q may itself be a blocked SAQ. A new SAQ that started unblocked
 because its parent was empty but still blocked would overtake the packets
@@ -1052,6 +1084,16 @@ syndrome. The register block captures the first one and counts them per port
      - The cell audit found a cell popped while owned, pushed while free, or
        neither free nor owned. The buffer is flushed and its free list
        rebuilt as for ``PTR_DBE``, but the RAS block sets no fence.
+   * - ``AUDIT_LINK``
+     - A cell link that the reader followed names a cell outside the
+       packet's chain. The buffer frees no cell from then on, the packet
+       being read ends with a bad trailer, and the buffer is flushed and
+       rebuilt as for ``AUDIT_LOST``. The address is the cell whose link
+       failed and the syndrome is the cell it named.
+   * - ``AUDIT_AGE``
+     - A cell has stayed owned past the residency limit (``RESIDENCY``).
+       The buffer is flushed and rebuilt as for ``AUDIT_LOST``. The address
+       is the lowest such cell.
    * - ``FREE_LINK``
      - Double error in the link entry of a free cell. The entry is rewritten.
        Traffic is unaffected.
@@ -1106,7 +1148,7 @@ advances.
 
 Every event is counted in the ``ERRORS`` count of its port. The
 ``HOL_TIMEOUT``, ``CAM_PARITY``, ``CAM_LOST`` and ``FLUSH_DROP`` events and the
-three audit codes are also counted per port in the RAS counts (see Registers).
+five audit codes are also counted per port in the RAS counts (see Registers).
 
 The traffic counters of the register block count these events:
 
@@ -1158,7 +1200,15 @@ the cell.
   error is corrected, written back and reported as ``PTR_SBE``. A double
   error is ``FREE_LINK`` if the cell is free, and the entry gets the null
   codeword, or ``PTR_DBE`` if it is owned.
-- ``PTR_DBE`` and the three audit events raise the buffer's fault. A single
+- Every cell records, when it is taken, the cell whose link names it, and a
+  first cell records itself. When the reader follows the link of cell X to
+  cell Y, Y must be owned, must record X and must not be X. Otherwise the
+  buffer reports ``AUDIT_LINK`` in the next cycle. Each free waits one
+  cycle for this check, and after a failed check the buffer frees no cell
+  until the flush, so the wrong cell is never freed.
+- The sweep also ages the cells, as described under Residency limit below.
+  A cell owned for longer than the limit is ``AUDIT_AGE``.
+- ``PTR_DBE`` and the five audit events raise the buffer's fault. A single
   error in a free-list entry is corrected in the same way as a link.
 - A data scrub reads every data row that the writer has filled since its
   cell was taken. A single error is corrected, written back and reported as
@@ -1200,6 +1250,53 @@ once per 16 x C cycles, not counting the time that a write-back or an event
 waits. At an input the writer leaves every other cycle free, so a write-back
 waits at most one cycle. An event of the data scrub ranks below every other
 event of the buffer and waits for a cycle in which no other goes out.
+
+Residency limit
+^^^^^^^^^^^^^^^
+
+A timer counts ``RESIDENCY`` units of 4,096 cycles from the last age check,
+and the first sweep compare after it runs out is the next age check. A cell
+that was owned at one age check and is still owned at the next, with no pop
+in between, is reported at that check. Checks are at least the limit apart,
+and a sweep takes at most 4 x C cycles, so a cell owned for R cycles is
+never reported while R <= 4,096 x ``RESIDENCY`` and is always reported once
+R > 2 x 4,096 x ``RESIDENCY`` + 4 x C. A ``RESIDENCY`` of 0 turns the check
+off.
+
+The limit must cover the longest time that a legal packet holds a cell. A
+packet's cells are owned from its commit until the reader frees them. Each
+packet ahead of it in its queue leaves the head within ``HOL_TIMEOUT``
+cycles and a few more for the grant or the discard, and at most C packets
+are ahead of it. We allow 64 cycles per packet beyond the timeout, which
+covers the two ineligible cycles, a request still in the allocator, the read
+of a 32-word packet that arrives at link rate and the reader's backlog. A
+legal cell is therefore owned for at most C x (``HOL_TIMEOUT`` + 64) cycles,
+and with C = 256 for both sides the rule is:
+
+- ``RESIDENCY`` >= (``HOL_TIMEOUT`` + 64) / 16, rounded up.
+
+The default of 4,100 covers the default ``HOL_TIMEOUT`` of 65,535, so a
+leaked cell is found within about 350 ms at 96 MHz. Software that lowers
+``HOL_TIMEOUT`` may lower ``RESIDENCY`` by the same rule. It must set
+``RESIDENCY`` to 0 whenever ``HOL_TIMEOUT`` is 0, because a head that never
+times out may hold its cells for any time. Note that a sender that stops
+inside a packet while its link stays up keeps that packet's cells owned, and
+the check then reports them and flushes the buffer.
+
+Discard cost
+^^^^^^^^^^^^
+
+A discard holds the reader for at most cells + 1 cycles, 9 for a packet of
+eight cells. The input queues start a granted read ahead of any discard, so
+a discard delays a read start by at most 9 cycles however many heads time
+out. With ``HOL_TIMEOUT`` at its shortest setting (1), a queue of timed-out
+heads keeps the reader discarding whenever no read waits, and in the worst
+case every read start then waits behind one discard of eight cells. A
+32-word packet then takes 16 + 9 cycles of the reader, 1.28 words per cycle,
+which is above the one word per cycle of the output link. One-word packets
+get one packet per 10 cycles in the same case, well below the link rate.
+``unit-cbuf-discard`` measures 1.26 and 0.10 words per cycle for the two
+cases over six packets each.
 
 Reset and every flush write the null codeword into every cell-link and
 packet-link entry and each cell's index into the free list, one cell per

@@ -359,7 +359,7 @@ module pc_outq_iso
       .drop_all     (1'b0),
       .alloc_valid  (allocate),
       .alloc_index  (cam_free_slot),
-      .alloc_prefix (event_prefix),
+      .alloc_parent ('0),
       .base_parent  ('0),
       .entry_live   (cam_live),
       .entry        (cam_entry),

@@ -37,7 +37,9 @@ The specification of the ports and registers is `doc/interface.rst` (with the re
   on SG13G2 two-port SRAM macros, SECDED on data, descriptors, links and free-list entries.
   Cells are reserved by count and taken one at a time from a free list on a RAM. A background
   scrub corrects data rows, link and free-list entries in idle RAM slots, an ownership bit per cell catches a double pop
-  or push at once, and a sweep finds a lost cell. A pointer error or an audit failure
+  or push at once, and a sweep finds a lost cell. A tag per cell catches a followed link that
+  leaves its packet before any wrong cell is freed, and the sweep reports a cell owned past
+  the residency limit (`RESIDENCY`). A pointer error or an audit failure
   flushes that buffer and rebuilds its free list while the port's other side runs on.
 - Input queues: eight detection queues and four SAQs with a longest-prefix CAM, a two-cycle
   lookup that commits in its second cycle, allocation on detection and on internal XOFF,
@@ -95,8 +97,9 @@ The harness takes a topology and a scenario:
 
 Notes on the steps:
 
-- The testbenches and the harness are compiled at `-O1` (`SIM_OPT`) by one `make -j`, which
-  runs Verilator for each of them and shares its job slots with their C++ builds.
+- The testbenches and the harness are compiled at `-O1` (`SIM_OPT`), and their set-up code
+  that runs once at `-O0` (`SIM_OPT_SLOW`), by one `make -j`. It runs Verilator for each of
+  them and shares its job slots with their C++ builds.
 - The tests of the list start in list order, longest first, and each fails after 900 s
   (`TEST_TIMEOUT`). A test with status `known` is a listed known issue and may fail. The
   runner ends with one line, `N passed, N failed`, and keeps a log per test in
@@ -111,8 +114,14 @@ CI time of the whole `.ci/run` on a clean clone with an empty HOME, in seconds p
 
 | Cores | lint | elab | build | test | formal | mutants | Total | Commit |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| 2 (`taskset -c 0,1`, the other six cores busy) | 79 | 2 | 1,824 | 302 | 166 | 169 | 2,542 (42 min) | a51d073 |
+| 2 (`taskset -c 0,1`) | 79 | 2 | 1,824 | 302 | 166 | 169 | 2,542 (42 min) | a51d073 |
+| 2 (`taskset -c 0,1`) | 95 | 3 | 2,039 | 311 | 173 | 164 | 2,785 (46 min) | 19a1a06 |
 | 8 | not measured on this tree | | | | | | | |
+
+Both 2-core runs shared the machine with builds on the other six cores. The second used
+3% less CPU time (4,029 s against 4,166 s of user time) after the set-up code went to
+`-O0`, but got less of its two cores (153% against 173%), so its longer wall time does not
+measure that change.
 
 The limits are 30 minutes on 8 cores and 100 minutes on 2. The build step is most of the
 run. The cell-buffer testbench alone is 164 MB of generated C++, more than the harness,
@@ -154,7 +163,7 @@ Figures from the runs of this tree. Each names the make target or command that m
 | Line rate, 1 to 32 words | 0.728 to 0.735 words per cycle | 0.758 to 0.763 | `make test` (`fabric-line-rate`) |
 | One input queue of 1-word packets into an empty output | one grant per 2 cycles | 0.500 packets per cycle | `make test` (`fabric-one-queue`, also `unit-inq`, `unit-alloc`) |
 | Pointer error in an input buffer | port recovers, other ports lose nothing | flush and rebuild, headers taken again 292 cycles after the error, no loss elsewhere; a leaked cell found by the audit after 411 cycles (one sweep is 1,024) | `make test` (`fabric-pointer-error`) |
-| Protocol models | no error | `link.m` 4,017,666 states, `port.m` 91,384 states, no error; each rule switched off fails | `make model` |
+| Protocol models | no error | `link.m` 4,017,666 states, `port.m` 133,412 states (in 633 s on a loaded machine), no error; each rule switched off fails | `make model` |
 | Formal proofs | proved | 7 of 7 (six unbounded, the crossbar bounded at depth 8) | `make formal` |
 | Mutants | every row killed or waived (at most two) | 28 killed and 2 waived (the RTL of this tree; the 7 input-queue rows also after the last testbench fix) | `make mutants` |
 | Line and branch coverage | 90% of lines and branches, every cover point hit | 97.8% of lines and 96.9% of branches on an earlier tree, without the two hot-spot runs, 33 of 35 cover points hit (see known issues) | `dv/coverage/report.py` over the runs listed in `doc/verification.rst` |
@@ -174,9 +183,21 @@ its reason.
   the slow corner by 1.12 ns (`make synth`, from 7.84, 3.54 and 1.79 ns). The worst paths
   are the transmit room and START charge of `pc_fc`, the CAM marks and the flush count of
   `pc_outq`. Each unit but `pc_inq` met the clock alone in its last `make synth-BLOCK` run
-  (`doc/implementation.rst`). `pc_inq` alone misses by 4.40 ns in the estimate, on paths of
-  its cell buffer and isolation logic. `make synth` and `make pnr` fail until these paths are
-  fixed.
+  (`doc/implementation.rst`). `pc_inq` alone misses by 6.87 ns in the estimate (the
+  script of `make synth-pc_inq`), first on paths of its cell buffer, then on paths from the
+  port reset and fence inputs, and its isolation logic by 3.2 ns on the enqueue into the
+  marker. `make synth` and
+  `make pnr` fail until these paths are fixed.
+- `pc_inq` still has combinational paths from input ports to output ports. Timing the
+  synthesized unit from every input to every output found these:
+  - `cfg.port_rst` to the beat outputs (the close of a transfer cut by a port reset),
+    `hdr_accept`, `hdr_busy`, `head_valid` and `xfer_done`,
+  - `cfg.port_fence` to `head_eligible`,
+  - `req.head_busy` to `head_valid`, through the start of a buffer flush,
+  - the grant, port reset and fence inputs to the observation outputs.
+
+  The RTL also has `beat.ready` to `xfer_done`. Each needs a register, or a row in the
+  specification's table of same-cycle signals.
 - Layout: `make pnr-pc_alloc` and `make pnr-pc_xbar` pass on this tree (allocator +0.50 ns
   slow and +2.37 ns fast, crossbar +2.23 ns and +2.86 ns, no router DRC, both proved equal).
   The layouts of the other small units predate this round. `pc_inq`, `pc_outq`, the cell buffers and the whole switch have not passed
@@ -187,10 +208,18 @@ its reason.
   the output queues (a release meeting a grant, a release meeting an XOFF) are never hit,
   so the report fails. The figures above were merged from runs of an earlier tree
   (`doc/verification.rst`, Coverage) and have not been repeated on this one.
-- The cell audit does not find a cell that stays owned after its packet has gone (a cell
-  link rewritten to another valid codeword whose target is in use); it finds it only when
-  that cell is freed twice. Discards of a packet run in the reader's place, up to about ten
-  cycles per packet.
+- The chain check covers cell links only. A packet link rewritten to another valid codeword
+  is not found when it is followed, and the cells of the packets it skips are found by the
+  residency check, within twice the limit (about 350 ms at the default `RESIDENCY`).
+- The chain check, the residency check and the registered buffer ports have been run in
+  the unit testbenches of the cell buffer, the queue units and the register block in the
+  four-state simulator only, and `pointer-error`, `sram`, `hol-timeout`, `random-init` and
+  `uniform` on `single` in a harness built by that simulator's Verilator-compatible front
+  end. The Verilator builds of the cell-buffer testbench and the harness did not finish on
+  the loaded machine, and the other fabric scenarios have not been run on this change.
+- A discard holds the reader for up to nine cycles. When every read waits behind one
+  discard of eight cells, 32-word packets still leave at 1.26 words per cycle, but 1-word
+  packets get 0.10 words per cycle, below the link rate (`unit-cbuf-discard`).
 - The input keeps records of eight queued packets with a bad trailer. A ninth is passed on
   and dropped or nullified by the output, as the specification states.
 - The reference model does not check marker clearing at the outputs (the specification
