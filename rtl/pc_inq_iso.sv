@@ -331,10 +331,10 @@ module pc_inq_iso
 
   // MARKERS
   pc_marker #(
-      .NQ      (NIQ),
-      .SAQ_BASE(IQ_SAQ_BASE),
-      .COUNT_W (COUNT_W),
-      .TAG_LATE(1'b0)
+      .NQ       (NIQ),
+      .SAQ_BASE (IQ_SAQ_BASE),
+      .COUNT_W  (COUNT_W),
+      .TAG_DELAY(0)
   ) u_marker (
       .clk          (clk),
       .rst          (flush),
@@ -351,6 +351,9 @@ module pc_inq_iso
       .alloc_valid  (allocate),
       .alloc_index  (free_slot),
       .alloc_parent (parent_q),
+      .base_parent  ('0),
+      .entry_live   ('0),
+      .entry        ('0),
       .blocked      (blocked)
   );
 
