@@ -312,6 +312,68 @@ from an input port to an output port, which the unit budgets refuse:
 The cell buffer is a unit of its own here, so its read outputs (``rd_bad``, ``rd_row``) get
 the registered budget. They feed the queue logic inside ``pc_inq`` and ``pc_outq``.
 
+After the registered boundaries
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These are the figures of ``make synth-units NPROC=4`` and ``make synth NPROC=4`` on commit
+``7200bfd``, with the unit budgets, after the link units, flow control, the notification bus
+and the register block moved to flop-to-flop boundaries, the allocator and output queues to
+two-phase changes and registered crossbar grants, the input queues to a two-stage
+allocation, and the cell buffer to registered head cells and the chain check.
+
+==============  ==========  =========  ========  =======  ==============================================================
+Block           Cells       Registers  Area mm2  Slack    Latest path
+==============  ==========  =========  ========  =======  ==============================================================
+pc_lrx               1,895        366     0.036    +0.22  ``crc_state[0]`` to ``crc_state[24]``
+pc_ltx              17,156      3,688     0.535    +0.30  ``cfg.ack_timeout[2]`` to ``tx_data_o[58]``
+pc_fc                2,594        477     0.043    -0.23  ``bufstat.xoff_req`` to ``bufstat.xoff_ack``, port to port
+pc_inq              66,567      9,310     2.277    -8.13  ``u_cbuf.u_free.owned[254]`` to ``u_cbuf.err[8]``
+pc_outq             77,708     11,424     2.223    -0.42  ``cfg.port_rst[0]`` to ``pkt.valid``, port to port
+pc_cbuf_in          45,196      6,788     1.977    -2.29  ``u_read.u_fifo.read_ptr[0]`` to ``rd_row[50]``
+pc_cbuf_out         26,278      3,645     1.433    -2.20  ``u_read.u_fifo.read_ptr[1]`` to ``rd_row[127]``
+pc_alloc            45,450      3,088     0.579    -1.36  ``cfg.port_rst[4]`` to ``req[3].grant_discard``, port to port
+pc_xbar             16,598      1,888     0.234    +0.04  ``order_read[13]`` to ``beat_in[6].ready``
+pc_notify            1,777        367     0.031   +0.003  ``req[0].valid`` to ``bcast_prefix[17]``
+pc_ras              10,360      2,284     0.186    +0.02  ``event_q[34]`` to ``ras.err_pulse``
+pc_csr              19,644      3,401     0.316    +0.08  ``write_addr_q[5]`` to ``ras.cap_clear``
+pc_switch        1,219,467    166,454    38.488    -1.67  ``g_port[4].u_outq.u_slots.slot_valid[0]`` to ``g_port[4].u_outq.u_pick.sel_hol``
+==============  ==========  =========  ========  =======  ==============================================================
+
+Six units now meet the clock alone with the budgets they have in the switch (``pc_lrx``,
+``pc_ltx``, ``pc_xbar``, ``pc_notify``, ``pc_ras``, ``pc_csr``), against three before. The
+whole switch misses by more than before (1.67 ns against 1.12 ns), because the paths that
+held it moved rather than went away. These are its ten worst endpoints in the timing of the
+whole netlist.
+
+==  ================================================  ================================================  =======
+#   Startpoint                                        Endpoint                                          Slack
+==  ================================================  ================================================  =======
+1   ``g_port[4].u_outq.u_slots.slot_valid[0]``        ``g_port[4].u_outq.u_pick.sel_hol``               -3.06
+2   ``g_port[4].u_outq.u_slots.slot_valid[0]``        ``g_port[4].u_outq.u_pick.sel_discard``           -2.93
+3   ``g_port[4].u_outq.u_slots.slot_valid[0]``        ``g_port[4].u_outq.u_pick.u_pick.after_last[3]``  -2.76
+4   ``g_port[4].u_outq.u_slots.slot_valid[0]``        ``g_port[4].u_outq.u_pick.u_pick.after_last[4]``  -2.74
+5   ``g_port[4].u_outq.u_slots.slot_valid[0]``        ``g_port[4].u_outq.u_pick.u_pick.after_last[2]``  -2.73
+6   ``g_port[4].u_outq.u_slots.slot_valid[0]``        ``g_port[4].u_outq.u_pick.sel_q[1]``              -2.66
+7   ``g_port[4].u_outq.u_slots.slot_valid[0]``        ``g_port[4].u_outq.u_pick.sel_q[0]``              -2.65
+8   ``g_port[4].u_outq.u_slots.slot_valid[0]``        ``g_port[4].u_outq.u_pick.u_pick.after_last[0]``  -2.63
+9   ``g_port[4].u_outq.u_slots.slot_valid[0]``        ``g_port[4].u_outq.u_pick.u_pick.after_last[1]``  -2.63
+10  ``g_port[3].u_outq.u_slots.slot_valid[0]``        ``g_port[3].u_outq.u_pick.sel_hol``               -2.60
+==  ================================================  ================================================  =======
+
+The worst paths are now inside the output queues, from the start slots into the head
+select, where the transmitter's credit and replay rooms (``pkt.room_cells``,
+``pkt.room_words``, from flops of ``pc_ltx``) also arrive, and the CRC-32 of ``pc_lrx``
+behind its new input register (``word_data`` to ``crc_state``, -2.52 ns). The cross-unit
+paths of the list before (received credit word into the transmit room, CAM into the marks)
+are gone from the twenty worst. What holds each unit:
+
+- ``pc_inq``: paths inside its cell buffer (ownership bits into the error register), then
+  port reset, fence and grant inputs into the bad-head records and the granted-cell count.
+- ``pc_cbuf_in``, ``pc_cbuf_out``: the read outputs are corrected by SECDED after the read
+  FIFO, and get the registered budget although they face only logic inside the queue unit.
+- ``pc_alloc``, ``pc_outq``, ``pc_fc``: paths from an input port straight to an output port
+  (port reset into ``grant_discard`` and ``pkt.valid``, ``xoff_req`` into ``xoff_ack``).
+
 Before
 ~~~~~~
 
