@@ -459,18 +459,30 @@ module pc_fc
   end
 
   // XOFF AND XON QUEUE
-  // Requests are kept while the link is down and go out once it is up again.
+  // Requests are kept while the link is down and go out once it is up again. The input queues
+  // hold a request until it is taken, so the take is decided from flops on the request of the
+  // cycle before, and the word taken is the one shown in the cycle of the acknowledge. No path
+  // then runs from xoff_req to xoff_ack, at the cost of one take every second cycle.
+  logic xoff_ack;
+  logic xoff_take;
   logic xq_full;
   logic xq_empty;
   logic [XQ_W-1:0] xq_head;
   logic xq_xon;
   prefix_t xq_prefix;
+  logic xq_push;
   logic xq_pop;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [XQ_COUNT_W-1:0] xq_count;  // full and empty are enough
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign bufstat.xoff_ack = bufstat.xoff_req && !xq_full;
+  always_ff @(posedge clk) begin
+    if (srst) xoff_ack <= 1'b0;
+    else xoff_ack <= bufstat.xoff_req && !xoff_ack && !xq_full;
+  end
+
+  assign bufstat.xoff_ack = xoff_ack;
+  assign xoff_take = xoff_ack && bufstat.xoff_req;
   assign {xq_xon, xq_prefix} = xq_head;
 
   pc_fifo #(
@@ -480,7 +492,7 @@ module pc_fc
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (cfg.port_rst[PORT]),
-      .push     (bufstat.xoff_ack),
+      .push     (xq_push),
       .push_data({bufstat.xoff_xon, bufstat.xoff_prefix}),
       .full     (xq_full),
       .pop      (xq_pop),
@@ -490,24 +502,27 @@ module pc_fc
   );
 
   // WORD TO SEND WHILE UP
-  // XOFF and XON go ahead of CREDIT. A loaded word waits over a link drop instead of being
-  // withdrawn. A word the transmitter has taken can still be lost with the link, like a word on
-  // the line, and the Xoff refresh sends it again. A CREDIT takes the limit of the cycle it is
-  // taken.
+  // XOFF and XON go ahead of CREDIT, and a request taken into an empty queue is loaded at once.
+  // A loaded word waits over a link drop instead of being withdrawn. A word the transmitter has
+  // taken can still be lost with the link, like a word on the line, and the Xoff refresh sends
+  // it again. A CREDIT takes the limit of the cycle it is taken.
   logic word_valid;
   cw_type_e word_type;
   prefix_t word_prefix;
   logic load_ready;
   logic load_open;
   logic load_xoff;
+  logic load_direct;
   logic load_credit;
 
   assign credit_acked = word_acked && word_type == CW_CREDIT;
   assign load_ready = !word_valid || word_acked;
   assign load_open = state == LINK_UP && phy_up && !link.retrain_req && !peer_restart;
-  assign load_xoff = load_open && !xq_empty;
-  assign load_credit = load_open && xq_empty && credit_due && gap_open;
-  assign xq_pop = load_ready && load_xoff;
+  assign load_xoff = load_open && (!xq_empty || xoff_take);
+  assign load_direct = load_ready && load_open && xq_empty && xoff_take;
+  assign load_credit = load_open && !load_xoff && credit_due && gap_open;
+  assign xq_pop = load_ready && load_open && !xq_empty;
+  assign xq_push = xoff_take && !load_direct;
 
   always_ff @(posedge clk) begin
     if (srst) begin
@@ -515,8 +530,10 @@ module pc_fc
       word_type  <= CW_IDLE;
     end else if (load_ready) begin
       word_valid <= load_xoff || load_credit;
-      if (load_xoff) begin
+      if (xq_pop) begin
         word_type <= xq_xon ? CW_XON : CW_XOFF;
+      end else if (load_direct) begin
+        word_type <= bufstat.xoff_xon ? CW_XON : CW_XOFF;
       end else begin
         word_type <= CW_CREDIT;
       end
@@ -525,6 +542,7 @@ module pc_fc
 
   always_ff @(posedge clk) begin
     if (xq_pop) word_prefix <= xq_prefix;
+    else if (load_direct) word_prefix <= bufstat.xoff_prefix;
   end
 
   // CONTROL WORD REQUEST

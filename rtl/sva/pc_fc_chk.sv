@@ -64,6 +64,10 @@ module pc_fc_chk
       !(cw_taken && cw_type == CW_CREDIT) [* CTRL_MIN_GAP - 1]);
   a_xoff_ack :
   assert property (xoff_ack |-> xoff_req);
+  a_xoff_req_held :
+  assert property (xoff_req && !xoff_ack |=> xoff_req);
+  a_xoff_ack_gap :
+  assert property (xoff_ack |=> !xoff_ack);
 
   // TRANSMIT ROOM
   cred_t room_gap;

@@ -567,7 +567,7 @@ module fc_tb;
                 "side %0d tx_charge %0d, expected %0d", s, tx_charge[s], model_charge[s]));
         end
         if (cw_ack_d[s] && cw_type_q[s] == CW_CREDIT) credit_words[s]++;
-        if (xoff_ack[s]) begin
+        if (xoff_ack[s] && xoff_req_d[s]) begin
           xoff_sent.push_back(xoff_prefix_d[s]);
           xoff_sent_xon.push_back(xoff_xon_d[s]);
         end
@@ -1040,7 +1040,17 @@ module fc_tb;
       xoff_req_d[0] = 1'b1;
       xoff_xon_d[0] = 1'($urandom);
       xoff_prefix_d[0] = '{len: 4'(1 + $urandom_range(9)), prefix: 30'($urandom)};
-      while (!xoff_ack[0]) @(negedge clk);
+      // The input queues may change the word they ask for while it waits, as a higher-priority
+      // XON or SAQ comes up. The word taken is the one shown with the acknowledge.
+      while (!xoff_ack[0]) begin
+        @(negedge clk);
+        if (!xoff_ack[0] && $urandom_range(3) == 0) begin
+          xoff_xon_d[0] = 1'($urandom);
+          xoff_prefix_d[0] = '{len: 4'(1 + $urandom_range(9)), prefix: 30'($urandom)};
+        end
+      end
+      // taken at the clock edge that ends the cycle of the acknowledge
+      @(negedge clk);
       xoff_req_d[0] = 1'b0;
       idle($urandom_range(3));
     end
