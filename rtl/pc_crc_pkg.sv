@@ -65,4 +65,51 @@ package pc_crc_pkg;
     return state;
   endfunction
 
+  // PARITY MATRICES
+  // The CRC-32 is linear in its state and data, so each bit of the next state is the parity of
+  // a fixed set of state and data bits. The sets are worked out at elaboration from the
+  // bit-serial function above. A parity written as a reduction is built as a balanced tree,
+  // where the unrolled bit-serial form left a chain of about 25 gates.
+  typedef logic [31:0][31:0] crc32_state_rows_t;
+  typedef logic [31:0][63:0] crc32_data_rows_t;
+
+  function automatic crc32_state_rows_t crc32_state_rows();
+    crc32_state_rows_t rows;
+    logic [31:0] column;
+    rows = '0;
+    for (int j = 0; j < 32; j++) begin
+      column = crc32_next64(32'(1) << j, '0);
+      for (int i = 0; i < 32; i++) rows[i][j] = column[i];
+    end
+    return rows;
+  endfunction
+
+  function automatic crc32_data_rows_t crc32_data_rows();
+    crc32_data_rows_t rows;
+    logic [31:0] column;
+    rows = '0;
+    for (int j = 0; j < 64; j++) begin
+      column = crc32_next64('0, 64'(1) << j);
+      for (int i = 0; i < 32; i++) rows[i][j] = column[i];
+    end
+    return rows;
+  endfunction
+
+  localparam crc32_state_rows_t CRC32_STATE_ROWS = crc32_state_rows();
+  localparam crc32_data_rows_t CRC32_DATA_ROWS = crc32_data_rows();
+
+  // The CRC-32 of a word splits into a part from the state and a part from the data, XORed:
+  // crc32_next64(crc, data) == crc32_state_part(crc) ^ crc32_data_part(data).
+  function automatic logic [31:0] crc32_state_part(input logic [31:0] crc);
+    logic [31:0] part;
+    for (int i = 0; i < 32; i++) part[i] = ^(crc & CRC32_STATE_ROWS[i]);
+    return part;
+  endfunction
+
+  function automatic logic [31:0] crc32_data_part(input logic [63:0] data);
+    logic [31:0] part;
+    for (int i = 0; i < 32; i++) part[i] = ^(data & CRC32_DATA_ROWS[i]);
+    return part;
+  endfunction
+
 endpackage

@@ -61,6 +61,7 @@ module pc_lrx
   logic word_ctrl;
   logic word_crc_ok;
   logic [WORD_W-1:0] word_data;
+  logic [CRC32_W-1:0] word_crc_part;  // the word's share of the payload CRC-32
   header_t word_fwd_hdr;
 
   always_ff @(posedge clk) begin
@@ -72,6 +73,7 @@ module pc_lrx
     word_ctrl <= in_ctrl;
     word_crc_ok <= in_crc_ok;
     word_data <= in_data;
+    word_crc_part <= crc32_data_part(in_data);
     word_fwd_hdr <= {crc16(fwd_body), fwd_body};
   end
 
@@ -325,7 +327,7 @@ module pc_lrx
       crc_state <= CRC32_INIT;
     end else if (emit_data) begin
       pkt_count <= pkt_count + COUNT_W'(1);
-      crc_state <= crc32_next64(crc_state, word_data);
+      crc_state <= crc32_state_part(crc_state) ^ word_crc_part;
     end
   end
 
