@@ -55,8 +55,10 @@ module pc_notify
   // ARBITER
   // Ports in reset are not masked here. A queue unit in reset raises no request, and the Xon
   // events sent while a port is being reset must still reach every input.
-  logic  winner_valid;
-  port_t winner;
+  logic winner_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  port_t winner;  // the one-hot grant selects
+  /* verilator lint_on UNUSEDSIGNAL */
 
   pc_rr_arb #(
       .N(NPORT)
@@ -71,10 +73,26 @@ module pc_notify
   );
 
   // BROADCAST
+  // The one-hot grant selects with AND-OR, so no index is encoded and decoded behind the late
+  // request valids.
   logic bcast_valid;
   logic bcast_xon;
   prefix_t bcast_prefix;
   port_t bcast_sender;
+  logic win_xon;
+  prefix_t win_prefix;
+  port_t win_sender;
+
+  always_comb begin
+    win_xon = 1'b0;
+    win_prefix = '0;
+    win_sender = '0;
+    for (int o = 0; o < NPORT; o++) begin
+      win_xon = win_xon | (taken[o] & request_xon[o]);
+      win_prefix = win_prefix | ({$bits(prefix_t){taken[o]}} & request_prefix[o]);
+      win_sender = win_sender | ({$bits(port_t){taken[o]}} & request_sender[o]);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -86,9 +104,9 @@ module pc_notify
 
   always_ff @(posedge clk) begin
     if (winner_valid) begin
-      bcast_xon <= request_xon[winner];
-      bcast_prefix <= request_prefix[winner];
-      bcast_sender <= request_sender[winner];
+      bcast_xon <= win_xon;
+      bcast_prefix <= win_prefix;
+      bcast_sender <= win_sender;
     end
   end
 

@@ -94,9 +94,11 @@ module notify_tb;
   end
 
   // MODEL AND CHECKS
-  // An event taken in one cycle is broadcast in the next. The winner among the requests is the
-  // first output after the last winner, counting upwards and wrapping. Which output goes first
-  // after a reset is left free.
+  // A request is taken in a cycle with valid and ready both high. The winner among the held and
+  // the arriving requests is the first output after the last winner, counting upwards and
+  // wrapping, and its event is broadcast in the next cycle. A request that loses waits in its
+  // output's hold, and ready is low while the hold is full. Which output goes first after a
+  // reset is left free.
   bit taken_valid = 1'b0;
   event_t taken_event;
   bit last_known = 1'b0;
@@ -106,6 +108,12 @@ module notify_tb;
   int waited[NPORT];  // grants to other outputs while this one requested
   int longest_wait = 0;
   int reset_cycles = 0;
+  bit ready_known = 1'b0;
+  bit hold_valid[NPORT];
+  event_t hold_event[NPORT];
+  bit first_pending = 1'b0;  // the first take after a reset, its winner not known yet
+  logic [NPORT-1:0] first_request;
+  event_t first_candidate[NPORT];
 
   function automatic int expected_winner(logic [NPORT-1:0] valid);
     for (int step = 1; step <= NPORT; step++) begin
@@ -123,16 +131,44 @@ module notify_tb;
       check(!bcast.valid || reset_cycles == 1 || cycle <= 2, "broadcast during reset");
       taken_valid = 1'b0;
       last_known = 1'b0;
-      for (int o = 0; o < NPORT; o++) waited[o] = 0;
+      ready_known = 1'b0;
+      first_pending = 1'b0;
+      for (int o = 0; o < NPORT; o++) begin
+        waited[o] = 0;
+        hold_valid[o] = 1'b0;
+      end
     end else begin
       automatic int winner = -1;
-      automatic int count = 0;
+      automatic logic [NPORT-1:0] request = '0;
+      automatic logic [NPORT-1:0] arrive = '0;
+      automatic event_t candidate[NPORT];
       reset_cycles = 0;
 
       // broadcast of the event taken in the cycle before
       check(bcast.valid == taken_valid, $sformatf("broadcast valid %0b, expected %0b", bcast.valid,
                                                   taken_valid));
-      if (bcast.valid && taken_valid) begin
+      if (first_pending) begin
+        // The first winner after a reset is the requester whose event is broadcast
+        automatic int first = -1;
+        for (int o = 0; o < NPORT; o++) begin
+          if (first_request[o] && bcast.valid && bcast.xon == first_candidate[o].xon
+              && bcast.prefix == first_candidate[o].prefix
+              && bcast.sender == first_candidate[o].sender)
+            first = o;
+        end
+        check(first >= 0, $sformatf("first broadcast after reset %h/%0d from %0d matches no request",
+                                    bcast.prefix.prefix, bcast.prefix.len, bcast.sender));
+        if (first >= 0) begin
+          last_winner = first;
+          last_known = 1'b1;
+          served[first]++;
+          for (int o = 0; o < NPORT; o++) begin
+            hold_valid[o] = first_request[o] && o != first;
+            if (hold_valid[o]) waited[o]++;
+          end
+        end
+        first_pending = 1'b0;
+      end else if (bcast.valid && taken_valid) begin
         check(bcast.xon == taken_event.xon && bcast.prefix == taken_event.prefix
               && bcast.sender == taken_event.sender,
               $sformatf("broadcast %0b %h/%0d from %0d, expected %0b %h/%0d from %0d", bcast.xon,
@@ -140,42 +176,57 @@ module notify_tb;
                         taken_event.prefix.prefix, taken_event.prefix.len, taken_event.sender));
       end
 
-      // this cycle's handshake
+      // this cycle's handshake, ready from the second cycle after reset
       for (int o = 0; o < NPORT; o++) begin
-        check(!req_ready[o] || req_valid[o], $sformatf("ready to output %0d without a request", o));
-        if (req_ready[o] && req_valid[o]) begin
-          winner = o;
-          count++;
+        if (ready_known) begin
+          check(req_ready[o] == !hold_valid[o], $sformatf(
+                "output %0d ready %0b with the hold %0s", o, req_ready[o],
+                hold_valid[o] ? "full" : "empty"));
         end
+        arrive[o] = req_ready[o] && req_valid[o];
+        request[o] = hold_valid[o] || arrive[o];
+        candidate[o] = hold_valid[o] ? hold_event[o] : (arrive[o] ? owed[o][0] : '0);
       end
-      check(count <= 1, $sformatf("%0d requests taken in one cycle", count));
-      check((req_valid == '0) == (count == 0),
-            $sformatf("requests %b waiting, %0d taken", req_valid, count));
-      if (winner >= 0 && last_known) begin
-        check(winner == expected_winner(req_valid),
-              $sformatf("output %0d taken after %0d with requests %b, expected %0d", winner,
-                        last_winner, req_valid, expected_winner(req_valid)));
-      end
+      ready_known = 1'b1;
 
-      // waiting time in grants
-      if (winner >= 0) begin
+      if (request != '0 && !last_known) begin
+        first_pending = 1'b1;
+        first_request = request;
         for (int o = 0; o < NPORT; o++) begin
-          if (o != winner && req_valid[o]) begin
-            waited[o]++;
-            if (waited[o] > longest_wait) longest_wait = waited[o];
-            check(waited[o] < NPORT, $sformatf("output %0d passed over %0d times", o, waited[o]));
-          end
+          first_candidate[o] = candidate[o];
+          if (arrive[o]) hold_event[o] = owed[o][0];
+          hold_valid[o] = 1'b0;
         end
-        waited[winner] = 0;
-      end
-
-      taken_valid = winner >= 0;
-      if (winner >= 0) begin
-        taken_event = owed[winner][0];
-        last_winner = winner;
-        last_known = 1'b1;
+        taken_valid = 1'b1;
         grants++;
-        served[winner]++;
+      end else begin
+        if (request != '0) winner = expected_winner(request);
+
+        // waiting time in grants
+        if (winner >= 0) begin
+          for (int o = 0; o < NPORT; o++) begin
+            if (o != winner && request[o]) begin
+              waited[o]++;
+              if (waited[o] > longest_wait) longest_wait = waited[o];
+              check(waited[o] < NPORT, $sformatf("output %0d passed over %0d times", o, waited[o]
+                    ));
+            end
+          end
+          waited[winner] = 0;
+        end
+
+        taken_valid = winner >= 0;
+        if (winner >= 0) begin
+          taken_event = candidate[winner];
+          last_winner = winner;
+          grants++;
+          served[winner]++;
+        end
+
+        for (int o = 0; o < NPORT; o++) begin
+          if (arrive[o]) hold_event[o] = owed[o][0];
+          hold_valid[o] = request[o] && o != winner;
+        end
       end
     end
 
