@@ -293,6 +293,43 @@ module link_tb;
       .err      (err_tx[1])
   );
 
+  // XOFF REQUESTS OF THE INPUT QUEUES
+  // Driven by the latency test as the input queues drive them: a request stays up until it is
+  // acknowledged and is taken at the end of the cycle of the acknowledge. Side 0 sends, and the
+  // tracked prefix is followed to the receiver of side 1.
+  logic xoff_req_d[2] = '{1'b0, 1'b0};
+  prefix_t xoff_prefix_d[2];
+  logic xoff_ack_w[2];
+  bit xoff_track;
+  prefix_t xoff_tracked;
+  int xoff_req_at;  // first cycle of the request
+  int xoff_taken_at;
+  int xoff_line_at;  // on tx_data_o of side 0
+  int xoff_rx_at;  // on rx_data_i of side 1
+  int xoff_decoded_at;  // shown to flow control and the output queues of side 1
+
+  function automatic bit tracked_body(logic [CW_BODY_W-1:0] body);
+    return body[BODY_PLEN_LSB+:PLEN_TURNS_W] == xoff_tracked.len
+        && body[BODY_PREFIX_LSB+:ROUTE_W] == xoff_tracked.prefix;
+  endfunction
+
+  always @(posedge clk) begin
+    if (xoff_track) begin
+      if (xoff_req_at < 0 && xoff_req_d[0]) xoff_req_at = cycle;
+      if (xoff_taken_at < 0 && xoff_req_d[0] && xoff_ack_w[0] && xoff_prefix_d[0] == xoff_tracked)
+        xoff_taken_at = cycle;
+      if (xoff_line_at < 0 && tx_ctrl[0] && tx_data[0][47:44] == CW_XOFF
+          && tracked_body(tx_data[0][CW_BODY_W-1:0]))
+        xoff_line_at = cycle;
+      if (xoff_rx_at < 0 && rx_valid[1] && rx_ctrl[1] && rx_data[1][47:44] == CW_XOFF
+          && tracked_body(rx_data[1][CW_BODY_W-1:0]))
+        xoff_rx_at = cycle;
+      if (xoff_decoded_at < 0 && lc[1].cw_valid && lc[1].cw_type == CW_XOFF
+          && tracked_body(lc[1].cw_body))
+        xoff_decoded_at = cycle;
+    end
+  end
+
   for (genvar s = 0; s < 2; s++) begin : g_side
     localparam int OTHER = 1 - s;
 
@@ -424,9 +461,10 @@ module link_tb;
     assign fcr.charge_cells = fcl[s].charge_cells;
     assign fcr.cw_ready = fcl[s].cw_ready && use_real_fc;
     assign bst.avail_cells = avail_q;
-    assign bst.xoff_req = 1'b0;
+    assign bst.xoff_req = xoff_req_d[s];
     assign bst.xoff_xon = 1'b0;
-    assign bst.xoff_prefix = '0;
+    assign bst.xoff_prefix = xoff_prefix_d[s];
+    assign xoff_ack_w[s] = bst.xoff_ack;
 
     always @(posedge clk) begin
       avail_q <= (occupancy[s] >= RX_BUF_CELLS) ? '0 : cell_cnt_t'(RX_BUF_CELLS - occupancy[s]);
@@ -1897,6 +1935,72 @@ module link_tb;
     gap_pct = 0;
   endtask
 
+  // XOFF LATENCY
+  // The flow-control and link shares of the XOFF round trip (Input SAQ bound in the
+  // specification), on a link that carries nothing else. First one request alone, then the
+  // last of four owed at once, as after a refresh tick with three other isolation queues in
+  // link Xoff. The flow-control unit takes one request every second cycle.
+  localparam int XOFF_TO_LINE = 4;  // request to XOFF on tx_data_o, alone
+  localparam int XOFF_FOURTH_TO_LINE = 10;  // first request to the fourth XOFF on tx_data_o
+  localparam int XOFF_DECODE = 3;  // rx_data_i to the decoded word
+
+  function automatic prefix_t random_prefix();
+    prefix_t p;
+    p.len = turns_t'($urandom_range(1, NTURN));
+    p.prefix = route_t'($urandom()) & prefix_mask(p.len);
+    return p;
+  endfunction
+
+  task automatic ask_xoff(prefix_t owed[$]);
+    while (owed.size() > 0) begin
+      xoff_prefix_d[0] = owed[0];
+      xoff_req_d[0] = 1'b1;
+      @(negedge clk);
+      while (!xoff_ack_w[0]) @(negedge clk);
+      void'(owed.pop_front());
+      @(negedge clk);
+    end
+    xoff_req_d[0] = 1'b0;
+  endtask
+
+  task automatic follow_xoff(string name, prefix_t owed[$], int line_budget);
+    int start;
+    xoff_tracked = owed[owed.size()-1];
+    xoff_req_at = -1;
+    xoff_taken_at = -1;
+    xoff_line_at = -1;
+    xoff_rx_at = -1;
+    xoff_decoded_at = -1;
+    xoff_track = 1'b1;
+    @(negedge clk);
+    ask_xoff(owed);
+    start = cycle;
+    while (xoff_decoded_at < 0 && cycle - start < 4 * LATENCY) @(posedge clk);
+    xoff_track = 1'b0;
+    $display("%s: requested %0d, taken %0d, tx_data_o %0d, rx_data_i %0d, decoded %0d", name,
+             xoff_req_at, xoff_taken_at, xoff_line_at, xoff_rx_at, xoff_decoded_at);
+    check(xoff_line_at >= 0 && xoff_line_at - xoff_req_at <= line_budget, $sformatf(
+          "%s: XOFF on tx_data_o %0d cycles after the request, budget %0d", name,
+          xoff_line_at - xoff_req_at, line_budget));
+    check(xoff_rx_at - xoff_line_at == LATENCY, $sformatf("%s: channel took %0d cycles", name,
+                                                           xoff_rx_at - xoff_line_at));
+    check(xoff_decoded_at >= 0 && xoff_decoded_at - xoff_rx_at == XOFF_DECODE, $sformatf(
+          "%s: XOFF decoded %0d cycles after rx_data_i, budget %0d", name,
+          xoff_decoded_at - xoff_rx_at, XOFF_DECODE));
+  endtask
+
+  task automatic test_xoff_latency();
+    prefix_t owed[$];
+    real_fc_start();
+    repeat (2 * CTRL_MIN_GAP) @(posedge clk);
+    owed = '{random_prefix()};
+    follow_xoff("XOFF alone", owed, XOFF_TO_LINE);
+    repeat (2 * CTRL_MIN_GAP) @(posedge clk);
+    owed = '{random_prefix(), random_prefix(), random_prefix(), random_prefix()};
+    follow_xoff("fourth of four XOFFs", owed, XOFF_FOURTH_TO_LINE);
+    repeat (LATENCY + 10) @(posedge clk);
+  endtask
+
   task automatic run_directed();
     test_end_sequence();
     report("end seq");
@@ -1935,6 +2039,8 @@ module link_tb;
     test_line_rate(-1, "fc rate mix");
     test_level_values();
     report("level values");
+    test_xoff_latency();
+    report("xoff latency");
   endtask
 
   // CRC PACKAGE CHECK VALUES
@@ -1967,6 +2073,12 @@ module link_tb;
         state = pc_crc_pkg::crc32_next64(state, value64[w]);
       end
       check((state ^ pc_crc_pkg::CRC32_XOROUT) == ref_crc32_words(value64), "CRC-32 random words");
+      state = pc_crc_pkg::CRC32_INIT;
+      for (int w = 0; w < value64.size(); w++) begin
+        state = pc_crc_pkg::crc32_state_part(state) ^ pc_crc_pkg::crc32_data_part(value64[w]);
+      end
+      check((state ^ pc_crc_pkg::CRC32_XOROUT) == ref_crc32_words(value64),
+            "CRC-32 random words, state and data parts");
     end
   endtask
 
@@ -1986,6 +2098,7 @@ module link_tb;
     bad_pct = 5;
     gap_pct = 10;
     xoff_den = 200;
+    xoff_prefix_d = '{'0, '0};
     strict = 1'b1;
     packets_left = '{0, 0};
 
