@@ -617,7 +617,7 @@ resume.
 The credit window default of 32 cells covers the 64-cycle round trip (16
 cells) and one packet (8 cells). The credit round trip runs from the cycle in
 which input cells are freed (cycle 0) to the START that spends them, back on
-``rx_data_i``. The PHY delay is 20 cycles each way, as for the XOFF round
+``rx_data_i``. The PHY delay is 14 cycles each way, as for the XOFF round
 trip.
 
 .. list-table::
@@ -640,28 +640,28 @@ trip.
      - 1
      - 4
    * - PHY to the upstream ``rx_data_i``
-     - 20
-     - 24
+     - 14
+     - 18
    * - Upstream receiver decode and CRC-16
      - 3
-     - 27
+     - 21
    * - Upstream flow control registers the limit, then the room
      - 2
-     - 29
+     - 23
    * - Upstream transmitter registers the room offered to the output
      - 1
-     - 30
+     - 24
    * - Upstream head select and output RAM read, header offered
      - 4
-     - 34
+     - 28
    * - Upstream START from the skid buffer on ``tx_data_o``
      - 2
-     - 36
+     - 30
    * - PHY back to ``rx_data_i``
-     - 20
-     - 56
+     - 14
+     - 44
    * - Margin
-     - 8
+     - 20
      - 64
 
 The CREDIT can also wait up to 15 cycles for its rate limit and 6 more behind
@@ -837,7 +837,11 @@ The 16-cycle gap of a SAQ is counted from the cycle in which flow control
 took its last XOFF. A resend that falls inside the gap is kept and goes out
 when the gap ends, and the first XOFF after entering link Xoff does not wait
 for the gap. The input asks flow control for one word at a time: an owed
-XON before an owed XOFF, and the lowest SAQ first.
+XON before an owed XOFF, and the lowest SAQ first. The request
+(``xoff_req``) stays up until flow control takes it, and the word it names
+may change while it waits. Flow control raises ``xoff_ack`` from a flop in
+the cycle after it sees the request, and takes the word shown in that
+cycle, so it takes at most one word every second cycle.
 
 Input SAQ, from its own outputs:
 
@@ -936,10 +940,10 @@ and one packet add up to the bound:
 
 - Before the packet P0 that crosses the threshold, the SAQ holds at most 15
   cells.
-- The upstream stops starting matching packets within 67 cycles of the START
+- The upstream stops starting matching packets within 64 cycles of the START
   of P0 on ``rx_data_i``. Every packet takes at least four link words per
   cell (START, header and END fill a short last cell), so the packets that
-  start and end in those 67 cycles, P0 included, hold at most 16 cells.
+  start and end in those 64 cycles, P0 included, hold at most 16 cells.
 - The packet whose START falls last in that window holds at most 8 cells.
 
 That gives 15 + 16 + 8 = 39 cells. A link error breaks the argument in two
@@ -947,9 +951,14 @@ ways. A dropped XOFF lets the upstream go on sending, and a replay can bring a
 good copy of a packet whose bad copy still holds cells. The refusal rule
 covers both, and the resent XOFF stops the upstream.
 
-The round trip, counted from the START of P0 on ``rx_data_i`` (cycle 0), is
-budgeted as follows. The PHY model's delay from one switch's ``tx_data_o``
-to its partner's ``rx_data_i`` must be at most 20 cycles.
+The round trip of this table runs from the START of P0 on ``rx_data_i``
+(cycle 0) to the START of the last matching packet back on ``rx_data_i``. It
+contains the round trip of the architecture, which runs from the decision to
+send XOFF (the commit of P0, cycle 5) to the last START that the upstream
+sends, because the cell count needs the cells of P0 and the arrival of that
+START. Each row is a worst case, and "Ends at" is the cycle in which the
+step's result is visible. The PHY model's delay from one switch's
+``tx_data_o`` to its partner's ``rx_data_i`` must be at most 14 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -958,51 +967,57 @@ to its partner's ``rx_data_i`` must be at most 20 cycles.
    * - Step
      - Cycles
      - Ends at
-   * - START and header of P0 arrive
+   * - START and header of P0 on ``rx_data_i``
      - 2
      - 1
-   * - Receiver decode and CRC-16, header accepted
+   * - Receiver decode and CRC-16, header shown to the input queues
      - 3
      - 4
-   * - Lookup and commit, SAQ count rises
+   * - Lookup, commit and threshold compare, ``xoff_req`` up
      - 2
      - 6
-   * - Threshold compare, XOFF request
-     - 1
+   * - Three other owed words taken first, one every second cycle, then
+       this XOFF (``xoff_ack``)
      - 7
-   * - Flow control takes the request
-     - 1
-     - 8
-   * - Wait behind NAK, ACK, CREDIT and three other XOFFs
-     - 6
-     - 14
-   * - Transmitter takes the XOFF into its skid buffer
-     - 1
-     - 15
-   * - Transmitter CRC-16 and output flop, XOFF on ``tx_data_o``
-     - 1
+     - 13
+   * - Flow-control word register, transmitter skid buffer, CRC-16 and
+       output flop, XOFF on ``tx_data_o``
+     - 3
      - 16
+   * - Behind a NAK, an ACK and a CREDIT already handed over
+     - 3
+     - 19
    * - PHY to the upstream ``rx_data_i``
-     - 20
-     - 36
+     - 14
+     - 33
    * - Upstream receiver decode and CRC-16
      - 3
+     - 36
+   * - Upstream output queues register the XOFF and set the Xoff flag
+     - 2
+     - 38
+   * - Head hold register, the last header offered without it
+     - 1
      - 39
-   * - Upstream Xoff flag written (the last header offered without it)
-     - 0
-     - 39
-   * - Upstream START of that last packet, from the skid buffer, behind up
-       to six control words, on ``tx_data_o``
-     - 8
-     - 47
+   * - Two payload words and END of the packet before it in the skid
+       buffer, then its START on ``tx_data_o``
+     - 4
+     - 43
+   * - Behind up to seven control words (NAK, ACK, CREDIT and four XOFF or
+       XON)
+     - 7
+     - 50
    * - PHY back to ``rx_data_i``
-     - 20
-     - 67
+     - 14
+     - 64
 
-The round trip takes 67 cycles, 3 more than the 64 of the budget, because a
-header offered to the transmitter before the Xoff flag is never withdrawn
-and its START can wait behind control words. The bound still holds, since 67
-cycles carry at most 16 cells at four link words per cell.
+A header offered before the Xoff flag is never withdrawn, so the upstream's
+share ends with the START of that header. With the 8-cycle PHY of the
+top-level harness the round trip takes 52 cycles. With a PHY delay of d
+cycles it takes 36 + 2d, so 20 cycles would give 76, and the refusal rule
+would then also fire without link errors. The link testbench checks the
+flow-control and link rows (request to XOFF on ``tx_data_o`` in 4 cycles
+alone and in 10 as the fourth of four, decode in 3).
 
 Output SAQ
 ~~~~~~~~~~
