@@ -636,15 +636,18 @@ one when the mutants reached it.
      - Stimulus and checks
    * - ``unit-notify``, ``unit-notify-s2``
      - Eight request sources, each holding its owed events in order and its
-       oldest on the bus until it is taken. All eight requesting at once,
+       oldest on the bus until it is taken, in a cycle with ``valid`` and
+       the registered ``ready`` both high. All eight requesting at once,
        single requests with idle gaps, random load at 20%, 40% and 70%, and
        a chip reset under traffic with requests in the first cycle after
-       it. Every taken event is broadcast with its prefix, XON or XOFF and
-       sender in the next cycle, and nothing else is. At most one request is
-       taken per cycle, one is taken whenever any waits, and the winner is
-       the first requesting output after the last winner (counting upwards
-       and wrapping), so no output is passed over eight times. The first
-       winner after a reset is free.
+       it. The model keeps the one-entry hold of each output: ``ready`` is
+       low exactly while the hold is full, and one event is broadcast
+       whenever a request is held or arrives. The winner is the first
+       output after the last winner among the held and arriving requests
+       (counting upwards and wrapping), so no output is passed over eight
+       times, and its event is broadcast with its prefix, XON or XOFF and
+       sender in the next cycle. The first winner after a reset is free and
+       is read back from its broadcast.
 
 Requirements and review cases
 -----------------------------
