@@ -56,10 +56,9 @@ module pc_notify
   // Ports in reset are not masked here. A queue unit in reset raises no request, and the Xon
   // events sent while a port is being reset must still reach every input.
   logic winner_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  port_t winner;  // the one-hot grant selects
-  /* verilator lint_on UNUSEDSIGNAL */
 
+  // The one-hot grant selects, so the index is left open
+  /* verilator lint_off PINCONNECTEMPTY */
   pc_rr_arb #(
       .N(NPORT)
   ) u_arb (
@@ -69,8 +68,9 @@ module pc_notify
       .advance    (1'b1),
       .grant_valid(winner_valid),
       .grant      (taken),
-      .grant_index(winner)
+      .grant_index()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // BROADCAST
   // The one-hot grant selects with AND-OR, so no index is encoded and decoded behind the late
