@@ -374,6 +374,52 @@ are gone from the twenty worst. What holds each unit:
 - ``pc_alloc``, ``pc_outq``, ``pc_fc``: paths from an input port straight to an output port
   (port reset into ``grant_discard`` and ``pkt.valid``, ``xoff_req`` into ``xoff_ack``).
 
+Link, flow-control and notification units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three units were fixed next, each checked alone with ``make synth-BLOCK NPROC=2``:
+
+- ``pc_fc`` formed ``xoff_ack`` from ``xoff_req`` through one gate, a path from an input port
+  to an output port that the registered budgets (30% and 70% of the period) cannot hold. The
+  acknowledge is now a flop, set in the cycle after a request is seen and held for one cycle.
+  The input queues hold a request until it is taken, so the flop never acknowledges a request
+  that has gone, and the word taken is the one shown with the acknowledge. That word goes
+  straight into the word register when the XOFF queue is empty, so a lone XOFF still reaches
+  ``tx_data_o`` four cycles after its request. Requests that follow one another are taken one
+  every second cycle, which adds three cycles to the XOFF round trip when three other words
+  are owed (see Input SAQ in the specification).
+- ``pc_lrx`` unrolled the bit-serial CRC-32 into a chain of about 25 XOR gates from
+  ``word_data`` to ``crc_state``. The update is now split by linearity: the word's share is
+  formed from the input register and registered beside ``word_data``, and the state's share
+  is a tree of parity gates. The check at END still uses the state of the same cycle, so the
+  receiver's latency does not change.
+- ``pc_notify`` encoded its one-hot grant into an index and decoded it again to select the
+  winner's event, behind the request valids that arrive at 30% of the period. The one-hot
+  grant now selects with AND-OR gates.
+
+=============  ============  ===========  ================================================
+Block          Slack before  Slack after  Latest path after
+=============  ============  ===========  ================================================
+pc_fc                 -0.23        +0.13  ``cfg.credit_window[1]`` to ``adv_limit[2]``
+pc_lrx                +0.22        +1.85  ``expected_seq[7]`` to ``ctl.ack_seq[7]``
+pc_notify            +0.003        +0.83  ``req[6].valid`` to ``bcast_xon``
+=============  ============  ===========  ================================================
+
+The figures before are from commit ``1e7c8b6``, whose RTL of these units is that of
+``7200bfd``, and the figures after from commit ``53275ba``. In ``pc_lrx`` the CRC-32 paths
+left the twelve worst, whose last is the header CRC-16 check (``in_data`` to
+``word_crc_ok``, +2.60). The unit grew from 1,895 to 2,113 cells for the parity trees and the
+32 flops of the word's share. ``pc_ltx`` keeps its +0.30.
+
+``make synth NPROC=2`` on commit ``ebd7803`` (the same RTL) gives 1,212,453 cells, 166,686
+registers, 38.43 mm2 and -1.61 ns for the whole switch, against -1.67 ns before. The CRC-32
+of ``pc_lrx`` has left the twenty worst endpoints of the timing of the whole netlist, which
+now run from -3.18 to -2.61 ns. They are the output queues' start slots into the head select,
+as before, and one path of ``pc_fc`` that the unit alone meets: the staged credit limit into
+the transmit room (``credit_value`` to ``tx_room``, -2.61 ns on port 7). That path subtracts
+the charge twice in series, and registering the first difference with the staged limit would
+remove one subtraction.
+
 Before
 ~~~~~~
 
