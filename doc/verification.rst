@@ -1138,7 +1138,10 @@ thirty rows was not recorded.
 
 The new rows ran with ``dv/mutants/run.py --jobs 3`` on commit 790ba1d,
 except M53 to M57, which ran on b7a437c with the notification testbench,
-and M82, which ran on bc784d5.
+and M82, which ran on bc784d5. The rows of ``pc_fc``, ``pc_lrx`` and ``pc_notify`` ran
+again with ``dv/mutants/run.py --rows`` after the XOFF acknowledge, the CRC-32 and the
+notification select changed, M43 to M56 on 53275ba and the receiver rows and M57 on 2d3deaa.
+Every one of them was killed except M47, as before.
 Equivalence proofs ran with ``dv/mutants/equivalence/prove.py``.
 
 .. list-table::
@@ -1163,9 +1166,14 @@ Equivalence proofs ran with ``dv/mutants/equivalence/prove.py``.
    * - M52
      - ``pc_xbar``
      - survived (CRC of the single beat of a cancelled grant), open
-   * - M53, M54, M56, M57
+   * - M53, M54, M56
      - ``pc_notify``
      - killed by ``unit-notify``
+   * - M57
+     - ``pc_notify``
+     - killed by ``unit-outq``. The bus selects with the arbiter's one-hot
+       grant and leaves its index open, so the row runs against the output
+       queues, whose notification picker uses the index.
    * - M81
      - ``pc_notify``
      - equivalent (``M81.eqy``)
