@@ -89,8 +89,8 @@ module pc_notify
     win_sender = '0;
     for (int o = 0; o < NPORT; o++) begin
       win_xon = win_xon | (taken[o] & request_xon[o]);
-      win_prefix = win_prefix | ({$bits(prefix_t){taken[o]}} & request_prefix[o]);
-      win_sender = win_sender | ({$bits(port_t){taken[o]}} & request_sender[o]);
+      win_prefix = win_prefix | ({$bits(prefix_t) {taken[o]}} & request_prefix[o]);
+      win_sender = win_sender | ({$bits(port_t) {taken[o]}} & request_sender[o]);
     end
   end
 
