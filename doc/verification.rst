@@ -30,7 +30,7 @@ PHY
 ~~~
 
 A link is two delay lines of 8 cycles, counted from ``tx_data_o`` to the
-partner's ``rx_data_i``, which is within the 20 cycles that the round-trip
+partner's ``rx_data_i``, which is within the 14 cycles that the round-trip
 budget allows. A channel can flip one random bit of a word at a set rate and
 can drop a control word (``rx_valid_i`` low) at a set rate. It marks the
 words it damaged, so a receiver can tell a link error from a design error.
