@@ -230,6 +230,8 @@ module pc_cbuf
   // RAMS
   logic data_rd_en;
   logic [CELL_W:0] data_rd_addr;
+  logic read_linked;
+  logic [CELL_W-1:0] read_near_cell;
   logic [DATA_CODE_W-1:0] data_rd_data;
   logic link_rd_en;
   logic [CELL_W-1:0] link_rd_addr;
@@ -270,7 +272,8 @@ module pc_cbuf
       .row_write(row_write),
       .row_write_addr(row_addr),
       .reader_rd_en(data_rd_en),
-      .reader_rd_addr(data_rd_addr),
+      .reader_rd_addr({read_near_cell, data_rd_addr[0]}),
+      .reader_rd_linked(read_linked),
       .pop(pop),
       .pop_cell(pop_cell),
       .push(push),
@@ -341,7 +344,8 @@ module pc_cbuf
       .rst_n(reset_n),
       .enable(!rebuild_valid),
       .user_rd_en(link_rd_en),
-      .user_rd_addr(link_rd_addr),
+      .user_rd_addr(read_near_cell),
+      .user_rd_linked(read_linked),
       .user_wr_en(link_taken),
       .user_wr_addr(link_taken_addr),
       .rd_en(scrub_rd_en),
@@ -421,6 +425,8 @@ module pc_cbuf
       .write_trailer(trailer_code),
       .data_rd_en(data_rd_en),
       .data_rd_addr(data_rd_addr),
+      .rd_linked(read_linked),
+      .rd_near_cell(read_near_cell),
       .data_rd_data(data_rd_data),
       .link_rd_en(link_rd_en),
       .link_rd_addr(link_rd_addr),
@@ -489,28 +495,39 @@ module pc_cbuf
   err_event_t [NSOURCE-1:0] source_err;
   err_event_t chosen_err;
   err_event_t scrub_err;
+  logic [NSOURCE-1:0][2:0] source_level;
+  logic [NSOURCE-1:0] source_wins;
 
   assign source_err = {
     chain_err, list_err, queue_link_err, read_link_err, header_err, trailer_err, data_err
   };
 
+  // Every pair is compared at once, and a tie goes to the lower source.
   always_comb begin
-    event_busy = 1'b0;
     for (int source = 0; source < NSOURCE; source++) begin
-      event_busy = event_busy || source_err[source].valid;
+      source_level[source] = 3'(severity(source_err[source].valid, source_err[source].code));
+    end
+    for (int source = 0; source < NSOURCE; source++) begin
+      source_wins[source] = source_err[source].valid;
+      for (int other = 0; other < NSOURCE; other++) begin
+        if (other < source && source_level[other] >= source_level[source]) begin
+          source_wins[source] = 1'b0;
+        end
+        if (other > source && source_level[other] > source_level[source]) begin
+          source_wins[source] = 1'b0;
+        end
+      end
     end
   end
 
   always_comb begin
+    event_busy = 1'b0;
     chosen_err = '0;
     for (int source = 0; source < NSOURCE; source++) begin
-      if (severity(
-              source_err[source].valid, source_err[source].code
-          ) > severity(
-              chosen_err.valid, chosen_err.code
-          )) begin
-        chosen_err = source_err[source];
-      end
+      event_busy = event_busy || source_err[source].valid;
+    end
+    for (int source = 0; source < NSOURCE; source++) begin
+      if (source_wins[source]) chosen_err = chosen_err | source_err[source];
     end
   end
 

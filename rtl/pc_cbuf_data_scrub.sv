@@ -17,6 +17,7 @@ module pc_cbuf_data_scrub
     input logic [ROW_AW-1:0] row_write_addr,
     input logic reader_rd_en,
     input logic [ROW_AW-1:0] reader_rd_addr,
+    input logic reader_rd_linked,  // reader_rd_addr is not known early, so any read blocks
     // CELLS TAKEN AND FREED
     input logic pop,
     input logic [CELL_W-1:0] pop_cell,
@@ -93,7 +94,7 @@ module pc_cbuf_data_scrub
   // WRITE BACK
   // The writer and a reader of the same row both outrank the write-back, which waits.
   assign wr_en = (state == SCRUB_FIX) && !stale && !touched && !row_write &&
-      !(reader_rd_en && reader_rd_addr == row);
+      !(reader_rd_en && (reader_rd_linked || reader_rd_addr == row));
   assign wr_addr = row;
 
   for (genvar index = 0; index < ROW_WORDS; index++) begin : g_enc

@@ -31,6 +31,26 @@ module pc_cbuf_free
   localparam int HELD = 2;
   localparam logic [1:0] ERR_SPACE = 2'b10;
 
+  // Lowest set bit by a tree of pairs, so the search is CELL_W levels deep.
+  function automatic logic [CELL_W:0] first_set(input logic [CELLS-1:0] bits);
+    logic [CELLS-1:0] found;
+    logic [CELLS-1:0][CELL_W-1:0] index;
+    int width;
+    found = bits;
+    index = '0;
+    width = CELLS;
+    for (int level = 0; level < CELL_W; level++) begin
+      width = width / 2;
+      for (int pair = 0; pair < CELLS / 2; pair++) begin
+        if (pair < width) begin
+          index[pair] = found[2*pair] ? index[2*pair] : (index[2*pair+1] | CELL_W'(1 << level));
+          found[pair] = found[2*pair] || found[2*pair+1];
+        end
+      end
+    end
+    return {found[0], index[0]};
+  endfunction
+
   // POINTERS AND REBUILD
   logic [COUNT_W-1:0] read_pointer;  // next slot to fetch
   logic [COUNT_W-1:0] write_pointer;
@@ -197,9 +217,8 @@ module pc_cbuf_free
   // OWNERSHIP
   logic audit_pop;
   logic audit_push;
-
-  assign audit_pop  = pop && owned[pop_cell];
-  assign audit_push = push && !owned[push_cell];
+  logic [CELL_W-1:0] audit_pop_cell;
+  logic [CELL_W-1:0] audit_push_cell;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -250,16 +269,7 @@ module pc_cbuf_free
     end
   end
 
-  always_comb begin
-    stale_found = 1'b0;
-    stale_cell  = '0;
-    for (int index = CELLS - 1; index >= 0; index--) begin
-      if (stale[index]) begin
-        stale_found = 1'b1;
-        stale_cell  = CELL_W'(index);
-      end
-    end
-  end
+  assign {stale_found, stale_cell} = first_set(stale);
 
   // SWEEP
   // A mark says the cell was seen in the list since the sweep began: in the RAM by the walk,
@@ -286,16 +296,7 @@ module pc_cbuf_free
 
   assign mismatch = ~(mark ^ owned);
 
-  always_comb begin
-    lost_found = 1'b0;
-    lost_cell  = '0;
-    for (int index = CELLS - 1; index >= 0; index--) begin
-      if (mismatch[index]) begin
-        lost_found = 1'b1;
-        lost_cell  = CELL_W'(index);
-      end
-    end
-  end
+  assign {lost_found, lost_cell} = first_set(mismatch);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -339,11 +340,35 @@ module pc_cbuf_free
   logic [CELL_W-1:0] read_slot;
   logic audit_lost;
   logic audit_age;
+  logic [CELL_W-1:0] audit_lost_cell;
+  logic [CELL_W-1:0] audit_age_cell;
 
   assign read_checked = landing || walk_landing;
   assign read_slot = landing ? landing_slot : walk_landing_slot[CELL_W-1:0];
-  assign audit_lost = (sweep_state == SWEEP_COMPARE) && lost_found;
-  assign audit_age = age_check && stale_found;
+
+  // The ownership checks go out a cycle after they are made, so the bit searches end in
+  // registers rather than in the error path.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      audit_pop <= 1'b0;
+      audit_push <= 1'b0;
+      audit_lost <= 1'b0;
+      audit_age <= 1'b0;
+    end else begin
+      audit_pop <= pop && owned[pop_cell];
+      audit_push <= push && !owned[push_cell];
+      audit_lost <= (sweep_state == SWEEP_COMPARE) && lost_found;
+      audit_age <= age_check && stale_found;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    audit_pop_cell <= pop_cell;
+    audit_push_cell <= push_cell;
+    audit_lost_cell <= lost_cell;
+    audit_age_cell <= stale_cell;
+  end
+
   assign fault = !rebuilding && ((read_checked && read_double) || audit_pop || audit_push ||
                                  audit_lost || audit_age);
 
@@ -363,16 +388,16 @@ module pc_cbuf_free
     audit_err.valid = audit_pop || audit_push || audit_lost || audit_age;
     if (audit_pop) begin
       audit_err.code = ERR_AUDIT_POP;
-      audit_err.addr = ERR_ADDR_W'(pop_cell);
+      audit_err.addr = ERR_ADDR_W'(audit_pop_cell);
     end else if (audit_push) begin
       audit_err.code = ERR_AUDIT_PUSH;
-      audit_err.addr = ERR_ADDR_W'(push_cell);
+      audit_err.addr = ERR_ADDR_W'(audit_push_cell);
     end else if (audit_lost) begin
       audit_err.code = ERR_AUDIT_LOST;
-      audit_err.addr = ERR_ADDR_W'(lost_cell);
+      audit_err.addr = ERR_ADDR_W'(audit_lost_cell);
     end else if (audit_age) begin
       audit_err.code = ERR_AUDIT_AGE;
-      audit_err.addr = ERR_ADDR_W'(stale_cell);
+      audit_err.addr = ERR_ADDR_W'(audit_age_cell);
     end
   end
 

@@ -209,6 +209,7 @@ module pc_cbuf_queue
       .enable(!rebuild_valid),
       .user_rd_en(fetch_valid),
       .user_rd_addr(fetch_cell),
+      .user_rd_linked(1'b0),
       .user_wr_en(link_taken),
       .user_wr_addr(link_taken_addr),
       .rd_en(scrub_rd_en),

@@ -35,6 +35,8 @@ module pc_cbuf_read
     // RAM READ PORTS
     output logic data_rd_en,
     output logic [CELL_W:0] data_rd_addr,
+    output logic rd_linked,  // the data and link reads take their cell from the link read
+    output logic [CELL_W-1:0] rd_near_cell,  // their cell otherwise, from registers
     input logic [DATA_CODE_W-1:0] data_rd_data,
     output logic link_rd_en,
     output logic [CELL_W-1:0] link_rd_addr,
@@ -215,6 +217,10 @@ module pc_cbuf_read
     else row_cell = current_cell;
   end
 
+  // The scrubs compare their write-back with these, so the link decode stays off their paths.
+  assign rd_linked = (cell_index != '0) && first_row_of_cell;
+  assign rd_near_cell = (cell_index == '0) ? view_first : current_cell;
+
   // RAM READS AND FREES
   logic cell_done;
   logic release_cell;
@@ -372,68 +378,10 @@ module pc_cbuf_read
     stage1_first <= view_first;
   end
 
-  // OUTPUT FIFO
-  // Rows wait here undecoded, so correction lands in the cycle they are shown.
-  typedef struct packed {
-    logic [DATA_CODE_W-1:0] code;
-    logic [TRAILER_CODE_W-1:0] trailer;
-    logic [CELL_W:0] addr;
-    logic [CELL_W-1:0] first;
-    logic [ROWS_W-1:0] row;
-    logic null_row;
-    logic last;
-    logic attached;
-    logic [ROW_WORDS-1:0] wmask;
-    logic broken;  // the packet followed a link out of its chain
-  } entry_t;
-
-  entry_t push_entry;
-  entry_t head;
-  logic   fifo_empty;
-  logic   pop;
-  // Issue holds back on count, so full is only watched by the FIFO checker.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic   fifo_full;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always_comb begin
-    push_entry.code = stage1_null ? '0 : data_rd_data;
-    push_entry.trailer = stage1_from_ram ? trailer_rd_data : trailer_code;
-    push_entry.addr = stage1_addr;
-    push_entry.first = stage1_first;
-    push_entry.row = stage1_row;
-    push_entry.null_row = stage1_null;
-    push_entry.last = stage1_last;
-    push_entry.attached = stage1_attached;
-    push_entry.wmask = stage1_wmask;
-    push_entry.broken = chain_fail || broken_packet;
-  end
-
-  // The packet being read when the chain check fails ends bad. Its last row is issued with or
-  // after the cell that failed, so it is pushed no earlier than the failure.
-  always_ff @(posedge clk) begin
-    if (!rst_n) broken_packet <= 1'b0;
-    else if (stage1_valid && stage1_last) broken_packet <= 1'b0;
-    else if (chain_fail && !chain_discard) broken_packet <= 1'b1;
-  end
-
-  pc_fifo #(
-      .WIDTH($bits(entry_t)),
-      .DEPTH(FIFO_DEPTH)
-  ) u_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .clear(1'b0),
-      .push(stage1_valid),
-      .push_data(push_entry),
-      .full(fifo_full),
-      .pop(pop),
-      .pop_data(head),
-      .empty(fifo_empty),
-      .count(fifo_count)
-  );
-
   // CORRECTION
+  // Rows are corrected as they land, so the outputs come straight from the head register.
+  logic [DATA_CODE_W-1:0] land_code;
+  logic [TRAILER_CODE_W-1:0] land_trailer_code;
   logic [ROW_WORDS-1:0][WORD_W-1:0] word;
   logic [ROW_WORDS-1:0][WORD_CHECK_W-1:0] word_syndrome;
   logic [ROW_WORDS-1:0] word_single;
@@ -443,11 +391,14 @@ module pc_cbuf_read
   logic trailer_single;
   logic trailer_double;
 
+  assign land_code = stage1_null ? '0 : data_rd_data;
+  assign land_trailer_code = stage1_from_ram ? trailer_rd_data : trailer_code;
+
   for (genvar index = 0; index < ROW_WORDS; index++) begin : g_word
     pc_secded_dec #(
         .DATA_W(WORD_W)
     ) u_dec (
-        .code(head.code[index*CODE_WORD_W+:CODE_WORD_W]),
+        .code(land_code[index*CODE_WORD_W+:CODE_WORD_W]),
         .data(word[index]),
         .syndrome(word_syndrome[index]),
         .single_error(word_single[index]),
@@ -458,7 +409,7 @@ module pc_cbuf_read
   pc_secded_dec #(
       .DATA_W(TRAILER_W)
   ) u_trailer_dec (
-      .code(head.trailer),
+      .code(land_trailer_code),
       .data(trailer),
       .syndrome(trailer_syndrome),
       .single_error(trailer_single),
@@ -467,23 +418,103 @@ module pc_cbuf_read
 
   // Rows of an aborted packet that were never written carry no data and raise no error.
   logic empty_row;
+  logic land_single;
+  logic land_double;
+  logic second;
+
+  assign empty_row = stage1_null || (stage1_attached && !trailer_double &&
+                                     stage1_row >= trailer[TRAILER_ROWS+:ROWS_W]);
+  assign land_double = !empty_row && (|word_double);
+  assign land_single = !empty_row && (|word_single);
+  assign second = !word_double[0] && (word_double[1] || !word_single[0]);
+
+  // OUTPUT FIFO
+  // Entries shift towards slot 0, which drives the outputs.
+  typedef struct packed {
+    logic [ROW_W-1:0] row;
+    logic [ROW_WORDS-1:0] wmask;
+    logic last;
+    logic bad;  // every cause but the poison of earlier rows, with last only
+    logic [CRC32_W-1:0] crc;
+    logic row_single;
+    logic row_double;
+    logic [WORD_CHECK_W-1:0] row_syndrome;
+    logic [CELL_W:0] addr;
+    logic trailer_single;
+    logic trailer_double;
+    logic [TRAILER_CHECK_W-1:0] trailer_syndrome;
+    logic [CELL_W-1:0] first;
+  } entry_t;
+
+  entry_t land_entry;
+  entry_t [FIFO_DEPTH-1:0] slot;
+  entry_t [FIFO_DEPTH-1:0] shifted;
+  entry_t head;
+  logic [FIFO_CW-1:0] fifo_next;
+  logic [FIFO_CW-1:0] fill_index;
+  logic pop;
+
+  always_comb begin
+    land_entry.row = empty_row ? '0 : word;
+    land_entry.wmask = stage1_wmask;
+    land_entry.last = stage1_last;
+    land_entry.bad = stage1_last && (trailer[TRAILER_BAD] || trailer_double || land_double ||
+                                     chain_fail || broken_packet);
+    land_entry.crc = trailer[CRC32_W-1:0];
+    land_entry.row_single = land_single;
+    land_entry.row_double = land_double;
+    land_entry.row_syndrome = word_syndrome[second];
+    land_entry.addr = stage1_addr;
+    land_entry.trailer_single = trailer_single;
+    land_entry.trailer_double = trailer_double;
+    land_entry.trailer_syndrome = trailer_syndrome;
+    land_entry.first = stage1_first;
+  end
+
+  // The packet being read when the chain check fails ends bad. Its last row is issued with or
+  // after the cell that failed, so it lands no earlier than the failure.
+  always_ff @(posedge clk) begin
+    if (!rst_n) broken_packet <= 1'b0;
+    else if (stage1_valid && stage1_last) broken_packet <= 1'b0;
+    else if (chain_fail && !chain_discard) broken_packet <= 1'b1;
+  end
+
+  // Issue holds back on count, so a landing row always finds a free slot.
+  assign fill_index = fifo_count - FIFO_CW'(pop);
+  assign fifo_next = fill_index + FIFO_CW'(stage1_valid);
+  assign shifted = {entry_t'('0), slot[FIFO_DEPTH-1:1]};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fifo_count <= '0;
+      rd_valid <= 1'b0;
+    end else begin
+      fifo_count <= fifo_next;
+      rd_valid <= fifo_next != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < FIFO_DEPTH; index++) begin
+      if (stage1_valid && fill_index == FIFO_CW'(index)) slot[index] <= land_entry;
+      else if (pop) slot[index] <= shifted[index];
+    end
+  end
+
+  // ROW STREAM
+  logic poison;
   logic row_single;
   logic row_double;
-  logic poison;
 
-  assign empty_row = head.null_row || (head.attached && !trailer_double &&
-                                       head.row >= trailer[TRAILER_ROWS+:ROWS_W]);
-  assign row_double = !empty_row && (|word_double);
-  assign row_single = !empty_row && (|word_single);
-
-  assign rd_valid = !fifo_empty;
+  assign head = slot[0];
   assign pop = rd_valid && rd_ready;
-  assign rd_row = empty_row ? '0 : word;
+  assign rd_row = head.row;
   assign rd_wmask = head.wmask;
   assign rd_last = head.last;
-  assign rd_crc = trailer[CRC32_W-1:0];
-  assign rd_bad = head.last && (trailer[TRAILER_BAD] || trailer_double || poison || row_double ||
-                                head.broken);
+  assign rd_crc = head.crc;
+  assign rd_bad = head.bad || (head.last && poison);
+  assign row_single = head.row_single;
+  assign row_double = head.row_double;
 
   always_ff @(posedge clk) begin
     if (!rst_n) poison <= 1'b0;
@@ -492,19 +523,17 @@ module pc_cbuf_read
 
   // OUTPUT ERRORS
   always_comb begin
-    logic second;
-    second = !word_double[0] && (word_double[1] || !word_single[0]);
     data_err = '0;
     data_err.valid = pop && (row_single || row_double);
     data_err.code = row_double ? ERR_DATA_DBE : ERR_DATA_SBE;
     data_err.addr = ERR_ADDR_W'(head.addr);
-    data_err.syndrome = ERR_SYND_W'(word_syndrome[second]);
+    data_err.syndrome = ERR_SYND_W'(head.row_syndrome);
 
     trailer_err = '0;
-    trailer_err.valid = pop && head.last && (trailer_single || trailer_double);
-    trailer_err.code = trailer_double ? ERR_DESC_DBE : ERR_DESC_SBE;
+    trailer_err.valid = pop && head.last && (head.trailer_single || head.trailer_double);
+    trailer_err.code = head.trailer_double ? ERR_DESC_DBE : ERR_DESC_SBE;
     trailer_err.addr = {ERR_SPACE_TRAILER, (ERR_ADDR_W - 2)'(head.first)};
-    trailer_err.syndrome = ERR_SYND_W'(trailer_syndrome);
+    trailer_err.syndrome = ERR_SYND_W'(head.trailer_syndrome);
   end
 
 endmodule

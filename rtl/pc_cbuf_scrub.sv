@@ -14,6 +14,7 @@ module pc_cbuf_scrub
     // OWNER ACCESSES THIS CYCLE
     input logic user_rd_en,
     input logic [CELL_W-1:0] user_rd_addr,
+    input logic user_rd_linked,  // user_rd_addr is not known early, so any read blocks
     input logic user_wr_en,
     input logic [CELL_W-1:0] user_wr_addr,
     // SCRUB ACCESSES
@@ -71,7 +72,8 @@ module pc_cbuf_scrub
 
   // WRITE BACK
   // A free entry's entry gets the null codeword, which is what the rebuild writes.
-  assign wr_en = fix_valid && !user_wr_en && !(user_rd_en && user_rd_addr == entry);
+  assign wr_en = fix_valid && !user_wr_en &&
+      !(user_rd_en && (user_rd_linked || user_rd_addr == entry));
   assign wr_addr = entry;
 
   pc_secded_enc #(

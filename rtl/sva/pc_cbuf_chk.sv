@@ -34,6 +34,9 @@ module pc_cbuf_chk
     input logic rd_last,
     input logic rd_bad,
     input logic [CRC32_W-1:0] rd_crc,
+    input logic read_landing,
+    input logic read_pop,
+    input logic [1:0] read_fifo_count,
     input logic err_valid,
     input unit_e err_unit,
     input logic write_active,
@@ -60,6 +63,8 @@ module pc_cbuf_chk
     input logic [CELL_W:0] data_scrub_wr_addr,
     input logic fault
 );
+
+  localparam int READ_DEPTH = 3;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -152,6 +157,12 @@ module pc_cbuf_chk
   assert property (rd_valid && rd_last && !rd_ready && !srst |=> $stable(rd_bad) && $stable(
       rd_crc
   ));
+  a_read_count_valid :
+  assert property (rd_valid == (read_fifo_count != '0));
+  a_read_slot_free :
+  assert property (read_landing |-> int'(read_fifo_count) - int'(read_pop) < READ_DEPTH);
+  a_read_pop_shown :
+  assert property (read_pop |-> rd_valid && rd_ready);
   a_wmask_shape :
   assert property (rd_valid |-> rd_wmask == 2'b11 || (rd_wmask == 2'b01 && rd_last));
 
@@ -207,6 +218,9 @@ bind pc_cbuf pc_cbuf_chk #(
     .rd_last(rd_last),
     .rd_bad(rd_bad),
     .rd_crc(rd_crc),
+    .read_landing(u_read.stage1_valid),
+    .read_pop(u_read.pop),
+    .read_fifo_count(u_read.fifo_count),
     .err_valid(err.valid),
     .err_unit(err.unit),
     .write_active(write_active),
