@@ -380,7 +380,6 @@ module pc_cbuf_read
 
   // CORRECTION
   // Rows are corrected as they land, so the outputs come straight from the head register.
-  logic [DATA_CODE_W-1:0] land_code;
   logic [TRAILER_CODE_W-1:0] land_trailer_code;
   logic [ROW_WORDS-1:0][WORD_W-1:0] word;
   logic [ROW_WORDS-1:0][WORD_CHECK_W-1:0] word_syndrome;
@@ -391,14 +390,13 @@ module pc_cbuf_read
   logic trailer_single;
   logic trailer_double;
 
-  assign land_code = stage1_null ? '0 : data_rd_data;
   assign land_trailer_code = stage1_from_ram ? trailer_rd_data : trailer_code;
 
   for (genvar index = 0; index < ROW_WORDS; index++) begin : g_word
     pc_secded_dec #(
         .DATA_W(WORD_W)
     ) u_dec (
-        .code(land_code[index*CODE_WORD_W+:CODE_WORD_W]),
+        .code(data_rd_data[index*CODE_WORD_W+:CODE_WORD_W]),
         .data(word[index]),
         .syndrome(word_syndrome[index]),
         .single_error(word_single[index]),
@@ -416,7 +414,8 @@ module pc_cbuf_read
       .double_error(trailer_double)
   );
 
-  // Rows of an aborted packet that were never written carry no data and raise no error.
+  // Rows of an aborted packet that were never written carry no data and raise no error. A null
+  // row was not read, so its RAM output is masked here rather than before the decoders.
   logic empty_row;
   logic land_single;
   logic land_double;
