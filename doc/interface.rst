@@ -1675,6 +1675,15 @@ less the clock uncertainty.
      - 70%
      - The same pair, seen from the input queues.
 
+The cell buffer ``pc_cbuf`` is a unit of its own inside ``pc_inq`` and
+``pc_outq``, and every port of it is registered. Its read outputs
+(``rd_valid``, ``rd_row``, ``rd_wmask``, ``rd_last``, ``rd_bad``,
+``rd_crc``) come from the head of its output FIFO, which holds rows already
+corrected by SECDED, so a queue unit may pass them on to a registered port of
+its own in the same cycle. ``rd_bad`` adds one gate for the poison of the
+packet's earlier rows. On an idle buffer the first row is offered two cycles
+after ``rd_start``.
+
 Registers
 ---------
 

@@ -2,6 +2,7 @@
 # Unit, port pattern and the share of the period, in percent, that the unit's own side of the
 # signal may use. The two sides of one signal add up to 100. Every other port of a unit is a
 # registered boundary or a top-level port. A pattern that matches no port stops the constraints.
+# The cell buffer pc_cbuf has no row: its read outputs come from the head of its output FIFO.
 set same_cycle_ports {
   pc_alloc  room*.grant_valid       25
   pc_alloc  room*.grant_q           25
