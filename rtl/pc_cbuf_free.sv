@@ -346,8 +346,18 @@ module pc_cbuf_free
   assign read_checked = landing || walk_landing;
   assign read_slot = landing ? landing_slot : walk_landing_slot[CELL_W-1:0];
 
-  // The ownership checks go out a cycle after they are made, so the bit searches end in
-  // registers rather than in the error path.
+  // The ownership checks raise the fault at once, but their events go out a cycle later, so
+  // the bit searches end in registers rather than in the error path.
+  logic pop_owned;
+  logic push_free;
+  logic lost_now;
+  logic age_now;
+
+  assign pop_owned = pop && owned[pop_cell];
+  assign push_free = push && !owned[push_cell];
+  assign lost_now = (sweep_state == SWEEP_COMPARE) && lost_found;
+  assign age_now = age_check && stale_found;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       audit_pop <= 1'b0;
@@ -355,10 +365,10 @@ module pc_cbuf_free
       audit_lost <= 1'b0;
       audit_age <= 1'b0;
     end else begin
-      audit_pop <= pop && owned[pop_cell];
-      audit_push <= push && !owned[push_cell];
-      audit_lost <= (sweep_state == SWEEP_COMPARE) && lost_found;
-      audit_age <= age_check && stale_found;
+      audit_pop <= pop_owned;
+      audit_push <= push_free;
+      audit_lost <= lost_now;
+      audit_age <= age_now;
     end
   end
 
@@ -369,8 +379,8 @@ module pc_cbuf_free
     audit_age_cell <= stale_cell;
   end
 
-  assign fault = !rebuilding && ((read_checked && read_double) || audit_pop || audit_push ||
-                                 audit_lost || audit_age);
+  assign fault = !rebuilding && ((read_checked && read_double) || pop_owned || push_free ||
+                                 lost_now || age_now);
 
   err_event_t read_err;
   err_event_t audit_err;
