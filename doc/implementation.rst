@@ -830,3 +830,70 @@ macro output through the SECDED decoder into the tag array's read register, and 
 output buffer from ``wr_valid`` into the data macro's write data. A 256 x 8 macro for the tags
 would take about 0.04 mm2 where the flops take about 0.1 mm2, but it would hold the tags
 without ECC in a RAM, so we kept them in flops like the ownership bits.
+
+Registered read outputs and ownership checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every port of the buffer is a registered boundary (specification, Timing at unit
+boundaries), and the buffer now drives its read outputs from registers. Before this change
+the read FIFO held the rows as they came from the data macro, and the SECDED correction, the
+empty-row test and the bad flag were formed behind the FIFO's read select, so
+``make synth-pc_cbuf_in`` missed by 2.29 ns from ``u_read.u_fifo.read_ptr[0]`` to
+``rd_row[50]``. Inside ``pc_inq`` the worst path ran from the ownership bits
+(``u_cbuf.u_free.owned[254]``) to the error register (``u_cbuf.err[8]``), at -8.13 ns.
+
+- The reader corrects each row and its trailer in the cycle in which they land from the
+  macros, and writes the corrected row, CRC, bad flag and error details into a FIFO of three
+  entries that shift towards the head. The head entry drives ``rd_row``, ``rd_wmask``,
+  ``rd_last`` and ``rd_crc`` directly. ``rd_bad`` adds one gate for the poison left by an
+  earlier row of the packet, and ``rd_valid`` is a register of its own. A row is still
+  offered two cycles after its read is issued, so no latency changes (the unit testbench
+  measures the first row two cycles after ``rd_start`` on both buffers).
+- The pop and push audits, the lost-cell compare of the sweep and the residency check still
+  raise the fault in the cycle in which they are made. Their error events are registered
+  and go out one cycle later, each with its own code and cell. The lost and stale cells are
+  found by a tree of pairs, eight levels deep, where synthesis had built a chain of 256
+  stages from the loop.
+- The error register takes the most severe event from a comparison of every pair of sources
+  at once, instead of a chain of seven compares.
+- The cell-link and data-row scrubs compare their write-back with the reader's cell from
+  registers. When the reader takes its cell from the link read of that cycle, the write-back
+  waits a cycle, so the link decoder no longer sits in front of the scrub state.
+
+Measured with ``make synth-pc_cbuf_in synth-pc_cbuf_out NPROC=2`` and ``make synth-pc_inq
+NPROC=2``, before on commit ``1e7c8b6`` (whose buffer is that of ``7200bfd``) and after on
+commit ``e60b484``. The ``pc_inq`` figure before is that of ``7200bfd`` in After the
+registered boundaries. Area holds the macros, and slack is the layout estimate in ns.
+
+======================  ========  =========  ========  =======
+Block                   Cells     Registers  Area mm2  Slack
+======================  ========  =========  ========  =======
+pc_cbuf_in, before        45,196      6,788     1.977    -2.29
+pc_cbuf_in, after         43,105      6,761     1.957    +0.10
+pc_cbuf_out, before       26,278      3,645     1.433    -2.20
+pc_cbuf_out, after        24,022      3,614     1.409    +0.01
+pc_inq, before            66,567      9,310     2.277    -8.13
+pc_inq, after             65,347      9,283     2.267    -1.45
+======================  ========  =========  ========  =======
+
+Both buffers now meet the clock alone with no timing exception. The latest paths of the
+input buffer run from the cell-link macro through the link decoder into the chain check's
+tag read register (+0.10 ns), from the data macro through the row decoder into the read
+FIFO (+0.11 ns), from the packet-header macro through its decoder and the event pick into
+the packet-link scrub (+0.12 ns), and from the head-packet registers to ``head_hdr``
+(+0.15 ns). The output buffer's latest paths are the packet-header macro into its two
+scrubs, which wait for a cycle with no other event (+0.01 ns), and ``head_hdr`` (+0.06 ns).
+Runs on the two commits before (``93210d7`` and ``9ce3447``), which differed in how a null
+row is masked and in the cycle of the ownership fault, gave +0.05 and +0.01 ns for the input
+buffer and +0.05 and +0.09 ns for the output buffer, so these figures move by about 0.1 ns
+from run to run.
+
+``pc_inq`` still misses, by 1.45 ns, on its own path from ``cfg.port_fence`` to
+``req.head_valid``, port to port. Since its clock is out of reach, synthesis leaves the
+other paths at what it reaches. The buffer's worst paths inside the unit are then the
+cell-link macro into the tag read register (-0.72 ns) and the packet-header macro through
+its decoder into the error register (-0.69 ns), both of which meet in the buffer alone,
+followed by the unit's port reset and fence inputs through its dequeue into the buffer's
+queue counts (``cfg.port_rst`` to ``u_cbuf.u_queue.q_pkts``, -0.54 ns). In the timing of the
+whole netlist, with less repair, the fence input also reaches the packet-link scrub and the
+error register of the buffer at -1.7 ns.
