@@ -897,3 +897,14 @@ followed by the unit's port reset and fence inputs through its dequeue into the 
 queue counts (``cfg.port_rst`` to ``u_cbuf.u_queue.q_pkts``, -0.54 ns). In the timing of the
 whole netlist, with less repair, the fence input also reaches the packet-link scrub and the
 error register of the buffer at -1.7 ns.
+
+On commit ``e60b484`` the cell-buffer testbench passes all its runs (``unit-cbuf`` and
+``unit-cbuf-s2`` with 34 tests each, ``unit-cbuf-chain``, ``unit-cbuf-residency`` and
+``unit-cbuf-discard``), and both buffers show the first row two cycles after ``rd_start``.
+An earlier version that also raised the ownership fault a cycle late failed the conservation
+assertion of the checker in the audit test, because a pop of an owned cell then came before
+the flush. The input-queue testbench (seeds 1, 2 and 4) ran on ``93210d7`` and the
+output-queue testbench (seeds 1 and 2) on ``9ce3447``, and both passed. The fabric
+scenarios ``pointer-error``, ``sram``, ``uniform`` and ``idle-latency`` on single, and
+``idle-latency`` on leaf4spine2, passed on ``93210d7``, with the header out 18 cycles after
+the header in at worst on both topologies (limit 24).
