@@ -903,8 +903,8 @@ On commit ``e60b484`` the cell-buffer testbench passes all its runs (``unit-cbuf
 ``unit-cbuf-discard``), and both buffers show the first row two cycles after ``rd_start``.
 An earlier version that also raised the ownership fault a cycle late failed the checker's
 conservation assertion (``a_free_reserved_owned``) during the audit test of the output
-buffer on seeds 1 and 2, so the fault is raised in the cycle of the check. The input-queue testbench (seeds 1, 2 and 4) ran on ``93210d7`` and the
-output-queue testbench (seeds 1 and 2) on ``9ce3447``, and both passed. The fabric
+buffer on seeds 1 and 2, so the fault is raised in the cycle of the check. The input-queue testbench (seeds 1, 2 and 4) and the output-queue testbench
+(seeds 1 and 2) pass on ``e60b484``. The fabric
 scenarios ``pointer-error``, ``sram``, ``uniform`` and ``idle-latency`` on single, and
 ``idle-latency`` on leaf4spine2, passed on ``93210d7``, with the header out 18 cycles after
 the header in at worst on both topologies (limit 24).
