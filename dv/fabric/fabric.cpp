@@ -66,6 +66,8 @@ Fabric::Fabric(const Options& opts, VerilatedContext* context, double corrupt, d
     link.ab.configure(options.phy_latency, corrupt, drop, ++seed);
     link.ba.configure(options.phy_latency, corrupt, drop, ++seed);
   }
+  model.trace_sw = options.trace_switch;
+  model.trace_port = options.trace_port;
   wire_events();
   set_monitor_model(&model);
 }

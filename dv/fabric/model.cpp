@@ -41,9 +41,10 @@ constexpr uint64_t kXoffDecodeSlack = 16;
 constexpr uint64_t kXoffDecode = 4;
 constexpr size_t kWordsKept = 4;
 
-// Missing packets are not reported for this long after a chip reset is asserted. No
-// packet can arrive within 512 cycles of the reset's end, so the window hides nothing.
-constexpr uint64_t kResetSettle = 400;
+// A chip reset loses what the switch holds, and of that only a packet whose END had
+// already left may still arrive: the PHY delay bound of the interface specification,
+// the transmit flop and the END decode.
+constexpr uint64_t kOnWire = 20 + 2;
 
 bool heard_xoff(const PortQueues& q, uint64_t key, uint64_t now) {
   auto heard = q.rx_xoff.find(key);
@@ -73,6 +74,16 @@ void Model::mismatch(uint64_t cycle, const char* fmt, ...) {
   vsnprintf(text, sizeof text, fmt, args);
   va_end(args);
   printf("MISMATCH cycle %llu: %s\n", (unsigned long long)cycle, text);
+}
+
+void Model::trace(int sw, int port, const char* fmt, ...) {
+  if (sw != trace_sw || port != trace_port) return;
+  char text[256];
+  va_list args;
+  va_start(args, fmt);
+  vsnprintf(text, sizeof text, fmt, args);
+  va_end(args);
+  printf("trace %llu switch %d port %d queues: %s\n", (unsigned long long)now, sw, port, text);
 }
 
 uint64_t Model::create(int src, int dst, int len, uint64_t cycle, int tag) {
@@ -192,7 +203,7 @@ void Model::depart(int sw, int port, const RxPacket& p, uint64_t cycle) {
   auto it = s.inflight.find(id);
   if (it == s.inflight.end()) {
     auto ghost = s.ghosts.find(id);
-    if (ghost != s.ghosts.end() && cycle - ghost->second < 256) {
+    if (ghost != s.ghosts.end() && cycle - ghost->second <= kOnWire) {
       s.ghosts.erase(ghost);
       return;
     }
@@ -328,7 +339,6 @@ void Model::reset_switch(int sw, uint64_t cycle) {
   for (auto& g : s.granted) g.clear();
   for (auto& g : s.room_waiting) g.clear();
   s.bcast.clear();
-  s.quiet_until = std::max(s.quiet_until, cycle + kResetSettle);
 }
 
 void Model::finish(uint64_t cycle) {
@@ -443,7 +453,7 @@ void HeaderLatency::clear() {
 
 namespace {
 
-constexpr uint64_t kSettle = 400;       // cycles after a fence changes before missing packets count
+constexpr uint64_t kHeldLag = 0;       // cycles after a fence or port reset ends that still show its decisions
 constexpr uint64_t kPortReady = 130;    // a port's output buffer is ready at most this long after its reset ends
 constexpr uint64_t kXonSlack = 8;       // flow control to the transmit pins
 constexpr uint64_t kHeaderWindow = 64;  // receive pins to the commit stage, with margin
@@ -451,6 +461,12 @@ constexpr uint64_t kLostWindow = 24;    // failed copies to the lost flag, the i
 constexpr uint64_t kLostSlack = 0;      // a lost flag shown at the start of a cycle already applies to its decisions
 constexpr uint64_t kFlushTransfer = 64;  // a granted packet crossing to its output, with margin
 constexpr uint64_t kOutMarkerBound = 1;  // header of the last packet ahead on the pins to the output marker clear
+constexpr uint64_t kMarkerGiveUp = 1000;  // a late marker is reported when it clears, or after this long
+
+// An output entry shown in cycle s was allocated in s - 1. Its parent is found in s and
+// its tag taken in s + 1, so s + 2 is the first cycle that can start with the dequeue
+// count equal to the tag, and the marker is gone at the latest from s + 3.
+constexpr uint64_t kOutTagCompare = 3;
 
 uint64_t prefix_key(uint32_t prefix, int len) { return (uint64_t(len) << 32) | (prefix & prefix_mask(len)); }
 
@@ -496,13 +512,17 @@ void Model::obs_config(int sw, const SwitchConfig& config) {
 
   // A port in reset is flushed without a report of each packet, so the switch is not
   // checked while a port is held and until its output buffer is ready again.
-  uint32_t fences = (config.port_fence ^ s.config.port_fence) | config.port_fence;
   uint32_t released_ports = s.config.port_rst & ~config.port_rst;
   if (config.port_rst)
     s.quiet_until = UINT64_MAX;
   else if (released_ports)
     s.quiet_until = s.quiet_until == UINT64_MAX ? now + kPortReady : std::max(s.quiet_until, now + kPortReady);
-  if (fences && s.quiet_until != UINT64_MAX) s.quiet_until = std::max(s.quiet_until, now + kSettle);
+
+  // A fence takes effect from the cycle after its write and ends the same way, so the
+  // drops and Xoff clears it allows are checked against the fence of their own cycle.
+  uint32_t ended = (s.config.port_rst | s.config.port_fence) & ~(config.port_rst | config.port_fence);
+  for (int p = 0; p < kPorts; p++)
+    if ((ended >> p) & 1) s.held_until[p] = now + kHeldLag;
   s.iso_was_on = s.config.iso_en;
   s.config = config;
 
@@ -559,9 +579,16 @@ void Model::write_off(SwitchModel& s, Copy& c) {
   s.inflight.erase(c.id);
 }
 
+uint32_t Model::held_ports(const SwitchModel& s) const {
+  uint32_t held = s.config.port_rst | s.config.port_fence;
+  for (int p = 0; p < kPorts; p++)
+    if (now <= s.held_until[p] && s.held_until[p]) held |= 1u << p;
+  return held;
+}
+
 bool Model::drop_allowed(SwitchModel& s, const Copy& c, int out, const char** why) {
   const SwitchConfig& cfg = s.config;
-  uint32_t held = cfg.port_rst | cfg.port_fence;
+  uint32_t held = held_ports(s);
   *why = "";
   if (c.id == UINT64_MAX) return true;  // a copy whose trailer was not seen intact
   if (packets_[c.id].excused) return true;
@@ -601,6 +628,8 @@ void Model::obs_entry(int sw, int port, int side, int entry, bool set, uint32_t 
   bool room = side == kSideRoom;
   if (room == s.observed) return;
   if (room) side = kSideOut;
+  trace(sw, port, "%s entry %d %s, prefix %x/%d, blocked %d, Xoff %d, cells %d", side_name(side), entry,
+        set ? "set" : "freed", prefix, len, blocked, xoff, cells);
   if (!set) {
     release(sw, port, side, entry, blocked, xoff, cells, !room);
     return;
@@ -739,6 +768,18 @@ void Model::release(int sw, int port, int side, int entry, bool blocked, bool xo
       if (q.out_xon_owed[entry]) mismatch(now, "%s: released before its internal XON went out", where);
     }
   }
+  if (e.valid) {
+    uint64_t key = prefix_key(e.prefix, e.len);
+    uint64_t xon = 0;
+    if (input) {
+      auto sent = q.tx_xon_at.find(key);
+      if (sent != q.tx_xon_at.end() && sent->second >= e.allocated) xon = sent->second;
+    } else if (q.out_xon_sent[entry] >= e.allocated) {
+      xon = q.out_xon_sent[entry];
+    }
+    release_log.push_back({now, sw, port, side, entry, e.prefix, e.len, e.allocated, e.emptied, e.unblocked_at,
+                           e.xoff_cleared, e.xoff_aged, xon});
+  }
   if (!input) {
     for (auto& c : q.out_q[1 + entry]) c->out_gone = true;
     q.out_q[1 + entry].clear();
@@ -804,12 +845,15 @@ void Model::obs_flag(int sw, int port, int side, int entry, int kind, int value)
   bool checked = s.observed && !quiet(s);
   uint64_t key = prefix_key(e.prefix, e.len);
 
+  static const char* kind_name[] = {"blocked", "Xoff", "cells", "lost"};
+  trace(sw, port, "%s entry %d %s %d", side_name(side), entry, kind_name[kind & 3], value);
   switch (kind) {
     case kFlagCells:
       if (input && value > kSaqBound) mismatch(now, "%s: input SAQ holds %d cells, past its bound of 40", where, value);
       if (!input && value > kOutSaqAllowance)
         mismatch(now, "%s: output SAQ holds %d cells, past its allowance of 16", where, value);
       e.peak_cells = std::max(e.peak_cells, value);
+      if (!value) e.emptied = now;
       if (input) q.in_cells_shown[entry] = value;
 
       // The internal Xoff state of an output SAQ follows its own count, which the
@@ -823,6 +867,7 @@ void Model::obs_flag(int sw, int port, int side, int entry, int kind, int value)
         if (s.observed && value < shown && q.out_internal[entry] && value <= s.config.out_xon_cells) {
           q.out_internal[entry] = false;
           q.out_xon_owed[entry] = true;
+          q.out_internal_end[entry] = now;
         }
         shown = value;
       }
@@ -844,8 +889,23 @@ void Model::obs_flag(int sw, int port, int side, int entry, int kind, int value)
       // on the link, and the transmitter may hold several packets that it has taken
       // from the queue, so an early clear shows only as a reorder at departure.
       if (!value) {
+        if (!input && e.unblock_due != UINT64_MAX && now > e.unblock_due && !quiet(s))
+          mismatch(now, "%s: marker cleared in cycle %llu, %llu cycles after the header of the last packet ahead of "
+                   "it left in cycle %llu", where, (unsigned long long)now,
+                   (unsigned long long)(now - (e.unblock_due - kOutMarkerBound)),
+                   (unsigned long long)(e.unblock_due - kOutMarkerBound));
         q.count.markers++;
         e.unblock_due = UINT64_MAX;
+        e.unblocked_at = now;
+
+        // Children whose packets ahead have all left wait for this clear alone.
+        for (int k = 0; !input && k < kSaqs; k++) {
+          QueueEntry& child = q.out_entry[k];
+          if (k == entry || !child.valid || !child.blocked || child.parent_queue != 1 + entry ||
+              child.unblock_due != UINT64_MAX || outstanding(child.ahead, true))
+            continue;
+          child.unblock_due = std::max(now + 1, child.allocated + kOutTagCompare);
+        }
       }
       e.blocked = value;
       return;
@@ -855,7 +915,7 @@ void Model::obs_flag(int sw, int port, int side, int entry, int kind, int value)
         auto last = s.bcast.find(key);
         bool by_xoff = last != s.bcast.end() && last->second.xoff;
         int out = int(e.prefix & 7);
-        bool out_held = ((s.config.port_rst | s.config.port_fence) >> out) & 1;
+        bool out_held = (held_ports(s) >> out) & 1;
         for (const auto& oe : s.port[out].out_entry) out_held |= oe.valid && oe.lost;
         if (value && e.lost) mismatch(now, "%s: Xoff flag set on a lost entry", where);
         if (value && !by_xoff) mismatch(now, "%s: Xoff flag set without an internal XOFF for its prefix", where);
@@ -877,7 +937,7 @@ void Model::obs_flag(int sw, int port, int side, int entry, int kind, int value)
         if (last != q.rx_xoff.end())
           for (const auto& w : last->second.words)
             if (w.first + kXoffDecode <= decided) word = &w;
-        bool held = ((s.config.port_rst | s.config.port_fence) >> port) & 1;
+        bool held = (held_ports(s) >> port) & 1;
         if (!value && word && word->second && !e.lost && !held) {
           uint64_t age = decided - (word->first + kXoffDecode);
           if (!s.config.refresh || age <= 2 * uint64_t(s.config.refresh))
@@ -886,6 +946,16 @@ void Model::obs_flag(int sw, int port, int side, int entry, int kind, int value)
                      (unsigned long long)word->first, s.config.refresh);
         }
         if (value && !e.xoff && out_releasable(q, entry, now - 1)) s.corners.out_release_vs_xoff++;
+      }
+      if (!value) {
+        e.xoff_cleared = now;
+        if (input) {
+          auto last = s.bcast.find(key);
+          e.xoff_aged = last != s.bcast.end() && last->second.xoff;
+        } else {
+          auto last = q.rx_xoff.find(key);
+          e.xoff_aged = last != q.rx_xoff.end() && last->second.xoff;
+        }
       }
       e.xoff = value;
       e.xoff_since = now;
@@ -1129,7 +1199,7 @@ void Model::obs_grant(int sw, int port, int queue, bool discard, int head_out, u
     q.recent_grants.pop_front();
 
   if (discard) {
-    uint32_t held = s.config.port_rst | s.config.port_fence;
+    uint32_t held = held_ports(s);
     bool refusing = false;
     for (const auto& e : s.port[c->out].out_entry) refusing |= e.valid && e.lost;
     if (!((held >> c->out) & 1) && !refusing && !quiet(s))
@@ -1161,6 +1231,7 @@ void Model::obs_room(int sw, int port, bool free, int queue, int src, int cells)
   SwitchModel& s = switches[sw];
   PortQueues& q = s.port[port];
   queue %= kOutQueues;
+  if (free) trace(sw, port, "queue %d frees %d cells", queue, cells);
   if (free) {
     q.out_cells[queue] -= cells;
     if (q.out_cells[queue] < 0) {
@@ -1230,6 +1301,7 @@ void Model::out_enqueue(int sw, int out, int queue, int src, int cells, const Co
   for (auto& e : q.out_entry)
     if (e.valid && e.allocated == now && e.parent_queue == queue) e.ahead.insert(e.ahead.begin(), c);
 
+  trace(sw, out, "grant from input %d into queue %d, %d cells, route %08x", src, queue, cells, c->route);
   c->out_queue = queue;
   c->granted = ++q.grant_order;
   if (queue > 0) q.count.out_saq_grants++;
@@ -1291,6 +1363,8 @@ void Model::tx_packet(int sw, int port, uint64_t id, uint64_t header, uint64_t h
     return;
   }
   q.count.departures++;
+  trace(sw, port, "queue %d packet %llu started, header in cycle %llu", found->out_queue, (unsigned long long)id,
+        (unsigned long long)header_cycle);
   char where[64];
   snprintf(where, sizeof where, "switch %d output %d queue %d", sw, port, found->out_queue);
   if (found->out_queue > 0 && !quiet(s)) {
@@ -1302,13 +1376,18 @@ void Model::tx_packet(int sw, int port, uint64_t id, uint64_t header, uint64_t h
 
   // MARKER BOUND
   // A packet is dequeued before its header is on the pins, so a marker that waited
-  // for it must be gone in the cycle after that header.
+  // for it must be gone in the cycle after that header, and not before its tag can
+  // be compared. A marker whose parent SAQ is still blocked is timed from the
+  // parent's clear.
   if (header_cycle == UINT64_MAX) header_cycle = now - 1;
   for (auto& e : q.out_entry) {
     if (!e.valid || e.unblock_due != UINT64_MAX) continue;
     if (std::find(e.ahead.begin(), e.ahead.end(), found) == e.ahead.end() || outstanding(e.ahead, true)) continue;
     s.corners.marker_bounds++;
-    if (e.blocked) e.unblock_due = header_cycle + kOutMarkerBound;
+    bool parent_blocked = e.parent_queue > 0 && q.out_entry[e.parent_queue - 1].valid &&
+                          q.out_entry[e.parent_queue - 1].blocked;
+    if (e.blocked && !parent_blocked)
+      e.unblock_due = std::max(header_cycle + kOutMarkerBound, e.allocated + kOutTagCompare);
   }
 }
 
@@ -1449,7 +1528,10 @@ void Model::link_tx(int sw, int port, const Word& w) {
       uint64_t key = prefix_key(body_prefix(body), len);
       bool xoff = ctrl_type(w.data) == kXoff;
       q.tx_xoff[key] = xoff;
-      if (!xoff) q.xon_due.erase(key);
+      if (!xoff) {
+        q.xon_due.erase(key);
+        q.tx_xon_at[key] = now;
+      }
       return;
     }
     default:
@@ -1462,7 +1544,7 @@ void Model::link_tx(int sw, int port, const Word& w) {
 void Model::check_ageing(int sw, int port) {
   SwitchModel& s = switches[sw];
   PortQueues& q = s.port[port];
-  bool held = ((s.config.port_rst | s.config.port_fence) >> port) & 1;
+  bool held = (held_ports(s) >> port) & 1;
   if (!s.observed || !s.config.refresh || held || quiet(s)) return;
   uint64_t limit = kXoffDecode + 3 * uint64_t(s.config.refresh) + 1;
   auto overdue = [&](QueueEntry& e, const char* what, int index) {
@@ -1502,7 +1584,7 @@ void Model::tick() {
         QueueEntry& e = q.in_entry[k];
         if (in_releasable(s, q, k)) e.releasable = now;
         QueueEntry& out = q.out_entry[k];
-        if (out.valid && out.blocked && now >= out.unblock_due) {
+        if (out.valid && out.blocked && out.unblock_due != UINT64_MAX && now >= out.unblock_due + kMarkerGiveUp) {
           if (!quiet(s))
             mismatch(now, "switch %d output %d entry %d, prefix %x/%d: marker still shown in cycle %llu, after the "
                      "header of the last packet ahead of it left in cycle %llu", sw, p, k, out.prefix, out.len,

@@ -122,6 +122,29 @@ struct QueueEntry {
   int shown_len = 0;
   uint64_t xoff_since = 0;
   std::vector<CopyRef> ahead;  // packets that must leave before any of this SAQ
+
+  // last cycle each release condition was met, for the release log
+  uint64_t emptied = 0;
+  uint64_t unblocked_at = 0;
+  uint64_t xoff_cleared = 0;
+  bool xoff_aged = false;  // the last clear came without an XON
+};
+
+// One SAQ release, with the cycles at which its conditions were last met.
+struct ReleaseRecord {
+  uint64_t cycle;
+  int sw;
+  int port;
+  int side;
+  int entry;
+  uint32_t prefix;
+  int len;
+  uint64_t allocated;
+  uint64_t emptied;
+  uint64_t unblocked;
+  uint64_t xoff_cleared;
+  bool xoff_aged;
+  uint64_t xon;  // input: XON sent upstream, output: internal XON taken by the bus, 0 for none
 };
 
 // Events checked, per port.
@@ -154,6 +177,7 @@ struct PortQueues {
   int out_cells_shown[kSaqs] = {};  // output SAQ counts from the observation interface
   int in_cells_shown[kSaqs] = {};
   uint64_t out_xon_sent[kSaqs] = {};  // cycle the bus took the last internal XON
+  uint64_t out_internal_end[kSaqs] = {};  // cycle the SAQ last left internal Xoff
   bool detect[kPorts] = {};        // detection requests not yet served
   std::map<uint64_t, uint64_t> internal;  // internal XOFFs naming this input, by prefix key
   uint64_t grant_order = 0;
@@ -169,6 +193,7 @@ struct PortQueues {
   };
   std::map<uint64_t, Heard> rx_xoff;   // last XOFF or XON received per prefix key
   std::map<uint64_t, bool> tx_xoff;    // an XOFF sent and not yet followed by its XON
+  std::map<uint64_t, uint64_t> tx_xon_at;  // cycle of the last XON sent per prefix key
   std::map<uint64_t, uint64_t> xon_due;  // released input SAQs whose XON has not been seen, with a deadline
   uint16_t sent_limit = 0;
   bool sent_limit_valid = false;
@@ -246,7 +271,8 @@ struct SwitchModel {
   SwitchConfig config;
   bool iso_was_on = false;
   bool observed = false;             // the monitor has reported a commit
-  uint64_t quiet_until = 0;          // a reset or fence is settling
+  uint64_t quiet_until = 0;          // a port reset is held or its output buffer is rebuilding
+  uint64_t held_until[kPorts] = {};  // last cycle whose decisions may still show the port fenced or in reset
   std::map<uint64_t, PortQueues::Heard> bcast;  // last internal XOFF or XON per prefix key
   CornerCounts corners;
   struct Placed {
@@ -331,6 +357,9 @@ class Model {
   bool queue_model_ran() const;
   uint64_t now = 0;
   void mismatch(uint64_t cycle, const char* fmt, ...) __attribute__((format(printf, 3, 4)));
+  int trace_sw = -1;  // queue events of one switch port are printed
+  int trace_port = -1;
+  void trace(int sw, int port, const char* fmt, ...) __attribute__((format(printf, 4, 5)));
 
   // results
   uint64_t mismatches = 0;
@@ -349,12 +378,14 @@ class Model {
   int max_messages = 20;
 
   std::vector<SwitchModel> switches;
+  std::vector<ReleaseRecord> release_log;
 
  private:
   uint64_t packet_id(const RxPacket& p, uint64_t cycle, const char* where);
   bool check_payload(const Packet& k, const RxPacket& p, uint64_t cycle, const char* where);
   void close_flow(const Packet& k, uint64_t cycle);
   bool quiet(const SwitchModel& s) const { return now < s.quiet_until; }
+  uint32_t held_ports(const SwitchModel& s) const;
   bool drop_allowed(SwitchModel& s, const Copy& c, int out, const char** why);
   void write_off(SwitchModel& s, Copy& c);
   void out_enqueue(int sw, int out, int queue, int src, int cells, const CopyRef& copy);

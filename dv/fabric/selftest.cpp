@@ -206,6 +206,19 @@ void test_model(Checks& checks) {
                }) == 1,
                "model: after a chip reset only words already on the wire may still leave");
 
+  auto leave_after_reset = [](uint64_t after) {
+    return mismatches_of([after](Model& m) {
+      uint64_t a = m.create(0, 3, 6, 0);
+      pass_through(m, a, 1);
+      m.reset_switch(0, 10);
+      leave(m, a, 10 + after);
+      m.finish(1000);
+    });
+  };
+  checks.check(leave_after_reset(22) == 0 && leave_after_reset(23) == 1,
+               "model: a packet held at a chip reset may leave 22 cycles after it, the PHY bound with two cycles, "
+               "and not later");
+
   checks.check(mismatches_of([](Model& m) {
                  uint64_t a = m.create(0, 3, 4, 0);
                  pass_through(m, a, 1);
@@ -424,6 +437,28 @@ void test_queue_model(Checks& checks) {
     checks.check(plain == 1 && fenced == 0 && lost == 0,
                  "queue model: dropping an intact packet is flagged unless its output is fenced, and the drop is "
                  "written off");
+  }
+  {
+    // The fence is set at 6 and seen cleared at 700. A drop shown in the cycle of
+    // the clear was decided under the fence, one shown a cycle later was not.
+    auto drop_after_clear = [](uint64_t at) {
+      Stream s;
+      uint64_t a = s.m.create(0, 3, 4, 0);
+      s.m.sent(a, 0, 0);
+      s.at(3).m.arrive(0, 0, rx_of(s.m.packet(a), 0), 3);
+      s.at(5).commit(0, 3, 0x3, 4, 0, s.m.packet(a).fseq);
+      SwitchConfig c;
+      c.iso_en = true;
+      c.port_fence = 1u << 3;
+      s.at(6).m.obs_config(0, c);
+      c.port_fence = 0;
+      s.at(700).m.obs_config(0, c);
+      s.at(at).m.obs_drop(0, 0, kSideIn, 3, 0x3, s.m.packet(a).fseq);
+      s.m.finish(800);
+      return s.mismatches();
+    };
+    checks.check(drop_after_clear(700) == 0 && drop_after_clear(701) == 1,
+                 "queue model: a fenced drop is allowed in the cycle the fence ends and flagged in the next");
   }
   {
     // One rule broken per stream, each flagged exactly once.
@@ -791,6 +826,23 @@ void test_lost_and_drops(Checks& checks) {
     checks.check(s.mismatches() == 0 && t.mismatches() == 1,
                  "queue model: an output marker still shown after the cycle that follows the header of the last "
                  "packet ahead of it is flagged");
+  }
+  {
+    // The header of the packet ahead leaves in the cycle the new entry shows (14),
+    // before its tag is taken in 15, so the marker may stay until 16 and is gone in 17.
+    Stream s, t;
+    for (Stream* x : {&s, &t}) {
+      x->at(4).commit(0, 3, 0x13, 4);
+      x->at(6).grant(0, 3, 3, 0, 1);
+      x->at(10).link_in(3, kXoff, xoff_body(0x2, 1));
+      x->at(14).entry(3, kSideOut, 0, true, 0x2, 1, true, true);
+      x->at(15).m.tx_packet(0, 3, 0, make_header(0x2, 4, 1), 14);
+    }
+    s.at(17).m.obs_flag(0, 3, kSideOut, 0, kFlagBlocked, 0);
+    t.at(18).m.obs_flag(0, 3, kSideOut, 0, kFlagBlocked, 0);
+    checks.check(s.mismatches() == 0 && t.mismatches() == 1,
+                 "queue model: an output marker whose last packet left before its tag was taken clears three cycles "
+                 "after the entry shows, and later is flagged");
   }
   {
     uint64_t inside = flush_stream(40);
