@@ -30,8 +30,9 @@ struct Options {
   double load = 0.6;
   int phy_latency = 8;
   uint64_t watchdog = 20000;
-  int trace_switch = -1;  // print the control words of one switch port
+  int trace_switch = -1;  // print the control words and queue events of one switch port
   int trace_port = -1;
+  std::string reference = "on";  // linkerr: "on" runs both parts, "off" the link-error part, "only" the error-free one
 };
 
 struct LinkEnd {

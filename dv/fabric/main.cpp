@@ -632,6 +632,44 @@ void apb_smoke(Fabric& f, Checks& checks, const Options&) {
   report(f, checks, start, f.cycle, true);
 }
 
+// RELEASE ORDER
+// The last releases of the SAQs allocated before a cycle, from the model's mirror,
+// each with the cycles (relative to that cycle) at which it last became empty,
+// unblocked and clear of its Xoff flag, and its XON: the one sent upstream for an
+// input SAQ, the internal one taken by the bus for an output SAQ. SAQs allocated
+// later are counted apart, because the uniform traffic makes some of its own.
+void print_releases(Fabric& f, uint64_t from, size_t shown) {
+  std::vector<ReleaseRecord> before;
+  size_t later = 0;
+  uint64_t later_first = 0;
+  uint64_t later_last = 0;
+  for (const auto& r : f.model.release_log) {
+    if (r.allocated < from) {
+      before.push_back(r);
+      continue;
+    }
+    later++;
+    if (!later_first || r.allocated < later_first) later_first = r.allocated;
+    later_last = std::max(later_last, r.cycle);
+  }
+  auto at = [from](uint64_t cycle) {
+    return cycle ? std::to_string((long long)cycle - (long long)from) : std::string("-");
+  };
+  printf("Last releases of the SAQs allocated before cycle %llu, with their conditions (cycles after it):\n",
+         (unsigned long long)from);
+  for (size_t i = before.size() > shown ? before.size() - shown : 0; i < before.size(); i++) {
+    const ReleaseRecord& r = before[i];
+    printf("  %6s  switch %d %s %d entry %d, prefix %x/%d, allocated %s: empty %s, unblocked %s, Xoff cleared %s%s, "
+           "XON %s\n",
+           at(r.cycle).c_str(), r.sw, r.side == kSideIn ? "input" : "output", r.port, r.entry, r.prefix, r.len,
+           at(r.allocated).c_str(), at(r.emptied).c_str(), at(r.unblocked).c_str(), at(r.xoff_cleared).c_str(),
+           r.xoff_cleared ? (r.xoff_aged ? " by age" : " by XON") : "", at(r.xon).c_str());
+  }
+  printf("SAQs allocated from cycle %llu on and released: %zu", (unsigned long long)from, later);
+  if (later) printf(", the first allocated %s, the last released %s", at(later_first).c_str(), at(later_last).c_str());
+  printf("\n");
+}
+
 // With isolation off the hot spot must hurt the other destinations, which
 // shows that the isolated run depends on its SAQs.
 void hotspot(Fabric& f, Checks& checks, const Options& o, bool isolation) {
@@ -714,6 +752,7 @@ void hotspot(Fabric& f, Checks& checks, const Options& o, bool isolation) {
   printf("Samples with a SAQ in use before the hot spot: %d. Last hot-spot delivery at cycle %llu, every SAQ free at "
          "%s\n",
          busy_before, (unsigned long long)last_hot, free_at ? std::to_string(free_at).c_str() : "no sample");
+  if (isolation) print_releases(f, last_hot, 12);
   checks.check(hot_drained, "every hot-spot packet delivered after the window");
   checks.check(f.iso_readable && free_at && free_at - last_hot <= 1000,
                "every isolation queue free within 1,000 cycles of the last hot-spot delivery (%s)",
@@ -835,11 +874,18 @@ Goodput linkerr_run(const Options& o, Checks& checks, double corrupt, double dro
   return g;
 }
 
+// The two parts can run as separate processes (--reference only, then off), which
+// halves the wall time of a long run. The goodput is then compared by hand.
 void linkerr(Checks& checks, const Options& o) {
   uint64_t packets = default_packets(o, 2000, 3000);
-  Goodput clean = linkerr_run(o, checks, 0, 0, packets, false);
-  checks.check(clean.complete, "error-free reference run complete");
+  Goodput clean;
+  if (o.reference != "off") {
+    clean = linkerr_run(o, checks, 0, 0, packets, false);
+    checks.check(clean.complete, "error-free reference run complete");
+  }
+  if (o.reference == "only") return;
   Goodput noisy = linkerr_run(o, checks, 1e-4, 1e-3, packets, true);
+  if (o.reference == "off") return;
   checks.check(clean.complete && noisy.words_per_cycle >= 0.9 * clean.words_per_cycle,
                "goodput with link errors at least 90%% of error free, same seed, packets and load (%.3f vs %.3f words "
                "per cycle, %.1f%%)",
@@ -849,10 +895,10 @@ void linkerr(Checks& checks, const Options& o) {
 
 void usage() {
   printf("usage: pc_fabric --topo single|leaf4spine2 --scenario NAME [--seed N] [--packets N] [--port P] "
-         "[--cycles N] [--load F] [--iso on|off] [--trace SWITCH:PORT]\n"
+         "[--cycles N] [--load F] [--iso on|off] [--trace SWITCH:PORT] [--reference on|off|only]\n"
          "scenarios: idle-latency uniform backpressure reset random-init apb hotspot linkerr port-reset sram line-rate\n"
          "  pointer-error hol-timeout hol-timeout-xoff cam-parity one-queue\n  shared-route-drop saq-threshold xoff-cam-full "
-         "nested-prefix release-race null-after-header\n  port-reset-markers xoff-age\n");
+         "nested-prefix release-race null-after-header\n  port-reset-markers xoff-age fence\n");
 }
 
 }  // namespace pc
@@ -888,6 +934,8 @@ int main(int argc, char** argv) {
       isolation = value == "on";
     else if (arg == "--trace")
       sscanf(value.c_str(), "%d:%d", &o.trace_switch, &o.trace_port);
+    else if (arg == "--reference" && (value == "on" || value == "off" || value == "only"))
+      o.reference = value;
     else {
       usage();
       return 2;
@@ -958,6 +1006,8 @@ int main(int argc, char** argv) {
       port_reset_markers(f, checks, o);
     else if (o.scenario == "xoff-age")
       xoff_age(f, checks, o);
+    else if (o.scenario == "fence")
+      fence(f, checks, o);
     else {
       usage();
       return 2;

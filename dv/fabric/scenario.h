@@ -35,5 +35,6 @@ void release_race(Fabric& f, Checks& checks, const Options& o);
 void null_after_header(Fabric& f, Checks& checks, const Options& o);
 void port_reset_markers(Fabric& f, Checks& checks, const Options& o);
 void xoff_age(Fabric& f, Checks& checks, const Options& o);
+void fence(Fabric& f, Checks& checks, const Options& o);
 
 }  // namespace pc

@@ -517,6 +517,90 @@ void port_reset_markers(Fabric& f, Checks& checks, const Options& o) {
   report(f, checks, start, f.cycle, false);
 }
 
+// FENCE UNDER TRAFFIC
+// Uniform traffic, and three endnodes send to the endnode on the fenced port at
+// half rate. That endnode holds an XOFF for all its traffic, so its output
+// allocates a SAQ whose internal XOFFs put input SAQs in Xoff, and packets for
+// it wait at the inputs and in its output when the fence is set. The port is
+// fenced for 400 cycles and then cleared, and the XOFF is let go. The model
+// judges every drop and every Xoff clear by the fence of the cycle that decided
+// it, with no window before or after the fence.
+void fence(Fabric& f, Checks& checks, const Options& o) {
+  if (!bring_up(f, checks, 16)) return;
+  go_live(f);
+  follow_refusals(f);
+  const int sw = 0;
+  const int port = o.port & 7;
+  const int victim = f.switches[sw].peer[port].index;
+  const uint64_t held = 400;
+  f.packet_limit = default_packets(o, 3000, 4000);
+  uint64_t start = f.cycle;
+  set_sources(f, o.load);
+  int hot = 0;
+  for (int n = 0; n < f.node_count && hot < 3; n++) {
+    if (n == victim) continue;
+    f.sources[n].load = 0.5;
+    f.sources[n].dst = victim;
+    f.sources[n].queue_limit = 16;
+    hot++;
+  }
+  f.run(1000, nullptr);
+  f.nodes[victim]->hold_xoff(0, 1);
+  f.run(1000, nullptr);
+  int in_xoff = 0;
+  for (const auto& q : f.model.switches[sw].port)
+    for (const auto& e : q.in_entry) in_xoff += e.valid && e.xoff && int(e.prefix & 7) == port;
+  checks.check(in_xoff > 0, "input SAQs in Xoff for output %d when the fence is set (%d)", port, in_xoff);
+
+  // FENCE
+  auto model_drops = [&] {
+    uint64_t drops = 0;
+    for (const auto& q : f.model.switches[sw].port) drops += q.count.drops;
+    return drops;
+  };
+  for (int p = 0; p < kPorts; p++) {
+    f.apb_write(sw, PC_SW_IN_DROPS(p), 0);
+    f.apb_write(sw, PC_SW_OUT_DROPS(p), 0);
+  }
+  uint64_t drops_before = model_drops();
+  uint32_t committed_before = f.apb_read(sw, PC_SW_RX_PKTS(port));
+  uint64_t delivered_before = f.model.delivered_packets[victim];
+  f.apb_write(sw, PC_SW_PORT_CTRL(port), PC_SW_PORT_CTRL_FENCE);
+  f.run(held, nullptr);
+  uint32_t committed_fenced = f.apb_read(sw, PC_SW_RX_PKTS(port));
+  f.apb_write(sw, PC_SW_PORT_CTRL(port), 0);
+  uint64_t cleared = f.cycle;
+  f.nodes[victim]->release_xoff(0, 1);
+  uint64_t fence_drops = model_drops() - drops_before;
+  printf("Port %d fenced for %llu cycles: %llu drops on the observation interface, %u packets committed on the port "
+         "meanwhile\n",
+         port, (unsigned long long)held, (unsigned long long)fence_drops, committed_fenced - committed_before);
+  checks.check(fence_drops > 0, "packets for or from port %d discarded while it is fenced (%llu)", port,
+               (unsigned long long)fence_drops);
+
+  // RESUME
+  uint64_t resumed = 0;
+  f.run(4000, [&] {
+    if (f.cycle % 8 == 0 && f.apb_read(sw, PC_SW_RX_PKTS(port)) != committed_fenced) resumed = f.cycle;
+    return resumed != 0;
+  });
+  checks.check(resumed != 0, "port %d commits packets again after the fence is cleared (%lld cycles)", port,
+               resumed ? (long long)(resumed - cleared) : -1ll);
+  stop_sources(f);
+  bool done = drain(f, o.cycles ? o.cycles : 400000);
+  checks.check(done, "every packet delivered or written off by a fenced drop");
+  checks.check(f.model.delivered_packets[victim] > delivered_before, "endnode %d receives packets after the fence",
+               victim);
+  uint32_t counted = 0;
+  for (int p = 0; p < kPorts; p++)
+    counted += f.apb_read(sw, PC_SW_IN_DROPS(p)) + f.apb_read(sw, PC_SW_OUT_DROPS(p));
+  uint64_t reported = model_drops() - drops_before;
+  checks.check(counted == reported,
+               "IN_DROPS and OUT_DROPS of every port count every drop on the observation interface (%u of %llu)",
+               counted, (unsigned long long)reported);
+  report(f, checks, start, f.cycle, false);
+}
+
 // XOFF AGEING AGAINST A REFRESHING XOFF
 // Endnode 0 sends single XOFFs for prefix 1/1, which no packet matches. The
 // first one shows the refresh tick phase (the flag clears at a tick) and the
