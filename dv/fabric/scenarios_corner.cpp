@@ -565,8 +565,13 @@ void fence(Fabric& f, Checks& checks, const Options& o) {
   uint64_t drops_before = model_drops();
   uint32_t committed_before = f.apb_read(sw, PC_SW_RX_PKTS(port));
   uint64_t delivered_before = f.model.delivered_packets[victim];
+  const PortMonitor& monitor = f.switches[sw].monitor[port];
+  uint64_t naks_before = monitor.tx_naks;
+  uint64_t starts_before = f.nodes[victim]->count.starts;
   f.apb_write(sw, PC_SW_PORT_CTRL(port), PC_SW_PORT_CTRL_FENCE);
   f.run(held, nullptr);
+  uint64_t naks = monitor.tx_naks - naks_before;
+  uint64_t starts = f.nodes[victim]->count.starts - starts_before;
   uint32_t committed_fenced = f.apb_read(sw, PC_SW_RX_PKTS(port));
   f.apb_write(sw, PC_SW_PORT_CTRL(port), 0);
   uint64_t cleared = f.cycle;
@@ -577,6 +582,9 @@ void fence(Fabric& f, Checks& checks, const Options& o) {
          port, (unsigned long long)held, (unsigned long long)fence_drops, committed_fenced - committed_before);
   checks.check(fence_drops > 0, "packets for or from port %d discarded while it is fenced (%llu)", port,
                (unsigned long long)fence_drops);
+  checks.check(starts == 0 || naks > 0,
+               "port %d NAKs the packets that it refuses while fenced (%llu STARTs from endnode %d, %llu NAKs)", port,
+               (unsigned long long)starts, victim, (unsigned long long)naks);
 
   // RESUME
   uint64_t resumed = 0;
@@ -586,7 +594,11 @@ void fence(Fabric& f, Checks& checks, const Options& o) {
   });
   checks.check(resumed != 0, "port %d commits packets again after the fence is cleared (%lld cycles)", port,
                resumed ? (long long)(resumed - cleared) : -1ll);
-  stop_sources(f);
+
+  // Uniform traffic goes on for a while, so that a later packet of each flow shows
+  // the packets that the fence lost as written off.
+  set_sources(f, o.load);
+  f.packet_limit = f.model.created() + 1000;
   bool done = drain(f, o.cycles ? o.cycles : 400000);
   checks.check(done, "every packet delivered or written off by a fenced drop");
   checks.check(f.model.delivered_packets[victim] > delivered_before, "endnode %d receives packets after the fence",
