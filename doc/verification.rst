@@ -204,7 +204,8 @@ For every switch the model keeps:
    * - Marker cleared
      - At an input, every packet ahead of the marker has gone. At an output,
        the marker is gone in the cycle after the header of the last packet
-       ahead of it was on the transmit pins.
+       ahead of it was on the transmit pins, or three cycles after the entry
+       shows if that is later.
    * - Xoff flag
      - At an input, set or cleared only by an internal XOFF or XON for the
        prefix, or cleared while its output is reset, fenced or faulty. At an
@@ -236,33 +237,38 @@ pins. A legal allocation is never flagged, but an allocation just short of
 its reserve can pass.
 
 The model takes a link XOFF or XON on the receive pins in cycle a as decoded
-into the output flags in cycle a + 4. The round-trip budget of the interface
-specification gives the receiver decode three cycles and the flag write none,
-and the design takes four (``xoff-age`` measures it), one cycle of the
-budget's margin. A word that the budget would decode in the cycle of a tick is
-therefore not checked against that tick. The Xoff age runs from the last XOFF
+into the output flags in cycle a + 4. The XOFF round-trip budget of the
+interface specification gives the receiver decode three cycles and the flag
+write none, and the design takes four (``xoff-age`` measures it). The
+specification gives no figure for this step, so the model uses the measured
+one. A word that the budget would decode in the cycle of a tick is therefore
+not checked against that tick. The Xoff age runs from the last XOFF
 decoded before the clear, and an XOFF that reaches the pins in the cycle of
 the clear does not count.
 
 An output marker has to clear by the bound in the Markers section of the
 interface specification, the cycle after the header of the last packet ahead
-of it is on ``tx_data_o``. The model sets that deadline when the first payload
-word of that packet shows, and only when the packet left by the link. A marker
-whose last packet was dropped is not timed. Each run prints, per switch, how
-many output markers were checked this way. An early clear shows as a SAQ
-packet leaving ahead of the packets of its marker, which the departure check
-reports.
+of it is on ``tx_data_o``. The Markers section derives that bound from the
+dequeue, but the tag is taken only two cycles after the allocation
+(Simultaneous requests), so the marker cannot clear before the fourth cycle
+after the allocation cycle, and the model takes the later of the two. An
+entry shows on the observation interface in the cycle after its allocation,
+so that is three cycles after the entry shows. The 200,000-packet ``linkerr``
+run hit this case, where the last packet ahead left in the cycle after the
+allocation and the marker cleared in the fourth. The model sets the deadline
+when the first payload word of that packet shows, and only when the packet
+left by the link. A marker whose parent SAQ is still blocked is timed from
+the parent's clear. A marker whose last packet was dropped is not timed. A
+late marker is reported when it clears, with the cycle of the clear, or
+1,000 cycles after its deadline if it is still shown then. Each run prints,
+per switch, how many output markers were checked this way. An early clear
+shows as a SAQ packet leaving ahead of the packets of its marker, which the
+departure check reports.
 
 Some checks are looser than the specification, and these are deliberate:
 
 - A grant of a SAQ is allowed when its Xoff flag rose in the cycle of the
   pick itself, a margin of one cycle for the flag's report.
-- For 400 cycles after a chip reset is asserted, packets that the model
-  cannot find are not reported. No packet can arrive within 512 cycles of the
-  end of a chip reset, so this hides no arrival.
-- For 400 cycles after a fence is set or cleared, and while it is set, the
-  same holds. The specification does not bound how long the transfers that
-  were running when the fence was set take to complete.
 - While a port is held in soft reset the switch is not checked, and for 130
   cycles after the reset ends, the time by which its output buffer must be
   ready again (Port soft reset in the interface specification).
@@ -275,7 +281,10 @@ Some checks are looser than the specification, and these are deliberate:
   entry.
 - A flush whose input queues held no packet reports no drop, and the
   observation interface has no flush signal, so the model does not see it. A
-  packet that such a flush loses in transfer is reported lost.
+  packet that such a flush loses in transfer is reported lost, not written
+  off. The flush is visible only as ``FLUSH_DROP`` in the register block,
+  which holds the first error alone. No scenario flushes an input buffer that
+  is empty while a transfer runs, so this stricter check has not fired.
 
 Corner cases
 ~~~~~~~~~~~~
@@ -341,9 +350,23 @@ measured.
 
 A reset excuses packets that it may lose. A chip reset excuses everything the
 switch holds, and a packet of that set may still leave only while its words
-are already on the wire. A link that comes up without resume excuses what is
-in flight through that port and what the endnode held in its replay buffer.
-An excused packet may be lost, but never duplicated or reordered.
+are already on the wire, that is within 22 cycles of the reset (the PHY delay
+bound of 20 cycles, the transmit flop and the decode of its END). The
+specification resets every control state, so the model checks the switch
+from the first cycle after the reset with an empty mirror and no settling
+time.
+
+A fence or a port reset allows the drops and input Xoff clears of its port
+while the configuration that the monitor sees holds it, and in the cycle in
+which it ends. The specification makes a fence take effect from the cycle
+after its write and end the same way, and transfers that were running when
+it was set complete, so there is no other window. ``fence`` runs it under
+traffic. A port reset also stops the checks of the switch while it is held
+and for 130 cycles after it.
+
+A link that comes up without resume excuses what is in flight through that
+port and what the endnode held in its replay buffer. An excused packet may be
+lost, but never duplicated or reordered.
 
 Invariants checked every cycle
 ------------------------------
@@ -596,6 +619,17 @@ words against one word per cycle.
        the clear shows, as in the 200,000-packet ``linkerr`` run.
      - A round whose XOFF is decoded in the cycle of the tick, and the flag
        cleared at that tick only in the rounds that decoded the XOFF after it
+   * - ``fence``
+     - Uniform traffic, and three endnodes send to the endnode on ``--port``
+       at half rate. That endnode holds an XOFF for 0/1, so input SAQs for
+       its output are in Xoff. The port is fenced for 400 cycles, then the
+       fence is cleared, the XOFF let go and 1,000 more uniform packets sent.
+     - Packets discarded during the fence, each drop and input Xoff clear
+       judged by the fence of its own cycle with no settling window, every
+       packet that the endnode starts during the fence refused with a NAK,
+       the port commits packets again after the clear, ``IN_DROPS`` and
+       ``OUT_DROPS`` of every port add up to the drops on the observation
+       interface, every other packet delivered
 
 Common checks in every run: the reference model reports no mismatch, no packet
 is lost, the watchdog never fires, no CRC fails on a word the PHY left
@@ -856,7 +890,11 @@ Other options are ``--cycles N`` (run length or hot-spot window),
 ``--port P`` (the port of ``port-reset``, ``sram``, ``pointer-error`` and
 the timeout scenarios), ``--iso off`` (isolation cleared in ``hotspot``) and
 ``--trace S:P``, which prints every control word other than IDLE that port P
-of switch S sends and receives.
+of switch S sends and receives and the queue events that the model sees at
+that port (entries, flags, grants, frees and departures). ``--reference
+off`` runs only the link-error part of ``linkerr`` and ``--reference only``
+only its error-free part, so that the two parts of a long run can go in
+parallel and their goodputs be compared by hand.
 
 Self test
 ---------
@@ -875,7 +913,12 @@ and markers: a flag that ages out at a tick while a refreshing XOFF is on the
 pins but not yet decoded (clean) or decoded in the cycle of the tick
 (flagged), a flag still set past three refresh periods, and an output marker
 still shown after its bound. The first of these fails when the age is taken
-from the pins, as the model did before. A broken stream must raise the
+from the pins, as the model did before. Three streams hold the model to the
+figures that replaced its settling windows: a packet held at a chip reset may
+leave 22 cycles after it and not 23, a fenced drop is allowed in the cycle in
+which the fence is seen to end and flagged in the next, and an output marker
+whose last packet left before its tag was taken may clear as late as three
+cycles after the entry shows and no later. A broken stream must raise the
 model's mismatch count, which every fabric run checks, the error-free
 reference run of ``linkerr`` included.
 
@@ -899,8 +942,12 @@ reference run of ``linkerr`` included.
 Results
 -------
 
-The fabric lines of the test list were run on the RTL of this tree from a
-clean checkout:
+The fabric lines of the test list were run with two jobs on the harness of
+commit b4d50e9 and the RTL of 1e7c8b6 (unchanged since), on a machine shared
+with other builds. Every line passed except ``fence``, a known issue.
+``fence`` was run again on e43f4a6, which adds its NAK check. On that machine
+``fabric-hotspot`` took 778 s and ``fabric-hotspot-noiso`` 1,052 s, past the
+900 s of ``TEST_TIMEOUT``, so the list was run with ``TEST_TIMEOUT=3000``.
 
 .. list-table::
    :header-rows: 1
@@ -911,9 +958,8 @@ clean checkout:
      - Figures
    * - ``idle-latency``, single and leaf4spine2
      - pass
-     - Header in to header out 17 cycles at worst on single (limit 24),
-       after the crossbar took its grants a cycle later. The leaf4spine2
-       run gave 15 cycles before that change and was not repeated.
+     - Header in to header out 18 cycles at worst at every switch on both
+       topologies (limit 24)
    * - ``uniform``, single seed 1 and leaf4spine2 seed 2
      - pass
      - 2,000 and 3,000 packets delivered, register counters exact
@@ -923,41 +969,43 @@ clean checkout:
    * - ``reset``, single seed 1 and leaf4spine2 seed 4, ``random-init``
      - pass
      - An APB read in the first cycle after reset, with an INIT on every
-       port (single, answered with reply 1 five cycles later) or a START
-       (leaf4spine2), nothing duplicated
+       port (single, answered with reply 1 six cycles later) or a START
+       (leaf4spine2), nothing duplicated. The model checked the switch from
+       the first cycle after the reset.
    * - ``apb``, single
      - pass
-     - 39 register and counter checks
+     - Register map, strobes, errors, counters and the interrupt
    * - ``linkerr``, single seed 1 and leaf4spine2 seed 4
      - pass
-     - Goodput 99.1% (single) and 98.7% (leaf4spine2, before the
-       transmitter's skid buffers) of the error-free run with the same
-       seed, packets and load
+     - Goodput 98.7% (single, 5.886 against 5.965 payload words per cycle)
+       and 98.1% (leaf4spine2, 11.390 against 11.607) of the error-free
+       run with the same seed, packets and load
    * - ``port-reset``, single, port 5
      - pass
      - SAQs in use at the reset, all released after. INIT on the port, a
-       word on the seven others and an APB read in the first cycle after
-       the reset.
+       word on each of the seven others and an APB read in the first cycle
+       after the reset.
    * - ``hotspot``, leaf4spine2, seed 11
      - pass
-     - Throughput to other destinations 98.0% of before, every SAQ free
-       178 cycles after the last hot-spot delivery
+     - Throughput to other destinations 98.0% of before (6.616 against
+       6.750 words per cycle). Every SAQ free 38 cycles after the last
+       hot-spot delivery, at the first sample after it. The last SAQ of the
+       hot-spot tree was released 5 cycles before that delivery.
    * - ``sram``, single, port 2
      - pass
      - Single-bit flips in every row of the input data RAM corrected and
        counted, ``DATA_SBE`` captured, no loss
    * - ``hotspot --iso off``, leaf4spine2, seed 11
      - pass
-     - Throughput to other destinations 81.0% of before, against 98.0% with
-       isolation
+     - Throughput to other destinations 83.6% of before (5.646 words per
+       cycle), against 98.0% with isolation
    * - ``line-rate``, single
      - pass
      - Lowest output goodput 0.219 payload words per cycle for 1-word
-       packets (target 0.219), 0.865 for 32 words (target 0.800), 0.758 to
-       0.763 for 1 to 32 words (target 0.728 to 0.735). No IDLE word
-       between packets or inside a whole packet on any output. The earlier
-       shortfall (0.215) was the harness's, which missed the link words of
-       the cycles spent in isolation-status reads.
+       packets (target 0.219), 0.865 for 32 words (target 0.800), 0.768
+       and 0.763 for 1 to 32 words in the two permutations (targets 0.739
+       and 0.731). No IDLE word between packets or inside a whole packet on
+       any output.
    * - ``one-queue``, single, port 3
      - pass
      - 51 packets freed in 102 cycles of the steady drain (0.500 per
@@ -966,32 +1014,26 @@ clean checkout:
      - pass
      - One output drop, both flows delivered in order
    * - ``saq-threshold``, single
-     - fails (known issue)
-     - One model mismatch at cycle 12628: the model counts the 4-cell grant
-       before the 7-cell free of the same cycle (11 cells, over
-       ``OUT_XOFF``) and expects an internal XON, where the switch, whose
-       count goes from 7 to 4, sends neither XOFF nor XON. The
-       specification does not yet say which count applies.
+     - pass
+     - A SAQ at output 0 in all 64 rounds, every packet delivered, no model
+       mismatch
    * - ``pointer-error``, single, port 2
      - pass
-     - ``PTR_DBE`` captured 120 cycles after the flip, 47 packets dropped and
-       counted in ``IN_DROPS``, one flush in ``FLUSHES``, ``PORT_CTRL.FENCE``
-       clear, headers committed again 292 cycles after the error. The model
-       wrote off exactly the 47 dropped packets. The leaked
-       free-list cell of port 4 is reported by the audit 411 cycles after
-       the flip (bound 1,024). Every other packet delivered, no model
-       mismatch. In a later run with the chain check, the cell link of
-       cell 255 of port 2, rewritten to the first cell of another packet,
-       was captured as ``AUDIT_LINK`` 678 cycles after the rewrite with no
-       audit event of a wrong free before it, one flush, no fence and
-       commits again 435 cycles later. The model delivered 3,949 packets
-       and excused 51 with no mismatch. That run used a harness built by
-       the four-state simulator, and its earlier phases passed as before.
+     - ``PTR_DBE`` captured 100 cycles after the flip, 58 packets dropped
+       and counted in ``IN_DROPS``, one flush in ``FLUSHES``,
+       ``PORT_CTRL.FENCE`` clear, headers committed again 296 cycles after
+       the error (limit 320). The leaked free-list cell of port 4 was
+       reported by the audit 404 cycles after the rewrite (bound 1,024). The
+       cell link of cell 174 of port 2, rewritten to the first cell of
+       another packet, was captured as ``AUDIT_LINK`` 268 cycles after the
+       rewrite with no audit event of a wrong free before it, one flush, no
+       fence, and the port committed again 427 cycles later. The model
+       delivered 3,938 packets and wrote off 62, with no mismatch.
    * - ``hol-timeout``, single, port 5
      - pass
-     - First ``HOL_TIMEOUT`` 2,546 cycles after the credit stopped, 81
-       heads discarded at the inputs and counted, throughput to the other
-       destinations 101.5% of before
+     - First ``HOL_TIMEOUT`` 2,256 cycles after the credit stopped, 72 heads
+       discarded (65 at inputs, 7 at outputs) and counted, throughput to
+       the other destinations 101.8% of before
    * - ``hol-timeout-xoff``, single, port 5
      - pass
      - ``HOL_TIMEOUT`` of an input SAQ head in Xoff captured, every packet
@@ -999,10 +1041,9 @@ clean checkout:
    * - ``cam-parity``, single
      - pass
      - Input and output copies repaired and counted, both input copies
-       reported as ``CAM_LOST`` once, no commit on the port while the entry
-       was lost, the entry freed 306 cycles after the flip and its packets
+       reported as ``CAM_LOST`` once, 16 headers refused while the entry
+       was lost, the entry freed 525 cycles after the flip and its packets
        delivered after their replay, no model mismatch
-
    * - ``xoff-cam-full``, single
      - pass
      - The 0/1 XOFF entered the overflow table with all four entries valid.
@@ -1012,19 +1053,19 @@ clean checkout:
        reported ``ALLOC_REFUSED`` for the fifth XOFF.
    * - ``nested-prefix``, leaf4spine2
      - pass
-     - Two input SAQs and one output SAQ allocated under a shorter-prefix
+     - Three input SAQs and one output SAQ allocated under a shorter-prefix
        SAQ that held packets of their prefix, all delivered in order, every
        SAQ released
    * - ``release-race``, single
      - pass
      - Output grant case in round 22 of its sweep, output XOFF case in
-       round 1, input header case in round 18, input XOFF case in round 40
-       (last packet of four words). Every SAQ kept, all delivered.
+       round 1, input header case in round 17, input XOFF case in round 29.
+       Every SAQ kept, all delivered.
    * - ``null-after-header``, single and leaf4spine2
      - pass
-     - Header out of switch 0 17 cycles before the damaged word arrived,
-       one END_NULL at each of the one and three switches on the path,
-       delivered once by the replay
+     - Header out of switch 0 15 cycles before the damaged word arrived
+       (single), one END_NULL at each switch on the path, delivered once by
+       the replay
    * - ``port-reset-markers``, single, port 5
      - pass
      - Three input markers and one output marker outstanding at the reset,
@@ -1035,55 +1076,68 @@ clean checkout:
        third tick in the rounds that decoded the refreshing XOFF 3, 2 and 1
        cycles before it and in the cycle of the tick, and cleared at the
        tick in the rounds that decoded it 1 to 5 cycles after. The clear
-       took 194 cycles after the pins with ``REFRESH`` at 64.
+       took 193 cycles after the pins with ``REFRESH`` at 64.
+   * - ``fence``, single, port 5
+     - fails (known issue)
+     - Fence from cycle 2,377 to 2,783. 114 packets for or from port 5
+       discarded, each drop judged with no settling window and counted in
+       ``IN_DROPS`` or ``OUT_DROPS``. Endnode 5 started 7 packets during the
+       fence and port 5 sent no NAK, no ACK and counted no discard
+       (``RX_DISCARDS`` 0), where the interface specification asks for a
+       NAK without the busy bit for each refused packet. The endnode
+       replayed from its ACK timeout, 125 cycles after the clear, and the
+       port took the replay of the packet that was open at the fence as a
+       new one. The port monitor, which follows the specification, then
+       disagrees with the receiver (14 model mismatches). Every packet was
+       delivered or written off by a drop.
 
-The figures of this table come from the run logs of ``make test``, and
-those of the six rows above from runs of the corner-case scenarios on a
-loaded machine. One
-``linkerr`` run of 200,000 packets on leaf4spine2 (seed 4, outside the test
-list) delivered all 200,000 packets with none lost, at 11.446 payload words
-per cycle against 11.724 in an error-free run with the same seed, packet count
-and load (97.6%), both measured between the deliveries of the first and the
-last tenth of the packets. The two runs took 62 minutes together on a shared
-machine. The run fails on reference-model mismatches of two kinds, both in the
-model:
+The hot-spot release order comes from the model's release log, which the
+``hotspot`` run prints. The hot-spot tree collapses while its backlog drains:
+its last twelve SAQs were released between 867 and 5 cycles before the last
+hot-spot delivery, the last one an input SAQ of switch 2 for turns 6, 1, 0
+(endnode 10 to endnode 0 through spine 1), 32 cycles after it emptied and 98
+after its XON went upstream. The 38 cycles are therefore the time to the
+next ``ISO_STATUS`` sample, which comes every 50 cycles and takes 24. The
+uniform traffic allocates SAQs of its own after the hot spot (four in this
+run, the first 632 cycles after the last delivery, each released within 550
+cycles), and the check counts them too, as the requirement asks. A run in
+which one of them is allocated before the tree has gone reports its release
+instead.
 
-- An output SAQ released before its internal XON went out (switch 2 in the
-  error-free run, switch 0 in the link-error run). We traced the first cycle
-  by cycle. A grant and a free of the same SAQ came in one cycle, and the
-  model took the grant alone past ``OUT_XOFF`` where the switch's count never
-  reached it. The second has the same message and was not traced.
-  ``saq-threshold`` reproduces it in 6 seconds.
-- One output drop matched to an intact copy (switch 2, output 0). The queue
-  held an intact copy and, right behind it, a copy with a bad trailer, both
-  with the same route and flow sequence. The switch dropped the bad copy, and
-  the model, which still listed the intact copy because its payload had not
-  yet shown at the pins, took the first match. A second mismatch followed
-  when that intact copy left.
+The 200,000-packet ``linkerr`` run on leaf4spine2 (seed 4, ``make
+linkerr-200k``, outside the test list) has not been completed on this RTL.
+On the shared machine it ran at about 30 cycles per second, so its two parts,
+about 280,000 cycles each, would have taken about five hours. Started on
+1e7c8b6, its error-free part reported three output-marker mismatches in its
+first 20,000 cycles (switch 4 output 2 in cycles 2,587 and 10,640, switch 5
+output 4 in 19,508) before it was stopped. We traced the first with
+``--trace 4:2``. The XOFF for 2/1 was on the receive pins in cycle 2,580,
+the entry was allocated in 2,584 and shown in 2,585, the header of the last
+normal-queue packet ahead of it left in 2,586, and the marker cleared in
+2,588. The tag is taken in 2,586, so 2,587 is the first cycle that can start
+with the dequeue count equal to it, and the clear in 2,588 follows the
+specification. The model, which asked for 2,587, was wrong and now takes
+the tag's cycle into account. The first 11,000 cycles of the same run are
+clean with it, and so is ``fabric-linkerr-fabric``, which shares the seed and
+fails on the old bound. A run of the link-error part alone on b4d50e9 was
+stopped after 17 minutes without a mismatch to free its core for the test
+list.
 
-The error-free run now fails on a mismatch as well. The model now follows the
-SAQ count of the observation interface for the internal Xoff state, and a
-drop that matches several copies takes one that may be dropped, so
-``saq-threshold`` and ``shared-route-drop`` pass. With these changes the
-200,000-packet run passed both parts with no mismatch, 200,000 packets
-delivered and 97.6% of the error-free goodput, in 30 minutes. It ran on the
-RTL before the input queues dropped bad-trailer heads.
+A run of 50,000 packets with the same seed on e43f4a6, its two parts in
+parallel (``--reference only`` and ``--reference off``), passed both: no
+model mismatch, no packet lost, duplicated or reordered, and 11.646 payload
+words per cycle with link errors against 11.736 without (99.2%). The PHYs
+damaged 556 words and dropped 1,943 control words, and the endnodes saw 209
+replays and 49 END_NULL.
 
-On the RTL of this tree the error-free part passes and the link-error part
-reports one mismatch: an output SAQ of switch 0 whose Xoff flag cleared, with
-no XON, in the cycle in which an XOFF for its prefix was on the receive pins.
-The model took the age of the flag from the last XOFF on the pins. A word on
-the pins in the cycle of the report cannot have been decoded when the flag
-cleared, so the switch had cleared it at the third refresh tick after the
-XOFF before, as the specification asks. In ``xoff-age`` such an XOFF sets the
-flag again four cycles after the pins. The model was wrong. It now takes the age from the last XOFF
-decoded before the clear, and the self test has a stream that fails on the
-old rule. ``xoff-age`` drives the same cycle on purpose in its last round, and
-its round whose XOFF is decoded in the cycle of the tick shows that the
-switch keeps the flag, as Simultaneous requests in the interface
-specification gives. The diagnosis rests on the mismatch report and on
-``xoff-age``. A rerun of the 200,000-packet run with the corrected model was
-started and had not finished when this was written.
+The earlier history of the long run: on an older RTL it passed both parts
+with no mismatch, 200,000 packets delivered and 97.6% of the error-free
+goodput. On 1e7c8b6 before this round its link-error part reported one
+mismatch, an output Xoff flag that the switch had aged out at the third
+refresh tick while an XOFF for the prefix was on the receive pins and not yet
+decoded. The model then took the age from the pins, and now takes it from the
+last XOFF decoded before the clear (``xoff-age`` drives that cycle on
+purpose). Whether the corrected model passes the whole run is still open.
 
 Mutants
 -------

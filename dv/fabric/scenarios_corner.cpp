@@ -569,6 +569,7 @@ void fence(Fabric& f, Checks& checks, const Options& o) {
   uint64_t naks_before = monitor.tx_naks;
   uint64_t starts_before = f.nodes[victim]->count.starts;
   f.apb_write(sw, PC_SW_PORT_CTRL(port), PC_SW_PORT_CTRL_FENCE);
+  uint64_t fenced = f.cycle;
   f.run(held, nullptr);
   uint64_t naks = monitor.tx_naks - naks_before;
   uint64_t starts = f.nodes[victim]->count.starts - starts_before;
@@ -577,9 +578,10 @@ void fence(Fabric& f, Checks& checks, const Options& o) {
   uint64_t cleared = f.cycle;
   f.nodes[victim]->release_xoff(0, 1);
   uint64_t fence_drops = model_drops() - drops_before;
-  printf("Port %d fenced for %llu cycles: %llu drops on the observation interface, %u packets committed on the port "
-         "meanwhile\n",
-         port, (unsigned long long)held, (unsigned long long)fence_drops, committed_fenced - committed_before);
+  printf("Port %d fenced from cycle %llu to %llu: %llu drops on the observation interface, %u packets committed on "
+         "the port, %llu STARTs from endnode %d and %llu NAKs meanwhile\n",
+         port, (unsigned long long)fenced, (unsigned long long)cleared, (unsigned long long)fence_drops,
+         committed_fenced - committed_before, (unsigned long long)starts, victim, (unsigned long long)naks);
   checks.check(fence_drops > 0, "packets for or from port %d discarded while it is fenced (%llu)", port,
                (unsigned long long)fence_drops);
   checks.check(starts == 0 || naks > 0,
