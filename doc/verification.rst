@@ -1096,7 +1096,11 @@ The hot-spot release order comes from the model's release log, which the
 its last twelve SAQs were released between 867 and 5 cycles before the last
 hot-spot delivery, the last one an input SAQ of switch 2 for turns 6, 1, 0
 (endnode 10 to endnode 0 through spine 1), 32 cycles after it emptied and 98
-after its XON went upstream. The 38 cycles are therefore the time to the
+after its XON went upstream. A run with ``--trace 2:2`` shows that release
+two cycles after the END of a 32-word packet that the port had been
+receiving since the SAQ emptied, while the other releases of the tree came
+10 to 12 cycles after the last condition that the model sees. The model does
+not time releases, so the cause of the 32 cycles was not traced further. The 38 cycles are therefore the time to the
 next ``ISO_STATUS`` sample, which comes every 50 cycles and takes 24. The
 uniform traffic allocates SAQs of its own after the hot spot (four in this
 run, the first 632 cycles after the last delivery, each released within 550
