@@ -805,7 +805,9 @@ At an output a packet is dequeued before its header is on ``tx_data_o``,
 because the link outputs are driven from flops, so the dequeue is in the
 cycle before the header at the latest. By the rule above, an output SAQ whose
 tag is reached by a packet that is sent is therefore unblocked at the latest
-in the cycle after the header of that packet is on ``tx_data_o``. A packet
+in the cycle after the header of that packet is on ``tx_data_o``, or in cycle
+A + 4 for an SAQ allocated in cycle A if that is later, because the tag is
+taken in cycle A + 2. A packet
 that is dropped at the output advances the dequeue count in the cycle of its
 drop.
 
@@ -856,7 +858,10 @@ Input SAQ, from its own outputs:
 Output SAQ, from the downstream switch:
 
 - An XOFF or XON with exactly the entry's prefix sets or clears its Xoff
-  flag.
+  flag. A word that is on ``rx_data_i`` in cycle a sets or clears the flag
+  or the overflow entry at the end of cycle a + 4. A refresh tick in cycle
+  a + 4 or earlier does not see it, and headers offered from cycle a + 5 on
+  are held.
 - The Xoff flag is soft state. It is cleared at the third refresh tick after
   the last XOFF for its prefix, that is two to three refresh periods after
   it, so a lost XON cannot stall the queue. Refresh ticks come from one
