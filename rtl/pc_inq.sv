@@ -22,6 +22,8 @@ module pc_inq
   logic soft_rst;
   logic soft_rst_before;
   logic flush;
+  logic flush_before;
+  logic [NPORT-1:0] fence_before;
 
   // CAM
   logic cam_clear;
@@ -34,7 +36,7 @@ module pc_inq
   logic [NSAQ-1:0] saq_valid;
   prefix_t [NSAQ-1:0] saq_prefix;
   logic [NSAQ-1:0] saq_lost;
-  logic lost_any;
+  logic lost_before;
   logic repair_valid;
   logic [SAQ_W-1:0] repair_index;
   logic lost_valid;
@@ -99,6 +101,7 @@ module pc_inq
 
   // BUFFER FLUSH
   logic fault_wait;  // fault seen, waiting for the allocator to let go of every head
+  logic quiet_before;
   logic buf_flush;
   logic rebuilding;
   logic side_busy;  // headers refused with the busy bit, no head offered
@@ -152,6 +155,15 @@ module pc_inq
   always_ff @(posedge clk) begin
     if (!rst_n) soft_rst_before <= 1'b0;
     else soft_rst_before <= soft_rst;
+  end
+
+  // The heads and the header responses see a port reset or a fence from the cycle after it is
+  // set, so that no input of the unit reaches one of its outputs. The allocator grants nothing
+  // to a port in reset or fenced in that cycle or the next, and the receiver is in reset too.
+  always_ff @(posedge clk) begin
+    flush_before <= flush;
+    if (!rst_n) fence_before <= '0;
+    else fence_before <= cfg.port_fence;
   end
 
   // ISOLATION SLOTS
@@ -237,7 +249,19 @@ module pc_inq
   );
 
   assign stat.in_saq_valid = saq_valid;
-  assign lost_any = (saq_valid & saq_lost) != '0;
+  // A header commits on the match of the cycle before, so an entry lost by then and not freed
+  // in that cycle refuses it. The parity checks of the copies stay off the header response.
+  always_ff @(posedge clk) begin
+    if (flush) begin
+      lost_before <= 1'b0;
+    end else begin
+      lost_before <= 1'b0;
+      for (int k = 0; k < NSAQ; k++) begin
+        if (saq_valid[k] && saq_lost[k] && !(saq_free_valid && saq_free_index == SAQ_W'(k)))
+          lost_before <= 1'b1;
+      end
+    end
+  end
 
   // LOOKUP AND COMMIT
   // Every header is refused with the busy bit while a CAM entry is lost, because the lookup
@@ -258,8 +282,8 @@ module pc_inq
       .free_valid    (saq_free_valid),
       .free_index    (saq_free_index),
       .entry         (saq_prefix),
-      .fenced        (cfg.port_fence[PORT]),
-      .busy          (lost_any || side_busy),
+      .fenced        (fence_before[PORT]),
+      .busy          (lost_before || side_busy),
       .reserve_left  (reserve_left),
       .stage_match   (stage_match),
       .stage_valid   (stage_valid),
@@ -348,16 +372,19 @@ module pc_inq
   end
 
   // BUFFER FLUSH
-  // A buffer fault fences this side. Heads are withdrawn first, and the flush starts once the
-  // allocator holds no request, so no grant can arrive for a packet that is gone.
-  assign buf_flush = fault_wait && quiet;
+  // A buffer fault fences this side. Heads are withdrawn first, and the flush starts in the
+  // cycle after the allocator held no request, so no grant can arrive for a packet that is
+  // gone. A head not eligible in the two cycles before cannot be picked or granted in it.
+  assign buf_flush = fault_wait && quiet_before;
   assign side_busy = fault_wait || rebuilding;
 
   always_ff @(posedge clk) begin
     if (flush) begin
       fault_wait <= 1'b0;
       rebuilding <= 1'b0;
+      quiet_before <= 1'b0;
     end else begin
+      quiet_before <= quiet;
       if (buf_fault) fault_wait <= 1'b1;
       else if (buf_flush) fault_wait <= 1'b0;
       rebuilding <= buf_flush || (rebuilding && !buf_ready);
@@ -402,9 +429,9 @@ module pc_inq
         head_ready[q] = !(saq_blocked[q-NDQ] || saq_xoff[q-NDQ]);
       end
       head_present[q] = !flush && !buf_flush && !rebuilding && buf_head_valid[q];
-      head_fenced[q] = cfg.port_fence[queue_out[q]] || cfg.port_fence[PORT];
+      head_fenced[q] = fence_before[queue_out[q]] || fence_before[PORT];
       head_held[q] = writing && writing_q == iq_t'(q) && q_pkts[q] == cell_cnt_t'(1);
-      req.head_valid[q] = head_present[q];
+      req.head_valid[q] = !flush_before && !buf_flush && !rebuilding && buf_head_valid[q];
       req.head_out[q] = queue_out[q];
       req.head_route[q] = buf_head_hdr[q].route;
       req.head_len[q] = buf_head_hdr[q].len;
@@ -437,8 +464,6 @@ module pc_inq
       .head_bad       (head_bad),
       .withdraw_all   (fault_wait),
       .head_busy      (req.head_busy),
-      .grant_valid    (grant_take),
-      .grant_q        (req.grant_q),
       .deq_valid      (deq_valid),
       .deq_q          (deq_q),
       .discard_free   (discard_free),

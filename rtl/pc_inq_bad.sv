@@ -31,7 +31,9 @@ module pc_inq_bad
   index_t  [    NIQ-1:0] enq_index;
   index_t  [    NIQ-1:0] deq_index;
   record_t [ENTRIES-1:0] record;
+  logic    [ENTRIES-1:0] record_head;  // the record names the head of its queue
   logic    [ENTRIES-1:0] record_match;
+  logic    [    NIQ-1:0] deq_onehot;
   logic                  end_queued;
   index_t                end_index;
   logic                  slot_found;
@@ -51,15 +53,25 @@ module pc_inq_bad
   end
 
   // HEAD LOOKUP
+  // The heads are matched from registers alone. The dequeue, which comes late with a grant,
+  // only selects the record to clear.
+  always_comb begin
+    for (int q = 0; q < NIQ; q++) deq_onehot[q] = deq_valid && deq_q == iq_t'(q);
+  end
+
   always_comb begin
     head_bad = '0;
     for (int i = 0; i < ENTRIES; i++) begin
+      record_head[i]  = 1'b0;
       record_match[i] = 1'b0;
       for (int q = 0; q < NIQ; q++) begin
         if (record[i].valid && record[i].q == iq_t'(q) && record[i].index == deq_index[q]) begin
           head_bad[q] = 1'b1;
-          record_match[i] = deq_valid && deq_q == iq_t'(q);
+          record_head[i] = 1'b1;
         end
+      end
+      for (int q = 0; q < NIQ; q++) begin
+        if (record[i].q == iq_t'(q)) record_match[i] = record_head[i] && deq_onehot[q];
       end
     end
   end
@@ -68,19 +80,24 @@ module pc_inq_bad
   // The packet that ends is the newest of its queue. It is recorded only while it is still
   // queued after this cycle, because a grant in the same cycle takes it with its bad trailer.
   // With every record in use it is not recorded, and the output drops or nullifies it.
+  // Both outcomes are formed from the packet numbers, and a dequeue of the same queue selects.
   always_comb begin
     index_t end_enq;
-    index_t end_deq;
+    index_t end_waiting;
+    logic   end_deq;
     end_enq = '0;
-    end_deq = '0;
+    end_waiting = '0;
+    end_deq = 1'b0;
     for (int q = 0; q < NIQ; q++) begin
       if (end_q == iq_t'(q)) begin
         end_enq = enq_index[q];
-        end_deq = deq_index[q] + index_t'(deq_valid && deq_q == iq_t'(q));
+        end_waiting = enq_index[q] - deq_index[q];
+        end_deq = deq_onehot[q];
       end
     end
     end_index  = end_enq - index_t'(1);
-    end_queued = end_valid && end_bad && end_enq != end_deq;
+    end_queued = end_valid && end_bad
+        && (end_deq ? end_waiting != index_t'(1) : end_waiting != '0);
   end
 
   always_comb begin

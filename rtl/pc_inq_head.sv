@@ -8,13 +8,11 @@ module pc_inq_head
     input logic [    15:0] hol_timeout,   // 0 disables
     input logic [ NIQ-1:0] head_present,
     input logic [ NIQ-1:0] head_ready,    // not blocked and not in Xoff
-    input logic [ NIQ-1:0] head_fenced,   // output or own port fenced
+    input logic [ NIQ-1:0] head_fenced,   // output or own port fenced, registered
     input logic [ NIQ-1:0] head_held,     // head packet still being written
     input logic [ NIQ-1:0] head_bad,      // head trailer arrived bad
     input logic            withdraw_all,  // buffer flush waiting to start
     input logic [ NIQ-1:0] head_busy,
-    input logic            grant_valid,
-    input iq_t             grant_q,
     input logic            deq_valid,
     input iq_t             deq_q,
     input logic            discard_free,  // discard path idle and no grant in this cycle
@@ -31,8 +29,10 @@ module pc_inq_head
   logic [NIQ-1:0] expired;
   logic [NIQ-1:0] doomed;
   logic [NIQ-1:0] eligible_before;
-  logic [NIQ-1:0] granted;
+  logic [NIQ-1:0] dequeued;
   logic [NIQ-1:0] candidate;
+  logic [NIQ-1:0] candidate_before;
+  logic [NIQ-1:0] droppable;
 
   // TIMERS
   // A head is timed from its first cycle in the queue, whatever its state, and the timer
@@ -51,22 +51,30 @@ module pc_inq_head
   end
 
   // WITHDRAWAL
-  // A head to be dropped is first made ineligible. It goes only when it has been ineligible for
-  // two cycles and has no request in the allocator, so no grant can still name it. A grant in
-  // the meantime wins and the head leaves normally.
+  // A head to be dropped is first made ineligible. It becomes a candidate when it has been
+  // ineligible for two cycles and has no request in the allocator, so no grant can still name
+  // it, and it is dropped from the next cycle on. The allocator cannot pick it in between, so
+  // the grant and the busy heads of that cycle stay off the discard select. A grant in the
+  // meantime wins and the head leaves normally.
   always_comb begin
     for (int q = 0; q < NIQ; q++) begin
       doomed[q] = expired[q] || head_fenced[q] || head_bad[q];
       head_eligible[q] = head_ready[q] && !doomed[q] && !withdraw_all;
-      granted[q] = grant_valid && grant_q == iq_t'(q);
+      dequeued[q] = deq_valid && deq_q == iq_t'(q);
       candidate[q] = head_present[q] && doomed[q] && !head_held[q] && !head_eligible[q]
-          && !eligible_before[q] && !head_busy[q] && !granted[q];
+          && !eligible_before[q] && !head_busy[q] && !dequeued[q];
+      droppable[q] = candidate_before[q] && !head_eligible[q];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (flush) eligible_before <= '0;
-    else eligible_before <= head_eligible;
+    if (flush) begin
+      eligible_before  <= '0;
+      candidate_before <= '0;
+    end else begin
+      eligible_before  <= head_eligible;
+      candidate_before <= candidate;
+    end
   end
 
   assign quiet = head_eligible == '0 && eligible_before == '0 && head_busy == '0;
@@ -78,8 +86,8 @@ module pc_inq_head
     discard_timeout = 1'b0;
     discard_fenced = 1'b0;
     for (int q = NIQ - 1; q >= 0; q--) begin
-      if (candidate[q] && discard_free) begin
-        discard_valid = 1'b1;
+      if (droppable[q]) begin
+        discard_valid = discard_free;
         discard_q = iq_t'(q);
         discard_timeout = expired[q] && !head_fenced[q];
         discard_fenced = head_fenced[q];

@@ -23,7 +23,7 @@ module pc_inq_lookup
     input prefix_t [ NSAQ-1:0] entry,
 
     // STAGE 2, COMMIT
-    input  logic                  fenced,
+    input  logic                  fenced,         // registered, from the cycle before
     input  logic                  busy,           // lost CAM entry or buffer flush
     input  cell_cnt_t [ NSAQ-1:0] reserve_left,
     output logic      [ NSAQ-1:0] stage_match,    // header in stage 2 matches the entry
@@ -118,12 +118,14 @@ module pc_inq_lookup
   assign bound_full = (hit_onehot & entry_full) != '0;
   assign refuse_busy = busy || bound_full;
   assign enq_q = hit ? iq_t'(IQ_SAQ_BASE + int'(hit_index)) : iq_t'(stage_out);
-  assign enq_valid = stage_valid && !flush && !fenced && !refuse_busy && (hit || stage_fits);
+  // The responses leave out a port reset of this cycle, which holds the receiver in reset and
+  // makes it drop them, so the reset does not reach them from the port.
+  assign hdr_accept = stage_valid && !fenced && !refuse_busy && (hit || stage_fits);
+  assign enq_valid = hdr_accept && !flush;
   assign refused = stage_valid && !enq_valid;
   assign bound_refused = stage_valid && !flush && !fenced && bound_full;
   assign bound_index = hit_index;
   assign credit_error = stage_valid && !flush && !fenced && !refuse_busy && !hit && !stage_fits;
-  assign hdr_accept = enq_valid;
-  assign hdr_busy = hdr_resp_valid && stage_valid && !flush && !fenced && refuse_busy;
+  assign hdr_busy = hdr_resp_valid && stage_valid && !fenced && refuse_busy;
 
 endmodule

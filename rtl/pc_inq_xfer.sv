@@ -83,6 +83,8 @@ module pc_inq_xfer
   logic discard_taken;
   logic header_beat;
   logic normal_valid;
+  logic normal_base;  // a beat to offer, before any reset
+  logic close_form;  // the beat offered is a closing eop and bad beat
   logic normal_handshake;
   logic eop_handshake;
   logic head_null;
@@ -190,8 +192,8 @@ module pc_inq_xfer
   // BEATS
   assign head_null = entry_null[head_ptr];
   assign header_beat = !running && (pending != '0);
-  assign normal_valid = !flush && !close_pending
-      && (running ? (head_null || rd_valid) : header_beat);
+  assign normal_base = running ? (head_null || rd_valid) : header_beat;
+  assign normal_valid = !flush && !close_pending && normal_base;
   assign normal_handshake = normal_valid && beat_ready;
   assign eop_handshake = normal_handshake && running && (head_null || rd_last);
   assign null_close = running && head_null;
@@ -225,8 +227,13 @@ module pc_inq_xfer
     end
   end
 
+  // The port reset of this cycle still selects the beat. The crossbar keeps only a transfer
+  // that has started before the reset cycle, so the input must close it, and start none, in
+  // that very cycle. The reset is kept to the last gates of these outputs.
+  assign close_form = close_pending || null_close || (soft_rst && running);
+
   always_comb begin
-    beat_valid = normal_valid || closing;
+    beat_valid = close_pending || (soft_rst ? running : (rst_n && normal_base));
     beat_port  = running_dest;
     beat_data  = rd_row;
     beat_wmask = rd_wmask;
@@ -234,7 +241,7 @@ module pc_inq_xfer
     beat_eop   = rd_last;
     beat_bad   = rd_bad;
     beat_crc   = rd_crc;
-    if (closing || null_close) begin
+    if (close_form) begin
       beat_data  = '0;
       beat_wmask = ROW_WORDS'(1);
       beat_eop   = 1'b1;
@@ -251,10 +258,12 @@ module pc_inq_xfer
   end
 
   // DONE REPORTS
-  // Grants that a port reset cancels before their header beat are reported as done one per
-  // cycle, so the allocator's outstanding count stays right. Nothing is sent for them.
+  // Every done is reported from the count, one per cycle, so the crossbar's ready and the port
+  // reset reach no output of the unit. A transfer is reported in the cycle after its eop beat.
+  // Grants that a port reset cancels before their header beat are reported the same way, so
+  // the allocator's outstanding count stays right. Nothing is sent for them.
   assign cancelled = soft_rst ? (pending - CNT_W'(running) + CNT_W'(push_valid)) : '0;
-  assign xfer_done = eop_handshake || close_handshake || (owed != '0);
+  assign xfer_done = owed != '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -174,7 +174,11 @@ module pc_inq_chk
   a_commit_from_stage :
   assert property (@(posedge clk) disable iff (flush) enq_valid |-> stage_valid);
   a_lost_refuses :
-  assert property (@(posedge clk) disable iff (flush) (saq_valid & saq_lost) != '0 |-> !enq_valid);
+  assert property (@(posedge clk) disable iff (flush) $past(
+      rst_n
+  ) && (saq_valid & $past(
+      saq_valid & saq_lost
+  )) != '0 |-> !enq_valid);
   a_write_in_packet :
   assert property (@(posedge clk) disable iff (flush) wr_valid |-> writing);
   a_nothing_in_reset :

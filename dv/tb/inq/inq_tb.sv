@@ -70,6 +70,8 @@ module inq_tb;
   int model_used = 0;
   int grants = 0;
   int dones = 0;
+  bit done_next = 0;  // an eop beat moved in this cycle
+  bit done_now = 0;  // one moved in the cycle before
   int expected_credit_errors = 0;
   int seen_credit_errors = 0;
   int expected_parity_errors = 0;
@@ -127,6 +129,7 @@ module inq_tb;
   // ISOLATION MODEL
   bit m_valid[NSAQ];
   bit m_lost[NSAQ];
+  bit m_lost_last[NSAQ];  // before the upsets of this cycle
   bit hold1[NSAQ];  // the header in lookup stage 1 matches the entry
   bit hold2[NSAQ];  // the header in lookup stage 2 matches the entry
   prefix_t m_prefix[NSAQ];
@@ -207,6 +210,7 @@ module inq_tb;
   bit force_header = 0;  // send a header now whatever the credit
   bit want_rst = 0;
   logic [NPORT-1:0] want_fence = '0;
+  logic [NPORT-1:0] fence_last = '0;  // the fences as the heads and the lookup see them
   int force_header_len = 32;
   bit force_route_valid = 0;
   route_t force_route;
@@ -389,7 +393,8 @@ module inq_tb;
       RX_RESP: begin
         commit_stage();
         check(pkt.hdr_resp_valid === 1'b1, "response one cycle after the header");
-        check(pkt.hdr_accept === rx_expect_accept, $sformatf(
+        // A receiver in reset drops the response, so it is not checked in a reset cycle.
+        if (!cfg.port_rst[PORT]) check(pkt.hdr_accept === rx_expect_accept, $sformatf(
               "accept %0b expected %0b (avail and bound rules), route %h len %0d queue %0d",
               pkt.hdr_accept,
               rx_expect_accept,
@@ -397,11 +402,11 @@ module inq_tb;
               rx_packet.hdr.len,
               rx_packet.queue
               ));
-        check(pkt.hdr_busy === rx_expect_busy, $sformatf(
+        if (!cfg.port_rst[PORT]) check(pkt.hdr_busy === rx_expect_busy, $sformatf(
               "busy %0b expected %0b", pkt.hdr_busy, rx_expect_busy));
-        if (pkt.hdr_accept === 1'b1) accepted++;
-        if (pkt.hdr_busy === 1'b1) busy_refusals++;
-        rx_state = (pkt.hdr_accept === 1'b1) ? RX_WORDS : RX_IDLE;
+        if (pkt.hdr_accept === 1'b1 && !cfg.port_rst[PORT]) accepted++;
+        if (pkt.hdr_busy === 1'b1 && !cfg.port_rst[PORT]) busy_refusals++;
+        rx_state = (pkt.hdr_accept === 1'b1 && !cfg.port_rst[PORT]) ? RX_WORDS : RX_IDLE;
         rx_gap   = $urandom_range(0, 3);
         if (rx_state == RX_WORDS) drive_words();
       end
@@ -438,13 +443,14 @@ module inq_tb;
     rx_packet.queue = expected_queue(rx_packet.route_in);
     k = int'(rx_packet.queue) - IQ_SAQ_BASE;
     gone = cfg.port_rst[PORT] || rx_stage_reset;
+    // The lookup trusts the CAM as the header's first stage saw it.
     lost = 0;
-    for (int j = 0; j < NSAQ; j++) lost |= m_valid[j] && m_lost[j];
-    rx_expect_busy = !gone && !cfg.port_fence[PORT]
+    for (int j = 0; j < NSAQ; j++) lost |= m_valid[j] && m_lost_last[j];
+    rx_expect_busy = !gone && !fence_last[PORT]
         && (lost || side_fenced || (k >= 0 && s_saq_cells[k] + rx_packet.cells > SAQ_BOUND_CELLS));
-    rx_expect_accept = !gone && !cfg.port_fence[PORT] && !rx_expect_busy
+    rx_expect_accept = !gone && !fence_last[PORT] && !rx_expect_busy
         && (k >= 0 || rx_stage_fits);
-    if (!gone && !cfg.port_fence[PORT] && k >= 0
+    if (!gone && !fence_last[PORT] && k >= 0
         && s_saq_cells[k] + rx_packet.cells > SAQ_BOUND_CELLS) begin
       e_bound   = 1;
       e_bound_k = k;
@@ -457,7 +463,7 @@ module inq_tb;
       e_commit_q = rx_packet.queue;
       e_commit_cells = rx_packet.cells;
       commits++;
-    end else if (!gone && !cfg.port_fence[PORT] && !rx_expect_busy) begin
+    end else if (!gone && !fence_last[PORT] && !rx_expect_busy) begin
       expected_credit_errors++;
     end
     check(obs.in_commit === rx_expect_accept && obs.in_refuse === !rx_expect_accept,
@@ -654,7 +660,8 @@ module inq_tb;
 
   task automatic check_heads();
     for (int q = 0; q < NIQ; q++) begin
-      if (req.head_valid[q] === 1'b1) begin
+      // The heads follow a port reset from its second cycle.
+      if (req.head_valid[q] === 1'b1 && !cfg.port_rst[PORT]) begin
         if (queues[q].size() == 0) begin
           fail($sformatf("queue %0d shows a head but the model queue is empty", q));
         end else begin
@@ -680,7 +687,7 @@ module inq_tb;
         bit bad;
         ready = (q < NDQ) || !(m_blocked[q-NDQ] || m_xoff[q-NDQ]);
         expired = cfg.hol_timeout != 0 && head_timer[q] >= int'(cfg.hol_timeout);
-        fenced = cfg.port_fence[queues[q][0].out] || cfg.port_fence[PORT];
+        fenced = fence_last[queues[q][0].out] || fence_last[PORT];
         bad = known_bad(queues[q][0]);
         check(req.head_eligible[q] === (ready && !expired && !fenced && !bad && !side_fenced),
               $sformatf(
@@ -743,7 +750,7 @@ module inq_tb;
       check(beat.sop === 1'b0 && beat.eop === 1'b1 && beat.bad === 1'b1,
             "packet granted before a flush ends with a bad eop");
       if (handshake) begin
-        check(req.xfer_done === 1'b1, "xfer_done with the closing beat");
+        done_next = 1;
         in_packet = 0;
         nulled_seen++;
         void'(transfers.pop_front());
@@ -788,7 +795,7 @@ module inq_tb;
         beats_in_packet++;
         if (beats_in_packet == rows) begin
           last_free_cycle = cycle;
-          check(req.xfer_done === 1'b1, "xfer_done with the eop beat");
+          done_next = 1;
           in_packet = 0;
           model_used -= p.cells;
           delivered++;
@@ -817,9 +824,12 @@ module inq_tb;
   int seen_lost_events = 0;
 
   task automatic check_misc();
+    if (done_now) check(req.xfer_done === 1'b1, "xfer_done in the cycle after the eop beat");
+    done_now  = done_next;
+    done_next = 0;
     if (req.xfer_done === 1'b1) dones++;
     check(dones + grant_discards <= grants, "no more done reports than grants");
-    if (req.grant_valid === 1'b1 && dut.u_head.candidate != '0) coincide++;
+    if (req.grant_valid === 1'b1 && dut.u_head.droppable != '0) coincide++;
     if (req.grant_valid === 1'b1 && dut.u_head.expired[req.grant_q] === 1'b1) coincide_timeout++;
     if (stat.in_drop === 1'b1) stat_drops++;
     if (obs.in_drop === 1'b1) check_drop();
@@ -876,7 +886,7 @@ module inq_tb;
     check(obs.in_drop_route === p.route_in && obs.in_drop_fseq === p.hdr.fseq, $sformatf(
           "dropped route %h expected %h", obs.in_drop_route, p.route_in));
     by_grant = req.grant_valid === 1'b1 && req.grant_discard === 1'b1 && int'(req.grant_q) == q;
-    fenced = cfg.port_fence[p.out] || cfg.port_fence[PORT];
+    fenced = fence_last[p.out] || fence_last[PORT];
     expired = cfg.hol_timeout != 0 && head_timer[q] >= int'(cfg.hol_timeout);
     bad = known_bad(p);
     if (by_grant) begin
@@ -1350,12 +1360,14 @@ module inq_tb;
     if (want_rst && !cfg.port_rst[PORT]) reset_model();
     cfg.port_rst = want_other_rst;
     cfg.port_rst[PORT] = want_rst;
+    fence_last = cfg.port_fence;
     cfg.port_fence = want_fence;
     cfg.iso_en = cfg_iso_en;
     cfg.xoff_cells = cfg_xoff_cells;
     cfg.xon_cells = cfg_xon_cells;
     cfg.refresh_cycles = cfg_refresh_cycles;
     cfg.hol_timeout = cfg_hol_timeout;
+    m_lost_last = m_lost;
     if (flip_now) flip_copies();
     if (fault_now) force dut.u_cbuf.fault = 1'b1;
     else if (fault_forced) release dut.u_cbuf.fault;
