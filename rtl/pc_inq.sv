@@ -144,8 +144,6 @@ module pc_inq
   cell_cnt_t reserved_cells;
   cell_cnt_t avail_now;  // room before reserves
   cell_cnt_t avail_held;  // reserves and the header in lookup stage 2
-  cell_cnt_t avail_taken;  // the same and the header in lookup stage 1
-  cell_cnt_t alloc_taken;  // the same and the reserve of a SAQ allocated now
   cell_cnt_t avail_cells;  // registered, used for every decision
   cell_cnt_t avail_shown;  // registered, what flow control may promise
 
@@ -655,25 +653,39 @@ module pc_inq
   // the cells of a header in either lookup stage and a new SAQ's reserve off at once, until the
   // commit reaches the counts. Otherwise the limit would run ahead of the buffer. A refused
   // header is taken off too and comes back two cycles later.
-  assign avail_held  = reserved_cells + (stage_valid ? cell_cnt_t'(enq_cells) : '0);
-  assign avail_taken = avail_held + (pkt.hdr_valid ? cell_cnt_t'(cells_of(pkt.hdr.len)) : '0);
-  assign alloc_taken = avail_taken + cell_cnt_t'(SAQ_BOUND_CELLS);
+  assign avail_held = reserved_cells + (stage_valid ? cell_cnt_t'(enq_cells) : '0);
 
   // Every result is formed ahead of the allocation decisions, which come late through the
-  // CAM and only select. A flush and an unready buffer likewise only clear the registers,
+  // CAM and only select. The room left after zero, one or two reserves is formed from
+  // registers, and the cells of a header in stage 1, which arrive from the port, take one
+  // subtraction more. A flush and an unready buffer likewise only clear the registers,
   // because the buffer's ready falls in the cycle of a flush.
+  typedef logic signed [CELL_CNT_W+1:0] room_t;
+
+  room_t room_none;
+  room_t room_one;
+  room_t room_two;
+  room_t header_cells;
   cell_cnt_t avail_kept;
   cell_cnt_t avail_reserved;
   cell_cnt_t shown_kept;
   cell_cnt_t shown_reserved;
 
+  function automatic cell_cnt_t room_left(input room_t room, input room_t taken);
+    room_t left;
+    left = room - taken;
+    return (left > 0) ? cell_cnt_t'(left) : '0;
+  endfunction
+
   always_comb begin
-    avail_kept = (avail_now > avail_taken) ? avail_now - avail_taken : '0;
-    avail_reserved = (avail_now > alloc_taken) ? avail_now - alloc_taken : '0;
-    shown_kept = (avail_kept > cell_cnt_t'(SAQ_BOUND_CELLS)) ?
-        avail_kept - cell_cnt_t'(SAQ_BOUND_CELLS) : '0;
-    shown_reserved = (avail_reserved > cell_cnt_t'(SAQ_BOUND_CELLS)) ?
-        avail_reserved - cell_cnt_t'(SAQ_BOUND_CELLS) : '0;
+    room_none = room_t'(avail_now) - room_t'(avail_held);
+    room_one = room_none - room_t'(SAQ_BOUND_CELLS);
+    room_two = room_none - room_t'(2 * SAQ_BOUND_CELLS);
+    header_cells = pkt.hdr_valid ? room_t'(cells_of(pkt.hdr.len)) : '0;
+    avail_kept = room_left(room_none, header_cells);
+    avail_reserved = room_left(room_one, header_cells);
+    shown_kept = avail_reserved;
+    shown_reserved = room_left(room_two, header_cells);
   end
 
   always_ff @(posedge clk) begin

@@ -55,15 +55,16 @@ module pc_inq_head
   // ineligible for two cycles and has no request in the allocator, so no grant can still name
   // it, and it is dropped from the next cycle on. The allocator cannot pick it in between, so
   // the grant and the busy heads of that cycle stay off the discard select. A grant in the
-  // meantime wins and the head leaves normally.
+  // meantime wins and the head leaves normally. A candidate stays ineligible in that cycle
+  // even if its fence is cleared, so the eligible heads stay off the discard select.
   always_comb begin
     for (int q = 0; q < NIQ; q++) begin
       doomed[q] = expired[q] || head_fenced[q] || head_bad[q];
-      head_eligible[q] = head_ready[q] && !doomed[q] && !withdraw_all;
+      head_eligible[q] = head_ready[q] && !doomed[q] && !withdraw_all && !candidate_before[q];
       dequeued[q] = deq_valid && deq_q == iq_t'(q);
       candidate[q] = head_present[q] && doomed[q] && !head_held[q] && !head_eligible[q]
           && !eligible_before[q] && !head_busy[q] && !dequeued[q];
-      droppable[q] = candidate_before[q] && !head_eligible[q];
+      droppable[q] = candidate_before[q];
     end
   end
 

@@ -44,7 +44,7 @@ module pc_inq_lookup
 
   logic [NSAQ-1:0] match_next;
   turns_t [NSAQ-1:0] len_next;
-  turns_t [NSAQ-1:0] stage_len;
+  logic [NSAQ-1:0] hit_next;
   logic stage_fits;
   port_t stage_out;
   logic hit;
@@ -79,10 +79,22 @@ module pc_inq_lookup
     end
   end
 
+  // The longest match wins and the lowest entry breaks a tie. Every pair is compared at once,
+  // and the winner is registered with the match, so the commit starts from flops.
+  always_comb begin
+    for (int k = 0; k < NSAQ; k++) begin
+      hit_next[k] = match_next[k];
+      for (int j = 0; j < NSAQ; j++) begin
+        if (j < k && match_next[j] && len_next[j] >= len_next[k]) hit_next[k] = 1'b0;
+        if (j > k && match_next[j] && len_next[j] > len_next[k]) hit_next[k] = 1'b0;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (hdr_valid) begin
       stage_match <= match_next;
-      stage_len <= len_next;
+      hit_onehot <= hit_next;
       stage_fits <= avail_cells >= cell_cnt_t'(cells_of(hdr.len));
       stage_out <= out_port;
       enq_hdr <= hdr;
@@ -92,18 +104,10 @@ module pc_inq_lookup
   end
 
   // STAGE 2
-  // The longest match wins and the lowest entry breaks a tie. Every pair is compared at once,
-  // and the bound of every entry is checked before the winner is known, to keep the commit
-  // off a chain of selects.
+  // The bound of every entry is checked before the winner is selected, to keep the commit off
+  // a chain of selects.
   always_comb begin
-    for (int k = 0; k < NSAQ; k++) begin
-      hit_onehot[k] = stage_match[k];
-      for (int j = 0; j < NSAQ; j++) begin
-        if (j < k && stage_match[j] && stage_len[j] >= stage_len[k]) hit_onehot[k] = 1'b0;
-        if (j > k && stage_match[j] && stage_len[j] > stage_len[k]) hit_onehot[k] = 1'b0;
-      end
-      entry_full[k] = reserve_left[k] < cell_cnt_t'(enq_cells);
-    end
+    for (int k = 0; k < NSAQ; k++) entry_full[k] = reserve_left[k] < cell_cnt_t'(enq_cells);
   end
 
   always_comb begin

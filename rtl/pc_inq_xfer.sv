@@ -198,7 +198,9 @@ module pc_inq_xfer
   assign eop_handshake = normal_handshake && running && (head_null || rd_last);
   assign null_close = running && head_null;
   assign rd_ready = !flush && !close_pending && running && !head_null && beat_ready;
-  assign xfer_freed = (eop_handshake && !head_null) ? cells_of(entry_hdr[head_ptr].len) : '0;
+  // The freed count leaves out the port reset, which clears every count that takes it.
+  assign xfer_freed = (running && !close_pending && normal_base && beat_ready && rd_last
+      && !head_null) ? cells_of(entry_hdr[head_ptr].len) : '0;
   assign xfer_freed_q = entry_q[head_ptr];
 
   always_ff @(posedge clk) begin

@@ -657,6 +657,8 @@ module inq_tb;
   int head_timer[NIQ];  // cycles the head has been shown since the queue's last dequeue
   bit eligible_now[NIQ];
   bit eligible_last[NIQ];
+  bit doomed_now[NIQ];
+  bit doomed_last[NIQ];
 
   task automatic check_heads();
     for (int q = 0; q < NIQ; q++) begin
@@ -689,7 +691,10 @@ module inq_tb;
         expired = cfg.hol_timeout != 0 && head_timer[q] >= int'(cfg.hol_timeout);
         fenced = fence_last[queues[q][0].out] || fence_last[PORT];
         bad = known_bad(queues[q][0]);
-        check(req.head_eligible[q] === (ready && !expired && !fenced && !bad && !side_fenced),
+        // A head doomed in the cycle before may be waiting for its drop, which keeps it
+        // ineligible for that one cycle even if its fence has just been cleared.
+        check(req.head_eligible[q] === (ready && !expired && !fenced && !bad && !side_fenced)
+              || (doomed_last[q] && req.head_eligible[q] === 1'b0),
               $sformatf(
               "queue %0d eligible %b, model ready %b timed out %b fenced %b bad %b flush %b",
               q,
@@ -702,6 +707,9 @@ module inq_tb;
               ));
       end
       eligible_now[q] = req.head_eligible[q] === 1'b1;
+      doomed_now[q] = req.head_valid[q] === 1'b1 && queues[q].size() > 0 && (
+          (cfg.hol_timeout != 0 && head_timer[q] >= int'(cfg.hol_timeout))
+          || fence_last[queues[q][0].out] || fence_last[PORT] || known_bad(queues[q][0]));
     end
   endtask
 
@@ -939,6 +947,7 @@ module inq_tb;
       if (req.head_valid[q] === 1'b1 && !(e_deq && int'(e_deq_q) == q)) head_timer[q]++;
       else head_timer[q] = 0;
       eligible_last[q] = eligible_now[q];
+      doomed_last[q] = doomed_now[q];
     end
   endtask
 
