@@ -374,6 +374,83 @@ are gone from the twenty worst. What holds each unit:
 - ``pc_alloc``, ``pc_outq``, ``pc_fc``: paths from an input port straight to an output port
   (port reset into ``grant_discard`` and ``pkt.valid``, ``xoff_req`` into ``xoff_ack``).
 
+Input queues without port-to-port paths
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We timed the ``pc_inq`` netlist from every input port to every output port, with no
+external delay at either end and the monitor ports left out. On commit ``1e7c8b6`` these
+pairs had a combinational path:
+
+- ``cfg.port_rst`` to the beat outputs, ``hdr_accept``, ``hdr_busy``, ``head_valid`` and
+  ``xfer_done``, and ``rst_n`` to ``xfer_done``;
+- ``cfg.port_fence`` to ``head_eligible`` and ``hdr_accept``;
+- ``req.head_busy`` to ``head_valid``, through the start of a buffer flush;
+- ``beat.ready`` to ``xfer_done``.
+
+Two rounds took every one of them away except the port reset into the beats. The unit keeps
+every ordering rule, and the latency and XOFF round-trip tables are unchanged, because none
+of the added cycles lies on the header path or the Xoff path.
+
+- The heads, the header responses and the eligibility see a port reset or a fence from a flop,
+  a cycle after it is set. The allocator grants nothing to a port in reset or fenced in that
+  cycle or the next, and the receiver is in reset with the port, so no grant or packet can
+  meet the stale heads. A header answered in the first fenced cycle is accepted and then
+  discarded at its head.
+- ``xfer_done`` comes from the count of owed reports, a cycle after the eop beat.
+- A head to be dropped becomes a candidate in one cycle, under the rule of the specification
+  (ineligible for two cycles, not busy, not dequeued), and is dropped from a flop in the next.
+  The grant and ``head_busy`` then only select between a grant and a registered drop, so the
+  dequeue into the bad-head records, the timers and the granted-cell counts is a short mux.
+- The buffer flush starts in the cycle after the allocator was quiet, from a flop.
+- The bad-head records match the queue heads from flops, and the dequeue only picks the
+  record to clear. The trailer record forms both outcomes of a dequeue of its own queue.
+- A lost CAM entry refuses headers from a flop. A header commits on the match of the cycle
+  before, so an entry lost by then and not freed in that cycle is the one that must refuse it.
+- The longest match is chosen in lookup stage 1 and registered with the match vector.
+- The room shown to flow control and used by the lookup is formed after zero, one and two
+  reserves from flops, and the cells of a header in stage 1 take one subtraction more.
+- The freed-cell counts leave out the port reset, which clears every count that takes them.
+
+The port reset into the beats stays. The crossbar keeps, in the reset cycle, only a transfer
+of which a beat has already moved, so the input must close a running transfer and start none
+in that very cycle. Taking the reset from a flop would let a header beat move in the reset
+cycle, which the crossbar drops from its order while the input still closes it, and the input
+would then wait for a ready that never comes. The path is a two-input select behind the reset
+port, but the registered budgets of 30% on each side leave it no time. Removing it needs the
+reset to be known a cycle ahead at both ends, for example a registered "reset next cycle"
+flag from the register block (the write is decoded a cycle before the reset takes effect),
+or the crossbar taking the input's reset a cycle later.
+
+``make synth-pc_inq NPROC=2`` on each commit:
+
+===========  ==========  =========  ========  =======  ==========================================
+Commit       Cells       Registers  Area mm2  Slack    Latest path
+===========  ==========  =========  ========  =======  ==========================================
+``1e7c8b6``      66,761      9,310     2.277    -7.67  ``u_cbuf.u_free.owned[253]`` to ``u_cbuf.err[8]``
+``4a03c53``      67,234      9,332     2.281    -6.88  ``u_cbuf.u_free.owned[255]`` to ``u_cbuf.err[8]``
+``a717d7c``      66,773      9,320     2.278    -8.85  ``u_cbuf.u_free.mark[255]`` to ``u_cbuf.err[8]``
+===========  ==========  =========  ========  =======  ==========================================
+
+The latest path is in the cell buffer in every run, and its figure moves by about 2 ns from
+run to run, because synthesis aims the whole unit at what that path can reach. The queue logic
+is therefore built slower than it could be. Timed in that netlist of ``a717d7c`` with the
+unit budgets, the worst endpoints outside the cell buffer are:
+
+============================================  ===============================  =======
+Endpoint                                      Start                            Slack
+============================================  ===============================  =======
+``beat.eop``, ``beat.valid``, ``beat.wmask``  ``cfg.port_rst``, port to port   -2.11
+``u_iso.u_marker.mark_blocked``               ``cfg.port_rst``                 -1.50
+``reserve_base``                              ``cfg.port_rst``                 -1.40
+``u_iso.req_shorter``, ``u_iso.req_exact``    ``notify.prefix``                -1.12
+``pkt.hdr_accept``, ``pkt.hdr_busy``          ``u_cam.valid_q``                -1.07
+``bufstat.xoff_prefix``                       ``u_iso.gap_count``              -0.93
+============================================  ===============================  =======
+
+Apart from the beats these run from flops or from registered boundaries, and would be timed
+anew once the cell buffer meets the clock. The beat outputs also carry the read data of the
+cell buffer (``rd_row``, ``rd_bad``), which leave its read FIFO through SECDED.
+
 Before
 ~~~~~~
 

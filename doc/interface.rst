@@ -1344,6 +1344,10 @@ are not changed. The other ports are affected only where they meet port p:
   heads, and the allocator grants nothing to or from port p.
 - Every input clears the Xoff flag of its SAQs whose turn 0 is p.
 
+The queue heads of input p are shown to the allocator until the end of the
+first reset cycle, because they come from flops. The allocator grants
+nothing from input p in that cycle or the next, so none of them is taken.
+
 In the first cycle after ``RESET`` is cleared, port p starts the INIT
 exchange with resume 0, so its partner restarts its sequences too. The
 allocator may grant from input p at once, and into output p as soon as its
@@ -1369,11 +1373,18 @@ Transfers that were running when the fence was set complete. Every discard
 is counted and reported as ``FENCED_DROP``. When the fence is cleared,
 normal operation resumes in the next cycle without a link restart.
 
+The input queues take a fence, of their own port or of an output, from the
+cycle after it is set, because their head and header outputs come from
+flops. A header whose response falls in the first fenced cycle of its own
+port is still accepted, and its packet is discarded at its queue head.
+
 A head whose request is in the allocator is never discarded at once. The
 allocator marks a queue busy (``head_busy``) from the cycle after it picks
-the queue's head until the cycle of its grant or refusal, and an input drops
-a head without a transfer only in a cycle in which the head is not busy and
-was shown ineligible in that cycle and the one before. If output p is fenced
+the queue's head until the cycle of its grant or refusal. An input drops a
+head without a transfer only in the cycle after one in which the head was
+not busy, not dequeued and shown ineligible, as it was in the cycle before,
+and only if the head is still ineligible. The allocator cannot pick the head
+in either cycle, so no grant can name it. If output p is fenced
 after the allocator has taken a request for it, the allocator sends the
 grant to the input with the discard flag (``grant_discard``). The input drops
 the packet as a fenced discard, output p sees no grant, and the packet's
@@ -1390,8 +1401,9 @@ is fenced and flushed. Other ports are not affected.
 - From the cycle after the fault, every header is refused with a busy NAK
   and no input queue head of port p is eligible. Requests already in the
   allocator are still granted.
-- Once no request of port p is left in the allocator, the buffer is flushed
-  in one cycle. Every packet committed and not yet granted is dropped and
+- In the cycle after one in which no request of port p was left in the
+  allocator and no head had been eligible for two cycles, the buffer is
+  flushed in one cycle. Every packet committed and not yet granted is dropped and
   counted in ``IN_DROPS``, and one ``FLUSH_DROP`` event is reported.
 - Packets granted before the flush still send their header beat and end
   with a bad trailer, so the output nullifies or drops them.
