@@ -1065,7 +1065,8 @@ syndrome. The register block captures the first one and counts them per port
        other copy. Traffic is unaffected. The address is the entry.
    * - ``CAM_LOST``
      - Both copies of a CAM entry failed. The entry stops matching and its
-       Xoff flag is cleared. At an input, every header is refused with a busy
+       Xoff flag is cleared. At an input, every header whose lookup stage 1
+       falls in or after the first cycle of the loss is refused with a busy
        NAK, and at an output the allocator grants nothing into the output,
        until the entry's SAQ is empty. An owed XON goes out, then the entry is
        freed and normal operation resumes. No flow is reordered. Reported once
