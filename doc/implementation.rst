@@ -451,6 +451,13 @@ Apart from the beats these run from flops or from registered boundaries, and wou
 anew once the cell buffer meets the clock. The beat outputs also carry the read data of the
 cell buffer (``rd_row``, ``rd_bad``), which leave its read FIFO through SECDED.
 
+On commit ``a717d7c`` the unit testbench passes with seeds 1, 2 and 4, the eight input-queue
+rows of the mutant table are all killed, and ``fabric-one-queue``, ``fabric-idle-single``
+(worst idle latency 18 cycles) and ``fabric-port-reset`` pass. ``fabric-hotspot`` fails on
+one output marker check of the reference model (switch 4, output 1, entry 0 still blocked a
+cycle after the header of the last packet ahead of it left); its throughput check passes at
+98.2%. The other fabric scenarios were not run.
+
 Before
 ~~~~~~
 
