@@ -249,36 +249,46 @@ module pc_fc
   end
 
   // TRANSMIT CREDITS
-  // A received limit is registered first and applied in the next cycle, so the room is built
-  // from flops only. The word that brings the link up is staged like any other and lands after
-  // the counters restart. The room is a register, and it shows a START's charge in the cycle
-  // after the transmitter reports it.
+  // A received limit is registered first and applied in the next cycle. The word that brings
+  // the link up is staged like any other and lands after the counters restart. The room is a
+  // register, and it shows a START's charge in the cycle after the transmitter reports it.
   logic  credit_staged;
   cred_t credit_value;
+  cred_t credit_gap;  // staged limit less the charge before the staging cycle
+  logic  credit_restart;  // the counters restarted in the staging cycle
+  pkt_cells_t staged_cells;  // charge of the staging cycle
+  cred_t tx_limit;
+  cred_t tx_charge;
+  cred_t tx_gap;  // tx_limit - tx_charge, wrapping
+  cred_t tx_room;
+  cred_t tx_limit_base;
+  cred_t tx_limit_next;
+  cred_t tx_charge_next;
+  cred_t tx_gap_next;
+  cred_t tx_room_next;
+  cred_t charge_now;
+  logic  credit_take;
+  logic  credit_raise;
 
   always_ff @(posedge clk) begin
     if (srst) credit_staged <= 1'b0;
     else credit_staged <= rx_credit && (state == LINK_UP || go_up);
   end
 
+  // The limit's subtraction is done here, ahead of the charges that follow, so the room
+  // subtracts only the charges of the staging and taking cycles, which are a few cells.
   always_ff @(posedge clk) begin
     credit_value <= rx_credit_value;
+    credit_gap <= rx_credit_value - tx_charge;
+    credit_restart <= up_restart;
+    staged_cells <= (link.charge_valid && !up_restart) ? link.charge_cells : '0;
   end
 
-  cred_t tx_limit;
-  cred_t tx_charge;
-  cred_t tx_room;
-  cred_t tx_limit_base;
-  cred_t tx_limit_next;
-  cred_t tx_charge_next;
-  cred_t tx_room_next;
-  logic  credit_take;
-
   assign credit_take = credit_staged && state == LINK_UP;
+  assign credit_raise = credit_take && ahead(credit_value, tx_limit);
   assign tx_limit_base = up_restart ? '0 : tx_limit;
-  assign tx_limit_next = (credit_take && ahead(
-      credit_value, tx_limit_base
-  )) ? credit_value : tx_limit_base;
+  assign tx_limit_next = credit_raise ? credit_value : tx_limit_base;
+  assign charge_now = link.charge_valid ? CRED_W'(link.charge_cells) : '0;
 
   always_comb begin
     tx_charge_next = tx_charge;
@@ -290,9 +300,11 @@ module pc_fc
   end
 
   // NEXT ROOM
-  // Every candidate room is formed at once and the charge only selects one.
-  cred_t kept_base;
+  // Both candidate gaps are formed at once with one subtraction each, and the raise of the
+  // limit only selects. The credit gap was taken against the charge before the staging cycle,
+  // or against zero when the counters restarted then.
   cred_t credit_base;
+  cred_t credit_cells;
   cred_t kept_charged;
   cred_t credit_charged;
 
@@ -300,18 +312,21 @@ module pc_fc
     return (diff != '0 && !diff[CRED_W-1]) ? diff : '0;
   endfunction
 
-  assign kept_base = tx_limit - tx_charge;
-  assign credit_base = credit_value - tx_charge;
-  assign kept_charged = kept_base - CRED_W'(link.charge_cells);
-  assign credit_charged = credit_base - CRED_W'(link.charge_cells);
+  assign credit_base = credit_restart ? credit_value : credit_gap;
+  assign credit_cells = CRED_W'(staged_cells) + charge_now;
+  assign kept_charged = tx_gap - charge_now;
+  assign credit_charged = credit_base - credit_cells;
 
   always_comb begin
     if (up_restart) begin
+      tx_gap_next  = '0;
       tx_room_next = '0;
-    end else if (credit_take && ahead(credit_value, tx_limit)) begin
-      tx_room_next = link.charge_valid ? room_of(credit_charged) : room_of(credit_base);
+    end else if (credit_raise) begin
+      tx_gap_next  = credit_charged;
+      tx_room_next = room_of(credit_charged);
     end else begin
-      tx_room_next = link.charge_valid ? room_of(kept_charged) : room_of(kept_base);
+      tx_gap_next  = kept_charged;
+      tx_room_next = room_of(kept_charged);
     end
   end
 
@@ -319,10 +334,12 @@ module pc_fc
     if (srst) begin
       tx_limit  <= '0;
       tx_charge <= '0;
+      tx_gap    <= '0;
       tx_room   <= '0;
     end else begin
       tx_limit  <= tx_limit_next;
       tx_charge <= tx_charge_next;
+      tx_gap    <= tx_gap_next;
       tx_room   <= tx_room_next;
     end
   end

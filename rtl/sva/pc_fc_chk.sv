@@ -17,6 +17,7 @@ module pc_fc_chk
     input logic up_restart,
     input cred_t tx_limit,
     input cred_t tx_charge,
+    input cred_t tx_gap,
     input cred_t tx_room,
     input cred_t adv_limit,
     input logic xoff_req,
@@ -74,6 +75,8 @@ module pc_fc_chk
 
   assign room_gap = tx_limit - tx_charge;
 
+  a_gap_matches :
+  assert property (tx_gap == room_gap);
   a_room_matches :
   assert property (tx_room == ((room_gap != '0 && !room_gap[CRED_W-1]) ? room_gap : '0));
 
@@ -124,6 +127,7 @@ bind pc_fc pc_fc_chk u_pc_fc_chk (
     .up_restart    (up_restart),
     .tx_limit      (tx_limit),
     .tx_charge     (tx_charge),
+    .tx_gap        (tx_gap),
     .tx_room       (link.tx_room),
     .adv_limit     (adv_limit),
     .xoff_req      (bufstat.xoff_req),
