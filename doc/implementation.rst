@@ -420,6 +420,20 @@ the transmit room (``credit_value`` to ``tx_room``, -2.61 ns on port 7). That pa
 the charge twice in series, and registering the first difference with the staged limit would
 remove one subtraction.
 
+We then registered that first difference. In the cycle in which a limit is staged, flow
+control also registers the limit less the charge counted before that cycle (``credit_gap``)
+and the cells of a START reported in that cycle. When the counters restart in that cycle, the
+limit itself is taken instead. The room of the next cycle is that gap less the two charges,
+or the kept gap (``tx_gap``, limit less charge) less the current charge, so each candidate
+needs one subtraction and the raise of the limit only selects. A limit still reaches the room
+two cycles after the receiver decoded it, and a START's charge still shows in the next cycle,
+so the room never counts cells that were already spent. ``make synth-pc_fc NPROC=2`` gives
+2,750 cells, 515 flops and +0.09 ns on commit ``88448e2``, against 2,581 cells, 478
+flops and +0.13 ns on commit ``47a62c6``. The latest path is still ``cfg.credit_window[1]``
+to ``adv_limit``. Before repair ``tx_room[7]`` stood at -0.30 ns from ``credit_value``
+among the unit's twenty worst endpoints, and it has now left them. The whole switch has not
+been synthesized again.
+
 Before
 ~~~~~~
 
