@@ -164,6 +164,7 @@ module fc_tb;
   int send_pct = 0;
   int free_pct = 10;
   bit room_check = 1'b0;
+  int credit_restarts[NSIDE];  // restarts brought up by a word with a credit limit
   prefix_t xoff_sent[$];
   bit xoff_sent_xon[$];
   int xoff_received = 0;
@@ -256,6 +257,7 @@ module fc_tb;
       credit_words[s] = 0;
       packets[s] = 0;
       restarts[s] = 0;
+      credit_restarts[s] = 0;
       resumes[s] = 0;
       retrain_errors[s] = 0;
       retrain_fails[s] = 0;
@@ -470,7 +472,10 @@ module fc_tb;
             synced[p] = 1'b0;
             staged_valid[p] = 1'b0;
           end
-          if (is_credit(rx_type[p], rx_body[p])) take_limit(p, rx_body[p][15:0]);
+          if (is_credit(rx_type[p], rx_body[p])) begin
+            take_limit(p, rx_body[p][15:0]);
+            if (!resume) credit_restarts[p]++;
+          end
           if (rx_type[p] == CW_CHARGE && ahead(rx_body[p][BODY_CHARGE_LSB+:CRED_W], rx_model[p]))
             rx_model[p] = rx_body[p][BODY_CHARGE_LSB+:CRED_W];
         end
@@ -1277,6 +1282,36 @@ module fc_tb;
     room_check = 1'b1;
   endtask
 
+  // Side 1's INIT reply is lost in a bring-up without resume, so side 0 comes up on the CREDIT
+  // that follows. The limit in that word must land on the restarted charge, not the old one.
+  task automatic test_restart_on_credit();
+    int restarts_before[NSIDE];
+    int resumes_before [NSIDE];
+    int credit_before;
+    cred_t charge0;
+    restarts_before = restarts;
+    resumes_before = resumes;
+    credit_before = credit_restarts[0];
+    charge0 = tx_charge[0];
+    room_check = 1'b0;
+    @(negedge clk);
+    restart_req_d[0] = 1'b1;
+    @(negedge clk);
+    restart_req_d[0] = 1'b0;
+    retrain_req_d[0] = 1'b1;
+    @(negedge clk);
+    retrain_req_d[0] = 1'b0;
+    idle(5);
+    drop_reply[1] = 1;
+    phy_bounce(30);
+    bring_up_outcome("bring-up on a CREDIT", 1, 0, restarts_before, resumes_before);
+    check(drop_reply[1] == 0 && credit_restarts[0] == credit_before + 1 && charge0 != '0,
+          $sformatf("side 0 restarted on a CREDIT with charge %0d before", charge0));
+    check(tx_room[0] == model_limit[0] && tx_charge[0] == '0, $sformatf(
+          "room %0d after a restart on a CREDIT, limit %0d", tx_room[0], model_limit[0]));
+    room_check = 1'b1;
+  endtask
+
   // A retrain asked for while the link is still coming up.
   task automatic test_retrain_in_init();
     int restarts_before[NSIDE];
@@ -1418,6 +1453,8 @@ module fc_tb;
     test_charge_ahead();
     test_restart_request();
     test_traffic(1000, "traffic after a restart request");
+    test_restart_on_credit();
+    test_traffic(1000, "traffic after a restart on a CREDIT");
     test_retrain_in_init();
     test_init_stall();
     test_traffic(1000, "traffic after a held transmitter");
