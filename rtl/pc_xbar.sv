@@ -90,13 +90,26 @@ module pc_xbar
     return (index == ORDER_W'(XFER_PEND - 1)) ? '0 : index + ORDER_W'(1);
   endfunction
 
+  // The allocator decides its grants on the port state of the cycle before, so a grant made in
+  // the first cycle of an input's reset reaches this unit a cycle later and is dropped like
+  // one made before the reset. Such a grant arrives with the reset seen in either cycle.
+  logic [NPORT-1:0] reset_seen;
+  logic [NPORT-1:0] grant_dropped;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) reset_seen <= '0;
+    else reset_seen <= cfg.port_rst;
+  end
+
+  assign grant_dropped = cfg.port_rst | reset_seen;
+
   always_comb begin
     for (int i = 0; i < NPORT; i++) begin
       order_push[i] = 1'b0;
       order_push_out[i] = '0;
       for (int o = 0; o < NPORT; o++) begin
         if (conn.grant_valid[o] && conn.grant_src[o] == port_t'(i)) begin
-          order_push[i] = !cfg.port_rst[i];
+          order_push[i] = !grant_dropped[i];
           order_push_out[i] = port_t'(o);
         end
       end
@@ -203,7 +216,7 @@ module pc_xbar
         doomed_next[o][s] = slot_doomed[o][s]
             || (cfg.port_rst[slot_src[o][s]] && !(started[o] && SLOT_W'(s) == read_slot[o]));
       end
-      if (conn.grant_valid[o]) doomed_next[o][write_slot[o]] = cfg.port_rst[conn.grant_src[o]];
+      if (conn.grant_valid[o]) doomed_next[o][write_slot[o]] = grant_dropped[conn.grant_src[o]];
       read_next[o] = pop[o] ? next_slot(read_slot[o]) : read_slot[o];
       count_next[o] = slot_count[o] + COUNT_W'(conn.grant_valid[o]) - COUNT_W'(pop[o]);
       head_src_next[o] = (conn.grant_valid[o] && write_slot[o] == read_next[o]) ?

@@ -90,7 +90,22 @@ module xbar_formal
 
   // INPUT MODELS
   // Each input sends its granted packets in grant order. A port reset drops every granted packet
-  // that has not started, and the running one is finished.
+  // that has not started, and the running one is finished. The allocator decides on the port
+  // state of the cycle before and the crossbar takes its grants a cycle after the input, so a
+  // grant may come from an input in reset now or in the cycle before, which has dropped it.
+  logic [NPORT-1:0] reset_last;
+  logic [NPORT-1:0] reset_before;  // two cycles ago
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_last   <= '0;
+      reset_before <= '0;
+    end else begin
+      reset_last   <= port_rst;
+      reset_before <= reset_last;
+    end
+  end
+
   port_t [NPORT-1:0][PEND-1:0] queue_out;
   logic [NPORT-1:0][PEND-1:0][TAG_W-1:0] queue_tag;
   logic [NPORT-1:0][COUNT_W-1:0] queue_count;
@@ -142,7 +157,7 @@ module xbar_formal
           if (sent[i] == '0 || count == '0 || (in_valid[i] && in_ready[i] && in_eop[i])) count = '0;
           else count = COUNT_W'(1);
         end
-        if (granted[i]) begin
+        if (granted[i] && !port_rst[i] && !reset_last[i]) begin
           queue_out[i][count] <= granted_out[i];
           queue_tag[i][count] <= next_tag[i];
           next_tag[i] <= next_tag[i] + TAG_W'(1);
@@ -204,7 +219,7 @@ module xbar_formal
         if (grant_valid[o]) begin
           open_src[o][count]   <= grant_src[o];
           open_tag[o][count]   <= next_tag[grant_src[o]];
-          open_reset[o][count] <= 1'b0;
+          open_reset[o][count] <= port_rst[grant_src[o]] || reset_last[grant_src[o]];
           count = count + COUNT_W'(1);
         end
       end
@@ -218,7 +233,7 @@ module xbar_formal
       int grants;
       if (o >= OUTPUTS) assume (!grant_valid[o]);
       if (grant_valid[o]) begin
-        assume (grant_src[o] < port_t'(INPUTS) && !port_rst[grant_src[o]]);
+        assume (grant_src[o] < port_t'(INPUTS) && !reset_before[grant_src[o]]);
         assume (open_count[o] < COUNT_W'(PEND));
       end
       grants = 0;
