@@ -32,9 +32,16 @@ module pc_outq
   logic unit_rst;
   logic fenced;
 
-  assign port_reset = cfg.port_rst[PORT];
+  // The soft reset applies a cycle after the register block shows it, because the allocator
+  // withdraws its grants against the registered flag. A grant in the flag's first cycle then
+  // lands before the reset, like any other grant made ahead of it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) port_reset <= 1'b0;
+    else port_reset <= cfg.port_rst[PORT];
+  end
+
   assign unit_rst = !rst_n || port_reset;
-  assign fenced = cfg.port_fence[PORT];
+  assign fenced   = cfg.port_fence[PORT];
 
   // BUFFER FAULT
   // A fault flushes the buffer in the next cycle. The CAM, Xoff state, markers and queue
@@ -123,8 +130,9 @@ module pc_outq
 
   // BUFFER READY
   // The allocator grants into this output only while ready, which follows the buffer with one
-  // cycle of delay and falls with the port reset at once. It also stays low while a flush is
-  // purged and while a lost CAM entry drains.
+  // cycle of delay. It falls with the port reset and with a buffer fault, a cycle before the
+  // flush, so a grant that the allocator decides on it never meets the flush cycle. It also
+  // stays low while a flush is purged and while a lost CAM entry drains.
   logic purging;
   logic lost_any;
   logic cbuf_ready;
@@ -135,7 +143,8 @@ module pc_outq
     else buffer_ready <= cbuf_ready;
   end
 
-  assign room.ready = buffer_ready && !port_reset && !fault_flush && !purging && !lost_any;
+  assign room.ready = buffer_ready && !port_reset && !buffer_fault && !fault_flush && !purging
+      && !lost_any;
 
   // BUFFER
   logic [NOQ-1:0] head_valid;
@@ -355,8 +364,20 @@ module pc_outq
       .overflow_refused(overflow_refused)
   );
 
+  // The allocator reads the entries from flops. They are reloaded in every cycle from the copy
+  // with good parity and written together with the CAM, so they equal its entries except on a
+  // lost entry, for which the output drops ready.
+  prefix_t [NSAQ-1:0] room_entry;
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < NSAQ; k++) begin
+      if (cam_set_valid && (cam_set_index == IW'(k))) room_entry[k] <= cam_set_prefix;
+      else room_entry[k] <= cam_entry[k];
+    end
+  end
+
   assign room.cam_valid = cam_valid;
-  assign room.cam_entry = cam_entry;
+  assign room.cam_entry = room_entry;
   assign stat.out_saq_valid = cam_valid;
 
   pc_outq_notify #(
@@ -513,6 +534,9 @@ module pc_outq
   logic cur_lost;
   oq_t lost_q;
   logic [RECORD_W-1:0] lost_record;
+  logic end_lost;
+  oq_t end_q;
+  logic [RECORD_W-1:0] end_record;
 
   pc_outq_stream u_stream (
       .clk         (clk),
@@ -555,7 +579,10 @@ module pc_outq
       .sink_record (sink_record),
       .cur_lost    (cur_lost),
       .lost_q      (lost_q),
-      .lost_record (lost_record)
+      .lost_record (lost_record),
+      .end_lost    (end_lost),
+      .end_q       (end_q),
+      .end_record  (end_record)
   );
 
   // FREED CELLS
@@ -626,6 +653,9 @@ module pc_outq
       .cur_lost      (cur_lost),
       .cur_q         (lost_q),
       .cur_record    (lost_record),
+      .end_lost      (end_lost),
+      .end_q         (end_q),
+      .end_record    (end_record),
       .slot_lost     (slot_lost),
       .slot_q        (slot_lost_q),
       .slot_record   (slot_lost_record),

@@ -193,10 +193,10 @@ module pc_outq_iso
 
   // RELEASE
   // A release is decided from registers and shown to the allocator as a CAM change in the
-  // next cycle, in which the allocator makes no grant into this port. The entry is freed at
-  // the end of that cycle if it still qualifies then. A grant that arrived in the decision
-  // cycle has made the queue busy, and an Xoff on the entry in either cycle keeps it, so the
-  // grant path never reaches the decision.
+  // next cycle. The entry is freed at the end of that cycle if it still qualifies then and no
+  // grant into it arrives in that cycle. The allocator withdraws against the change flag only
+  // from the cycle after, so such a grant is possible and keeps the entry. A grant in the
+  // decision cycle has made the queue busy, and an Xoff on the entry in either cycle keeps it.
   always_comb begin
     for (int k = 0; k < NSAQ; k++) begin
       release_ok[k] = cam_valid[k] && !xoff[k] && !marker_blocked[k] && queue_empty[k+1]
@@ -227,7 +227,8 @@ module pc_outq_iso
     end
   end
 
-  assign cam_free_valid = release_wait && release_ok[release_index];
+  assign cam_free_valid = release_wait && release_ok[release_index]
+      && !(grant_valid && (grant_q == oq_t'(release_index) + oq_t'(1)));
   assign cam_free_index = release_index;
 
   // An allocation writes its entry at once. The allocator's copy of the CAM lags a cycle

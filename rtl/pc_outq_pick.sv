@@ -96,10 +96,37 @@ module pc_outq_pick
     end
   end
 
-  // The room left is formed from registers only, so that the late header fields meet one
-  // compare on their way to the pick.
-  assign room_cells = (pkt_room_cells > pending_cells) ? pkt_room_cells - pending_cells : '0;
-  assign room_words = (pkt_room_words > pending_words) ? pkt_room_words - pending_words : '0;
+  // ROOM LEFT AND LOOKAHEAD
+  // Both are formed a cycle ahead and registered, so the pick starts from flops. The packet
+  // selected in this cycle is charged at once, whether or not its dequeue goes ahead, so a
+  // charge never lags. The transmitter's room and the words that the stream moves in this
+  // cycle are seen a cycle late, which only holds a pick back.
+  logic [  CRED_W:0] charged_cells;
+  logic [  ROOM_W:0] charged_words;
+  logic [ROOM_W-1:0] sel_words;
+  logic [  ROOM_W:0] ahead_next;
+  logic [  ROOM_W:0] ahead_q;
+
+  assign sel_words = sel_valid ? ROOM_W'(deq_hdr.len) + ROOM_W'(1) : '0;
+  assign charged_cells = {1'b0, pending_cells} + (sel_valid ? (CRED_W + 1)'(cells_of(
+      deq_hdr.len
+  )) : '0);
+  assign charged_words = {1'b0, pending_words} + {1'b0, sel_words};
+  assign ahead_next = {1'b0, words_ahead} + {1'b0, sel_words};
+
+  always_ff @(posedge clk) begin
+    if (stream_rst) begin
+      room_cells <= '0;
+      room_words <= '0;
+      ahead_q <= '0;
+    end else begin
+      room_cells <= ({1'b0, pkt_room_cells} > charged_cells) ?
+          pkt_room_cells - charged_cells[CRED_W-1:0] : '0;
+      room_words <= ({1'b0, pkt_room_words} > charged_words) ?
+          pkt_room_words - charged_words[ROOM_W-1:0] : '0;
+      ahead_q <= ahead_next;
+    end
+  end
 
   // A head that times out is discarded unless it can be sent in the same cycle.
   always_comb begin
@@ -115,7 +142,9 @@ module pc_outq_pick
 
   // The pick runs a few words ahead of the word stream, enough to hide the dequeue and the
   // read start, and no further, so that a packet rarely waits long after its dequeue.
-  assign pick_allowed = !sel_valid && slot_free && (words_ahead <= ROOM_W'(LOOKAHEAD_WORDS))
+  // The registered count may still hold the word that the stream moved last cycle, so it is
+  // compared with one word more.
+  assign pick_allowed = !sel_valid && slot_free && (ahead_q <= (ROOM_W + 1)'(LOOKAHEAD_WORDS + 1))
       && !sinking && !flush_now;
 
   pc_rr_arb #(

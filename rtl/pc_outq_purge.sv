@@ -31,6 +31,9 @@ module pc_outq_purge
     input logic cur_lost,
     input oq_t cur_q,
     input logic [RECORD_W-1:0] cur_record,
+    input logic end_lost,  // ended just before a port reset, in the transmitter's reset
+    input oq_t end_q,
+    input logic [RECORD_W-1:0] end_record,
     input logic [NSLOT-1:0] slot_lost,
     input oq_t [NSLOT-1:0] slot_q,
     input logic [NSLOT-1:0][RECORD_W-1:0] slot_record,
@@ -52,11 +55,15 @@ module pc_outq_purge
 );
 
   // LOST PACKETS
-  // The packet being sent and those in the start slots are taken at the first cycle of the
-  // flush, because the flush clears them. The queue records outlive it.
+  // The packet being sent, one that ended just before a port reset and those in the start
+  // slots are taken at the first cycle of the flush, because the flush clears them. The queue
+  // records outlive it.
   logic lost_cur;
   oq_t lost_cur_q;
   logic [RECORD_W-1:0] lost_cur_record;
+  logic lost_end;
+  oq_t lost_end_q;
+  logic [RECORD_W-1:0] lost_end_record;
   logic [NSLOT-1:0] lost_slot;
   oq_t [NSLOT-1:0] lost_slot_q;
   logic [NSLOT-1:0][RECORD_W-1:0] lost_slot_record;
@@ -75,10 +82,11 @@ module pc_outq_purge
   end
 
   assign flush_start = flush_now && !flush_seen;
-  assign lost_pick   = !lost_slot[0];
-  assign purge_any   = lost_cur || (lost_slot != '0) || (record_left != '0);
-  assign purge_take  = purging && !absorb && !flush_start;
-  assign purge_pop   = purge_take && !lost_cur && (lost_slot == '0) && (record_left != '0);
+  assign lost_pick = !lost_slot[0];
+  assign purge_any = lost_cur || lost_end || (lost_slot != '0) || (record_left != '0);
+  assign purge_take = purging && !absorb && !flush_start;
+  assign purge_pop   = purge_take && !lost_cur && !lost_end && (lost_slot == '0)
+      && (record_left != '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -97,11 +105,14 @@ module pc_outq_purge
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       lost_cur  <= 1'b0;
+      lost_end  <= 1'b0;
       lost_slot <= '0;
     end else begin
       if (purge_take && lost_cur) lost_cur <= 1'b0;
+      else if (purge_take && lost_end) lost_end <= 1'b0;
       else if (purge_take && (lost_slot != '0)) lost_slot[lost_pick] <= 1'b0;
       if (flush_start && cur_lost) lost_cur <= 1'b1;
+      if (flush_start && end_lost) lost_end <= 1'b1;
       for (int s = 0; s < NSLOT; s++) begin
         if (flush_start && slot_lost[s]) lost_slot[s] <= 1'b1;
       end
@@ -112,6 +123,10 @@ module pc_outq_purge
     if (flush_start && cur_lost) begin
       lost_cur_q <= cur_q;
       lost_cur_record <= cur_record;
+    end
+    if (flush_start && end_lost) begin
+      lost_end_q <= end_q;
+      lost_end_record <= end_record;
     end
     for (int s = 0; s < NSLOT; s++) begin
       if (flush_start && slot_lost[s]) begin
@@ -150,6 +165,10 @@ module pc_outq_purge
       next_counted = purge_fault;
       next_q = lost_cur_q;
       next_record = lost_cur_record;
+    end else if (purge_take && lost_end) begin
+      next_counted = purge_fault;
+      next_q = lost_end_q;
+      next_record = lost_end_record;
     end else if (purge_take && (lost_slot != '0)) begin
       next_counted = purge_fault;
       next_q = lost_slot_q[lost_pick];

@@ -54,7 +54,10 @@ module pc_outq_stream
     output logic [RECORD_W-1:0] sink_record,
     output logic cur_lost,  // the packet in the stream is lost in a flush
     output oq_t lost_q,
-    output logic [RECORD_W-1:0] lost_record
+    output logic [RECORD_W-1:0] lost_record,
+    output logic end_lost,  // its last word went to a transmitter already in reset
+    output oq_t end_q,
+    output logic [RECORD_W-1:0] end_record
 );
 
   // WORD STREAM
@@ -191,5 +194,23 @@ module pc_outq_stream
   assign cur_lost = port_reset ? (cur_open || sinking) : ((words_left != '0) && !padding);
   assign lost_q = sinking ? sink_q : cur_q;
   assign lost_record = sinking ? sink_record : cur_record;
+
+  // The transmitter is reset a cycle before this unit, so a packet that ended in that cycle
+  // went into its reset and is lost as well.
+  logic ended_last;
+
+  always_ff @(posedge clk) begin
+    if (unit_rst) ended_last <= 1'b0;
+    else ended_last <= word_taken && out_eop;
+  end
+
+  always_ff @(posedge clk) begin
+    if (word_taken && out_eop) begin
+      end_q <= cur_q;
+      end_record <= cur_record;
+    end
+  end
+
+  assign end_lost = port_reset && ended_last;
 
 endmodule

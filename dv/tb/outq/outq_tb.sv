@@ -183,17 +183,37 @@ module outq_tb;
   endfunction
 
   // ALLOCATOR MODEL
-  // The lookup uses the CAM as exported in the cycle before the grant, so a grant is skipped
-  // when the CAM is being written in that cycle.
+  // A grant in cycle c follows the allocator's rules: the output was ready, out of reset and
+  // showed no CAM change in cycle c - 1, showed none in c - 2 either, and the lookup uses the
+  // CAM as exported in c - 1. A grant in the cycle of a release is therefore possible, and it
+  // keeps the entry. The clocked driver reads the last cycle's values at the edge, and the
+  // directed grants read the copies below.
+  logic [NSAQ-1:0] cam_valid_prev = '0;
+  prefix_t [NSAQ-1:0] cam_entry_prev = '0;
+  bit ready_prev = 1'b0;
+  bit reset_prev = 1'b0;
+  bit cam_change_prev = 1'b0;
+  bit cam_change_prev2 = 1'b0;
+  bit lookup_prev = 1'b0;  // look up in the copies
+
+  always @(posedge clk) begin
+    cam_valid_prev   <= room.cam_valid;
+    cam_entry_prev   <= room.cam_entry;
+    ready_prev       <= room.ready;
+    reset_prev       <= cfg.port_rst[PORT];
+    cam_change_prev  <= room.cam_change;
+    cam_change_prev2 <= cam_change_prev;
+  end
+
   function automatic oq_t lookup(input route_t route);
     oq_t best = '0;
     int  best_len = 0;
     for (int k = 0; k < NSAQ; k++) begin
-      if (room.cam_valid[k] && prefix_match(
-              route, room.cam_entry[k]
-          ) && int'(room.cam_entry[k].len) > best_len) begin
+      prefix_t entry = lookup_prev ? cam_entry_prev[k] : room.cam_entry[k];
+      bit valid = lookup_prev ? cam_valid_prev[k] : room.cam_valid[k];
+      if (valid && prefix_match(route, entry) && int'(entry.len) > best_len) begin
         best = oq_t'(k + 1);
-        best_len = int'(room.cam_entry[k].len);
+        best_len = int'(entry.len);
       end
     end
     return best;
@@ -247,8 +267,7 @@ module outq_tb;
       note_free(room.free_q);
     end
     if (rst_n && granting && !hold_grants && room.ready && !cfg.port_rst[PORT]
-        && !cfg.port_fence[PORT] && !dut.u_iso.cam_set_valid && !dut.u_iso.cam_free_valid
-        && !(!dut.u_iso.release_wait && dut.u_iso.release_ok != '0)
+        && !cfg.port_fence[PORT] && !room.cam_change && !cam_change_prev
         && pending_grants < XBAR_PEND && ($urandom_range(
             99
         ) < grant_rate)) begin
@@ -278,16 +297,19 @@ module outq_tb;
     end
   end
 
-  // A directed grant is made in the first cycle in which the output is ready, as the allocator
-  // does, so it is driven from the falling edge.
+  // A directed grant is made in the first cycle in which the allocator may grant, so it is
+  // driven from the falling edge.
   int last_grant = -1;
 
   task automatic grant_now(input int f, input int len, input int src, input bit cancel = 1'b0);
     int seq;
     do
       @(negedge clk);
-    while (!room.ready || cfg.port_rst[PORT] || room.cam_change || pending_grants >= XBAR_PEND);
+    while (!ready_prev || reset_prev || cam_change_prev || cam_change_prev2 ||
+           pending_grants >= XBAR_PEND);
+    lookup_prev = 1'b1;
     seq = book_grant(f, len, src, 1'b0, cancel);
+    lookup_prev = 1'b0;
     last_grant = seq;
     check(seq >= 0, $sformatf("directed grant of flow %0d over its allowance", f));
     if (seq >= 0) begin
@@ -514,12 +536,13 @@ module outq_tb;
     offered <= pkt.valid && pkt.sop && !pkt.ready;
   end
 
+  // The output applies a port reset a cycle after the register block shows it.
   always @(posedge clk) begin
-    if (rst_n && cfg.port_rst[PORT]) begin
+    if (rst_n && reset_prev) begin
       check(!pkt.valid, "word offered to the transmitter in reset");
       check(!room.ready, "output ready in reset");
-      out_open = 1'b0;
     end
+    if (rst_n && cfg.port_rst[PORT]) out_open = 1'b0;
     if (rst_n && pkt.valid && !cfg.port_rst[PORT]) begin
       check(pkt.sop != out_open, $sformatf("word with sop %0d, packet open %0d", pkt.sop, out_open
             ));
@@ -1231,8 +1254,11 @@ module outq_tb;
     ready_rate = 100;
     wait_cycles(5);
     grant_now(FLOW_G, 8, 1);
-    do @(negedge clk); while (!dut.hol_expired[0]);
+    // The head select sees the transmitter's room a cycle late, so the credits come in the
+    // cycle before the timer expires.
+    do @(negedge clk); while (dut.u_pick.u_hol.timer[0] != 16'(TIMEOUT - 1));
     credit_cap = (1 << CRED_W) - 1;
+    @(negedge clk);
     #1;
     met = dut.hol_expired[0] && dut.u_pick.send_ok[0] && dut.u_pick.pick_valid
         && dut.u_pick.pick_onehot[0] && !dut.u_pick.discard_ok[0];
@@ -1722,14 +1748,16 @@ module outq_tb;
 
   // PHASES
   // TWO-PHASE CAM CHANGES
-  // An entry is freed only at the end of a cycle in which the output shows its change flag, so
-  // an allocator that withdraws against the flag never grants into a freed entry. A freed entry
-  // must also have nothing owed. A port reset clears the CAM without the flag.
+  // An entry is freed only at the end of a cycle in which the output shows its change flag and
+  // no grant into it arrives. The allocator withdraws against the flag from the next cycle, so
+  // it never grants into a freed entry. A freed entry must also have nothing owed. A port reset
+  // clears the CAM without the flag.
   logic [NSAQ-1:0] last_cam_valid = '0;
   bit last_cam_change = 1'b0;
   bit last_port_rst = 1'b0;
   int unannounced_frees = 0;
   int frees_seen = 0;
+  int grants_in_change = 0;  // grants in a cycle that shows a CAM change
 
   always @(posedge clk) begin
     if (rst_n && !cfg.port_rst[PORT] && !last_port_rst) begin
@@ -1742,9 +1770,7 @@ module outq_tb;
           check(owed[k+1] == 0, $sformatf("SAQ %0d freed with %0d cells owed", k + 1, owed[k+1]));
         end
       end
-      if (room.cam_change) begin
-        check(!room.grant_valid, "grant made while the output shows a CAM change");
-      end
+      if (room.cam_change && room.grant_valid) grants_in_change++;
     end
     last_cam_valid  <= room.cam_valid;
     last_cam_change <= room.cam_change;
@@ -1784,6 +1810,7 @@ module outq_tb;
     end
     $display("release sweep: %0d grants kept the SAQ, %0d found it released", kept, released);
     check(frees_seen > frees_before, "no SAQ was released in the sweep");
+    check(grants_in_change > 0, "no grant arrived in a cycle that shows a CAM change");
     drain("grant against release");
     wait_cycles(NOTE_CYCLES);
 
