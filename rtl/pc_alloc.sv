@@ -101,9 +101,10 @@ module pc_alloc
   end
 
   // PORT STATE
-  // An output whose buffer is not ready is treated like one in reset, so nothing is granted
-  // into it while it rebuilds its free list after a reset. The pick stage reads this state a
-  // cycle late from flops, and the grant checks it again as it stands.
+  // A fence, a port reset, a CAM change or a buffer that is not ready reaches the grant a
+  // cycle late, from flops, so no grant output depends on an input of this cycle. The units
+  // behind those signals apply a change a cycle after they show it, and a grant made in
+  // between stands (see the output queues and the crossbar).
   logic [NPORT-1:0] port_blocked;
   logic [NPORT-1:0] output_blocked;
   logic [NPORT-1:0] output_full;
@@ -111,19 +112,21 @@ module pc_alloc
   logic [NPORT-1:0] output_giveback;
   logic [NPORT-1:0] output_refusing;
   logic [NPORT-1:0] port_blocked_last;
+  logic [NPORT-1:0] port_fenced_last;
   logic [NPORT-1:0] output_blocked_last;
 
   assign port_blocked = cfg.port_fence | cfg.port_rst;
   assign output_blocked = port_blocked | ~output_ready;
-  assign output_refusing = (cfg.port_rst | ~output_ready | cam_change | output_stale)
-      & ~cfg.port_fence;
+  assign output_refusing = output_stale & ~port_fenced_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       port_blocked_last   <= '1;
+      port_fenced_last    <= '0;
       output_blocked_last <= '1;
     end else begin
       port_blocked_last   <= port_blocked;
+      port_fenced_last    <= cfg.port_fence;
       output_blocked_last <= output_blocked;
     end
   end
@@ -178,7 +181,7 @@ module pc_alloc
         .input_blocked_last(port_blocked_last[i]),
         .output_closed     (output_blocked_last | output_full),
         .output_blocked    (output_blocked),
-        .output_fenced     (cfg.port_fence),
+        .output_fenced     (port_fenced_last),
         .output_refusing   (output_refusing),
         .room_changed      (room_changed),
         .request_valid     (request_valid[i]),
@@ -211,7 +214,6 @@ module pc_alloc
         .request_len      (request_len),
         .no_room          (no_room[o]),
         .blocked          (output_blocked[o]),
-        .port_blocked     (port_blocked),
         .port_blocked_last(port_blocked_last),
         .cam_valid        (cam_valid[o]),
         .cam_entry        (cam_entry[o]),

@@ -19,8 +19,8 @@ module pc_alloc_input
     input logic input_blocked_last,
     input logic [NPORT-1:0] output_closed,  // blocked last cycle, or crossbar grants at the limit
     input logic [NPORT-1:0] output_blocked,
-    input logic [NPORT-1:0] output_fenced,
-    input logic [NPORT-1:0] output_refusing,  // takes no grant now, and is not fenced
+    input logic [NPORT-1:0] output_fenced,  // fenced last cycle
+    input logic [NPORT-1:0] output_refusing,  // stale and not fenced last cycle
     input logic [NPORT-1:0] room_changed,  // a free, a CAM change or a grant not made
 
     // REQUEST TO THE OUTPUT STAGES
@@ -147,10 +147,10 @@ module pc_alloc_input
   assign head_busy = (pick_valid ? pick_onehot : '0) | (grant_held ? grant_onehot : '0);
 
   // GRANT
-  // A grant into an output fenced since the request is shown as a discard. A grant into an
-  // output in reset, not ready or whose CAM changes is withdrawn and the head is asked for again.
-  assign grant_valid = grant_held && !input_blocked && !input_blocked_last
-      && (grant_out & output_refusing) == '0;
+  // The grant is decided from flops alone. A grant into an output fenced last cycle is shown
+  // as a discard. A grant into an output that was in reset, not ready or changing its CAM
+  // last cycle is withdrawn and the head is asked for again.
+  assign grant_valid = grant_held && !input_blocked_last && (grant_out & output_refusing) == '0;
   assign grant_discard = grant_valid && (grant_out & output_fenced) != '0;
 
   // OUTSTANDING TRANSFERS

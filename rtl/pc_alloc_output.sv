@@ -16,8 +16,7 @@ module pc_alloc_output
 
     // OUTPUT STATE
     input logic blocked,  // fenced, in reset or not ready
-    input logic [NPORT-1:0] port_blocked,  // fenced or in reset, every port
-    input logic [NPORT-1:0] port_blocked_last,
+    input logic [NPORT-1:0] port_blocked_last,  // fenced or in reset last cycle, every port
     input logic [NSAQ-1:0] cam_valid,
     input prefix_t [NSAQ-1:0] cam_entry,
     input logic [NSAQ-1:0][NSAQ-1:0] cam_order,  // [k][j]: entry k wins over j
@@ -69,9 +68,8 @@ module pc_alloc_output
   // CAM COPY
   // Entries, masks and the match order are copied into flops, so the lookup starts from
   // registers. The copy is a cycle late, so a lookup is cancelled by a change pulse or a
-  // blocked cycle in the cycle before it, in its own cycle or in its grant cycle. A reset may
-  // clear the CAM without a pulse. The request stage sees only the registered flag, and the
-  // grant checks the rest.
+  // blocked cycle in the cycle before it or in its own cycle, both read from the registered
+  // flag. A reset may clear the CAM without a pulse, but the output is not ready meanwhile.
   logic [NSAQ-1:0] copy_valid;
   route_t [NSAQ-1:0] copy_prefix;
   route_t [NSAQ-1:0] copy_mask;
@@ -119,8 +117,8 @@ module pc_alloc_output
   // CANDIDATES
   // The count seen here already holds every earlier decision, and one admission per cycle keeps
   // it exact. A free in this cycle is only taken into account from the next one. A request
-  // into an output that was blocked last cycle is refused here, and one blocked now is refused
-  // at the grant.
+  // into an output that was blocked last cycle is refused here, and one blocked now is
+  // withdrawn at the grant in the next cycle.
   logic [NPORT-1:0] aimed;
   logic [NPORT-1:0] fits;
   logic [NPORT-1:0] candidate;
@@ -174,11 +172,11 @@ module pc_alloc_output
   assign pick_onehot = winner_onehot;
 
   // GRANT REGISTER
-  // The lookup and the length of every input are held, and the winner selects them after the
-  // register.
+  // The lookup, output queue number and cells of every input are held, and the winner selects
+  // them after the register, so each grant field is one select behind the flops.
   logic [NPORT-1:0][NOQ-1:0] held_queue;
-  plen_t [NPORT-1:0] held_len;
-  plen_t grant_len;
+  oq_t [NPORT-1:0] held_oq;
+  pkt_cells_t [NPORT-1:0] held_cells;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -188,35 +186,40 @@ module pc_alloc_output
     end
   end
 
+  oq_t [NPORT-1:0] lookup_oq;
+
+  always_comb begin
+    for (int i = 0; i < NPORT; i++) begin
+      lookup_oq[i] = '0;
+      for (int q = 0; q < NOQ; q++) lookup_oq[i] |= lookup_queue[i][q] ? oq_t'(q) : '0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     grant_src_onehot <= winner_onehot;
     held_queue <= lookup_queue;
-    held_len <= request_len;
+    held_oq <= lookup_oq;
+    for (int i = 0; i < NPORT; i++) held_cells[i] <= cells_of(request_len[i]);
   end
 
   always_comb begin
     grant_src   = '0;
     grant_queue = '0;
-    grant_len   = '0;
+    grant_oq    = '0;
+    grant_cells = '0;
     for (int i = 0; i < NPORT; i++) begin
       grant_src |= grant_src_onehot[i] ? port_t'(i) : '0;
       grant_queue |= grant_src_onehot[i] ? held_queue[i] : '0;
-      grant_len |= grant_src_onehot[i] ? held_len[i] : '0;
+      grant_oq |= grant_src_onehot[i] ? held_oq[i] : '0;
+      grant_cells |= grant_src_onehot[i] ? held_cells[i] : '0;
     end
   end
 
-  assign grant_cells = cells_of(grant_len);
-
-  always_comb begin
-    grant_oq = '0;
-    for (int q = 0; q < NOQ; q++) grant_oq |= grant_queue[q] ? oq_t'(q) : '0;
-  end
-
   // GRANT
-  // The held grant goes out unless either port was blocked or the CAM changed meanwhile. The
-  // input shows a grant into a fenced output as a discard, and nothing is counted for it here.
-  assign grant_valid = grant_held && !blocked && !cam_change && !stale
-      && (grant_src_onehot & (port_blocked | port_blocked_last)) == '0;
+  // The held grant goes out unless either port was blocked or the CAM changed in the last
+  // cycle, which the output and the register block show a cycle ahead of the change. The input
+  // shows a grant into a fenced output as a discard, and nothing is counted for it here.
+  assign grant_valid = grant_held && !stale && (grant_src_onehot & port_blocked_last) == '0;
 
   // COUNTS
   always_ff @(posedge clk) begin

@@ -131,11 +131,12 @@ module alloc_formal
   // Heads, CAMs and port control are free. The queue and crossbar units only report the end of
   // what was granted, and a CAM changes only next to its change pulse or under a port reset.
   // A head stays until it is granted, unless it was not busy and had been shown ineligible for
-  // two cycles, or its input is in reset.
+  // two cycles, or its input was in reset in the cycle before.
   logic [NPORT-1:0][NSAQ-1:0] last_cam_valid;
   prefix_t [NPORT-1:0][NSAQ-1:0] last_cam_entry;
   logic [NPORT-1:0] last_cam_change;
   logic [NPORT-1:0] last_port_rst;
+  logic [NPORT-1:0] last_port_fence;
   logic last_rst_n;
   logic [INPUTS-1:0][QUEUES-1:0] last_head_valid;
   logic [INPUTS-1:0][QUEUES-1:0] last_head_held;  // busy or eligible, so it must stay
@@ -151,6 +152,7 @@ module alloc_formal
     last_cam_entry  <= cam_entry;
     last_cam_change <= cam_change;
     last_port_rst   <= port_rst;
+    last_port_fence <= port_fence;
     last_rst_n      <= rst_n;
     for (int p = 0; p < INPUTS; p++) begin
       for (int q = 0; q < QUEUES; q++) begin
@@ -186,7 +188,7 @@ module alloc_formal
     end
     for (int p = 0; p < INPUTS; p++) begin
       for (int q = 0; q < QUEUES; q++) begin
-        if (started && rst_n && last_rst_n && !port_rst[p] && !last_port_rst[p]
+        if (started && rst_n && last_rst_n && !last_port_rst[p]
             && last_head_valid[p][q] && last_head_held[p][q]
             && !(last_grant[p] && last_grant_q[p] == iq_t'(q))) begin
           assume (head_valid[p][q] && head_out[p][q] == last_head_out[p][q]
@@ -198,6 +200,7 @@ module alloc_formal
   end
 
   // REFERENCE LOOKUP OF THE GRANTED ROUTE
+  // A grant is looked up in the CAM as it stood in the cycle before the grant.
   logic [NPORT-1:0][NOQ-1:0] fit_queue;  // queues that hold a longest match
 
   always_comb begin
@@ -210,12 +213,14 @@ module alloc_formal
       route = head_route[src][input_grant_q[src]];
       longest = '0;
       for (int k = 0; k < NSAQ; k++) begin
-        match[k] = cam_valid[o][k] && cam_entry[o][k].len != '0 &&
-            (route & prefix_mask(cam_entry[o][k].len)) == cam_entry[o][k].prefix;
-        if (match[k] && cam_entry[o][k].len > longest) longest = cam_entry[o][k].len;
+        match[k] = last_cam_valid[o][k] && last_cam_entry[o][k].len != '0 &&
+            (route & prefix_mask(last_cam_entry[o][k].len)) == last_cam_entry[o][k].prefix;
+        if (match[k] && last_cam_entry[o][k].len > longest) longest = last_cam_entry[o][k].len;
       end
       fit_queue[o][0] = match == '0;
-      for (int k = 0; k < NSAQ; k++) fit_queue[o][k+1] = match[k] && cam_entry[o][k].len == longest;
+      for (int k = 0; k < NSAQ; k++) begin
+        fit_queue[o][k+1] = match[k] && last_cam_entry[o][k].len == longest;
+      end
     end
   end
 
@@ -243,8 +248,8 @@ module alloc_formal
       end
       output_pending_kept[o] = output_pending[o] <= PEND_W'(XBAR_PEND);
 
-      grant_unblocked[o] = !output_grant_valid[o] || (!port_rst[o] && !port_fence[o]
-          && !port_rst[src] && !port_fence[src]);
+      grant_unblocked[o] = !output_grant_valid[o] || (!last_port_rst[o] && !last_port_fence[o]
+          && !last_port_rst[src] && !last_port_fence[src]);
       grant_told[o] = !output_grant_valid[o] || (input_grant_valid[src] && !input_grant_discard[src]);
       grant_head[o] = !output_grant_valid[o] || (head_valid[src][q] && head_out[src][q] == port_t'(o)
           && output_grant_cells[o] == cells_of(head_len[src][q]));
@@ -261,7 +266,7 @@ module alloc_formal
       one_per_input[i] = grants <= 1
           && (input_grant_valid[i] && !input_grant_discard[i]) == (grants == 1);
       discard_fenced[i] = !input_grant_discard[i] || (input_grant_valid[i]
-          && head_valid[i][input_grant_q[i]] && port_fence[head_out[i][input_grant_q[i]]]);
+          && head_valid[i][input_grant_q[i]] && last_port_fence[head_out[i][input_grant_q[i]]]);
       input_pending_kept[i] = input_pending[i] <= PEND_W'(XFER_PEND);
     end
   end

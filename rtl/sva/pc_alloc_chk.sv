@@ -39,6 +39,21 @@ module pc_alloc_chk
   endclocking
   default disable iff (!rst_n);
 
+  // PORT STATE AND CAM OF THE CYCLE BEFORE
+  // Grants are decided on the port state of the cycle before, and every grant is looked up in
+  // the CAM as it stood then.
+  logic [NPORT-1:0] blocked_last;
+  logic [NPORT-1:0] fence_last;
+  logic [NPORT-1:0][NSAQ-1:0] cam_valid_last;
+  prefix_t [NPORT-1:0][NSAQ-1:0] cam_entry_last;
+
+  always_ff @(posedge clk) begin
+    blocked_last <= port_blocked;
+    fence_last <= port_fence;
+    cam_valid_last <= cam_valid;
+    cam_entry_last <= cam_entry;
+  end
+
   // SHADOW COUNTS
   // Kept one bit wider than the design so that an overrun shows as a value, not a wrap.
   logic [NPORT-1:0][NOQ-1:0][ALLOW_W-1:0] admitted;
@@ -101,13 +116,13 @@ module pc_alloc_chk
       route   = head_route[src][q];
       longest = '0;
       for (int k = 0; k < NSAQ; k++) begin
-        match[k] = cam_valid[o][k] && cam_entry[o][k].len != '0 &&
-            (route & prefix_mask(cam_entry[o][k].len)) == cam_entry[o][k].prefix;
-        if (match[k] && cam_entry[o][k].len > longest) longest = cam_entry[o][k].len;
+        match[k] = cam_valid_last[o][k] && cam_entry_last[o][k].len != '0 &&
+            (route & prefix_mask(cam_entry_last[o][k].len)) == cam_entry_last[o][k].prefix;
+        if (match[k] && cam_entry_last[o][k].len > longest) longest = cam_entry_last[o][k].len;
       end
       longest_queue[0] = match == '0;
       for (int k = 0; k < NSAQ; k++) begin
-        longest_queue[k+1] = match[k] && cam_entry[o][k].len == longest;
+        longest_queue[k+1] = match[k] && cam_entry_last[o][k].len == longest;
       end
     end
 
@@ -132,7 +147,7 @@ module pc_alloc_chk
     a_longest_queue :
     assert property (output_grant_valid[o] |-> longest_queue[output_grant_oq[o]]);
     a_not_blocked :
-    assert property (output_grant_valid[o] |-> !port_blocked[o] && !port_blocked[src]);
+    assert property (output_grant_valid[o] |-> !blocked_last[o] && !blocked_last[src]);
     a_input_told :
     assert property (output_grant_valid[o] |-> input_grant_valid[src]);
     a_head_granted :
@@ -160,7 +175,7 @@ module pc_alloc_chk
     assert property (input_grant_discard[i] |-> input_grant_valid[i] && from_here == '0);
     a_discard_fenced :
     assert property (input_grant_discard[i] |-> head_valid[i][input_grant_q[i]]
-                     && port_fence[head_out[i][input_grant_q[i]]]);
+                     && fence_last[head_out[i][input_grant_q[i]]]);
     a_pending_bound :
     assert property (input_pending[i] <= PEND_W'(XFER_PEND));
     a_done_owed :

@@ -50,6 +50,13 @@ module alloc_tb;
 
   assign out_ready = buffer_ready & ~port_rst & ~ready_off;
 
+  // The allocator decides its grants on the port state and the CAM of the cycle before.
+  logic [NPORT-1:0] port_fence_last = '0;
+  logic [NPORT-1:0] port_rst_last = '0;
+  logic [NPORT-1:0] out_ready_last = '0;
+  logic [NPORT-1:0][NSAQ-1:0] cam_valid_last = '0;
+  prefix_t [NPORT-1:0][NSAQ-1:0] cam_entry_last = '0;
+
   // OBSERVED VALUES
   logic [NPORT-1:0] in_grant;
   logic [NPORT-1:0] in_discard;
@@ -131,15 +138,16 @@ module alloc_tb;
   endtask
 
   // REFERENCE OUTPUT LOOKUP
-  function automatic oq_t ref_lookup(int o, route_t route);
+  function automatic oq_t ref_lookup(int o, route_t route, bit last = 1'b0);
     int best = -1;
     int best_turns = 0;
     for (int k = 0; k < NSAQ; k++) begin
       route_t mask = '0;
-      int turns = int'(cam_entry[o][k].len);
+      prefix_t entry = last ? cam_entry_last[o][k] : cam_entry[o][k];
+      bit valid = last ? cam_valid_last[o][k] : cam_valid[o][k];
+      int turns = int'(entry.len);
       for (int b = 0; b < 3 * turns && b < ROUTE_W; b++) mask[b] = 1'b1;
-      if (cam_valid[o][k] && turns > 0 && (route & mask) == cam_entry[o][k].prefix
-          && turns > best_turns) begin
+      if (valid && turns > 0 && (route & mask) == entry.prefix && turns > best_turns) begin
         best = k;
         best_turns = turns;
       end
@@ -346,10 +354,11 @@ module alloc_tb;
         error($sformatf("input %0d queue %0d discard without a head", i, q));
         continue;
       end
-      if (!port_fence[queue[i][q][0].out])
+      if (!port_fence_last[queue[i][q][0].out])
         error($sformatf(
               "input %0d queue %0d discard, output %0d not fenced", i, q, queue[i][q][0].out));
-      if (port_fence[i] || port_rst[i]) error($sformatf("input %0d discard while blocked", i));
+      if (port_fence_last[i] || port_rst_last[i])
+        error($sformatf("input %0d discard while blocked", i));
       void'(queue[i][q].pop_front());
       discard_wanted[i][q] = 1'b0;
       discarded++;
@@ -375,16 +384,17 @@ module alloc_tb;
         error($sformatf("output %0d granted input %0d, input not told", o, i));
         continue;
       end
-      if (port_fence[o] || port_rst[o] || port_fence[i] || port_rst[i])
+      if (port_fence_last[o] || port_rst_last[o] || port_fence_last[i] || port_rst_last[i])
         error($sformatf("grant %0d->%0d with a fenced or reset port", i, o));
-      if (!out_ready[o]) error($sformatf("grant %0d->%0d into an output that is not ready", i, o));
+      if (!out_ready_last[o])
+        error($sformatf("grant %0d->%0d into an output that was not ready", i, o));
       if (!head_valid[i][q] || queue[i][q].size() == 0) begin
         error($sformatf("input %0d queue %0d granted without a head", i, q));
         continue;
       end
       p = queue[i][q].pop_front();
       discard_wanted[i][q] = 1'b0;
-      oq = int'(ref_lookup(o, p.route));
+      oq = int'(ref_lookup(o, p.route, 1'b1));
       if (p.out != o) error($sformatf("packet %0d for output %0d granted to %0d", p.id, p.out, o));
       if (int'(out_grant_q[o]) != oq)
         error($sformatf("packet %0d output queue %0d, CAM gives %0d", p.id, out_grant_q[o], oq));
@@ -532,6 +542,12 @@ module alloc_tb;
         buffer_ready[o] <= 1'b1;
       end
     end
+
+    port_fence_last = port_fence;
+    port_rst_last   = port_rst;
+    out_ready_last  = out_ready;
+    cam_valid_last  = cam_valid;
+    cam_entry_last  = cam_entry;
 
     xfer_done  <= next_xfer_done;
     free_valid <= next_free;
@@ -966,7 +982,7 @@ module alloc_tb;
     grants_before = grants_out[6];
     check(
         "cam_change_lookup", errors == 0, $sformatf(
-        "%0d grants checked against the CAM of their grant cycle, %0d errors", grants_out[6], errors
+        "%0d grants checked against the CAM of the cycle before, %0d errors", grants_out[6], errors
         ));
     check("cam_change_progress", grants_before > window / 8, $sformatf(
           "output 6 granted %0d packets under constant CAM changes", grants_before));
