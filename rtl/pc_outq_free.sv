@@ -46,27 +46,11 @@ module pc_outq_free
   pkt_cells_t flush_cells;
   logic flush_take;
   cell_cnt_t [NOQ-1:0] owed_next;
-  cell_cnt_t [NOQ-1:0] deferred;
 
   assign engine_free = stream_free || sink_free || discard_free;
   assign engine_q = stream_free ? stream_q : sink_free ? sink_q : discard_q;
   assign engine_cells = stream_free ? stream_cells : sink_free ? sink_cells : discard_cells;
   assign cancel_now = cancel_free && !engine_free;
-
-  always_comb begin
-    for (int q = 0; q < NOQ; q++) begin
-      deferred[q] = '0;
-      if (sink_free && stream_free && (sink_q == oq_t'(q))) begin
-        deferred[q] = deferred[q] + cell_cnt_t'(sink_cells);
-      end
-      if (discard_free && (stream_free || sink_free) && (discard_q == oq_t'(q))) begin
-        deferred[q] = deferred[q] + cell_cnt_t'(discard_cells);
-      end
-      if (cancel_free && engine_free && (cancel_q == oq_t'(q))) begin
-        deferred[q] = deferred[q] + cell_cnt_t'(cancel_cells);
-      end
-    end
-  end
 
   always_comb begin
     flush_found = 1'b0;
@@ -108,22 +92,54 @@ module pc_outq_free
     end
   end
 
+  // NEXT FLUSH COUNTS
+  // The stream's free follows the transmitter's handshake late in the cycle, so the counts are
+  // formed for both of its values and the handshake only selects.
+  cell_cnt_t [1:0][NOQ-1:0] flush_next;  // [stream free]
+
+  always_comb begin
+    for (int with_stream = 0; with_stream < 2; with_stream++) begin
+      logic stream;
+      logic engine;
+      oq_t out_q;
+      pkt_cells_t out_cells;
+      logic take;
+      stream = with_stream == 1;
+      engine = stream || sink_free || discard_free;
+      out_q = stream ? stream_q : sink_free ? sink_q : discard_q;
+      out_cells = stream ? stream_cells : sink_free ? sink_cells : discard_cells;
+      take = flush_found && !engine && !cancel_free;
+      for (int q = 0; q < NOQ; q++) begin
+        cell_cnt_t taken;
+        cell_cnt_t deferred;
+        taken = (take && (flush_q == oq_t'(q))) ? cell_cnt_t'(flush_cells) : '0;
+        deferred = '0;
+        if (sink_free && stream && (sink_q == oq_t'(q))) begin
+          deferred = deferred + cell_cnt_t'(sink_cells);
+        end
+        if (discard_free && (stream || sink_free) && (discard_q == oq_t'(q))) begin
+          deferred = deferred + cell_cnt_t'(discard_cells);
+        end
+        if (cancel_free && engine && (cancel_q == oq_t'(q))) begin
+          deferred = deferred + cell_cnt_t'(cancel_cells);
+        end
+        if (flush_now) begin
+          flush_next[with_stream][q] = owed_kept[q] - taken
+              - ((engine && (out_q == oq_t'(q))) ? cell_cnt_t'(out_cells) : '0);
+        end else begin
+          flush_next[with_stream][q] = flush[q] + deferred - taken;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       owed  <= '0;
       flush <= '0;
     end else begin
-      owed <= owed_next;
-      for (int q = 0; q < NOQ; q++) begin
-        if (flush_now) begin
-          flush[q] <= owed_kept[q]
-              - ((flush_take && (flush_q == oq_t'(q))) ? cell_cnt_t'(flush_cells) : '0)
-              - ((engine_free && (engine_q == oq_t'(q))) ? cell_cnt_t'(engine_cells) : '0);
-        end else begin
-          flush[q] <= flush[q] + deferred[q]
-              - ((flush_take && (flush_q == oq_t'(q))) ? cell_cnt_t'(flush_cells) : '0);
-        end
-      end
+      owed  <= owed_next;
+      flush <= flush_next[stream_free];
     end
   end
 
