@@ -100,10 +100,12 @@ Units and pipelines
   stage 2 adds the held grant to them from registers. A pick refused for
   room is parked until that output's room changes.
 
-  Stage 3 withdraws the held grant when the queue no longer shows the same
-  head, the head is not eligible, either port is blocked, or the output's
-  CAM changes. That check is the only logic from the queue heads to the
-  grant outputs.
+  Stage 3 withdraws the held grant when either port was blocked, or the
+  output was not ready or showed a CAM change, in the cycle before. It reads
+  only flops, so no input of the cycle reaches a grant output. The output
+  queues apply a port reset a cycle after the register block shows it, and
+  an output release a cycle after ``cam_change``, so a grant decided on the
+  state of the cycle before never lands in either.
 
 ``pc_xbar``
   A registered 8 x 8 crossbar of 128-bit beats. Each output has a FIFO of
@@ -234,9 +236,10 @@ Crossbar (``pc_conn_if`` and ``pc_beat_if``):
 
 Output queues and the allocator (``pc_room_if``):
 
-- ``pc_outq`` shows its CAM (entry k is output queue k + 1) and pulses
-  ``cam_change`` in the first cycle that a change is visible. ``pc_alloc``
-  then cancels its lookups in flight and grants nothing from them.
+- ``pc_outq`` shows its CAM (entry k is output queue k + 1) from flops and
+  pulses ``cam_change`` in the first cycle that a change is visible.
+  ``pc_alloc`` reads the pulse a cycle later, then cancels its lookups in
+  flight and grants nothing from them.
 - ``pc_alloc`` counts the cells granted into each output queue and not yet
   freed, and ``pc_outq`` reports each packet that leaves with ``free_valid``.
 

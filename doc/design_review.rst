@@ -265,7 +265,11 @@ of ``make test`` that cover each case.
        of the decision cycle keeps it. A new entry's parent and tag are
        taken in the two cycles after its allocation, in which no grant is
        made. A flush drops ``ready`` in its own cycle and the grant of the
-       cycle before is moved to the flush count.
+       cycle before is moved to the flush count. Since the allocator
+       decides on the output state of the cycle before, a grant in the
+       ``cam_change`` cycle also cancels the free, ``ready`` falls in the
+       fault cycle ahead of the flush, and the output queues apply a port
+       reset a cycle after the register block.
      - ``unit-outq`` test ``grant_release`` (grants at every offset
        around a release, a new SAQ and a buffer flush, with a check that
        every free is announced a cycle ahead and leaves nothing owed).

@@ -374,6 +374,68 @@ are gone from the twenty worst. What holds each unit:
 - ``pc_alloc``, ``pc_outq``, ``pc_fc``: paths from an input port straight to an output port
   (port reset into ``grant_discard`` and ``pkt.valid``, ``xoff_req`` into ``xoff_ack``).
 
+Allocator and output queues on flops
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both units missed the clock alone on paths from an input port straight to an
+output port, which the unit budgets cannot hold (30% in and 25% or 30% out).
+We removed every such path rather than shorten it:
+
+- ``pc_alloc`` decides each grant from flops. The fence, the port reset, the
+  output's ``ready`` and ``cam_change`` reach the grant a cycle late, and the
+  held grant keeps the output queue number and the cells of every input in
+  flops, so each grant field is one select behind the register.
+- ``pc_outq`` applies a port reset a cycle after the register block, so a
+  grant decided on the flag of the cycle before lands before the reset. A
+  packet whose last word the transmitter took in that cycle went into the
+  transmitter's reset and is reported as dropped. ``ready`` falls in the
+  fault cycle, a cycle ahead of the flush, and the CAM entries go to the
+  allocator from flops. A release is cancelled by a grant into its SAQ in
+  the ``cam_change`` cycle, which the allocator can now make.
+- The head select of ``pc_outq`` compares the queue heads with a room left
+  that is registered a cycle ahead. It is charged at once with the packet
+  selected in that cycle, so only the transmitter's returns lag, and the
+  lookahead count is registered the same way. The flush counts are formed
+  for both outcomes of the transmitter's handshake, which then only selects.
+- ``pc_xbar`` drops a grant whose input was in reset in the cycle before,
+  because such a grant can now be made in the first cycle of the reset.
+
+The grant decision and the head select keep their cycles. The same-cycle
+table and ``syn/same_cycle.tcl`` are unchanged. Measured with ``make
+synth-pc_alloc synth-pc_outq NPROC=2``, before on commit ``1e7c8b6`` and after
+on commit ``835e87f`` (the RTL of ``938efdb``). The last row is ``make
+synth-pc_outq NPROC=2`` on commit ``edd36d7``, which adds the flush counts.
+``pc_alloc`` did not change in that commit.
+
+================  =========  ======  =========  ========  ======  =========================================================
+Block             Commit     Cells   Registers  Area mm2  Slack   Latest path
+================  =========  ======  =========  ========  ======  =========================================================
+pc_alloc, before  1e7c8b6    45,450      3,088     0.579   -1.36  ``cfg.port_rst[4]`` to ``req[3].grant_discard``, port to port
+pc_outq, before   1e7c8b6    77,282     11,424     2.220   -0.41  ``cfg.port_rst[0]`` to ``pkt.valid``, port to port
+pc_alloc, after   835e87f    45,041      3,208     0.576  +0.007  ``g_output[1].u_output.grant_src_onehot[6]`` to ``room[1].grant_valid``
+pc_outq, after    835e87f    77,513     11,684     2.235   +0.16  ``u_cbuf.u_free.owned[124]`` to ``u_cbuf.err[8]``
+pc_outq, after    edd36d7    77,805     11,684     2.236   +0.24  ``u_cbuf.u_free.owned[125]`` to ``u_cbuf.err[8]``
+================  =========  ======  =========  ========  ======  =========================================================
+
+Both units now meet the clock alone with their unit budgets. The latest path
+of ``pc_alloc`` runs from the held grant's source flops through the check of
+the blocked ports into ``room.grant_valid``, within the 25% share of the
+sender. The latest path of ``pc_outq`` lies in its cell buffer. Before
+repair, the worst endpoints of ``pc_outq`` on ``edd36d7`` are in the cell
+buffer (-0.62 ns) and in the overflow table from the CAM copies (-0.58 ns).
+The head select (``sel_hol``, -1.62 ns from ``pkt.room_cells`` on
+``1e7c8b6``) and the flush counts from ``pkt.ready`` (-1.15 ns on
+``835e87f``) are no longer among its twenty worst.
+
+We checked the synthesized netlists for paths through the unit by listing
+the input ports in the combinational cone of every output port, cut at the
+registers and RAM macros. On ``1e7c8b6`` the cones of ``pc_alloc`` hold
+``cfg.port_rst``, ``cfg.port_fence``, ``room.ready`` and ``room.cam_change``
+of every port, and that of ``pc_outq`` holds ``cfg.port_rst``. On the
+netlists of the table after, no input port of either unit reaches an output
+port. The whole switch was not synthesized again, so we do not know yet
+where its worst endpoints moved.
+
 Before
 ~~~~~~
 

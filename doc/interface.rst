@@ -913,10 +913,13 @@ at an input its reserve returns to the free space.
 At an output the release takes two cycles, because a grant must see it
 before it happens. The release is decided in cycle t from the state at the
 start of t, without the grants of t. In cycle t+1 the output raises
-``cam_change`` towards the allocator, which makes no grant into that output
-in t+1, and the entry is freed at the end of t+1 if the conditions still hold
-then. A grant made in t has made the SAQ busy by t+1, so it keeps the entry.
-An output releases at most one entry every two cycles.
+``cam_change`` towards the allocator, and the entry is freed at the end of
+t+1 if the conditions still hold then and no grant into the SAQ arrives in
+t+1. The allocator decides its grants on the ``cam_change`` of the cycle
+before, so it makes no grant into that output in t+2 and t+3, and a grant
+in t+1 is still possible. A grant made in t has made the SAQ busy by t+1,
+and a grant made in t+1 cancels the free, so either keeps the entry. An
+output releases at most one entry every two cycles.
 
 Isolation queue bounds
 ----------------------
@@ -1341,7 +1344,12 @@ are not changed. The other ports are affected only where they meet port p:
 - Transfers already granted into output p are drained from their inputs and
   discarded.
 - Packets for output p that have not been granted wait at their input queue
-  heads, and the allocator grants nothing to or from port p.
+  heads, and the allocator grants nothing to or from port p from the second
+  cycle of the reset on.
+- The output queues of port p enter the reset a cycle after the other units
+  of the port and leave it a cycle after them. A packet whose last word the
+  transmitter took in the first cycle of the reset is lost with the
+  transmitter's state and is reported as dropped with the others.
 - Every input clears the Xoff flag of its SAQs whose turn 0 is p.
 
 In the first cycle after ``RESET`` is cleared, port p starts the INIT
@@ -1375,11 +1383,12 @@ the queue's head until the cycle of its grant or refusal, and an input drops
 a head without a transfer only in a cycle in which the head is not busy and
 was shown ineligible in that cycle and the one before. If output p is fenced
 after the allocator has taken a request for it, the allocator sends the
-grant to the input with the discard flag (``grant_discard``). The input drops
-the packet as a fenced discard, output p sees no grant, and the packet's
-cells are taken back out of the allowance count of their output queue in
-the same cycle. A grant into an output that is in reset or not ready is
-withdrawn instead, and the packet waits at its head.
+grant to the input with the discard flag (``grant_discard``), from the cycle
+after the fence is set. The input drops the packet as a fenced discard,
+output p sees no grant, and the packet's cells are taken back out of the
+allowance count of their output queue in the same cycle. A grant into an
+output that was in reset or not ready in the cycle before is withdrawn
+instead, and the packet waits at its head.
 
 Buffer flush at an input
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1407,9 +1416,10 @@ Buffer flush at an output
 When the output buffer of port p reports a fault, the output side of port p
 is flushed in the next cycle. Other ports are not affected.
 
-- ``room.ready`` is low from the flush cycle until the buffer has rebuilt
-  its free list and every lost packet has been reported, so the allocator
-  grants nothing into output p meanwhile.
+- ``room.ready`` is low from the fault cycle, the cycle before the flush,
+  until the buffer has rebuilt its free list and every lost packet has been
+  reported. The allocator decides on ``ready`` of the cycle before, so it
+  grants nothing into output p from the flush cycle on.
 - Every packet in the output is dropped: those in the queues, those dequeued
   and not yet started, and those granted whose beats have not yet arrived.
   The beats of the last are taken and thrown away. Each is reported and
@@ -1479,21 +1489,25 @@ state at its start together with the bypasses named here.
      - The internal XOFF first, then the lowest output. The others wait a
        cycle.
    * - Output CAM change (allocation, release) and a grant into that output
-     - The grant uses the old CAM and is counted in the new entry's tag.
-       Lookups made before the change are cancelled, so every later grant
-       uses the new CAM. The output shows ``cam_change`` in the cycle at
-       whose end a release frees its entry and in the cycle after an
-       allocation writes one, and the allocator makes no grant into that
-       output in either.
+     - Every grant is looked up in the CAM as it stood in the cycle before
+       the grant. The output shows ``cam_change`` in the cycle at whose end
+       a release frees its entry and in the cycle after an allocation writes
+       one. The allocator makes no grant into that output in the two cycles
+       after a cycle with ``cam_change``, which cancels every lookup made
+       before the change. A grant in the ``cam_change`` cycle itself uses
+       the old CAM: after an allocation it is counted in the new entry's
+       tag, and in a release cycle it keeps the entry.
    * - Grant into output SAQ k, and k meets the release conditions
      - The grant wins. k stays, because the release decided in that cycle
-       is checked again in the next one, where the grant makes k busy.
+       is checked again in the next one, where the grant makes k busy, and
+       a grant into k in that next cycle cancels the free.
    * - Allocation of output entry j, and the marker of j
      - j's parent is found from the CAM in the cycle after the allocation
-       and its tag is taken in the cycle after that. No grant goes into the
-       output in either cycle, so the tag counts every grant made before
-       the allocation. An entry freed in the allocation cycle is not taken
-       as parent, and its own parent serves instead.
+       and its tag is taken in the cycle after that. A grant in the cycle
+       after the allocation uses the old CAM and is counted in the tag, and
+       no grant goes into the output in the cycle of the tag or the next.
+       An entry freed in the allocation cycle is not taken as parent, and
+       its own parent serves instead.
    * - Grant into output SAQ k, and the free of cells of an earlier packet
        of k
      - ``OUT_XOFF`` and ``OUT_XON`` are compared with the count after both,
@@ -1520,8 +1534,9 @@ state at its start together with the bypasses named here.
        A grant takes it (a grant with the discard flag drops it), and after
        a refusal it is discarded.
    * - Fence of output p, and a grant into p that the allocator has decided
-     - The grant goes to the input with the discard flag and output p sees
-       no grant. Its cells leave the allowance count in that cycle.
+     - From the cycle after the fence is set, the grant goes to the input
+       with the discard flag and output p sees no grant. Its cells leave the
+       allowance count in that cycle.
    * - Grant of queue q and commit into q
      - Both apply. A packet committed in the cycle cannot be granted in it.
    * - Link XOFF and the third refresh tick of the same output entry or
@@ -1559,12 +1574,17 @@ state at its start together with the bypasses named here.
    * - Port reset and a transfer in progress
      - See Port soft reset.
    * - Fence or port reset written, and a grant in the same cycle
-     - Both take effect from the cycle after the APB write. A grant made in
-       the write's cycle stands and is treated as already running.
+     - Both take effect at the ports from the cycle after the APB write. The
+       allocator decides on the fence and reset of the cycle before, so a
+       grant made in the write's cycle or the next stands and is treated as
+       already running. The output queues of the port apply a reset a cycle
+       after the other units, so such a grant into the port lands before its
+       reset, and a grant from the port is cancelled by its input like one
+       made before the reset.
    * - Buffer flush at an output, and a grant into it
-     - The output drops ``ready`` in the flush cycle and the allocator makes
-       no grant in it. A grant made in the cycle before is already owed and
-       moves to the flush count.
+     - The output drops ``ready`` in the fault cycle, the cycle before the
+       flush, and the allocator makes no grant in the flush cycle. A grant
+       made in the fault cycle is already owed and moves to the flush count.
    * - XOFF on the prefix of a header that the output offers to the
        transmitter
      - The header stays offered until the transmitter takes it. The Xoff
@@ -1630,8 +1650,9 @@ less the clock uncertainty.
      - ``pc_outq``
      - 25%
      - 75%
-     - A grant meets a release, flush, fence or reset of its output in
-       its own cycle (see Simultaneous requests).
+     - A grant in the cycle in which its output frees an entry keeps that
+       entry, and the output counts every grant in the cycle it arrives
+       (see Simultaneous requests).
    * - ``req.head_valid``, ``head_eligible``, ``head_out``,
        ``head_route``, ``head_len``
      - ``pc_inq``

@@ -801,8 +801,9 @@ scenario is run by the row ``fabric-*`` of the same name.
    * - T1 output changes in two phases against grants
      - ``unit-outq`` test ``grant_release``, ``unit-alloc``, formal proof
        ``alloc``
-     - Release, new SAQ and buffer flush at the output. Fence and port
-       reset are covered in ``unit-alloc``.
+     - Release, new SAQ and buffer flush at the output, with grants also in
+       the ``cam_change`` cycle of a release, which must keep the entry.
+       Fence and port reset are covered in ``unit-alloc``.
    * - T2 rooms lag only on returns
      - ``unit-link`` own-room test
      - Checked every cycle of that test against the model's limit and the
