@@ -231,14 +231,16 @@ module pc_outq_iso
       && !(grant_valid && (grant_q == oq_t'(release_index) + oq_t'(1)));
   assign cam_free_index = release_index;
 
-  // An allocation writes its entry at once. The allocator's copy of the CAM lags a cycle
-  // behind, so its change flag may follow the write.
+  // An allocation writes its entry at the end of the cycle that takes the XOFF. The allocator
+  // decides its grants on the flag of the cycle before, so the flag is raised for every XOFF
+  // taken, which may allocate, and again in the cycle after a write, for the allocator's copy
+  // of the CAM. No grant is then made in the cycle in which a new entry first shows.
   always_ff @(posedge clk) begin
     if (rst) set_done <= 1'b0;
     else set_done <= cam_set_valid;
   end
 
-  assign cam_change   = release_wait || set_done;
+  assign cam_change   = release_wait || set_done || xoff_event;
 
   // REFRESH PERIODS
   assign refresh_tick = (refresh_cycles != '0) && (refresh_count >= refresh_cycles - 16'd1);
