@@ -237,9 +237,10 @@ Crossbar (``pc_conn_if`` and ``pc_beat_if``):
 Output queues and the allocator (``pc_room_if``):
 
 - ``pc_outq`` shows its CAM (entry k is output queue k + 1) from flops and
-  pulses ``cam_change`` in the first cycle that a change is visible.
-  ``pc_alloc`` reads the pulse a cycle later, then cancels its lookups in
-  flight and grants nothing from them.
+  raises ``cam_change`` in the cycle at whose end a release frees an entry,
+  in every cycle that takes a link XOFF, and in the first cycle that a new
+  entry is visible. ``pc_alloc`` reads the flag a cycle later, then cancels
+  its lookups in flight and grants nothing from them.
 - ``pc_alloc`` counts the cells granted into each output queue and not yet
   freed, and ``pc_outq`` reports each packet that leaves with ``free_valid``.
 

@@ -392,6 +392,9 @@ We removed every such path rather than shorten it:
   fault cycle, a cycle ahead of the flush, and the CAM entries go to the
   allocator from flops. A release is cancelled by a grant into its SAQ in
   the ``cam_change`` cycle, which the allocator can now make.
+  ``cam_change`` is also raised in every cycle that takes a link XOFF,
+  because an allocation writes its entry at the end of that cycle and the
+  allocator sees the flag a cycle late.
 - The head select of ``pc_outq`` compares the queue heads with a room left
   that is registered a cycle ahead. It is charged at once with the packet
   selected in that cycle, so only the transmitter's returns lag, and the

@@ -1489,25 +1489,26 @@ state at its start together with the bypasses named here.
      - The internal XOFF first, then the lowest output. The others wait a
        cycle.
    * - Output CAM change (allocation, release) and a grant into that output
-     - Every grant is looked up in the CAM as it stood in the cycle before
-       the grant. The output shows ``cam_change`` in the cycle at whose end
-       a release frees its entry and in the cycle after an allocation writes
-       one. The allocator makes no grant into that output in the two cycles
-       after a cycle with ``cam_change``, which cancels every lookup made
-       before the change. A grant in the ``cam_change`` cycle itself uses
-       the old CAM: after an allocation it is counted in the new entry's
-       tag, and in a release cycle it keeps the entry.
+     - The output shows ``cam_change`` in the cycle at whose end a release
+       frees its entry, in every cycle in which it takes a link XOFF (which
+       may allocate an entry at its end) and in the cycle after an
+       allocation. The allocator makes no grant into that output in the two
+       cycles after a cycle with ``cam_change``, which cancels every lookup
+       made before the change. Every grant therefore uses the CAM of its own
+       cycle, which is also that of the cycle before. A grant in the cycle
+       of a release keeps the entry, and one in the cycle of an allocation
+       is counted in the new entry's tag.
    * - Grant into output SAQ k, and k meets the release conditions
      - The grant wins. k stays, because the release decided in that cycle
        is checked again in the next one, where the grant makes k busy, and
        a grant into k in that next cycle cancels the free.
    * - Allocation of output entry j, and the marker of j
      - j's parent is found from the CAM in the cycle after the allocation
-       and its tag is taken in the cycle after that. A grant in the cycle
-       after the allocation uses the old CAM and is counted in the tag, and
-       no grant goes into the output in the cycle of the tag or the next.
-       An entry freed in the allocation cycle is not taken as parent, and
-       its own parent serves instead.
+       and its tag is taken in the cycle after that. No grant goes into the
+       output in the three cycles after the allocation, so the tag counts
+       every grant made up to the allocation cycle. An entry freed in the
+       allocation cycle is not taken as parent, and its own parent serves
+       instead.
    * - Grant into output SAQ k, and the free of cells of an earlier packet
        of k
      - ``OUT_XOFF`` and ``OUT_XON`` are compared with the count after both,
