@@ -406,9 +406,10 @@ We removed every such path rather than shorten it:
 The grant decision and the head select keep their cycles. The same-cycle
 table and ``syn/same_cycle.tcl`` are unchanged. Measured with ``make
 synth-pc_alloc synth-pc_outq NPROC=2``, before on commit ``1e7c8b6`` and after
-on commit ``835e87f`` (the RTL of ``938efdb``). The last row is ``make
-synth-pc_outq NPROC=2`` on commit ``edd36d7``, which adds the flush counts.
-``pc_alloc`` did not change in that commit.
+on commit ``835e87f`` (the RTL of ``938efdb``). The last two rows are ``make
+synth-pc_outq NPROC=2`` on commit ``edd36d7``, which adds the flush counts,
+and on commit ``f5bd570``, which raises ``cam_change`` for every link XOFF.
+``pc_alloc`` did not change in those commits.
 
 ================  =========  ======  =========  ========  ======  =========================================================
 Block             Commit     Cells   Registers  Area mm2  Slack   Latest path
@@ -418,14 +419,17 @@ pc_outq, before   1e7c8b6    77,282     11,424     2.220   -0.41  ``cfg.port_rst
 pc_alloc, after   835e87f    45,041      3,208     0.576  +0.007  ``g_output[1].u_output.grant_src_onehot[6]`` to ``room[1].grant_valid``
 pc_outq, after    835e87f    77,513     11,684     2.235   +0.16  ``u_cbuf.u_free.owned[124]`` to ``u_cbuf.err[8]``
 pc_outq, after    edd36d7    77,805     11,684     2.236   +0.24  ``u_cbuf.u_free.owned[125]`` to ``u_cbuf.err[8]``
+pc_outq, after    f5bd570    77,584     11,684     2.231   +0.01  ``u_cbuf.u_queue.u_hdr_ram`` read data to ``u_cbuf.err[10]``
 ================  =========  ======  =========  ========  ======  =========================================================
 
 Both units now meet the clock alone with their unit budgets. The latest path
 of ``pc_alloc`` runs from the held grant's source flops through the check of
 the blocked ports into ``room.grant_valid``, within the 25% share of the
-sender. The latest path of ``pc_outq`` lies in its cell buffer. Before
-repair, the worst endpoints of ``pc_outq`` on ``edd36d7`` are in the cell
-buffer (-0.62 ns) and in the overflow table from the CAM copies (-0.58 ns).
+sender. The latest path of ``pc_outq`` lies in its cell buffer, and its
+slack moves between runs on paths that no change touched. Before repair,
+the worst endpoints of ``pc_outq`` on ``f5bd570`` are the overflow table
+copies (-1.21 ns, from the overflow copies themselves), as on ``1e7c8b6``
+(-0.90 ns).
 The head select (``sel_hol``, -1.62 ns from ``pkt.room_cells`` on
 ``1e7c8b6``) and the flush counts from ``pkt.ready`` (-1.15 ns on
 ``835e87f``) are no longer among its twenty worst.
@@ -436,8 +440,7 @@ registers and RAM macros. On ``1e7c8b6`` the cones of ``pc_alloc`` hold
 ``cfg.port_rst``, ``cfg.port_fence``, ``room.ready`` and ``room.cam_change``
 of every port, and that of ``pc_outq`` holds ``cfg.port_rst``. On the
 netlists of the table after, no input port of either unit reaches an output
-port. The whole switch was not synthesized again, so we do not know yet
-where its worst endpoints moved.
+port, also on the netlist of ``f5bd570``.
 
 Before
 ~~~~~~
