@@ -442,6 +442,35 @@ of every port, and that of ``pc_outq`` holds ``cfg.port_rst``. On the
 netlists of the table after, no input port of either unit reaches an output
 port, also on the netlist of ``f5bd570``.
 
+These runs covered the change:
+
+- ``make lint`` and ``make elab`` pass on ``f5bd570``. The unit testbenches
+  ``unit-alloc``, ``unit-alloc-s2`` and ``unit-xbar`` pass on ``938efdb``,
+  and ``unit-outq`` and ``unit-outq-s2`` on ``f5bd570``. The proof
+  ``alloc`` is complete and the bounded proof ``xbar`` holds to depth 8, on
+  ``938efdb``.
+- The flush counts of ``edd36d7`` were proved equal to those of ``938efdb``
+  by an equivalence check of ``pc_outq_free`` alone, which fails when one
+  select is changed.
+- On ``938efdb``, ``fabric-idle-single`` (18 cycles at worst),
+  ``fabric-one-queue`` (0.500 packets per cycle), ``fabric-line-rate``
+  (lowest 0.219 of 0.219 words per cycle for 1-word packets) and
+  ``fabric-port-reset`` pass. The allocator and the output queues still take
+  3 cycles each in their own testbenches, as on ``1e7c8b6``, so the cycle
+  over the 17 of the test plan came with the earlier changes of the tree.
+- ``fabric-hotspot`` on ``938efdb`` failed with 3 reference-model
+  mismatches. Each was a grant in the cycle after an output allocation,
+  which used the CAM without the new entry while the model checks each
+  grant against the CAM of its cycle. Commit ``f5bd570`` raises
+  ``cam_change`` for every link XOFF, so no grant is made in that cycle any
+  more. ``fabric-hotspot`` was not run again on it.
+- The mutant rows of the three units (``python3 dv/mutants/run.py --units
+  alloc,outq,xbar --jobs 2``, started on ``edd36d7``) kill 14 rows, M31 is
+  waived, and M52, M77 and M84 survive. M52 and M77 were open survivors
+  before. M84 widens the headroom loop of ``pc_alloc_output`` past the last
+  queue, whose extra write falls outside the array, so it is likely
+  equivalent. That has not been proved.
+
 Before
 ~~~~~~
 
