@@ -442,6 +442,29 @@ of every port, and that of ``pc_outq`` holds ``cfg.port_rst``. On the
 netlists of the table after, no input port of either unit reaches an output
 port, also on the netlist of ``f5bd570``.
 
+``make synth NPROC=2`` on ``edd36d7`` gives 1,218,438 cells, 167,702
+registers and 38.54 mm2, and misses the clock by 1.79 ns in the layout
+estimate (1.67 ns on ``7200bfd``). Since the clock is out of reach,
+synthesis aims at what it can reach, so only the worst paths are a finding.
+In the timing of the whole netlist the worst endpoint is now at -2.41 ns,
+against -3.06 ns before. The head select of the output queues and every
+path of the allocator have left the twenty worst endpoints, which are:
+
+- the CRC-32 of ``pc_lrx`` behind its input register (``word_data`` to
+  ``crc_state``, -2.41 ns),
+- the overflow table of ``pc_outq`` of port 7 (``u_iso.ovf_copy_q`` to
+  ``u_iso.ovf_copy_q``, -2.39 ns), where an XOFF's exact-match and free-slot
+  search over the parity-checked copies decides the write enable of every
+  copy,
+- the transmit room of ``pc_fc`` (``credit_value`` to ``tx_room``,
+  -2.36 ns).
+
+The overflow table path lies inside ``pc_outq`` (-1.21 ns before repair in
+the unit alone), and it is the path that still holds the output queues in
+the whole switch. It needs the XOFF decision split from the copy write,
+with the bypass that the next XOFF or XON of the same prefix needs, which
+we have not made.
+
 These runs covered the change:
 
 - ``make lint`` and ``make elab`` pass on ``f5bd570``. The unit testbenches
