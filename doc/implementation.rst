@@ -475,10 +475,10 @@ These runs covered the change:
 - The flush counts of ``edd36d7`` were proved equal to those of ``938efdb``
   by an equivalence check of ``pc_outq_free`` alone, which fails when one
   select is changed.
-- On ``938efdb``, ``fabric-idle-single`` (18 cycles at worst),
-  ``fabric-one-queue`` (0.500 packets per cycle), ``fabric-line-rate``
-  (lowest 0.219 of 0.219 words per cycle for 1-word packets) and
-  ``fabric-port-reset`` pass. The allocator and the output queues still take
+- On ``938efdb`` and again on ``f5bd570``, ``fabric-idle-single`` (18
+  cycles at worst), ``fabric-one-queue`` (0.500 packets per cycle),
+  ``fabric-line-rate`` (lowest 0.219 of 0.219 words per cycle for 1-word
+  packets) and ``fabric-port-reset`` pass. The allocator and the output queues still take
   3 cycles each in their own testbenches, as on ``1e7c8b6``, so the cycle
   over the 17 of the test plan came with the earlier changes of the tree.
 - ``fabric-hotspot`` on ``938efdb`` failed with 3 reference-model
