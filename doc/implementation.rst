@@ -518,6 +518,126 @@ one output marker check of the reference model (switch 4, output 1, entry 0 stil
 cycle after the header of the last packet ahead of it left); its throughput check passes at
 98.2%. The other fabric scenarios were not run.
 
+Allocator and output queues on flops
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both units missed the clock alone on paths from an input port straight to an
+output port, which the unit budgets cannot hold (30% in and 25% or 30% out).
+We removed every such path rather than shorten it:
+
+- ``pc_alloc`` decides each grant from flops. The fence, the port reset, the
+  output's ``ready`` and ``cam_change`` reach the grant a cycle late, and the
+  held grant keeps the output queue number and the cells of every input in
+  flops, so each grant field is one select behind the register.
+- ``pc_outq`` applies a port reset a cycle after the register block, so a
+  grant decided on the flag of the cycle before lands before the reset. A
+  packet whose last word the transmitter took in that cycle went into the
+  transmitter's reset and is reported as dropped. ``ready`` falls in the
+  fault cycle, a cycle ahead of the flush, and the CAM entries go to the
+  allocator from flops. A release is cancelled by a grant into its SAQ in
+  the ``cam_change`` cycle, which the allocator can now make.
+  ``cam_change`` is also raised in every cycle that takes a link XOFF,
+  because an allocation writes its entry at the end of that cycle and the
+  allocator sees the flag a cycle late.
+- The head select of ``pc_outq`` compares the queue heads with a room left
+  that is registered a cycle ahead. It is charged at once with the packet
+  selected in that cycle, so only the transmitter's returns lag, and the
+  lookahead count is registered the same way. The flush counts are formed
+  for both outcomes of the transmitter's handshake, which then only selects.
+- ``pc_xbar`` drops a grant whose input was in reset in the cycle before,
+  because such a grant can now be made in the first cycle of the reset.
+
+The grant decision and the head select keep their cycles. The same-cycle
+table and ``syn/same_cycle.tcl`` are unchanged. Measured with ``make
+synth-pc_alloc synth-pc_outq NPROC=2``, before on commit ``1e7c8b6`` and after
+on commit ``835e87f`` (the RTL of ``938efdb``). The last two rows are ``make
+synth-pc_outq NPROC=2`` on commit ``edd36d7``, which adds the flush counts,
+and on commit ``f5bd570``, which raises ``cam_change`` for every link XOFF.
+``pc_alloc`` did not change in those commits.
+
+================  =========  ======  =========  ========  ======  =========================================================
+Block             Commit     Cells   Registers  Area mm2  Slack   Latest path
+================  =========  ======  =========  ========  ======  =========================================================
+pc_alloc, before  1e7c8b6    45,450      3,088     0.579   -1.36  ``cfg.port_rst[4]`` to ``req[3].grant_discard``, port to port
+pc_outq, before   1e7c8b6    77,282     11,424     2.220   -0.41  ``cfg.port_rst[0]`` to ``pkt.valid``, port to port
+pc_alloc, after   835e87f    45,041      3,208     0.576  +0.007  ``g_output[1].u_output.grant_src_onehot[6]`` to ``room[1].grant_valid``
+pc_outq, after    835e87f    77,513     11,684     2.235   +0.16  ``u_cbuf.u_free.owned[124]`` to ``u_cbuf.err[8]``
+pc_outq, after    edd36d7    77,805     11,684     2.236   +0.24  ``u_cbuf.u_free.owned[125]`` to ``u_cbuf.err[8]``
+pc_outq, after    f5bd570    77,584     11,684     2.231   +0.01  ``u_cbuf.u_queue.u_hdr_ram`` read data to ``u_cbuf.err[10]``
+================  =========  ======  =========  ========  ======  =========================================================
+
+Both units now meet the clock alone with their unit budgets. The latest path
+of ``pc_alloc`` runs from the held grant's source flops through the check of
+the blocked ports into ``room.grant_valid``, within the 25% share of the
+sender. The latest path of ``pc_outq`` lies in its cell buffer, and its
+slack moves between runs on paths that no change touched. Before repair,
+the worst endpoints of ``pc_outq`` on ``f5bd570`` are the overflow table
+copies (-1.21 ns, from the overflow copies themselves), as on ``1e7c8b6``
+(-0.90 ns).
+The head select (``sel_hol``, -1.62 ns from ``pkt.room_cells`` on
+``1e7c8b6``) and the flush counts from ``pkt.ready`` (-1.15 ns on
+``835e87f``) are no longer among its twenty worst.
+
+We checked the synthesized netlists for paths through the unit by listing
+the input ports in the combinational cone of every output port, cut at the
+registers and RAM macros. On ``1e7c8b6`` the cones of ``pc_alloc`` hold
+``cfg.port_rst``, ``cfg.port_fence``, ``room.ready`` and ``room.cam_change``
+of every port, and that of ``pc_outq`` holds ``cfg.port_rst``. On the
+netlists of the table after, no input port of either unit reaches an output
+port, also on the netlist of ``f5bd570``.
+
+``make synth NPROC=2`` on ``edd36d7`` gives 1,218,438 cells, 167,702
+registers and 38.54 mm2, and misses the clock by 1.79 ns in the layout
+estimate (1.67 ns on ``7200bfd``). Since the clock is out of reach,
+synthesis aims at what it can reach, so only the worst paths are a finding.
+In the timing of the whole netlist the worst endpoint is now at -2.41 ns,
+against -3.06 ns before. The head select of the output queues and every
+path of the allocator have left the twenty worst endpoints, which are:
+
+- the CRC-32 of ``pc_lrx`` behind its input register (``word_data`` to
+  ``crc_state``, -2.41 ns),
+- the overflow table of ``pc_outq`` of port 7 (``u_iso.ovf_copy_q`` to
+  ``u_iso.ovf_copy_q``, -2.39 ns), where an XOFF's exact-match and free-slot
+  search over the parity-checked copies decides the write enable of every
+  copy,
+- the transmit room of ``pc_fc`` (``credit_value`` to ``tx_room``,
+  -2.36 ns).
+
+The overflow table path lies inside ``pc_outq`` (-1.21 ns before repair in
+the unit alone), and it is the path that still holds the output queues in
+the whole switch. It needs the XOFF decision split from the copy write,
+with the bypass that the next XOFF or XON of the same prefix needs, which
+we have not made.
+
+These runs covered the change:
+
+- ``make lint`` and ``make elab`` pass on ``f5bd570``. The unit testbenches
+  ``unit-alloc``, ``unit-alloc-s2`` and ``unit-xbar`` pass on ``938efdb``,
+  and ``unit-outq`` and ``unit-outq-s2`` on ``f5bd570``. The proof
+  ``alloc`` is complete and the bounded proof ``xbar`` holds to depth 8, on
+  ``938efdb``.
+- The flush counts of ``edd36d7`` were proved equal to those of ``938efdb``
+  by an equivalence check of ``pc_outq_free`` alone, which fails when one
+  select is changed.
+- On ``938efdb`` and again on ``f5bd570``, ``fabric-idle-single`` (18
+  cycles at worst), ``fabric-one-queue`` (0.500 packets per cycle),
+  ``fabric-line-rate`` (lowest 0.219 of 0.219 words per cycle for 1-word
+  packets) and ``fabric-port-reset`` pass. The allocator and the output queues still take
+  3 cycles each in their own testbenches, as on ``1e7c8b6``, so the cycle
+  over the 17 of the test plan came with the earlier changes of the tree.
+- ``fabric-hotspot`` on ``938efdb`` failed with 3 reference-model
+  mismatches. Each was a grant in the cycle after an output allocation,
+  which used the CAM without the new entry while the model checks each
+  grant against the CAM of its cycle. Commit ``f5bd570`` raises
+  ``cam_change`` for every link XOFF, so no grant is made in that cycle any
+  more. ``fabric-hotspot`` was not run again on it.
+- The mutant rows of the three units (``python3 dv/mutants/run.py --units
+  alloc,outq,xbar --jobs 2``, started on ``edd36d7``) kill 14 rows, M31 is
+  waived, and M52, M77 and M84 survive. M52 and M77 were open survivors
+  before. M84 widens the headroom loop of ``pc_alloc_output`` past the last
+  queue, whose extra write falls outside the array, so it is likely
+  equivalent. That has not been proved.
+
 Before
 ~~~~~~
 
