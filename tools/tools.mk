@@ -43,7 +43,7 @@ SYNTH_CMD = mkdir -p $(call synth_dir,$(1)) && SYNTH_THREADS=$(NPROC) SDC_FILE=$
 
 # LAYOUT AND EQUIVALENCE
 # $(1): block, synthesized first by SYNTH_CMD
-PNR_CMD = PNR_CORES=4 LAYPNR=$(LAYPNR) tools/layout.sh $(1) $(call synth_top,$(1)) \
+PNR_CMD = PNR_CORES=$(NPROC) LAYPNR=$(LAYPNR) tools/layout.sh $(1) $(call synth_top,$(1)) \
 	$(call synth_dir,$(1))/$(call synth_top,$(1)).v $(BUILD)/syn/pnr/$(1)
 
 EQUIV_CMD = EQCHECK_THREADS=$(NPROC) tools/eqcheck.sh $(call synth_top,$(1)) \
