@@ -117,7 +117,7 @@ mutants-ci:
 # A unit alone is given the port budgets that it has inside the switch.
 block_sdc = syn/$(if $(filter pc_switch,$(1)),pc_switch,pc_unit).sdc
 
-# Each layout block takes four cores, so pnr runs without -j.
+# Each layout block takes NPROC cores, so pnr runs without -j.
 PNR_BLOCKS ?= pc_lrx pc_ltx pc_fc pc_inq pc_outq pc_cbuf_in pc_cbuf_out pc_alloc pc_xbar \
 	pc_notify pc_ras pc_csr pc_switch
 synth:
@@ -144,24 +144,31 @@ layout-%:
 layout-table:
 	python3 syn/layout_table.py $(BUILD)/syn doc/implementation.rst $(or $(LAYOUT_BLOCKS),$(PNR_BLOCKS))
 
-# The PDK's own DRC deck on the GDS of one layout.
+# The PDK's own DRC deck on the GDS of one layout. The deck runs NPROC parts at once, each on
+# one thread, because its thread count defaults to every core of the machine.
 DRC_DECK := $(PDK_ROOT)/ihp-sg13g2/libs.tech/klayout/tech/drc/run_drc.py
 drc-%:
 	rm -rf $(BUILD)/syn/drc/$*
 	python3 $(DRC_DECK) --path=$(BUILD)/syn/pnr/$*/results/ihp-sg13g2/$*/base/6_final.gds \
-		--topcell=$(call synth_top,$*) --run_dir=$(BUILD)/syn/drc/$* --mp=$(NPROC) \
-		>$(BUILD)/syn/drc-$*.log 2>&1 || (tail -20 $(BUILD)/syn/drc-$*.log; exit 1)
+		--topcell=$(call synth_top,$*) --run_dir=$(BUILD)/syn/drc/$* --mp=$(NPROC) --density_thr=1 \
+		>$(BUILD)/syn/drc-$*.log 2>&1 || (tail -20 $(BUILD)/syn/drc-$*.log; python3 syn/drc_count.py $(BUILD)/syn/drc/$*; exit 1)
 	tail -5 $(BUILD)/syn/drc-$*.log
 
 # GATE-LEVEL SIMULATION FROM X
 # The netlist of a unit runs under the unit's own testbench with the kit's cell models, from
 # unknown values, once for each PORT that the testbench gives it. The wrapper fails the run
 # if a register with a reset is unknown after reset or a control output is ever unknown.
-GLS_UNITS := pc_fc pc_lrx pc_alloc pc_xbar pc_csr
+# gls-pc_notify is left out of gls, because its testbench fails on the RTL as well in the
+# four-state simulator, with the same first findings (a ready without a request).
+GLS_UNITS := pc_fc pc_lrx pc_ltx pc_alloc pc_xbar pc_ras pc_csr
 GLS_TB_pc_fc := fc
 GLS_PORTS_pc_fc := 0 1
 GLS_TB_pc_lrx := link
 GLS_PORTS_pc_lrx := 2 5
+GLS_TB_pc_ltx := link
+GLS_PORTS_pc_ltx := 2 5
+GLS_TB_pc_notify := notify
+GLS_TB_pc_ras := csr
 GLS_TB_pc_alloc := alloc
 GLS_TB_pc_xbar := xbar
 GLS_TB_pc_csr := csr

@@ -10,6 +10,10 @@ CONTROL_NAME = re.compile(
     r"fault|done)")
 # Registers that synthesis built with a synchronous set or clear.
 RESET_REGISTER = re.compile(r"\$_SDFFC?E?_")
+# A macro column of the RAM wrapper, named by its place in the RTL.
+MACRO = re.compile(r"^\s*RM_IHPSG13_2P_(\d+)x(\d+)_c2_bm_bist\s+\\(\S+)\.g_column\[(\d+)\]"
+                   r"\.g_used\.g_sram\.u_sram\s+\(", re.M)
+COLUMN_BITS = 32
 
 
 def header(rtl_text):
@@ -38,7 +42,49 @@ def ports(netlist_text, top):
                                       module.group(2), re.M):
         found.append((direction, name.lstrip("\\")))
     registers = re.findall(r"^\s*\w+\s+\\(\S*" + RESET_REGISTER.pattern + r"\S*)\s+\(", module.group(2), re.M)
-    return found, registers
+    rams = {}
+    for depth, width, scope, column in MACRO.findall(module.group(2)):
+        rams.setdefault(scope, {})[int(column)] = (int(depth), int(width))
+    return found, registers, rams
+
+
+def ram_scopes(rams):
+    """Named blocks that stand in for the RAM wrappers of the RTL, so that the testbench can
+    still call pc_ram_flip on them. The flip goes to the macro model inside the netlist."""
+    tree = {}
+    for scope in rams:
+        node = tree
+        for name in scope.split("."):
+            node = node.setdefault(name, {})
+        node[None] = scope
+    lines = []
+
+    def walk(node, indent):
+        for name, child in node.items():
+            if name is None:
+                continue
+            lines.append(f"{indent}if (1) begin : {name}")
+            if None in child:
+                scope = child[None]
+                columns = rams[scope]
+                last = max(columns)
+                depth = columns[0][0]
+                width = last * COLUMN_BITS + columns[last][1]
+                lines.append(f"{indent}  function automatic int pc_ram_flip(input int address, input int bit_index);")
+                lines.append(f"{indent}    if (address < 0 || address >= {depth} || bit_index < 0 || bit_index >= {width}) return -1;")
+                lines.append(f"{indent}    case (bit_index / {COLUMN_BITS})")
+                for column in sorted(columns):
+                    path = f"g_gate.u_gate.\\{scope}.g_column[{column}].g_used.g_sram.u_sram "
+                    lines.append(f"{indent}      {column}: {path}.flip_bit(address, bit_index % {COLUMN_BITS});")
+                lines.append(f"{indent}      default: return -1;")
+                lines.append(f"{indent}    endcase")
+                lines.append(f"{indent}    return 0;")
+                lines.append(f"{indent}  endfunction")
+            walk(child, indent + "  ")
+            lines.append(f"{indent}end")
+
+    walk(tree, "  ")
+    return lines
 
 
 def port_ref(name):
@@ -58,15 +104,17 @@ def main():
     for index, item in enumerate(sys.argv[3:]):
         path, _, port = item.partition(":")
         text = open(path).read()
-        port_list, registers = ports(text, top)
+        port_list, registers, rams = ports(text, top)
         gate = f"{top}__gate{port or index}"
         out.append(re.sub(r"^module\s+" + top + r"\b", "module " + gate, text, count=1, flags=re.M))
-        blocks.append((port, gate, port_list, registers))
+        blocks.append((port, gate, port_list, registers, rams))
     if has_port_parameter and any(port == "" for port, *_ in blocks):
         sys.exit(f"{top} has a PORT parameter: give the PORT of every netlist")
+    if any(block[4] != blocks[0][4] for block in blocks):
+        sys.exit(f"the netlists of {top} differ in their SRAM macros")
 
     body = [top_header, ""]
-    for count, (port, gate, port_list, registers) in enumerate(blocks):
+    for count, (port, gate, port_list, registers, _) in enumerate(blocks):
         keyword = "if" if count == 0 else "end else if"
         condition = f"PORT == {port}" if has_port_parameter else "1"
         body.append(f"  {keyword} ({condition}) begin : g_gate")
@@ -98,6 +146,11 @@ def main():
     body.append("  end else begin : g_gate")
     body.append(f'    initial $fatal(1, "no netlist of {top} for this PORT");')
     body.append("  end")
+    scopes = ram_scopes(blocks[0][4])
+    if scopes:
+        body.append("")
+        body.append("  // FAULT INJECTION")
+        body.extend(scopes)
     body.append("endmodule")
     out.append("\n".join(body) + "\n")
     with open(out_file, "w") as handle:
