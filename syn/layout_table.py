@@ -26,13 +26,16 @@ def summary(path):
         words = line.split()
         if words == ["corner", "setup_wns", "setup_tns", "hold_wns", "hold_tns"]:
             continue
-        if len(words) == 5 and words[0] in ("slow", "fast"):
-            values[words[0]] = (float(words[1]), float(words[3]))
-        elif len(words) == 2 and words[0] in ("unrouted_nets", "cells", "macros", "router_drc_errors"):
-            values[words[0]] = int(words[1])
-        elif len(words) == 2 and words[0] in ("die_area_um2", "utilization_pct"):
-            values[words[0]] = float(words[1])
-        else:
+        try:
+            if len(words) == 5 and words[0] in ("slow", "fast"):
+                values[words[0]] = (float(words[1]), float(words[3]))
+            elif len(words) == 2 and words[0] in ("unrouted_nets", "cells", "macros", "router_drc_errors"):
+                values[words[0]] = int(words[1])
+            elif len(words) == 2 and words[0] in ("die_area_um2", "utilization_pct"):
+                values[words[0]] = float(words[1])
+            else:
+                raise ValueError
+        except ValueError:
             fail(f"{path}: cannot read '{line}'")
     needed = {"slow", "fast", "unrouted_nets", "cells", "macros", "router_drc_errors",
               "die_area_um2", "utilization_pct"}
