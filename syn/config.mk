@@ -40,3 +40,13 @@ export SETUP_SLACK_MARGIN = 0.0
 export TNS_END_PERCENT = 100
 
 export NUM_CORES ?= 4
+
+# WHOLE SWITCH
+# The placer's timing and routability passes time and route the whole million-cell netlist at
+# every step. The switch is placed without them, to keep global placement within the memory
+# of a shared machine, and the repair after global routing is skipped for the same reason.
+ifeq ($(DESIGN_NAME),pc_switch)
+export GPL_TIMING_DRIVEN = 0
+export GPL_ROUTABILITY_DRIVEN = 0
+export SKIP_INCREMENTAL_REPAIR = 1
+endif
