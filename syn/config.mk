@@ -30,6 +30,14 @@ export MACRO_PLACE_HALO ?= 20 20
 # The allocator and crossbar have thousands of ports, so pins may take every track.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
+# The crossbar's 3,278 port bits on neighbouring tracks left 2,235 router violations, every
+# one at the die edge, where the vias of two neighbouring pins collide. Its pins sit two tracks
+# apart on a die that is sized for them rather than for its cells.
+ifeq ($(DESIGN_NAME),pc_xbar)
+export CORE_UTILIZATION = 30
+export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
+endif
+
 # Fill cells only, because the decap cells break rule M1.b of the DRC deck.
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
 
