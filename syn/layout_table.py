@@ -70,7 +70,12 @@ def main():
         values = summary(syn / "pnr" / block / "reports/ihp-sg13g2" / block / "base/layout_summary.txt")
         if values["unrouted_nets"]:
             fail(f"{block}: {values['unrouted_nets']} unrouted nets")
-        equal = equivalence(syn / "equiv" / block / "equivalence.txt")
+        # A proof from before the last layout of the block does not count.
+        proof = syn / "equiv" / block / "equivalence.txt"
+        routed = syn / "pnr" / block / "results/ihp-sg13g2" / block / "base/6_final.v"
+        equal = equivalence(proof)
+        if not routed.is_file() or proof.stat().st_mtime < routed.stat().st_mtime:
+            fail(f"{proof} is older than the layout of {block}")
         lines.append(row([block, f"{values['cells']:,}", str(values["macros"]),
                           f"{values['die_area_um2'] / 1e6:.3f}", f"{values['utilization_pct']:.0f}",
                           f"{values['slow'][0]:.3f}", f"{values['slow'][1]:.3f}",
