@@ -106,48 +106,77 @@ pc_switch            1,055,272    134,058      35.816     232    -1.12
 Layout results
 --------------
 
-Each row is one run of ``make pnr-BLOCK NPROC=3`` on the RTL of commit ``a5ca8dc`` with
-the unit budgets, written into this table by ``make layout-table``. Cells count standard
-cells after repair and clock tree synthesis, without fill, tap and end cells. Utilization is
-that of the core, macros included. DRC counts the router's violations, and the last column
-says whether the routed netlist was proved equal to the synthesized one and that to the
-RTL. Slacks are in ns, from the parasitics extracted after routing. Hold is repaired to
-0.2 ns above zero and must end at zero or more.
+Each row is one run of ``make pnr-BLOCK NPROC=2`` with the unit budgets, written into this
+table by ``make layout-table``. ``pc_xbar`` ran on commit ``c2a2169``, ``pc_ltx`` on
+``db3cd4d`` and the other four on ``b6cfd88``. The three have the RTL of ``1e7c8b6``, and
+the layout settings of every unit but ``pc_xbar`` are the same in all three. Cells count
+standard cells after repair and clock tree synthesis, without fill, tap and end cells.
+Utilization is that of the core, macros included. DRC counts the router's violations, and
+the last column says whether the routed netlist was proved equal to the synthesized one and
+that to the RTL. Slacks are in ns, from the parasitics extracted after routing, at the slow
+corner (1.08 V, 125 C) and the fast one. Hold is repaired to 0.2 ns above zero and must end
+at zero or more.
 
 ============  ========  ======  ========  ======  ==========  =========  ==========  =========  =====  =====
 Block            Cells  Macros   Die mm2  Util %  Setup slow  Hold slow  Setup fast  Hold fast    DRC  Equal
 ============  ========  ======  ========  ======  ==========  =========  ==========  =========  =====  =====
-pc_lrx           2,732       0     0.110      52       1.484      0.622       2.484      0.190      0    yes
-pc_ras          17,057       0     0.503      59       0.743      0.653       1.954      0.178      0    yes
-pc_csr          26,019       0     0.842      50       1.053      0.566       2.092      0.163      0    yes
+pc_lrx           2,768       0     0.111      52       1.571      0.609       2.471      0.185      0    yes
+pc_ltx          24,990       3     1.419      47       0.674      0.635       2.168      0.129      0    yes
+pc_xbar         25,823       0     0.845      41       0.434      0.663       1.824      0.171      0    yes
+pc_notify        2,911       0     0.097      56       1.767      0.578       2.503      0.204      0    yes
+pc_ras          17,398       0     0.515      59       0.621      0.620       1.913      0.181      0    yes
+pc_csr          26,061       0     0.853      50       0.994      0.707       2.053      0.172      0    yes
 ============  ========  ======  ========  ======  ==========  =========  ==========  =========  =====  =====
 
-The other blocks miss the clock in synthesis (Synthesis results), so ``make pnr-BLOCK``
-stops before the layout. Their best figure so far is that estimate.
+Each block took between 2.5 and 7.5 minutes of wall time, synthesis and both proofs included,
+and no process of it used more than 0.6 GB, on a shared machine whose load stood at about 30.
 
-We laid out the ``pc_fc`` netlist that misses by 0.20 ns with ``make layout-pc_fc NPROC=3``.
-It has 3,722 cells on 0.130 mm\ :sup:`2` at 53% utilization, every net routed and no router
-DRC violation. Setup misses by 0.901 ns at the slow corner and by 0.709 ns at the fast one,
-on the path from ``phy_link_up_i`` to ``link.cw_req``, whose port budgets alone (33% and
-70%) exceed the period. Hold is +0.466 ns and +0.191 ns. The run stops at the timing check,
-so this layout was not proved equal.
+The first layout of ``pc_xbar``, with its 3,278 port bits on neighbouring tracks of a
+0.58 mm\ :sup:`2` core sized for 40% utilization, routed every net but ended with 2,235 router
+violations: 1,399 metal spacing, 772 shorts, 62 cut spacing and 2 others, every one within
+20 um of the die edge, where the vias of two neighbouring pins collide. Extraction then
+refused the layout. The crossbar's pins now sit two tracks apart on a core sized for 30%
+utilization (``syn/config.mk``), which repair and the clock tree raise to 41%, and the row
+above is that layout.
 
-``make drc-pc_fc NPROC=3`` ran the PDK's own DRC deck on that layout. It finds only the
-global density minimums, each failed once: Activ below 35% (AFil.g), Metal1 to Metal5 below
-35% (M1.j to M5.j) and TopMetal1 and TopMetal2 below 25% (TM1.c, TM2.c). The flow puts no
-fill shapes into a block, so these are left to the chip. We stopped the run after 30
-minutes, when the shared machine ran short of memory. By then the density check and 34 of
-the 36 rule tables had finished with no other finding, the angle and off-grid tables had
-reached their TopMetal2 rules with none, and the remaining rules (``sg13g2_maximal``, on one
-core) had not reported, so their result is not known.
+``pc_fc``, ``pc_inq``, ``pc_outq``, ``pc_cbuf_in``, ``pc_cbuf_out`` and ``pc_alloc`` miss the
+clock in synthesis, so ``make pnr-BLOCK`` would stop before their layout, and it was not run
+for them. Their best figures are the estimates of Timing closure (After the registered
+boundaries, commit ``7200bfd``): -0.23, -8.13, -0.42, -2.29, -2.20 and -1.36 ns. The paths
+behind them are listed there, and their fixes are in the RTL.
+
+We laid out the ``pc_fc`` netlist that misses by 0.23 ns with ``make synth-pc_fc`` and
+``make layout-pc_fc NPROC=2`` on commit ``c2a2169``. It has 3,703 cells on
+0.130 mm\ :sup:`2` at 53% utilization, every net routed and no router DRC violation. Setup
+misses by 0.594 ns at the slow corner and by 0.399 ns at the fast one, on the one path from
+``bufstat.xoff_req`` to ``bufstat.xoff_ack``, whose port budgets (30% and 70%) leave it no
+time at all. Hold is +0.470 ns and +0.187 ns. The run stops at the timing check, so this
+layout was not proved equal.
+
+``make drc-pc_fc NPROC=2`` ran the PDK's own DRC deck on that layout in full, on commit
+``c2a2169``: the density check, the 36 rule tables and the remaining rules
+(``sg13g2_maximal``). It took 50 minutes, of which 46 for the remaining rules on one thread.
+It finds only the global density minimums, each failed once: Activ below 35% (AFil.g),
+Metal1 to Metal5 below 35% (M1.j to M5.j) and TopMetal1 and TopMetal2 below 25% (TM1.c,
+TM2.c). The flow puts no fill shapes into a block, so these are left to the chip.
+
+``make drc-pc_ltx NPROC=1`` ran the same deck on the layout of ``pc_ltx`` with its three
+SRAM macros, on commit ``c2a2169``. With one part, the rule tables run in one pass whose
+findings are written only at its end. We stopped it after 36 minutes, when it had reached
+the tenth of its tables (Cont), so no finding of it is known yet, and the density check and
+the maximal rules, which come after the tables, did not start.
 
 We tried the whole switch flat once, with ``make layout-pc_switch NPROC=3`` on the netlist
 of ``make synth`` (1,055,272 cells and 232 macros, which misses the clock by 1.12 ns). The
 floorplan took 2 minutes and 3.4 GB, macro placement 11 minutes and 3.1 GB, and the tap
 cells and power grid another minute, with the design at 42% utilization. We stopped the run
 about a minute into global placement, when the free memory of the shared machine fell
-below 2.5 GB, although the layout itself held only about 1.3 GB then. It has not been run
-again, so we do not know yet whether it fits four cores and 24 GiB.
+below 2.5 GB, although the layout itself held only about 1.3 GB then. For the next attempt
+the switch is placed without the placer's timing and routability passes, which time and
+route the whole netlist at each of their steps, and without the repair after global routing
+(``syn/config.mk``). That attempt has not been run, because the unit layouts, the DRC runs
+and the gate-level runs above left too little time for it on a machine whose load stood at
+about 30. So we do not know yet whether the switch fits the machine.
 
 Gate-level simulation
 ---------------------
@@ -156,35 +185,56 @@ Gate-level simulation
 uses, with ``syn/pc_unit.sdc``, and simulates the netlists in the four-state simulator with
 the kit's cell models and no timing. ``dv/gls/wrap.py`` wraps them in a module with the
 unit's own name and ports, so the testbench is the one that runs on the RTL. The unit's
-bound checker is left out because it reads internal signals. Every register starts
-unknown, and the wrapper fails the run in either of these cases:
+bound checker is left out because it reads internal signals. Where a testbench flips a
+stored bit through a RAM wrapper of the unit (``pc_ram_flip``), the wrapper module holds a
+block of the same name and path, which flips the bit in the SRAM model inside the netlist,
+so these fault cases run on the netlist as well. Every register starts unknown, and the
+wrapper fails the run in either of these cases:
 
 - A register that synthesis built with a synchronous set or clear is still unknown in the
   first cycle after ``rst_n`` rises.
 - A control output (a valid, ready, request, acknowledge, busy, eligible or change flag, a
   link state, retrain, interrupt or error response) is unknown in any cycle after reset.
-  Data outputs may stay unknown while they are not qualified.
 
 A copy of the ``pc_fc`` netlist in which one reset register holds its own value fails both
-checks. The runs below used seed 1 on the RTL of commit ``a5ca8dc``.
+checks. Data outputs are left to the compares of the testbench, and a compare with ``==``
+lets an unknown value pass, so an unknown data word is not always caught. The runs below
+used seed 1 on commit ``c2a2169``, but for ``pc_ltx`` on ``e337e4a``, both with the RTL of
+``1e7c8b6``, and ``pc_lrx`` on ``a5ca8dc``.
 
-===========  ===========  =========  ===========================================
+===========  ===========  =========  ======================================================
 Unit         Testbench    PORT       Result
-===========  ===========  =========  ===========================================
-pc_fc        fc           0, 1       1,860,321 checks passed, as ``make sim4-fc`` on the RTL
-pc_lrx       link         2, 5       249,576 checks passed
+===========  ===========  =========  ======================================================
+pc_fc        fc           0, 1       1,898,222 checks passed
+pc_lrx       link         2, 5       249,576 checks passed, not run again on ``c2a2169``
+pc_ltx       link         2, 5       344,751 checks passed, replay-buffer bit flips among them
 pc_alloc     alloc                   56 tests passed
 pc_xbar      xbar                    6 tests passed
-pc_csr       csr                     128,951 checks passed
-===========  ===========  =========  ===========================================
+pc_ras       csr                     149,125 checks passed
+pc_csr       csr                     149,125 checks passed
+===========  ===========  =========  ======================================================
 
-The other blocks have no run:
+The link testbench ran for 2 hours and 13 minutes on the two ``pc_ltx`` netlists, on a
+machine whose load stood at about 30, so ``pc_lrx``, whose RTL changed in five lines since
+``a5ca8dc``, has not been run again on this tree.
 
-- The testbenches of ``pc_inq``, ``pc_outq`` and ``pc_cbuf`` read or force internal signals
-  of the RTL, so they cannot drive a netlist. The link testbench flips bits in the replay
-  buffer of ``pc_ltx`` through its RAM wrapper (``u_rbuf.u_ram``), which the netlist of
-  ``pc_ltx`` does not have, so only ``pc_lrx`` runs there as a netlist. ``pc_notify`` and
-  ``pc_ras`` have no testbench of their own.
+The other units have no run on a netlist:
+
+- ``pc_notify``: its testbench fails on the RTL too, in the four-state simulator with seed 1
+  (``SIM4_CMD`` of ``tools/tools.mk``), with 11,521 failed checks whose first ones are the
+  same as on the netlist, a ready to an output without a request from cycle 6 on. The
+  netlist run is left out of ``make gls`` until the testbench passes on the RTL there.
+- ``pc_cbuf``: its testbench reads about twenty internal signals of the buffer (the scrub
+  state, the pop and push strobes, the owned flags of the free list, the reserved count),
+  reads the SRAM model arrays behind the RAM wrappers and forces ``free_valid`` and
+  ``free_count``. A netlist keeps few of those nets under their names, and a force on a net
+  of the wrapper module would not reach the netlist.
+- ``pc_inq`` and ``pc_outq``: their testbenches read and force internal signals as well
+  (13 and 25 paths into the unit, among them the buffer fault and the marker's idle test),
+  and they corrupt one copy of a CAM or overflow entry by writing its flip-flops. A
+  flip-flop of the cell library holds its state in a primitive that a testbench cannot
+  write, so these cases need another way in, such as forcing the D input of the flop for
+  one clock edge.
 - The top-level harness binds its monitor and its fault code into the internal interfaces
   of ``pc_switch`` and reaches into the simulated RTL to inject faults. None of these
   exist in a flat netlist, so it cannot run the switch netlist under the idle-latency or
