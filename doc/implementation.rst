@@ -202,9 +202,9 @@ lets an unknown value pass, so an unknown data word is not always caught. The ru
 used seed 1 on commit ``c2a2169``, but for ``pc_ltx`` on ``e337e4a``, both with the RTL of
 ``1e7c8b6``, and ``pc_lrx`` on ``a5ca8dc``.
 
-===========  ===========  =========  ======================================================
+===========  ===========  =========  =========================================================
 Unit         Testbench    PORT       Result
-===========  ===========  =========  ======================================================
+===========  ===========  =========  =========================================================
 pc_fc        fc           0, 1       1,898,222 checks passed
 pc_lrx       link         2, 5       249,576 checks passed, not run again on ``c2a2169``
 pc_ltx       link         2, 5       344,751 checks passed, replay-buffer bit flips among them
@@ -212,7 +212,7 @@ pc_alloc     alloc                   56 tests passed
 pc_xbar      xbar                    6 tests passed
 pc_ras       csr                     149,125 checks passed
 pc_csr       csr                     149,125 checks passed
-===========  ===========  =========  ======================================================
+===========  ===========  =========  =========================================================
 
 The link testbench ran for 2 hours and 13 minutes on the two ``pc_ltx`` netlists, on a
 machine whose load stood at about 30, so ``pc_lrx``, whose RTL changed in five lines since
