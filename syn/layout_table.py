@@ -26,13 +26,16 @@ def summary(path):
         words = line.split()
         if words == ["corner", "setup_wns", "setup_tns", "hold_wns", "hold_tns"]:
             continue
-        if len(words) == 5 and words[0] in ("slow", "fast"):
-            values[words[0]] = (float(words[1]), float(words[3]))
-        elif len(words) == 2 and words[0] in ("unrouted_nets", "cells", "macros", "router_drc_errors"):
-            values[words[0]] = int(words[1])
-        elif len(words) == 2 and words[0] in ("die_area_um2", "utilization_pct"):
-            values[words[0]] = float(words[1])
-        else:
+        try:
+            if len(words) == 5 and words[0] in ("slow", "fast"):
+                values[words[0]] = (float(words[1]), float(words[3]))
+            elif len(words) == 2 and words[0] in ("unrouted_nets", "cells", "macros", "router_drc_errors"):
+                values[words[0]] = int(words[1])
+            elif len(words) == 2 and words[0] in ("die_area_um2", "utilization_pct"):
+                values[words[0]] = float(words[1])
+            else:
+                raise ValueError
+        except ValueError:
             fail(f"{path}: cannot read '{line}'")
     needed = {"slow", "fast", "unrouted_nets", "cells", "macros", "router_drc_errors",
               "die_area_um2", "utilization_pct"}
@@ -67,7 +70,12 @@ def main():
         values = summary(syn / "pnr" / block / "reports/ihp-sg13g2" / block / "base/layout_summary.txt")
         if values["unrouted_nets"]:
             fail(f"{block}: {values['unrouted_nets']} unrouted nets")
-        equal = equivalence(syn / "equiv" / block / "equivalence.txt")
+        # A proof from before the last layout of the block does not count.
+        proof = syn / "equiv" / block / "equivalence.txt"
+        routed = syn / "pnr" / block / "results/ihp-sg13g2" / block / "base/6_final.v"
+        equal = equivalence(proof)
+        if not routed.is_file() or proof.stat().st_mtime < routed.stat().st_mtime:
+            fail(f"{proof} is older than the layout of {block}")
         lines.append(row([block, f"{values['cells']:,}", str(values["macros"]),
                           f"{values['die_area_um2'] / 1e6:.3f}", f"{values['utilization_pct']:.0f}",
                           f"{values['slow'][0]:.3f}", f"{values['slow'][1]:.3f}",
