@@ -290,7 +290,7 @@ def main():
 
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", default="", help="comma-separated units whose mutants run")
-    parser.add_argument("--rows", default="", help="comma-separated row ids that run")
+    parser.add_argument("--rows", default="", help="comma-separated row ids that run, in this order")
     parser.add_argument("--share", choices=SHARES, help="only the rows of this share")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--check", action="store_true",
@@ -311,6 +311,9 @@ def main():
     rows = [row for row in rows if (units is None or row["unit"] in units)
             and (chosen is None or row["id"] in chosen)
             and (options.share is None or row["share"] == options.share)]
+    if chosen is not None:
+        order = options.rows.split(",")
+        rows.sort(key=lambda row: order.index(row["id"]))
     test_table = tests()
     started = time.time()
 
@@ -339,9 +342,13 @@ def main():
     for row in rows:
         if broken.get(row["test"]):
             results[row["id"]] = f"test {broken[row['test']]}"
+    # Each outcome is printed as it comes, so a run cut short still leaves its results.
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        for mutant, outcome in pool.map(lambda row: run_one(row, test_table, options), runnable):
+        pending = [pool.submit(run_one, row, test_table, options) for row in runnable]
+        for future in concurrent.futures.as_completed(pending):
+            mutant, outcome = future.result()
             results[mutant] = outcome
+            print(f"{mutant}  {outcome}  at {time.time() - started:.0f} s", flush=True)
     waived = sum(1 for outcome in results.values() if outcome == "waived")
     if waived > 2:
         print(f"{waived} rows waived, at most two are allowed")
