@@ -94,11 +94,12 @@ module notify_tb;
   end
 
   // MODEL AND CHECKS
-  // An event taken in one cycle is broadcast in the next. The winner among the requests is the
-  // first output after the last winner, counting upwards and wrapping. Which output goes first
-  // after a reset is left free.
-  bit taken_valid = 1'b0;
-  event_t taken_event;
+  // A request is handed over in a cycle with valid and ready high. In each cycle the bus picks
+  // one output among those holding a request and those handing one over, the first after the
+  // last winner counting upwards and wrapping, and broadcasts its event in the next cycle. A
+  // request that loses waits in its output's hold of one entry, and ready is low while the hold
+  // is full. Which output goes first after a reset is left free, so the winner of a cycle is
+  // found from the broadcast of the next.
   bit last_known = 1'b0;
   int last_winner = 0;
   int grants = 0;
@@ -106,6 +107,10 @@ module notify_tb;
   int waited[NPORT];  // grants to other outputs while this one requested
   int longest_wait = 0;
   int reset_cycles = 0;
+  bit held[NPORT];
+  event_t held_event[NPORT];
+  bit [NPORT-1:0] picked_from;  // requests of the cycle before, one of them won
+  event_t picked_event[NPORT];
 
   function automatic int expected_winner(logic [NPORT-1:0] valid);
     for (int step = 1; step <= NPORT; step++) begin
@@ -115,68 +120,77 @@ module notify_tb;
     return -1;
   endfunction
 
+  function automatic bit same_event(event_t a, event_t b);
+    return a.xon == b.xon && a.prefix == b.prefix && a.sender == b.sender;
+  endfunction
+
   always @(posedge clk) begin
     cycle++;
     if (!rst_n) begin
       // The first reset edge may still show the event taken just before it.
       reset_cycles++;
       check(!bcast.valid || reset_cycles == 1 || cycle <= 2, "broadcast during reset");
-      taken_valid = 1'b0;
       last_known = 1'b0;
-      for (int o = 0; o < NPORT; o++) waited[o] = 0;
+      picked_from = '0;
+      for (int o = 0; o < NPORT; o++) begin
+        waited[o] = 0;
+        held[o] = 1'b0;
+      end
     end else begin
       automatic int winner = -1;
-      automatic int count = 0;
+      automatic logic [NPORT-1:0] request = '0;
+      automatic event_t seen = '{xon: bcast.xon, prefix: bcast.prefix, sender: bcast.sender};
       reset_cycles = 0;
 
-      // broadcast of the event taken in the cycle before
-      check(bcast.valid == taken_valid, $sformatf("broadcast valid %0b, expected %0b", bcast.valid,
-                                                  taken_valid));
-      if (bcast.valid && taken_valid) begin
-        check(bcast.xon == taken_event.xon && bcast.prefix == taken_event.prefix
-              && bcast.sender == taken_event.sender,
-              $sformatf("broadcast %0b %h/%0d from %0d, expected %0b %h/%0d from %0d", bcast.xon,
-                        bcast.prefix.prefix, bcast.prefix.len, bcast.sender, taken_event.xon,
-                        taken_event.prefix.prefix, taken_event.prefix.len, taken_event.sender));
-      end
-
-      // this cycle's handshake
-      for (int o = 0; o < NPORT; o++) begin
-        check(!req_ready[o] || req_valid[o], $sformatf("ready to output %0d without a request", o));
-        if (req_ready[o] && req_valid[o]) begin
-          winner = o;
-          count++;
+      // broadcast of the event picked in the cycle before
+      check(bcast.valid == (picked_from != '0), $sformatf("broadcast valid %0b, expected %0b",
+                                                          bcast.valid, picked_from != '0));
+      if (bcast.valid && picked_from != '0) begin
+        if (last_known) begin
+          winner = expected_winner(picked_from);
+        end else begin
+          for (int o = 0; o < NPORT; o++) begin
+            if (picked_from[o] && winner < 0 && same_event(seen, picked_event[o])) winner = o;
+          end
+          if (winner < 0) winner = expected_winner(picked_from);
         end
-      end
-      check(count <= 1, $sformatf("%0d requests taken in one cycle", count));
-      check((req_valid == '0) == (count == 0),
-            $sformatf("requests %b waiting, %0d taken", req_valid, count));
-      if (winner >= 0 && last_known) begin
-        check(winner == expected_winner(req_valid),
-              $sformatf("output %0d taken after %0d with requests %b, expected %0d", winner,
-                        last_winner, req_valid, expected_winner(req_valid)));
+        check(same_event(seen, picked_event[winner]),
+              $sformatf("broadcast %0b %h/%0d from %0d, expected %0b %h/%0d from %0d of output %0d",
+                        bcast.xon, bcast.prefix.prefix, bcast.prefix.len, bcast.sender,
+                        picked_event[winner].xon, picked_event[winner].prefix.prefix,
+                        picked_event[winner].prefix.len, picked_event[winner].sender, winner));
       end
 
-      // waiting time in grants
+      // the losers of the cycle before wait in their holds
       if (winner >= 0) begin
         for (int o = 0; o < NPORT; o++) begin
-          if (o != winner && req_valid[o]) begin
+          held[o] = picked_from[o] && o != winner;
+          held_event[o] = picked_event[o];
+          if (held[o]) begin
             waited[o]++;
             if (waited[o] > longest_wait) longest_wait = waited[o];
             check(waited[o] < NPORT, $sformatf("output %0d passed over %0d times", o, waited[o]));
           end
         end
         waited[winner] = 0;
-      end
-
-      taken_valid = winner >= 0;
-      if (winner >= 0) begin
-        taken_event = owed[winner][0];
         last_winner = winner;
         last_known = 1'b1;
         grants++;
         served[winner]++;
       end
+
+      // this cycle's handshakes, and the requests the bus picks from
+      for (int o = 0; o < NPORT; o++) begin
+        check(!(held[o] && req_ready[o]), $sformatf("ready to output %0d with its hold full", o));
+        if (held[o]) begin
+          request[o] = 1'b1;
+          picked_event[o] = held_event[o];
+        end else if (req_ready[o] && req_valid[o]) begin
+          request[o] = 1'b1;
+          picked_event[o] = owed[o][0];
+        end
+      end
+      picked_from = request;
     end
 
     // source updates after the handshake
@@ -199,11 +213,16 @@ module notify_tb;
     hold_all = 1'b0;
     for (int guard = 0; guard < 1000; guard++) begin
       automatic int left = 0;
-      for (int o = 0; o < NPORT; o++) left += owed[o].size();
-      if (left == 0) break;
+      for (int o = 0; o < NPORT; o++) left += owed[o].size() + int'(held[o]);
+      if (left == 0 && picked_from == '0) break;
       idle(1);
     end
     idle(3);
+    begin
+      automatic int left = 0;
+      for (int o = 0; o < NPORT; o++) left += owed[o].size() + int'(held[o]);
+      check(left == 0 && picked_from == '0, $sformatf("%0d events not broadcast after the drain", left));
+    end
   endtask
 
   task automatic reset_dut(input int cycles);
