@@ -636,15 +636,18 @@ one when the mutants reached it.
      - Stimulus and checks
    * - ``unit-notify``, ``unit-notify-s2``
      - Eight request sources, each holding its owed events in order and its
-       oldest on the bus until it is taken. All eight requesting at once,
-       single requests with idle gaps, random load at 20%, 40% and 70%, and
-       a chip reset under traffic with requests in the first cycle after
-       it. Every taken event is broadcast with its prefix, XON or XOFF and
-       sender in the next cycle, and nothing else is. At most one request is
-       taken per cycle, one is taken whenever any waits, and the winner is
-       the first requesting output after the last winner (counting upwards
-       and wrapping), so no output is passed over eight times. The first
-       winner after a reset is free.
+       oldest on the bus until it is handed over. All eight requesting at
+       once, single requests with idle gaps, random load at 20%, 40% and
+       70%, and a chip reset under traffic with requests in the first cycle
+       after it. A request is handed over when ``valid`` and ``ready`` are
+       both high, and a model keeps the one-entry hold of each output. In
+       every cycle the bus must pick the first output after the last winner
+       (counting upwards and wrapping) among those holding a request and
+       those handing one over, and broadcast its event with its prefix, XON
+       or XOFF and sender in the next cycle, and nothing else. ``ready`` must
+       be low while an output's hold is full, no output may be passed over
+       eight times, and every event handed over must be broadcast by the end
+       of each test. The first winner after a reset is free.
 
 Requirements and review cases
 -----------------------------
