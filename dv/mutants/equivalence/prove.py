@@ -19,7 +19,7 @@ def prove(row):
     shutil.copytree(work / "gold" / "rtl", work / "gate" / "rtl")
     if not run.apply(row, work / "gate"):
         return "line gone"
-    result = subprocess.run(["eqy", "-f", "-j", "2", str(HERE / f"{row['id']}.eqy"), "-d", "eqy"],
+    result = subprocess.run(["eqy", "-f", "-j", "1", str(HERE / f"{row['id']}.eqy"), "-d", "eqy"],
                             cwd=work, capture_output=True, text=True)
     (work / "eqy.log").write_text(result.stdout + result.stderr)
     return "equivalent" if result.returncode == 0 else "not proved"

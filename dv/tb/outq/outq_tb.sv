@@ -383,6 +383,8 @@ module outq_tb;
 
   int credit_cap = (1 << CRED_W) - 1;  // room limits set by directed tests
   int replay_cap = REPLAY_WORDS;
+  int departed_queue[$];  // queue of each packet sent, while a directed test logs them
+  bit log_departures = 1'b0;
   int room_cells;
   int room_words;
 
@@ -456,6 +458,7 @@ module outq_tb;
     int f;
     p = packets[seq];
     f = flow_of(p.hdr.route);
+    if (log_departures) departed_queue.push_back(int'(p.queue));
     check(p.hdr.fseq == 12'(seq), "packet record");
     while (flow_order[f].size() > 0 && flow_order[f][0] != seq) begin
       packet_t skipped;
@@ -1046,6 +1049,49 @@ module outq_tb;
     drain("notify repeat");
     wait_cycles(50);
     check(xoff_left() == 0, "internal XOFF without its XON");
+  endtask
+
+  // PICK ORDER
+  // The normal queue and an isolation queue both hold four packets when the transmitter's room
+  // opens, so the pick must take them round robin and both must send within the first four.
+  task automatic test_pick_round_robin();
+    prefix_t prefix_f;
+    int k;
+    int from_saq;
+    int from_normal;
+    $display("cycle %0d: pick order of the normal queue and an isolation queue", cycle);
+    prefix_f = make_prefix(flow_route[FLOW_F], 1);
+    cfg.refresh_cycles <= 16'(20 * REFRESH);
+    xoff(prefix_f);
+    wait_cycles(10);
+    k = entry_of(prefix_f);
+    check(k >= 0, "no isolation queue for the Xoff prefix");
+    credit_cap = 0;
+    for (int n = 0; n < 4; n++) begin
+      grant_now(FLOW_G, 4, 3);
+      grant_now(FLOW_F, 4, 2);
+    end
+    xon(prefix_f);
+    wait_cycles(20);
+    departed_queue.delete();
+    log_departures = 1'b1;
+    credit_cap = (1 << CRED_W) - 1;
+    drain("pick order");
+    log_departures = 1'b0;
+    from_saq = 0;
+    from_normal = 0;
+    for (int i = 0; i < 4 && i < departed_queue.size(); i++) begin
+      if (departed_queue[i] == 0) from_normal++;
+      else if (departed_queue[i] == k + 1) from_saq++;
+    end
+    check(departed_queue.size() == 8 && from_normal >= 1 && from_saq >= 1, $sformatf(
+          "%0d packets sent, the first four %0d from the normal queue and %0d from SAQ %0d",
+          departed_queue.size(),
+          from_normal,
+          from_saq,
+          k + 1
+          ));
+    cfg.refresh_cycles <= 16'(REFRESH);
   endtask
 
   // A port reset while a packet streams, a packet of the old grants arriving in the first
@@ -1896,6 +1942,7 @@ module outq_tb;
     test_flush();
     test_grant_release();
     test_offer_hold();
+    test_pick_round_robin();
   endtask
 
   initial begin
@@ -1918,6 +1965,7 @@ module outq_tb;
         "notify_repeat": test_notify_repeat();
         "reset_mid_packet": test_reset_mid_packet();
         "room": test_room();
+        "pick_round_robin": test_pick_round_robin();
         "line_rate": test_line_rate();
         "back_to_back": test_back_to_back();
         "hol_normal": test_hol_normal();
