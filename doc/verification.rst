@@ -1092,121 +1092,245 @@ Mutants
 -------
 
 The mutants are deliberate test bugs. Each row of ``dv/mutants/table.tsv``
-is one line of a unit, drawn with ``shuf`` by ``dv/mutants/draw.py``, with
-its fault taken from a fixed list of operators: the old text, the new text
-and the test that must catch it. ``dv/mutants/run.py`` applies every row to
-a copy of the tree, never to the design, builds the copy (a copy that
-slang refuses counts as no build) and runs the row's test. Thirty rows were
-drawn across the units, half in control logic, and committed before the
-first run.
+is one line of a unit with one fault from a fixed list of operators: the old
+text, the new text and the test that must catch it. ``dv/mutants/run.py``
+applies every row to a copy of the tree, never to the design, builds the
+copy (a copy that slang refuses counts as no build) and runs the row's test.
+A build error or a run into the wall-clock limit never counts as a kill.
 
-- Four rows have left the table: three whose line went away when the design
-  changed (M15, M18, M20) and one that is not legal SystemVerilog (M29, a
-  generate loop past the last queue). Four data rows were drawn to replace
-  them (M30 to M33).
-- Three rows are proved equivalent with eqy (M21, M26, M32). Their configs
-  are in ``dv/mutants/equivalence``, each with the reason in its header.
-- Two rows are waived, with the reason in the table: M16 writes one entry
-  past the end of an array, and M31 changes a default that is used only for
-  a queue number that grants never carry.
-- Every other row is killed by its test. ``make mutants`` runs them all.
+Draws
+~~~~~
 
-A second draw gave every unit at least five rows and reached the parts of
-the units that had none: the replay buffer of ``pc_ltx``, the free list,
-queue and scrub of ``pc_cbuf``, the lookup and head of ``pc_inq``, and the
-pick and purge of ``pc_outq``. ``draw.py`` takes ``--unit`` and ``--file``
-to aim a draw at one unit's files, ``--seed`` for ``shuf``'s random source
-and ``--kind`` for a draw of one kind. Lines already in the table are never
-drawn again. Each draw writes its command into the header comment of the
-table, so every draw since this one can be repeated. The seed of the first
-thirty rows was not recorded.
+Rows are drawn with ``shuf`` by ``dv/mutants/draw.py``. ``--unit`` and
+``--file`` aim a draw at one unit or one part of it, ``--seed`` sets the
+random source and ``--kind`` draws lines of one kind only. Lines already in
+the table are never drawn again, and each draw writes its command into the
+header comment of the table, so that it can be repeated on the tree it was
+drawn from.
 
-- Rows M43 to M80 come from fifteen draws with seeds 101 to 115, 16 rows in
-  control logic and 22 in data. A draw of five lines takes two control and
-  three data lines, so the whole table holds 31 control and 37 data rows.
-  A later draw should lean to control lines to even this out.
-- ``pc_notify`` has only four lines that an operator applies to, so its
-  draw includes the arbiter it instantiates (``pc_rr_arb``), and those rows
-  run against the notification testbench.
-- The rows of ``pc_ras`` run against ``unit-csr``, whose testbench holds the
-  RAS block and checks its captures and counts.
-- One row per unit that had none is in the CI share (M43, M48, M54, M58,
-  M63) and the others are in the full share.
-- M55 and M60 left the table because they do not build (a generate loop
-  past the last port). M81 (notification) and M82 (RAS) were drawn in their
-  place.
-
-The new rows ran with ``dv/mutants/run.py --jobs 3`` on commit 790ba1d,
-except M53 to M57, which ran on b7a437c with the notification testbench,
-and M82, which ran on bc784d5.
-Equivalence proofs ran with ``dv/mutants/equivalence/prove.py``.
+- The first thirty rows (M00 to M42, with gaps) were drawn across the units
+  before seeds were recorded. A row leaves the table only when its line is
+  gone or it does not build. M27 stays, although it repeats the line and
+  fault of M24, because that draw picked the line twice.
+- Seeds 101 to 118 gave every unit five rows and every part at least one
+  (M43 to M84).
+- Seeds 119 to 132 brought every part of the transmitter, cell buffer,
+  input queues and output queues to five rows (M85 to M137). Seed 133
+  added a fifth row to the transmitter core and seed 134 three rows in
+  ``pc_notify.sv`` itself, whose earlier rows were all in the arbiter it
+  instantiates (M138 to M141). These 57 rows hold 26 control and 31 data
+  lines, and the table now holds 57 control and 66 data rows.
+- The rows of ``pc_notify`` run against ``unit-notify`` and those of
+  ``pc_ras`` against ``unit-csr``, whose testbench holds the RAS block.
+  Every unit has at least one row in the CI share.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 16 70
+   :widths: 16 50 10
 
-   * - Rows
-     - Unit
-     - Result
-   * - M44, M45, M46
-     - ``pc_fc``
-     - killed by ``unit-fc``
-   * - M43
-     - ``pc_fc``
-     - survived, then killed by the new START-behind step of ``unit-fc``
-   * - M47
-     - ``pc_fc``
-     - survived (INIT timer reset value), open
-   * - M48 to M51
-     - ``pc_xbar``
-     - killed by ``unit-xbar``
-   * - M52
-     - ``pc_xbar``
-     - survived (CRC of the single beat of a cancelled grant), open
-   * - M53, M54, M56, M57
-     - ``pc_notify``
-     - killed by ``unit-notify``
-   * - M81
-     - ``pc_notify``
-     - equivalent (``M81.eqy``)
-   * - M58, M59, M62
-     - ``pc_ras``
-     - killed by ``unit-csr``
-   * - M61
-     - ``pc_ras``
-     - survived (reset value of the captured port), open
-   * - M82
-     - ``pc_ras``
-     - killed by ``unit-csr``
-   * - M63, M64, M66, M67
-     - ``pc_csr``
-     - killed by ``unit-csr``
-   * - M65
-     - ``pc_csr``
-     - equivalent (``M65.eqy``)
-   * - M68, M69, M70
-     - ``pc_ltx``
-     - killed by ``unit-link``
-   * - M71, M72, M73
-     - ``pc_cbuf``
-     - not run, the unmutated cell buffer testbench had not finished
-       building on the shared machine when the other rows started
-   * - M74, M75
-     - ``pc_inq``
-     - killed by ``unit-inq``
-   * - M76
-     - ``pc_outq``
-     - killed by ``unit-outq``
-   * - M77
-     - ``pc_outq``
-     - survived (reset value of the purge's flush edge detector), open
-   * - M78, M79, M80
-     - ``pc_alloc``
-     - killed by ``unit-alloc``
+   * - Unit
+     - Rows per part
+     - Rows
+   * - ``pc_lrx``
+     -
+     - 10
+   * - ``pc_ltx``
+     - replay buffer 5, transmitter 5
+     - 10
+   * - ``pc_fc``
+     -
+     - 5
+   * - ``pc_cbuf``
+     - free list 5, queue 5, read 5, scrub 5
+     - 20
+   * - ``pc_inq``
+     - head 5, isolation 5, lookup 5, top level 3, transfer 5
+     - 23
+   * - ``pc_outq``
+     - arrival 5, isolation 5, markers 1, notification 5, pick 5, purge 5, stream 1
+     - 27
+   * - ``pc_alloc``
+     - input stage 1, output stage 2, top level 2
+     - 5
+   * - ``pc_xbar``
+     -
+     - 5
+   * - ``pc_notify``
+     - arbiter 5, merge 3
+     - 8
+   * - ``pc_ras``
+     -
+     - 5
+   * - ``pc_csr``
+     - port counters 2, registers 3
+     - 5
+   * - Total
+     -
+     - 123
 
-The run took 5,165 s with three jobs on 6 cores shared with seven other
-engineers' builds (load average 30 to 38). Of that, about 3,000 s went to the
-unmutated builds of the eight testbenches.
+Survivors
+~~~~~~~~~
+
+A row that survives its test gets a case that kills it, a proof or an
+argument that it is equivalent, or a waiver. At most two rows are waived.
+
+- Killed by a new case: M124 (``pc_outq``) holds the pick arbiter in reset,
+  which turns the round robin of the architecture into a fixed priority. The
+  new ``unit-outq`` test ``pick_round_robin`` fills the normal queue and an
+  isolation queue with four packets each while the transmitter has no room,
+  and requires both queues among the first four packets sent. The mutant
+  sends the four normal-queue packets first.
+- Proved equivalent with eqy, each config in ``dv/mutants/equivalence``
+  with the reason in its header: M65 and M81 (a loop one step past the last
+  element, proved on earlier trees) and M84 (the same in the allocator's
+  output stage, proved on this tree). The M84 config refuses M13, a killed
+  row of the same file, so the proof can fail. M117 and M137 are loops of
+  the same kind in the input queues' head logic and the output purge.
+  Their eqy runs had not finished when this was written (M117 passed 29 of
+  67 partitions before its 900 s limit), so both count as argued below
+  until ``make mutants`` proves them.
+- Argued equivalent, with the argument in the row's test column. Each
+  changes a value that no later cycle reads, which only a sequential proof
+  with the units around it could show, and eqy does not do that. M47
+  (``pc_fc``), M61 (``pc_ras``), M77 and M120 (``pc_outq``) are reset values
+  that are overwritten or never read before a later load. M139
+  (``pc_notify``) is the reset value of ``ready``, which no request can meet
+  in the first cycle after the reset. M52 (``pc_xbar``) is the CRC of a
+  cancelled grant's beat, which the output never writes. M107 (``pc_inq``)
+  and M125 (``pc_outq``) are defaults of a select that is read only when
+  one of its cases matched. The runner counts a row whose test column
+  begins with "equivalent" and that has no config as
+  ``equivalent (argued)``.
+- Waived, with the reason in the table: M31 (``pc_marker``) changes a
+  default used only for a queue number that grants never carry, and M116
+  (``pc_inq``) only delays by one cycle a buffer flush whose fault arrives
+  in the first cycle after another flush, which no requirement bounds to the
+  cycle.
+- Open: M89 (``pc_cbuf`` free list) sets the correction flag for every slot
+  that the sweep reads, not only for one with a single-bit error. It
+  survives ``unit-cbuf`` and has no case or argument yet.
+
+Results
+~~~~~~~
+
+The rows ran with ``dv/mutants/run.py --rows``, at most three jobs at a time,
+on the RTL of commit 1e7c8b6, which this work leaves unchanged, on a machine
+shared with seven other engineers' builds (load average 22 to 31).
+
+- M83 to M138 (41 rows) ran with two jobs in 4,568 s on the testbenches of
+  3d05741. The last output-queue rows may have taken the testbench of
+  0c1ab15, whose new test passes unmutated on seeds 1 and 2.
+- The notification rows and the cell-buffer rows ran on the testbenches of
+  a661b8c, with the notification testbench brought to the registered
+  ``ready`` of ``pc_notify``. Before that change ``unit-notify`` failed
+  unmutated, so no notification row could be judged.
+- M124 was killed by its new case on a copy built by hand from 0c1ab15, not
+  yet through the runner.
+- Not run on this tree: 63 rows. Forty-eight are rows of M00 to M82 that
+  were killed on earlier trees and were left out to run the new rows first.
+  Fifteen are cell-buffer rows (M37, M73, M91 to M103) that the run had not
+  reached when it was stopped. The first cell-buffer build of this run was
+  stopped by the machine (the C++ compiler ran out of memory), and the
+  second took about 50 minutes, so the cell-buffer rows started last.
+
+Result of these runs, counting the proved and argued rows by their
+disposition above:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 10 10 10 10 10 10
+
+   * - Unit
+     - Killed
+     - Survived
+     - Proved equivalent
+     - Argued equivalent
+     - Waived
+     - Not run
+   * - ``pc_lrx``
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 10
+   * - ``pc_ltx``
+     - 5
+     - 0
+     - 0
+     - 0
+     - 0
+     - 5
+   * - ``pc_fc``
+     - 0
+     - 0
+     - 0
+     - 1
+     - 0
+     - 4
+   * - ``pc_cbuf``
+     - 4
+     - 1
+     - 0
+     - 0
+     - 0
+     - 15
+   * - ``pc_inq``
+     - 12
+     - 0
+     - 0
+     - 2
+     - 1
+     - 8
+   * - ``pc_outq``
+     - 16
+     - 0
+     - 0
+     - 4
+     - 1
+     - 6
+   * - ``pc_alloc``
+     - 1
+     - 0
+     - 1
+     - 0
+     - 0
+     - 3
+   * - ``pc_xbar``
+     - 0
+     - 0
+     - 0
+     - 1
+     - 0
+     - 4
+   * - ``pc_notify``
+     - 6
+     - 0
+     - 1
+     - 1
+     - 0
+     - 0
+   * - ``pc_ras``
+     - 0
+     - 0
+     - 0
+     - 1
+     - 0
+     - 4
+   * - ``pc_csr``
+     - 0
+     - 0
+     - 1
+     - 0
+     - 0
+     - 4
+   * - Total
+     - 44
+     - 1
+     - 3
+     - 10
+     - 2
+     - 63
 
 Before the rows run, each of their tests is built and run once on an
 unmutated copy. A test that fails there fails all its rows, because a kill
