@@ -7,11 +7,12 @@ from pathlib import Path
 
 TARGET = 90.0
 
-# Files of the shared pieces are reported under the unit that owns them.
+# Files split from a unit are reported under it. The pieces that several units share (FIFO,
+# arbiter, SECDED, RAM wrapper, markers, event pick, the top) are one row, "common".
 UNITS = [
-    ("pc_inq", "inq"), ("pc_outq", "outq"), ("pc_cbuf", "cbuf"), ("pc_alloc", "alloc"),
-    ("pc_lrx", "link"), ("pc_ltx", "link"), ("pc_fc", "fc"), ("pc_xbar", "xbar"),
-    ("pc_notify", "notify"), ("pc_ras", "ras"), ("pc_csr", "csr"), ("pc_cam", "cam"),
+    ("pc_inq", "pc_inq"), ("pc_outq", "pc_outq"), ("pc_cbuf", "pc_cbuf"), ("pc_alloc", "pc_alloc"),
+    ("pc_lrx", "pc_lrx"), ("pc_ltx", "pc_ltx"), ("pc_fc", "pc_fc"), ("pc_xbar", "pc_xbar"),
+    ("pc_notify", "pc_notify"), ("pc_ras", "pc_ras"), ("pc_csr", "pc_csr"), ("pc_cam", "pc_cam"),
 ]
 
 
@@ -117,6 +118,7 @@ def main():
         if kind == "branch":
             branch_hit[source][(line, column, name)] = count > 0
 
+    failed = []
     missed = []
     files = {}
     dropped = [0, 0]
@@ -156,10 +158,15 @@ def main():
     totals = [sum(figures[i] for figures in files.values()) for i in range(4)]
     print(row("total", totals))
     print(f"Excluded: {dropped[0]} lines and {dropped[1]} branches")
+    for unit in sorted(units):
+        hit_lines, lines, hit_branches, branches = units[unit]
+        if percent(hit_lines, lines) < TARGET:
+            failed.append(f"line coverage of {unit} under {TARGET:.0f}%")
+        if percent(hit_branches, branches) < TARGET:
+            failed.append(f"branch coverage of {unit} under {TARGET:.0f}%")
 
     # COVER POINTS
     print()
-    failed = []
     for label in cover_labels(args.covers, root):
         rows = sorted(hit_by.get(label, ()))
         shown = ", ".join(rows[:4]) + (f" and {len(rows) - 4} more" if len(rows) > 4 else "")

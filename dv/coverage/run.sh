@@ -5,18 +5,19 @@ work=$(mkdir -p "${1:-$root/build/coverage}" && cd "${1:-$root/build/coverage}" 
 jobs=${NPROC:-2}
 tree=$work/tree
 data=$work/data
+objects=$work/objects
 
 # A calling make passes its command-line settings down through the environment. They are
 # dropped here, because the copy names its targets with its own defaults (BUILD=build).
 unset MAKEFLAGS MFLAGS MAKELEVEL BUILD VERILATOR FABRIC_CFLAGS SIM_OPT SIM_OPT_SLOW OBJCACHE MUTANT_OBJECT_CACHE
 
 # COVERAGE BUILD OF A COPY OF THE TREE
-# The copy keeps obj/pc_fabric and the testbenches of the plain build untouched. The -O level
-# goes to the hot files and the harness's own C++ through SIM_OPT, which the Makefile passes as
-# OPT_FAST and OPT_GLOBAL. The set-up files that declare the coverage points stay unoptimized
-# (SIM_OPT_SLOW empty), because with it they take longer to compile than everything else together.
+# The copy keeps obj/pc_fabric and the testbenches of the plain build untouched. It is built by
+# one make -j with the plain build's C++ options (SIM_OPT, SIM_OPT_SLOW and the cell-buffer
+# testbench's own -O0), so that the testbenches and the harness share the job slots. The
+# coverage counters are plain increments in the generated code, so the -O level keeps them.
 rm -rf "$tree" "$data"
-mkdir -p "$tree" "$data"
+mkdir -p "$tree" "$data" "$objects"
 for part in rtl dv include tools Makefile; do
   cp -r "$root/$part" "$tree/"
 done
@@ -25,17 +26,15 @@ cd "$tree"
 awk '!/^#/ && NF >= 4 && $3 != "obj/fabric_selftest" {
   print (/hotspot/ ? 0 : /leaf4spine2/ ? 1 : $3 == "obj/pc_fabric" ? 2 : 3), $0 }' dv/tests.list |
   sort -s -k1,1n | cut -d' ' -f2- >"$work/runs.list"
-units=$(awk '$3 ~ /^build\/tb\// {print $3}' "$work/runs.list" | sort -u)
-half=$((jobs > 3 ? jobs / 2 : 2))
+# The harness and the cell-buffer testbench take longest to build, so make starts them first.
+targets=$(awk '{print $3}' "$work/runs.list" | sort -u |
+  awk '{print ($1 == "obj/pc_fabric" ? 0 : $1 ~ /cbuf/ ? 1 : 2), $1}' | sort -k1,1n -k2 | cut -d' ' -f2)
 coverage="verilator --coverage-line --coverage-user -f dv/coverage/cover.f"
+# The object cache lives beside the copy, so a later run compiles only the C++ that changed.
+export MUTANT_OBJECT_CACHE=$objects
 start=$SECONDS
-make -j"$half" VERILATOR="$coverage" SIM_OPT=-O1 $units >"$work/build-units.log" 2>&1 &
-units_job=$!
-if grep -q ' obj/pc_fabric ' "$work/runs.list"; then
-  make -j"$half" VERILATOR="$coverage" SIM_OPT=-O2 SIM_OPT_SLOW= obj/pc_fabric \
-    >"$work/build-fabric.log" 2>&1 || { tail -30 "$work/build-fabric.log"; echo "coverage build failed"; exit 1; }
-fi
-wait $units_job || { tail -30 "$work/build-units.log"; echo "coverage build failed"; exit 1; }
+make -j"$jobs" VERILATOR="$coverage" $targets >"$work/build.log" 2>&1 ||
+  { tail -30 "$work/build.log"; echo "coverage build failed"; exit 1; }
 echo "coverage build took $((SECONDS - start)) s"
 
 # RUNS
