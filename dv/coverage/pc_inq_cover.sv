@@ -76,8 +76,8 @@ bind pc_inq_iso pc_inq_cover u_cover (
     .flush(flush),
     .alloc_detect(allocate && !alloc_from_notify),
     .alloc_notify(allocate && alloc_from_notify),
-    .alloc_nested(allocate && parent_q >= NDQ && !parent_idle),
-    .alloc_commit(allocate && parent_commit),
+    .alloc_nested(allocate && |(parent_onehot & ~saq_empty)),
+    .alloc_commit(allocate && enq_valid && enq_q == parent_q),
     .alloc_refused(alloc_refused),
     .release_entry(cam_free_valid),
     .release_vs_packet (|(cam_valid & saq_empty & ~blocked & ~xoff & ~link_xoff & ~xon_owed

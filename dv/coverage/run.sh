@@ -30,6 +30,13 @@ awk '!/^#/ && NF >= 4 && $3 != "obj/fabric_selftest" {
 targets=$(awk '{print $3}' "$work/runs.list" | sort -u |
   awk '{print ($1 == "obj/pc_fabric" ? 0 : $1 ~ /cbuf/ ? 1 : 2), $1}' | sort -k1,1n -k2 | cut -d' ' -f2)
 coverage="verilator --coverage-line --coverage-user -f dv/coverage/cover.f"
+
+# A cover module that names a signal the unit no longer has would get an implicit net, always
+# zero, and the builds below do not warn about it.
+verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -Wwarn-IMPLICIT -Werror-IMPLICIT -f rtl/pc_switch.f -f rtl/pc_sva.f \
+  -f dv/sim.f -f dv/coverage/cover.f --top-module pc_switch >"$work/lint.log" 2>&1 ||
+  { grep -A2 IMPLICIT "$work/lint.log" | head -20; echo "a cover point names a missing signal"; exit 1; }
+
 # The object cache lives beside the copy, so a later run compiles only the C++ that changed.
 export MUTANT_OBJECT_CACHE=$objects
 start=$SECONDS
