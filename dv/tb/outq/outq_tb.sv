@@ -1870,6 +1870,59 @@ module outq_tb;
           "flow F delivered %0d of 2 packets", flow_delivered[FLOW_F]));
   endtask
 
+  // RELEASE AGAINST A LINK XOFF
+  // An empty SAQ meets the release conditions in the cycle after its XON is decoded. An XOFF
+  // for the same prefix follows the XON after one to six cycles, so that its decode meets the
+  // release decision or the free. The XOFF wins, so the prefix must have an entry after every
+  // round, kept or allocated again, and at least one round must keep it.
+  task automatic test_release_xoff();
+    prefix_t prefix_f;
+    int kept = 0;
+    int released = 0;
+    int frees_before;
+    $display("cycle %0d: link XOFF against release", cycle);
+    prefix_f = make_prefix(flow_route[FLOW_F], 1);
+    for (int gap = 1; gap <= 6; gap++) begin
+      xoff(prefix_f);
+      wait_cycles(20);
+      check(entry_of(prefix_f) >= 0, "no SAQ for the XOFF of flow F");
+      frees_before = frees_seen;
+      @(posedge clk);
+      ctl.cw_valid <= 1'b1;
+      ctl.cw_type <= CW_XON;
+      ctl.cw_body <= '0;
+      ctl.cw_body[BODY_PLEN_LSB+:PLEN_TURNS_W] <= prefix_f.len;
+      ctl.cw_body[BODY_PREFIX_LSB+:ROUTE_W] <= prefix_f.prefix;
+      foreach (xoffs[i]) if (xoffs[i].prefix == prefix_f) xoffs[i].active = 1'b0;
+      for (int n = 1; n < gap; n++) begin
+        @(posedge clk);
+        ctl.cw_valid <= 1'b0;
+      end
+      @(posedge clk);
+      ctl.cw_valid <= 1'b1;
+      ctl.cw_type  <= CW_XOFF;
+      @(posedge clk);
+      ctl.cw_valid <= 1'b0;
+      foreach (xoffs[i]) begin
+        if (xoffs[i].prefix == prefix_f) begin
+          xoffs[i].sent = cycle;
+          xoffs[i].active = 1'b1;
+          xoffs[i].refreshed = cycle;
+        end
+      end
+      wait_cycles(20);
+      check(entry_of(prefix_f) >= 0, $sformatf(
+            "XOFF %0d cycles after the XON left flow F without an entry", gap));
+      if (frees_seen == frees_before) kept++;
+      else released++;
+      xon(prefix_f);
+      wait_cycles(NOTE_CYCLES);
+      check(entry_of(prefix_f) < 0, $sformatf("SAQ of flow F kept after its XON (gap %0d)", gap));
+    end
+    $display("XOFF against release: %0d rounds kept the SAQ, %0d released it first", kept, released);
+    check(kept > 0, "no XOFF met the release of its SAQ");
+  endtask
+
   task automatic finish();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "outq_tb failed");
@@ -1931,6 +1984,7 @@ module outq_tb;
         "flush": test_flush();
         "grant_release": test_grant_release();
         "offer_hold": test_offer_hold();
+        "release_xoff": test_release_xoff();
         default: check(1'b0, {"unknown test ", only});
       endcase
       finish();
