@@ -645,6 +645,14 @@ one when the mutants reached it.
        the first requesting output after the last winner (counting upwards
        and wrapping), so no output is passed over eight times. The first
        winner after a reset is free.
+   * - ``unit-outq-release-xoff``
+     - An empty output SAQ for flow F's prefix gets its XON, and an XOFF for
+       the same prefix follows one to six cycles later, one round per gap.
+       After every round the prefix must have an entry, kept or allocated
+       again, and at least one round must keep it without a free, because
+       the XOFF wins against the release. Each round ends with an XON, after
+       which the SAQ must be released. The testbench's own checks of frees
+       and change flags run throughout.
 
 Requirements and review cases
 -----------------------------
@@ -681,6 +689,9 @@ scenario is run by the row ``fabric-*`` of the same name.
        ``leaf4spine2``
      - The header had left before the damaged word arrived, and every switch
        on the path nullifies the packet once.
+   * - Link XOFF meets the two-cycle release of an empty output SAQ
+     - ``unit-outq-release-xoff``
+     - Hits ``c_out_release_vs_xoff``, which no other row reached.
    * - Output Xoff ageing meets a refreshing XOFF
      - ``xoff-age``, self test
      - The XOFF decoded in the cycle of the third tick keeps the flag.
@@ -1268,24 +1279,35 @@ has no RTL, and merges the counts of all runs.
   their own, so they are not in the figures.
 - The checkers in ``rtl/sva``, the testbenches and the RAM models are not
   counted.
-- The target is 90% of the lines and 90% of the branches of the RTL, after
-  the exclusions below. The run fails under the target, when a cover point
-  is never hit, and when a row that must pass fails. A row listed as a known
-  issue may fail, and its counts are still merged.
+- The target is 90% of the lines and 90% of the branches in every unit,
+  after the exclusions below. Files split from a unit count with it, and
+  the pieces that several units share (FIFO, arbiter, SECDED, RAM wrapper,
+  markers, event pick, the top) form one more row, ``common``. The run
+  fails when any row is under the target, when a cover point is never hit,
+  and when a row of the test list that must pass fails. A row listed as a
+  known issue may fail, and its counts are still merged.
 - ``build/coverage/missed.txt`` lists every line and branch that no run
   reached, and ``build/coverage/data`` keeps the log of every run.
 - The report lists, for every cover point, its hits and the rows that hit
   it.
 
-The coverage build keeps Verilator's own optimization on. Its C++ is
-optimized through ``OPT_FAST`` and ``OPT_GLOBAL`` (``-O1`` for the
-testbenches, ``-O2`` for the harness), and ``OPT_SLOW`` stays empty, so
-the set-up files that declare the coverage points compile without
-optimization. The compiler's optimization level should not change the
-counts, which the generated code increments as it runs, but no two builds
-have been compared on the same run. The runs
-start with the two hot-spot rows and the other ``leaf4spine2`` rows, which
-are the longest.
+The coverage build takes the C++ options of the plain build: one ``make -j``
+over the harness and every testbench, ``-O1`` for the hot files
+(``SIM_OPT``), ``-O0`` for the set-up files (``SIM_OPT_SLOW``), and ``-O0``
+for the whole cell-buffer testbench. The counters are plain increments in
+the generated code, so the optimization level does not change them. The
+harness and the cell-buffer testbench start first, because they take
+longest. Every compile goes through the object cache, which is kept in
+``build/coverage/objects`` between runs, so a later run compiles only the
+C++ that changed. The runs start with the two hot-spot rows and the other
+``leaf4spine2`` rows, ``NPROC`` at a time, each stopped after 30 minutes.
+
+Before the build, Verilator lints the switch with the cover modules and
+fails on an implicit net. A cover module that names a signal its unit no
+longer has would otherwise get a net that is always zero, and the coverage
+build, which runs without lint warnings, would not say so. Two input cover
+points had lost their signals in this way when the allocation became two
+stages.
 
 Exclusions
 ~~~~~~~~~~
@@ -1322,8 +1344,8 @@ of each.
      - Input SAQ allocated on an internal XOFF that names the port
      - D5
    * - ``c_in_alloc_nested``
-     - Input SAQ allocated while packets of its prefix wait in a
-       shorter-prefix SAQ
+     - Input SAQ allocated under a shorter-prefix SAQ that is not empty
+       (the RTL cannot tell which of its packets match the new prefix)
      - Longer prefix allocated
    * - ``c_in_alloc_commit_cycle``
      - Input allocation in the cycle a header commits to its parent queue
@@ -1431,11 +1453,25 @@ We keep those lines in the figures.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The figures below were taken on the tree of commit 81832ea. The counts of
-every row were merged, except ``fabric-hotspot`` and ``fabric-hotspot-noiso``,
-which had not finished in a harness built without optimization when the
-figures were taken. ``unit-inq-s2`` and ``unit-cbuf-s2`` failed on that tree,
-so their counts are missing. Four lines are excluded.
+``make coverage NPROC=3`` has not completed on this tree. It was started
+twice with the build of commit 289dafa (the RTL of 1e7c8b6) on a machine whose load
+average stayed between 21 and 31 on 8 cores, so each compiler got about a
+third of a core. The first attempt still built in the original order, the
+harness last, and was stopped after 31 minutes. The second, with the
+harness and the cell-buffer testbench first and the objects of six
+testbenches from the first attempt in the cache, was stopped after 40
+minutes with 60 of the harness's 195 generated files and 14 of the
+cell-buffer testbench's 40 compiled. No fabric row and no cell-buffer row
+has therefore run with coverage on this tree.
+
+The unit rows whose testbenches had been built were then run with the
+runner's own command, and their counts merged with
+``dv/coverage/report.py``. They took 93 s with three jobs. The input and
+output testbenches were built again on commit 7494f17, after the two input
+cover points were repaired and ``unit-outq-release-xoff`` was added, and
+their six rows were run again. The figures below are those of the unit rows
+alone on commit 7494f17 (RTL of 1e7c8b6), four lines excluded. The fabric
+rows and the cell-buffer rows would add to them.
 
 .. list-table::
    :header-rows: 1
@@ -1445,60 +1481,86 @@ so their counts are missing. Four lines are excluded.
      - Lines
      - Branches
    * - pc_alloc
-     - 146 of 146 (100.0%)
-     - 24 of 24 (100.0%)
+     - 171 of 171 (100.0%)
+     - 34 of 34 (100.0%)
    * - pc_cam
      - 56 of 56 (100.0%)
      - 22 of 22 (100.0%)
    * - pc_cbuf
-     - 427 of 433 (98.6%)
-     - 183 of 186 (98.4%)
-   * - Shared pieces
-     - 53 of 58 (91.4%)
-     - 37 of 42 (88.1%)
+     - 463 of 519 (89.2%)
+     - 192 of 230 (83.5%)
+   * - common
+     - 165 of 172 (95.9%)
+     - 69 of 78 (88.5%)
    * - pc_csr
-     - 188 of 188 (100.0%)
-     - 32 of 32 (100.0%)
+     - 234 of 234 (100.0%)
+     - 46 of 46 (100.0%)
    * - pc_fc
-     - 213 of 213 (100.0%)
-     - 72 of 72 (100.0%)
+     - 233 of 233 (100.0%)
+     - 84 of 84 (100.0%)
    * - pc_inq
-     - 552 of 552 (100.0%)
-     - 201 of 202 (99.5%)
-   * - pc_lrx, pc_ltx
-     - 393 of 420 (93.6%)
-     - 142 of 152 (93.4%)
+     - 574 of 574 (100.0%)
+     - 216 of 218 (99.1%)
+   * - pc_lrx
+     - 212 of 222 (95.5%)
+     - 46 of 52 (88.5%)
+   * - pc_ltx
+     - 248 of 249 (99.6%)
+     - 122 of 128 (95.3%)
    * - pc_notify
-     - 10 of 10 (100.0%)
-     - 4 of 4 (100.0%)
+     - no counts (``unit-notify`` fails, below)
+     -
    * - pc_outq
-     - 669 of 690 (97.0%)
-     - 243 of 256 (94.9%)
+     - 575 of 598 (96.2%)
+     - 224 of 240 (93.3%)
    * - pc_ras
-     - 57 of 62 (91.9%)
+     - 57 of 63 (90.5%)
      - 22 of 22 (100.0%)
    * - pc_xbar
-     - 60 of 60 (100.0%)
-     - 20 of 20 (100.0%)
+     - 122 of 122 (100.0%)
+     - 44 of 44 (100.0%)
    * - Total
-     - 2824 of 2888 (97.8%)
-     - 1002 of 1034 (96.9%)
+     - 3110 of 3213 (96.8%)
+     - 1121 of 1198 (93.6%)
 
-The other rows passed, apart from the known issues ``fabric-line-rate`` and
-``fabric-cam-parity``.
+The unit rows hit 34 of the 35 cover points. ``c_cbuf_free_link`` needs
+the cell-buffer testbench or the ``sram`` scenario, neither of which ran.
+``c_out_release_vs_grant`` is hit twice by ``unit-outq`` and
+``unit-outq-s2`` (the grant sweep of test ``grant_release``), and
+``c_out_release_vs_xoff`` twice by ``unit-outq-release-xoff``, in the two
+rounds whose XOFF came one and two cycles after the XON. Whether
+``release-race`` hits the two output points in the RTL, as its queue model
+counts say, is still open.
 
-``make coverage NPROC=2`` has not completed on the present tree. One attempt
-was stopped after 21 minutes, still in the build, on 6 cores shared with
-seven other engineers' jobs (load average about 35). By then one of the
-nine testbenches and 15 of the harness's 191 compiler calls had finished.
-The hour on 8 cores that the run must fit in has therefore not been
-measured, and the figures above are still those of commit 81832ea. The report still fails on two cover points that
-no row reaches, ``c_out_release_vs_grant`` and ``c_out_release_vs_xoff``,
-so ``make coverage`` does not pass on that tree. The figures were measured by
-merging the data of those runs with ``dv/coverage/report.py``.
+The cell-buffer rows (``pc_cbuf``) and the fabric rows (``pc_lrx`` and the
+common pieces) are needed for the three rows under 90% in the table. On the
+tree of 81832ea, with every row but the two hot-spot runs,
+``pc_cbuf`` stood at 98.6% of lines and 98.4% of branches and the link units
+together at 93.6% and 93.4%. The common row was at 88.1% of branches there
+as well. Most of its misses in the unit rows are in ``pc_ram_flip``, the
+fault-injection function of the RAM wrapper, which only the ``sram`` and
+``pointer-error`` scenarios call, and whose arms after its early ``return``
+Verilator counts as never run.
 
-``fabric-release-race`` now drives the events of ``c_out_release_vs_grant``
-and ``c_out_release_vs_xoff`` as the queue model sees them at the
-observation interface, and those of ``c_in_release_vs_packet`` and
-``c_in_release_vs_xoff``. A coverage build to confirm the hits in the RTL was
-started for this tree and had not finished when this was written.
+``unit-notify`` and ``unit-notify-s2`` fail on this tree in the plain build
+as well (``make build/tb/notify/sim``, commit 289dafa). From the first
+cycle the testbench sees ``ready`` towards outputs that make no request and
+takes eight requests in one cycle. The testbench predates the change of the
+notification bus to a registered ready with a one-entry hold per output,
+and has not been brought up to it.
+
+We estimate the whole run from what was measured. One 10 MB set-up file of
+the harness took 47 s of CPU at ``-O0`` and one 3.2 MB hot file 9 s at
+``-O1``, so the harness's 91 MB of hot and 115 MB of set-up C++ come to
+about 950 s, with about 150 s more for Verilator itself. The cell-buffer
+testbench has 257 MB at ``-O0``, about 1,200 s, of which its two largest
+files (83 and 87 MB) take about 400 s each. The other testbenches add about
+550 s. That is about 3,000 s of CPU for the build. On 8 otherwise idle cores
+the build is bound by the cell-buffer testbench's largest file after its
+Verilator step, about 10 minutes. The plain test step took 302 s on 2 cores
+with ``fabric-hotspot-noiso`` at 206 s as its longest row. With coverage
+counters the runs are slower by a factor that has not been measured for the
+harness, and at two to three times the rows take 20 to 30 minutes of CPU,
+bound on 8 cores by the hot-spot rows at 7 to 10 minutes. The whole target
+should therefore take about 20 minutes on 8 idle cores and about 30 on 3,
+within the hour. Neither figure has been measured.
