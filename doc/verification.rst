@@ -1454,24 +1454,24 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 ``make coverage NPROC=3`` has not completed on this tree. It was started
-twice with the build of commit 289dafa (the RTL of 1e7c8b6) on a machine whose load
-average stayed between 21 and 31 on 8 cores, so each compiler got about a
-third of a core. The first attempt still built in the original order, the
-harness last, and was stopped after 31 minutes. The second, with the
-harness and the cell-buffer testbench first and the objects of six
+twice with the build of commit 289dafa (the RTL of 1e7c8b6) on a machine
+whose load average stayed between 21 and 31 on 8 cores, so each compiler
+got about a third of a core. The first attempt still built in the original
+order, the harness last, and was stopped after 31 minutes. The second, with
+the harness and the cell-buffer testbench first and the objects of six
 testbenches from the first attempt in the cache, was stopped after 40
-minutes with 60 of the harness's 195 generated files and 14 of the
-cell-buffer testbench's 40 compiled. No fabric row and no cell-buffer row
-has therefore run with coverage on this tree.
+minutes with 60 of the harness's 195 generated files compiled. No fabric
+row has therefore run with coverage on this tree.
 
-The unit rows whose testbenches had been built were then run with the
-runner's own command, and their counts merged with
-``dv/coverage/report.py``. They took 93 s with three jobs. The input and
-output testbenches were built again on commit 7494f17, after the two input
-cover points were repaired and ``unit-outq-release-xoff`` was added, and
-their six rows were run again. The figures below are those of the unit rows
-alone on commit 7494f17 (RTL of 1e7c8b6), four lines excluded. The fabric
-rows and the cell-buffer rows would add to them.
+The unit rows were then run with the runner's own command on the coverage
+builds of the testbenches, and their counts merged with
+``dv/coverage/report.py``. The input and output testbenches were built
+again on commit 7494f17, after the two input cover points were repaired and
+``unit-outq-release-xoff`` was added, and the cell-buffer testbench was
+finished from the cache in 15 minutes. The 17 other unit rows took 93 s
+with three jobs and the five cell-buffer rows 92 s. The figures below are
+those of every unit row on commit 7494f17 (RTL of 1e7c8b6), with four lines
+excluded. The fabric rows would add to them.
 
 .. list-table::
    :header-rows: 1
@@ -1487,11 +1487,11 @@ rows and the cell-buffer rows would add to them.
      - 56 of 56 (100.0%)
      - 22 of 22 (100.0%)
    * - pc_cbuf
-     - 463 of 519 (89.2%)
-     - 192 of 230 (83.5%)
+     - 501 of 519 (96.5%)
+     - 222 of 230 (96.5%)
    * - common
-     - 165 of 172 (95.9%)
-     - 69 of 78 (88.5%)
+     - 167 of 172 (97.1%)
+     - 71 of 78 (91.0%)
    * - pc_csr
      - 234 of 234 (100.0%)
      - 46 of 46 (100.0%)
@@ -1520,27 +1520,33 @@ rows and the cell-buffer rows would add to them.
      - 122 of 122 (100.0%)
      - 44 of 44 (100.0%)
    * - Total
-     - 3110 of 3213 (96.8%)
-     - 1121 of 1198 (93.6%)
+     - 3150 of 3213 (98.0%)
+     - 1153 of 1198 (96.2%)
 
-The unit rows hit 34 of the 35 cover points. ``c_cbuf_free_link`` needs
-the cell-buffer testbench or the ``sram`` scenario, neither of which ran.
-``c_out_release_vs_grant`` is hit twice by ``unit-outq`` and
-``unit-outq-s2`` (the grant sweep of test ``grant_release``), and
-``c_out_release_vs_xoff`` twice by ``unit-outq-release-xoff``, in the two
-rounds whose XOFF came one and two cycles after the XON. Whether
-``release-race`` hits the two output points in the RTL, as its queue model
-counts say, is still open.
+The unit rows hit all 35 cover points. ``c_out_release_vs_grant`` is hit
+once per seed by the grant sweep of test ``grant_release`` in ``unit-outq``
+and ``unit-outq-s2``, and ``c_out_release_vs_xoff`` twice by
+``unit-outq-release-xoff``, in the rounds whose XOFF came one and two
+cycles after the XON. Whether ``release-race`` hits the two output points in
+the RTL, as its queue model counts say, is still open.
 
-The cell-buffer rows (``pc_cbuf``) and the fabric rows (``pc_lrx`` and the
-common pieces) are needed for the three rows under 90% in the table. On the
-tree of 81832ea, with every row but the two hot-spot runs,
-``pc_cbuf`` stood at 98.6% of lines and 98.4% of branches and the link units
-together at 93.6% and 93.4%. The common row was at 88.1% of branches there
-as well. Most of its misses in the unit rows are in ``pc_ram_flip``, the
-fault-injection function of the RAM wrapper, which only the ``sram`` and
-``pointer-error`` scenarios call, and whose arms after its early ``return``
-Verilator counts as never run.
+``pc_lrx`` is the one row under 90%, at 88.5% of branches. The receiver
+paths that no unit row reaches are all link errors that the link testbench
+does not make, because its channel corrupts words but never drops one:
+
+- the link going down or the port fenced in the header cycle,
+- a START while the previous packet is still in its header cycle,
+- a START ahead of the expected sequence with no NAK pending, which needs
+  every word of a packet lost,
+- a duplicate START that also closes an open packet,
+- an END or END_NULL with no packet open, or straight after a START.
+
+The fabric ``linkerr`` rows drop one control word in 1,000, which should
+reach these, but they have not run with coverage on this tree. On the tree
+of 81832ea, with every row but the two hot-spot runs, the link units
+together stood at 93.6% of lines and 93.4% of branches. The common row
+still misses most of ``pc_ram_flip``, the fault-injection function of the
+RAM wrapper, which only the ``sram`` and ``pointer-error`` scenarios call.
 
 ``unit-notify`` and ``unit-notify-s2`` fail on this tree in the plain build
 as well (``make build/tb/notify/sim``, commit 289dafa). From the first
@@ -1557,8 +1563,9 @@ testbench has 257 MB at ``-O0``, about 1,200 s, of which its two largest
 files (83 and 87 MB) take about 400 s each. The other testbenches add about
 550 s. That is about 3,000 s of CPU for the build. On 8 otherwise idle cores
 the build is bound by the cell-buffer testbench's largest file after its
-Verilator step, about 10 minutes. The plain test step took 302 s on 2 cores
-with ``fabric-hotspot-noiso`` at 206 s as its longest row. With coverage
+Verilator step, about 10 minutes. The test step of CI took 302 and 311 s
+on 2 cores (commits a51d073 and 19a1a06), and its longest row,
+``fabric-hotspot-noiso``, 206 s. With coverage
 counters the runs are slower by a factor that has not been measured for the
 harness, and at two to three times the rows take 20 to 30 minutes of CPU,
 bound on 8 cores by the hot-spot rows at 7 to 10 minutes. The whole target
