@@ -645,6 +645,10 @@ one when the mutants reached it.
        the first requesting output after the last winner (counting upwards
        and wrapping), so no output is passed over eight times. The first
        winner after a reset is free.
+   * - ``unit-link-s4``
+     - The link testbench on seed 4, whose random error phase reaches the
+       receiver's link-down or fence path in the header cycle of a packet,
+       a branch that seeds 1 and 2 do not reach. Checked as the other seeds are.
    * - ``unit-outq-release-xoff``
      - An empty output SAQ for flow F's prefix gets its XON, and an XOFF for
        the same prefix follows one to six cycles later, one round per gap.
@@ -1470,8 +1474,9 @@ again on commit 7494f17, after the two input cover points were repaired and
 ``unit-outq-release-xoff`` was added, and the cell-buffer testbench was
 finished from the cache in 15 minutes. The 17 other unit rows took 93 s
 with three jobs and the five cell-buffer rows 92 s. The figures below are
-those of every unit row on commit 7494f17 (RTL of 1e7c8b6), with four lines
-excluded. The fabric rows would add to them.
+those of every unit row on commit 7494f17 (RTL of 1e7c8b6), with
+``unit-link-s4`` added as below and four lines excluded. The report passes
+on these 22 rows alone. The fabric rows would add to them.
 
 .. list-table::
    :header-rows: 1
@@ -1503,7 +1508,7 @@ excluded. The fabric rows would add to them.
      - 216 of 218 (99.1%)
    * - pc_lrx
      - 212 of 222 (95.5%)
-     - 46 of 52 (88.5%)
+     - 47 of 52 (90.4%)
    * - pc_ltx
      - 248 of 249 (99.6%)
      - 122 of 128 (95.3%)
@@ -1521,7 +1526,7 @@ excluded. The fabric rows would add to them.
      - 44 of 44 (100.0%)
    * - Total
      - 3150 of 3213 (98.0%)
-     - 1153 of 1198 (96.2%)
+     - 1154 of 1198 (96.3%)
 
 The unit rows hit all 35 cover points. ``c_out_release_vs_grant`` is hit
 once per seed by the grant sweep of test ``grant_release`` in ``unit-outq``
@@ -1530,19 +1535,23 @@ and ``unit-outq-s2``, and ``c_out_release_vs_xoff`` twice by
 cycles after the XON. Whether ``release-race`` hits the two output points in
 the RTL, as its queue model counts say, is still open.
 
-``pc_lrx`` is the one row under 90%, at 88.5% of branches. The receiver
-paths that no unit row reaches are all link errors that the link testbench
-does not make, because its channel corrupts words but never drops one:
+Without ``unit-link-s4``, ``pc_lrx`` stood at 46 of 52 branches (88.5%).
+The link testbench's random error phase corrupts one word in 400 and drops
+one in 1,000, and of seeds 1 to 8 only seeds 4 and 5 reach the receiver's
+link-down or fence path in the header cycle of a packet, the one more branch that brings the unit over
+the target. ``unit-link-s4`` runs seed 4 and is checked by the testbench as
+the other seeds are. Five receiver branches and the lines of an END in the
+idle state remain that no unit row reaches. They come from these cases:
 
-- the link going down or the port fenced in the header cycle,
 - a START while the previous packet is still in its header cycle,
 - a START ahead of the expected sequence with no NAK pending, which needs
   every word of a packet lost,
 - a duplicate START that also closes an open packet,
 - an END or END_NULL with no packet open, or straight after a START.
 
-The fabric ``linkerr`` rows drop one control word in 1,000, which should
-reach these, but they have not run with coverage on this tree. On the tree
+Each needs a whole packet or its START dropped while no NAK is pending. The
+fabric ``linkerr`` rows drop one control word in 1,000, which should reach
+these, but they have not run with coverage on this tree. On the tree
 of 81832ea, with every row but the two hot-spot runs, the link units
 together stood at 93.6% of lines and 93.4% of branches. The common row
 still misses most of ``pc_ram_flip``, the fault-injection function of the
