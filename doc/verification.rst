@@ -1464,8 +1464,15 @@ got about a third of a core. The first attempt still built in the original
 order, the harness last, and was stopped after 31 minutes. The second, with
 the harness and the cell-buffer testbench first and the objects of six
 testbenches from the first attempt in the cache, was stopped after 40
-minutes with 60 of the harness's 195 generated files compiled. No fabric
-row has therefore run with coverage on this tree.
+minutes with 60 of the harness's 195 generated files compiled. A third, on
+commit 0f8247b with those objects and every testbench in the cache, built in
+1,227 s at a load average of 12 to 16, and was stopped after 5 minutes of
+runs. Of the two rows that finished, ``fabric-null-header-fabric`` passed
+and ``fabric-nested-prefix`` failed on one reference-model mismatch (switch
+2, output 7, entry 0, prefix 18/3: the marker still shown in cycle 780, a
+cycle after the header of the last packet ahead of it left). That row has
+not been run in the plain build on this tree. No other fabric row has run
+with coverage on this tree.
 
 The unit rows were then run with the runner's own command on the coverage
 builds of the testbenches, and their counts merged with
