@@ -185,6 +185,8 @@ module link_tb;
   int wire_other[2];
   int retrain_asked[2];  // cycles with a retrain request
   int busy_naks[2];
+  int rx_discards[2];  // receiver discard pulses, by receiving side
+  int cw_taken[2];  // control words passed on by the receiver, by receiving side
   int restart_pulses[2];
   int resume_pulses[2];
   bit first_start_due[2];  // the next START is the first after a sequence restart
@@ -905,8 +907,9 @@ module link_tb;
           got_port = rxp[s].out_port;
           got_words.delete();
           cells  = (int'(rxp[s].hdr.len) + 3) / 4;
+          // The input queues refuse every header of a fenced port, without the busy bit
           accept = (occupancy[s] + cells <= RX_BUF_CELLS) && ($urandom_range(99, 0) >= refuse_pct) &&
-              !busy_refuse[s];
+              !busy_refuse[s] && !cfg.port_fence[s == 0 ? PORT_A : PORT_B];
           if (accept) begin
             occupancy[s] += cells;
           end else begin
@@ -1081,6 +1084,8 @@ module link_tb;
         end
         if (fcl[s].resume) resume_pulses[s]++;
         if (st[s].rx_pkt) rx_pkt_count[s]++;
+        if (st[s].rx_discard) rx_discards[s]++;
+        if (lc[s].cw_valid) cw_taken[s]++;
         if (st[s].tx_pkt) tx_pkt_count[s]++;
         if (st[s].tx_replay) replays[s]++;
         if (err_rx[s].ev.valid) err_count[s][0][err_rx[s].ev.code]++;
@@ -1677,6 +1682,59 @@ module link_tb;
     check(err_count[0][1][ERR_ACK_TIMEOUT] == timeout_before, "busy NAK: ACK timeout");
   endtask
 
+  // Side B is fenced while the payload of packet 2 is arriving. That packet completes with a
+  // good END and advances E, and every later one is refused, counted as a discard and NAKed
+  // with E and without the busy bit. Control words are still taken, and after the clear every
+  // packet is delivered once.
+  task automatic test_fence();
+    int accepted_before;
+    int refused_before;
+    int delivered_before;
+    int lost_before;
+    int bad_before;
+    int nak_before;
+    int busy_before;
+    int discard_before;
+    int cw_before;
+    directed_start();
+    fixed_len = 16;
+    accepted_before = accepted[1];
+    delivered_before = delivered[0];
+    lost_before = lost[0];
+    bad_before = bad_seen[0];
+    packets_left[0] = 8;
+    while (accepted[1] - accepted_before < 3 && cycle < 1_000_000) @(posedge clk);
+    cfg.port_fence[PORT_B] <= 1'b1;
+    @(posedge clk);
+    refused_before = refused[1];
+    nak_before = nak_words[1];
+    busy_before = busy_naks[1];
+    discard_before = rx_discards[1];
+    cw_before = cw_taken[1];
+    repeat (300) @(posedge clk);
+
+    check(delivered[0] - delivered_before == 3 && bad_seen[0] == bad_before, $sformatf(
+          "fence: %0d delivered and %0d closed bad in the fence, expected packets 0 to 2 and none bad",
+          delivered[0] - delivered_before, bad_seen[0] - bad_before));
+    check(accepted[1] - accepted_before == 3, $sformatf(
+          "fence: %0d headers accepted, expected 3", accepted[1] - accepted_before));
+    check(refused[1] > refused_before, "fence: no header refused while fenced");
+    check(nak_words[1] > nak_before, "fence: no NAK while fenced");
+    check(busy_naks[1] == busy_before, "fence: busy NAK for a fenced refusal");
+    check(last_nak_seq[1] == 3, $sformatf("fence: NAK carries %0d, expected 3", last_nak_seq[1]));
+    check(rx_discards[1] - discard_before >= refused[1] - refused_before, $sformatf(
+          "fence: %0d discards counted for %0d refused headers", rx_discards[1] - discard_before,
+          refused[1] - refused_before));
+    check(cw_taken[1] > cw_before, "fence: no control word taken while fenced");
+
+    cfg.port_fence[PORT_B] <= 1'b0;
+    wait_drain("fence", 50_000);
+    check(delivered[0] - delivered_before == 8 && lost[0] == lost_before, $sformatf(
+          "fence: %0d of 8 packets delivered, %0d lost", delivered[0] - delivered_before,
+          lost[0] - lost_before));
+    wait_room(0, 1000, "fence");
+  endtask
+
   // WITH THE PORTS' OWN FLOW CONTROL
   // A chip reset hands the link to the flow control units, which then run the INIT exchange
   // over the channel. Sequences, charges and limits start at 0.
@@ -2021,6 +2079,8 @@ module link_tb;
     report("replay DBE");
     test_busy_nak();
     report("busy NAK");
+    test_fence();
+    report("fence");
     test_line_rate(1, "rate 1");
     test_line_rate(MAX_PLEN, "rate 32");
     test_line_rate(-1, "rate mix");
