@@ -108,7 +108,7 @@ module pc_lrx
   assign is_charge = cw_good && (word_type == CW_CHARGE);
   assign is_pass = cw_good && (word_type inside {CW_ACK, CW_NAK, CW_CREDIT, CW_XOFF,
                                                         CW_XON, CW_INIT, CW_CHARGE});
-  assign packet_ok = link.link_up && !cfg.port_fence[PORT];
+  assign packet_ok = link.link_up;
 
   // PACKET STATE
   rx_state_e state;
@@ -172,7 +172,7 @@ module pc_lrx
     end
 
     if (!packet_ok) begin
-      // LINK DOWN OR FENCED
+      // LINK DOWN
       if (current == RX_PAY) begin
         emit_end = 1'b1;
         end_bad  = 1'b1;
