@@ -948,9 +948,11 @@ Results
 The fabric lines of the test list were run with two jobs on the harness of
 commit b4d50e9 and the RTL of 1e7c8b6 (unchanged since), on a machine shared
 with other builds. Every line passed except ``fence``, a known issue.
-``fence`` was run again on e43f4a6, which adds its NAK check. On that machine
-``fabric-hotspot`` took 778 s and ``fabric-hotspot-noiso`` 1,052 s, past the
-900 s of ``TEST_TIMEOUT``, so the list was run with ``TEST_TIMEOUT=3000``.
+``fence`` was run again on e43f4a6, which adds its NAK check, and passes on
+5ce1bcc, where the fenced receiver keeps its framing and NAKs each refusal.
+On the shared machine ``fabric-hotspot`` took 778 s and
+``fabric-hotspot-noiso`` 1,052 s, past the 900 s of ``TEST_TIMEOUT``, so the
+list was run with ``TEST_TIMEOUT=3000``.
 
 .. list-table::
    :header-rows: 1
@@ -1081,18 +1083,13 @@ with other builds. Every line passed except ``fence``, a known issue.
        tick in the rounds that decoded it 1 to 5 cycles after. The clear
        took 193 cycles after the pins with ``REFRESH`` at 64.
    * - ``fence``, single, port 5
-     - fails (known issue)
+     - pass
      - Fence from cycle 2,377 to 2,783. 114 packets for or from port 5
        discarded, each drop judged with no settling window and counted in
-       ``IN_DROPS`` or ``OUT_DROPS``. Endnode 5 started 7 packets during the
-       fence and port 5 sent no NAK, no ACK and counted no discard
-       (``RX_DISCARDS`` 0), where the interface specification asks for a
-       NAK without the busy bit for each refused packet. The endnode
-       replayed from its ACK timeout, 125 cycles after the clear, and the
-       port took the replay of the packet that was open at the fence as a
-       new one. The port monitor, which follows the specification, then
-       disagrees with the receiver (14 model mismatches). Every packet was
-       delivered or written off by a drop.
+       ``IN_DROPS`` or ``OUT_DROPS``. Endnode 5 started 8 packets during the
+       fence and port 5 refused each with a NAK without the busy bit
+       (8 NAKs, ``RX_DISCARDS`` 8). No model mismatch, and every packet was
+       delivered or written off by a drop. Run on commit 5ce1bcc.
 
 The hot-spot release order comes from the model's release log, which the
 ``hotspot`` run prints. The hot-spot tree collapses while its backlog drains:
