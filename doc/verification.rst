@@ -766,6 +766,11 @@ scenario is run by the row ``fabric-*`` of the same name.
      - ``port-reset``
      - INIT on the port, a word on every other port and an APB read in that
        cycle.
+   * - Receiver of a fenced port
+     - ``unit-link`` fence step, ``fence``
+     - The fence is set during the payload of an accepted packet, which
+       must end good and advance E. Every later packet is refused, NAKed
+       with E without the busy bit and counted as a discard.
    * - R1 commit at lookup
      - ``unit-inq``, ``port.m`` (M4, M5)
      -
