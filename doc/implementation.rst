@@ -81,9 +81,10 @@ Synthesis results
 -----------------
 
 Slack is the synthesis estimate of the layout at the slow corner, in ns, and a negative
-figure is a miss. Area holds the macros. Every unit row is from ``make synth-units NPROC=2``
-on commit ``a5ca8dc`` with the unit budgets of ``syn/pc_unit.sdc``, and the switch row is
-from ``make synth NPROC=3`` on the same commit, whose top budgets did not change.
+figure is a miss. Area holds the macros. The latest figure of every unit and of the whole
+switch is in Timing closure (Every unit after the second round). The table below is the
+first run with the unit budgets of ``syn/pc_unit.sdc``, ``make synth-units NPROC=2`` on
+commit ``a5ca8dc``, with the switch row from ``make synth NPROC=3`` on the same commit.
 
 ==================  ==========  =========  ==========  ======  =======
 Block               Cells       Flops      Area mm2    Macros  Slack
@@ -688,6 +689,76 @@ These runs covered the change:
   queue, whose extra write falls outside the array, so it is likely
   equivalent. That has not been proved.
 
+Every unit after the second round
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+This is the last ``make synth-BLOCK NPROC=2`` of each unit, on the commit that last changed
+its RTL, so the table mixes commits. Slack is the layout estimate at the slow corner in ns.
+
+==============  =========  ==========  =========  =======  ======================================================================
+Block           Commit     Cells       Registers  Slack    Latest path
+==============  =========  ==========  =========  =======  ======================================================================
+pc_lrx          5ce1bcc         2,095        398    +1.87  ``expected_seq[7]`` to ``ctl.ack_seq[7]``
+pc_ltx          7200bfd        17,156      3,688    +0.30  ``cfg.ack_timeout[2]`` to ``tx_data_o[58]``
+pc_fc           88448e2         2,750        515    +0.09  ``cfg.credit_window[1]`` to ``adv_limit[5]``
+pc_inq          e3a1786        65,945      9,293    -1.03  ``cfg.port_rst[0]`` to ``beat.valid``, port to port
+pc_outq         f5bd570        77,584     11,684    +0.01  ``u_cbuf.u_queue.u_hdr_ram`` read data to ``u_cbuf.err[10]``
+pc_cbuf_in      e60b484        43,105      6,761    +0.10  cell-link macro through the link decoder to the chain check's tag read
+pc_cbuf_out     e60b484        24,022      3,614    +0.01  packet-header macro into its two scrubs
+pc_alloc        835e87f        45,041      3,208   +0.007  ``g_output[1].u_output.grant_src_onehot[6]`` to ``room[1].grant_valid``
+pc_xbar         7200bfd        16,598      1,888    +0.04  ``order_read[13]`` to ``beat_in[6].ready``
+pc_notify       c36f1fb         2,911         --    +0.83  ``req[6].valid`` to ``bcast_xon``
+pc_ras          7200bfd        10,360      2,284    +0.02  ``event_q[34]`` to ``ras.err_pulse``
+pc_csr          7200bfd        19,644      3,401    +0.08  ``write_addr_q[5]`` to ``ras.cap_clear``
+==============  =========  ==========  =========  =======  ======================================================================
+
+Eleven of the twelve units meet 96 MHz alone with the budgets they have in the switch.
+``pc_xbar`` changed in ``61c41dd`` (a grant whose input was in reset in the cycle before is
+dropped) and has not been synthesized alone since, and the notification bus row gives the
+cells of its layout, since its synthesis report was not kept. ``pc_inq`` misses by 1.03 ns
+on its last path from an input port to an output port. The crossbar keeps, in the cycle of
+a port reset, only a transfer of which a beat has already moved, so the input must close a
+running transfer and start none in that very cycle. Removing the path needs a registered
+flag from the register block that a port reset comes in the next cycle, or a crossbar that
+takes the reset a cycle later.
+
+``make synth NPROC=2`` on commit ``e3a1786``, which holds every change of this round but the
+fenced receiver (which only removes logic from ``pc_lrx``), gives 1,206,103 cells, 167,766
+registers and 38.42 mm2, and misses the clock by 1.26 ns in the layout estimate (1.67 ns on
+``7200bfd``). These are its ten worst endpoints in the timing of the whole netlist. The ten
+before are in After the registered boundaries.
+
+==  ====================================================  ==========================================================  =======
+#   Startpoint                                            Endpoint                                                    Slack
+==  ====================================================  ==========================================================  =======
+1   ``g_port[5].u_outq.u_cam.copy_q[29]``                 ``g_port[5].u_outq.u_iso.u_marker.mark_parent[2][0]``       -2.40
+2   ``g_port[6].u_inq.u_cam.copy_q[103]``                 ``g_port[6].u_inq.u_cam.copy_q[25]``                        -2.34
+3   ``g_port[1].u_ltx.next_seq[2]``                       ``g_port[1].u_ltx.tx_data_o[55]``                           -2.33
+4   ``g_port[6].u_inq.u_cam.copy_q[103]``                 ``g_port[6].u_inq.u_cam.copy_q[7]``                         -2.30
+5   ``g_port[5].u_outq.u_cam.copy_q[29]``                 ``g_port[5].u_outq.u_iso.u_marker.mark_parent[2][1]``       -2.30
+6   ``g_port[0].u_ltx.next_seq[2]``                       ``g_port[0].u_ltx.tx_data_o[60]``                           -2.30
+7   ``g_port[0].u_ltx.next_seq[2]``                       ``g_port[0].u_ltx.tx_data_o[48]``                           -2.28
+8   ``g_port[7].u_outq.u_cam.copy_q[75]``                 ``g_port[7].u_outq.u_iso.u_marker.mark_parent[1][1]``       -2.27
+9   ``g_port[1].u_ltx.next_seq[2]``                       ``g_port[1].u_ltx.tx_data_o[59]``                           -2.26
+10  ``g_port[1].u_ltx.next_seq[2]``                       ``g_port[1].u_ltx.tx_data_o[62]``                           -2.26
+==  ====================================================  ==========================================================  =======
+
+The output queues' head select, the allocator, the CRC-32 of the receiver and the transmit
+room of flow control have left the list. Three paths hold the switch now, each inside one
+unit that meets the clock alone, where synthesis repairs them:
+
+- the CAM of an output queue into the parent marks of its marker unit (``copy_q`` to
+  ``mark_parent``), the longest-prefix search of a new entry's parent,
+- the CAM of an input queue into its own copies (``copy_q`` to ``copy_q``), the parity
+  check and repair of the two copies,
+- the transmitter's sequence number into the CRC-16 of the word it sends (``next_seq`` to
+  ``tx_data_o``).
+
+With the clock out of reach synthesis stops repairing paths at some distance from the
+worst, so each of these needs a shorter form in the RTL (a parent search registered a
+cycle ahead of the mark, a repair decision registered before the copy write, the sequence
+share of the CRC formed a cycle ahead) before the switch can meet 96 MHz.
+
 Before
 ~~~~~~
 
@@ -1054,15 +1125,17 @@ Open issues
 The switch does not yet meet 96 MHz, so ``make synth`` and ``make pnr`` fail. We keep the
 clock and fix the paths in the RTL.
 
-- Three rounds of fixes took the miss of ``make synth`` from 7.84 ns to 3.54 ns, then to
-  1.79 ns, then to 1.42 ns, and 1.12 ns on the final tree (the sections above).
-- Under the unit budgets nine of the twelve unit builds miss the clock alone, most on a
-  path from an input port to an output port (Timing closure, With the unit budgets). Their
-  layouts wait for those fixes.
-- ``pc_inq``, ``pc_outq``, ``pc_alloc`` and the whole switch are above 40,000 cells. None of
-  them has been laid out under the unit budgets.
-- Four unit testbenches and the top-level harness cannot drive a netlist (Gate-level
-  simulation).
+- Path-by-path fixes took the miss of ``make synth`` from 7.84 ns to 1.12 ns. Registered
+  unit boundaries then gave 1.67 ns, and the second round on them 1.26 ns (Timing closure).
+- ``pc_inq`` misses alone by 1.03 ns on the port reset into its beat outputs, the last path
+  from an input port to an output port of any unit.
+- Three paths inside units that meet the clock alone hold the switch: the CAM of an output
+  queue into its parent marks, the CAM repair of an input queue, and the transmitter's
+  sequence number into its CRC-16.
+- ``pc_inq``, ``pc_outq``, the cell buffers, ``pc_alloc`` and the whole switch have not been
+  laid out on this round's RTL.
+- The testbenches of the cell buffer and the queue units and the top-level harness cannot
+  drive a netlist (Gate-level simulation).
 
 Cell buffer
 -----------

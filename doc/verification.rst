@@ -682,6 +682,12 @@ one when the mutants reached it.
        times, and its event is broadcast with its prefix, XON or XOFF and
        sender in the next cycle. The first winner after a reset is free and
        is read back from its broadcast.
+   * - ``unit-fc`` test ``restart_on_credit``
+     - One side's INIT reply is lost in a bring-up without resume, so the
+       other side comes up on the CREDIT that follows while its old charge is
+       not zero. The limit in that word must land on the restarted charge:
+       after the bring-up the charge is zero and the transmit room equals the
+       limit of the testbench's credit model.
    * - ``unit-link-s4``
      - The link testbench on seed 4, whose random error phase reaches the
        receiver's link-down or fence path in the header cycle of a packet,
