@@ -1089,10 +1089,18 @@ list was run with ``TEST_TIMEOUT=3000``.
        SAQ that held packets of their prefix, all delivered in order, every
        SAQ released
    * - ``release-race``, single
-     - pass
-     - Output grant case in round 22 of its sweep, output XOFF case in
-       round 1, input header case in round 17, input XOFF case in round 29.
-       Every SAQ kept, all delivered.
+     - fails, known
+     - On 1e7c8b6 the output grant case came in round 22 of its sweep, the
+       output XOFF case in round 1, the input header case in round 17 and
+       the input XOFF case in round 29. On da78af9 the first three still
+       come (rounds 22, 1 and 18), but the model never sees an internal
+       XOFF broadcast in the cycle after an input SAQ met the release
+       conditions, in the 44 rounds of the sweep nor in 248 rounds of a
+       sweep widened to 31 offsets and last packets of one to eight words.
+       No SAQ is lost or released wrongly and the model reports no
+       mismatch. Whether the input queues' registered heads and responses
+       moved the cycle that the observation outputs show, or the case can
+       no longer occur, is not traced.
    * - ``null-after-header``, single and leaf4spine2
      - pass
      - Header out of switch 0 15 cycles before the damaged word arrived

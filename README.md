@@ -34,7 +34,8 @@ The specification of the ports and registers is `doc/interface.rst` (with the re
 - Flow control: INIT bring-up with resume after a retrain, cumulative credits in cells with
   the charge carried in START, ACK and CREDIT at most once per 16 cycles. The transmitter
   takes packet words and control words into skid buffers against a registered ready, and
-  offers its credit and replay rooms from flops.
+  offers its credit and replay rooms from flops. Flow control acknowledges each XOFF or XON
+  request of the input queues from a flop, one every second cycle.
 - Cell buffers: 32-byte payload cells in linked lists, 8 KiB per input and 4 KiB per output
   on SG13G2 two-port SRAM macros, SECDED on data, descriptors, links and free-list entries.
   Cells are reserved by count and taken one at a time from a free list on a RAM. A background
@@ -53,11 +54,13 @@ The specification of the ports and registers is `doc/interface.rst` (with the re
 - Allocator and crossbar: separable input-first allocator, 8 inputs by 12 queues to 8 outputs,
   round robin, exact output allowance, parking, 128-bit registered crossbar, speedup 2. A
   head with a request in the allocator is never discarded, and a grant into an output fenced
-  meanwhile becomes a discard.
+  meanwhile becomes a discard. Every grant is decided on flops, with the fence, port reset and
+  CAM change of the cycle before.
 - Output queues: normal queue and four SAQs, allocation on an unmatched link XOFF, overflow
   table, Xoff ageing, markers in grant order, internal XOFF/XON to the inputs, packets handed
   to the transmitter back to back. A release is announced to the allocator a cycle before it
-  takes effect, and an offered header is never withdrawn.
+  takes effect, and an offered header is never withdrawn. A port reset applies a cycle after
+  the register block sets it.
 - RAS and registers: head-of-queue timeout on every input and output queue, CAM and overflow
   entries in two parity-checked copies with repair and a drain-then-free outcome when both
   fail, first-error capture, per-port error, timeout, repair, flush and audit counters,
@@ -140,12 +143,15 @@ CI does not run the checks below. Each is a make target, listed with its last re
 
 | Check | Command | Last result | Commit |
 | --- | --- | --- | --- |
-| Every mutant row, `full` and `ci` | `make mutants` | 28 killed and 2 waived | RTL of 830b519, input-queue rows again on d1524a4 |
-| Line and branch coverage | `make coverage` | fails, 97.8% of lines and 96.9% of branches without the two hot-spot runs, 33 of 35 cover points | 81832ea |
-| Link errors, 200,000 packets | `make linkerr-200k` | fails on one reference-model mismatch, all 200,000 packets delivered at 97.9% of the error-free goodput | fc8af72 (RTL and harness unchanged since) |
-| Protocol models | `make model` | passes | e769f24 (models unchanged since) |
-| Synthesis of the whole switch | `make synth` | fails, 96 MHz missed by 1.12 ns at the slow corner | fc8af72 |
-| Layout | `make pnr` | fails, only `pnr-pc_alloc` and `pnr-pc_xbar` pass on this RTL | 3fd2166 |
+| Every mutant row, `full` and `ci` | `make mutants` | not run in full on this tree; the rows run with `dv/mutants/run.py --rows` gave 44 killed, 3 proved and 10 argued equivalent, 1 waived, 1 survived (M89), 63 not run | RTL of 1e7c8b6 |
+| Line and branch coverage | `make coverage` | not completed (the harness build did not finish on a loaded machine); unit rows alone 98.0% of lines, 96.3% of branches, 35 of 35 cover points | 0f8247b (RTL of 1e7c8b6) |
+| Link errors, 200,000 packets | `make linkerr-200k` | not completed on this tree; 50,000 packets with seed 4 pass with no mismatch | e43f4a6 |
+| Protocol models | `make model` | passes (`port.m` not yet updated for this round's input queues) | e769f24 |
+| Synthesis of every unit | `make synth-BLOCK` | 11 of 12 meet 96 MHz, `pc_inq` misses by 1.03 ns | per unit, `doc/implementation.rst` |
+| Synthesis of the whole switch | `make synth` | fails, 96 MHz missed by 1.26 ns at the slow corner | e3a1786 |
+| Layout | `make pnr` | fails, `pnr-BLOCK` passes for `pc_lrx`, `pc_ltx`, `pc_xbar`, `pc_notify`, `pc_ras`, `pc_csr` | b6cfd88, db3cd4d, c2a2169 (RTL of 1e7c8b6) |
+| PDK DRC | `make drc-pc_fc` | the eight density minimums only | c2a2169 |
+| Gate-level simulation from X | `make gls` | passes for `pc_fc`, `pc_alloc`, `pc_xbar`, `pc_ras`, `pc_csr`; `gls-pc_ltx` passes | c2a2169, e337e4a |
 
 Other targets are `make sim4-NAME` (a unit testbench in four-state simulation) and
 `make synth-BLOCK`. The tools that run each step and their versions are listed in
@@ -184,61 +190,74 @@ per unit are in `doc/implementation.rst`, and the results of every scenario are 
 Each line is a failing test, a missed target, a check not run or a part not built yet, with
 its reason.
 
-- Clock: after three rounds of fixes in the RTL, the whole switch still misses 96 MHz at
-  the slow corner by 1.12 ns (`make synth`, from 7.84, 3.54 and 1.79 ns). The worst paths
-  are the transmit room and START charge of `pc_fc`, the CAM marks and the flush count of
-  `pc_outq`. Each unit but `pc_inq` met the clock alone in its last `make synth-BLOCK` run
-  (`doc/implementation.rst`). `pc_inq` alone misses by 6.87 ns in the estimate (the
-  script of `make synth-pc_inq`), first on paths of its cell buffer, then on paths from the
-  port reset and fence inputs, and its isolation logic by 3.2 ns on the enqueue into the
-  marker. `make synth` and
-  `make pnr` fail until these paths are fixed.
-- `pc_inq` still has combinational paths from input ports to output ports. Timing the
-  synthesized unit from every input to every output found these:
-  - `cfg.port_rst` to the beat outputs (the close of a transfer cut by a port reset),
-    `hdr_accept`, `hdr_busy`, `head_valid` and `xfer_done`,
-  - `cfg.port_fence` to `head_eligible`,
-  - `req.head_busy` to `head_valid`, through the start of a buffer flush,
-  - the grant, port reset and fence inputs to the observation outputs.
-
-  The RTL also has `beat.ready` to `xfer_done`. Each needs a register, or a row in the
-  specification's table of same-cycle signals.
-- Layout: `make pnr-pc_alloc` and `make pnr-pc_xbar` pass on this tree (allocator +0.50 ns
-  slow and +2.37 ns fast, crossbar +2.23 ns and +2.86 ns, no router DRC, both proved equal).
-  The layouts of the other small units predate this round. `pc_inq`, `pc_outq`, the cell buffers and the whole switch have not passed
-  `make pnr`. The
-  synthesized netlist has not been simulated from unknown values.
-- Coverage is not in CI. `make coverage` builds the harness with coverage and without
-  optimization, in which the two hot-spot runs take far too long, and two cover points of
-  the output queues (a release meeting a grant, a release meeting an XOFF) are never hit,
-  so the report fails. The figures above were merged from runs of an earlier tree
-  (`doc/verification.rst`, Coverage) and have not been repeated on this one.
-- The chain check covers cell links only. A packet link rewritten to another valid codeword
-  is not found when it is followed, and the cells of the packets it skips are found by the
-  residency check, within twice the limit (about 350 ms at the default `RESIDENCY`).
-- The chain check, the residency check and the registered buffer ports have been run in
-  the unit testbenches of the cell buffer, the queue units and the register block in the
-  four-state simulator only, and `pointer-error`, `sram`, `hol-timeout`, `random-init` and
-  `uniform` on `single` in a harness built by that simulator's Verilator-compatible front
-  end. The Verilator builds of the cell-buffer testbench and the harness did not finish on
-  the loaded machine, and the other fabric scenarios have not been run on this change.
+- Clock: the whole switch misses 96 MHz at the slow corner by 1.26 ns (`make synth` on
+  e3a1786, from 1.67 ns on 7200bfd). Eleven of the twelve units meet the clock alone with
+  the budgets they have in the switch. The three paths that hold the switch lie inside units
+  that meet alone: the CAM of an output queue into the parent marks of its marker unit, the
+  parity repair of an input queue's CAM copies, and the transmitter's sequence number into
+  the CRC-16 of its word (Implementation notes, Every unit after the second round).
+  `make synth` and `make pnr` fail until these are shortened in the RTL.
+- `fabric-release-race` fails and is listed as known: since this round's timing changes the
+  reference model never sees an internal XOFF in the first cycle an input SAQ meets the
+  release conditions, also in a sweep widened to 248 rounds. The other three release cases
+  are still driven and checked, and no SAQ is lost or released wrongly. Whether the input
+  queues' registered outputs moved the cycle that the observation shows, or the case can no
+  longer occur, is not traced.
+- `pc_inq` misses alone by 1.03 ns (`make synth-pc_inq` on e3a1786) on its last path from an
+  input port to an output port, `cfg.port_rst` into the beat outputs. The crossbar keeps a
+  transfer in the reset cycle only if a beat of it has moved, so the input must decide in
+  that cycle. Removing the path needs a registered flag from the register block that a
+  port reset comes in the next cycle, or a crossbar that takes the reset a cycle later.
+- `pc_xbar` changed after its last unit synthesis (a grant whose input was in reset in the
+  cycle before is dropped) and has not been synthesized alone since.
+- XOFF round trip: the specification's table fits the 64 cycles of the budget only with a
+  PHY delay of at most 14 cycles each way (the harness uses 8, which gives 52 cycles). At
+  20 cycles it would take 76. Three of its cycles come from the registered XOFF
+  acknowledge, which takes one request every second cycle, and a request per SAQ that
+  carries its value would give them back. No top-level test measures the round trip. The
+  link testbench checks the flow-control and link rows of the table.
+- Layout: `make pnr-BLOCK` passes for `pc_lrx`, `pc_ltx`, `pc_xbar`, `pc_notify`, `pc_ras`
+  and `pc_csr`, with the RTL of 1e7c8b6 (commits b6cfd88, db3cd4d, c2a2169). The RTL of
+  `pc_lrx`, `pc_notify` and `pc_xbar` has changed since. `pc_fc` was laid out on that RTL
+  and missed by 0.59 ns on a path that has since been registered. `pc_inq`, `pc_outq`, the
+  cell buffers, `pc_alloc` and the whole switch have not been laid out on this round's
+  RTL, and the settings for a second flat attempt at the switch in `syn/config.mk` are
+  untried.
+- The PDK's DRC found only the eight density minimums on `pc_fc` (`make drc-pc_fc`), which
+  are left to the chip's fill. The DRC of a block with macros (`pc_ltx`) did not finish.
+- Gate-level simulation from unknown values (`make gls`) passes for `pc_fc`, `pc_alloc`,
+  `pc_xbar`, `pc_ras` and `pc_csr` on c2a2169 and `pc_ltx` on e337e4a, on the RTL of
+  1e7c8b6. `pc_lrx` last passed on a5ca8dc, and `pc_notify` is left out of `make gls`
+  because its earlier testbench failed in four-state simulation on the RTL too (the
+  testbench has been rewritten since and not run there). The testbenches of the cell
+  buffer and the queues force or read internal signals and cannot drive a netlist, nor can
+  the top-level harness. Data outputs are checked only by the testbenches' own compares,
+  and a compare with `==` lets an unknown value pass.
+- Coverage: `make coverage` has not completed on this tree, because the harness build did
+  not finish on the loaded machine. Over the 22 unit rows alone it gives 98.0% of lines and
+  96.3% of branches, every unit at 90% or more except `pc_notify` (no counts then, its
+  testbench failed), and 35 of 35 cover points (commit 0f8247b, RTL of 1e7c8b6). Whether
+  `fabric-release-race` hits the two output release cover points is not known.
+- Mutants: the table has 123 rows, at least five in every unit and part. The rows run on
+  the RTL of 1e7c8b6 gave 44 killed, 3 proved equivalent, 10 equivalent by a written
+  argument only, 1 waived (M31) and 1 survivor (M89, `pc_cbuf` free list, open), and 63 rows
+  were not run there. M142 to M146 replace five rows whose lines went with the timing
+  changes and have not run. The equivalence proofs of M117 and M137 have not finished. M27
+  repeats the line and fault of M24. `make mutants` has not been run in full on this tree.
+- The 200,000-packet link-error run has not completed on this tree (about five hours on the
+  loaded machine). 50,000 packets with the same seed delivered every packet with no
+  reference-model mismatch, at 99.2% of the error-free goodput (e43f4a6).
+- The protocol model `port.m` does not yet follow the input queues' registered drops and
+  lost-entry refusal of this round, and `make model` last ran on e769f24.
+- The reference model reports a packet lost in a transfer during a flush of empty input
+  queues as lost rather than flushed, because no observation output shows such a flush.
+- The chain tags of the cell buffer have no ECC. The register block does not enforce the
+  rules that tie `RESIDENCY` to `HOL_TIMEOUT` (at least (`HOL_TIMEOUT` + 64) / 16, and 0
+  while `HOL_TIMEOUT` is 0), so software must keep them.
 - A discard holds the reader for up to nine cycles. When every read waits behind one
   discard of eight cells, 32-word packets still leave at 1.26 words per cycle, but 1-word
   packets get 0.10 words per cycle, below the link rate (`unit-cbuf-discard`).
 - The input keeps records of eight queued packets with a bad trailer. A ninth is passed on
   and dropped or nullified by the output, as the specification states.
-- The reference model does not check marker clearing at the outputs (the specification
-  gives no bound), allows 400 cycles after a reset or fence before it reports a missing
-  packet, allows two cycles between a changed CAM prefix and the lost flag, and reports a
-  packet lost in a transfer during a flush of empty input queues as lost rather than
-  flushed.
-- The 200,000-packet link-error run (outside the test list) delivers every packet, but its
-  link-error half reports one reference-model mismatch that has not been traced: an output
-  SAQ of switch 0 whose Xoff flag cleared in the cycle of its last XOFF without an XON.
-- Mutants: two rows are waived with their reasons in `dv/mutants/table.tsv` (M31, M32). M27
-  repeats the line and fault of M24, because the draw picked that line twice. Rows leave the
-  table only when their line is gone, and three output-queue rows followed their lines into
-  the files split from `pc_outq.sv`.
-- CI took 89 minutes on 8 cores in its last run, which shared the machine with a layout and
-  a 200,000-packet run, far above the half hour aimed at. The mutant step took 49 minutes
-  of it.
+- On a loaded machine `fabric-hotspot` and `fabric-hotspot-noiso` can run past the 900 s of
+  `TEST_TIMEOUT` (778 s and 1,052 s seen at a load of 25).
