@@ -154,13 +154,15 @@ drc-%:
 		>$(BUILD)/syn/drc-$*.log 2>&1 || (tail -20 $(BUILD)/syn/drc-$*.log; python3 syn/drc_count.py $(BUILD)/syn/drc/$*; exit 1)
 	tail -5 $(BUILD)/syn/drc-$*.log
 
+# FOUR-STATE RUN OF A UNIT TESTBENCH
+sim4-%:
+	$(call SIM4_CMD,$*,$(or $(SEED),1))
+
 # GATE-LEVEL SIMULATION FROM X
 # The netlist of a unit runs under the unit's own testbench with the kit's cell models, from
 # unknown values, once for each PORT that the testbench gives it. The wrapper fails the run
 # if a register with a reset is unknown after reset or a control output is ever unknown.
-# gls-pc_notify is left out of gls, because its testbench fails on the RTL as well in the
-# four-state simulator, with the same first findings (a ready without a request).
-GLS_UNITS := pc_fc pc_lrx pc_ltx pc_alloc pc_xbar pc_ras pc_csr
+GLS_UNITS := pc_fc pc_lrx pc_ltx pc_alloc pc_xbar pc_notify pc_ras pc_csr
 GLS_TB_pc_fc := fc
 GLS_PORTS_pc_fc := 0 1
 GLS_TB_pc_lrx := link

@@ -211,20 +211,20 @@ pc_lrx       link         2, 5       249,576 checks passed, not run again on ``c
 pc_ltx       link         2, 5       344,751 checks passed, replay-buffer bit flips among them
 pc_alloc     alloc                   56 tests passed
 pc_xbar      xbar                    6 tests passed
+pc_notify    notify                  6 tests passed, on ``3d3d2e4``
 pc_ras       csr                     149,125 checks passed
 pc_csr       csr                     149,125 checks passed
 ===========  ===========  =========  =========================================================
 
+The notification bus testbench was rewritten for the registered ready of the bus, after
+which it passes in the four-state simulator on the RTL (``make sim4-notify``) and on the
+netlist (``make gls-pc_notify``), both on ``3d3d2e4``, and the unit is back in ``make gls``.
 The link testbench ran for 2 hours and 13 minutes on the two ``pc_ltx`` netlists, on a
 machine whose load stood at about 30, so ``pc_lrx``, whose RTL changed in five lines since
 ``a5ca8dc``, has not been run again on this tree.
 
 The other units have no run on a netlist:
 
-- ``pc_notify``: its testbench fails on the RTL too, in the four-state simulator with seed 1
-  (``SIM4_CMD`` of ``tools/tools.mk``), with 11,521 failed checks whose first ones are the
-  same as on the netlist, a ready to an output without a request from cycle 6 on. The
-  netlist run is left out of ``make gls`` until the testbench passes on the RTL there.
 - ``pc_cbuf``: its testbench reads about twenty internal signals of the buffer (the scrub
   state, the pop and push strobes, the owned flags of the free list, the reserved count),
   reads the SRAM model arrays behind the RAM wrappers and forces ``free_valid`` and
@@ -706,16 +706,15 @@ pc_outq         f5bd570        77,584     11,684    +0.01  ``u_cbuf.u_queue.u_hd
 pc_cbuf_in      e60b484        43,105      6,761    +0.10  cell-link macro through the link decoder to the chain check's tag read
 pc_cbuf_out     e60b484        24,022      3,614    +0.01  packet-header macro into its two scrubs
 pc_alloc        835e87f        45,041      3,208   +0.007  ``g_output[1].u_output.grant_src_onehot[6]`` to ``room[1].grant_valid``
-pc_xbar         7200bfd        16,598      1,888    +0.04  ``order_read[13]`` to ``beat_in[6].ready``
-pc_notify       c36f1fb         2,911         --    +0.83  ``req[6].valid`` to ``bcast_xon``
+pc_xbar         3d3d2e4        16,604      1,896    +0.01  ``order_read[14]`` to ``beat_in[7].ready``
+pc_notify       3d3d2e4         1,795        367    +0.83  ``req[6].valid`` to ``bcast_xon``
 pc_ras          7200bfd        10,360      2,284    +0.02  ``event_q[34]`` to ``ras.err_pulse``
 pc_csr          7200bfd        19,644      3,401    +0.08  ``write_addr_q[5]`` to ``ras.cap_clear``
 ==============  =========  ==========  =========  =======  ======================================================================
 
-Eleven of the twelve units meet 96 MHz alone with the budgets they have in the switch.
-``pc_xbar`` changed in ``61c41dd`` (a grant whose input was in reset in the cycle before is
-dropped) and has not been synthesized alone since, and the notification bus row gives the
-cells of its layout, since its synthesis report was not kept. ``pc_inq`` misses by 1.03 ns
+Eleven of the twelve units meet 96 MHz alone with the budgets they have in the switch. The
+crossbar and notification bus rows were measured again on ``3d3d2e4``, after the crossbar
+began to drop a grant whose input was in reset in the cycle before. ``pc_inq`` misses by 1.03 ns
 on its last path from an input port to an output port. The crossbar keeps, in the cycle of
 a port reset, only a transfer of which a beat has already moved, so the input must close a
 running transfer and start none in that very cycle. Removing the path needs a registered
