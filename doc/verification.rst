@@ -1097,10 +1097,12 @@ list was run with ``TEST_TIMEOUT=3000``.
        XOFF broadcast in the cycle after an input SAQ met the release
        conditions, in the 44 rounds of the sweep nor in 248 rounds of a
        sweep widened to 31 offsets and last packets of one to eight words.
-       No SAQ is lost or released wrongly and the model reports no
-       mismatch. Whether the input queues' registered heads and responses
-       moved the cycle that the observation outputs show, or the case can
-       no longer occur, is not traced.
+       A copy of the model that also counted the broadcast one cycle
+       either side of that cycle found none in the 44 rounds, so the
+       internal XOFF does not come near the release any more. No SAQ is
+       lost or released wrongly and the model reports no mismatch. Whether
+       the rounds still bring the output SAQ back to ``OUT_XOFF`` after
+       this round's allocator and output changes is not traced.
    * - ``null-after-header``, single and leaf4spine2
      - pass
      - Header out of switch 0 15 cycles before the damaged word arrived
