@@ -122,22 +122,19 @@ CI time of the whole `.ci/run` on a clean clone with an empty HOME, in seconds p
 
 | Cores | lint | elab | build | test | formal | mutants | Total | Commit |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| 2 (`taskset -c 0,1`) | 79 | 2 | 1,824 | 302 | 166 | 169 | 2,542 (42 min) | a51d073 |
-| 2 (`taskset -c 0,1`) | 95 | 3 | 2,039 | 311 | 173 | 164 | 2,785 (46 min) | 19a1a06 |
-| 8 | not measured on this tree | | | | | | | |
+| 8, alone on the machine | 94 | 4 | 558 | 367 | 205 | 168 | 1,396 (23 min) | 3d3d2e4 |
+| 2 (`taskset -c 0,1`) | 81 | 3 | 1,248 | 619 | 193 | 323 | 2,467 (41 min) | 3d3d2e4 |
 
-Both 2-core runs shared the machine with builds on the other six cores. The second used
-3% less CPU time (4,029 s against 4,166 s of user time) after the set-up code went to
-`-O0`, but got less of its two cores (153% against 173%), so its longer wall time does not
-measure that change.
+Both runs passed, with 55 tests passing and the known `fabric-release-race` failing. The
+2-core run had the other six cores to itself but for a few minutes of two unit
+syntheses and a four-state run.
 
 The limits are 30 minutes on 8 cores and 100 minutes on 2. The build step is most of the
 run. The cell-buffer testbench alone is 164 MB of generated C++, more than the harness,
-because its cycle task is inlined at every call, and on 2 cores its compile ran for 25 of
-the 30 minutes of the build step. The longest test is `fabric-hotspot-noiso` (206 s), which
-bounds the test step on many cores. A new testbench adds its build to the build step, and a
-new CI mutant row adds one mutant build and one test run (the six rows on unit testbenches
-took 169 s on 2 cores).
+because its cycle task is inlined at every call, so it is compiled at `-O0`. The longest
+test is `fabric-hotspot-noiso` (366 s on 8 cores), which bounds the test step on many
+cores. A new testbench adds its build to the build step, and a new CI mutant row adds one
+mutant build and one test run (the eleven rows took 168 s on 8 cores).
 
 CI does not run the checks below. Each is a make target, listed with its last result.
 
@@ -151,7 +148,7 @@ CI does not run the checks below. Each is a make target, listed with its last re
 | Synthesis of the whole switch | `make synth` | fails, 96 MHz missed by 1.26 ns at the slow corner | e3a1786 |
 | Layout | `make pnr` | fails, `pnr-BLOCK` passes for `pc_lrx`, `pc_ltx`, `pc_xbar`, `pc_notify`, `pc_ras`, `pc_csr` | b6cfd88, db3cd4d, c2a2169 (RTL of 1e7c8b6) |
 | PDK DRC | `make drc-pc_fc` | the eight density minimums only | c2a2169 |
-| Gate-level simulation from X | `make gls` | passes for `pc_fc`, `pc_alloc`, `pc_xbar`, `pc_ras`, `pc_csr`; `gls-pc_ltx` passes | c2a2169, e337e4a |
+| Gate-level simulation from X | `make gls` | passes for `pc_fc`, `pc_alloc`, `pc_xbar`, `pc_ras`, `pc_csr` and `pc_ltx` (RTL of 1e7c8b6) and `pc_notify`; `pc_lrx` not run again | c2a2169, e337e4a, 3d3d2e4 |
 
 Other targets are `make sim4-NAME` (a unit testbench in four-state simulation) and
 `make synth-BLOCK`. The tools that run each step and their versions are listed in
@@ -163,22 +160,28 @@ Figures from the runs of this tree. Each names the make target or command that m
 
 | Item | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Idle switch, header in to header out | at most 24 cycles | 17 cycles at worst | `make test` (`fabric-idle-single`) |
-| Hot spot, throughput to other destinations during the window | within 10% of before | 98.7% of before | `make test` (`fabric-hotspot`) |
-| Hot spot with isolation off (`--iso off`) | shows that the scenario needs isolation | 81.0% of before | `make test` (`fabric-hotspot-noiso`) |
-| Hot spot, every SAQ free after the last hot-spot delivery | within 1,000 cycles | 214 cycles | `make test` (`fabric-hotspot`) |
-| Link errors, same seed, packets and load as the error-free run | none lost, duplicated or reordered, goodput at least 90% | none lost, goodput 99.5% (single) and 98.7% (fabric) | `make test` (`fabric-linkerr-single`, `fabric-linkerr-fabric`) |
-| Link errors, 200,000 packets | as above | all 200,000 delivered, none lost, 97.9% of the error-free goodput; the error-free reference run has no mismatch, the link-error run fails on one reference-model mismatch (see known issues) | `./obj/pc_fabric --topo leaf4spine2 --scenario linkerr --packets 200000 --seed 4` |
-| Line rate, 1-word packets, every output | 0.219 payload words per cycle (1.34 Gb/s) | 0.221 | `make test` (`fabric-line-rate`) |
+| Idle switch, header in to header out | at most 24 cycles | 18 cycles at worst, single and leaf4spine2 | `make test` (`fabric-idle-single`, `fabric-idle-fabric`) |
+| Hot spot, throughput to other destinations during the window | within 10% of before | 98.6% of before | `make test` (`fabric-hotspot`) |
+| Hot spot with isolation off (`--iso off`) | shows that the scenario needs isolation | 81.8% of before | `make test` (`fabric-hotspot-noiso`) |
+| Hot spot, every SAQ free after the last hot-spot delivery | within 1,000 cycles | 34 cycles | `make test` (`fabric-hotspot`) |
+| Link errors, same seed, packets and load as the error-free run | none lost, duplicated or reordered, goodput at least 90% | none lost, goodput 98.8% (single) and 98.9% (fabric) | `make test` (`fabric-linkerr-single`, `fabric-linkerr-fabric`) |
+| Link errors, 200,000 packets | as above | not completed on this tree; 50,000 packets with seed 4 delivered with no mismatch at 99.2% (e43f4a6) | `make linkerr-200k` |
+| Line rate, 1-word packets, every output | 0.219 payload words per cycle (1.34 Gb/s) | 0.219 at the lowest output | `make test` (`fabric-line-rate`) |
 | Line rate, 32-word packets | 0.800 words per cycle (4.92 Gb/s) | 0.865 (5.31 Gb/s) | `make test` (`fabric-line-rate`) |
-| Line rate, 1 to 32 words | 0.728 to 0.735 words per cycle | 0.758 to 0.763 | `make test` (`fabric-line-rate`) |
+| Line rate, 1 to 32 words | 0.731 and 0.739 words per cycle for the two mixes | 0.763 and 0.768 | `make test` (`fabric-line-rate`) |
 | One input queue of 1-word packets into an empty output | one grant per 2 cycles | 0.500 packets per cycle | `make test` (`fabric-one-queue`, also `unit-inq`, `unit-alloc`) |
-| Pointer error in an input buffer | port recovers, other ports lose nothing | flush and rebuild, headers taken again 292 cycles after the error, no loss elsewhere; a leaked cell found by the audit after 411 cycles (one sweep is 1,024) | `make test` (`fabric-pointer-error`) |
-| Protocol models | no error | `link.m` 4,017,666 states, `port.m` 133,412 states (in 633 s on a loaded machine), no error; each rule switched off fails | `make model` |
+| Pointer error in an input buffer | port recovers, other ports lose nothing | `PTR_DBE` 100 cycles after the flip, headers taken again 296 cycles after the error (limit 320); a leaked cell found by the audit after 408 cycles (one sweep is 1,024); a rewritten link found as `AUDIT_LINK` 468 cycles after the rewrite, no loss elsewhere | `make test` (`fabric-pointer-error`) |
+| Fenced port | every arriving packet refused with a NAK without the busy bit and counted | 8 STARTs, 8 NAKs, `RX_DISCARDS` 8, packets taken again 76 cycles after the clear | `make test` (`fabric-fence`) |
+| XOFF round trip | within 64 cycles | 64 cycles by the specification's table at its 14-cycle PHY bound, 52 with the harness's 8-cycle PHY; request to XOFF on `tx_data_o` 4 cycles alone, 10 as the fourth of four | specification (Input SAQ), `make test` (`unit-link`) |
+| Protocol models | no error | `link.m` 4,017,666 states, `port.m` 133,412 states, no error; each rule switched off fails (`port.m` predates this round's input-queue changes) | `make model` on e769f24 |
 | Formal proofs | proved | 7 of 7 (six unbounded, the crossbar bounded at depth 8) | `make formal` |
-| Mutants | every row killed or waived (at most two) | 28 killed and 2 waived (the RTL of this tree; the 7 input-queue rows also after the last testbench fix) | `make mutants` |
-| Line and branch coverage | 90% of lines and branches, every cover point hit | 97.8% of lines and 96.9% of branches on an earlier tree, without the two hot-spot runs, 33 of 35 cover points hit (see known issues) | `dv/coverage/report.py` over the runs listed in `doc/verification.rst` |
-| Clock, whole switch at the slow corner | 96 MHz | missed by 1.12 ns (see known issues) | `make synth` |
+| Mutants, CI share | every row killed | 11 of 11 killed | `make mutants-ci` |
+| Mutants, whole table | every row killed or waived (at most two) | not run in full on this tree (see known issues) | `make mutants` |
+| Line and branch coverage | 90% of lines and branches in every unit, every cover point hit | unit rows only: 98.0% of lines, 96.3% of branches, 35 of 35 cover points (see known issues) | `make coverage` on 0f8247b |
+| Clock, every unit alone at the slow corner | 96 MHz | 11 of 12 meet, `pc_inq` misses by 1.03 ns | `make synth-BLOCK` (commits in `doc/implementation.rst`) |
+| Clock, whole switch at the slow corner | 96 MHz | missed by 1.26 ns (see known issues) | `make synth` on e3a1786 |
+
+Each `make test` figure is from the CI run of this tree on 8 cores (commit 3d3d2e4).
 
 The line-rate targets are the link rate less START, header and END per packet and one ACK
 and one CREDIT per 16 cycles (the specification, Line rate). Synthesis and layout figures
@@ -200,16 +203,14 @@ its reason.
 - `fabric-release-race` fails and is listed as known: since this round's timing changes the
   reference model never sees an internal XOFF in the first cycle an input SAQ meets the
   release conditions, also in a sweep widened to 248 rounds. The other three release cases
-  are still driven and checked, and no SAQ is lost or released wrongly. Whether the input
-  queues' registered outputs moved the cycle that the observation shows, or the case can no
-  longer occur, is not traced.
+  are still driven and checked, and no SAQ is lost or released wrongly. A model that also
+  counted the XOFF one cycle either side found none, so the rounds no longer bring the
+  XOFF near the release. Why is not traced.
 - `pc_inq` misses alone by 1.03 ns (`make synth-pc_inq` on e3a1786) on its last path from an
   input port to an output port, `cfg.port_rst` into the beat outputs. The crossbar keeps a
   transfer in the reset cycle only if a beat of it has moved, so the input must decide in
   that cycle. Removing the path needs a registered flag from the register block that a
   port reset comes in the next cycle, or a crossbar that takes the reset a cycle later.
-- `pc_xbar` changed after its last unit synthesis (a grant whose input was in reset in the
-  cycle before is dropped) and has not been synthesized alone since.
 - XOFF round trip: the specification's table fits the 64 cycles of the budget only with a
   PHY delay of at most 14 cycles each way (the harness uses 8, which gives 52 cycles). At
   20 cycles it would take 76. Three of its cycles come from the registered XOFF
@@ -227,9 +228,9 @@ its reason.
   are left to the chip's fill. The DRC of a block with macros (`pc_ltx`) did not finish.
 - Gate-level simulation from unknown values (`make gls`) passes for `pc_fc`, `pc_alloc`,
   `pc_xbar`, `pc_ras` and `pc_csr` on c2a2169 and `pc_ltx` on e337e4a, on the RTL of
-  1e7c8b6. `pc_lrx` last passed on a5ca8dc, and `pc_notify` is left out of `make gls`
-  because its earlier testbench failed in four-state simulation on the RTL too (the
-  testbench has been rewritten since and not run there). The testbenches of the cell
+  1e7c8b6, and for `pc_notify` on 3d3d2e4. `pc_lrx` last passed on a5ca8dc, and has not
+  run on this tree because the link testbench takes over two hours there. The testbenches
+  of the cell
   buffer and the queues force or read internal signals and cannot drive a netlist, nor can
   the top-level harness. Data outputs are checked only by the testbenches' own compares,
   and a compare with `==` lets an unknown value pass.
