@@ -53,8 +53,11 @@ export NUM_CORES ?= 4
 # The placer's timing and routability passes time and route the whole million-cell netlist at
 # every step. The switch is placed without them, to keep global placement within the memory
 # of a shared machine, and the repair after global routing is skipped for the same reason.
+# The optimization pass after legalization is skipped as well, because the machine ran out of
+# free memory during it while the layout held 5.4 GB.
 ifeq ($(DESIGN_NAME),pc_switch)
 export GPL_TIMING_DRIVEN = 0
 export GPL_ROUTABILITY_DRIVEN = 0
 export SKIP_INCREMENTAL_REPAIR = 1
+export ENABLE_DPO = 0
 endif
