@@ -167,17 +167,66 @@ findings are written only at its end. We stopped it after 36 minutes, when it ha
 the tenth of its tables (Cont), so no finding of it is known yet, and the density check and
 the maximal rules, which come after the tables, did not start.
 
-We tried the whole switch flat once, with ``make layout-pc_switch NPROC=3`` on the netlist
-of ``make synth`` (1,055,272 cells and 232 macros, which misses the clock by 1.12 ns). The
-floorplan took 2 minutes and 3.4 GB, macro placement 11 minutes and 3.1 GB, and the tap
-cells and power grid another minute, with the design at 42% utilization. We stopped the run
-about a minute into global placement, when the free memory of the shared machine fell
-below 2.5 GB, although the layout itself held only about 1.3 GB then. For the next attempt
-the switch is placed without the placer's timing and routability passes, which time and
-route the whole netlist at each of their steps, and without the repair after global routing
-(``syn/config.mk``). That attempt has not been run, because the unit layouts, the DRC runs
-and the gate-level runs above left too little time for it on a machine whose load stood at
-about 30. So we do not know yet whether the switch fits the machine.
+Whole switch, flat
+~~~~~~~~~~~~~~~~~~
+
+We laid out the whole switch flat on commit ``b7e89b7``. ``make synth NPROC=3`` gave
+1,208,037 cells with 167,766 registers and 232 SRAM macros on 38.44 mm2, and misses the clock
+by 0.86 ns in the layout estimate, on the path from the CAM of output queue 7
+(``u_cam.copy_q``) to its parent marks. It took 11 minutes and 3.9 GB. ``make
+layout-pc_switch NPROC=3`` then laid out that netlist with the placer's timing and
+routability passes off and no repair after global routing (``syn/config.mk``). The die is
+9.84 mm on a side (96.8 mm2), and macros and cells fill 42% of the core.
+
+The flow's own logs give the wall time and the peak memory of each stage. Both runs shared
+the machine with the jobs of other blocks, at a load of about 23.
+
+===================================  ============  ==================
+Stage                                Wall time     Peak memory
+===================================  ============  ==================
+Netlist read                         18 s          1.6 GB
+Floorplan, with its timing repair    1 min 37 s    4.0 GB
+Macro placement                      7 min 58 s    3.6 GB
+Tap cells                            5 s           1.5 GB
+Power grid                           31 s          2.3 GB
+Global placement without pins        1 min 58 s    1.9 GB
+Pin placement                        12 s          1.6 GB
+Global placement                     14 min 37 s   5.5 GB
+Repair after placement               6 min 14 s    5.8 GB
+Detailed placement (second run)      3 min 25 s    5.4 GB
+Clock tree synthesis (second run)    stopped       4.4 GB at the stop
+===================================  ============  ==================
+
+The repair after placement inserted 110,798 buffers and resized 34,250 cells for slew,
+capacitance and fan-out. We stop a layout when the free memory of the machine falls below
+2 GB, because the other blocks' jobs need it too. The first run was stopped 39 minutes in,
+during the optimization pass that follows legalization in detailed placement, when the free
+memory had fallen to 1.7 GB while the layout held 5.4 GB. The switch now skips that pass
+(``syn/config.mk``, commit ``a4524e2``). For the second run we resumed the flow in the work
+folder of the first from the placement after repair, since the setting acts only on the
+later stages, to save the 33 minutes of the stages before it. Detailed placement then ended
+with no placement violation. Clock tree synthesis was stopped two minutes in, when the free
+memory fell to 1.7 GB again while the layout held 4.4 GB. The other jobs held about 17 GB at
+both stops.
+
+After detailed placement, with ideal clocks and before any setup repair, the worst setup
+slack at the slow corner is -13.75 ns, and 76,249 endpoints fail. The worst path starts at
+``rst_n``, whose buffer tree takes 5.9 ns to cross the die after the 1.04 ns input delay,
+and then runs through 16.7 ns of logic that setup repair has not yet sized, to
+``g_port[1].u_inq.u_cbuf.u_tag.rd_data[0]``.
+
+Neither run finished the clock tree or reached routing, so there are no slacks at the two
+corners, no count of unrouted nets or router violations, and no routed netlist to prove
+equal. The proof of the synthesized netlist against the RTL, which must go unit by unit at
+this size, was not run either.
+
+The layout held at most 5.8 GB up to detailed placement, a quarter of the machine, but on
+the shared machine the free memory ran out twice, each time within 40 minutes. The clock
+tree, routing and extraction are still to be measured. Finishing the flat layout needs the
+machine with no other large job for the remaining stages, or the switch is laid out from
+its units' layouts as blocks. A reset tree of 5.9 ns leaves the logic behind ``rst_n`` less
+than a third of the period in a flat layout. An earlier attempt, on the netlist of commit
+``fc8af72``, was stopped a minute into global placement for the same reason.
 
 Gate-level simulation
 ---------------------
