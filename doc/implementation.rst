@@ -178,8 +178,9 @@ layout-pc_switch NPROC=3`` then laid out that netlist with the placer's timing a
 routability passes off and no repair after global routing (``syn/config.mk``). The die is
 9.84 mm on a side (96.8 mm2), and macros and cells fill 42% of the core.
 
-The flow's own logs give the wall time and the peak memory of each stage. Both runs shared
-the machine with the jobs of other blocks, at a load of about 23.
+The flow's own logs give the wall time and the peak memory of each stage, and a sample of
+the memory every 30 s gives it at each stop. Both runs shared the machine with the jobs of
+other blocks, at a load of about 23.
 
 ===================================  ============  ==================
 Stage                                Wall time     Peak memory
