@@ -207,8 +207,8 @@ memory had fallen to 1.7 GB while the layout held 5.4 GB. The switch now skips t
 folder of the first from the placement after repair, since the setting acts only on the
 later stages, to save the 33 minutes of the stages before it. Detailed placement then ended
 with no placement violation. Clock tree synthesis was stopped two minutes in, when the free
-memory fell to 1.7 GB again while the layout held 4.4 GB. The other jobs held about 17 GB at
-both stops.
+memory fell to 1.7 GB again while the layout held 4.4 GB. The other jobs held 17 and 18 GB
+at the two stops.
 
 After detailed placement, with ideal clocks and before any setup repair, the worst setup
 slack at the slow corner is -13.75 ns, and 76,249 endpoints fail. The worst path starts at
