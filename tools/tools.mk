@@ -63,6 +63,15 @@ GLS_CELLS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 GLS_CMD = $(POPPY) sim -f $(2) -f dv/sim.f -v $(GLS_CELLS)/sg13g2_stdcell.v -v $(GLS_CELLS)/sg13g2_udp.v \
 	-nospecify --top $(1)_tb --seed 1 +seed=1
 
+# WHOLE-SWITCH TESTBENCH
+# $(1): file list options of the switch, $(2): seed, $(3): plusargs
+SWITCH_SIM_CMD = $(POPPY) sim $(1) -f dv/sim.f $(SWITCH_TB) $(addprefix --c-include ,$(SWITCH_TB_INCLUDES)) \
+	--top switch_tb --seed $(2) +seed=$(2) $(3)
+
+# $(1): file list of the wrapped switch netlist, $(2): seed, $(3): plusargs
+SWITCH_GLS_CMD = $(call SWITCH_SIM_CMD,-f $(1) -v $(GLS_CELLS)/sg13g2_stdcell.v -v $(GLS_CELLS)/sg13g2_udp.v \
+	-nospecify,$(2),$(3))
+
 # UNIT TESTBENCH IN FOUR-STATE SIMULATION
 # $(1): testbench name, $(2): seed
 SIM4_CMD = $(POPPY) sim -f dv/tb/$(1)/tb.f -f dv/sim.f --top $(1)_tb --seed $(2) +seed=$(2)
