@@ -32,7 +32,7 @@ export OBJCACHE ?= python3 $(CURDIR)/dv/mutants/run.py --compile
 export MUTANT_OBJECT_CACHE ?= $(CURDIR)/$(BUILD)/objects
 
 .PHONY: all lint lint-verilator lint-verilator-sva lint-slang lint-slang-sva elab test coverage mutants mutants-ci linkerr-200k formal model fabric clean units synth synth-units pnr \
-	layout-table gls
+	layout-table gls sim4-switch gls-switch
 
 all: lint elab test
 
@@ -189,6 +189,33 @@ gls-%:
 	$(call GLS_CMD,$(GLS_TB_$*),$(BUILD)/gls/$*/tb.f) >$(BUILD)/gls/$*/sim.log 2>&1 \
 		|| (grep -v warning $(BUILD)/gls/$*/sim.log | head -20; exit 1)
 	tail -2 $(BUILD)/gls/$*/sim.log
+
+# WHOLE SWITCH FROM X
+# dv/gls/switch_tb.sv drives the switch ports with the endnodes of the top-level harness
+# through a DPI shim, so the same testbench runs on the RTL and on the switch netlist.
+SWITCH_TB := dv/gls/switch_tb.sv dv/gls/switch_partner.cpp dv/fabric/proto.cpp dv/fabric/link.cpp \
+	dv/fabric/model.cpp
+SWITCH_TB_INCLUDES := dv/fabric include
+SWITCH_PACKETS ?= 400
+
+sim4-switch:
+	mkdir -p $(BUILD)/gls/switch-rtl
+	$(call SWITCH_SIM_CMD,-f $(RTL_F) -f $(SVA_F),$(or $(SEED),1),+packets=$(SWITCH_PACKETS)) \
+		>$(BUILD)/gls/switch-rtl/sim.log 2>&1 || (grep -v warning $(BUILD)/gls/switch-rtl/sim.log | tail -30; exit 1)
+	tail -4 $(BUILD)/gls/switch-rtl/sim.log
+
+$(BUILD)/gls/pc_switch/none/pc_switch.v: $(shell cat $(RTL_F)) syn/pc_switch.sdc
+	$(call GLS_SYNTH_CMD,pc_switch,none)
+
+$(BUILD)/gls/pc_switch/pc_switch_gate.sv: $(BUILD)/gls/pc_switch/none/pc_switch.v dv/gls/wrap.py
+	python3 dv/gls/wrap.py rtl/pc_switch.sv $@ $<
+
+gls-switch: $(BUILD)/gls/pc_switch/pc_switch_gate.sv
+	echo rtl/pc_pkg.sv >$(BUILD)/gls/pc_switch/tb.f
+	echo $(BUILD)/gls/pc_switch/pc_switch_gate.sv >>$(BUILD)/gls/pc_switch/tb.f
+	$(call SWITCH_GLS_CMD,$(BUILD)/gls/pc_switch/tb.f,$(or $(SEED),1),+packets=$(SWITCH_PACKETS)) \
+		>$(BUILD)/gls/pc_switch/sim.log 2>&1 || (grep -v warning $(BUILD)/gls/pc_switch/sim.log | tail -30; exit 1)
+	tail -4 $(BUILD)/gls/pc_switch/sim.log
 
 # FORMAL PROOFS
 formal:

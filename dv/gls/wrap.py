@@ -53,6 +53,9 @@ def ram_scopes(rams):
     still call pc_ram_flip on them. The flip goes to the macro model inside the netlist."""
     tree = {}
     for scope in rams:
+        # A named block cannot carry a generate index, so such a RAM takes no flips here.
+        if "[" in scope:
+            continue
         node = tree
         for name in scope.split("."):
             node = node.setdefault(name, {})
