@@ -173,6 +173,7 @@ module switch_tb;
       waited++;
     end
     check(partner_links_up() != 0, $sformatf("links not up within %0d cycles of reset", BRING_UP_LIMIT));
+    if (failed != 0) finish();
     $display("cycle %0d: every link up, %0d cycles after reset", cycle, waited);
   endtask
 
@@ -262,13 +263,16 @@ module switch_tb;
     idle_latency();
     uniform();
     run(200);
+    finish();
+  end
 
+  task automatic finish();
     failed += partner_finish();
     passed += int'(partner_passed());
     check(unknown_cycles == 0, $sformatf("outputs unknown in %0d cycles after reset", unknown_cycles));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "switch_tb failed");
     $finish;
-  end
+  endtask
 
 endmodule
