@@ -70,6 +70,8 @@ Flow
 - ``make drc-BLOCK`` runs the PDK's own DRC deck on the GDS of a layout.
 - ``make gls-UNIT`` simulates the synthesized netlist of a unit under the unit's own
   testbench (see Gate-level simulation). ``make gls`` runs every unit that has one.
+  ``make gls-switch`` does the same for the whole switch under ``dv/gls/switch_tb.sv``,
+  which ``make sim4-switch`` runs on the RTL.
 
 Every unit uses ``syn/pc_unit.sdc`` and the switch ``syn/pc_switch.sdc``, with the same config.
 The whole switch holds about a million cells, far above the 40,000 at which we lay out unit
@@ -201,13 +203,13 @@ A copy of the ``pc_fc`` netlist in which one reset register holds its own value 
 checks. Data outputs are left to the compares of the testbench, and a compare with ``==``
 lets an unknown value pass, so an unknown data word is not always caught. The runs below
 used seed 1 on commit ``c2a2169``, but for ``pc_ltx`` on ``e337e4a``, both with the RTL of
-``1e7c8b6``, and ``pc_lrx`` on ``a5ca8dc``.
+``1e7c8b6``, and ``pc_lrx`` on ``b7e89b7``.
 
 ===========  ===========  =========  =========================================================
 Unit         Testbench    PORT       Result
 ===========  ===========  =========  =========================================================
 pc_fc        fc           0, 1       1,898,222 checks passed
-pc_lrx       link         2, 5       249,576 checks passed, not run again on ``c2a2169``
+pc_lrx       link         2, 5       340,025 checks passed
 pc_ltx       link         2, 5       344,751 checks passed, replay-buffer bit flips among them
 pc_alloc     alloc                   56 tests passed
 pc_xbar      xbar                    6 tests passed
@@ -220,8 +222,9 @@ The notification bus testbench was rewritten for the registered ready of the bus
 which it passes in the four-state simulator on the RTL (``make sim4-notify``) and on the
 netlist (``make gls-pc_notify``), both on ``3d3d2e4``, and the unit is back in ``make gls``.
 The link testbench ran for 2 hours and 13 minutes on the two ``pc_ltx`` netlists, on a
-machine whose load stood at about 30, so ``pc_lrx``, whose RTL changed in five lines since
-``a5ca8dc``, has not been run again on this tree.
+machine whose load stood at about 30. ``make gls-pc_lrx`` took 27 minutes on ``b7e89b7``,
+synthesis of both netlists included, at a load between 12 and 21. The link testbench
+therefore runs on a netlist at its full length, and it has no shorter gate-level mode.
 
 The other units have no run on a netlist:
 
@@ -238,10 +241,93 @@ The other units have no run on a netlist:
   one clock edge.
 - The top-level harness binds its monitor and its fault code into the internal interfaces
   of ``pc_switch`` and reaches into the simulated RTL to inject faults. None of these
-  exist in a flat netlist, so it cannot run the switch netlist under the idle-latency or
-  the uniform scenario. That needs a harness build without the monitor and the fault code,
-  whose reference model then checks delivery and order at the ports only, and a simulator
-  that takes the kit's cell models with a C++ harness, for a netlist of a million cells.
+  exist in a flat netlist, so the switch netlist runs under a testbench of its own
+  instead (see Whole switch).
+
+We synthesized ``pc_inq`` for ``PORT=3``, the port of its testbench (65,341 cells, 9,293
+registers) and looked up the 13 paths of its testbench in the netlist. Five are flop
+outputs that keep their RTL names: ``u_head.expired``, ``drop_counted``, ``avail_cells``,
+``u_cbuf.fault`` and the CAM copies ``u_cam.copy_q``. The wrapper could mirror these under
+the same paths, and the copy corruption could force the D input of one copy flop for one
+edge. The other eight are combinational nets that synthesis removes: ``u_head.droppable``,
+``walk_valid``, ``u_xfer.discard_taken``, ``buf_ready``, ``side_busy``, ``buf_flush``,
+``u_iso.u_marker.parent_idle`` and ``u_iso.blocked``. Of these, ``droppable`` only feeds
+a cover count, ``blocked`` can be read from ``obs.in_blocked`` instead, and
+``parent_idle`` is forced for one fault case, which a netlist run would have to leave out.
+The testbench model predicts the unit from the other five, so ``pc_inq`` needs them on its
+``obs`` port before its testbench can run on a netlist. That is an RTL change, and none
+was made for it.
+
+Whole switch
+~~~~~~~~~~~~
+
+``dv/gls/switch_tb.sv`` instantiates ``pc_switch`` alone and drives each of its eight ports
+with an endnode of the top-level harness, through a PHY channel of 8 cycles each way. The
+endnodes, their link protocol, CRCs and framing are the C++ of ``dv/fabric``, which the
+testbench calls through a DPI shim (``dv/gls/switch_partner.cpp``). Nothing in it reads a
+signal inside the switch, so the same testbench runs on the RTL (``make sim4-switch``, bound
+checkers included) and on the synthesized netlist of the whole switch (``make gls-switch``,
+wrapped by ``dv/gls/wrap.py`` like a unit). Endnode n sits on port n, so the route of a
+packet is its destination as one turn. The run has three steps:
+
+- Reset for 16 cycles, after which every link must come up within 4,000 cycles, and an APB
+  read of ``ID`` must return its value.
+- Idle latency. One packet for each of the 56 ordered pairs of ports, sent alone with 64
+  idle cycles after its delivery. Every third packet has one payload word, every third 32,
+  and the rest a drawn length. The header latency is the cycle in which the header word is
+  on ``tx_data_o`` less the cycle in which it was on ``rx_data_i``, and it must not exceed
+  24 cycles.
+- Uniform traffic. ``SWITCH_PACKETS`` packets (400 unless set) at a load of 0.6 from every
+  endnode, each to a drawn other endnode with a drawn length of 1 to 32 words. The run
+  fails if no packet is delivered for 20,000 cycles.
+
+Every expected value comes from the endnodes' own record of what they sent and from the
+route table, never from the switch. The checks at the ports are these:
+
+- Every packet leaves on the port that the low turn of its route names, with the route
+  shifted by one turn, and it is delivered exactly once, at that endnode.
+- Length, flow sequence, payload words and CRC-32 are those sent.
+- The packets of one input and output pair arrive in the order in which they were sent.
+- The port monitors of the harness check the bring-up words, the CRC of every control
+  word, the credit limits and the ACK and credit spacing at every port. The endnodes see
+  no receive error, and the switch never passes a credit limit.
+- From the first clock edge with ``rst_n`` high, every word on ``tx_data_o`` and every
+  control output (``tx_ctrl_o``, ``phy_retrain_o``, ``pready_o``, ``pslverr_o``,
+  ``irq_o``) must be known in every cycle. A link carries a word in every cycle, so every
+  cycle of ``tx_data_o`` counts as valid. ``prdata_o`` must be known when the APB read
+  completes. On the netlist, the wrapper's register check of the units applies as well.
+
+Two copies show that an unknown value after reset fails the run. In a copy of the RTL in
+which ``pc_fc`` leaves ``own_resume`` out of its reset, the INIT words carry an unknown
+resume flag, and ``make sim4-switch`` fails on the unknown words on ``tx_data_o``.
+In a copy of the wrapped netlist in which the ``own_resume`` flop of port 0 holds its own
+value, the wrapper reports the register, the testbench the unknown word, the port monitor
+an INIT with a bad CRC, and link 0 never comes up.
+
+The results below are of seed 1 on commit ``d67939f``, whose RTL is that of ``b7e89b7``.
+The netlist is the one of synthesis, not the routed one, because the whole switch is laid
+out unit by unit.
+
+==================  ========  ========  ============  ============  ==========================
+Target              Design    Packets   Idle latency  Port checks   Result
+==================  ========  ========  ============  ============  ==========================
+``sim4-switch``     RTL       456       17 cycles     2,736         pass, 3.8 minutes, 1.4 GB
+``gls-switch``      netlist   456       17 cycles     2,736         pass, 3.8 minutes, 2.8 GB
+==================  ========  ========  ============  ============  ==========================
+
+Packets counts the 56 single packets and the 400 of uniform traffic. Port checks counts six
+checks for each packet (output port, route, delivered once, destination, contents and
+order), and the testbench adds eight of its own. Under uniform traffic the header latency
+was 31.1 cycles on average and 123 at worst, equal on both designs. Times are wall times of
+the simulator alone. The harness's idle-latency scenario measures up to the first payload
+word, one cycle after the header, and so reports 18 cycles for the same switch.
+
+Synthesis of the switch for ``make gls-switch`` (``NPROC=2``) gave 1,208,037 cells and
+167,766 registers, 42,863 of them with a synchronous set or clear. It took 16 minutes and
+3.8 GB. The wrapper takes two minutes to write, because the netlist file holds 177 MB. One
+run of the netlist stopped inside the simulator after bring-up and went on in a much slower
+mode, growing to 7.1 GB until the machine ran out of memory. The same command then passed
+twice, so we run the netlist with no other large job beside it.
 
 Timing closure
 --------------
