@@ -68,7 +68,6 @@ class Partner {
   }
 
   void reset(bool on) {
-    in_reset_ = on;
     for (auto& side : port) {
       side.monitor.hold(on);
       if (on) side.monitor.link_down(true);
@@ -114,7 +113,6 @@ class Partner {
   std::mt19937_64 rng_;
   std::vector<std::deque<uint64_t>> flows_;  // sent and not yet delivered, per source and destination
   std::vector<bool> delivered_;
-  bool in_reset_ = false;
   double load_ = 0;
   uint64_t limit_ = 0;
   double tokens_[kPorts] = {};
