@@ -258,6 +258,17 @@ The testbench model predicts the unit from the other five, so ``pc_inq`` needs t
 ``obs`` port before its testbench can run on a netlist. That is an RTL change, and none
 was made for it.
 
+The input-size ``pc_cbuf`` (``CELLS=256``, ``NQ=12``, ``UNIT=3``, 43,105 cells, 6,761
+registers) fares worse. Of the 18 signals that its testbench reads inside the buffer, five
+are flops kept under their names (``u_free.owned``, ``u_free.read_pointer``,
+``u_data_scrub.state``, ``u_data_scrub.row`` and ``release_line``). The other 13 are not
+in the netlist under their names. Most are strobes and selects that synthesis removes,
+among them the forced ``free_valid`` and ``free_count``, and one is the register
+``reserved_cells``. The SRAM model arrays and conflict counts survive, because the macros
+are our own models inside the netlist, but only under an escaped instance name such as
+``\u_data.g_column[0].g_used.g_sram.u_sram``, not under the RTL path that the testbench
+uses.
+
 Whole switch
 ~~~~~~~~~~~~
 
@@ -304,22 +315,24 @@ In a copy of the wrapped netlist in which the ``own_resume`` flop of port 0 hold
 value, the wrapper reports the register, the testbench the unknown word, the port monitor
 an INIT with a bad CRC, and link 0 never comes up.
 
-The results below are of seed 1 on commit ``d67939f``, whose RTL is that of ``b7e89b7``.
-The netlist is the one of synthesis, not the routed one, because the whole switch is laid
-out unit by unit.
+The results below ran on commit ``d67939f``, whose RTL is that of ``b7e89b7``. Seed 2 ran
+with ``SWITCH_PACKETS=1000``. The netlist is the one of synthesis, not the routed one,
+because the whole switch is laid out unit by unit.
 
-==================  ========  ========  ============  ============  ==========================
-Target              Design    Packets   Idle latency  Port checks   Result
-==================  ========  ========  ============  ============  ==========================
-``sim4-switch``     RTL       456       17 cycles     2,736         pass, 3.8 minutes, 1.4 GB
-``gls-switch``      netlist   456       17 cycles     2,736         pass, 3.8 minutes, 2.8 GB
-==================  ========  ========  ============  ============  ==========================
+==================  ========  ====  ========  ============  ============  =========================
+Target              Design    Seed  Packets   Idle latency  Port checks   Result
+==================  ========  ====  ========  ============  ============  =========================
+``sim4-switch``     RTL       1     456       17 cycles     2,736         pass, 3.8 minutes, 1.4 GB
+``gls-switch``      netlist   1     456       17 cycles     2,736         pass, 3.8 minutes, 2.8 GB
+``sim4-switch``     RTL       2     1,056     17 cycles     6,336         pass, 3.9 minutes, 1.5 GB
+``gls-switch``      netlist   2     1,056     17 cycles     6,336         pass, 6.0 minutes, 3.0 GB
+==================  ========  ====  ========  ============  ============  =========================
 
-Packets counts the 56 single packets and the 400 of uniform traffic. Port checks counts six
+Packets counts the 56 single packets and those of uniform traffic. Port checks counts six
 checks for each packet (output port, route, delivered once, destination, contents and
 order), and the testbench adds eight of its own. Under uniform traffic the header latency
-was 31.1 cycles on average and 123 at worst, equal on both designs. Times are wall times of
-the simulator alone. The harness's idle-latency scenario measures up to the first payload
+was 31.1 cycles on average and 123 at worst with seed 1, and 35.7 and 135 with seed 2,
+equal on both designs. Times are wall times of the simulator alone. The harness's idle-latency scenario measures up to the first payload
 word, one cycle after the header, and so reports 18 cycles for the same switch.
 
 Synthesis of the switch for ``make gls-switch`` (``NPROC=2``) gave 1,208,037 cells and
