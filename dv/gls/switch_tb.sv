@@ -135,9 +135,9 @@ module switch_tb;
   endtask
 
   // APB
+  // Called at a falling edge, so the setup phase is the next cycle.
   task automatic apb_read(input logic [11:0] address, output logic [31:0] data, output bit error);
     int waited;
-    @(negedge clk);
     psel <= 1'b1;
     penable <= 1'b0;
     pwrite <= 1'b0;
@@ -159,22 +159,27 @@ module switch_tb;
   endtask
 
   // BRING-UP
+  // The ID register is read with its setup phase in the first cycle after reset.
   task automatic bring_up();
-    int waited;
+    int released;
+    int id_address;
+    int id_value;
+    logic [31:0] data;
+    bit error;
     partner_reset(1'b1);
     rst_n <= 1'b0;
     run(RESET_CYCLES);
     @(negedge clk);
     rst_n <= 1'b1;
+    released = cycle;
     partner_reset(1'b0);
-    waited = 0;
-    while (partner_links_up() == 0 && waited < BRING_UP_LIMIT) begin
-      run(1);
-      waited++;
-    end
+    partner_id_register(id_address, id_value);
+    apb_read(12'(id_address), data, error);
+    check(!error && data == id_value, $sformatf("ID register %h in the first cycle after reset", data));
+    while (partner_links_up() == 0 && cycle - released < BRING_UP_LIMIT) run(1);
     check(partner_links_up() != 0, $sformatf("links not up within %0d cycles of reset", BRING_UP_LIMIT));
     if (failed != 0) finish();
-    $display("cycle %0d: every link up, %0d cycles after reset", cycle, waited);
+    $display("cycle %0d: every link up, %0d cycles after reset", cycle, cycle - released);
   endtask
 
   // IDLE LATENCY
@@ -237,10 +242,6 @@ module switch_tb;
   endtask
 
   initial begin
-    logic [31:0] data;
-    bit error;
-    int id_address;
-    int id_value;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("packets=%d", packets)) packets = 400;
     void'($urandom(seed));
@@ -257,9 +258,6 @@ module switch_tb;
     phy_link_up = '0;
 
     bring_up();
-    partner_id_register(id_address, id_value);
-    apb_read(12'(id_address), data, error);
-    check(!error && data == id_value, $sformatf("ID register %h", data));
     idle_latency();
     uniform();
     run(200);
