@@ -281,8 +281,8 @@ checkers included) and on the synthesized netlist of the whole switch (``make gl
 wrapped by ``dv/gls/wrap.py`` like a unit). Endnode n sits on port n, so the route of a
 packet is its destination as one turn. The run has three steps:
 
-- Reset for 16 cycles, after which every link must come up within 4,000 cycles, and an APB
-  read of ``ID`` must return its value.
+- Reset for 16 cycles, after which every link must come up within 4,000 cycles. An APB
+  read of ``ID``, whose setup phase is the first cycle after reset, must return its value.
 - Idle latency. One packet for each of the 56 ordered pairs of ports, sent alone with 64
   idle cycles after its delivery. Every third packet has one payload word, every third 32,
   and the rest a drawn length. The header latency is the cycle in which the header word is
@@ -315,32 +315,38 @@ In a copy of the wrapped netlist in which the ``own_resume`` flop of port 0 hold
 value, the wrapper reports the register, the testbench the unknown word, the port monitor
 an INIT with a bad CRC, and link 0 never comes up.
 
-The results below ran on commit ``d67939f``, whose RTL is that of ``b7e89b7``. Seed 2 ran
-with ``SWITCH_PACKETS=1000``. The netlist is the one of synthesis, not the routed one,
-because the whole switch is laid out unit by unit.
+Every run below has the RTL of ``b7e89b7``. The netlist is the one of synthesis, not the
+routed one, because the whole switch is laid out unit by unit. The testbench of ``d67939f``
+and ``4f31d80`` read ``ID`` only once the links were up, which ``4e8b492`` moved to the first
+cycle after reset.
 
-==================  ========  ====  ========  ============  ============  =========================
-Target              Design    Seed  Packets   Idle latency  Port checks   Result
-==================  ========  ====  ========  ============  ============  =========================
-``sim4-switch``     RTL       1     456       17 cycles     2,736         pass, 3.8 minutes, 1.4 GB
-``gls-switch``      netlist   1     456       17 cycles     2,736         pass, 3.8 minutes, 2.8 GB
-``sim4-switch``     RTL       2     1,056     17 cycles     6,336         pass, 3.9 minutes, 1.5 GB
-``gls-switch``      netlist   2     1,056     17 cycles     6,336         pass, 6.0 minutes, 3.0 GB
-==================  ========  ====  ========  ============  ============  =========================
+===============  =======  ====  =======  =======  =======  ======  ==============================
+Target           Design   Seed  Commit   Packets  Idle     Port    Result
+                                                  latency  checks
+===============  =======  ====  =======  =======  =======  ======  ==============================
+``sim4-switch``  RTL      1     4e8b492  456      17       2,736   pass, 2.7 minutes, 1.4 GB
+``gls-switch``   netlist  1     4e8b492  456      17       2,736   pass, 3.8 minutes, 2.7 GB
+``sim4-switch``  RTL      2     d67939f  1,056    17       6,336   pass, 3.9 minutes, 1.5 GB
+``gls-switch``   netlist  2     d67939f  1,056    17       6,336   pass, 6.0 minutes, 3.0 GB
+``gls-switch``   netlist  3     4f31d80  3,056    17       18,336  pass, 8.2 minutes, 2.9 GB
+===============  =======  ====  =======  =======  =======  ======  ==============================
 
-Packets counts the 56 single packets and those of uniform traffic. Port checks counts six
-checks for each packet (output port, route, delivered once, destination, contents and
-order), and the testbench adds eight of its own. Under uniform traffic the header latency
-was 31.1 cycles on average and 123 at worst with seed 1, and 35.7 and 135 with seed 2,
-equal on both designs. Times are wall times of the simulator alone. The harness's idle-latency scenario measures up to the first payload
+Packets counts the 56 single packets and those of uniform traffic (``SWITCH_PACKETS`` of
+400, 1,000 and 3,000). Idle latency is the worst of the 56 single packets, in cycles. Port
+checks counts six checks for each packet (output port, route, delivered once, destination,
+contents and order), and the testbench adds eight of its own. Under uniform traffic the
+header latency was 31.1 cycles on average and 123 at worst with seed 1, 35.7 and 135 with
+seed 2, equal on both designs, and 35.6 and 174 with seed 3. Times are wall times of the
+simulator alone. The harness's idle-latency scenario measures up to the first payload
 word, one cycle after the header, and so reports 18 cycles for the same switch.
 
 Synthesis of the switch for ``make gls-switch`` (``NPROC=2``) gave 1,208,037 cells and
 167,766 registers, 42,863 of them with a synchronous set or clear. It took 16 minutes and
 3.8 GB. The wrapper takes two minutes to write, because the netlist file holds 177 MB. One
 run of the netlist stopped inside the simulator after bring-up and went on in a much slower
-mode, growing to 7.1 GB until the machine ran out of memory. The same command then passed
-twice, so we run the netlist with no other large job beside it.
+mode, growing to 7.1 GB until the machine ran out of memory. The same command passed on
+every other run, so a rerun is the remedy, and a netlist run should not share the machine
+with another large job.
 
 Timing closure
 --------------
