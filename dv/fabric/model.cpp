@@ -1410,14 +1410,6 @@ void Model::obs_notify(int sw, int port, bool xon, uint32_t prefix, int len, int
   }
   if (xon) clear_owed(int(prefix & 7));
   s.bcast[key] = {!xon, now};
-
-  // An internal XOFF keeps an input SAQ that meets the release conditions in its cycle.
-  if (!xon)
-    for (auto& q : s.port)
-      for (int k = 0; k < kSaqs; k++)
-        if (prefix_key(q.in_entry[k].prefix, q.in_entry[k].len) == key && in_releasable(s, q, k) &&
-            q.in_entry[k].releasable == now - 1)
-          s.corners.in_release_vs_xoff++;
   if (xon || sender < 0 || sender >= kPorts || !s.config.iso_en) return;
   PortQueues& q = s.port[sender];
   int used = 0;
@@ -1579,10 +1571,18 @@ void Model::tick() {
         }
       }
 
+      // An internal XOFF keeps an input SAQ that meets the release conditions in its
+      // cycle. The monitor reports the bus ahead of the transfers of that cycle, so
+      // the case is counted here, once every observation of the cycle is in.
       SwitchModel& s = switches[sw];
       for (int k = 0; k < kSaqs; k++) {
         QueueEntry& e = q.in_entry[k];
-        if (in_releasable(s, q, k)) e.releasable = now;
+        if (in_releasable(s, q, k)) {
+          auto named = s.bcast.find(prefix_key(e.prefix, e.len));
+          if (named != s.bcast.end() && named->second.xoff && named->second.cycle == now)
+            s.corners.in_release_vs_xoff++;
+          e.releasable = now;
+        }
         QueueEntry& out = q.out_entry[k];
         if (out.valid && out.blocked && out.unblock_due != UINT64_MAX && now >= out.unblock_due + kMarkerGiveUp) {
           if (!quiet(s))

@@ -718,6 +718,36 @@ void test_lost_and_drops(Checks& checks) {
                  "queue model: no grant into an output while its entry is lost, grants again once it is freed");
   }
   {
+    // Input 0's SAQ 1 leaves Xoff and sends its one packet, whose last beat leaves
+    // in cycle 24. An internal XOFF for 0x1A/2 on the bus in that cycle meets the
+    // first cycle of the release conditions, although the monitor reports the bus
+    // ahead of the beat. One a cycle earlier sets the flag first.
+    auto xoff_at = [](uint64_t xoff_cycle) {
+      Stream s;
+      internal_entry(s);
+      s.at(14).commit(0, 9, 0x1A, 4);
+      s.at(16).grant(0, 2, 2, 0, 1);
+      s.at(17).m.obs_flag(0, 0, kSideIn, 1, kFlagBlocked, 0);
+      s.at(17).m.obs_xfer(0, 0);
+      s.at(18).m.obs_notify(0, kBroadcast, true, 0x1A, 2, 0);
+      s.at(19).m.obs_flag(0, 0, kSideIn, 1, kFlagXoff, 0);
+      s.at(20).grant(0, 9, 2, 0, 1);
+      for (uint64_t cycle = 21; cycle <= 26; cycle++) {
+        s.at(cycle);
+        if (cycle == xoff_cycle) s.m.obs_notify(0, kBroadcast, false, 0x1A, 2, 3);
+        if (cycle == 24) s.m.obs_xfer(0, 0);
+        if (cycle == xoff_cycle + 1) s.m.obs_flag(0, 0, kSideIn, 1, kFlagXoff, 1);
+        s.m.tick();
+      }
+      return std::make_pair(s.m.switches[0].corners.in_release_vs_xoff, s.mismatches());
+    };
+    auto first = xoff_at(24);
+    auto early = xoff_at(23);
+    checks.check(first.first == 1 && first.second == 0 && early.first == 0 && early.second == 0,
+                 "queue model: an internal XOFF in the cycle an input SAQ's last beat leaves is counted as meeting "
+                 "its release, one a cycle earlier is not");
+  }
+  {
     // SAQ 0 of input 0 enters Xoff at cycle 30, and its head is granted at 40
     // after a request picked in cycle 23 or in cycle 37.
     Stream s, t;
