@@ -343,15 +343,15 @@ void release_race(Fabric& f, Checks& checks, const Options& o) {
 
   // Calibration rounds: the cycle at which input 1 releases its SAQ after the XON.
   const PortQueues& in_q = f.model.switches[sw].port[1];
-  auto calibrate = [&](bool keep) {
-    uint64_t xon = input_round(0, nullptr, keep);
+  auto calibrate = [&](bool keep, int last_len = 1) {
+    uint64_t xon = input_round(0, nullptr, keep, last_len);
     int released = -1;
     for (int k = 0; k < kSaqs; k++) {
       uint64_t at = in_q.released_at[kSideIn][k];
       if (at > xon && at != UINT64_MAX && in_q.released[kSideIn][k].len == 2) released = int(at - xon);
     }
-    printf("Input 1 released its SAQ for 0/2 %d cycles after the XON of endnode 0%s\n", released,
-           keep ? ", with a packet of endnode 3 behind the 32 words" : "");
+    printf("Input 1 released its SAQ for 0/2 %d cycles after the XON of endnode 0%s, last packet %d words\n",
+           released, keep ? ", with a packet of endnode 3 behind the 32 words" : "", last_len);
     checks.check(released > 0, "input 1 allocates and releases a SAQ for 0/2 in the calibration round");
     return released;
   };
@@ -371,14 +371,49 @@ void release_race(Fabric& f, Checks& checks, const Options& o) {
   // INPUT, XOFF
   // A 4-cell packet from endnode 2 is granted into output 0's SAQ, whose count
   // reaches OUT_XOFF again, and the internal XOFF names the prefix of input 1's SAQ.
-  // Its grant moves in steps of two cycles, so the last packet of the input SAQ
-  // is made one to four words long, which moves the cycle the SAQ empties.
-  released = calibrate(true);
+  // That SAQ meets the release conditions in the cycle the last beat of its last
+  // packet leaves, a cycle before the monitor shows the entry freed. The XOFF is
+  // aimed at that cycle from two measured figures: the release cycle for each
+  // length of the last packet, and the delay from queueing endnode 2's packet to
+  // its XOFF on the bus while the output is held. The two grants cannot share a
+  // cycle of the output, so the lengths whose last beat leaves later go first.
+  const uint64_t xoff_key = uint64_t(2) << 32;  // prefix 0/2
+  uint64_t queued = 0;
+  uint64_t first_xoff = 0;
+  f.on_step = [&] {
+    auto named = f.model.switches[sw].bcast.find(xoff_key);
+    if (queued && !first_xoff && named != f.model.switches[sw].bcast.end() && named->second.xoff &&
+        named->second.cycle >= queued)
+      first_xoff = named->second.cycle;
+  };
+  auto meet_xoff = [&] {
+    queued = f.cycle;
+    first_xoff = 0;
+    f.nodes[2]->enqueue(f.model.create(2, sink, 4 * kCellWords, f.cycle));
+  };
+  input_round(-40, meet_xoff, true);
+  int delay = first_xoff ? int(first_xoff - queued) : -1;
+  printf("Internal XOFF for 0/2 on the notification bus %d cycles after endnode 2 queues its packet\n", delay);
+  checks.check(delay > 0, "endnode 2's packet into the held output SAQ sends an internal XOFF for 0/2");
+
   rounds = 0;
-  for (int last_len = 1; last_len <= 4 && released > 0 && !seen.in_release_vs_xoff; last_len++)
-    for (int offset = released - 26; offset <= released - 16 && !seen.in_release_vs_xoff; offset++, rounds++)
-      input_round(
-          offset, [&] { f.nodes[2]->enqueue(f.model.create(2, sink, 4 * kCellWords, f.cycle)); }, true, last_len);
+  int hit_len = 0;
+  int hit_offset = 0;
+  const int reach = 2;
+  for (int last_len = 4; last_len >= 1 && delay > 0 && !seen.in_release_vs_xoff; last_len--) {
+    released = calibrate(true, last_len);
+    int aim = released - 1 - delay;
+    for (int offset = aim - reach; released > 0 && offset <= aim + reach && !seen.in_release_vs_xoff;
+         offset++, rounds++) {
+      input_round(offset, meet_xoff, true, last_len);
+      hit_len = last_len;
+      hit_offset = offset;
+    }
+  }
+  f.on_step = nullptr;
+  if (seen.in_release_vs_xoff)
+    printf("Input XOFF case with a last packet of %d words, endnode 2 queueing %d cycles after the XON\n", hit_len,
+           hit_offset);
   checks.check(seen.in_release_vs_xoff > 0,
                "input: an internal XOFF in the first cycle the SAQ meets the release conditions keeps it, in Xoff (%d "
                "rounds)",
