@@ -297,10 +297,13 @@ empty. At an output it must also be out of internal Xoff and owe no XON, and
 an XON that the bus takes in that cycle is still owed. At an input, no
 granted packet of the SAQ may still be crossing (its ``xfer_done`` not yet
 seen), and only SAQs that never reached ``IN_XOFF`` are counted, because link
-Xoff is not visible. The cells of a transfer can be freed a cycle after its
-last beat, so the model can see an input SAQ as releasable one cycle early.
-An input case is therefore counted only when the SAQ also met the conditions
-in the cycle before.
+Xoff is not visible. An input SAQ meets the conditions in the cycle in which
+the last beat of its last packet leaves, and in the ``release-race`` rounds
+that is the cycle in which the switch releases it. The monitor reports that
+beat after the notification bus of the same cycle, so the internal XOFF case
+is counted at the end of the cycle, once every observation is in. The header
+case is counted at the commit when the SAQ met the conditions in the cycle
+before, which is the header's first lookup cycle.
 
 .. list-table::
    :header-rows: 1
@@ -589,10 +592,15 @@ words against one word per cycle.
        meets a grant, its XON followed at once by an XOFF, and an input SAQ
        for 0/2 that drains when output 0's SAQ sends its internal XON, met by
        a header from endnode 1 or by an internal XOFF caused by a 4-cell
-       packet from endnode 2. The meeting packet moves by one cycle per
-       round, up to 40 rounds, after a calibration round. The XOFF rounds
-       also make the input SAQ's last packet one to four words long, because
-       the grant of the 4-cell packet moves in steps of two cycles.
+       packet from endnode 2. The meeting header moves by one cycle per
+       round, up to 40 rounds, after a calibration round. The XOFF is aimed
+       instead. A calibration round for each length of the input SAQ's last
+       packet (four words down to one) gives the cycle in which the SAQ meets
+       the release conditions, and a round with the output still held gives
+       the delay from endnode 2 queueing its packet to the XOFF on the bus.
+       Offsets up to two cycles either side of the aim are tried for each
+       length, because the grants of the last packet and of the 4-cell
+       packet cannot share a cycle of the output.
      - Each of the four cases seen by the queue model (``Corner cases``), the
        SAQ kept, all delivered and every SAQ released at the end
    * - ``null-after-header``
@@ -938,10 +946,14 @@ clean and one that breaks a rule for each check of the queue model table.
 Among them are a lost CAM entry at an input and at an output, an allocation
 whose parent is released in the same cycle, a grant of a SAQ in Xoff, a grant
 and a free of one output SAQ in one cycle, a buffer flush and a copy with a
-bad trailer dropped at its input head. Three more cover the output Xoff age
-and markers: a flag that ages out at a tick while a refreshing XOFF is on the
-pins but not yet decoded (clean) or decoded in the cycle of the tick
-(flagged), a flag still set past three refresh periods, and an output marker
+bad trailer dropped at its input head. One puts an internal XOFF on the bus
+in the cycle in which the last beat of an input SAQ's only packet leaves,
+reported ahead of that beat as the monitor does, and the model must count
+the release case there and not for an XOFF a cycle earlier. It fails on the
+model that counted the case when the bus was reported. Three more cover the
+output Xoff age and markers: a flag that ages out at a tick while a
+refreshing XOFF is on the pins but not yet decoded (clean) or decoded in the
+cycle of the tick (flagged), a flag still set past three refresh periods, and an output marker
 still shown after its bound. The first of these fails when the age is taken
 from the pins, as the model did before. Three streams hold the model to the
 figures that replaced its settling windows: a packet held at a chip reset may
@@ -1089,20 +1101,17 @@ list was run with ``TEST_TIMEOUT=3000``.
        SAQ that held packets of their prefix, all delivered in order, every
        SAQ released
    * - ``release-race``, single
-     - fails, known
-     - On 1e7c8b6 the output grant case came in round 22 of its sweep, the
-       output XOFF case in round 1, the input header case in round 17 and
-       the input XOFF case in round 29. On da78af9 the first three still
-       come (rounds 22, 1 and 18), but the model never sees an internal
-       XOFF broadcast in the cycle after an input SAQ met the release
-       conditions, in the 44 rounds of the sweep nor in 248 rounds of a
-       sweep widened to 31 offsets and last packets of one to eight words.
-       A copy of the model that also counted the broadcast one cycle
-       either side of that cycle found none in the 44 rounds, so the
-       internal XOFF does not come near the release any more. No SAQ is
-       lost or released wrongly and the model reports no mismatch. Whether
-       the rounds still bring the output SAQ back to ``OUT_XOFF`` after
-       this round's allocator and output changes is not traced.
+     - pass
+     - The output grant case came in round 22 of its sweep, the output XOFF
+       case in round 1, the input header case in round 18 and the input
+       XOFF case in round 8 of the aimed rounds, with a last packet of three
+       words and endnode 2 queueing its packet 45 cycles after the XON. The
+       XOFF reached the bus 20 cycles after endnode 2 queued its packet,
+       and the input SAQ met the release conditions 65 cycles after the
+       XON. The SAQ stayed in Xoff and was released after the next internal
+       XON. Seed 2 also reaches it in round 8. The command of
+       ``fabric-release-race`` was run on 2464173, whose RTL is that of
+       b7e89b7.
    * - ``null-after-header``, single and leaf4spine2
      - pass
      - Header out of switch 0 15 cycles before the damaged word arrived
@@ -1127,6 +1136,18 @@ list was run with ``TEST_TIMEOUT=3000``.
        fence and port 5 refused each with a NAK without the busy bit
        (8 NAKs, ``RX_DISCARDS`` 8). No model mismatch, and every packet was
        delivered or written off by a drop. Run on commit 5ce1bcc.
+
+The old sweep of ``release-race`` still reached the input XOFF case, and the
+model did not count it. In its 41st round (a last packet of four words,
+endnode 2 queueing 45 cycles after the XON) the internal XOFF for 0/2 was on
+the bus in the cycle in which the last beat of the SAQ's last packet left.
+Rounds without that XOFF release the SAQ in exactly that cycle, and in this
+round it stayed in Xoff until the next XON, as the specification asks. The
+model counted the case when it took the bus from the monitor, which reports
+the bus ahead of the transfers of the same cycle, so the SAQ still had a
+packet crossing there, and it also asked for the conditions in the cycle
+before. It now counts the case at the end of the cycle, and the rounds aim
+the XOFF at the release.
 
 The hot-spot release order comes from the model's release log, which the
 ``hotspot`` run prints. The hot-spot tree collapses while its backlog drains:
