@@ -8,7 +8,7 @@ const
   IN_XOFF: 2;         -- SAQ cells that send XOFF
   IN_XON: 1;          -- SAQ cells that send XON
   DETECT: 2;          -- DQ cells that raise detection
-  MAXDROP: 1;         -- head timeouts and fenced grants
+  MAXDROP: 1;         -- head timeouts, fenced grants and lost entries
 
   -- Design rules, each can be turned off to show the case it covers.
   COMMIT_AT_LOOKUP: true;     -- counts rise in the commit cycle, not a cycle later
@@ -21,6 +21,7 @@ const
   BUSY_HOLDS_DISCARD: true;   -- no discard of a head with a request in flight
   REQUEST_RECHECKED: true;    -- the write cycle of an allocation tests the exact prefix again
   EVENTS_MEET_REQUEST: true;  -- an XOFF or XON in the write cycle acts on the new entry
+  LOST_REFUSES_HEADERS: true; -- no header taken while a lost entry's SAQ holds packets
 
   -- Allocator outcomes
   GRANT: 1;
@@ -34,7 +35,8 @@ const
   EV_SEND_XON: 3;     -- flow control takes an owed XON
   EV_HOLD: 4;         -- upstream acts on every XOFF it has received
   EV_TIMEOUT: 5;      -- head-of-queue timeout, one per queue
-  EV_LAST: EV_TIMEOUT + NSAQ;
+  EV_LOSE: EV_TIMEOUT + NSAQ + 1;   -- both copies of a CAM entry fail, one per entry
+  EV_LAST: EV_LOSE + NSAQ - 1;
 
 type
   flow_t: 1..2;               -- flow 1 routes o.x, flow 2 routes o.y
@@ -57,6 +59,7 @@ type
     prefix: prefix_e;
     blocked: boolean;
     xoff: boolean;
+    lost: boolean;
   end;
 
   marker_t: record
@@ -70,6 +73,7 @@ type
     valid: boolean;
     pkt: packet_t;
     match: match_t;
+    refuse: boolean;          -- stage 1 fell in a loss
   end;
 
   pending_t: record
@@ -103,6 +107,7 @@ var
   request_pkt: packet_t;
   timed_out: choice_t;                -- queue whose head waits for its discard
   hold: 0..2;                         -- cycles that head has been held back
+  armed: boolean;                     -- its drop was decided in the cycle before
   xfer: array [0..NXFER-1] of xfer_t;
   nxfer: 0..NXFER;
   detect_pending: boolean;
@@ -130,6 +135,7 @@ end;
 function entry_matches(k: saq_t; f: flow_t): boolean;
 begin
   if !cam[k].valid then return false; endif;
+  if cam[k].lost then return false; endif;
   return matches(cam[k].prefix, f);
 end;
 
@@ -158,7 +164,7 @@ begin
   q := NSAQ;
   if p = PFX_OX then
     for k: saq_t do
-      if cam[k].valid then
+      if cam[k].valid & !cam[k].lost then
         if cam[k].prefix = PFX_O then q := k; endif;
       endif;
     endfor;
@@ -171,7 +177,7 @@ var q: choice_t;
 begin
   q := NONE;
   for k: saq_t do
-    if cam[k].valid then
+    if cam[k].valid & !cam[k].lost then
       if cam[k].prefix = p then q := k; endif;
     endif;
   endfor;
@@ -222,6 +228,11 @@ begin
   return n;
 end;
 
+function saq_empty(k: saq_t): boolean;
+begin
+  return depth[k] = 0 & !owns_xfer(k);
+end;
+
 function dq_cells(): cells_t;
 var n: cells_t;
 begin
@@ -254,7 +265,9 @@ begin
 end;
 
 function event_ok(event: 0..EV_LAST): boolean;
-var q: queue_t;
+var
+  q: queue_t;
+  k: saq_t;
 begin
   if event = EV_SEND_XON then
     for k: saq_t do
@@ -263,6 +276,9 @@ begin
     return false;
   elsif event = EV_HOLD then
     return upstream[PFX_O] = UP_SENT | upstream[PFX_OX] = UP_SENT;
+  elsif event >= EV_LOSE then
+    k := event - EV_LOSE;
+    return cam[k].valid & !cam[k].lost & depth[k] > 0 & drops < MAXDROP;
   elsif event >= EV_TIMEOUT then
     q := event - EV_TIMEOUT;
     return depth[q] > 0 & drops < MAXDROP;
@@ -334,6 +350,7 @@ begin
     next_cam[slot].valid := true;
     next_cam[slot].prefix := p;
     next_cam[slot].xoff := start_xoff;
+    next_cam[slot].lost := false;
     if ahead = 0 & (!PARENT_UNBLOCKED | !blocked(parent)) then
       next_cam[slot].blocked := false;
     else
@@ -353,6 +370,7 @@ begin
     undefine cam[k].prefix;
     undefine cam[k].blocked;
     undefine cam[k].xoff;
+    undefine cam[k].lost;
     link_xoff[k] := false;
     xon_owed[k] := false;
   endfor;
@@ -363,9 +381,11 @@ begin
   undefine request_pkt;
   timed_out := NONE;
   hold := 0;
+  armed := false;
   stage2.valid := false;
   undefine stage2.pkt;
   undefine stage2.match;
+  undefine stage2.refuse;
   late.valid := false;
   undefine late.queue;
   undefine late.pkt;
@@ -388,6 +408,8 @@ end;
 -- input: with stage 2 empty, 1 or 2 is a header of that flow entering stage 1;
 --        with stage 2 full, 1 refuses its header (buffer room, fence).
 -- event: one of the EV_ values, or 0.
+--        A loss takes effect in its own cycle: the entry stops matching from
+--        the next, and the header in stage 1 is the first one refused.
 -- pick: the queue whose head the allocator picks, NONE for none.
 -- resolve: the outcome of the request in flight, a transfer that ends, or 0.
 
@@ -419,6 +441,8 @@ var
   next_req: request_t;
   start_xoff: boolean;
   found: choice_t;
+  losing: choice_t;
+  refusing: boolean;
 begin
   next_cam := cam;
   next_marker := marker;
@@ -431,12 +455,15 @@ begin
   undefine next_req.start_xoff;
   for k: saq_t do start_cells[k] := saq_cells(k); endfor;
   start_dq_cells := dq_cells();
+  losing := NONE;
+  if event >= EV_LOSE then losing := event - EV_LOSE; endif;
 
   -- STAGE 1
   for k: saq_t do match[k] := false; endfor;
   next_stage.valid := false;
   undefine next_stage.pkt;
   undefine next_stage.match;
+  undefine next_stage.refuse;
   if !stage2.valid & input != 0 then
     header.flow := input;
     header.num := sent[input];
@@ -444,13 +471,14 @@ begin
     next_stage.valid := true;
     next_stage.pkt := header;
     next_stage.match := match;
+    next_stage.refuse := false;
   endif;
 
   -- STAGE 2
   if stage2.valid then
     target := select(stage2.match);
     commit_flow := stage2.pkt.flow;
-    if input = 0 & depth[target] < QCAP then
+    if input = 0 & !stage2.refuse & depth[target] < QCAP then
       if target = NSAQ then
         committed := true;
       elsif start_cells[target] + cells(commit_flow) <= BOUND then
@@ -489,6 +517,24 @@ begin
     ox_xoff_last := false;
     found := exact_entry(PFX_OX);
     if found != NONE then next_cam[found].xoff := false; endif;
+  endif;
+
+  -- LOST ENTRY
+  -- Every header from the loss on is refused until the lost SAQ is empty,
+  -- counting the commit of this cycle, so that none overtakes its packets.
+  if losing != NONE then
+    next_cam[losing].lost := true;
+    next_cam[losing].xoff := false;
+    drops := drops + 1;
+  endif;
+  refusing := false;
+  for k: saq_t do
+    if cam[k].valid & (cam[k].lost | losing = k) then
+      if !saq_empty(k) | commit_q = k then refusing := true; endif;
+    endif;
+  endfor;
+  if next_stage.valid & refusing & LOST_REFUSES_HEADERS then
+    next_stage.refuse := true;
   endif;
 
   -- ALLOCATION WRITE CYCLE
@@ -542,21 +588,26 @@ begin
 
   -- HEAD DISCARD
   -- The head is held out of the pick for two cycles first, so that no pick
-  -- made in the timeout cycle can still be on its way.
-  if timed_out != NONE & hold = 2 then
-    discard := !BUSY_HOLDS_DISCARD | request_q != timed_out;
-    if request_q = timed_out & (resolve = GRANT | resolve = FENCED) then
-      discard := false;
-    endif;
-    if discard then
+  -- made in the timeout cycle can still be on its way. The drop is decided
+  -- on a cycle in which the head is not busy and not dequeued, and it is
+  -- made in the next cycle if the head is still held back.
+  if armed then
+    armed := false;
+    if timed_out != NONE then
       dequeue(timed_out, false, next_cam, next_marker);
       timed_out := NONE;
       hold := 0;
     endif;
+  elsif timed_out != NONE & hold = 2 then
+    discard := !BUSY_HOLDS_DISCARD | request_q != timed_out;
+    if request_q = timed_out & (resolve = GRANT | resolve = FENCED) then
+      discard := false;
+    endif;
+    armed := discard;
   elsif timed_out != NONE then
     hold := 2;
   endif;
-  if event >= EV_TIMEOUT then
+  if event >= EV_TIMEOUT & event < EV_LOSE then
     timed_out := event - EV_TIMEOUT;
     hold := 1;
     drops := drops + 1;
@@ -572,6 +623,7 @@ begin
     if timed_out = target then
       timed_out := NONE;
       hold := 0;
+      armed := false;
     endif;
     if resolve = GRANT then
       assert granted.num >= expect[granted.flow] "flow reordered";
@@ -659,6 +711,7 @@ begin
     undefine next_cam[release].prefix;
     undefine next_cam[release].blocked;
     undefine next_cam[release].xoff;
+    undefine next_cam[release].lost;
     undefine next_marker[release];
     link_xoff[release] := false;
     xon_owed[release] := false;
@@ -678,7 +731,7 @@ invariant "a blocked SAQ has a marker"
   end;
 
 invariant "no two entries hold one prefix"
-  !(cam[0].valid & cam[1].valid & cam[0].prefix = cam[1].prefix);
+  !(cam[0].valid & cam[1].valid & !cam[0].lost & !cam[1].lost & cam[0].prefix = cam[1].prefix);
 
 invariant "packets sit only in valid entries of their own prefix"
   forall k: saq_t do
