@@ -391,8 +391,13 @@ markers and blocking, Xoff flags, link Xoff with the owed XON, and an upstream
 that stops sending a prefix some cycles after its XOFF. Each cycle the
 allocator may pick one eligible head and resolve the request in flight by a
 grant, a grant to a fenced output or a refusal. A head-of-queue timeout
-holds the head out of the pick for two cycles and discards it only when no
-request for it is in flight.
+holds the head out of the pick for two cycles. The drop is decided in a cycle
+in which no request for the head is in flight and the head is not dequeued,
+and it is made in the next cycle if the head is still held back. A lost CAM
+entry stops matching and its Xoff flag clears. Every header whose first
+lookup stage falls in or after the cycle of the loss is refused until the
+lost SAQ is empty, and the entry is freed by the release rules once its XON
+has gone.
 
 The size is the smallest at which these requests collide: a two-entry CAM,
 the DQ of one output, and two flows of two packets whose routes o.x and o.y
@@ -400,12 +405,14 @@ share turn 0, with the nested prefixes o (by detection) and o.x (by internal
 XOFF). A packet of o.x takes 2 cells and one of o.y takes 1. A queue holds 3
 packets, the SAQ bound is 3 cells with XOFF at 2 and XON at 1, detection
 fires at 2 cells, two granted packets can still be leaving, and at most one
-timeout or fenced grant happens per run. The model checks per-flow order at the
+fault happens per run: a timeout, a grant to a fenced output, or the loss of
+an entry whose SAQ holds a packet. The model checks per-flow order at the
 grant (transfers leave in grant order), that no packet is committed to a
 freed entry and no stage-2 match names one, that every packet in a SAQ
-matches its entry's prefix, that no two entries hold one prefix, that no SAQ
-passes its bound, that a grant finds the head it was requested for, that a
-marker's parent is not released while the marker waits, and progress.
+matches its entry's prefix, that no two entries hold one prefix unless one
+of them is lost, that no SAQ passes its bound, that a grant finds the head it
+was requested for, that a marker's parent is not released while the marker
+waits, and progress.
 
 .. list-table:: Results on a shared machine
    :header-rows: 1
@@ -419,7 +426,7 @@ marker's parent is not released while the marker waits, and progress.
    * - ``link.m``
      - 4,017,666
      - 17,386,868
-     - 95 s
+     - 291 s
      - No error
    * - ``link.m``, no ACK for a duplicate
      - 2,917,928
@@ -438,27 +445,27 @@ marker's parent is not released while the marker waits, and progress.
      - No error, because CHARGE before each replay also writes off the
        charges (R7)
    * - ``port.m``
-     - 133,412
-     - 2,083,443
-     - 633 s
+     - 193,092
+     - 3,018,145
+     - 461 s
      - No error
    * - ``port.m``, counts raised a cycle after the commit
        (``COMMIT_AT_LOOKUP``)
-     - 12,430
-     - 97,888
-     - 7 s
+     - 2,641
+     - 11,465
+     - 1 s
      - Packet committed to a freed entry (R1)
    * - ``port.m``, no recompute of an entry allocated in the stage-1 cycle
        (``RECOMPUTE_NEW_ENTRY``)
-     - 46,680
-     - 389,089
-     - 34 s
+     - 53,744
+     - 469,322
+     - 20 s
      - Flow reordered, the header goes to the parent on its stale match
    * - ``port.m``, marker without the commit of its own cycle
        (``TAG_SEES_COMMIT``)
-     - 36,481
-     - 338,435
-     - 19 s
+     - 47,968
+     - 372,617
+     - 18 s
      - Flow reordered (C3)
    * - ``port.m``, release of an entry the stage-1 header matches
        (``STAGE1_HOLDS_ENTRY``)
@@ -474,20 +481,20 @@ marker's parent is not released while the marker waits, and progress.
      - Packet committed to a freed entry
    * - ``port.m``, new SAQ unblocked under a blocked parent
        (``PARENT_UNBLOCKED``)
-     - 69,666
-     - 839,973
-     - 39 s
+     - 45,579
+     - 440,407
+     - 23 s
      - Flow reordered (D1)
    * - ``port.m``, release with an XON owed (``XON_BEFORE_RELEASE``)
-     - 177,891
-     - 2,659,529
-     - 608 s
+     - 236,866
+     - 3,558,279
+     - 593 s
      - Liveness violated, the XON is lost and the upstream holds the
        prefix for good
    * - ``port.m``, discard of a head with a request in flight
        (``BUSY_HOLDS_DISCARD``)
-     - 1,434
-     - 6,222
+     - 2,345
+     - 9,010
      - < 1 s
      - The grant finds no head (C2)
    * - ``port.m``, no second exact-prefix test in the allocation's write
@@ -502,18 +509,31 @@ marker's parent is not released while the marker waits, and progress.
      - 12
      - < 1 s
      - An entry stays in Xoff after its XON (M13)
+   * - ``port.m``, headers taken while a lost entry's SAQ drains
+       (``LOST_REFUSES_HEADERS``)
+     - 59,400
+     - 549,325
+     - 32 s
+     - Flow reordered, a header after the loss goes to the DQ and is
+       granted ahead of the packets left in the lost SAQ
 
-``make model`` measured the ``link.m`` rows with two threads per verifier.
-The ``link.m`` variants were run by hand with one thread. The ``port.m`` rows
-were measured after the input allocation got its second cycle, with the
-commands of ``make model`` but a 900 s limit, on a machine whose load
-average was about 35 on 8 cores. The earlier ``port.m`` took 50 s for 91,384
-states on a quiet machine and did not finish its liveness check within 300 s
-under that load, so the times above are not comparable with the
-``link.m`` rows. The state count grew by half, and ``make model`` has not
-been run on a quiet machine since, so it is not known whether ``port.m``
-still stays within its 300 s limit there. A run that stops on an error reports the states it had
-explored by then, which vary from run to run with two threads.
+The ``port.m`` rows and the ``link.m`` row were measured by ``make model``
+on 31b5def, with two threads per verifier, on a machine whose load average
+was about 25 on 8 cores. There ``link.m`` took 291 s, and ``port.m`` and its
+``XON_BEFORE_RELEASE`` variant ran past the 300 s limit, so ``make model``
+failed. Their rows come from runs by hand of the same verifiers with a
+longer limit. ``port.m`` used 3.5 minutes of CPU time on its two threads.
+The ``port.m`` of b7e89b7, without the lost entry and the registered drop,
+took 302 s for 133,412 states on the same machine, so neither fits the
+limit under that load, and whether the present one fits it on a quiet
+machine has not been measured. The ``link.m`` variants were run by hand
+with one thread on an earlier tree. A run that stops on an error reports
+the states it had explored by then, which vary from run to run with two
+threads.
+
+A loss is allowed only for an entry whose SAQ holds a packet. A run of
+``port.m`` that let any valid entry be lost found no error in 250,478
+states, but took 757 s on the same machine.
 
 We also ran two looser forms of the release rule by hand. When stage 2 masks
 its registered match vector with the current valid bits and the stage-1
@@ -550,7 +570,7 @@ What the models leave out:
   two-cycle hold before a discard also applies to a head that was already
   ineligible, and a discarded packet frees its cells at once.
 - ``port.m`` leaves out reserves, buffer room other than the queue capacity
-  (a refusal can come in any commit cycle instead), CAM parity and lost
-  entries, flushes, fencing other than a grant to a fenced output, isolation
+  (a refusal can come in any commit cycle instead), CAM parity repairs, the
+  loss of an entry whose SAQ is empty, flushes, fencing other than a grant to a fenced output, isolation
   enable, XOFF resends and the aging of Xoff at the upstream output. Without
   the aging, a lost XON shows as a deadlock.

@@ -857,7 +857,8 @@ scenario is run by the row ``fabric-*`` of the same name.
      - ``unit-cbuf``
      -
    * - C2 no discard of a head with a request in flight
-     - ``unit-inq``, ``unit-alloc``, ``hol-timeout``
+     - ``unit-inq``, ``unit-alloc``, ``hol-timeout``, ``port.m``
+       (``BUSY_HOLDS_DISCARD``)
      - Timeout, fence and bad trailer, each in both orders, at the unit
        level.
    * - C3 allocation in the commit cycle
@@ -867,7 +868,8 @@ scenario is run by the row ``fabric-*`` of the same name.
      - ``unit-cbuf``, ``random-init``
      -
    * - C5 CAM copies and the lost entry
-     - ``unit-inq`` repair and lost-entry tests, ``cam-parity``
+     - ``unit-inq`` repair and lost-entry tests, ``cam-parity``, ``port.m``
+       (``LOST_REFUSES_HEADERS``)
      -
    * - T1 output changes in two phases against grants
      - ``unit-outq`` test ``grant_release``, ``unit-alloc``, formal proof
