@@ -1169,11 +1169,37 @@ which one of them is allocated before the tree has gone reports its release
 instead.
 
 The 200,000-packet ``linkerr`` run on leaf4spine2 (seed 4, ``make
-linkerr-200k``, outside the test list) has not been completed on this RTL.
-On the shared machine it ran at about 30 cycles per second, so its two parts,
-about 280,000 cycles each, would have taken about five hours. Started on
-1e7c8b6, its error-free part reported three output-marker mismatches in its
-first 20,000 cycles (switch 4 output 2 in cycles 2,587 and 10,640, switch 5
+linkerr-200k``, outside the test list) passes on b7e89b7. We ran its two parts
+in parallel as separate processes (``--reference only`` and ``--reference
+off``) on a machine whose load average was about 22 on 8 cores. Each part
+got 39% of a core and used about 2,350 s of CPU time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 30 10 14
+
+   * - Part
+     - Packets
+     - Goodput (payload words per cycle)
+     - Mismatches
+     - Wall time
+   * - Error free
+     - 200,000 delivered, none lost
+     - 11.641 (cycles 28,426 to 255,382)
+     - 0
+     - 6,006 s
+   * - Link errors
+     - 200,000 delivered, none lost, duplicated or reordered
+     - 11.391 (cycles 29,047 to 261,025), 97.9% of error free
+     - 0
+     - 6,030 s
+
+With link errors the PHYs damaged 1,998 words and dropped 6,711 control
+words, the endnodes saw 778 replays and 204 END_NULL, and no assertion fired.
+
+Earlier runs of the long target went as follows. A run started on 1e7c8b6
+reported three output-marker mismatches in the first 20,000 cycles of its
+error-free part (switch 4 output 2 in cycles 2,587 and 10,640, switch 5
 output 4 in 19,508) before it was stopped. We traced the first with
 ``--trace 4:2``. The XOFF for 2/1 was on the receive pins in cycle 2,580,
 the entry was allocated in 2,584 and shown in 2,585, the header of the last
@@ -1201,7 +1227,7 @@ mismatch, an output Xoff flag that the switch had aged out at the third
 refresh tick while an XOFF for the prefix was on the receive pins and not yet
 decoded. The model then took the age from the pins, and now takes it from the
 last XOFF decoded before the clear (``xoff-age`` drives that cycle on
-purpose). Whether the corrected model passes the whole run is still open.
+purpose). The corrected model passes the whole run, as the table above shows.
 
 Mutants
 -------
