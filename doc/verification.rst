@@ -297,10 +297,13 @@ empty. At an output it must also be out of internal Xoff and owe no XON, and
 an XON that the bus takes in that cycle is still owed. At an input, no
 granted packet of the SAQ may still be crossing (its ``xfer_done`` not yet
 seen), and only SAQs that never reached ``IN_XOFF`` are counted, because link
-Xoff is not visible. The cells of a transfer can be freed a cycle after its
-last beat, so the model can see an input SAQ as releasable one cycle early.
-An input case is therefore counted only when the SAQ also met the conditions
-in the cycle before.
+Xoff is not visible. An input SAQ meets the conditions in the cycle in which
+the last beat of its last packet leaves, and in the ``release-race`` rounds
+that is the cycle in which the switch releases it. The monitor reports that
+beat after the notification bus of the same cycle, so the internal XOFF case
+is counted at the end of the cycle, once every observation is in. The header
+case is counted at the commit when the SAQ met the conditions in the cycle
+before, which is the header's first lookup cycle.
 
 .. list-table::
    :header-rows: 1
@@ -589,10 +592,15 @@ words against one word per cycle.
        meets a grant, its XON followed at once by an XOFF, and an input SAQ
        for 0/2 that drains when output 0's SAQ sends its internal XON, met by
        a header from endnode 1 or by an internal XOFF caused by a 4-cell
-       packet from endnode 2. The meeting packet moves by one cycle per
-       round, up to 40 rounds, after a calibration round. The XOFF rounds
-       also make the input SAQ's last packet one to four words long, because
-       the grant of the 4-cell packet moves in steps of two cycles.
+       packet from endnode 2. The meeting header moves by one cycle per
+       round, up to 40 rounds, after a calibration round. The XOFF is aimed
+       instead. A calibration round for each length of the input SAQ's last
+       packet (four words down to one) gives the cycle in which the SAQ meets
+       the release conditions, and a round with the output still held gives
+       the delay from endnode 2 queueing its packet to the XOFF on the bus.
+       Offsets up to two cycles either side of the aim are tried for each
+       length, because the grants of the last packet and of the 4-cell
+       packet cannot share a cycle of the output.
      - Each of the four cases seen by the queue model (``Corner cases``), the
        SAQ kept, all delivered and every SAQ released at the end
    * - ``null-after-header``
@@ -849,7 +857,8 @@ scenario is run by the row ``fabric-*`` of the same name.
      - ``unit-cbuf``
      -
    * - C2 no discard of a head with a request in flight
-     - ``unit-inq``, ``unit-alloc``, ``hol-timeout``
+     - ``unit-inq``, ``unit-alloc``, ``hol-timeout``, ``port.m``
+       (``BUSY_HOLDS_DISCARD``)
      - Timeout, fence and bad trailer, each in both orders, at the unit
        level.
    * - C3 allocation in the commit cycle
@@ -859,7 +868,8 @@ scenario is run by the row ``fabric-*`` of the same name.
      - ``unit-cbuf``, ``random-init``
      -
    * - C5 CAM copies and the lost entry
-     - ``unit-inq`` repair and lost-entry tests, ``cam-parity``
+     - ``unit-inq`` repair and lost-entry tests, ``cam-parity``, ``port.m``
+       (``LOST_REFUSES_HEADERS``)
      -
    * - T1 output changes in two phases against grants
      - ``unit-outq`` test ``grant_release``, ``unit-alloc``, formal proof
@@ -938,10 +948,14 @@ clean and one that breaks a rule for each check of the queue model table.
 Among them are a lost CAM entry at an input and at an output, an allocation
 whose parent is released in the same cycle, a grant of a SAQ in Xoff, a grant
 and a free of one output SAQ in one cycle, a buffer flush and a copy with a
-bad trailer dropped at its input head. Three more cover the output Xoff age
-and markers: a flag that ages out at a tick while a refreshing XOFF is on the
-pins but not yet decoded (clean) or decoded in the cycle of the tick
-(flagged), a flag still set past three refresh periods, and an output marker
+bad trailer dropped at its input head. One puts an internal XOFF on the bus
+in the cycle in which the last beat of an input SAQ's only packet leaves,
+reported ahead of that beat as the monitor does, and the model must count
+the release case there and not for an XOFF a cycle earlier. It fails on the
+model that counted the case when the bus was reported. Three more cover the
+output Xoff age and markers: a flag that ages out at a tick while a
+refreshing XOFF is on the pins but not yet decoded (clean) or decoded in the
+cycle of the tick (flagged), a flag still set past three refresh periods, and an output marker
 still shown after its bound. The first of these fails when the age is taken
 from the pins, as the model did before. Three streams hold the model to the
 figures that replaced its settling windows: a packet held at a chip reset may
@@ -1089,20 +1103,17 @@ list was run with ``TEST_TIMEOUT=3000``.
        SAQ that held packets of their prefix, all delivered in order, every
        SAQ released
    * - ``release-race``, single
-     - fails, known
-     - On 1e7c8b6 the output grant case came in round 22 of its sweep, the
-       output XOFF case in round 1, the input header case in round 17 and
-       the input XOFF case in round 29. On da78af9 the first three still
-       come (rounds 22, 1 and 18), but the model never sees an internal
-       XOFF broadcast in the cycle after an input SAQ met the release
-       conditions, in the 44 rounds of the sweep nor in 248 rounds of a
-       sweep widened to 31 offsets and last packets of one to eight words.
-       A copy of the model that also counted the broadcast one cycle
-       either side of that cycle found none in the 44 rounds, so the
-       internal XOFF does not come near the release any more. No SAQ is
-       lost or released wrongly and the model reports no mismatch. Whether
-       the rounds still bring the output SAQ back to ``OUT_XOFF`` after
-       this round's allocator and output changes is not traced.
+     - pass
+     - The output grant case came in round 22 of its sweep, the output XOFF
+       case in round 1, the input header case in round 18 and the input
+       XOFF case in round 8 of the aimed rounds, with a last packet of three
+       words and endnode 2 queueing its packet 45 cycles after the XON. The
+       XOFF reached the bus 20 cycles after endnode 2 queued its packet,
+       and the input SAQ met the release conditions 65 cycles after the
+       XON. The SAQ stayed in Xoff and was released after the next internal
+       XON. Seed 2 also reaches it in round 8. The command of
+       ``fabric-release-race`` was run on 2464173, whose RTL is that of
+       b7e89b7.
    * - ``null-after-header``, single and leaf4spine2
      - pass
      - Header out of switch 0 15 cycles before the damaged word arrived
@@ -1128,6 +1139,18 @@ list was run with ``TEST_TIMEOUT=3000``.
        (8 NAKs, ``RX_DISCARDS`` 8). No model mismatch, and every packet was
        delivered or written off by a drop. Run on commit 5ce1bcc.
 
+The old sweep of ``release-race`` still reached the input XOFF case, and the
+model did not count it. In its 41st round (a last packet of four words,
+endnode 2 queueing 45 cycles after the XON) the internal XOFF for 0/2 was on
+the bus in the cycle in which the last beat of the SAQ's last packet left.
+Rounds without that XOFF release the SAQ in exactly that cycle, and in this
+round it stayed in Xoff until the next XON, as the specification asks. The
+model counted the case when it took the bus from the monitor, which reports
+the bus ahead of the transfers of the same cycle, so the SAQ still had a
+packet crossing there, and it also asked for the conditions in the cycle
+before. It now counts the case at the end of the cycle, and the rounds aim
+the XOFF at the release.
+
 The hot-spot release order comes from the model's release log, which the
 ``hotspot`` run prints. The hot-spot tree collapses while its backlog drains:
 its last twelve SAQs were released between 867 and 5 cycles before the last
@@ -1146,11 +1169,37 @@ which one of them is allocated before the tree has gone reports its release
 instead.
 
 The 200,000-packet ``linkerr`` run on leaf4spine2 (seed 4, ``make
-linkerr-200k``, outside the test list) has not been completed on this RTL.
-On the shared machine it ran at about 30 cycles per second, so its two parts,
-about 280,000 cycles each, would have taken about five hours. Started on
-1e7c8b6, its error-free part reported three output-marker mismatches in its
-first 20,000 cycles (switch 4 output 2 in cycles 2,587 and 10,640, switch 5
+linkerr-200k``, outside the test list) passes on b7e89b7. We ran its two parts
+in parallel as separate processes (``--reference only`` and ``--reference
+off``) on a machine whose load average was about 22 on 8 cores. Each part
+got 39% of a core and used about 2,350 s of CPU time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 30 10 14
+
+   * - Part
+     - Packets
+     - Goodput (payload words per cycle)
+     - Mismatches
+     - Wall time
+   * - Error free
+     - 200,000 delivered, none lost
+     - 11.641 (cycles 28,426 to 255,382)
+     - 0
+     - 6,006 s
+   * - Link errors
+     - 200,000 delivered, none lost, duplicated or reordered
+     - 11.391 (cycles 29,047 to 261,025), 97.9% of error free
+     - 0
+     - 6,030 s
+
+With link errors the PHYs damaged 1,998 words and dropped 6,711 control
+words, the endnodes saw 778 replays and 204 END_NULL, and no assertion fired.
+
+Earlier runs of the long target went as follows. A run started on 1e7c8b6
+reported three output-marker mismatches in the first 20,000 cycles of its
+error-free part (switch 4 output 2 in cycles 2,587 and 10,640, switch 5
 output 4 in 19,508) before it was stopped. We traced the first with
 ``--trace 4:2``. The XOFF for 2/1 was on the receive pins in cycle 2,580,
 the entry was allocated in 2,584 and shown in 2,585, the header of the last
@@ -1178,7 +1227,7 @@ mismatch, an output Xoff flag that the switch had aged out at the third
 refresh tick while an XOFF for the prefix was on the receive pins and not yet
 decoded. The model then took the age from the pins, and now takes it from the
 last XOFF decoded before the clear (``xoff-age`` drives that cycle on
-purpose). Whether the corrected model passes the whole run is still open.
+purpose). The corrected model passes the whole run, as the table above shows.
 
 Mutants
 -------
