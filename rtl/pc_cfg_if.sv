@@ -14,6 +14,7 @@ interface pc_cfg_if;
   logic [3:0] retrain_limit;
   logic [RESIDENCY_W-1:0] residency;  // units of 4,096 cycles, 0 for never
   logic [NPORT-1:0] port_rst;  // soft reset, held while set
+  logic [NPORT-1:0] port_rst_next;  // port_rst of the next cycle
   logic [NPORT-1:0] port_fence;
 
   modport csr(
@@ -29,6 +30,7 @@ interface pc_cfg_if;
       output retrain_limit,
       output residency,
       output port_rst,
+      output port_rst_next,
       output port_fence
   );
 
@@ -45,6 +47,7 @@ interface pc_cfg_if;
       input retrain_limit,
       input residency,
       input port_rst,
+      input port_rst_next,
       input port_fence
   );
 endinterface

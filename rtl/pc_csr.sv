@@ -376,14 +376,25 @@ module pc_csr
   end
 
   // PORT CONTROL
+  // The next reset state goes out beside the register, so that a unit can keep a copy of the
+  // port reset in a flop of its own.
+  logic [NPORT-1:0] port_rst_next;
+
+  always_comb begin
+    for (int p = 0; p < NPORT; p++) begin
+      port_rst_next[p] = (port_ctrl_write[p] && write_strobe_q[0]) ? write_data_q[0]
+          : port_rst[p];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       port_rst   <= '0;
       port_fence <= '0;
     end else begin
+      port_rst <= port_rst_next;
       for (int p = 0; p < NPORT; p++) begin
         if (port_ctrl_write[p] && write_strobe_q[0]) begin
-          port_rst[p]   <= write_data_q[0];
           port_fence[p] <= write_data_q[1] || ras.fence_req[p];
         end else begin
           port_fence[p] <= port_fence[p] || ras.fence_req[p];
@@ -404,6 +415,7 @@ module pc_csr
   assign cfg.retrain_limit = retrain_limit;
   assign cfg.residency = residency;
   assign cfg.port_rst = port_rst;
+  assign cfg.port_rst_next = port_rst_next;
   assign cfg.port_fence = port_fence;
 
   // INTERRUPT EVENTS

@@ -147,13 +147,20 @@ module pc_inq
   cell_cnt_t avail_cells;  // registered, used for every decision
   cell_cnt_t avail_shown;  // registered, what flow control may promise
 
-  assign soft_rst = cfg.port_rst[PORT];
-  assign flush = !rst_n || soft_rst;
-
+  // The unit keeps its own copy of the port reset, loaded from the next state of the register
+  // block, so that the reset reaches the beat outputs from a flop. The crossbar takes the
+  // beats of the reset cycle itself, and a port-to-port path would not fit the unit budgets.
   always_ff @(posedge clk) begin
-    if (!rst_n) soft_rst_before <= 1'b0;
-    else soft_rst_before <= soft_rst;
+    if (!rst_n) begin
+      soft_rst <= 1'b0;
+      soft_rst_before <= 1'b0;
+    end else begin
+      soft_rst <= cfg.port_rst_next[PORT];
+      soft_rst_before <= soft_rst;
+    end
   end
+
+  assign flush = !rst_n || soft_rst;
 
   // The heads and the header responses see a port reset or a fence from the cycle after it is
   // set, so that no input of the unit reaches one of its outputs. The allocator grants nothing

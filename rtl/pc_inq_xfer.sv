@@ -231,7 +231,7 @@ module pc_inq_xfer
 
   // The port reset of this cycle still selects the beat. The crossbar keeps only a transfer
   // that has started before the reset cycle, so the input must close it, and start none, in
-  // that very cycle. The reset is kept to the last gates of these outputs.
+  // that very cycle.
   assign close_form = close_pending || null_close || (soft_rst && running);
 
   always_comb begin

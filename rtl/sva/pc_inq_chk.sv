@@ -5,6 +5,11 @@ module pc_inq_chk
     input logic clk,
     input logic rst_n,
     input logic soft_rst,
+    input logic port_rst,
+    input logic [NPORT-1:0] fence_before,
+    input logic own_fence_before,
+    input port_t [NIQ-1:0] queue_out,
+    input logic [NIQ-1:0] head_fenced,
     input logic hdr_valid,
     input logic hdr_resp_valid,
     input logic hdr_accept,
@@ -181,6 +186,13 @@ module pc_inq_chk
   )) != '0 |-> !enq_valid);
   a_write_in_packet :
   assert property (@(posedge clk) disable iff (flush) wr_valid |-> writing);
+  a_own_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) soft_rst == port_rst);
+  for (genvar q = 0; q < NIQ; q++) begin : g_fence
+    a_head_fence :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        head_fenced[q] == (fence_before[queue_out[q]] || own_fence_before));
+  end
   a_nothing_in_reset :
   assert property (@(posedge clk) disable iff (!rst_n) soft_rst |-> !enq_valid && !deq_valid);
 
@@ -299,6 +311,11 @@ bind pc_inq pc_inq_chk u_pc_inq_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .soft_rst      (soft_rst),
+    .port_rst      (cfg.port_rst[PORT]),
+    .fence_before  (fence_before),
+    .own_fence_before(fence_before[PORT]),
+    .queue_out     (queue_out),
+    .head_fenced   (head_fenced),
     .hdr_valid     (pkt.hdr_valid),
     .hdr_resp_valid(pkt.hdr_resp_valid),
     .hdr_accept    (pkt.hdr_accept),
