@@ -434,12 +434,35 @@ module pc_inq
         head_ready[q] = !(saq_blocked[q-NDQ] || saq_xoff[q-NDQ]);
       end
       head_present[q] = !flush && !buf_flush && !rebuilding && buf_head_valid[q];
-      head_fenced[q] = fence_before[queue_out[q]] || fence_before[PORT];
       head_held[q] = writing && writing_q == iq_t'(q) && q_pkts[q] == cell_cnt_t'(1);
       req.head_valid[q] = !flush_before && !buf_flush && !rebuilding && buf_head_valid[q];
       req.head_out[q] = queue_out[q];
       req.head_route[q] = buf_head_hdr[q].route;
       req.head_len[q] = buf_head_hdr[q].len;
+    end
+  end
+
+  // The fence of a head is registered with the output that its queue has in the next cycle,
+  // to keep the output select off the eligibility path. A SAQ's output changes only when its
+  // entry is set.
+  port_t [NIQ-1:0] queue_out_next;
+
+  always_comb begin
+    for (int q = 0; q < NIQ; q++) begin
+      queue_out_next[q] = queue_out[q];
+      if (q >= NDQ && saq_set_valid && saq_set_index == SAQ_W'(q - NDQ)) begin
+        queue_out_next[q] = saq_set_prefix.prefix[TURN_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_fenced <= '0;
+    end else begin
+      for (int q = 0; q < NIQ; q++) begin
+        head_fenced[q] <= cfg.port_fence[queue_out_next[q]] || cfg.port_fence[PORT];
+      end
     end
   end
 
