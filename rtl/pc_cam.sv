@@ -42,6 +42,8 @@ module pc_cam #(
   logic [N-1:0] differ;  // both parities pass and the copies disagree
   logic [N-1:0] both_bad;
   logic [N-1:0] one_bad;
+  logic [N-1:0] fix_first_q;  // first copy rewritten from the second in this cycle
+  logic [N-1:0] fix_second_q;
 
   // PARITY OF EVERY COPY
   always_comb begin
@@ -57,13 +59,16 @@ module pc_cam #(
       use_second[k] = copy_bad[0][k];
       differ[k] = !copy_bad[0][k] && !copy_bad[1][k] && (copy_q[0][k] != copy_q[1][k]);
       both_bad[k] = valid_q[k] && ((copy_bad[0][k] && copy_bad[1][k]) || differ[k]);
-      one_bad[k] = valid_q[k] && !lost_q[k] && !both_bad[k] && (copy_bad[0][k] || copy_bad[1][k]);
+      one_bad[k] = valid_q[k] && !lost_q[k] && !both_bad[k] && (copy_bad[0][k] || copy_bad[1][k])
+          && !fix_first_q[k] && !fix_second_q[k];
     end
   end
 
   // SCRUB
-  // One failing copy is repaired per cycle, lowest entry first. A set or free of that entry
-  // in the same cycle takes precedence.
+  // One failing copy is chosen per cycle, lowest entry first, and reported at once. The copy is
+  // rewritten in the next cycle from a registered choice, to keep the parity trees off the
+  // copy write enables, and the entry is left out of that cycle's choice so that it is reported
+  // once. A set of the entry in that cycle takes precedence.
   always_comb begin
     repair_valid = 1'b0;
     repair_index = '0;
@@ -104,14 +109,23 @@ module pc_cam #(
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      fix_first_q  <= '0;
+      fix_second_q <= '0;
+    end else begin
+      for (int k = 0; k < N; k++) begin
+        fix_first_q[k]  <= repair_valid && repair_index == IW'(k) && copy_bad[0][k];
+        fix_second_q[k] <= repair_valid && repair_index == IW'(k) && !copy_bad[0][k];
+      end
+    end
+  end
+
   // Plain always, because fault injection writes the copies too.
   always @(posedge clk) begin
-    if (repair_valid) begin
-      if (copy_bad[0][repair_index]) begin
-        copy_q[0][repair_index] <= copy_q[1][repair_index];
-      end else begin
-        copy_q[1][repair_index] <= copy_q[0][repair_index];
-      end
+    for (int k = 0; k < N; k++) begin
+      if (fix_first_q[k]) copy_q[0][k] <= copy_q[1][k];
+      if (fix_second_q[k]) copy_q[1][k] <= copy_q[0][k];
     end
     if (set_valid) begin
       for (int c = 0; c < NCOPY; c++) begin
