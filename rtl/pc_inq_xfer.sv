@@ -72,6 +72,9 @@ module pc_inq_xfer
   logic [DEPTH-1:0] entry_null;  // granted before a buffer flush
   logic [PTR_W-1:0] push_ptr;
   logic [PTR_W-1:0] head_ptr;
+  logic [PTR_W-1:0] head_ptr_next;
+  header_t head_hdr;  // entry at head_ptr, registered
+  port_t head_dest;
   logic [PTR_W-1:0] start_ptr;
   logic [CNT_W-1:0] started;
   logic [CNT_W-1:0] pending;  // granted and not finished
@@ -189,8 +192,30 @@ module pc_inq_xfer
   assign discard_freed = discard_taken ? cells_of(drop_len[drop_read]) : '0;
   assign discard_freed_q = drop_q[drop_read];
 
+  // HEAD ENTRY
+  // The entry at the head pointer is kept in registers, loaded with the pointer, so the beat
+  // outputs do not wait for a select by the pointer. A grant written to the new head entry in
+  // the same cycle is taken directly.
+  assign head_ptr_next = flush ? '0 : (eop_handshake ? next_ptr(head_ptr) : head_ptr);
+
+  always_ff @(posedge clk) begin
+    if (push_valid && !flush && push_ptr == head_ptr_next) begin
+      head_hdr  <= push_hdr;
+      head_dest <= push_dest;
+    end else begin
+      head_hdr  <= entry_hdr[head_ptr_next];
+      head_dest <= entry_dest[head_ptr_next];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flush) head_null <= 1'b0;
+    else if (push_valid && push_ptr == head_ptr_next) head_null <= 1'b0;
+    else if (buf_flush) head_null <= 1'b1;
+    else head_null <= entry_null[head_ptr_next];
+  end
+
   // BEATS
-  assign head_null = entry_null[head_ptr];
   assign header_beat = !running && (pending != '0);
   assign normal_base = running ? (head_null || rd_valid) : header_beat;
   assign normal_valid = !flush && !close_pending && normal_base;
@@ -200,7 +225,7 @@ module pc_inq_xfer
   assign rd_ready = !flush && !close_pending && running && !head_null && beat_ready;
   // The freed count leaves out the port reset, which clears every count that takes it.
   assign xfer_freed = (running && !close_pending && normal_base && beat_ready && rd_last
-      && !head_null) ? cells_of(entry_hdr[head_ptr].len) : '0;
+      && !head_null) ? cells_of(head_hdr.len) : '0;
   assign xfer_freed_q = entry_q[head_ptr];
 
   always_ff @(posedge clk) begin
@@ -212,7 +237,7 @@ module pc_inq_xfer
   end
 
   always_ff @(posedge clk) begin
-    if (normal_handshake && !running) running_dest <= entry_dest[head_ptr];
+    if (normal_handshake && !running) running_dest <= head_dest;
   end
 
   // RESET CLOSE
@@ -250,8 +275,8 @@ module pc_inq_xfer
       beat_bad   = 1'b1;
       beat_crc   = '0;
     end else if (!running) begin
-      beat_port  = entry_dest[head_ptr];
-      beat_data  = ROW_W'(entry_hdr[head_ptr]);
+      beat_port  = head_dest;
+      beat_data  = ROW_W'(head_hdr);
       beat_wmask = '0;
       beat_sop   = 1'b1;
       beat_eop   = 1'b0;
