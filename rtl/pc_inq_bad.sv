@@ -30,7 +30,9 @@ module pc_inq_bad
 
   index_t  [    NIQ-1:0] enq_index;
   index_t  [    NIQ-1:0] deq_index;
+  index_t  [    NIQ-1:0] deq_index_next;
   record_t [ENTRIES-1:0] record;
+  record_t [ENTRIES-1:0] record_next;
   logic    [ENTRIES-1:0] record_head;  // the record names the head of its queue
   logic    [ENTRIES-1:0] record_match;
   logic    [    NIQ-1:0] deq_onehot;
@@ -40,15 +42,18 @@ module pc_inq_bad
   logic    [ENTRIES-1:0] slot;
 
   // PACKET NUMBERS
-  always_ff @(posedge clk) begin
+  always_comb begin
     for (int q = 0; q < NIQ; q++) begin
-      if (flush) begin
-        enq_index[q] <= '0;
-        deq_index[q] <= '0;
-      end else begin
-        if (enq_valid && enq_q == iq_t'(q)) enq_index[q] <= enq_index[q] + index_t'(1);
-        if (deq_valid && deq_q == iq_t'(q)) deq_index[q] <= deq_index[q] + index_t'(1);
-      end
+      deq_onehot[q] = deq_valid && deq_q == iq_t'(q);
+      deq_index_next[q] = flush ? '0 : deq_index[q] + index_t'(deq_onehot[q]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    deq_index <= deq_index_next;
+    for (int q = 0; q < NIQ; q++) begin
+      if (flush) enq_index[q] <= '0;
+      else if (enq_valid && enq_q == iq_t'(q)) enq_index[q] <= enq_index[q] + index_t'(1);
     end
   end
 
@@ -56,17 +61,11 @@ module pc_inq_bad
   // The heads are matched from registers alone. The dequeue, which comes late with a grant,
   // only selects the record to clear.
   always_comb begin
-    for (int q = 0; q < NIQ; q++) deq_onehot[q] = deq_valid && deq_q == iq_t'(q);
-  end
-
-  always_comb begin
-    head_bad = '0;
     for (int i = 0; i < ENTRIES; i++) begin
       record_head[i]  = 1'b0;
       record_match[i] = 1'b0;
       for (int q = 0; q < NIQ; q++) begin
         if (record[i].valid && record[i].q == iq_t'(q) && record[i].index == deq_index[q]) begin
-          head_bad[q] = 1'b1;
           record_head[i] = 1'b1;
         end
       end
@@ -111,18 +110,38 @@ module pc_inq_bad
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
+      record_next[i] = record[i];
       if (flush) begin
-        record[i].valid <= 1'b0;
+        record_next[i].valid = 1'b0;
       end else if (end_queued && slot[i]) begin
-        record[i].valid <= 1'b1;
-        record[i].q <= end_q;
-        record[i].index <= end_index;
+        record_next[i] = '{valid: 1'b1, q: end_q, index: end_index};
       end else if (record_match[i]) begin
-        record[i].valid <= 1'b0;
+        record_next[i].valid = 1'b0;
       end
     end
   end
+
+  always_ff @(posedge clk) record <= record_next;
+
+  // BAD HEADS
+  // The bad-head flags are formed from the next records and packet numbers and registered, so
+  // the eligibility of a head starts from a flop.
+  logic [NIQ-1:0] head_bad_next;
+
+  always_comb begin
+    head_bad_next = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      for (int q = 0; q < NIQ; q++) begin
+        if (record_next[i].valid && record_next[i].q == iq_t'(q)
+            && record_next[i].index == deq_index_next[q]) begin
+          head_bad_next[q] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) head_bad <= head_bad_next;
 
 endmodule
