@@ -141,6 +141,9 @@ module pc_inq
   cell_cnt_t [NSAQ-1:0] reserve_base;  // reserve of the SAQ if its entry is valid
   logic [NSAQ-1:0] saq_empty;
   cell_cnt_t [NSAQ-1:0] reserve_left;
+  cell_cnt_t [NSAQ-1:0] reserve_base_next;
+  logic [NSAQ-1:0] reserve_short;  // reserve base below the cells in lookup stage 2
+  logic [NSAQ-1:0] entry_full;
   cell_cnt_t reserved_cells;
   cell_cnt_t avail_now;  // room before reserves
   cell_cnt_t avail_held;  // reserves and the header in lookup stage 2
@@ -289,7 +292,7 @@ module pc_inq
       .entry         (saq_prefix),
       .fenced        (fence_before[PORT]),
       .busy          (lost_before || side_busy),
-      .reserve_left  (reserve_left),
+      .entry_full    (entry_full),
       .stage_match   (stage_match),
       .stage_valid   (stage_valid),
       .enq_valid     (enq_valid),
@@ -653,16 +656,41 @@ module pc_inq
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_comb begin
     for (int k = 0; k < NSAQ; k++) begin
       if (flush || buf_flush) begin
-        saq_cells[k] <= '0;
-        reserve_base[k] <= cell_cnt_t'(SAQ_BOUND_CELLS);
+        reserve_base_next[k] = cell_cnt_t'(SAQ_BOUND_CELLS);
       end else begin
-        saq_cells[k] <= saq_cells_next[k];
-        reserve_base[k] <= (saq_cells_next[k] < cell_cnt_t'(SAQ_BOUND_CELLS)) ?
+        reserve_base_next[k] = (saq_cells_next[k] < cell_cnt_t'(SAQ_BOUND_CELLS)) ?
             cell_cnt_t'(SAQ_BOUND_CELLS) - saq_cells_next[k] : '0;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < NSAQ; k++) begin
+      saq_cells[k] <= (flush || buf_flush) ? '0 : saq_cells_next[k];
+    end
+    reserve_base <= reserve_base_next;
+  end
+
+  // BOUND CHECK
+  // Each reserve is compared with the cells of the header that enters lookup stage 2 a cycle
+  // ahead, so the bound refusal of the header starts from flops. An entry that is not valid
+  // has no reserve.
+  pkt_cells_t stage_cells_next;
+
+  assign stage_cells_next = pkt.hdr_valid ? cells_of(pkt.hdr.len) : enq_cells;
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < NSAQ; k++) begin
+      reserve_short[k] <= reserve_base_next[k] < cell_cnt_t'(stage_cells_next);
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < NSAQ; k++) begin
+      entry_full[k] = saq_valid[k] ? reserve_short[k] : enq_cells != '0;
     end
   end
 

@@ -25,7 +25,7 @@ module pc_inq_lookup
     // STAGE 2, COMMIT
     input  logic                  fenced,         // registered, from the cycle before
     input  logic                  busy,           // lost CAM entry or buffer flush
-    input  cell_cnt_t [ NSAQ-1:0] reserve_left,
+    input  logic      [ NSAQ-1:0] entry_full,     // reserve below the header's cells
     output logic      [ NSAQ-1:0] stage_match,    // header in stage 2 matches the entry
     output logic                  stage_valid,
     output logic                  enq_valid,
@@ -50,7 +50,6 @@ module pc_inq_lookup
   logic hit;
   logic [SAQ_W-1:0] hit_index;
   logic [NSAQ-1:0] hit_onehot;
-  logic [NSAQ-1:0] entry_full;
   logic bound_full;
   logic refuse_busy;
 
@@ -106,10 +105,6 @@ module pc_inq_lookup
   // STAGE 2
   // The bound of every entry is checked before the winner is selected, to keep the commit off
   // a chain of selects.
-  always_comb begin
-    for (int k = 0; k < NSAQ; k++) entry_full[k] = reserve_left[k] < cell_cnt_t'(enq_cells);
-  end
-
   always_comb begin
     hit_index = '0;
     for (int k = 0; k < NSAQ; k++) begin
