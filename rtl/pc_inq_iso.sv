@@ -125,6 +125,14 @@ module pc_inq_iso
   logic [NSAQ-1:0] resend;
   logic [NSAQ-1:0] gap_open;
   logic [GAP_W-1:0] gap_count[NSAQ];
+  logic [NSAQ-1:0] link_xoff_next;
+  logic [NSAQ-1:0] xoff_owed_next;
+  logic [NSAQ-1:0] xon_owed_next;
+  logic [GAP_W-1:0] gap_next[NSAQ];
+  logic send_found_next;
+  logic send_xon_next;
+  logic [IW-1:0] send_index_next;
+  prefix_t [NSAQ-1:0] link_prefix_next;
   logic [15:0] refresh_count;
   logic refresh_tick;
   logic send_found;
@@ -397,60 +405,83 @@ module pc_inq_iso
   end
 
   always_comb begin
-    send_found = 1'b0;
-    send_xon   = 1'b0;
-    send_index = '0;
-    for (int k = NSAQ - 1; k >= 0; k--) begin
-      if (xoff_owed[k] && gap_open[k]) begin
-        send_found = 1'b1;
-        send_index = IW'(k);
-      end
-    end
-    for (int k = NSAQ - 1; k >= 0; k--) begin
-      if (xon_owed[k]) begin
-        send_found = 1'b1;
-        send_xon   = 1'b1;
-        send_index = IW'(k);
-      end
-    end
-  end
-
-  assign xoff_req = send_found;
-  assign xoff_xon = send_xon;
-  assign xoff_prefix = link_prefix[send_index];
-
-  always_ff @(posedge clk) begin
-    if (flush) begin
-      link_xoff <= '0;
-      xoff_owed <= '0;
-      xon_owed  <= '0;
-      for (int k = 0; k < NSAQ; k++) gap_count[k] <= GAP_W'(CTRL_MIN_GAP);
-    end else begin
-      for (int k = 0; k < NSAQ; k++) begin
+    for (int k = 0; k < NSAQ; k++) begin
+      link_xoff_next[k] = link_xoff[k];
+      xoff_owed_next[k] = xoff_owed[k];
+      xon_owed_next[k] = xon_owed[k];
+      gap_next[k] = gap_count[k];
+      if (flush) begin
+        link_xoff_next[k] = 1'b0;
+        xoff_owed_next[k] = 1'b0;
+        xon_owed_next[k] = 1'b0;
+        gap_next[k] = GAP_W'(CTRL_MIN_GAP);
+      end else begin
         if (xoff_ack && send_index == IW'(k)) begin
-          if (send_xon) xon_owed[k] <= 1'b0;
-          else xoff_owed[k] <= 1'b0;
+          if (send_xon) xon_owed_next[k] = 1'b0;
+          else xoff_owed_next[k] = 1'b0;
         end
         if (enter_xoff[k]) begin
-          link_xoff[k] <= 1'b1;
-          xoff_owed[k] <= 1'b1;
-          xon_owed[k]  <= 1'b0;
-          gap_count[k] <= GAP_W'(CTRL_MIN_GAP);
+          link_xoff_next[k] = 1'b1;
+          xoff_owed_next[k] = 1'b1;
+          xon_owed_next[k] = 1'b0;
+          gap_next[k] = GAP_W'(CTRL_MIN_GAP);
         end else if (leave_xoff[k]) begin
-          link_xoff[k] <= 1'b0;
-          xoff_owed[k] <= 1'b0;
-          xon_owed[k]  <= 1'b1;
+          link_xoff_next[k] = 1'b0;
+          xoff_owed_next[k] = 1'b0;
+          xon_owed_next[k] = 1'b1;
         end else begin
-          if (resend[k]) xoff_owed[k] <= 1'b1;
+          if (resend[k]) xoff_owed_next[k] = 1'b1;
           if (xoff_ack && !send_xon && send_index == IW'(k)) begin
-            gap_count[k] <= '0;
+            gap_next[k] = '0;
           end else if (!gap_open[k]) begin
-            gap_count[k] <= gap_count[k] + GAP_W'(1);
+            gap_next[k] = gap_count[k] + GAP_W'(1);
           end
         end
       end
     end
   end
+
+  always_ff @(posedge clk) begin
+    link_xoff <= link_xoff_next;
+    xoff_owed <= xoff_owed_next;
+    xon_owed  <= xon_owed_next;
+    gap_count <= gap_next;
+  end
+
+  // The word to send is chosen from the next state and registered, so the request and its
+  // prefix leave the unit from flops. An XON goes first, lowest entry first.
+  always_comb begin
+    send_found_next = 1'b0;
+    send_xon_next   = 1'b0;
+    send_index_next = '0;
+    for (int k = NSAQ - 1; k >= 0; k--) begin
+      if (xoff_owed_next[k] && gap_next[k] == GAP_W'(CTRL_MIN_GAP)) begin
+        send_found_next = 1'b1;
+        send_index_next = IW'(k);
+      end
+    end
+    for (int k = NSAQ - 1; k >= 0; k--) begin
+      if (xon_owed_next[k]) begin
+        send_found_next = 1'b1;
+        send_xon_next   = 1'b1;
+        send_index_next = IW'(k);
+      end
+    end
+    for (int k = 0; k < NSAQ; k++) begin
+      link_prefix_next[k] = (cam_set_valid && cam_set_index == IW'(k)) ? cam_set_prefix :
+          link_prefix[k];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    send_found  <= send_found_next;
+    send_xon    <= send_xon_next;
+    send_index  <= send_index_next;
+    xoff_prefix <= link_prefix_next[send_index_next];
+  end
+
+  assign xoff_req = send_found;
+  assign xoff_xon = send_xon;
 
   // RELEASE
   // One entry is freed per cycle, lowest first. A commit or an internal XOFF for it keeps it.
