@@ -1730,6 +1730,15 @@ less the clock uncertainty.
      - 70%
      - The same pair, seen from the input queues.
 
+The register block drives the port resets (``cfg.port_rst``) from its
+``PORT_CTRL`` registers, and beside them the value that each register takes
+at the next clock edge (``cfg.port_rst_next``), decoded from the registered
+APB write. Both are registered signals. A unit that needs the port reset at
+one of its outputs in the reset cycle itself loads ``port_rst_next`` into a
+flop of its own, which then equals ``port_rst`` in every cycle. The input
+queues do so for their beats to the crossbar, which close a running transfer
+and start none in the first cycle of a port reset (see Port soft reset).
+
 The cell buffer ``pc_cbuf`` is a unit of its own inside ``pc_inq`` and
 ``pc_outq``, and every port of it is registered. Its read outputs
 (``rd_valid``, ``rd_row``, ``rd_wmask``, ``rd_last``, ``rd_bad``,
