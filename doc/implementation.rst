@@ -109,10 +109,13 @@ Layout results
 
 Each row is one run of ``make pnr-BLOCK NPROC=2`` with the unit budgets, written into this
 table by ``make layout-table``. ``pc_xbar`` ran on commit ``c2a2169``, ``pc_ltx`` on
-``db3cd4d`` and the other four on ``b6cfd88``. The three have the RTL of ``1e7c8b6``, and
-the layout settings of every unit but ``pc_xbar`` are the same in all three. Cells count
-standard cells after repair and clock tree synthesis, without fill, tap and end cells.
-Utilization is that of the core, macros included. DRC counts the router's violations, and
+``db3cd4d`` and four others on ``b6cfd88``. The three have the RTL of ``1e7c8b6``, and
+the layout settings of every unit but ``pc_xbar`` are the same in all three. ``pc_inq``
+ran on commit ``8734f9e``, with the RTL of ``2200b7d`` and a setup margin of its own (Timing
+closure, Input queues at 96 MHz). Its row was written by ``make layout-table
+LAYOUT_BLOCKS=pc_inq``, and the other rows were kept from their runs, whose reports this
+tree does not hold. Cells count standard cells after repair and clock tree synthesis,
+without fill, tap and end cells. Utilization is that of the core, macros included. DRC counts the router's violations, and
 the last column says whether the routed netlist was proved equal to the synthesized one and
 that to the RTL. Slacks are in ns, from the parasitics extracted after routing, at the slow
 corner (1.08 V, 125 C) and the fast one. Hold is repaired to 0.2 ns above zero and must end
@@ -123,6 +126,7 @@ Block            Cells  Macros   Die mm2  Util %  Setup slow  Hold slow  Setup f
 ============  ========  ======  ========  ======  ==========  =========  ==========  =========  =====  =====
 pc_lrx           2,768       0     0.111      52       1.571      0.609       2.471      0.185      0    yes
 pc_ltx          24,990       3     1.419      47       0.674      0.635       2.168      0.129      0    yes
+pc_inq          89,319      13     5.887      45       0.032      0.615       1.473      0.128      0    yes
 pc_xbar         25,823       0     0.845      41       0.434      0.663       1.824      0.171      0    yes
 pc_notify        2,911       0     0.097      56       1.767      0.578       2.503      0.204      0    yes
 pc_ras          17,398       0     0.515      59       0.621      0.620       1.913      0.181      0    yes
@@ -130,7 +134,9 @@ pc_csr          26,061       0     0.853      50       0.994      0.707       2.
 ============  ========  ======  ========  ======  ==========  =========  ==========  =========  =====  =====
 
 Each block took between 2.5 and 7.5 minutes of wall time, synthesis and both proofs included,
-and no process of it used more than 0.6 GB, on a shared machine whose load stood at about 30.
+and no process of it used more than 0.6 GB, on a shared machine whose load stood at about 30. ``pc_inq``
+took 22 minutes, of which 7 for synthesis and 14 for the layout, with no layout step above
+1.3 GB, on a machine whose load stood at about 20.
 
 The first layout of ``pc_xbar``, with its 3,278 port bits on neighbouring tracks of a
 0.58 mm\ :sup:`2` core sized for 40% utilization, routed every net but ended with 2,235 router
@@ -140,11 +146,13 @@ refused the layout. The crossbar's pins now sit two tracks apart on a core sized
 utilization (``syn/config.mk``), which repair and the clock tree raise to 41%, and the row
 above is that layout.
 
-``pc_fc``, ``pc_inq``, ``pc_outq``, ``pc_cbuf_in``, ``pc_cbuf_out`` and ``pc_alloc`` miss the
-clock in synthesis, so ``make pnr-BLOCK`` would stop before their layout, and it was not run
-for them. Their best figures are the estimates of Timing closure (After the registered
-boundaries, commit ``7200bfd``): -0.23, -8.13, -0.42, -2.29, -2.20 and -1.36 ns. The paths
-behind them are listed there, and their fixes are in the RTL.
+``pc_fc``, ``pc_outq``, ``pc_cbuf_in``, ``pc_cbuf_out`` and ``pc_alloc`` missed the
+clock in synthesis, so ``make pnr-BLOCK`` would have stopped before their layout, and it was
+not run for them. Their figures then were the estimates of Timing closure (After the
+registered boundaries, commit ``7200bfd``): -0.23, -0.42, -2.29, -2.20 and -1.36 ns. The
+paths behind them are listed there, and their fixes are in the RTL. ``pc_inq`` meets the
+clock since the changes of Timing closure (Input queues at 96 MHz), which also lists its
+layouts.
 
 We laid out the ``pc_fc`` netlist that misses by 0.23 ns with ``make synth-pc_fc`` and
 ``make layout-pc_fc NPROC=2`` on commit ``c2a2169``. It has 3,703 cells on
@@ -758,6 +766,110 @@ worst, so each of these needs a shorter form in the RTL (a parent search registe
 cycle ahead of the mark, a repair decision registered before the copy write, the sequence
 share of the CRC formed a cycle ahead) before the switch can meet 96 MHz.
 
+Input queues at 96 MHz
+~~~~~~~~~~~~~~~~~~~~~~
+
+``pc_inq`` missed alone by 1.03 ns on the port reset into its beat outputs. We removed that
+path, and then shortened the paths to its registered outputs that the layout found too long.
+
+- The register block sends, beside each port reset, the value that the reset takes at the
+  next edge (``cfg.port_rst_next``), decoded from its registered write. The input queues load
+  it into a flop of their own, which equals ``cfg.port_rst`` in every cycle (checker
+  assertion ``a_own_reset``). The beats see the reset from that flop, and so does every
+  other use of the port's own reset in the unit. A reset still takes effect in the cycle
+  after the APB write, and the crossbar is unchanged. We did not move the reset a cycle
+  later in the crossbar, because that would change what a port reset does to a transfer
+  in its first cycle.
+- The fence of each queue head is registered with the output that its queue has in the
+  next cycle, so the output select of a SAQ is off the path to ``head_eligible``. The
+  checker compares it with the fence of the cycle before in every cycle
+  (``a_head_fence``).
+- The CAM still chooses one failing copy per cycle and reports it at once, but rewrites it
+  in the next cycle from a registered choice, and leaves that entry out of the next choice
+  so that it is reported once. The parity trees of the copies then no longer drive their
+  write enables, which was the ``copy_q`` to ``copy_q`` path of the input CAM among the
+  worst endpoints of the whole switch.
+- The grant FIFO of the beats keeps its head entry (header, output and null flag) in
+  registers loaded with the head pointer, so the beat outputs no longer wait for a select
+  by the pointer.
+- The bad-head flags are formed from the next records and packet numbers and registered.
+- The bound check of a header in lookup stage 2 compares each SAQ reserve with the
+  header's cells a cycle ahead, so ``hdr_accept`` and ``hdr_busy`` start from flops.
+- The link XOFF and XON requests are chosen from the next state of the owed flags and gap
+  counts and registered with their prefix, so ``xoff_req``, ``xoff_xon`` and
+  ``xoff_prefix`` come straight from flops.
+
+Every change keeps the cycle of every output. The unit testbench makes the same number of
+checks with every seed before and after the last four, and the two new assertions hold in
+it and in the fabric scenarios below.
+
+``pc_cam`` also serves ``pc_outq``. Its events, entries and lookups keep their cycles there
+too, and only the rewrite of a failing copy comes a cycle later, while lookups read the
+good copy. A second fault in that one cycle, two flips in the good copy, would be copied
+over the failing one unseen, where before it would have made the entry lost.
+
+``make synth-pc_inq NPROC=2`` (on ``b7e89b7``) and the synthesis step of
+``make pnr-pc_inq NPROC=2`` (on the other commits) gave these figures. Area holds the
+macros, and slack is the layout estimate at the slow corner in ns.
+
+===========  ========  =========  ========  =======  ==================================================================
+Commit       Cells     Registers  Area mm2  Slack    Latest path
+===========  ========  =========  ========  =======  ==================================================================
+``b7e89b7``    65,945      9,293     2.268    -1.03  ``cfg.port_rst[0]`` to ``beat.valid``, port to port
+``1513b72``    65,042      9,306     2.262    +0.04  ``u_cam.valid_q[1]`` to ``pkt.hdr_busy``
+``2200b7d``    66,870      9,428     2.287   +0.005  cell-link macro through the link decoder to ``u_cbuf.u_tag.rd_data``
+===========  ========  =========  ========  =======  ==================================================================
+
+``1513b72`` holds the first three changes and ``2200b7d`` all seven. Both meet the clock
+in synthesis. The latest path of ``2200b7d`` is the one that led the cell buffer alone
+(Cell buffer, Registered read outputs and ownership checks).
+
+The first layout, ``make pnr-pc_inq NPROC=2`` on ``1513b72``, routed every net with no
+router DRC violation and held hold at both corners, but setup missed at the slow corner by
+0.456 ns (total -48.5 ns) and met at the fast one (+1.286 ns). Every failing endpoint was a
+registered output of the unit: ``bufstat.xoff_prefix`` (-0.46 ns, from the gap counts of
+the link XOFFs), ``req.head_eligible`` (-0.32 ns, from the bad-head records), the beat
+outputs (-0.28 ns, from the head pointer of the grant FIFO) and ``pkt.hdr_accept`` and
+``pkt.hdr_busy`` (-0.22 ns, from the CAM valid flags). The clock tree of the 5.8 mm2 block
+reaches its flops about 1.55 ns after the clock port at the slow corner, while the output
+budget counts from an ideal edge. So a registered output may have little more than 1.2 ns
+of logic behind its flop, where synthesis had allowed for a tree of 0.67 ns. The last four
+changes above answer these paths.
+
+The second layout, on ``2200b7d``, missed at the slow corner by 0.036 ns on one endpoint,
+the cell-link macro through the link decoder into the chain check's tag read register
+(``u_cbuf.u_tag.rd_data[3]``). Every output of the unit met, the closest being
+``pkt.hdr_accept`` at +0.03 ns. That path lies in the cell buffer, which we left alone,
+so the input queues are now repaired to a setup margin of 0.1 ns (``syn/config.mk``).
+
+The third layout, ``make pnr-pc_inq NPROC=2`` on ``8734f9e`` (the RTL of ``2200b7d`` with
+that margin), passes. It has 89,319 cells and 13 macros on 5.887 mm2 at 45% utilization,
+every net routed and no router DRC violation. Setup is +0.032 ns at the slow corner and
++1.473 ns at the fast one, hold +0.615 ns and +0.128 ns, and the routed netlist was proved
+equal to the synthesized one and that to the RTL. Its row is in Layout results.
+
+These runs cover the changes:
+
+- ``make -j2 lint`` is clean on ``2200b7d``.
+- ``unit-inq``, ``unit-inq-s2`` and ``unit-inq-s4`` pass on ``1513b72`` and on ``2200b7d``
+  with 1,714,676, 1,706,282 and 1,735,990 checks on both. ``unit-csr`` and
+  ``unit-csr-s2`` (149,261 checks each), ``unit-xbar`` (6 tests), ``unit-outq``,
+  ``unit-outq-s2`` and ``unit-outq-release-xoff`` pass on ``1513b72``, and none of their
+  units changed after it.
+- ``fabric-port-reset``, ``fabric-port-reset-markers``, ``fabric-fence``,
+  ``fabric-cam-parity``, ``fabric-pointer-error`` and ``fabric-idle-single`` pass on
+  ``1513b72`` and on ``2200b7d``, with the header out 18 cycles after the header in at
+  worst (limit 24). ``fabric-saq-threshold``, ``fabric-xoff-cam-full``,
+  ``fabric-hol-timeout``, ``fabric-uniform-single``, ``fabric-nested-prefix`` and
+  ``fabric-hotspot`` pass on ``2200b7d``.
+- ``dv/mutants/run.py --check`` finds every row on its line. The mutant rows were not run.
+- ``make synth-pc_csr NPROC=2`` on ``8734f9e`` (the RTL of ``2200b7d``) meets the clock
+  with +0.04 ns, 19,557 cells and 3,401 registers. Its latest path is still
+  ``write_addr_q`` to ``ras.cap_clear``, and the new ``cfg.port_rst_next`` outputs follow
+  at +0.055 ns. Its layout was not run again.
+- The whole switch was not synthesized again, so the effect of the CAM repair on its
+  worst endpoints is not measured.
+
 Before
 ~~~~~~
 
@@ -1126,13 +1238,16 @@ clock and fix the paths in the RTL.
 
 - Path-by-path fixes took the miss of ``make synth`` from 7.84 ns to 1.12 ns. Registered
   unit boundaries then gave 1.67 ns, and the second round on them 1.26 ns (Timing closure).
-- ``pc_inq`` misses alone by 1.03 ns on the port reset into its beat outputs, the last path
-  from an input port to an output port of any unit.
-- Three paths inside units that meet the clock alone hold the switch: the CAM of an output
-  queue into its parent marks, the CAM repair of an input queue, and the transmitter's
-  sequence number into its CRC-16.
-- ``pc_inq``, ``pc_outq``, the cell buffers, ``pc_alloc`` and the whole switch have not been
-  laid out on this round's RTL.
+- Three paths inside units that meet the clock alone held the switch on ``e3a1786``: the
+  CAM of an output queue into its parent marks, the CAM repair of an input queue, and the
+  transmitter's sequence number into its CRC-16. The input CAM repair is now written from a
+  register (Input queues at 96 MHz), and the whole switch has not been synthesized again.
+- A unit laid out alone reaches its flops through a clock tree of about 1.55 ns at the slow
+  corner (``pc_inq``), and its registered outputs are timed from an ideal edge, so they
+  must come from flops with little logic behind them. ``pc_outq`` and the cell buffers
+  will meet the same limit.
+- ``pc_outq``, the cell buffers, ``pc_alloc`` and the whole switch have not been laid out
+  on this round's RTL.
 - The testbenches of the cell buffer and the queue units and the top-level harness cannot
   drive a netlist (Gate-level simulation).
 
