@@ -862,11 +862,17 @@ These runs cover the changes:
   worst (limit 24). ``fabric-saq-threshold``, ``fabric-xoff-cam-full``,
   ``fabric-hol-timeout``, ``fabric-uniform-single``, ``fabric-nested-prefix`` and
   ``fabric-hotspot`` pass on ``2200b7d``.
-- ``dv/mutants/run.py --check`` finds every row on its line. The mutant rows were not run.
+- ``dv/mutants/run.py --check`` finds every row on its line. ``dv/mutants/run.py --rows
+  M38,M14`` kills both, M38 on its line that now sets the next state of an owed XON and
+  M14 on the flush of the unit. The other input-queue rows were not run.
 - ``make synth-pc_csr NPROC=2`` on ``8734f9e`` (the RTL of ``2200b7d``) meets the clock
   with +0.04 ns, 19,557 cells and 3,401 registers. Its latest path is still
   ``write_addr_q`` to ``ras.cap_clear``, and the new ``cfg.port_rst_next`` outputs follow
   at +0.055 ns. Its layout was not run again.
+- ``make synth-pc_outq NPROC=2`` on ``79504dd`` (the RTL of ``2200b7d``, whose CAM repairs
+  from a register) meets the clock with +0.20 ns, 76,769 cells and 11,658 registers (+0.01 ns
+  on ``f5bd570``). Its latest path is the cell-link macro into the tag read register of its
+  cell buffer. Its layout was not run.
 - The whole switch was not synthesized again, so the effect of the CAM repair on its
   worst endpoints is not measured.
 
