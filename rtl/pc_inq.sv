@@ -141,19 +141,29 @@ module pc_inq
   cell_cnt_t [NSAQ-1:0] reserve_base;  // reserve of the SAQ if its entry is valid
   logic [NSAQ-1:0] saq_empty;
   cell_cnt_t [NSAQ-1:0] reserve_left;
+  cell_cnt_t [NSAQ-1:0] reserve_base_next;
+  logic [NSAQ-1:0] reserve_short;  // reserve base below the cells in lookup stage 2
+  logic [NSAQ-1:0] entry_full;
   cell_cnt_t reserved_cells;
   cell_cnt_t avail_now;  // room before reserves
   cell_cnt_t avail_held;  // reserves and the header in lookup stage 2
   cell_cnt_t avail_cells;  // registered, used for every decision
   cell_cnt_t avail_shown;  // registered, what flow control may promise
 
-  assign soft_rst = cfg.port_rst[PORT];
-  assign flush = !rst_n || soft_rst;
-
+  // The unit keeps its own copy of the port reset, loaded from the next state of the register
+  // block, so that the reset reaches the beat outputs from a flop. The crossbar takes the
+  // beats of the reset cycle itself, and a port-to-port path would not fit the unit budgets.
   always_ff @(posedge clk) begin
-    if (!rst_n) soft_rst_before <= 1'b0;
-    else soft_rst_before <= soft_rst;
+    if (!rst_n) begin
+      soft_rst <= 1'b0;
+      soft_rst_before <= 1'b0;
+    end else begin
+      soft_rst <= cfg.port_rst_next[PORT];
+      soft_rst_before <= soft_rst;
+    end
   end
+
+  assign flush = !rst_n || soft_rst;
 
   // The heads and the header responses see a port reset or a fence from the cycle after it is
   // set, so that no input of the unit reaches one of its outputs. The allocator grants nothing
@@ -282,7 +292,7 @@ module pc_inq
       .entry         (saq_prefix),
       .fenced        (fence_before[PORT]),
       .busy          (lost_before || side_busy),
-      .reserve_left  (reserve_left),
+      .entry_full    (entry_full),
       .stage_match   (stage_match),
       .stage_valid   (stage_valid),
       .enq_valid     (enq_valid),
@@ -427,12 +437,35 @@ module pc_inq
         head_ready[q] = !(saq_blocked[q-NDQ] || saq_xoff[q-NDQ]);
       end
       head_present[q] = !flush && !buf_flush && !rebuilding && buf_head_valid[q];
-      head_fenced[q] = fence_before[queue_out[q]] || fence_before[PORT];
       head_held[q] = writing && writing_q == iq_t'(q) && q_pkts[q] == cell_cnt_t'(1);
       req.head_valid[q] = !flush_before && !buf_flush && !rebuilding && buf_head_valid[q];
       req.head_out[q] = queue_out[q];
       req.head_route[q] = buf_head_hdr[q].route;
       req.head_len[q] = buf_head_hdr[q].len;
+    end
+  end
+
+  // The fence of a head is registered with the output that its queue has in the next cycle,
+  // to keep the output select off the eligibility path. A SAQ's output changes only when its
+  // entry is set.
+  port_t [NIQ-1:0] queue_out_next;
+
+  always_comb begin
+    for (int q = 0; q < NIQ; q++) begin
+      queue_out_next[q] = queue_out[q];
+      if (q >= NDQ && saq_set_valid && saq_set_index == SAQ_W'(q - NDQ)) begin
+        queue_out_next[q] = saq_set_prefix.prefix[TURN_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_fenced <= '0;
+    end else begin
+      for (int q = 0; q < NIQ; q++) begin
+        head_fenced[q] <= cfg.port_fence[queue_out_next[q]] || cfg.port_fence[PORT];
+      end
     end
   end
 
@@ -623,16 +656,41 @@ module pc_inq
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_comb begin
     for (int k = 0; k < NSAQ; k++) begin
       if (flush || buf_flush) begin
-        saq_cells[k] <= '0;
-        reserve_base[k] <= cell_cnt_t'(SAQ_BOUND_CELLS);
+        reserve_base_next[k] = cell_cnt_t'(SAQ_BOUND_CELLS);
       end else begin
-        saq_cells[k] <= saq_cells_next[k];
-        reserve_base[k] <= (saq_cells_next[k] < cell_cnt_t'(SAQ_BOUND_CELLS)) ?
+        reserve_base_next[k] = (saq_cells_next[k] < cell_cnt_t'(SAQ_BOUND_CELLS)) ?
             cell_cnt_t'(SAQ_BOUND_CELLS) - saq_cells_next[k] : '0;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < NSAQ; k++) begin
+      saq_cells[k] <= (flush || buf_flush) ? '0 : saq_cells_next[k];
+    end
+    reserve_base <= reserve_base_next;
+  end
+
+  // BOUND CHECK
+  // Each reserve is compared with the cells of the header that enters lookup stage 2 a cycle
+  // ahead, so the bound refusal of the header starts from flops. An entry that is not valid
+  // has no reserve.
+  pkt_cells_t stage_cells_next;
+
+  assign stage_cells_next = pkt.hdr_valid ? cells_of(pkt.hdr.len) : enq_cells;
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < NSAQ; k++) begin
+      reserve_short[k] <= reserve_base_next[k] < cell_cnt_t'(stage_cells_next);
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < NSAQ; k++) begin
+      entry_full[k] = saq_valid[k] ? reserve_short[k] : enq_cells != '0;
     end
   end
 

@@ -337,6 +337,7 @@ module inq_tb;
     cfg.residency = RESIDENCY_W'(DEF_RESIDENCY);
     cfg.retrain_limit = 4'(DEF_RETRAIN_LIMIT);
     cfg.port_rst = '0;
+    cfg.port_rst_next = '0;
     cfg.port_fence = '0;
     cfg.iso_en = 1'b0;
     notify.valid = 1'b0;
@@ -1366,9 +1367,10 @@ module inq_tb;
   task automatic cycle_body();
     cycle++;
     if (!rst_n) return;
-    if (want_rst && !cfg.port_rst[PORT]) reset_model();
-    cfg.port_rst = want_other_rst;
-    cfg.port_rst[PORT] = want_rst;
+    if (cfg.port_rst_next[PORT] && !cfg.port_rst[PORT]) reset_model();
+    cfg.port_rst = cfg.port_rst_next;
+    cfg.port_rst_next = want_other_rst;
+    cfg.port_rst_next[PORT] = want_rst;
     fence_last = cfg.port_fence;
     cfg.port_fence = want_fence;
     cfg.iso_en = cfg_iso_en;
@@ -1594,6 +1596,8 @@ module inq_tb;
     want_rst = 1;
     run(cycles);
     want_rst = 0;
+    // the reset state reaches the unit a cycle after it is asked for
+    run(1);
     if (header_after) begin
       force_header = 1;
       force_header_len = $urandom_range(1, MAX_PLEN);
@@ -3180,6 +3184,9 @@ module inq_tb;
         cam_repair_valid === 1'b1 && cam_repair_index === 2'd1 && cam_lost[1] === 1'b0
             && cam_match[1] === 1'b1 && cam_entry[1] === cam_set_prefix,
         "one bad copy is repaired and the entry still matches");
+    @(posedge clk);
+    #1;
+    check(cam_repair_valid === 1'b0 && cam_match[1] === 1'b1, "repair reported once");
     @(posedge clk);
     #1;
     check(cam_repair_valid === 1'b0 && u_cam.copy_q[0][1] === u_cam.copy_q[1][1], "copy rewritten");
