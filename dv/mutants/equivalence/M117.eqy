@@ -9,6 +9,13 @@ prep -top pc_inq_head
 read_slang --top pc_inq_head gold/rtl/pc_pkg.sv gate/rtl/pc_inq_head.sv
 prep -top pc_inq_head
 
+# SAT induction does not finish on the partition of the twelve head timers, so a partition that
+# runs into the solver limit goes on to PDR.
 [strategy sat]
 use sat
-depth 5
+depth 1
+timeout 20
+
+[strategy pdr]
+use sby
+engine abc pdr

@@ -11,4 +11,9 @@ prep -top pc_outq_purge
 
 [strategy sat]
 use sat
-depth 5
+depth 1
+timeout 20
+
+[strategy pdr]
+use sby
+engine abc pdr
