@@ -1407,6 +1407,43 @@ module cbuf_unit
     end_test();
   endtask
 
+  // DIRECTED: SWEEP AFTER A CORRECTED PREFETCH
+  // The prefetch takes an entry with a single error while the buffer is otherwise idle, so the
+  // RAM output keeps that entry until the next read. The sweep must still visit every entry
+  // within its bound and find a second error deeper in the list. The phase against the sweep
+  // changes from round to round.
+  task automatic sweep_after_prefetch_test();
+    int slot;
+    begin_test("sweep finds a free-list error after a corrected prefetch");
+    default_knobs();
+    inject_rate = 0;
+    abort_rate = 0;
+    bad_rate = 0;
+    dequeue_rate = 0;
+    start_hold = 1'b1;
+    enqueue_hold = 1'b1;
+    for (int round = 0; round < 8; round++) begin
+      repeat (1 + round) step_cycle();
+
+      // Entry of the next prefetch, taken by a one-cell packet
+      slot = list_slot(0);
+      void'(u_dut.u_free.u_ram.pc_ram_flip(slot, $urandom % LINK_CODE_W));
+      expected.push_back('{ERR_PTR_SBE, 'h8000 | slot});
+      fill_queue(0, round + 1, 1);
+      wait_events(sweep_limit);
+
+      // Entry left in the list
+      slot = list_slot(8);
+      void'(u_dut.u_free.u_ram.pc_ram_flip(slot, $urandom % LINK_CODE_W));
+      expected.push_back('{ERR_PTR_SBE, 'h8000 | slot});
+      wait_events(sweep_limit);
+      repeat (4) step_cycle();
+      check(link_valid(list_entry(slot)), $sformatf("free-list entry %0d not written back", slot));
+    end
+    default_knobs();
+    drain();
+    end_test();
+  endtask
 
   // DIRECTED: CHAIN CHECK
   // A cell link of a queued packet is rewritten to the valid codeword of another cell. The
@@ -1728,6 +1765,7 @@ module cbuf_unit
       read_rate_test();
       dequeue_rate_test();
     end
+    if (only == "sweep") sweep_after_prefetch_test();
     if (only inside {"", "chain"}) chain_test();
     if (only inside {"", "residency"}) residency_test();
     if (only inside {"", "discard"}) begin
