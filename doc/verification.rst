@@ -770,6 +770,12 @@ scenario is run by the row ``fabric-*`` of the same name.
      - The free of one cell is suppressed in the testbench. With
        ``RESIDENCY`` at 1 the report must come after 4,096 cycles and within
        8,192 cycles and one sweep of the cell's pop.
+   * - Free-list entry with a single error taken by the prefetch
+     - ``unit-cbuf-sweep``
+     - The buffer is idle after the prefetch, so the RAM output keeps the
+       corrected entry. A second single error deeper in the list must still
+       be reported within 4 x C cycles and written back, in eight rounds at
+       different phases of the sweep.
    * - Discards of timed-out heads beside a read stream
      - ``unit-cbuf-discard``
      - Every read of 32 words waits behind one discard of eight cells, and
@@ -1278,66 +1284,86 @@ argument that it is equivalent, or a waiver. At most two rows are waived.
   isolation queue with four packets each while the transmitter has no room,
   and requires both queues among the first four packets sent. The mutant
   sends the four normal-queue packets first.
+- Killed by a new case: M89 (``pc_cbuf`` free list) sets the correction
+  flag on every sweep read and also whenever the RAM output holds an entry
+  with a single error. The extra write-backs of clean entries are harmless.
+  The hazard is a prefetch that takes an entry with a single error while
+  the buffer is otherwise idle. The RAM output then keeps that entry, the
+  flag is set again every cycle, and the flag holds off every sweep read, so
+  the sweep stops until the next pop. ``unit-cbuf`` plants its free-list
+  errors deeper in the list, where the sweep reads them first, so it never
+  met this case. The new test ``unit-cbuf-sweep`` plants a single error in
+  the entry of the next prefetch and takes one cell. It then plants a
+  second single error eight entries deeper and requires its ``PTR_SBE``
+  within 4 x C + 64 cycles and its write-back, the bound that Cell buffer
+  checks in the specification gives for the sweep. It repeats this in eight
+  rounds, each at another phase of the sweep.
 - Proved equivalent with eqy, each config in ``dv/mutants/equivalence``
-  with the reason in its header: M65 and M81 (a loop one step past the last
-  element, proved on earlier trees) and M84 (the same in the allocator's
-  output stage, proved on this tree). The M84 config refuses M13, a killed
-  row of the same file, so the proof can fail. M117 and M137 are loops of
-  the same kind in the input queues' head logic and the output purge.
-  Their eqy runs had not finished when this was written (M117 passed 29 of
-  67 partitions before its 900 s limit), so both count as argued below
-  until ``make mutants`` proves them.
+  with the reason in its header. M65 and M81 are loops one step past the
+  last element, proved on earlier trees. M84 is the same in the allocator's
+  output stage and M117 and M137 in the input queues' head logic and the
+  output purge. M84 was proved again on this tree after it survived
+  ``unit-alloc``. The configs of M117 and M137 run SAT induction at depth 1
+  with a solver limit of 20 s per partition, and a partition that reaches
+  the limit goes on to PDR. Their earlier configs (SAT at depth 5) had not
+  finished within 900 s. Each config refuses a killed row of its own file,
+  so the proof can fail: M117 refuses M115 and M137 refuses M134 on this
+  tree, and M84 refused M13 on an earlier one.
 - Argued equivalent, with the argument in the row's test column. Each
   changes a value that no later cycle reads, which only a sequential proof
   with the units around it could show, and eqy does not do that. M47
-  (``pc_fc``), M61 (``pc_ras``), M77 and M120 (``pc_outq``) are reset values
+  (``pc_fc``), M61 (``pc_ras``) and M120 (``pc_outq``) are reset values
   that are overwritten or never read before a later load. M139
   (``pc_notify``) is the reset value of ``ready``, which no request can meet
   in the first cycle after the reset. M52 (``pc_xbar``) is the CRC of a
-  cancelled grant's beat, which the output never writes. M107 (``pc_inq``)
-  and M125 (``pc_outq``) are defaults of a select that is read only when
-  one of its cases matched. The runner counts a row whose test column
-  begins with "equivalent" and that has no config as
-  ``equivalent (argued)``.
+  cancelled grant's beat. That beat always carries sop, because a port
+  reset never marks a head slot that has started, and the output writes no
+  sop beat into its buffer. M107 (``pc_inq``) and M125 (``pc_outq``) are
+  defaults of a select that is read only when one of its cases matched.
+  The runner counts a row whose test column begins with "equivalent" and
+  that has no config as ``equivalent (argued)``.
+- A merge had put unit tests back into the test column of M47, M52, M77
+  and M84. M47 and M84 survived those tests on this tree, M52 survived
+  ``unit-xbar``, and all three got their dispositions back after the
+  argument or proof was checked against the RTL of this tree. M77 still
+  names ``unit-outq`` and has not run on this tree, so its argument has not
+  been checked against the output queue after the timing changes.
+- Open: M10 (``pc_outq`` notification) clears the owed XOFF of a queue's
+  current sender whenever any queue's event is picked, not only when that
+  queue's own XOFF is picked. It was killed on earlier trees and survives
+  ``unit-outq`` on b7e89b7. A case that kills it needs two isolation queues
+  with XOFFs owed at the same time and a check that each owed XOFF reaches
+  its input. That case has not been written.
 - Waived, with the reason in the table: M31 (``pc_marker``) changes a
-  default used only for a queue number that grants never carry. M116
-  (``pc_inq``), waived before, left the table with its line.
-- Open: M89 (``pc_cbuf`` free list) sets the correction flag for every slot
-  that the sweep reads, not only for one with a single-bit error. It
-  survives ``unit-cbuf`` and has no case or argument yet.
+  default used only for a queue number that grants never carry.
 
 Results
 ~~~~~~~
 
-The rows ran with ``dv/mutants/run.py --rows``, at most three jobs at a time,
-on the RTL of commit 1e7c8b6, which this work leaves unchanged, on a machine
-shared with seven other engineers' builds (load average 22 to 31).
+The rows ran with ``dv/mutants/run.py --rows`` on the RTL of commit
+b7e89b7, which this work leaves unchanged, on a machine shared with other
+builds (load average 19 to 24 on 8 cores). Each row's test is the one in its
+test column. The rows of the other units ran first and the cell-buffer rows
+last within them, because a cell-buffer build is by far the longest.
 
-- M83 to M138 (41 rows) ran with two jobs in 4,568 s on the testbenches of
-  3d05741. The last output-queue rows may have taken the testbench of
-  0c1ab15, whose new test passes unmutated on seeds 1 and 2.
-- The notification rows and the cell-buffer rows ran on the testbenches of
-  a661b8c, with the notification testbench brought to the registered
-  ``ready`` of ``pc_notify``. Before that change ``unit-notify`` failed
-  unmutated, so no notification row could be judged.
-- M124 was killed by its new case on a copy built by hand from 0c1ab15, not
-  yet through the runner.
-- Not run on this tree: 63 rows. Forty-eight are rows of M00 to M82 that
-  were killed on earlier trees and were left out to run the new rows first.
-  Fifteen are cell-buffer rows (M37, M73, M91 to M103) that the run had not
-  reached when it was stopped. The first cell-buffer build of this run was
-  stopped by the machine (the C++ compiler ran out of memory), and the
-  second took about 50 minutes, so the cell-buffer rows started last.
-- After these runs the cell buffer, the input and output queues, the
-  allocator and flow control changed for timing. Thirty-five rows followed
-  their lines. M92, M98, M105, M112 and M116 left the table with their
-  lines, and M142 to M146 were drawn in their place (seeds 135 to 139).
-  These five have not run. The notification testbench of the tree is the
-  one written with the bus's one-hot select, not the one on which the
-  notification rows above ran, and those rows have not run on it.
-
-Result of these runs, counting the proved and argued rows by their
-disposition above:
+- M139 to M57 (33 rows of ``pc_notify``, ``pc_fc``, ``pc_alloc``,
+  ``pc_ras`` and ``pc_lrx``) ran with two jobs in 4,274 s, of which the
+  unmutated builds of seven testbenches took the first 2,540 s. The
+  cell-buffer build alone took 40 minutes.
+- The rows of ``pc_csr``, ``pc_xbar``, ``pc_ltx``, ``pc_inq`` and
+  ``pc_outq`` ran with one job, rows without a result on this tree first.
+  The run reached 31 rows in 4,351 s (up to M42) before it was stopped.
+- The cell-buffer rows ran with one job beside it. The run reached M37 in
+  2,551 s and was stopped in the build of M73. A cell-buffer row that
+  changes one of the two 75 MB C++ files takes 25 to 30 minutes to build.
+- M89 ran against ``unit-cbuf-sweep`` on the RTL of b7e89b7 with the
+  testbench of 2cf356d, which adds that test and nothing else.
+- M47, M52 and M84 ran again after their dispositions were restored, M84
+  through its eqy config (170 s). The eqy configs of M117 and M137 ran with
+  ``dv/mutants/equivalence/prove.py``. M117 passed 80 partitions, 79 by SAT
+  and the twelve head timers by PDR, in 105 s (34 s of CPU). M137 passed 32
+  partitions by SAT in 17 s. The argued rows and M31 were run through the
+  runner, which only checks that the copy is legal SystemVerilog.
 
 .. list-table::
    :header-rows: 1
@@ -1351,12 +1377,12 @@ disposition above:
      - Waived
      - Not run
    * - ``pc_lrx``
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0
      - 10
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
    * - ``pc_ltx``
      - 5
      - 0
@@ -1365,47 +1391,47 @@ disposition above:
      - 0
      - 5
    * - ``pc_fc``
-     - 0
+     - 4
      - 0
      - 0
      - 1
      - 0
-     - 4
+     - 0
    * - ``pc_cbuf``
-     - 4
+     - 2
+     - 0
+     - 0
+     - 0
+     - 0
+     - 18
+   * - ``pc_inq``
+     - 11
+     - 0
+     - 1
      - 1
      - 0
-     - 0
-     - 0
-     - 15
-   * - ``pc_inq``
-     - 12
-     - 0
-     - 0
+     - 10
+   * - ``pc_outq``
+     - 4
+     - 1
+     - 1
      - 2
      - 1
-     - 8
-   * - ``pc_outq``
-     - 16
-     - 0
-     - 0
-     - 4
-     - 1
-     - 6
+     - 18
    * - ``pc_alloc``
-     - 1
-     - 0
-     - 1
-     - 0
-     - 0
-     - 3
-   * - ``pc_xbar``
-     - 0
-     - 0
-     - 0
-     - 1
-     - 0
      - 4
+     - 0
+     - 1
+     - 0
+     - 0
+     - 0
+   * - ``pc_xbar``
+     - 4
+     - 0
+     - 0
+     - 1
+     - 0
+     - 0
    * - ``pc_notify``
      - 6
      - 0
@@ -1414,26 +1440,41 @@ disposition above:
      - 0
      - 0
    * - ``pc_ras``
-     - 0
+     - 4
      - 0
      - 0
      - 1
      - 0
-     - 4
+     - 0
    * - ``pc_csr``
-     - 0
-     - 0
-     - 1
-     - 0
-     - 0
      - 4
-   * - Total
-     - 44
+     - 0
      - 1
-     - 3
-     - 10
-     - 2
-     - 63
+     - 0
+     - 0
+     - 0
+   * - Total
+     - 58
+     - 1
+     - 5
+     - 7
+     - 1
+     - 51
+
+The 51 rows not run on this tree are:
+
+- ``pc_ltx``: M85 to M88 and M138, killed on 1e7c8b6. The transmitter has
+  not changed since.
+- ``pc_cbuf``: M01, M71, M72 and M90, killed on 1e7c8b6, and M73, M91,
+  M93 to M97, M99 to M103, M142 and M143, which have no result since the
+  cell buffer changed for timing.
+- ``pc_inq``: M104, M106, M108 to M111, M113 to M115 and M118, killed on
+  1e7c8b6 before the input queues changed for timing.
+- ``pc_outq``: M76 and M77, killed on earlier trees, and M119, M121 to M124
+  and M126 to M136, killed on 1e7c8b6 before the output queues changed.
+
+The arguments of M107, M120, M125, M139 and M61 were written on 1e7c8b6
+and have not been checked again against the RTL of this tree.
 
 Before the rows run, each of their tests is built and run once on an
 unmutated copy. A test that fails there fails all its rows, because a kill
