@@ -1354,8 +1354,9 @@ last within them, because a cell-buffer build is by far the longest.
   ``pc_outq`` ran with one job, rows without a result on this tree first.
   The run reached 31 rows in 4,351 s (up to M42) before it was stopped.
 - The cell-buffer rows ran with one job beside it. The run reached M37 in
-  2,551 s and was stopped in the build of M73. A cell-buffer row that
-  changes one of the two 75 MB C++ files takes 25 to 30 minutes to build.
+  2,551 s and was stopped in the build of M73. M37 changes one of the two
+  75 MB C++ files of that testbench and took about 30 minutes to build,
+  against about 8 minutes for M89.
 - M89 ran against ``unit-cbuf-sweep`` on the RTL of b7e89b7 with the
   testbench of 2cf356d, which adds that test and nothing else.
 - M47, M52 and M84 ran again after their dispositions were restored, M84
