@@ -983,6 +983,7 @@ void Model::obs_commit(int sw, int port, int queue, uint32_t route, int fseq, in
   PortQueues& q = s.port[port];
   auto header = std::find_if(q.headers.begin(), q.headers.end(),
                              [&](const PortQueues::Arrival& h) { return h.route == route && h.fseq == fseq; });
+  uint64_t header_cycle = header == q.headers.end() ? UINT64_MAX : header->header_cycle;
   if (header == q.headers.end()) {
     if (s.observed && !quiet(s))
       mismatch(now, "switch %d input %d: commit of route %08x flow sequence %d, which the port did not receive", sw,
@@ -1063,6 +1064,7 @@ void Model::obs_commit(int sw, int port, int queue, uint32_t route, int fseq, in
     }
   }
   q.last_commit = c;
+  if (on_commit) on_commit(sw, port, queue, header_cycle, cells_before, cells);
 }
 
 void Model::obs_refuse(int sw, int port) {

@@ -338,6 +338,7 @@ class Model {
   void obs_prefix(int sw, int port, int side, int entry, uint32_t prefix, int len);
   void obs_flag(int sw, int port, int side, int entry, int kind, int value);
   void obs_commit(int sw, int port, int queue, uint32_t route, int fseq, int len, int cells_before);
+  std::function<void(int sw, int port, int queue, uint64_t header_cycle, int cells_before, int cells)> on_commit;
   void obs_refuse(int sw, int port);
   void obs_drop(int sw, int port, int side, int queue, uint32_t route, int fseq);
   void obs_grant(int sw, int port, int queue, bool discard, int head_out, uint32_t head_route, int head_len,
