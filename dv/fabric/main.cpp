@@ -898,7 +898,7 @@ void usage() {
          "[--cycles N] [--load F] [--iso on|off] [--trace SWITCH:PORT] [--reference on|off|only]\n"
          "scenarios: idle-latency uniform backpressure reset random-init apb hotspot linkerr port-reset sram line-rate\n"
          "  pointer-error hol-timeout hol-timeout-xoff cam-parity one-queue\n  shared-route-drop saq-threshold xoff-cam-full "
-         "nested-prefix release-race null-after-header\n  port-reset-markers xoff-age fence\n");
+         "nested-prefix release-race null-after-header\n  port-reset-markers xoff-age fence xoff-round-trip\n");
 }
 
 }  // namespace pc
@@ -1008,6 +1008,8 @@ int main(int argc, char** argv) {
       xoff_age(f, checks, o);
     else if (o.scenario == "fence")
       fence(f, checks, o);
+    else if (o.scenario == "xoff-round-trip")
+      xoff_round_trip(f, checks, o);
     else {
       usage();
       return 2;

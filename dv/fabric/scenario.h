@@ -36,5 +36,6 @@ void null_after_header(Fabric& f, Checks& checks, const Options& o);
 void port_reset_markers(Fabric& f, Checks& checks, const Options& o);
 void xoff_age(Fabric& f, Checks& checks, const Options& o);
 void fence(Fabric& f, Checks& checks, const Options& o);
+void xoff_round_trip(Fabric& f, Checks& checks, const Options& o);
 
 }  // namespace pc

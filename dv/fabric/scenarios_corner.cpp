@@ -1,6 +1,8 @@
 #include <algorithm>
 #include <cstdio>
 #include <functional>
+#include <map>
+#include <random>
 #include <string>
 #include <vector>
 
@@ -702,6 +704,184 @@ void xoff_age(Fabric& f, Checks& checks, const Options& o) {
   checks.check(outcomes, "the flag cleared at the third tick only where the refreshing XOFF was decoded after it");
   f.apb_write(sw, PC_SW_REFRESH, kDefaultRefresh);
   report(f, checks, start, f.cycle, true);
+}
+
+// XOFF ROUND TRIP
+// Endnode 0 holds its credit while the sources on other leaves whose flows share
+// one spine downlink send to it, so the leaf 0 input on that link allocates a
+// SAQ for 0/1 and fills it from the spine. Each round times the input's first
+// XOFF for the SAQ from the START of P0 on rx_data_i to the START of the last
+// packet for 0/1 that the spine sends before it stops.
+namespace {
+
+constexpr int kXoffLoopFixed = 36;      // rows of the XOFF round-trip table other than the two PHY rows
+constexpr int kXoffLoopLimit = 64;      // the same table at the 14-cycle PHY bound
+constexpr uint64_t kXoffOnWire = 19;    // START of P0 to the XOFF on tx_data_o, behind NAK, ACK and CREDIT
+constexpr uint64_t kXoffHold = 400;     // cycles the sink stays frozen after P0
+constexpr uint64_t kXoffRoundLimit = 8000;
+
+struct XoffRound {
+  bool in_xoff = false;     // link Xoff as the commits and the XON words on the pins show it
+  uint64_t p0_start = 0;    // 0 while no P0 is known
+  uint64_t p0_commit = 0;
+  uint64_t xoff_sent = 0;   // first XOFF for the prefix on tx_data_o after the commit of P0
+  uint64_t xon_sent = 0;
+  uint64_t last_start = 0;  // last START for the prefix on rx_data_i since P0
+  int after_p0 = 0;         // those STARTs, P0 excluded
+  int peak_cells = 0;
+};
+
+}  // namespace
+
+void xoff_round_trip(Fabric& f, Checks& checks, const Options& o) {
+  if (!checks.check(o.topo == "leaf4spine2", "xoff-round-trip runs on leaf4spine2 only")) return;
+  if (!bring_up(f, checks, 16)) return;
+  const int sink = 0;
+  const uint32_t prefix = uint32_t(sink % 4);
+  const int prefix_len = 1;
+  const int rounds = o.packets ? o.packets : 8;
+  const uint64_t phy = uint64_t(f.options.phy_latency);
+  const uint64_t budget = kXoffLoopFixed + 2 * phy;
+  std::mt19937_64 rng(o.seed * 31 + 7);
+  uint64_t start = f.cycle;
+
+  // SENDERS ON ONE SPINE DOWNLINK
+  std::map<int, std::vector<int>> by_link;  // leaf 0 input port, senders
+  for (int n = 4; n < f.node_count; n++) {
+    Hop path[kMaxHops];
+    uint32_t route = 0;
+    if (f.route(n, sink, path, &route) == 3) by_link[path[2].in].push_back(n);
+  }
+  int port = by_link.begin()->first;
+  for (const auto& [p, nodes] : by_link)
+    if (nodes.size() > by_link[port].size()) port = p;
+  const std::vector<int> senders = by_link[port];
+  const int upstream = 4 + (port - 4) / 2;
+  printf("Senders");
+  for (int n : senders) printf(" %d", n);
+  printf(" reach endnode %d through switch %d and input %d of switch 0\n", sink, upstream, port);
+
+  // WATCHES
+  XoffRound round;
+  uint64_t busy_naks = 0;
+  std::map<uint64_t, uint64_t> start_of;  // header cycle to START cycle on the watched input
+  PortMonitor& monitor = f.switches[0].monitor[port];
+  auto header = monitor.rx.on_header;
+  monitor.rx.on_header = [&, header](const RxPacket& pkt) {
+    if (header) header(pkt);
+    start_of[pkt.header_cycle] = pkt.start_cycle;
+    while (start_of.size() > 64) start_of.erase(start_of.begin());
+    if (!round.p0_start || !prefix_match(header_route(pkt.header), prefix, prefix_len)) return;
+    if (round.xon_sent && pkt.start_cycle > round.xon_sent + 2 * phy) return;
+    if (pkt.start_cycle > round.p0_start) round.after_p0++;
+    round.last_start = std::max(round.last_start, pkt.start_cycle);
+  };
+
+  // P0 is the packet whose commit takes the SAQ from below IN_XOFF to IN_XOFF or
+  // more while it is not in link Xoff. Its START is found from the header cycle
+  // that the monitor reported with the commit.
+  f.model.on_commit = [&](int sw, int in, int queue, uint64_t header_cycle, int cells_before, int cells) {
+    if (sw != 0 || in != port || queue < kPorts || queue >= kInQueues) return;
+    const QueueEntry& entry = f.model.switches[0].port[port].in_entry[queue - kPorts];
+    if (!entry.valid || entry.prefix != prefix || entry.len != prefix_len) return;
+    round.peak_cells = std::max(round.peak_cells, cells_before + cells);
+    int threshold = f.model.switches[0].config.xoff_cells;
+    if (round.in_xoff || cells_before >= threshold || cells_before + cells < threshold) return;
+    round.in_xoff = true;
+    if (round.p0_start || !start_of.count(header_cycle)) return;
+    round.p0_start = start_of[header_cycle];
+    round.p0_commit = f.model.now;
+    round.last_start = round.p0_start;
+  };
+
+  f.on_step = [&] {
+    const Word& w = f.switches[0].tx[port];
+    if (!w.valid || !w.ctrl) return;
+    int type = ctrl_type(w.data);
+    uint64_t body = ctrl_body(w.data);
+    uint64_t at = f.cycle;
+    if (type == kNak && body_busy(body)) busy_naks++;
+    bool ours = body_prefix(body) == prefix && body_prefix_len(body) == prefix_len;
+    if (type == kXoff && ours && round.p0_start && !round.xoff_sent && at >= round.p0_commit) round.xoff_sent = at;
+    if (type == kXon && ours) {
+      round.in_xoff = false;
+      if (round.xoff_sent && !round.xon_sent) round.xon_sent = at;
+    }
+  };
+
+  // ROUNDS
+  // Each round has its own packet length and a random delay before the sink
+  // freezes, so that P0 and the last START fall at different word offsets.
+  Endnode& node = *f.nodes[sink];
+  uint64_t worst = 0;
+  int worst_round = -1;
+  int measured = 0;
+  int peak_cells = 0;
+  for (int r = 0; r < rounds; r++) {
+    int mode = r % 4;
+    auto length = [&] {
+      if (mode == 0) return 1;
+      if (mode == 1) return kMaxLen;
+      if (mode == 2) return 1 + int(rng() % kCellWords);
+      return 1 + int(rng() % kMaxLen);
+    };
+    f.run(rng() % 97, nullptr);
+    round = XoffRound{};
+    node.freeze_credit = true;
+    bool timed = f.run(kXoffRoundLimit, [&] {
+      for (int n : senders)
+        if (f.nodes[n]->queued() < 4) f.nodes[n]->enqueue(f.model.create(n, sink, length(), f.cycle));
+      return round.xoff_sent && f.cycle > round.p0_start + kXoffHold;
+    });
+    node.freeze_credit = false;
+
+    bool seen = timed && round.p0_start && round.xoff_sent;
+    uint64_t trip = seen ? round.last_start - round.p0_start : 0;
+    printf("Round %d, length mode %d: P0 START at %llu, XOFF on tx_data_o %llu cycles later, last START for %u/%d "
+           "%llu cycles after P0 with %d STARTs after P0, SAQ peak %d cells%s\n",
+           r, mode, (unsigned long long)round.p0_start, (unsigned long long)(round.xoff_sent - round.p0_start),
+           prefix, prefix_len, (unsigned long long)trip, round.after_p0, round.peak_cells,
+           round.xon_sent ? ", XON sent in the hold" : "");
+    checks.check(seen, "round %d: the SAQ for %u/%d at input %d of switch 0 crossed IN_XOFF and sent its XOFF", r,
+                 prefix, prefix_len, port);
+    if (seen) {
+      measured++;
+      checks.check(round.xoff_sent - round.p0_start <= kXoffOnWire,
+                   "round %d: XOFF on tx_data_o within %llu cycles of the START of P0 (%llu)", r,
+                   (unsigned long long)kXoffOnWire, (unsigned long long)(round.xoff_sent - round.p0_start));
+      if (trip > worst || worst_round < 0) {
+        worst = trip;
+        worst_round = r;
+      }
+    }
+    peak_cells = std::max(peak_cells, round.peak_cells);
+
+    bool done = drain(f, 40000);
+    checks.check(done, "round %d: every packet delivered after the sink took its credit back", r);
+    f.run(200, nullptr);
+    bool free = f.run(6000, [&] { return f.cycle % 100 == 0 && every_saq_free(f); });
+    checks.check(free, "round %d: every SAQ released after the drain", r);
+    if (!done || !free) break;
+  }
+
+  printf("XOFF round trip, START of P0 to the last START for %u/%d on rx_data_i: worst %llu cycles in round %d of "
+         "%d measured, budget %llu with the %llu-cycle PHY\n",
+         prefix, prefix_len, (unsigned long long)worst, worst_round, measured, (unsigned long long)budget,
+         (unsigned long long)phy);
+  checks.check(measured > 0 && worst <= budget, "XOFF round trip at most %d + 2 x %llu = %llu cycles (worst %llu)",
+               kXoffLoopFixed, (unsigned long long)phy, (unsigned long long)budget, (unsigned long long)worst);
+  checks.check(measured > 0 && worst <= uint64_t(kXoffLoopLimit),
+               "XOFF round trip at most %d cycles, the bound at the 14-cycle PHY (worst %llu)", kXoffLoopLimit,
+               (unsigned long long)worst);
+  checks.check(peak_cells <= kSaqBound, "the SAQ for %u/%d held at most %d cells (peak %d)", prefix, prefix_len,
+               kSaqBound, peak_cells);
+  checks.check(busy_naks == 0, "no busy NAK from input %d of switch 0 on an error-free run (%llu)", port,
+               (unsigned long long)busy_naks);
+
+  f.on_step = nullptr;
+  f.model.on_commit = nullptr;
+  monitor.rx.on_header = header;
+  report(f, checks, start, f.cycle, false);
 }
 
 }  // namespace pc
