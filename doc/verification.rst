@@ -630,12 +630,36 @@ words against one word per cycle.
        the port commits packets again after the clear, ``IN_DROPS`` and
        ``OUT_DROPS`` of every port add up to the drops on the observation
        interface, every other packet delivered
+   * - ``xoff-round-trip``
+     - ``leaf4spine2`` only. Endnode 0 holds its credit while the endnodes
+       of other leaves whose flows share the most used spine downlink to
+       leaf 0 send to it, each kept at four queued packets, so the leaf 0
+       input on that link allocates a SAQ for 0/1 and fills it from the
+       spine. Eight rounds (``--packets``) with packets of 1 word, 32 words,
+       1 to 4 words and 1 to 32 words in turn, each after a random delay.
+       The sink stays frozen for 400 cycles after P0, then the round drains
+       and every SAQ is released.
+     - In every round the SAQ crosses ``IN_XOFF`` and sends its XOFF on
+       ``tx_data_o`` within 19 cycles of the START of P0. The round trip,
+       from the START of P0 to the START of the last packet for 0/1 on the
+       same ``rx_data_i``, is at most 36 + 2d cycles for the harness PHY
+       delay d (52) and at most 64. The SAQ holds at most 40 cells and the
+       input sends no busy NAK.
 
 Common checks in every run: the reference model reports no mismatch, no packet
 is lost, the watchdog never fires, no CRC fails on a word the PHY left
 intact, the switch never passes an endnode's credit limit, and no assertion
 fires. The error-free reference run of ``linkerr`` fails on a model mismatch,
 a lost packet or an assertion as well.
+
+In ``xoff-round-trip`` P0 is the packet whose commit, as the observation
+interface reports it, takes the SAQ from below ``IN_XOFF`` to ``IN_XOFF`` or
+more while the SAQ is not in link Xoff, that is with no XOFF since its last
+XON on the pins. Its START is the one that the port monitor saw ahead of the
+committed header. The first XOFF for the prefix on ``tx_data_o`` after that
+commit must follow, and the STARTs for the prefix are counted up to 2d
+cycles after an XON, because the upstream cannot have acted on the XON
+before then.
 
 The isolation queues in use are read from ``ISO_STATUS`` of every port of
 every switch, every 1,000 cycles (500 in ``hotspot`` and ``port-reset``, and
