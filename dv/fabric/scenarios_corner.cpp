@@ -811,7 +811,10 @@ void xoff_round_trip(Fabric& f, Checks& checks, const Options& o) {
 
   // ROUNDS
   // Each round has its own packet length and a random delay before the sink
-  // freezes, so that P0 and the last START fall at different word offsets.
+  // freezes, so that P0 and the last START fall at different word offsets. In
+  // the second half the other endnodes of leaf 0 also send to the other leaves
+  // at full rate, so ACK and CREDIT words wait ahead of the XOFF and of the
+  // spine's STARTs.
   Endnode& node = *f.nodes[sink];
   uint64_t worst = 0;
   int worst_round = -1;
@@ -819,6 +822,7 @@ void xoff_round_trip(Fabric& f, Checks& checks, const Options& o) {
   int peak_cells = 0;
   for (int r = 0; r < rounds; r++) {
     int mode = r % 4;
+    bool reverse = (r / 4) % 2 == 1;
     auto length = [&] {
       if (mode == 0) return 1;
       if (mode == 1) return kMaxLen;
@@ -831,15 +835,18 @@ void xoff_round_trip(Fabric& f, Checks& checks, const Options& o) {
     bool timed = f.run(kXoffRoundLimit, [&] {
       for (int n : senders)
         if (f.nodes[n]->queued() < 4) f.nodes[n]->enqueue(f.model.create(n, sink, length(), f.cycle));
+      for (int n = 1; reverse && n < 4; n++)
+        if (f.nodes[n]->queued() < 2)
+          f.nodes[n]->enqueue(f.model.create(n, 4 + int(rng() % (f.node_count - 4)), length(), f.cycle));
       return round.xoff_sent && f.cycle > round.p0_start + kXoffHold;
     });
     node.freeze_credit = false;
 
     bool seen = timed && round.p0_start && round.xoff_sent;
     uint64_t trip = seen ? round.last_start - round.p0_start : 0;
-    printf("Round %d, length mode %d: P0 START at %llu, XOFF on tx_data_o %llu cycles later, last START for %u/%d "
+    printf("Round %d, length mode %d%s: P0 START at %llu, XOFF on tx_data_o %llu cycles later, last START for %u/%d "
            "%llu cycles after P0 with %d STARTs after P0, SAQ peak %d cells%s\n",
-           r, mode, (unsigned long long)round.p0_start, (unsigned long long)(round.xoff_sent - round.p0_start),
+           r, mode, reverse ? " with leaf 0 sending" : "", (unsigned long long)round.p0_start, (unsigned long long)(round.xoff_sent - round.p0_start),
            prefix, prefix_len, (unsigned long long)trip, round.after_p0, round.peak_cells,
            round.xon_sent ? ", XON sent in the hold" : "");
     checks.check(seen, "round %d: the SAQ for %u/%d at input %d of switch 0 crossed IN_XOFF and sent its XOFF", r,
