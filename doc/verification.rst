@@ -637,8 +637,10 @@ words against one word per cycle.
        input on that link allocates a SAQ for 0/1 and fills it from the
        spine. Eight rounds (``--packets``) with packets of 1 word, 32 words,
        1 to 4 words and 1 to 32 words in turn, each after a random delay.
-       The sink stays frozen for 400 cycles after P0, then the round drains
-       and every SAQ is released.
+       In the last four rounds endnodes 1 to 3 also send to the other leaves
+       at full rate, so ACK and CREDIT words queue ahead of the XOFF and of
+       the spine's STARTs. The sink stays frozen for 400 cycles after P0,
+       then the round drains and every SAQ is released.
      - In every round the SAQ crosses ``IN_XOFF`` and sends its XOFF on
        ``tx_data_o`` within 19 cycles of the START of P0. The round trip,
        from the START of P0 to the START of the last packet for 0/1 on the
@@ -1151,6 +1153,15 @@ list was run with ``TEST_TIMEOUT=3000``.
        fence and port 5 refused each with a NAK without the busy bit
        (8 NAKs, ``RX_DISCARDS`` 8). No model mismatch, and every packet was
        delivered or written off by a drop. Run on commit 5ce1bcc.
+   * - ``xoff-round-trip``, leaf4spine2, seeds 1, 3, 4 and 5
+     - pass
+     - The SAQ for 0/1 at input 7 of switch 0, fed by spine 5 from six
+       senders, sent its XOFF 10 cycles after the START of P0 in all 32
+       rounds. The worst round trip was 36 cycles for seeds 1, 4 and 5 and
+       37 for seed 3 (budget 52 at the 8-cycle PHY, 64 at 14 cycles), on
+       ``make fabric`` of commit c28357c. The SAQ peaked at 26 cells and no
+       busy NAK was sent. Seeds 1 and 2 without the leaf 0 traffic (commit
+       20db2ad) gave 36. ``nested-prefix`` still passes on c28357c.
 
 The hot-spot release order comes from the model's release log, which the
 ``hotspot`` run prints. The hot-spot tree collapses while its backlog drains:
