@@ -28,7 +28,8 @@ module pc_marker
     // ALLOCATION
     // The parent is the queue that the lookup gives for the new prefix without the new entry.
     // Below a delay of two it comes in on alloc_parent. With a delay of two it is found here
-    // from the entries, and alloc_parent is not read.
+    // from the entries, and alloc_parent is not read. The entry being allocated must then show
+    // its new prefix on entry in the allocation cycle.
     input logic               alloc_valid,
     input logic    [  IW-1:0] alloc_index,
     input logic    [  QW-1:0] alloc_parent,
@@ -62,6 +63,8 @@ module pc_marker
 
   // Entries
   logic [NQ-1:0] queue_idle;  // every enqueue, this cycle's included, has been dequeued
+  logic [NSAQ-1:0] shorter_q[NSAQ];  // entry j was a live shorter match of entry k
+  turns_t [NSAQ-1:0] entry_len_q;
   queue_t [NSAQ-1:0] parent_of;
   count_t [NSAQ-1:0] mark_enq_next;
   count_t [NSAQ-1:0] mark_deq_count;
@@ -101,25 +104,40 @@ module pc_marker
   end
 
   // PARENT FROM THE ENTRIES
-  // With a delay of two the parent is found from the entries in the cycle after allocation,
-  // which keeps the allocation decision off this path. The new entry is then among them. An
-  // entry freed in the allocation cycle was empty and past its own marker, so the queue above
-  // it serves as well.
+  // With a delay of two the parent is found in the cycle after allocation, which keeps the
+  // allocation decision off this path. The prefix compares of every pair of entries are
+  // registered in the allocation cycle, where the new entry already shows its prefix, so the
+  // next cycle only picks the longest match among the entries still live. No other entry is
+  // written in between. An entry freed in the allocation cycle was empty and past its own
+  // marker, so the queue above it serves as well. Equal lengths go to the lower entry.
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < NSAQ; k++) begin
+      entry_len_q[k] <= entry[k].len;
+      for (int j = 0; j < NSAQ; j++) begin
+        shorter_q[k][j] <= j != k && entry_live[j] && entry[j].len < entry[k].len
+            && prefix_match(entry[k].prefix, entry[j]);
+      end
+    end
+  end
+
   always_comb begin
     for (int k = 0; k < NSAQ; k++) begin
-      turns_t longest;
-      parent_of[k] = base_parent;
-      longest = '0;
-      if (TAG_DELAY == 2) begin
-        for (int j = 0; j < NSAQ; j++) begin
-          if (j != k && entry_live[j] && entry[j].len < entry[k].len && prefix_match(
-                  entry[k].prefix, entry[j]
-              ) && entry[j].len > longest) begin
-            parent_of[k] = queue_t'(SAQ_BASE + j);
-            longest = entry[j].len;
+      logic [NSAQ-1:0] candidate;
+      logic [NSAQ-1:0] longest;
+      queue_t pick;
+      candidate = shorter_q[k] & entry_live;
+      pick = '0;
+      for (int j = 0; j < NSAQ; j++) begin
+        longest[j] = candidate[j];
+        for (int i = 0; i < NSAQ; i++) begin
+          if (i != j && candidate[i] && (entry_len_q[i] > entry_len_q[j]
+              || (entry_len_q[i] == entry_len_q[j] && i < j))) begin
+            longest[j] = 1'b0;
           end
         end
+        if (longest[j]) pick |= queue_t'(SAQ_BASE + j);
       end
+      parent_of[k] = (TAG_DELAY == 2 && longest != '0) ? pick : base_parent;
     end
   end
 

@@ -66,6 +66,7 @@ module pc_outq_iso
   logic [AGE_W-1:0] xoff_age[NSAQ];
   logic [NSAQ-1:0] cam_live;
   logic [NSAQ-1:0] marker_blocked;
+  prefix_t [NSAQ-1:0] marker_entry;
 
   // Overflow table, two copies of every prefix
   typedef struct packed {
@@ -341,6 +342,12 @@ module pc_outq_iso
   // taken in the cycle after that. The allocator makes no grant into this port in those two
   // cycles, and every grant made before them is already counted. A cancelled grant is taken out
   // of the counts instead of being dequeued, because older packets of its queue may still wait.
+  // A free entry shows the prefix of this cycle's XOFF, which an allocation writes into it,
+  // because the marker compares the new prefix with the other entries in the allocation cycle.
+  always_comb begin
+    for (int k = 0; k < NSAQ; k++) marker_entry[k] = cam_valid[k] ? cam_entry[k] : event_prefix;
+  end
+
   pc_marker #(
       .NQ          (NOQ),
       .SAQ_BASE    (1),
@@ -365,7 +372,7 @@ module pc_outq_iso
       .alloc_parent ('0),
       .base_parent  ('0),
       .entry_live   (cam_live),
-      .entry        (cam_entry),
+      .entry        (marker_entry),
       .blocked      (marker_blocked)
   );
 
