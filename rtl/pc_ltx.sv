@@ -18,6 +18,43 @@ module pc_ltx
 
   import pc_crc_pkg::*;
 
+  // CHECK FIELD OF A CONTROL WORD
+  // The CRC-16 is linear, so crc16_ctrl(word) == crc16_ctrl(0) ^ check_share(word), and each
+  // bit of the share is the parity of a fixed set of word bits, built as a balanced tree.
+  localparam int CHECKED_W = CW_TYPE_W + CW_BODY_W;
+
+  typedef logic [CRC16_W-1:0][CHECKED_W-1:0] check_rows_t;
+
+  function automatic check_rows_t check_rows();
+    check_rows_t rows;
+    logic [CRC16_W-1:0] column;
+    rows = '0;
+    for (int j = 0; j < CHECKED_W; j++) begin
+      column = crc16_next48('0, CHECKED_W'(1) << j);
+      for (int i = 0; i < CRC16_W; i++) rows[i][j] = column[i];
+    end
+    return rows;
+  endfunction
+
+  localparam check_rows_t CHECK_ROWS = check_rows();
+  localparam logic [CRC16_W-1:0] ZERO_CHECK = crc16_ctrl('0);
+  localparam logic [CRC16_W-1:0] START_CHECK = crc16_ctrl({CW_START, CW_BODY_W'(0)});
+  localparam logic [CRC16_W-1:0] CHARGE_CHECK = crc16_ctrl({CW_CHARGE, CW_BODY_W'(0)});
+
+  function automatic logic [CRC16_W-1:0] check_share(input logic [CHECKED_W-1:0] word);
+    logic [CRC16_W-1:0] share;
+    for (int i = 0; i < CRC16_W; i++) share[i] = ^(word & CHECK_ROWS[i]);
+    return share;
+  endfunction
+
+  function automatic logic [CRC16_W-1:0] check_field(input logic [CHECKED_W-1:0] word);
+    return ZERO_CHECK ^ check_share(word);
+  endfunction
+
+  function automatic logic [CRC16_W-1:0] seq_check(input lseq_t seq);
+    return check_share(CHECKED_W'(seq) << BODY_SEQ_LSB);
+  endfunction
+
   localparam int PTR_W = REPLAY_W + 1;  // replay word pointers with a wrap bit
   localparam int SLOT_W = REPLAY_W - 1;  // a packet takes two words at least
   localparam int SLOTS = 2 ** SLOT_W;
@@ -274,6 +311,9 @@ module pc_ltx
   logic [PTR_W-1:0] ack_ptr;
 
   logic [PTR_W-1:0] resv_next;
+  lseq_t next_seq_next;
+  lseq_t acked_seq_next;
+  logic [CRC16_W-1:0] next_seq_check;  // check share of next_seq in a START body
 
   assign write_word = take && (tx_state inside {TX_HDR, TX_PAY});
 
@@ -286,26 +326,34 @@ module pc_ltx
     else if (write_word && tx_state == TX_HDR) resv_next = wr_ptr + PTR_W'(1) + PTR_W'(in_len);
   end
 
+  always_comb begin
+    next_seq_next = next_seq;
+    if (srst || link.seq_restart) next_seq_next = '0;
+    else if (end_good) next_seq_next = next_seq + LSEQ_W'(1);
+  end
+
+  always_comb begin
+    acked_seq_next = acked_seq;
+    if (srst || link.seq_restart) acked_seq_next = '0;
+    else if (ack_apply) acked_seq_next = ack_seq_q;
+  end
+
   always_ff @(posedge clk) begin
     resv_ptr <= resv_next;
+    next_seq <= next_seq_next;
+    next_seq_check <= seq_check(next_seq_next);
+    acked_seq <= acked_seq_next;
     if (srst || link.seq_restart) begin
       wr_ptr <= '0;
       retire_ptr <= '0;
       pkt_start_ptr <= '0;
-      next_seq <= '0;
-      acked_seq <= '0;
     end else begin
       if (write_word) wr_ptr <= wr_ptr + PTR_W'(1);
       if (write_word && tx_state == TX_HDR) pkt_start_ptr <= wr_ptr;
 
-      if (end_null) begin
-        wr_ptr <= pkt_start_ptr;
-      end else if (end_good) begin
-        next_seq <= next_seq + LSEQ_W'(1);
-      end
+      if (end_null) wr_ptr <= pkt_start_ptr;
 
       if (ack_apply) retire_ptr <= ack_ptr;
-      if (ack_apply) acked_seq <= ack_seq_q;
     end
   end
 
@@ -319,6 +367,8 @@ module pc_ltx
   logic [PTR_W-1:0] end_ptr_read;
   logic crc_lookup;
   lseq_t rp_seq;
+  lseq_t rp_seq_next;
+  logic [CRC16_W-1:0] rp_seq_check;  // check share of rp_seq in a START body
   logic [CRC32_W-1:0] rp_crc;
   logic send_start;
 
@@ -355,8 +405,10 @@ module pc_ltx
   // The table is read in the cycle the word arrives and the pointers move in
   // the next one. A lookup that meets a table write on its slot cannot belong
   // to a valid ACK and is skipped to avoid the RAM's undefined read.
-  lseq_t ack_dist;
-  lseq_t outstanding;
+  logic  unacked;  // next_seq differs from acked_seq
+  logic  ack_in_range;  // ack_seq_q lies between acked_seq and next_seq
+  logic  ack_at_base;  // ack_seq_q equals acked_seq
+  logic  ack_at_next;  // ack_seq_q equals next_seq
   logic  ack_in_window;
   logic  nak_apply;
   logic  progress;
@@ -378,13 +430,20 @@ module pc_ltx
     ack_seq_q  <= ack_in_seq;
   end
 
-  assign ack_dist = ack_seq_q - acked_seq;
-  assign outstanding = next_seq - acked_seq;
-  assign ack_in_window = ack_valid_q && (ack_dist <= outstanding);
-  assign progress = ack_in_window && (ack_dist != '0) && ack_read_q;
+  // The sequence compares are made a cycle ahead on the next values of the three sequences,
+  // so the replay decision and the START behind it begin at flops.
+  always_ff @(posedge clk) begin
+    unacked <= next_seq_next != acked_seq_next;
+    ack_in_range <= ack_in_seq - acked_seq_next <= next_seq_next - acked_seq_next;
+    ack_at_base <= ack_in_seq == acked_seq_next;
+    ack_at_next <= ack_in_seq == next_seq_next;
+  end
+
+  assign ack_in_window = ack_valid_q && ack_in_range;
+  assign progress = ack_in_window && !ack_at_base && ack_read_q;
   assign ack_apply = progress;
   assign ack_ptr = end_ptr_read;
-  assign nak_apply = ack_in_window && ack_nak_q && (ack_dist == '0 || ack_read_q);
+  assign nak_apply = ack_in_window && ack_nak_q && (ack_at_base || ack_read_q);
 
   // REPLAY CONTROL
   logic [TIMER_W-1:0] ack_timer;
@@ -400,13 +459,13 @@ module pc_ltx
   logic other_due;
 
   // The timer also runs during a replay, which can wait for credits that never come
-  assign ack_timeout = on_line && !rp_pending && !rb_broken && (outstanding != '0) &&
+  assign ack_timeout = on_line && !rp_pending && !rb_broken && unacked &&
       (ack_timer >= cfg.ack_timeout);
-  assign replay_due = (nak_apply && (ack_seq_q != next_seq || tx_state != TX_IDLE)) ||
-      ack_timeout || (link.resume && outstanding != '0);
-  assign other_due = ack_timeout || (link.resume && outstanding != '0) || (nak_apply && !ack_busy_q);
+  assign replay_due = (nak_apply && (!ack_at_next || tx_state != TX_IDLE)) ||
+      ack_timeout || (link.resume && unacked);
+  assign other_due = ack_timeout || (link.resume && unacked) || (nak_apply && !ack_busy_q);
   assign rp_start = (rp_state == RP_OFF) && rp_pending && on_line && (tx_state == TX_IDLE) &&
-      (outstanding != '0) && !ack_valid_q && !rb_broken;
+      unacked && !ack_valid_q && !rb_broken;
 
   always_ff @(posedge clk) begin
     if (srst || link.seq_restart) begin
@@ -416,11 +475,11 @@ module pc_ltx
       retrain_req <= 1'b0;
       rp_busy_only <= 1'b0;
     end else begin
-      if (replay_due || (rp_abort && outstanding != '0)) rp_pending <= 1'b1;
-      else if (rp_start || (rp_state == RP_OFF && tx_state == TX_IDLE && outstanding == '0))
+      if (replay_due || (rp_abort && unacked)) rp_pending <= 1'b1;
+      else if (rp_start || (rp_state == RP_OFF && tx_state == TX_IDLE && !unacked))
         rp_pending <= 1'b0;
 
-      if (progress || !on_line || rp_start || rp_pending || outstanding == '0 || ack_timeout) begin
+      if (progress || !on_line || rp_start || rp_pending || !unacked || ack_timeout) begin
         ack_timer <= '0;
       end else begin
         ack_timer <= ack_timer + TIMER_W'(1);
@@ -524,14 +583,17 @@ module pc_ltx
     end
   end
 
+  always_comb begin
+    rp_seq_next = rp_seq;
+    if (rp_start) rp_seq_next = acked_seq;
+    else if (rp_send_end) rp_seq_next = rp_seq + LSEQ_W'(1);
+  end
+
   always_ff @(posedge clk) begin
-    if (rp_start) begin
-      rp_issue_ptr <= retire_ptr;
-      rp_seq <= acked_seq;
-    end else begin
-      if (rb_rd_valid) rp_issue_ptr <= rp_issue_ptr + PTR_W'(1);
-      if (rp_send_end) rp_seq <= rp_seq + LSEQ_W'(1);
-    end
+    rp_seq <= rp_seq_next;
+    rp_seq_check <= seq_check(rp_seq_next);
+    if (rp_start) rp_issue_ptr <= retire_ptr;
+    else if (rb_rd_valid) rp_issue_ptr <= rp_issue_ptr + PTR_W'(1);
     if (rp_send_start) begin
       rp_left <= rp_hdr_len;
       rp_len  <= rp_hdr_len;
@@ -565,14 +627,16 @@ module pc_ltx
   logic [TIMER_W-1:0] charge_timer;
   logic credit_wait;
   logic charge_tick;
+  logic charge_due;
   logic send_charge;
 
   assign credit_wait = on_line && (tx_state == TX_IDLE) && !rb_broken &&
       ((rp_state == RP_START && rp_seen && cred_t'(rp_cells) > link.tx_room) ||
        (!rp_busy && link.tx_room < CRED_W'(MAX_PKT_CELLS)));
   assign charge_tick = cfg.refresh_cycles != '0 && charge_timer >= cfg.refresh_cycles;
-  assign send_charge = rp_slot && start_open && (tx_state == TX_IDLE) && !send_start &&
+  assign charge_due = rp_slot && start_open && (tx_state == TX_IDLE) &&
       ((rp_state == RP_CHARGE) || (charge_tick && credit_wait));
+  assign send_charge = charge_due && !send_start;
 
   always_ff @(posedge clk) begin
     if (srst || !credit_wait || send_charge) charge_timer <= '0;
@@ -580,10 +644,20 @@ module pc_ltx
   end
 
   // OUTPUT WORD
+  // START and CHARGE wait on the replay and credit decisions, which settle late in the cycle.
+  // Both are exclusive with every other word, so their words are formed whole beside the
+  // others and the decision only selects at the register. The check field of a word is linear
+  // in its bits, and the shares of the sequence numbers are registered with them.
   logic out_data;
   logic [WORD_W-1:0] out_word;
   cw_type_e out_type;
   logic [CW_BODY_W-1:0] out_body;
+  logic [WORD_W-1:0] other_word;
+  logic [CRC16_W-1:0] charge_check;
+  logic [CW_BODY_W-1:0] charge_body;
+  logic [WORD_W-1:0] start_word;
+  logic [WORD_W-1:0] replay_start_word;
+  logic [WORD_W-1:0] charge_word;
   pkt_cells_t start_cells;
 
   assign send_start  = start_new || rp_send_start;
@@ -611,19 +685,12 @@ module pc_ltx
       out_body = cw_head_body;
     end else if (!on_line) begin
       out_type = CW_IDLE;
-    end else if (send_start) begin
-      out_type = CW_START;
-      out_body[BODY_SEQ_LSB+:LSEQ_W] = rp_send_start ? rp_seq : next_seq;
-      out_body[BODY_CHARGE_LSB+:CRED_W] = link.tx_charge;
     end else if (take && tx_state != TX_DRAIN) begin
       out_data = 1'b1;
     end else if (end_go) begin
       out_type = pkt_bad ? CW_END_NULL : CW_END;
       out_body[BODY_SEQ_LSB+:LSEQ_W] = next_seq;
       if (!pkt_bad) out_body[BODY_CRC32_LSB+:CRC32_W] = pkt_crc;
-    end else if (send_charge) begin
-      out_type = CW_CHARGE;
-      out_body[BODY_CHARGE_LSB+:CRED_W] = link.tx_charge;
     end else if (rb_pop) begin
       out_data = 1'b1;
       out_word = rb_head_data;
@@ -634,13 +701,36 @@ module pc_ltx
     end
   end
 
+  assign other_word = out_data ? out_word : {check_field({out_type, out_body}), out_type, out_body};
+
+  always_comb begin
+    charge_body = '0;
+    charge_body[BODY_CHARGE_LSB+:CRED_W] = link.tx_charge;
+  end
+
+  assign charge_check = check_share({CW_TYPE_W'(0), charge_body});
+
+  always_comb begin
+    start_word = {START_CHECK ^ charge_check ^ next_seq_check, CW_START, charge_body};
+    start_word[BODY_SEQ_LSB+:LSEQ_W] = next_seq;
+    replay_start_word = {START_CHECK ^ charge_check ^ rp_seq_check, CW_START, charge_body};
+    replay_start_word[BODY_SEQ_LSB+:LSEQ_W] = rp_seq;
+    charge_word = {CHARGE_CHECK ^ charge_check, CW_CHARGE, charge_body};
+  end
+
   always_ff @(posedge clk) begin
     if (srst) begin
       tx_ctrl_o <= 1'b1;
       tx_data_o <= {crc16_ctrl({CW_IDLE, CW_BODY_W'(0)}), CW_IDLE, CW_BODY_W'(0)};
+    end else if (send_start) begin
+      tx_ctrl_o <= 1'b1;
+      tx_data_o <= rp_send_start ? replay_start_word : start_word;
+    end else if (charge_due) begin
+      tx_ctrl_o <= 1'b1;
+      tx_data_o <= charge_word;
     end else begin
       tx_ctrl_o <= !out_data;
-      tx_data_o <= out_data ? out_word : {crc16_ctrl({out_type, out_body}), out_type, out_body};
+      tx_data_o <= other_word;
     end
   end
 

@@ -21,6 +21,8 @@ module pc_ltx_chk
     input logic [PTR_W-1:0] resv_ptr,
     input logic [PTR_W-1:0] retire_ptr,
     input lseq_t outstanding,
+    input logic [3:0] seq_flags,  // registered sequence compares, then the same from the sequences
+    input logic [3:0] seq_compares,
     input logic tx_busy,
     input logic rp_busy,
     input logic [6:0] packet_events,
@@ -62,6 +64,8 @@ module pc_ltx_chk
   assert property (write_word |-> wr_ptr != resv_ptr);
   a_slots :
   assert property (outstanding <= LSEQ_W'(REPLAY_WORDS / 2));
+  a_seq_flags :
+  assert property (seq_flags == seq_compares);
   a_ram_no_conflict :
   assert property (!(ram_write && ram_read && ram_write_addr == ram_read_addr));
 
@@ -90,7 +94,14 @@ bind pc_ltx pc_ltx_chk u_pc_ltx_chk (
     .wr_ptr(wr_ptr),
     .resv_ptr(resv_ptr),
     .retire_ptr(retire_ptr),
-    .outstanding(outstanding),
+    .outstanding(next_seq - acked_seq),
+    .seq_flags({unacked, ack_in_range, ack_at_base, ack_at_next}),
+    .seq_compares({
+      next_seq != acked_seq,
+      ack_seq_q - acked_seq <= next_seq - acked_seq,
+      ack_seq_q == acked_seq,
+      ack_seq_q == next_seq
+    }),
     .tx_busy(tx_state != TX_IDLE),
     .rp_busy(rp_state != RP_OFF),
     .packet_events({
