@@ -134,17 +134,9 @@ module pc_outq
   // flush, so a grant that the allocator decides on it never meets the flush cycle. It also
   // stays low while a flush is purged and while a lost CAM entry drains.
   logic purging;
-  logic lost_any;
+  logic purging_next;
   logic cbuf_ready;
-  logic buffer_ready;
-
-  always_ff @(posedge clk) begin
-    if (unit_rst) buffer_ready <= 1'b0;
-    else buffer_ready <= cbuf_ready;
-  end
-
-  assign room.ready = buffer_ready && !port_reset && !buffer_fault && !fault_flush && !purging
-      && !lost_any;
+  logic ready_q;
 
   // BUFFER
   logic [NOQ-1:0] head_valid;
@@ -311,10 +303,14 @@ module pc_outq
       .lost_index  (cam_lost_index)
   );
 
+  // Every term of ready but the buffer fault is registered in one flop from its next value,
+  // because the output budget of the port leaves a single gate behind the clock tree.
   always_ff @(posedge clk) begin
-    if (unit_rst) lost_any <= 1'b0;
-    else lost_any <= (cam_valid & cam_lost) != '0;
+    ready_q <= !unit_rst && cbuf_ready && !cfg.port_rst[PORT] && !buffer_fault && !purging_next
+        && (cam_valid & cam_lost) == '0;
   end
+
+  assign room.ready = ready_q && !buffer_fault;
 
   for (genvar q = 0; q < NOQ; q++) begin : g_route
     assign head_route[q]  = head_hdr[q].route;
@@ -662,6 +658,7 @@ module pc_outq
       .record_left   (record_left),
       .head_record   (head_record),
       .purging       (purging),
+      .purging_next  (purging_next),
       .purge_pop     (purge_pop),
       .purge_q       (purge_q),
       .drop_valid    (drop_valid),

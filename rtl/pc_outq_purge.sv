@@ -40,6 +40,7 @@ module pc_outq_purge
     input logic [NOQ-1:0] record_left,  // queue records not yet purged
     input logic [NOQ-1:0][RECORD_W-1:0] head_record,
     output logic purging,
+    output logic purging_next,  // out of reset
     output logic purge_pop,
     output oq_t purge_q,
 
@@ -85,6 +86,7 @@ module pc_outq_purge
   assign lost_pick = !lost_slot[0];
   assign purge_any = lost_cur || lost_end || (lost_slot != '0) || (record_left != '0);
   assign purge_take = purging && !absorb && !flush_start;
+  assign purging_next = flush_now || (purging && purge_any);
   assign purge_pop   = purge_take && !lost_cur && !lost_end && (lost_slot == '0)
       && (record_left != '0);
 
@@ -95,7 +97,7 @@ module pc_outq_purge
       purge_fault <= 1'b0;
     end else begin
       flush_seen <= flush_now;
-      purging <= flush_now || (purging && purge_any);
+      purging <= purging_next;
       if (port_reset) purge_fault <= 1'b0;
       else if (fault_flush) purge_fault <= 1'b1;
       else if (!purging) purge_fault <= 1'b0;

@@ -11,7 +11,9 @@ module pc_outq_chk
     input logic flush_now,
     input logic fault_flush,
     input logic purging,
-    input logic lost_any,
+    input logic unit_rst,
+    input logic buffer_fault,
+    input logic lost_now,  // a valid CAM entry is lost
     input logic [15:0] hol_timeout,
     input logic [NOQ-1:0] hol_expired,
     input logic absorb_header,
@@ -179,6 +181,18 @@ module pc_outq_chk
   assert property (port_reset |-> !pkt_valid);
 
   // FLUSH, LOST ENTRIES AND TIMEOUTS
+  // Ready is one flop and the buffer fault, so it is compared with the terms it stands for
+  logic lost_any;
+  logic buffer_ready;
+
+  always_ff @(posedge clk) begin
+    lost_any <= !unit_rst && lost_now;
+    buffer_ready <= !unit_rst && cbuf_ready;
+  end
+
+  a_ready_terms :
+  assert property (room_ready == (buffer_ready && !port_reset && !buffer_fault && !fault_flush
+      && !purging && !lost_any));
   a_refuse_flush :
   assert property (fault_flush || purging || lost_any |-> !room_ready);
   a_purge_no_enqueue :
@@ -209,7 +223,9 @@ bind pc_outq pc_outq_chk u_pc_outq_chk (
     .flush_now       (flush_now),
     .fault_flush     (fault_flush),
     .purging         (purging),
-    .lost_any        (lost_any),
+    .unit_rst        (unit_rst),
+    .buffer_fault    (buffer_fault),
+    .lost_now        ((cam_valid & cam_lost) != '0),
     .hol_timeout     (cfg.hol_timeout),
     .hol_expired     (hol_expired),
     .absorb_header   (absorb && header_beat),
