@@ -133,7 +133,9 @@ module pc_outq
   // cycle of delay. It falls with the port reset and with a buffer fault, a cycle before the
   // flush, so a grant that the allocator decides on it never meets the flush cycle. It also
   // stays low while a flush is purged and while a lost CAM entry drains.
-  logic purging;
+  // verilator lint_off UNUSEDSIGNAL
+  logic purging;  // read by the bound checker only
+  // verilator lint_on UNUSEDSIGNAL
   logic purging_next;
   logic cbuf_ready;
   logic ready_q;
