@@ -108,11 +108,13 @@ Layout results
 --------------
 
 Each row is one run of ``make pnr-BLOCK NPROC=2`` with the unit budgets, written into this
-table by ``make layout-table``. ``pc_xbar`` ran on commit ``c2a2169``, ``pc_ltx`` on
-``db3cd4d`` and the other four on ``b6cfd88``. The three have the RTL of ``1e7c8b6``, and
-the layout settings of every unit but ``pc_xbar`` are the same in all three. Cells count
-standard cells after repair and clock tree synthesis, without fill, tap and end cells.
-Utilization is that of the core, macros included. DRC counts the router's violations, and
+table by ``make layout-table``. ``pc_ltx`` and ``pc_outq`` ran on commit ``437d9bf``,
+``pc_xbar`` on ``c2a2169`` and the other four on ``b6cfd88``. The last two have the RTL of
+``1e7c8b6``, and the layout settings of every unit but ``pc_xbar`` are the same in all
+three. The table was written from the reports of ``pc_ltx`` and ``pc_outq``, and the rows of
+the other blocks are those of their own runs. Cells count standard cells after repair and
+clock tree synthesis, without fill, tap and end cells. Utilization is that of the core,
+macros included. DRC counts the router's violations, and
 the last column says whether the routed netlist was proved equal to the synthesized one and
 that to the RTL. Slacks are in ns, from the parasitics extracted after routing, at the slow
 corner (1.08 V, 125 C) and the fast one. Hold is repaired to 0.2 ns above zero and must end
@@ -122,7 +124,8 @@ at zero or more.
 Block            Cells  Macros   Die mm2  Util %  Setup slow  Hold slow  Setup fast  Hold fast    DRC  Equal
 ============  ========  ======  ========  ======  ==========  =========  ==========  =========  =====  =====
 pc_lrx           2,768       0     0.111      52       1.571      0.609       2.471      0.185      0    yes
-pc_ltx          24,990       3     1.419      47       0.674      0.635       2.168      0.129      0    yes
+pc_ltx          24,759       3     1.425      47       1.360      0.638       2.229      0.117      0    yes
+pc_outq        103,445      13     5.748      46       0.386      0.569       1.823      0.136      0    yes
 pc_xbar         25,823       0     0.845      41       0.434      0.663       1.824      0.171      0    yes
 pc_notify        2,911       0     0.097      56       1.767      0.578       2.503      0.204      0    yes
 pc_ras          17,398       0     0.515      59       0.621      0.620       1.913      0.181      0    yes
@@ -140,10 +143,28 @@ refused the layout. The crossbar's pins now sit two tracks apart on a core sized
 utilization (``syn/config.mk``), which repair and the clock tree raise to 41%, and the row
 above is that layout.
 
-``pc_fc``, ``pc_inq``, ``pc_outq``, ``pc_cbuf_in``, ``pc_cbuf_out`` and ``pc_alloc`` miss the
-clock in synthesis, so ``make pnr-BLOCK`` would stop before their layout, and it was not run
-for them. Their best figures are the estimates of Timing closure (After the registered
-boundaries, commit ``7200bfd``): -0.23, -8.13, -0.42, -2.29, -2.20 and -1.36 ns. The paths
+``pc_outq`` is the first block laid out with its cell buffer and its 13 SRAM macros. The
+run took about 25 minutes of wall time, synthesis and both proofs included. Its first run,
+on commit ``d05db9f``, routed every net with no router violation and met hold at both corners
+and setup at the fast one, but missed setup at the slow corner by 0.068 ns on one endpoint,
+the output port ``room.ready``. That port has the registered budget, so it must be driven
+within 30% of the period (2.88 ns after the edge), and the clock tree of the 2.4 mm die
+reached the launching flop (``u_purge.purging``) only after 2.00 ns. Three gates then
+combined six flops into the port. The run stopped at the timing check, so that layout was
+not proved equal. Since commit ``437d9bf`` every term of the ready but the buffer fault is
+registered in one flop from its next value, and the port is that flop and the fault through
+one gate. The checker compares it with the terms in every cycle. The row above is the layout
+of that commit, with 0.386 ns of setup slack at the slow corner.
+
+``pc_ltx`` was laid out again on the same commit, with the START and CHARGE words formed
+beside the others (Timing closure, Output marks and transmitter check field). Its setup
+slack at the slow corner rose from 0.674 ns on ``db3cd4d`` to 1.360 ns, and the run took
+about 8 minutes.
+
+``pc_fc``, ``pc_inq``, ``pc_cbuf_in``, ``pc_cbuf_out`` and ``pc_alloc`` missed the clock in
+synthesis at that time, so ``make pnr-BLOCK`` would stop before their layout, and it was not
+run for them. Their best figures are the estimates of Timing closure (After the registered
+boundaries, commit ``7200bfd``): -0.23, -8.13, -2.29, -2.20 and -1.36 ns. The paths
 behind them are listed there, and their fixes are in the RTL.
 
 We laid out the ``pc_fc`` netlist that misses by 0.23 ns with ``make synth-pc_fc`` and
@@ -758,6 +779,108 @@ worst, so each of these needs a shorter form in the RTL (a parent search registe
 cycle ahead of the mark, a repair decision registered before the copy write, the sequence
 share of the CRC formed a cycle ahead) before the switch can meet 96 MHz.
 
+Output marks and transmitter check field
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We shortened the two paths of that list that lie in ``pc_outq`` and ``pc_ltx``. No cycle
+moves at a port, so the specification is unchanged.
+
+- The marker unit compares the prefixes of every pair of entries in the allocation cycle
+  and registers which entries are shorter matches of which, with the entry lengths. For this
+  the output queue shows the prefix of the XOFF in place of every free entry. In the cycle
+  after, the parent is the longest registered match that is still live, picked by comparing
+  every pair of lengths at once, so the parity check of the CAM copies only gates the pick.
+  No other entry is written between the two cycles, so the parent is the one the search of
+  the whole CAM found before, and the lower entry still wins on equal lengths. The input
+  queues take their parent from their own lookup, and their markers do not change.
+- The transmitter forms its START and CHARGE words whole, beside the other words, and the
+  START or CHARGE decision only selects at ``tx_data_o``. Each is exclusive with every other
+  word. The check field is linear in the word, so it is built as parity trees over fixed bit
+  sets instead of the unrolled bit-serial CRC-16, and the shares of ``next_seq`` and
+  ``rp_seq`` are registered from the next values of the two sequences.
+- The transmitter compares the received sequence with ``acked_seq`` and ``next_seq`` a cycle
+  ahead, on the next values of the three sequences, so the replay decision in front of the
+  START starts at flops instead of behind two subtractions. The unit checker compares these
+  flags with the compares of the sequences in every cycle.
+
+``make synth-pc_outq NPROC=2`` and ``make synth-pc_ltx NPROC=2``, before on commit
+``b7e89b7`` and after on the commits named, give these layout estimates.
+
+==============  =========  ========  =========  =======  ===================================================================
+Block           Commit     Cells     Registers  Slack    Latest path
+==============  =========  ========  =========  =======  ===================================================================
+pc_outq         b7e89b7      77,040     11,650    +0.13  ``u_cbuf.u_trailer`` SRAM read data to ``u_cbuf.u_read.slot[527]``
+pc_outq         e1c817a      77,811     11,678    +0.18  ``u_cbuf.u_link`` SRAM read data to ``u_cbuf.u_tag.rd_data[1]``
+pc_outq         437d9bf      77,495     11,677    +0.17  ``u_cbuf.u_link`` SRAM read data to ``u_cbuf.u_tag.rd_data[5]``
+pc_ltx          b7e89b7      17,156      3,688    +0.30  ``cfg.ack_timeout[2]`` to ``tx_data_o[58]``
+pc_ltx          38c56dc      17,379      3,718    +0.07  ``link.link_up`` to ``u_crc_table.memory[7][7]``
+==============  =========  ========  =========  =======  ===================================================================
+
+Both units meet the clock alone, and the estimate of a unit that meets says little beyond
+that. We timed the same netlists with the endpoints restricted as shown (ideal clocks, before
+repair, slow corner, ports at their unit budgets). The figure is the latest arrival in ns
+after the clock edge, against a required time of about 9.95 ns.
+
+========================================================  ========  ========
+Paths                                                     Before    After
+========================================================  ========  ========
+``u_cam.copy_q`` to ``u_iso.u_marker.mark_parent``        6.40      3.36
+Any start to the registered compares (``shorter_q``)                5.37
+``u_cam.copy_q`` to ``u_cam.copy_q`` (CAM repair)                   6.09
+``next_seq`` to ``tx_data_o``                             6.94      2.38
+Any register to ``tx_data_o``                             6.96      4.74
+Any start to ``tx_data_o``                                8.33      7.49
+========================================================  ========  ========
+
+The marks are now shorter than the CAM's own repair path in the same netlist. The latest
+path into ``tx_data_o`` starts at the ``cfg.ack_timeout`` port, which the unit budget puts at
+30% of the period, and runs through the timer compare into the START decision. In the switch
+it starts at a register of ``pc_csr``. The cell counts grew by 771 in ``pc_outq`` (pair
+compares and their flops) and by 223 in ``pc_ltx`` (the START and CHARGE words and their
+select). Commit ``437d9bf`` also registers the ready of the output queue (see Layout
+results), which the path table does not touch.
+
+``make synth NPROC=3`` on commit ``437d9bf`` gives 1,208,613 cells, 168,222 registers and
+38.46 mm2, and misses the clock by 0.83 ns in the layout estimate (1.26 ns on ``e3a1786``).
+It took about 20 minutes of wall time and 4.0 GB at most. The output marks and the
+transmitter have left the twenty worst endpoints of the timing of the whole netlist, the last
+of which stands at -2.09 ns. These are the ten worst.
+
+==  ====================================================  ==========================================================  =======
+#   Startpoint                                            Endpoint                                                    Slack
+==  ====================================================  ==========================================================  =======
+1   ``g_port[1].u_inq.u_cam.copy_q[33]``                  ``g_port[1].u_inq.u_iso.req_shorter[3]``                    -2.35
+2   ``g_port[5].u_inq.u_cbuf.u_queue.q_pkts[2]``          ``g_port[5].u_inq.u_cbuf.u_queue.u_scrub.entry[2]``         -2.24
+3   ``g_port[5].u_inq.u_cbuf.u_queue.q_pkts[2]``          ``g_port[5].u_inq.u_cbuf.u_queue.u_scrub.entry[5]``         -2.23
+4   ``g_port[5].u_inq.u_cbuf.u_queue.q_pkts[2]``          ``g_port[5].u_inq.u_cbuf.u_queue.u_scrub.entry[6]``         -2.23
+5   ``g_port[6].u_inq.u_cbuf.u_queue.q_pkts[2]``          ``g_port[6].u_inq.u_cbuf.u_queue.u_scrub.entry[2]``         -2.22
+6   ``g_port[6].u_inq.u_cbuf.u_queue.q_pkts[2]``          ``g_port[6].u_inq.u_cbuf.u_queue.u_scrub.entry[5]``         -2.21
+7   ``g_port[6].u_inq.u_cbuf.u_queue.q_pkts[2]``          ``g_port[6].u_inq.u_cbuf.u_queue.u_scrub.entry[6]``         -2.21
+8   ``g_port[5].u_inq.u_cbuf.u_queue.q_pkts[2]``          ``g_port[5].u_inq.u_cbuf.u_queue.u_scrub.entry[7]``         -2.20
+9   ``g_port[1].u_inq.u_cam.copy_q[33]``                  ``g_port[1].u_inq.u_iso.req_shorter[1]``                    -2.16
+10  ``g_port[6].u_outq.u_iso.ovf_copy_q[213]``            ``g_port[6].u_outq.u_cam.copy_q[226]``                      -2.12
+==  ====================================================  ==========================================================  =======
+
+Synthesis names the first as the latest path. The input queues lead now, with the CAM
+compares of an allocation request and the queue scrub of their cell buffer. The next path of
+the output queues is the one of the overflow table noted earlier, where the exact match of
+an XOFF over the parity-checked overflow copies decides whether a CAM entry is written.
+
+These runs cover the change, all on the RTL of ``437d9bf`` unless named:
+
+- ``make -j2 lint`` passes.
+- ``unit-outq``, ``unit-outq-s2`` and ``unit-outq-release-xoff`` pass (79,745 and 79,175
+  checks on seeds 1 and 2). The checker compares the registered ready with its terms in
+  every cycle (``a_ready_terms``).
+- ``unit-link``, ``unit-link-s2``, ``unit-link-s4`` and ``unit-link-flagflip`` pass on
+  ``38c56dc`` (340,774 checks on seed 1), with the checker comparing the sequence flags with
+  the sequences (``a_seq_flags``). The receiver model of the testbench checks the CRC-16 of
+  every word.
+- ``unit-inq``, ``unit-inq-s2`` and ``unit-inq-s4`` pass on ``38c56dc`` (1,729,369 checks on
+  seed 1), whose marker unit is that of ``437d9bf``.
+- The mutant rows M69, M70 and M138 of the transmitter, whose lines moved, are killed by
+  ``unit-link`` on ``d05db9f``.
+
 Before
 ~~~~~~
 
@@ -1128,11 +1251,12 @@ clock and fix the paths in the RTL.
   unit boundaries then gave 1.67 ns, and the second round on them 1.26 ns (Timing closure).
 - ``pc_inq`` misses alone by 1.03 ns on the port reset into its beat outputs, the last path
   from an input port to an output port of any unit.
-- Three paths inside units that meet the clock alone hold the switch: the CAM of an output
-  queue into its parent marks, the CAM repair of an input queue, and the transmitter's
-  sequence number into its CRC-16.
-- ``pc_inq``, ``pc_outq``, the cell buffers, ``pc_alloc`` and the whole switch have not been
-  laid out on this round's RTL.
+- The output marks and the transmitter's check field have left the worst paths of the
+  switch, which misses by 0.83 ns on ``437d9bf`` (Timing closure, Output marks and
+  transmitter check field). The input queues' CAM compares and queue scrub lead now, then
+  the overflow table of the output queues.
+- ``pc_inq``, the cell buffers, ``pc_alloc`` and the whole switch have not been laid out on
+  this round's RTL.
 - The testbenches of the cell buffer and the queue units and the top-level harness cannot
   drive a netlist (Gate-level simulation).
 
