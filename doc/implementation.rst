@@ -868,7 +868,8 @@ an XOFF over the parity-checked overflow copies decides whether a CAM entry is w
 
 These runs cover the change, all on the RTL of ``437d9bf`` unless named:
 
-- ``make -j2 lint`` passes.
+- ``make -j2 lint`` passes on ``fb5aaf6``. On ``437d9bf`` it failed, because ``purging`` of
+  ``pc_outq`` is now read only by the bound checker, and ``fb5aaf6`` waives that warning.
 - ``unit-outq``, ``unit-outq-s2`` and ``unit-outq-release-xoff`` pass (79,745 and 79,175
   checks on seeds 1 and 2). The checker compares the registered ready with its terms in
   every cycle (``a_ready_terms``).
@@ -879,7 +880,16 @@ These runs cover the change, all on the RTL of ``437d9bf`` unless named:
 - ``unit-inq``, ``unit-inq-s2`` and ``unit-inq-s4`` pass on ``38c56dc`` (1,729,369 checks on
   seed 1), whose marker unit is that of ``437d9bf``.
 - The mutant rows M69, M70 and M138 of the transmitter, whose lines moved, are killed by
-  ``unit-link`` on ``d05db9f``.
+  ``unit-link`` on ``d05db9f``. The other rows whose lines moved were not run again.
+- ``fabric-hotspot`` (throughput to the other destinations 98.6%, every isolation queue free
+  34 cycles after the last hot-spot delivery, 23,072 packets and no reference-model
+  mismatch), ``fabric-idle-single`` (worst 18 cycles), ``fabric-linkerr-single``,
+  ``fabric-port-reset``, ``fabric-port-reset-markers``, ``fabric-cam-parity`` and
+  ``fabric-nested-prefix`` pass. ``fabric-release-race`` fails as listed, on its input XOFF
+  case alone (44 rounds).
+- On ``d05db9f``, before the registered ready, the same scenarios but ``fabric-port-reset``
+  passed as well, with ``fabric-xoff-cam-full``, and ``fabric-release-race`` failed the same
+  way.
 
 Before
 ~~~~~~
