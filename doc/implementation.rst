@@ -875,8 +875,8 @@ These runs cover the change, all on the RTL of ``437d9bf`` unless named:
   every cycle (``a_ready_terms``).
 - ``unit-link``, ``unit-link-s2``, ``unit-link-s4`` and ``unit-link-flagflip`` pass on
   ``38c56dc`` (340,774 checks on seed 1), with the checker comparing the sequence flags with
-  the sequences (``a_seq_flags``). The receiver model of the testbench checks the CRC-16 of
-  every word.
+  the sequences (``a_seq_flags``). The testbench checks the CRC-16 of every control word
+  that a transmitter sends with its own CRC function.
 - ``unit-inq``, ``unit-inq-s2`` and ``unit-inq-s4`` pass on ``38c56dc`` (1,729,369 checks on
   seed 1), whose marker unit is that of ``437d9bf``.
 - The mutant rows M69, M70 and M138 of the transmitter, whose lines moved, are killed by
