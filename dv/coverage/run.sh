@@ -3,6 +3,7 @@ set -euo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 work=$(mkdir -p "${1:-$root/build/coverage}" && cd "${1:-$root/build/coverage}" && pwd)
 jobs=${NPROC:-2}
+limit=${COVERAGE_TIMEOUT:-3600}
 tree=$work/tree
 data=$work/data
 objects=$work/objects
@@ -46,7 +47,9 @@ echo "coverage build took $((SECONDS - start)) s"
 
 # RUNS
 # Unit testbenches name their data file on the command line, the harness takes it from the
-# environment. Rows marked known may fail, and the data of every run is counted.
+# environment. Rows marked known may fail, and the data of every run is counted. A run is
+# stopped after COVERAGE_TIMEOUT seconds, an hour by default, because the hot-spot rows with
+# counters take about half an hour on a loaded machine.
 run_one() {
   local name=$1 status=$2 target=$3
   shift 3
@@ -54,7 +57,7 @@ run_one() {
   if [[ $target == build/tb/* ]]; then
     command="$command +verilator+coverage+file+$data/$name.dat"
   fi
-  if PC_COVERAGE_FILE="$data/$name" timeout 1800 bash -c "$command" >"$data/$name.log" 2>&1; then
+  if PC_COVERAGE_FILE="$data/$name" timeout "$limit" bash -c "$command" >"$data/$name.log" 2>&1; then
     result=PASS
   elif [[ $status == known ]]; then
     result="FAIL (known issue)"
@@ -64,7 +67,7 @@ run_one() {
   printf '%-36s %-32s %4ds\n' "$name" "$result" $((SECONDS - begin))
 }
 export -f run_one
-export data
+export data limit
 start=$SECONDS
 xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ <"$work/runs.list" | tee "$work/runs.out"
 echo "runs took $((SECONDS - start)) s"
