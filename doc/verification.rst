@@ -1519,7 +1519,8 @@ harness and the cell-buffer testbench start first, because they take
 longest. Every compile goes through the object cache, which is kept in
 ``build/coverage/objects`` between runs, so a later run compiles only the
 C++ that changed. The runs start with the two hot-spot rows and the other
-``leaf4spine2`` rows, ``NPROC`` at a time, each stopped after 30 minutes.
+``leaf4spine2`` rows, ``NPROC`` at a time, each stopped after
+``COVERAGE_TIMEOUT`` seconds (an hour by default).
 
 Before the build, Verilator lints the switch with the cover modules and
 fails on an implicit net. A cover module that names a signal its unit no
@@ -1672,33 +1673,29 @@ We keep those lines in the figures.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-``make coverage NPROC=3`` has not completed on this tree. It was started
-twice with the build of commit 289dafa (the RTL of 1e7c8b6) on a machine
-whose load average stayed between 21 and 31 on 8 cores, so each compiler
-got about a third of a core. The first attempt still built in the original
-order, the harness last, and was stopped after 31 minutes. The second, with
-the harness and the cell-buffer testbench first and the objects of six
-testbenches from the first attempt in the cache, was stopped after 40
-minutes with 60 of the harness's 195 generated files compiled. A third, on
-commit 0f8247b with those objects and every testbench in the cache, built in
-1,227 s at a load average of 12 to 16, and was stopped after 5 minutes of
-runs. Of the two rows that finished, ``fabric-null-header-fabric`` passed
-and ``fabric-nested-prefix`` failed on one reference-model mismatch (switch
-2, output 7, entry 0, prefix 18/3: the marker still shown in cycle 780, a
-cycle after the header of the last packet ahead of it left). That row has
-not been run in the plain build on this tree. No other fabric row has run
-with coverage on this tree.
+``make coverage NPROC=3`` ran to its end on commit b7e89b7. The machine was
+shared with other builds and its load average stayed between 13 and 33 on
+8 cores. The build took 4,344 s and the runs 2,465 s, so the target took
+6,912 s (1 h 55 min) of wall time. The longest compiles were the two largest
+files of the cell-buffer testbench at ``-O0`` (83 and 87 MB, about 26 and
+33 minutes, one after the other) and the largest file of the output-queue
+testbench (6.8 MB at ``-O1``, 8 to 15 minutes). The 198 files of the
+harness finished at about the same time as the cell-buffer testbench. Both
+took the options of the plain build, and no step needed a change.
 
-The unit rows were then run with the runner's own command on the coverage
-builds of the testbenches, and their counts merged with
-``dv/coverage/report.py``. The input and output testbenches were built
-again on commit 7494f17, after the two input cover points were repaired and
-``unit-outq-release-xoff`` was added, and the cell-buffer testbench was
-finished from the cache in 15 minutes. The 17 other unit rows took 93 s
-with three jobs and the five cell-buffer rows 92 s. The figures below are
-those of every unit row on commit 7494f17 (RTL of 1e7c8b6), with
-``unit-link-s4`` added as below and four lines excluded. The report passes
-on these 22 rows alone. The fabric rows would add to them.
+Every row of the test list passed but two:
+
+- ``fabric-release-race`` failed on its input XOFF case, as in the plain
+  build, where it is listed as a known issue. Its counts are merged.
+- ``fabric-hotspot-noiso`` was stopped by the run limit, then 30 minutes,
+  after its throughput check had passed (81.8% of before) and before it
+  ended, so it wrote no counts. ``fabric-hotspot`` took 1,617 s in the same
+  run. We raised the limit to an hour (``COVERAGE_TIMEOUT``).
+
+The target therefore failed on the time-out alone. The figures below are
+those of the report of that run, over every other row, with the four
+exclusions. Every unit is at 90% or more of its lines and branches, and
+all 35 cover points are hit.
 
 .. list-table::
    :header-rows: 1
@@ -1708,97 +1705,89 @@ on these 22 rows alone. The fabric rows would add to them.
      - Lines
      - Branches
    * - pc_alloc
-     - 171 of 171 (100.0%)
+     - 177 of 177 (100.0%)
      - 34 of 34 (100.0%)
    * - pc_cam
      - 56 of 56 (100.0%)
      - 22 of 22 (100.0%)
    * - pc_cbuf
-     - 501 of 519 (96.5%)
-     - 222 of 230 (96.5%)
+     - 548 of 555 (98.7%)
+     - 237 of 240 (98.8%)
    * - common
      - 167 of 172 (97.1%)
-     - 71 of 78 (91.0%)
+     - 73 of 78 (93.6%)
    * - pc_csr
      - 234 of 234 (100.0%)
      - 46 of 46 (100.0%)
    * - pc_fc
-     - 233 of 233 (100.0%)
-     - 84 of 84 (100.0%)
+     - 249 of 249 (100.0%)
+     - 87 of 88 (98.9%)
    * - pc_inq
-     - 574 of 574 (100.0%)
-     - 216 of 218 (99.1%)
+     - 610 of 610 (100.0%)
+     - 223 of 224 (99.6%)
    * - pc_lrx
-     - 212 of 222 (95.5%)
+     - 213 of 223 (95.5%)
      - 47 of 52 (90.4%)
    * - pc_ltx
      - 248 of 249 (99.6%)
-     - 122 of 128 (95.3%)
+     - 123 of 128 (96.1%)
    * - pc_notify
-     - no counts (``unit-notify`` fails, below)
-     -
+     - 34 of 34 (100.0%)
+     - 14 of 14 (100.0%)
    * - pc_outq
-     - 575 of 598 (96.2%)
-     - 224 of 240 (93.3%)
+     - 618 of 644 (96.0%)
+     - 250 of 266 (94.0%)
    * - pc_ras
      - 57 of 63 (90.5%)
      - 22 of 22 (100.0%)
    * - pc_xbar
-     - 122 of 122 (100.0%)
-     - 44 of 44 (100.0%)
+     - 125 of 125 (100.0%)
+     - 46 of 46 (100.0%)
    * - Total
-     - 3150 of 3213 (98.0%)
-     - 1154 of 1198 (96.3%)
+     - 3336 of 3391 (98.4%)
+     - 1224 of 1260 (97.1%)
 
-The unit rows hit all 35 cover points. ``c_out_release_vs_grant`` is hit
-once per seed by the grant sweep of test ``grant_release`` in ``unit-outq``
-and ``unit-outq-s2``, and ``c_out_release_vs_xoff`` twice by
-``unit-outq-release-xoff``, in the rounds whose XOFF came one and two
-cycles after the XON. Whether ``release-race`` hits the two output points in
-the RTL, as its queue model counts say, is still open.
+No test case or exclusion was added for this run, because no unit was under
+the target and no cover point was missed.
 
-Without ``unit-link-s4``, ``pc_lrx`` stood at 46 of 52 branches (88.5%).
-The link testbench's random error phase corrupts one word in 400 and drops
-one in 1,000, and of seeds 1 to 8 only seeds 4 and 5 reach the receiver's
-link-down or fence path in the header cycle of a packet, the one more branch that brings the unit over
-the target. ``unit-link-s4`` runs seed 4 and is checked by the testbench as
-the other seeds are. Five receiver branches and the lines of an END in the
-idle state remain that no unit row reaches. They come from these cases:
+Release cover points
+^^^^^^^^^^^^^^^^^^^^
 
-- a START while the previous packet is still in its header cycle,
-- a START ahead of the expected sequence with no NAK pending, which needs
-  every word of a packet lost,
-- a duplicate START that also closes an open packet,
-- an END or END_NULL with no packet open, or straight after a START.
+``fabric-release-race`` hits both output release points once, as its queue
+model counts say: ``c_out_release_vs_grant`` in the grant sweep and
+``c_out_release_vs_xoff`` in the first XOFF round. The grant point is also
+hit by ``fabric-saq-threshold`` and the unit rows ``unit-outq`` and
+``unit-outq-s2``. The XOFF point is also hit by ``fabric-hotspot``,
+``fabric-linkerr-fabric``, ``fabric-nested-prefix``, ``fabric-xoff-age`` and
+``unit-outq-release-xoff``.
 
-Each needs a whole packet or its START dropped while no NAK is pending. The
-fabric ``linkerr`` rows drop one control word in 1,000, which should reach
-these, but they have not run with coverage on this tree. On the tree
-of 81832ea, with every row but the two hot-spot runs, the link units
-together stood at 93.6% of lines and 93.4% of branches. The common row
-still misses most of ``pc_ram_flip``, the fault-injection function of the
-RAM wrapper, which only the ``sram`` and ``pointer-error`` scenarios call.
+The same run also hits ``c_in_release_vs_xoff`` once, although its model
+counts no input XOFF case and the row fails on that check. The cover point
+takes any cycle in which an internal XOFF names an entry that is valid,
+empty, unblocked, in Xon and owes no XON or XOFF, while the model counts the
+XOFF only in the first cycle in which the SAQ meets the release conditions
+as the model sees them. Which of the two
+matches the case of the requirements has not been traced.
 
-``unit-notify`` and ``unit-notify-s2`` fail on this tree in the plain build
-as well (``make build/tb/notify/sim``, commit 289dafa). From the first
-cycle the testbench sees ``ready`` towards outputs that make no request and
-takes eight requests in one cycle. The testbench predates the change of the
-notification bus to a registered ready with a one-entry hold per output,
-and has not been brought up to it.
+What is not reached
+^^^^^^^^^^^^^^^^^^^
 
-We estimate the whole run from what was measured. One 10 MB set-up file of
-the harness took 47 s of CPU at ``-O0`` and one 3.2 MB hot file 9 s at
-``-O1``, so the harness's 91 MB of hot and 115 MB of set-up C++ come to
-about 950 s, with about 150 s more for Verilator itself. The cell-buffer
-testbench has 257 MB at ``-O0``, about 1,200 s, of which its two largest
-files (83 and 87 MB) take about 400 s each. The other testbenches add about
-550 s. That is about 3,000 s of CPU for the build. On 8 otherwise idle cores
-the build is bound by the cell-buffer testbench's largest file after its
-Verilator step, about 10 minutes. The test step of CI took 302 and 311 s
-on 2 cores (commits a51d073 and 19a1a06), and its longest row,
-``fabric-hotspot-noiso``, 206 s. With coverage
-counters the runs are slower by a factor that has not been measured for the
-harness, and at two to three times the rows take 20 to 30 minutes of CPU,
-bound on 8 cores by the hot-spot rows at 7 to 10 minutes. The whole target
-should therefore take about 20 minutes on 8 idle cores and about 30 on 3,
-within the hour. Neither figure has been measured.
+- ``pc_lrx`` keeps the five branches and the lines of an END in the idle
+  state that the unit rows left. The fabric ``linkerr`` rows, which drop
+  one control word in 1,000, add none of them, so the unit is one branch
+  over the target. The branches come from these cases:
+
+  - a START while the previous packet is still in its header cycle,
+  - a START ahead of the expected sequence with no NAK pending, which needs
+    every word of a packet lost,
+  - a duplicate START that also closes an open packet,
+  - an END or END_NULL with no packet open, or straight after a START.
+
+- ``pc_outq`` misses most of the sinking path of its output stream
+  (the rows of a packet dropped by the head-of-queue timeout, which are read
+  and thrown away, and a fault flush while sinking), 14 lines
+  and 8 branches of ``pc_outq_stream``, and 8 lines of ``pc_outq_purge``.
+- ``common`` misses most of ``pc_ram_flip``, the fault-injection function
+  of the RAM wrapper.
+- ``pc_ras`` misses the arms of ``is_kind`` after its first return, which
+  are the Verilator miscount above.
