@@ -1692,10 +1692,13 @@ Every row of the test list passed but two:
   ended, so it wrote no counts. ``fabric-hotspot`` took 1,617 s in the same
   run. We raised the limit to an hour (``COVERAGE_TIMEOUT``).
 
-The target therefore failed on the time-out alone. The figures below are
-those of the report of that run, over every other row, with the four
-exclusions. Every unit is at 90% or more of its lines and branches, and
-all 35 cover points are hit.
+The target therefore failed on the time-out alone. We then ran
+``fabric-hotspot-noiso`` by itself on the same coverage build, with the row's
+own command and an hour's limit. It passed in 902 s at a load average of 10
+to 13. ``dv/coverage/report.py`` over the data of every row, that run
+included, passes with the figures below, which are the same as without it.
+They count the four exclusions out. Every unit is at 90% or more of its
+lines and branches, and all 35 cover points are hit.
 
 .. list-table::
    :header-rows: 1
