@@ -1674,8 +1674,8 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 ``make coverage NPROC=3`` ran to its end on commit b7e89b7. The machine was
-shared with other builds and its load average stayed between 13 and 33 on
-8 cores. The build took 4,344 s and the runs 2,465 s, so the target took
+shared with other builds, and its load average was mostly between 18 and
+33 on 8 cores. The build took 4,344 s and the runs 2,465 s, so the target took
 6,912 s (1 h 55 min) of wall time. The longest compiles were the two largest
 files of the cell-buffer testbench at ``-O0`` (83 and 87 MB, about 26 and
 33 minutes, one after the other) and the largest file of the output-queue
