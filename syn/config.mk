@@ -49,6 +49,26 @@ export TNS_END_PERCENT = 100
 
 export NUM_CORES ?= 4
 
+# CELL BUFFERS
+# At 40% the input buffer's core is 2.2 mm wide and its clock tree 14 levels deep, up to
+# 2.4 ns late at the slow corner. Every input that reaches a register directly then needs
+# about 2 ns of hold delay, which pushed the enqueue paths past the clock. A smaller core and
+# wider sink clusters shorten the tree.
+ifeq ($(DESIGN_NICKNAME),pc_cbuf_in)
+export CORE_UTILIZATION = 55
+export CTS_CLUSTER_SIZE = 30
+export CTS_CLUSTER_DIAMETER = 150
+export SETUP_SLACK_MARGIN = 0.2
+endif
+
+# The output buffer met the clock after global routing and lost 0.48 ns to the detours of
+# detailed routing between the macros, on the path from the cell-link macro to the tag read.
+# Repair aims above zero to leave room for that.
+ifeq ($(DESIGN_NICKNAME),pc_cbuf_out)
+export CORE_UTILIZATION = 55
+export SETUP_SLACK_MARGIN = 0.4
+endif
+
 # WHOLE SWITCH
 # The placer's timing and routability passes time and route the whole million-cell netlist at
 # every step. The switch is placed without them, to keep global placement within the memory
