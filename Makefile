@@ -145,12 +145,14 @@ layout-table:
 	python3 syn/layout_table.py $(BUILD)/syn doc/implementation.rst $(or $(LAYOUT_BLOCKS),$(PNR_BLOCKS))
 
 # The PDK's own DRC deck on the GDS of one layout. The deck runs NPROC parts at once, each on
-# one thread, because its thread count defaults to every core of the machine.
+# one thread, because its thread count defaults to every core of the machine. DRC_ARGS passes
+# more options to the deck, such as --table=NAME once for each rule table of a partial run.
 DRC_DECK := $(PDK_ROOT)/ihp-sg13g2/libs.tech/klayout/tech/drc/run_drc.py
+DRC_ARGS ?=
 drc-%:
 	rm -rf $(BUILD)/syn/drc/$*
 	python3 $(DRC_DECK) --path=$(BUILD)/syn/pnr/$*/results/ihp-sg13g2/$*/base/6_final.gds \
-		--topcell=$(call synth_top,$*) --run_dir=$(BUILD)/syn/drc/$* --mp=$(NPROC) --density_thr=1 \
+		--topcell=$(call synth_top,$*) --run_dir=$(BUILD)/syn/drc/$* --mp=$(NPROC) --density_thr=1 $(DRC_ARGS) \
 		>$(BUILD)/syn/drc-$*.log 2>&1 || (tail -20 $(BUILD)/syn/drc-$*.log; python3 syn/drc_count.py $(BUILD)/syn/drc/$*; exit 1)
 	tail -5 $(BUILD)/syn/drc-$*.log
 
