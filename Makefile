@@ -140,6 +140,11 @@ layout-%:
 	$(call PNR_CMD,$*)
 	$(call EQUIV_CMD,$*)
 
+# Proves the last layout of a block equal, also one that missed the clock, which layout-%
+# leaves unproved.
+equiv-%:
+	$(call EQUIV_CMD,$*)
+
 # Writes the layout table of doc/implementation.rst from the reports of the blocks laid out.
 layout-table:
 	python3 syn/layout_table.py $(BUILD)/syn doc/implementation.rst $(or $(LAYOUT_BLOCKS),$(PNR_BLOCKS))
