@@ -64,10 +64,14 @@ Flow
   negative setup or hold slack at either corner, or a failed equivalence check.
   ``make pnr-BLOCK`` runs one block. ``make layout-BLOCK`` lays out the netlist of the last
   synthesis as it stands and checks it the same way, also where synthesis missed the clock.
+  ``make equiv-BLOCK`` runs both proofs on the last layout of a block, which the other two
+  targets skip when the layout misses the clock.
 - ``make layout-table`` writes the table of layout results below from the reports of the
   blocks in ``PNR_BLOCKS`` (or ``LAYOUT_BLOCKS``), and fails on a missing report or a line
   it cannot read.
-- ``make drc-BLOCK`` runs the PDK's own DRC deck on the GDS of a layout.
+- ``make drc-BLOCK`` runs the PDK's own DRC deck on the GDS of a layout, in ``NPROC`` parts
+  at once. ``DRC_ARGS`` adds options of the deck, such as ``--table=metal1`` to run one rule
+  table alone.
 - ``make gls-UNIT`` simulates the synthesized netlist of a unit under the unit's own
   testbench (see Gate-level simulation). ``make gls`` runs every unit that has one.
 
@@ -107,30 +111,74 @@ pc_switch            1,055,272    134,058      35.816     232    -1.12
 Layout results
 --------------
 
-Each row is one run of ``make pnr-BLOCK NPROC=2`` with the unit budgets, written into this
-table by ``make layout-table``. ``pc_xbar`` ran on commit ``c2a2169``, ``pc_ltx`` on
-``db3cd4d`` and the other four on ``b6cfd88``. The three have the RTL of ``1e7c8b6``, and
-the layout settings of every unit but ``pc_xbar`` are the same in all three. Cells count
-standard cells after repair and clock tree synthesis, without fill, tap and end cells.
-Utilization is that of the core, macros included. DRC counts the router's violations, and
-the last column says whether the routed netlist was proved equal to the synthesized one and
-that to the RTL. Slacks are in ns, from the parasitics extracted after routing, at the slow
-corner (1.08 V, 125 C) and the fast one. Hold is repaired to 0.2 ns above zero and must end
-at zero or more.
+Each row is the last layout of its block with the unit budgets, written into this table by
+``make layout-table``. ``pc_lrx``, ``pc_fc``, ``pc_alloc`` and ``pc_notify`` ran with
+``make pnr-BLOCK NPROC=2`` on commit ``b7e89b7``. The two cell buffers were synthesized by
+``make pnr-BLOCK NPROC=2`` on the same commit, missed the clock in that layout, and were laid
+out again with ``make layout-BLOCK NPROC=2`` on ``7f25cbe``, which only adds their layout
+settings. ``pc_cbuf_out`` then meets the clock and ``pc_cbuf_in`` still misses (see Cell
+buffers below). Cells count standard cells after repair and clock tree synthesis, without
+fill, tap and end cells. Utilization is that of the core, macros included. DRC counts the
+router's violations, and the last column says whether the routed netlist was proved equal to
+the synthesized one and that to the RTL. Slacks are in ns, from the parasitics extracted
+after routing, at the slow corner (1.08 V, 125 C) and the fast one. Hold is repaired to
+0.2 ns above zero and must end at zero or more.
 
 ============  ========  ======  ========  ======  ==========  =========  ==========  =========  =====  =====
 Block            Cells  Macros   Die mm2  Util %  Setup slow  Hold slow  Setup fast  Hold fast    DRC  Equal
 ============  ========  ======  ========  ======  ==========  =========  ==========  =========  =====  =====
-pc_lrx           2,768       0     0.111      52       1.571      0.609       2.471      0.185      0    yes
+pc_lrx           3,042       0     0.120      51       1.909      0.594       2.469      0.187      0    yes
+pc_fc            3,918       0     0.139      52       0.897      0.618       2.031      0.184      0    yes
+pc_cbuf_in      64,086      13     3.692      62      -0.202      0.705       1.496      0.168      0    yes
+pc_cbuf_out     37,290      13     2.676      61       0.533      0.508       1.551      0.164      0    yes
+pc_alloc        60,863       0     1.526      51       0.085      0.698       1.366      0.160      0    yes
+pc_notify        2,881       0     0.098      55       2.045      0.583       2.522      0.189      0    yes
+============  ========  ======  ========  ======  ==========  =========  ==========  =========  =====  =====
+
+Wall time is that of the whole make call, as far as it went, and memory is that of the
+largest single process. The machine was shared, with a load of 20 to 30 on its eight
+cores.
+
+==============  ===================================  =========  ===========
+Block           Make target                          Wall min   Memory GB
+==============  ===================================  =========  ===========
+pc_lrx          ``make pnr-pc_lrx NPROC=2``                3.2         0.41
+pc_fc           ``make pnr-pc_fc NPROC=2``                 2.9         0.41
+pc_alloc        ``make pnr-pc_alloc NPROC=2``             13.6         0.76
+pc_notify       ``make pnr-pc_notify NPROC=2``             3.3         0.41
+pc_cbuf_in      ``make pnr-pc_cbuf_in NPROC=2``           22.4         1.13
+pc_cbuf_in      ``make layout-pc_cbuf_in NPROC=2``        27.6         0.85
+pc_cbuf_out     ``make pnr-pc_cbuf_out NPROC=2``          14.7         0.90
+pc_cbuf_out     ``make layout-pc_cbuf_out NPROC=2``       14.7         0.71
+==============  ===================================  =========  ===========
+
+The second layout of ``pc_cbuf_in`` stopped at the timing check, so its time holds no
+proof. ``make equiv-pc_cbuf_in NPROC=2`` on ``1642d43``, whose RTL and layout settings are
+those of ``7f25cbe``, proved it in another 2.3 minutes.
+
+The RTL of ``pc_lrx`` and ``pc_notify`` has changed since their last layouts on
+``1e7c8b6``, and ``pc_fc``, ``pc_alloc`` and the cell buffers had no layout that met the
+clock. ``pc_fc`` missed before by 0.594 ns on the path from ``bufstat.xoff_req`` to
+``bufstat.xoff_ack``, which now starts at a flop, and meets with 0.897 ns to spare.
+``pc_alloc`` meets with 0.085 ns at the slow corner.
+
+Earlier layouts
+~~~~~~~~~~~~~~~
+
+These units were not laid out again. ``pc_ltx`` ran with ``make pnr-pc_ltx NPROC=2`` on
+``db3cd4d``, ``pc_ras`` and ``pc_csr`` on ``b6cfd88`` and ``pc_xbar`` on ``c2a2169``, all
+with the RTL of ``1e7c8b6``. That is still the RTL of ``pc_ltx``, ``pc_ras`` and ``pc_csr``
+on ``b7e89b7``. The crossbar has changed since (it drops a grant whose input was in reset in
+the cycle before), so its row is out of date.
+
+============  ========  ======  ========  ======  ==========  =========  ==========  =========  =====  =====
+Block            Cells  Macros   Die mm2  Util %  Setup slow  Hold slow  Setup fast  Hold fast    DRC  Equal
+============  ========  ======  ========  ======  ==========  =========  ==========  =========  =====  =====
 pc_ltx          24,990       3     1.419      47       0.674      0.635       2.168      0.129      0    yes
 pc_xbar         25,823       0     0.845      41       0.434      0.663       1.824      0.171      0    yes
-pc_notify        2,911       0     0.097      56       1.767      0.578       2.503      0.204      0    yes
 pc_ras          17,398       0     0.515      59       0.621      0.620       1.913      0.181      0    yes
 pc_csr          26,061       0     0.853      50       0.994      0.707       2.053      0.172      0    yes
 ============  ========  ======  ========  ======  ==========  =========  ==========  =========  =====  =====
-
-Each block took between 2.5 and 7.5 minutes of wall time, synthesis and both proofs included,
-and no process of it used more than 0.6 GB, on a shared machine whose load stood at about 30.
 
 The first layout of ``pc_xbar``, with its 3,278 port bits on neighbouring tracks of a
 0.58 mm\ :sup:`2` core sized for 40% utilization, routed every net but ended with 2,235 router
@@ -140,32 +188,81 @@ refused the layout. The crossbar's pins now sit two tracks apart on a core sized
 utilization (``syn/config.mk``), which repair and the clock tree raise to 41%, and the row
 above is that layout.
 
-``pc_fc``, ``pc_inq``, ``pc_outq``, ``pc_cbuf_in``, ``pc_cbuf_out`` and ``pc_alloc`` miss the
-clock in synthesis, so ``make pnr-BLOCK`` would stop before their layout, and it was not run
-for them. Their best figures are the estimates of Timing closure (After the registered
-boundaries, commit ``7200bfd``): -0.23, -8.13, -0.42, -2.29, -2.20 and -1.36 ns. The paths
-behind them are listed there, and their fixes are in the RTL.
+``pc_inq`` and ``pc_outq`` have no layout. ``pc_inq`` misses the clock in synthesis, and
+the RTL of both is being changed.
 
-We laid out the ``pc_fc`` netlist that misses by 0.23 ns with ``make synth-pc_fc`` and
-``make layout-pc_fc NPROC=2`` on commit ``c2a2169``. It has 3,703 cells on
-0.130 mm\ :sup:`2` at 53% utilization, every net routed and no router DRC violation. Setup
-misses by 0.594 ns at the slow corner and by 0.399 ns at the fast one, on the one path from
-``bufstat.xoff_req`` to ``bufstat.xoff_ack``, whose port budgets (30% and 70%) leave it no
-time at all. Hold is +0.470 ns and +0.187 ns. The run stops at the timing check, so this
-layout was not proved equal.
+Cell buffers
+~~~~~~~~~~~~
 
-``make drc-pc_fc NPROC=2`` ran the PDK's own DRC deck on that layout in full, on commit
-``c2a2169``: the density check, the 36 rule tables and the remaining rules
+Both buffers meet the clock in synthesis (+0.10 ns and +0.01 ns). Their first layouts, on
+``b7e89b7`` with the settings that every unit shares, missed it (slack in ns, TNS is the
+total negative setup slack at the slow corner).
+
+===========  ========  ========  ======  ==========  =========  =========  ==========  =========
+Block           Cells   Die mm2  Util %  Setup slow  TNS slow   Hold slow  Setup fast  Hold fast
+===========  ========  ========  ======  ==========  =========  =========  ==========  =========
+pc_cbuf_in     67,046     5.049      46      -0.411   -170.085      0.735       1.267      0.172
+pc_cbuf_out    37,253     3.657      44      -0.397     -2.277      0.684       1.410      0.166
+===========  ========  ========  ======  ==========  =========  =========  ==========  =========
+
+Every net was routed with no router violation in both.
+
+- ``pc_cbuf_in`` missed on the enqueue, from ``enq_q[2]`` into the header slot
+  ``u_queue.slot_hdr[1021]``. On a 2.2 mm core the clock tree was 14 levels deep and reached
+  the registers up to 2.4 ns after the clock port, while the macros got it after about
+  0.9 ns. An input reaches its first register with only 0.2 ns of minimum input delay, so
+  hold repair put 13,269 hold cells into the block, about 2 ns on each such path, and
+  stopped at its buffer limit. The failing path carried ten of them, 5.4 ns in all.
+- ``pc_cbuf_out`` met the clock after global routing (+0.08 ns) and lost it in detailed
+  routing, on the read of the cell-link macro through the link decoder into the chain
+  check's tag register (``u_link`` to ``u_tag.rd_data[0]``). Three small cells on that path
+  drive long wires round the macros, with slews of 0.6 to 1.1 ns.
+
+We laid both out once more with the settings of ``syn/config.mk`` for the cell buffers:
+
+- ``pc_cbuf_in``: core utilization 55% instead of 40%, clock sink clusters of up to 30
+  registers within 150 um, and setup repair aiming at 0.2 ns instead of zero.
+- ``pc_cbuf_out``: core utilization 55%, and setup repair aiming at 0.4 ns, to leave room for
+  the detours of detailed routing.
+
+``pc_cbuf_in`` then misses by 0.202 ns (TNS -70.9 ns) on a 1.9 mm core, and every one of its
+853 failing endpoints is an output port: ``head_hdr`` (746 bits, -0.20 ns at worst),
+``head_cell`` (96, -0.14 ns) and ``head_valid`` (11, -0.15 ns). The clock tree is 11 levels
+deep and reaches its sinks after 1.0 to 2.1 ns, and the block still holds 11,112 hold cells. The
+worst path runs from ``u_queue.head_slot[4]`` (clock 1.82 ns late, clock to output 0.34 ns)
+through a chain of inverters and the slot multiplexer (``mux2_2``, 0.38 ns) and the output
+buffer to ``head_hdr[289]``, which must be valid 2.88 ns after the clock edge (70% of the
+period left to the receiver, less the uncertainty). The logic takes only 1.26 ns, and the
+clock tree takes the rest.
+
+``pc_cbuf_out`` now meets the clock on a 1.6 mm core, with 0.533 ns to spare at the slow
+corner. Repair left +0.49 ns after global routing and the extracted figure is +0.53 ns, so
+the detours that cost 0.48 ns on the larger core are gone as well.
+
+The head outputs of a queue are each a two-way multiplexer of the two header slots of
+``pc_cbuf_queue``, selected by ``head_slot``. Removing the miss of ``pc_cbuf_in`` needs RTL
+that drives ``head_hdr``, ``head_cell`` and ``head_valid`` straight from registers, for
+instance a head slot that is always slot 0, refilled from slot 1 when the head leaves. A
+shorter clock tree would help the port paths on both sides, but the macro read paths (such
+as the one that failed in ``pc_cbuf_out``) rely on the registers being clocked about 1 ns
+after the macros.
+
+PDK DRC
+~~~~~~~
+
+``make drc-pc_fc NPROC=2`` ran the PDK's own DRC deck on the ``pc_fc`` layout of commit
+``c2a2169`` in full: the density check, the 36 rule tables and the remaining rules
 (``sg13g2_maximal``). It took 50 minutes, of which 46 for the remaining rules on one thread.
 It finds only the global density minimums, each failed once: Activ below 35% (AFil.g),
 Metal1 to Metal5 below 35% (M1.j to M5.j) and TopMetal1 and TopMetal2 below 25% (TM1.c,
 TM2.c). The flow puts no fill shapes into a block, so these are left to the chip.
 
-``make drc-pc_ltx NPROC=1`` ran the same deck on the layout of ``pc_ltx`` with its three
-SRAM macros, on commit ``c2a2169``. With one part, the rule tables run in one pass whose
-findings are written only at its end. We stopped it after 36 minutes, when it had reached
-the tenth of its tables (Cont), so no finding of it is known yet, and the density check and
-the maximal rules, which come after the tables, did not start.
+``make drc-pc_ltx NPROC=1`` on the ``pc_ltx`` layout of ``c2a2169`` ran the rule tables in
+one pass, whose findings are written only at its end, and was stopped after 36 minutes with
+nothing found yet.
+
+Whole switch
+~~~~~~~~~~~~
 
 We tried the whole switch flat once, with ``make layout-pc_switch NPROC=3`` on the netlist
 of ``make synth`` (1,055,272 cells and 232 macros, which misses the clock by 1.12 ns). The
@@ -175,9 +272,8 @@ about a minute into global placement, when the free memory of the shared machine
 below 2.5 GB, although the layout itself held only about 1.3 GB then. For the next attempt
 the switch is placed without the placer's timing and routability passes, which time and
 route the whole netlist at each of their steps, and without the repair after global routing
-(``syn/config.mk``). That attempt has not been run, because the unit layouts, the DRC runs
-and the gate-level runs above left too little time for it on a machine whose load stood at
-about 30. So we do not know yet whether the switch fits the machine.
+(``syn/config.mk``). That attempt has not been run, so we do not know yet whether the switch
+fits the machine.
 
 Gate-level simulation
 ---------------------
@@ -834,8 +930,8 @@ After
 ~~~~~
 
 Measured on commit ``eeb4f14`` with the changes above, with the same make targets. The
-layout rows of ``pc_alloc``, ``pc_xbar`` and ``pc_notify`` in the table of layout results
-are from ``make pnr-BLOCK NPROC=4`` on these changes.
+layout figures of ``pc_alloc``, ``pc_xbar`` and ``pc_notify`` below are from
+``make pnr-BLOCK NPROC=4`` on these changes.
 
 ==================  ==============  =============  ==============  ==========================
 Block               Slack before    Slack after    Layout after    Make target
@@ -1131,8 +1227,11 @@ clock and fix the paths in the RTL.
 - Three paths inside units that meet the clock alone hold the switch: the CAM of an output
   queue into its parent marks, the CAM repair of an input queue, and the transmitter's
   sequence number into its CRC-16.
-- ``pc_inq``, ``pc_outq``, the cell buffers, ``pc_alloc`` and the whole switch have not been
-  laid out on this round's RTL.
+- The layout of ``pc_cbuf_in`` misses by 0.202 ns on its head outputs, which a two-way slot
+  multiplexer drives behind a clock tree up to 2.1 ns deep (Layout results, Cell buffers).
+  The fix is in the RTL.
+- ``pc_inq``, ``pc_outq`` and the whole switch have not been laid out on this round's RTL,
+  and the crossbar's layout predates its last change.
 - The testbenches of the cell buffer and the queue units and the top-level harness cannot
   drive a netlist (Gate-level simulation).
 
