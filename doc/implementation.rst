@@ -261,6 +261,45 @@ TM2.c). The flow puts no fill shapes into a block, so these are left to the chip
 one pass, whose findings are written only at its end, and was stopped after 36 minutes with
 nothing found yet.
 
+On the final ``pc_cbuf_out`` layout (the row above, with its 13 macros) we ran the deck in
+three make calls on commit ``1642d43``, two at a time, each in two parts:
+
+- ``make drc-pc_cbuf_out NPROC=2``, the whole deck, which started the density check and the
+  remaining rules,
+- the same target with ``DRC_ARGS`` set to every rule table, last table first, on a copy of
+  the GDS in another build folder,
+- after we stopped the first call 32 minutes in, the same target with ``DRC_ARGS`` set to
+  the tables ``metal1``, ``via1``, ``metaln``, ``cont``, ``activ`` and ``gatpoly``.
+
+Each table part loads the GDS and derives its layers again, which took up to 7 minutes of
+every part on the loaded machine. These tables finished, with no finding:
+
+==================  ===============  =========
+Table               Rules reported   Minutes
+==================  ===============  =========
+``pin``                           9        8.6
+``offgrid``                     193       35.7
+``forbidden``                    11        2.3
+``vian``                          9        2.7
+``lbe``                           6        1.8
+``mim``                           2        1.9
+``copperpillar``                  4        2.2
+``via1``                          3        5.4
+``metal1``                        6        9.9
+``metaln``                       24        8.3
+``cont``                          9       10.3
+``activ``                         2        3.7
+==================  ===============  =========
+
+We stopped the runs at 12:50 UTC. The other 25 tables
+did not finish, among them ``angle`` after 43 minutes and ``gatpoly``, which had started.
+The density check had worked through the global minimums (AFil.g to M5.k) and reached the
+Metal1 fill rules after 28 minutes, and the remaining rules ran for 32 minutes. Both write
+their findings only at their end, so none of theirs is known. On ``pc_fc`` the remaining
+rules alone took 46 minutes, on about a twentieth of this die area. An earlier run of the
+whole deck on the first ``pc_cbuf_out`` layout was stopped after 55 minutes, still in the
+density check, once the second layout had replaced it.
+
 Whole switch
 ~~~~~~~~~~~~
 
