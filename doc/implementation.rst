@@ -64,10 +64,14 @@ Flow
   negative setup or hold slack at either corner, or a failed equivalence check.
   ``make pnr-BLOCK`` runs one block. ``make layout-BLOCK`` lays out the netlist of the last
   synthesis as it stands and checks it the same way, also where synthesis missed the clock.
+  ``make equiv-BLOCK`` runs both proofs on the last layout of a block, which the other two
+  targets skip when the layout misses the clock.
 - ``make layout-table`` writes the table of layout results below from the reports of the
   blocks in ``PNR_BLOCKS`` (or ``LAYOUT_BLOCKS``), and fails on a missing report or a line
   it cannot read.
-- ``make drc-BLOCK`` runs the PDK's own DRC deck on the GDS of a layout.
+- ``make drc-BLOCK`` runs the PDK's own DRC deck on the GDS of a layout, in ``NPROC`` parts
+  at once. ``DRC_ARGS`` adds options of the deck, such as ``--table=metal1`` to run one rule
+  table alone.
 - ``make gls-UNIT`` simulates the synthesized netlist of a unit under the unit's own
   testbench (see Gate-level simulation). ``make gls`` runs every unit that has one.
   ``make gls-switch`` does the same for the whole switch under ``dv/gls/switch_tb.sv``,
@@ -109,45 +113,74 @@ pc_switch            1,055,272    134,058      35.816     232    -1.12
 Layout results
 --------------
 
-Each row is one run of ``make pnr-BLOCK NPROC=2`` with the unit budgets, written into this
-table by ``make layout-table``. ``pc_ltx`` and ``pc_outq`` ran on commit ``437d9bf``,
-``pc_inq`` on ``8734f9e`` (RTL of ``2200b7d``, with a setup margin of its own, Timing
-closure, Input queues at 96 MHz), ``pc_xbar`` on ``c2a2169`` and the other four on
-``b6cfd88``. The last two have the RTL of ``1e7c8b6``. Each run wrote its own rows with
-``make layout-table LAYOUT_BLOCKS=...``, and the rows of the other blocks were kept from
-their own runs, whose reports this tree does not hold. Cells count standard cells after
-repair and clock tree synthesis, without fill, tap and end cells. Utilization is that of the
-core, macros included. DRC counts the router's violations, and
-the last column says whether the routed netlist was proved equal to the synthesized one and
-that to the RTL. Slacks are in ns, from the parasitics extracted after routing, at the slow
-corner (1.08 V, 125 C) and the fast one. Hold is repaired to 0.2 ns above zero and must end
-at zero or more.
+Each row is the last layout of its block with the unit budgets. Each run wrote its own
+rows with ``make layout-table LAYOUT_BLOCKS=...``, and the rows of the other blocks were kept
+from their own runs, whose reports this tree does not hold. The second table gives the make
+target and commit of every row. Cells count standard cells after repair and clock tree
+synthesis, without fill, tap and end cells. Utilization is that of the core, macros included.
+DRC counts the router's violations, and the last column says whether the routed netlist was
+proved equal to the synthesized one and that to the RTL. Slacks are in ns, from the
+parasitics extracted after routing, at the slow corner (1.08 V, 125 C) and the fast one. Hold
+is repaired to 0.2 ns above zero and must end at zero or more.
 
 ============  ========  ======  ========  ======  ==========  =========  ==========  =========  =====  =====
 Block            Cells  Macros   Die mm2  Util %  Setup slow  Hold slow  Setup fast  Hold fast    DRC  Equal
 ============  ========  ======  ========  ======  ==========  =========  ==========  =========  =====  =====
-pc_lrx           2,768       0     0.111      52       1.571      0.609       2.471      0.185      0    yes
+pc_lrx           3,042       0     0.120      51       1.909      0.594       2.469      0.187      0    yes
 pc_ltx          24,759       3     1.425      47       1.360      0.638       2.229      0.117      0    yes
+pc_fc            3,918       0     0.139      52       0.897      0.618       2.031      0.184      0    yes
 pc_inq          89,319      13     5.887      45       0.032      0.615       1.473      0.128      0    yes
 pc_outq        103,445      13     5.748      46       0.386      0.569       1.823      0.136      0    yes
+pc_cbuf_in      64,086      13     3.692      62      -0.202      0.705       1.496      0.168      0    yes
+pc_cbuf_out     37,290      13     2.676      61       0.533      0.508       1.551      0.164      0    yes
+pc_alloc        60,863       0     1.526      51       0.085      0.698       1.366      0.160      0    yes
 pc_xbar         25,823       0     0.845      41       0.434      0.663       1.824      0.171      0    yes
-pc_notify        2,911       0     0.097      56       1.767      0.578       2.503      0.204      0    yes
+pc_notify        2,881       0     0.098      55       2.045      0.583       2.522      0.189      0    yes
 pc_ras          17,398       0     0.515      59       0.621      0.620       1.913      0.181      0    yes
 pc_csr          26,061       0     0.853      50       0.994      0.707       2.053      0.172      0    yes
 ============  ========  ======  ========  ======  ==========  =========  ==========  =========  =====  =====
 
-Each block took between 2.5 and 7.5 minutes of wall time, synthesis and both proofs included,
-and no process of it used more than 0.6 GB, on a shared machine whose load stood at about 30. ``pc_inq``
-took 22 minutes, of which 7 for synthesis and 14 for the layout, with no layout step above
-1.3 GB, on a machine whose load stood at about 20.
+Wall time is that of the whole make call, as far as it went, and memory is that of the
+largest single process. The machine was shared, with a load of 20 to 30 on its eight
+cores. A row marked as older has RTL that has changed since its run.
+
+==============  ===================================  ==========  =========  ===========  =========================
+Block           Make target                          Commit      Wall min   Memory GB    RTL of this tree
+==============  ===================================  ==========  =========  ===========  =========================
+pc_lrx          ``make pnr-pc_lrx NPROC=2``          b7e89b7          3.2         0.41   same
+pc_ltx          ``make pnr-pc_ltx NPROC=2``          437d9bf       about 8                same
+pc_fc           ``make pnr-pc_fc NPROC=2``           b7e89b7          2.9         0.41   same
+pc_inq          ``make pnr-pc_inq NPROC=2``          8734f9e           22          1.3   same
+pc_outq         ``make pnr-pc_outq NPROC=2``         437d9bf      about 25                older (CAM repair)
+pc_cbuf_in      ``make pnr-pc_cbuf_in NPROC=2``      b7e89b7         22.4         1.13   same
+pc_cbuf_in      ``make layout-pc_cbuf_in NPROC=2``   7f25cbe         27.6         0.85   same
+pc_cbuf_out     ``make pnr-pc_cbuf_out NPROC=2``     b7e89b7         14.7         0.90   same
+pc_cbuf_out     ``make layout-pc_cbuf_out NPROC=2``  7f25cbe         14.7         0.71   same
+pc_alloc        ``make pnr-pc_alloc NPROC=2``        b7e89b7         13.6         0.76   same
+pc_xbar         ``make pnr-pc_xbar NPROC=2``         c2a2169                             older (reset drop)
+pc_notify       ``make pnr-pc_notify NPROC=2``       b7e89b7          3.3         0.41   same
+pc_ras          ``make pnr-pc_ras NPROC=2``          b6cfd88                             same
+pc_csr          ``make pnr-pc_csr NPROC=2``          b6cfd88                             older (next port reset)
+==============  ===================================  ==========  =========  ===========  =========================
+
+The second layout of ``pc_cbuf_in`` stopped at the timing check, so its time holds no
+proof. ``make equiv-pc_cbuf_in NPROC=2`` on ``1642d43``, whose RTL and layout settings are
+those of ``7f25cbe``, proved it in another 2.3 minutes. The layout of ``pc_outq`` predates
+the CAM change that writes a copy repair a cycle after its check (Input queues at 96 MHz),
+the crossbar's predates the drop of a grant whose input was in reset in the cycle before,
+and the register block's predates the port reset of the next cycle.
+
+``pc_fc`` missed before by 0.594 ns on the path from ``bufstat.xoff_req`` to
+``bufstat.xoff_ack``, which now starts at a flop, and meets with 0.897 ns to spare.
+``pc_alloc`` meets with 0.085 ns at the slow corner.
 
 The first layout of ``pc_xbar``, with its 3,278 port bits on neighbouring tracks of a
 0.58 mm\ :sup:`2` core sized for 40% utilization, routed every net but ended with 2,235 router
 violations: 1,399 metal spacing, 772 shorts, 62 cut spacing and 2 others, every one within
 20 um of the die edge, where the vias of two neighbouring pins collide. Extraction then
 refused the layout. The crossbar's pins now sit two tracks apart on a core sized for 30%
-utilization (``syn/config.mk``), which repair and the clock tree raise to 41%, and the row
-above is that layout.
+utilization (``syn/config.mk``), which repair and the clock tree raise to 41%, and its row
+in the table is that layout.
 
 ``pc_outq`` is the first block laid out with its cell buffer and its 13 SRAM macros. The
 run took about 25 minutes of wall time, synthesis and both proofs included. Its first run,
@@ -159,37 +192,125 @@ reached the launching flop (``u_purge.purging``) only after 2.00 ns. Three gates
 combined six flops into the port. The run stopped at the timing check, so that layout was
 not proved equal. Since commit ``437d9bf`` every term of the ready but the buffer fault is
 registered in one flop from its next value, and the port is that flop and the fault through
-one gate. The checker compares it with the terms in every cycle. The row above is the layout
-of that commit, with 0.386 ns of setup slack at the slow corner.
+one gate. The checker compares it with the terms in every cycle. Its row in the table is the
+layout of that commit, with 0.386 ns of setup slack at the slow corner.
 
 ``pc_ltx`` was laid out again on the same commit, with the START and CHARGE words formed
 beside the others (Timing closure, Output marks and transmitter check field). Its setup
 slack at the slow corner rose from 0.674 ns on ``db3cd4d`` to 1.360 ns, and the run took
 about 8 minutes.
 
-We laid out the ``pc_fc`` netlist that misses by 0.23 ns with ``make synth-pc_fc`` and
-``make layout-pc_fc NPROC=2`` on commit ``c2a2169``. It has 3,703 cells on
-0.130 mm\ :sup:`2` at 53% utilization, every net routed and no router DRC violation. Setup
-misses by 0.594 ns at the slow corner and by 0.399 ns at the fast one, on the one path from
-``bufstat.xoff_req`` to ``bufstat.xoff_ack``, whose port budgets (30% and 70%) leave it no
-time at all. Hold is +0.470 ns and +0.187 ns. The run stops at the timing check, so this
-layout was not proved equal.
+Cell buffers
+~~~~~~~~~~~~
 
-``make drc-pc_fc NPROC=2`` ran the PDK's own DRC deck on that layout in full, on commit
-``c2a2169``: the density check, the 36 rule tables and the remaining rules
+Both buffers meet the clock in synthesis (+0.10 ns and +0.01 ns). Their first layouts, on
+``b7e89b7`` with the settings that every unit shares, missed it (slack in ns, TNS is the
+total negative setup slack at the slow corner).
+
+===========  ========  ========  ======  ==========  =========  =========  ==========  =========
+Block           Cells   Die mm2  Util %  Setup slow  TNS slow   Hold slow  Setup fast  Hold fast
+===========  ========  ========  ======  ==========  =========  =========  ==========  =========
+pc_cbuf_in     67,046     5.049      46      -0.411   -170.085      0.735       1.267      0.172
+pc_cbuf_out    37,253     3.657      44      -0.397     -2.277      0.684       1.410      0.166
+===========  ========  ========  ======  ==========  =========  =========  ==========  =========
+
+Every net was routed with no router violation in both.
+
+- ``pc_cbuf_in`` missed on the enqueue, from ``enq_q[2]`` into the header slot
+  ``u_queue.slot_hdr[1021]``. On a 2.2 mm core the clock tree was 14 levels deep and reached
+  the registers up to 2.4 ns after the clock port, while the macros got it after about
+  0.9 ns. An input reaches its first register with only 0.2 ns of minimum input delay, so
+  hold repair put 13,269 hold cells into the block, about 2 ns on each such path, and
+  stopped at its buffer limit. The failing path carried ten of them, 5.4 ns in all.
+- ``pc_cbuf_out`` met the clock after global routing (+0.08 ns) and lost it in detailed
+  routing, on the read of the cell-link macro through the link decoder into the chain
+  check's tag register (``u_link`` to ``u_tag.rd_data[0]``). Three small cells on that path
+  drive long wires round the macros, with slews of 0.6 to 1.1 ns.
+
+We laid both out once more with the settings of ``syn/config.mk`` for the cell buffers:
+
+- ``pc_cbuf_in``: core utilization 55% instead of 40%, clock sink clusters of up to 30
+  registers within 150 um, and setup repair aiming at 0.2 ns instead of zero.
+- ``pc_cbuf_out``: core utilization 55%, and setup repair aiming at 0.4 ns, to leave room for
+  the detours of detailed routing.
+
+``pc_cbuf_in`` then misses by 0.202 ns (TNS -70.9 ns) on a 1.9 mm core, and every one of its
+853 failing endpoints is an output port: ``head_hdr`` (746 bits, -0.20 ns at worst),
+``head_cell`` (96, -0.14 ns) and ``head_valid`` (11, -0.15 ns). The clock tree is 11 levels
+deep and reaches its sinks after 1.0 to 2.1 ns, and the block still holds 11,112 hold cells. The
+worst path runs from ``u_queue.head_slot[4]`` (clock 1.82 ns late, clock to output 0.34 ns)
+through a chain of inverters and the slot multiplexer (``mux2_2``, 0.38 ns) and the output
+buffer to ``head_hdr[289]``, which must be valid 2.88 ns after the clock edge (70% of the
+period left to the receiver, less the uncertainty). The logic takes only 1.26 ns, and the
+clock tree takes the rest.
+
+``pc_cbuf_out`` now meets the clock on a 1.6 mm core, with 0.533 ns to spare at the slow
+corner. Repair left +0.49 ns after global routing and the extracted figure is +0.53 ns, so
+the detours that cost 0.48 ns on the larger core are gone as well.
+
+The head outputs of a queue are each a two-way multiplexer of the two header slots of
+``pc_cbuf_queue``, selected by ``head_slot``. Removing the miss of ``pc_cbuf_in`` needs RTL
+that drives ``head_hdr``, ``head_cell`` and ``head_valid`` straight from registers, for
+instance a head slot that is always slot 0, refilled from slot 1 when the head leaves. A
+shorter clock tree would help the port paths on both sides, but the macro read paths (such
+as the one that failed in ``pc_cbuf_out``) rely on the registers being clocked about 1 ns
+after the macros.
+
+PDK DRC
+~~~~~~~
+
+``make drc-pc_fc NPROC=2`` ran the PDK's own DRC deck on the ``pc_fc`` layout of commit
+``c2a2169`` in full: the density check, the 36 rule tables and the remaining rules
 (``sg13g2_maximal``). It took 50 minutes, of which 46 for the remaining rules on one thread.
 It finds only the global density minimums, each failed once: Activ below 35% (AFil.g),
 Metal1 to Metal5 below 35% (M1.j to M5.j) and TopMetal1 and TopMetal2 below 25% (TM1.c,
 TM2.c). The flow puts no fill shapes into a block, so these are left to the chip.
 
-``make drc-pc_ltx NPROC=1`` ran the same deck on the layout of ``pc_ltx`` with its three
-SRAM macros, on commit ``c2a2169``. With one part, the rule tables run in one pass whose
-findings are written only at its end. We stopped it after 36 minutes, when it had reached
-the tenth of its tables (Cont), so no finding of it is known yet, and the density check and
-the maximal rules, which come after the tables, did not start.
+``make drc-pc_ltx NPROC=1`` on the ``pc_ltx`` layout of ``c2a2169`` ran the rule tables in
+one pass, whose findings are written only at its end, and was stopped after 36 minutes with
+nothing found yet.
 
-Whole switch, flat
-~~~~~~~~~~~~~~~~~~
+On the final ``pc_cbuf_out`` layout (the row above, with its 13 macros) we ran the deck in
+three make calls on commit ``1642d43``, two at a time, each in two parts:
+
+- ``make drc-pc_cbuf_out NPROC=2``, the whole deck, which started the density check and the
+  remaining rules,
+- the same target with ``DRC_ARGS`` set to every rule table, last table first, on a copy of
+  the GDS in another build folder,
+- after we stopped the first call 32 minutes in, the same target with ``DRC_ARGS`` set to
+  the tables ``metal1``, ``via1``, ``metaln``, ``cont``, ``activ`` and ``gatpoly``.
+
+Each table part loads the GDS and derives its layers again, which took up to 7 minutes of
+every part on the loaded machine. These tables finished, with no finding:
+
+==================  ===============  =========
+Table               Rules reported   Minutes
+==================  ===============  =========
+``pin``                           9        8.6
+``offgrid``                     193       35.7
+``forbidden``                    11        2.3
+``vian``                          9        2.7
+``lbe``                           6        1.8
+``mim``                           2        1.9
+``copperpillar``                  4        2.2
+``via1``                          3        5.4
+``metal1``                        6        9.9
+``metaln``                       24        8.3
+``cont``                          9       10.3
+``activ``                         2        3.7
+==================  ===============  =========
+
+We stopped the runs at 12:50 UTC. The other 25 tables
+did not finish, among them ``angle`` after 43 minutes and ``gatpoly``, which had started.
+The density check had worked through the global minimums (AFil.g to M5.k) and reached the
+Metal1 fill rules after 28 minutes, and the remaining rules ran for 32 minutes. Both write
+their findings only at their end, so none of theirs is known. On ``pc_fc`` the remaining
+rules alone took 46 minutes, on about a twentieth of this die area. An earlier run of the
+whole deck on the first ``pc_cbuf_out`` layout was stopped after 55 minutes, still in the
+density check, once the second layout had replaced it.
+
+Whole switch
+~~~~~~~~~~~~
 
 We laid out the whole switch flat on commit ``b7e89b7``. ``make synth NPROC=3`` gave
 1,208,037 cells with 167,766 registers and 232 SRAM macros on 38.44 mm2, and misses the clock
@@ -203,53 +324,7 @@ The flow's own logs give the wall time and the peak memory of each stage, and a 
 the memory every 30 s gives it at each stop. Both runs shared the machine with the jobs of
 other blocks, at a load of about 23.
 
-===================================  ============  ==================
-Stage                                Wall time     Peak memory
-===================================  ============  ==================
-Netlist read                         18 s          1.6 GB
-Floorplan, with its timing repair    1 min 37 s    4.0 GB
-Macro placement                      7 min 58 s    3.6 GB
-Tap cells                            5 s           1.5 GB
-Power grid                           31 s          2.3 GB
-Global placement without pins        1 min 58 s    1.9 GB
-Pin placement                        12 s          1.6 GB
-Global placement                     14 min 37 s   5.5 GB
-Repair after placement               6 min 14 s    5.8 GB
-Detailed placement (second run)      3 min 25 s    5.4 GB
-Clock tree synthesis (second run)    stopped       4.4 GB at the stop
-===================================  ============  ==================
-
-The repair after placement inserted 110,798 buffers and resized 34,250 cells for slew,
-capacitance and fan-out. We stop a layout when the free memory of the machine falls below
-2 GB, because the other blocks' jobs need it too. The first run was stopped 39 minutes in,
-during the optimization pass that follows legalization in detailed placement, when the free
-memory had fallen to 1.7 GB while the layout held 5.4 GB. The switch now skips that pass
-(``syn/config.mk``, commit ``a4524e2``). For the second run we resumed the flow in the work
-folder of the first from the placement after repair, since the setting acts only on the
-later stages, to save the 33 minutes of the stages before it. Detailed placement then ended
-with no placement violation. Clock tree synthesis was stopped two minutes in, when the free
-memory fell to 1.7 GB again while the layout held 4.4 GB. The other jobs held 17 and 18 GB
-at the two stops.
-
-After detailed placement, with ideal clocks and before any setup repair, the worst setup
-slack at the slow corner is -13.75 ns, and 76,249 endpoints fail. The worst path starts at
-``rst_n``, whose buffer tree takes 5.9 ns to cross the die after the 1.04 ns input delay,
-and then runs through 16.7 ns of logic that setup repair has not yet sized, to
-``g_port[1].u_inq.u_cbuf.u_tag.rd_data[0]``.
-
-Neither run finished the clock tree or reached routing, so there are no slacks at the two
-corners, no count of unrouted nets or router violations, and no routed netlist to prove
-equal. The proof of the synthesized netlist against the RTL, which must go unit by unit at
-this size, was not run either.
-
-The layout held at most 5.8 GB up to detailed placement, a quarter of the machine, but on
-the shared machine the free memory ran out twice, each time within 40 minutes. The clock
-tree, routing and extraction are still to be measured. Finishing the flat layout needs the
-machine with no other large job for the remaining stages, or the switch is laid out from
-its units' layouts as blocks. A reset tree of 5.9 ns leaves the logic behind ``rst_n`` less
-than a third of the period in a flat layout. An earlier attempt, on the netlist of commit
-``fc8af72``, was stopped a minute into global placement for the same reason.
-
+===================================  ============  ===========
 Gate-level simulation
 ---------------------
 
@@ -1231,8 +1306,8 @@ After
 ~~~~~
 
 Measured on commit ``eeb4f14`` with the changes above, with the same make targets. The
-layout rows of ``pc_alloc``, ``pc_xbar`` and ``pc_notify`` in the table of layout results
-are from ``make pnr-BLOCK NPROC=4`` on these changes.
+layout figures of ``pc_alloc``, ``pc_xbar`` and ``pc_notify`` below are from
+``make pnr-BLOCK NPROC=4`` on these changes.
 
 ==================  ==============  =============  ==============  ==========================
 Block               Slack before    Slack after    Layout after    Make target
@@ -1533,6 +1608,11 @@ clock and fix the paths in the RTL.
 - A unit laid out alone reaches its flops through a clock tree of about 1.55 ns at the slow
   corner (``pc_inq``), and its registered outputs are timed from an ideal edge, so they
   must come from flops with little logic behind them.
+- The layout of ``pc_cbuf_in`` misses by 0.202 ns on its head outputs, which a two-way slot
+  multiplexer drives behind a clock tree up to 2.1 ns deep (Layout results, Cell buffers).
+  The fix is in the RTL.
+- The whole switch has not been laid out to the end, and the layouts of ``pc_outq``, the
+  crossbar and the register block predate their last RTL changes.
 - The testbenches of the cell buffer and the queue units and the top-level harness cannot
   drive a netlist (Gate-level simulation).
 
