@@ -734,6 +734,19 @@ one when the mutants reached it.
        the XOFF wins against the release. Each round ends with an XON, after
        which the SAQ must be released. The testbench's own checks of frees
        and change flags run throughout.
+   * - ``unit-outq-notify-together``
+     - Link XOFFs for the prefixes of two flows arrive in consecutive
+       cycles, and while the notification bus takes nothing both SAQs are
+       filled past ``OUT_XOFF`` and then sent one more packet from a second
+       input. In a second round four SAQs are allocated by XOFFs in four
+       consecutive cycles. One of them enters internal Xoff and sends its
+       XOFFs first, then the bus is held while the other three fill and the
+       first drains to ``OUT_XON`` after its link XON, so six XOFFs and one
+       XON are owed together. When the bus opens, every owed event must be
+       taken within 200 cycles with the extended link prefix and the input
+       of its grant, exactly once, and no other event may appear. The
+       specification gives no bound for the bus, so 200 cycles is a
+       generous limit for seven owed events.
 
 Requirements and review cases
 -----------------------------

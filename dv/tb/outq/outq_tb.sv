@@ -1996,6 +1996,188 @@ module outq_tb;
     check(kept > 0, "no XOFF met the release of its SAQ");
   endtask
 
+  // OWED TOGETHER
+  // Link XOFFs in consecutive cycles, one control word each.
+  task automatic xoff_burst(input prefix_t list[$]);
+    foreach (list[n]) begin
+      @(posedge clk);
+      ctl.cw_valid <= 1'b1;
+      ctl.cw_type <= CW_XOFF;
+      ctl.cw_body <= '0;
+      ctl.cw_body[BODY_PLEN_LSB+:PLEN_TURNS_W] <= list[n].len;
+      ctl.cw_body[BODY_PREFIX_LSB+:ROUTE_W] <= list[n].prefix;
+    end
+    @(posedge clk);
+    ctl.cw_valid <= 1'b0;
+
+    foreach (list[n]) begin
+      int found = -1;
+      foreach (xoffs[i]) if (xoffs[i].prefix == list[n]) found = i;
+      if (found < 0) begin
+        xoff_t x;
+        x.prefix = list[n];
+        x.active = 1'b0;
+        xoffs.push_back(x);
+        found = xoffs.size() - 1;
+      end
+      if (!xoffs[found].active || cycle - xoffs[found].refreshed >= 2 * REFRESH) begin
+        xoffs[found].sent = cycle;
+      end
+      xoffs[found].active = 1'b1;
+      xoffs[found].refreshed = cycle;
+    end
+  endtask
+
+  bit log_notify = 1'b0;
+  int notify_seen[string];  // events taken while logging, by kind, prefix and input
+  int notify_expect[string];
+
+  function automatic string event_key(input bit is_xon, input prefix_t p, input int sender);
+    if (is_xon) return $sformatf("XON %0d:%h", p.len, p.prefix);
+    return $sformatf("XOFF %0d:%h input %0d", p.len, p.prefix, sender);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && log_notify && notify.valid && notify.ready) begin
+      notify_seen[event_key(notify.xon, notify.prefix, int'(notify.sender))]++;
+    end
+  end
+
+  // Grants one packet of flow f into the SAQ of prefix p. A grant that finds the SAQ in
+  // internal Xoff after it owes one XOFF naming its input, with the extended link prefix.
+  task automatic grant_owed(input int f, input prefix_t p, input int len, input int src);
+    int k;
+    k = entry_of(p);
+    grant_now(f, len, src);
+    check(k >= 0 && packets[last_grant].queue == oq_t'(k + 1), $sformatf(
+          "flow %0d granted into queue %0d, not the SAQ of its link XOFF", f,
+          packets[last_grant].queue));
+    if (k >= 0 && note[k].in_xoff) notify_expect[event_key(1'b0, extend(p), src)] = 1;
+  endtask
+
+  // Opens the bus and waits for every expected event, then a little longer for repeats. Every
+  // event must appear exactly as often as expected and nothing else may appear.
+  task automatic notify_compare(input string phase);
+    int waited = 0;
+    bit complete = 1'b0;
+    notify_seen.delete();
+    log_notify = 1'b1;
+    notify_on  = 1'b1;
+    while (!complete && waited < NOTE_CYCLES) begin
+      @(posedge clk);
+      waited++;
+      complete = 1'b1;
+      foreach (notify_expect[key]) begin
+        if (!notify_seen.exists(key) || notify_seen[key] < notify_expect[key]) complete = 1'b0;
+      end
+    end
+    wait_cycles(40);
+    log_notify = 1'b0;
+    $display("%s: %0d events expected, %0d kinds seen, last expected after %0d cycles", phase,
+             notify_expect.size(), notify_seen.size(), waited);
+
+    foreach (notify_expect[key]) begin
+      int seen;
+      seen = notify_seen.exists(key) ? notify_seen[key] : 0;
+      check(seen == notify_expect[key], $sformatf(
+            "%s: %s seen %0d times within %0d cycles of the bus opening, expected %0d", phase,
+            key, seen, NOTE_CYCLES, notify_expect[key]));
+    end
+    foreach (notify_seen[key]) begin
+      check(notify_expect.exists(key), $sformatf(
+            "%s: %s seen %0d times, none owed", phase, key, notify_seen[key]));
+    end
+    notify_expect.delete();
+  endtask
+
+  // Several SAQs enter internal Xoff while the notification bus takes nothing, so their XOFFs
+  // are owed at the same time, and in the second round a third SAQ also owes its XON. Two
+  // inputs are named per SAQ, each granted once in the episode.
+  task automatic test_notify_together();
+    localparam int FLOW_J = 6;
+    prefix_t prefix_f;
+    prefix_t prefix_g;
+    prefix_t prefix_h;
+    prefix_t prefix_j;
+    prefix_t burst[$];
+    int waited;
+    int k_h;
+    $display("cycle %0d: internal XOFFs owed together", cycle);
+    prefix_f = make_prefix(flow_route[FLOW_F], 1);
+    prefix_g = make_prefix(flow_route[FLOW_G], 1);
+    prefix_h = make_prefix(flow_route[FLOW_H], 1);
+    prefix_j = make_prefix(flow_route[FLOW_J], 1);
+    cfg.refresh_cycles <= 16'(20 * REFRESH);
+    notify_expect.delete();
+
+    // Two SAQs
+    burst = {prefix_f, prefix_g};
+    xoff_burst(burst);
+    wait_cycles(10);
+    notify_on = 1'b0;
+    wait_cycles(2);
+    grant_owed(FLOW_F, prefix_f, 16, 1);
+    grant_owed(FLOW_G, prefix_g, 16, 3);
+    grant_owed(FLOW_F, prefix_f, 16, 2);
+    grant_owed(FLOW_G, prefix_g, 16, 4);
+    grant_owed(FLOW_F, prefix_f, 4, 5);
+    grant_owed(FLOW_G, prefix_g, 4, 6);
+    check(notify_expect.size() == 4, $sformatf(
+          "two SAQs: %0d XOFFs owed by the model, expected 4", notify_expect.size()));
+    notify_compare("two SAQs");
+
+    all_xon();
+    drain("two SAQs");
+    waited = 0;
+    while (room.cam_valid != '0 && waited < 4 * NOTE_CYCLES) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(room.cam_valid == '0, "SAQs of the first round not released");
+
+    // Four SAQs, one of them leaving
+    burst = {prefix_f, prefix_g, prefix_h, prefix_j};
+    xoff_burst(burst);
+    wait_cycles(10);
+    grant_owed(FLOW_H, prefix_h, 16, 7);
+    grant_owed(FLOW_H, prefix_h, 16, 0);
+    notify_expect.delete();
+    wait_cycles(NOTE_CYCLES);
+
+    notify_on = 1'b0;
+    wait_cycles(2);
+    grant_owed(FLOW_F, prefix_f, 16, 1);
+    grant_owed(FLOW_G, prefix_g, 16, 3);
+    grant_owed(FLOW_J, prefix_j, 16, 5);
+    grant_owed(FLOW_F, prefix_f, 16, 2);
+    grant_owed(FLOW_G, prefix_g, 16, 4);
+    grant_owed(FLOW_J, prefix_j, 16, 6);
+    grant_owed(FLOW_F, prefix_f, 4, 7);
+    grant_owed(FLOW_G, prefix_g, 4, 0);
+    grant_owed(FLOW_J, prefix_j, 4, 1);
+    check(notify_expect.size() == 6, $sformatf(
+          "four SAQs: %0d XOFFs owed by the model, expected 6", notify_expect.size()));
+
+    k_h = entry_of(prefix_h);
+    check(k_h >= 0, "no SAQ for flow H");
+    if (k_h < 0) k_h = 0;
+    xon(prefix_h);
+    waited = 0;
+    while (note[k_h].in_xoff && waited < 4 * NOTE_CYCLES) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(!note[k_h].in_xoff, "SAQ of flow H never left internal Xoff");
+    notify_expect[event_key(1'b1, extend(prefix_h), 0)] = 1;
+    notify_compare("four SAQs");
+
+    all_xon();
+    cfg.refresh_cycles <= 16'(REFRESH);
+    drain("owed together");
+    wait_cycles(NOTE_CYCLES);
+    check(xoff_left() == 0, "internal XOFF without its XON");
+  endtask
+
   task automatic finish();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "outq_tb failed");
@@ -2060,6 +2242,7 @@ module outq_tb;
         "grant_release": test_grant_release();
         "offer_hold": test_offer_hold();
         "release_xoff": test_release_xoff();
+        "notify_together": test_notify_together();
         default: check(1'b0, {"unknown test ", only});
       endcase
       finish();
