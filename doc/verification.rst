@@ -1425,12 +1425,14 @@ argument that it is equivalent, or a waiver. At most two rows are waived.
   argument or proof was checked against the RTL of this tree. M77 still
   names ``unit-outq`` and has not run on this tree, so its argument has not
   been checked against the output queue after the timing changes.
-- Open: M10 (``pc_outq`` notification) clears the owed XOFF of a queue's
-  current sender whenever any queue's event is picked, not only when that
-  queue's own XOFF is picked. It was killed on earlier trees and survives
-  ``unit-outq`` on b7e89b7. A case that kills it needs two isolation queues
-  with XOFFs owed at the same time and a check that each owed XOFF reaches
-  its input. That case has not been written.
+- Killed by a new case: M10 (``pc_outq`` notification) clears the owed
+  XOFF of a queue's current sender whenever any queue's event is picked, not
+  only when that queue's own XOFF is picked. It survived ``unit-outq`` on
+  b7e89b7, where no two isolation queues owed XOFFs at once. The new row
+  ``unit-outq-notify-together`` has two and then three SAQs owe XOFFs to
+  two inputs each, with an XON owed by a fourth, and requires each event on
+  the bus exactly once. Against the mutant, three of the four XOFFs of the
+  first round and five of the six of the second never appear.
 - Waived, with the reason in the table: M31 (``pc_marker``) changes a
   default used only for a queue number that grants never carry.
 
@@ -1462,6 +1464,9 @@ last within them, because a cell-buffer build is by far the longest.
   and the twelve head timers by PDR, in 105 s (34 s of CPU). M137 passed 32
   partitions by SAT in 17 s. The argued rows and M31 were run through the
   runner, which only checks that the copy is legal SystemVerilog.
+- M10 ran against ``unit-outq-notify-together`` on a951f64, whose RTL is
+  newer than b7e89b7, and was killed in 78 s with two jobs. It is counted
+  as killed below.
 
 .. list-table::
    :header-rows: 1
@@ -1510,8 +1515,8 @@ last within them, because a cell-buffer build is by far the longest.
      - 0
      - 10
    * - ``pc_outq``
-     - 4
-     - 1
+     - 5
+     - 0
      - 1
      - 2
      - 1
@@ -1552,8 +1557,8 @@ last within them, because a cell-buffer build is by far the longest.
      - 0
      - 0
    * - Total
-     - 58
-     - 1
+     - 59
+     - 0
      - 5
      - 7
      - 1
