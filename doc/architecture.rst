@@ -525,8 +525,11 @@ failed. Their rows come from runs by hand of the same verifiers with a
 longer limit. ``port.m`` used 3.5 minutes of CPU time on its two threads.
 The ``port.m`` of b7e89b7, without the lost entry and the registered drop,
 took 302 s for 133,412 states on the same machine, so neither fits the
-limit under that load, and whether the present one fits it on a quiet
-machine has not been measured. The ``link.m`` variants were run by hand
+limit under that load. ``make model`` on 9c9670e, whose models are those
+of 31b5def, passed on a machine that ran one synthesis beside it for its
+first four minutes: ``link.m`` in 100 s, ``port.m`` in 173 s (193,092
+states), the ``XON_BEFORE_RELEASE`` variant in 192 s, and every other
+variant failed as it must. The ``link.m`` variants were run by hand
 with one thread on an earlier tree. A run that stops on an error reports
 the states it had explored by then, which vary from run to run with two
 threads.

@@ -1230,6 +1230,20 @@ These runs cover the change, all on the RTL of ``437d9bf`` unless named:
   passed as well, with ``fabric-xoff-cam-full``, and ``fabric-release-race`` failed the same
   way.
 
+Whole switch with both changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth NPROC=7`` on commit ``9c9670e``, which holds the input queue changes and the
+output marks and check field together, gave 1,218,747 cells with 169,386 registers and
+232 macros on 38.63 mm2 in 3.6 minutes and 4.6 GB. It misses the clock by 0.83 ns in the
+layout estimate, as on ``437d9bf``. The latest path and the twenty worst endpoints of the
+timing of the whole (-2.27 ns to -2.13 ns) now all lie in the overflow table of output
+queue 1, from one copy of an entry (``u_iso.ovf_copy_q``) through its parity check to the
+write of the other copy, which is the table's own repair. The input CAM compares and the
+input queue scrub that led on ``437d9bf`` are no longer among them. The overflow table
+would need the same treatment as the CAM, a repair written a cycle after its check from a
+registered choice. That change was not made.
+
 Before
 ~~~~~~
 

@@ -49,7 +49,8 @@ The specification of the ports and registers is `doc/interface.rst` (with the re
   markers (nested parents included), upstream XOFF/XON with refresh, release, 40-cell
   reserves taken from space not promised to the upstream, and the 1,280 B bound enforced by
   a busy NAK. A SAQ allocation takes two cycles, and the SAQ reserve and the credit raise to
-  the upstream are decided in one place. A queue offers its next head in the cycle after a grant. A head whose trailer
+  the upstream are decided in one place. The queues keep the port reset in a flop of their
+  own, loaded with the next state that the register block sends beside it. A queue offers its next head in the cycle after a grant. A head whose trailer
   arrived bad is dropped before it is granted.
 - Allocator and crossbar: separable input-first allocator, 8 inputs by 12 queues to 8 outputs,
   round robin, exact output allowance, parking, 128-bit registered crossbar, speedup 2. A
@@ -122,36 +123,39 @@ CI time of the whole `.ci/run` on a clean clone with an empty HOME, in seconds p
 
 | Cores | lint | elab | build | test | formal | mutants | Total | Commit |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| 8, alone on the machine | 94 | 4 | 558 | 367 | 205 | 168 | 1,396 (23 min) | 3d3d2e4 |
+| 8, shared with other builds | 114 | 3 | 890 | 522 | 233 | 215 | 1,977 (33 min) | 9c9670e |
 | 2 (`taskset -c 0,1`) | 81 | 3 | 1,248 | 619 | 193 | 323 | 2,467 (41 min) | 3d3d2e4 |
 
-Both runs passed, with 55 tests passing and the known `fabric-release-race` failing. The
-2-core run had the other six cores to itself but for a few minutes of two unit
-syntheses and a four-state run.
+The shared run of 9c9670e passed with 58 of 58 tests, while a testbench build,
+a DRC run and other jobs held two to four cores, so its time is not the figure of an idle
+machine. The 2-core run is of an earlier tree with 55 tests and was not repeated.
 
 The limits are 30 minutes on 8 cores and 100 minutes on 2. The build step is most of the
 run. The cell-buffer testbench alone is 164 MB of generated C++, more than the harness,
 because its cycle task is inlined at every call, so it is compiled at `-O0`. The longest
-test is `fabric-hotspot-noiso` (366 s on 8 cores), which bounds the test step on many
-cores. A new testbench adds its build to the build step, and a new CI mutant row adds one
-mutant build and one test run (the eleven rows took 168 s on 8 cores).
+test is `fabric-hotspot-noiso` (366 s on 8 cores alone, 521 s on the shared machine),
+which bounds the test step on many cores. A new testbench adds its build to the build step,
+and a new CI mutant row adds one mutant build and one test run.
 
 CI does not run the checks below. Each is a make target, listed with its last result.
 
 | Check | Command | Last result | Commit |
 | --- | --- | --- | --- |
-| Every mutant row, `full` and `ci` | `make mutants` | not run in full on this tree; the rows run with `dv/mutants/run.py --rows` gave 44 killed, 3 proved and 10 argued equivalent, 1 waived, 1 survived (M89), 63 not run | RTL of 1e7c8b6 |
-| Line and branch coverage | `make coverage` | not completed (the harness build did not finish on a loaded machine); unit rows alone 98.0% of lines, 96.3% of branches, 35 of 35 cover points | 0f8247b (RTL of 1e7c8b6) |
-| Link errors, 200,000 packets | `make linkerr-200k` | not completed on this tree; 50,000 packets with seed 4 pass with no mismatch | e43f4a6 |
-| Protocol models | `make model` | passes (`port.m` not yet updated for this round's input queues) | e769f24 |
-| Synthesis of every unit | `make synth-BLOCK` | 11 of 12 meet 96 MHz, `pc_inq` misses by 1.03 ns | per unit, `doc/implementation.rst` |
-| Synthesis of the whole switch | `make synth` | fails, 96 MHz missed by 1.26 ns at the slow corner | e3a1786 |
-| Layout | `make pnr` | fails, `pnr-BLOCK` passes for `pc_lrx`, `pc_ltx`, `pc_xbar`, `pc_notify`, `pc_ras`, `pc_csr` | b6cfd88, db3cd4d, c2a2169 (RTL of 1e7c8b6) |
-| PDK DRC | `make drc-pc_fc` | the eight density minimums only | c2a2169 |
-| Gate-level simulation from X | `make gls` | passes for `pc_fc`, `pc_alloc`, `pc_xbar`, `pc_ras`, `pc_csr` and `pc_ltx` (RTL of 1e7c8b6) and `pc_notify`; `pc_lrx` not run again | c2a2169, e337e4a, 3d3d2e4 |
+| Every mutant row, `full` and `ci` | `make mutants` | not run in full; the rows run with `dv/mutants/run.py --rows` gave 59 killed, 5 proved and 7 argued equivalent, 1 waived (M31), 0 survivors, 51 not run | RTL of b7e89b7 (M10 on a951f64) |
+| Line and branch coverage | `make coverage` | passes over every row: 98.4% of lines, 97.1% of branches, every unit at 90% or more, 35 of 35 cover points (`fabric-hotspot-noiso` ran past the then 30-minute run limit and passed alone on the same build) | b7e89b7 |
+| Link errors, 200,000 packets | `make linkerr-200k` | passes, every packet delivered once, no mismatch in either part, 97.9% of the error-free goodput | b7e89b7 |
+| Protocol models | `make model` | passes, `port.m` in 173 s and its slowest variant in 192 s of the 300 s limit | 9c9670e |
+| Synthesis of every unit | `make synth-BLOCK` | 12 of 12 meet 96 MHz | per unit, `doc/implementation.rst` |
+| Synthesis of the whole switch | `make synth` | fails, 96 MHz missed by 0.83 ns at the slow corner (1,218,747 cells, 38.63 mm2) | 9c9670e |
+| Layout of every unit | `make pnr-BLOCK` | 11 of 12 meet the clock at both corners with no router DRC and proved equal; `pc_cbuf_in` misses by 0.202 ns | per unit, `doc/implementation.rst` |
+| Layout of the whole switch | `make layout-pc_switch` | stopped in clock tree synthesis when the shared machine ran short of memory | b7e89b7 |
+| PDK DRC | `make drc-BLOCK` | `pc_fc`: the eight density minimums only; `pc_cbuf_out`: 12 of 37 rule tables clean, the rest not finished | c2a2169, 1642d43 |
+| Gate-level simulation from X | `make gls` | passes for `pc_fc`, `pc_alloc`, `pc_xbar`, `pc_ras`, `pc_csr`, `pc_ltx` and `pc_notify` (earlier trees) and `pc_lrx` (340,025 checks) | c2a2169, e337e4a, 3d3d2e4, b7e89b7 |
+| Whole switch netlist from X | `make gls-switch` | passes with seeds 1, 2 and 3 (456, 1,056 and 3,056 packets), idle latency 17 cycles header to header, no unknown output after reset | 4e8b492, d67939f, 4f31d80 (RTL of b7e89b7) |
 
-Other targets are `make sim4-NAME` (a unit testbench in four-state simulation) and
-`make synth-BLOCK`. The tools that run each step and their versions are listed in
+Other targets are `make sim4-NAME` (a unit testbench in four-state simulation),
+`make sim4-switch` (the whole-switch testbench of `make gls-switch` on the RTL),
+`make equiv-BLOCK` (the proofs of a layout that missed the clock) and `make synth-BLOCK`. The tools that run each step and their versions are listed in
 `tools/README.rst`.
 
 ## Measured results
@@ -165,23 +169,25 @@ Figures from the runs of this tree. Each names the make target or command that m
 | Hot spot with isolation off (`--iso off`) | shows that the scenario needs isolation | 81.8% of before | `make test` (`fabric-hotspot-noiso`) |
 | Hot spot, every SAQ free after the last hot-spot delivery | within 1,000 cycles | 34 cycles | `make test` (`fabric-hotspot`) |
 | Link errors, same seed, packets and load as the error-free run | none lost, duplicated or reordered, goodput at least 90% | none lost, goodput 98.8% (single) and 98.9% (fabric) | `make test` (`fabric-linkerr-single`, `fabric-linkerr-fabric`) |
-| Link errors, 200,000 packets | as above | not completed on this tree; 50,000 packets with seed 4 delivered with no mismatch at 99.2% (e43f4a6) | `make linkerr-200k` |
+| Link errors, 200,000 packets | as above | 200,000 delivered, none lost, no reference-model mismatch, goodput 97.9% (b7e89b7) | `make linkerr-200k` |
 | Line rate, 1-word packets, every output | 0.219 payload words per cycle (1.34 Gb/s) | 0.219 at the lowest output | `make test` (`fabric-line-rate`) |
 | Line rate, 32-word packets | 0.800 words per cycle (4.92 Gb/s) | 0.865 (5.31 Gb/s) | `make test` (`fabric-line-rate`) |
 | Line rate, 1 to 32 words | 0.731 and 0.739 words per cycle for the two mixes | 0.763 and 0.768 | `make test` (`fabric-line-rate`) |
 | One input queue of 1-word packets into an empty output | one grant per 2 cycles | 0.500 packets per cycle | `make test` (`fabric-one-queue`, also `unit-inq`, `unit-alloc`) |
 | Pointer error in an input buffer | port recovers, other ports lose nothing | `PTR_DBE` 100 cycles after the flip, headers taken again 296 cycles after the error (limit 320); a leaked cell found by the audit after 408 cycles (one sweep is 1,024); a rewritten link found as `AUDIT_LINK` 468 cycles after the rewrite, no loss elsewhere | `make test` (`fabric-pointer-error`) |
 | Fenced port | every arriving packet refused with a NAK without the busy bit and counted | 8 STARTs, 8 NAKs, `RX_DISCARDS` 8, packets taken again 76 cycles after the clear | `make test` (`fabric-fence`) |
-| XOFF round trip | within 64 cycles | 64 cycles by the specification's table at its 14-cycle PHY bound, 52 with the harness's 8-cycle PHY; request to XOFF on `tx_data_o` 4 cycles alone, 10 as the fourth of four | specification (Input SAQ), `make test` (`unit-link`) |
-| Protocol models | no error | `link.m` 4,017,666 states, `port.m` 133,412 states, no error; each rule switched off fails (`port.m` predates this round's input-queue changes) | `make model` on e769f24 |
+| XOFF round trip | within 64 cycles | 64 cycles by the specification's table at its 14-cycle PHY bound, 52 with the harness's 8-cycle PHY; measured at a leaf input fed by a spine, 36 cycles in the CI run and 37 at worst over seeds 1 to 5 (c28357c) | specification (Input SAQ), `make test` (`fabric-xoff-round-trip`, `unit-link`) |
+| Protocol models | no error | `link.m` 4,017,666 states, `port.m` 193,092 states with lost entries and registered drops, no error; each rule switched off fails | `make model` on 9c9670e |
 | Formal proofs | proved | 7 of 7 (six unbounded, the crossbar bounded at depth 8) | `make formal` |
 | Mutants, CI share | every row killed | 11 of 11 killed | `make mutants-ci` |
-| Mutants, whole table | every row killed or waived (at most two) | not run in full on this tree (see known issues) | `make mutants` |
-| Line and branch coverage | 90% of lines and branches in every unit, every cover point hit | unit rows only: 98.0% of lines, 96.3% of branches, 35 of 35 cover points (see known issues) | `make coverage` on 0f8247b |
-| Clock, every unit alone at the slow corner | 96 MHz | 11 of 12 meet, `pc_inq` misses by 1.03 ns | `make synth-BLOCK` (commits in `doc/implementation.rst`) |
-| Clock, whole switch at the slow corner | 96 MHz | missed by 1.26 ns (see known issues) | `make synth` on e3a1786 |
+| Mutants, whole table | every row killed or waived (at most two) | 72 rows run: 59 killed, 5 proved and 7 argued equivalent, 1 waived, none survives; 51 not run (see known issues) | `dv/mutants/run.py --rows` on b7e89b7 |
+| Line and branch coverage | 90% of lines and branches in every unit, every cover point hit | 98.4% of lines, 97.1% of branches, lowest unit `pc_lrx` at 95.5% of lines and 90.4% of branches, 35 of 35 cover points | `make coverage` on b7e89b7 |
+| Clock, every unit alone at the slow corner | 96 MHz | 12 of 12 meet | `make synth-BLOCK` (commits in `doc/implementation.rst`) |
+| Clock, every unit laid out alone, both corners | 96 MHz, hold met | 11 of 12 meet, `pc_cbuf_in` misses by 0.202 ns | `make pnr-BLOCK` (commits in `doc/implementation.rst`) |
+| Clock, whole switch at the slow corner | 96 MHz | missed by 0.83 ns (see known issues) | `make synth` on 9c9670e |
+| Switch netlist from X, idle latency and uniform traffic | no unknown output, every packet once and in order | 3,056 packets with seed 3, 17 cycles header to header | `make gls-switch` on 4f31d80 |
 
-Each `make test` figure is from the CI run of this tree on 8 cores (commit 3d3d2e4).
+Each `make test` figure is from the CI run of this tree on 8 cores (commit 9c9670e).
 
 The line-rate targets are the link rate less START, header and END per packet and one ACK
 and one CREDIT per 16 cycles (the specification, Line rate). Synthesis and layout figures
@@ -193,63 +199,60 @@ per unit are in `doc/implementation.rst`, and the results of every scenario are 
 Each line is a failing test, a missed target, a check not run or a part not built yet, with
 its reason.
 
-- Clock: the whole switch misses 96 MHz at the slow corner by 1.26 ns (`make synth` on
-  e3a1786, from 1.67 ns on 7200bfd). Eleven of the twelve units meet the clock alone with
-  the budgets they have in the switch. The three paths that hold the switch lie inside units
-  that meet alone: the CAM of an output queue into the parent marks of its marker unit, the
-  parity repair of an input queue's CAM copies, and the transmitter's sequence number into
-  the CRC-16 of its word (Implementation notes, Every unit after the second round).
-  `make synth` and `make pnr` fail until these are shortened in the RTL.
-- `fabric-release-race` fails and is listed as known: since this round's timing changes the
-  reference model never sees an internal XOFF in the first cycle an input SAQ meets the
-  release conditions, also in a sweep widened to 248 rounds. The other three release cases
-  are still driven and checked, and no SAQ is lost or released wrongly. A model that also
-  counted the XOFF one cycle either side found none, so the rounds no longer bring the
-  XOFF near the release. Why is not traced.
-- `pc_inq` misses alone by 1.03 ns (`make synth-pc_inq` on e3a1786) on its last path from an
-  input port to an output port, `cfg.port_rst` into the beat outputs. The crossbar keeps a
-  transfer in the reset cycle only if a beat of it has moved, so the input must decide in
-  that cycle. Removing the path needs a registered flag from the register block that a
-  port reset comes in the next cycle, or a crossbar that takes the reset a cycle later.
-- XOFF round trip: the specification's table fits the 64 cycles of the budget only with a
-  PHY delay of at most 14 cycles each way (the harness uses 8, which gives 52 cycles). At
-  20 cycles it would take 76. Three of its cycles come from the registered XOFF
-  acknowledge, which takes one request every second cycle, and a request per SAQ that
-  carries its value would give them back. No top-level test measures the round trip. The
-  link testbench checks the flow-control and link rows of the table.
-- Layout: `make pnr-BLOCK` passes for `pc_lrx`, `pc_ltx`, `pc_xbar`, `pc_notify`, `pc_ras`
-  and `pc_csr`, with the RTL of 1e7c8b6 (commits b6cfd88, db3cd4d, c2a2169). The RTL of
-  `pc_lrx`, `pc_notify` and `pc_xbar` has changed since. `pc_fc` was laid out on that RTL
-  and missed by 0.59 ns on a path that has since been registered. `pc_inq`, `pc_outq`, the
-  cell buffers, `pc_alloc` and the whole switch have not been laid out on this round's
-  RTL, and the settings for a second flat attempt at the switch in `syn/config.mk` are
-  untried.
+- Clock: the whole switch misses 96 MHz at the slow corner, by 0.83 ns in the synthesis estimate (`make synth` on
+  9c9670e, 1.26 ns on e3a1786). Every unit meets the
+  clock alone with the budgets it has in the switch. The twenty worst endpoints are now all the
+  overflow table of one output queue, whose copy repair writes one copy from the other
+  (`ovf_copy_q`, -2.27 ns in the timing of the whole), inside a unit that meets alone. On
+  437d9bf, without the input-queue changes, the CAM compares of an input queue into its
+  shorter-prefix request and the queue scrub of an input cell buffer came first
+  (Implementation notes, Timing closure). `make synth` and
+  a layout of the switch fail until these are shortened in the RTL.
+- The layout of `pc_cbuf_in` misses the clock by 0.202 ns at the slow corner on its head
+  outputs (`head_hdr`, `head_cell`, `head_valid`), which a two-way slot multiplexer drives
+  behind a clock tree up to 2.1 ns deep. Layout settings took the miss from 0.411 ns to
+  0.202 ns and cannot close it. The fix is in the RTL (head outputs from registers).
+- A unit laid out alone reaches its flops through a clock tree of 1.5 to 2.4 ns at the slow
+  corner, and its registered outputs are timed from an ideal edge, so they must come from
+  flops with little logic behind them. `pc_inq` meets with a setup repair margin of its own
+  (`syn/config.mk`).
+- The layouts of `pc_outq`, `pc_xbar` and `pc_csr` predate their last RTL changes (the CAM
+  copy repair a cycle after its check, the drop of a grant whose input was in reset, the
+  next port reset state). The other nine are of the RTL of this tree.
+- The flat layout of the whole switch was stopped twice on the shared machine when its free
+  memory fell below 2 GB, once in detailed placement and once in clock tree synthesis. The
+  layout itself peaked at 5.8 GB. The clock tree, routing, the corner timing and the
+  equivalence proof of the whole switch have not run. Its reset tree took 5.9 ns to cross the
+  die after placement.
 - The PDK's DRC found only the eight density minimums on `pc_fc` (`make drc-pc_fc`), which
-  are left to the chip's fill. The DRC of a block with macros (`pc_ltx`) did not finish.
-- Gate-level simulation from unknown values (`make gls`) passes for `pc_fc`, `pc_alloc`,
-  `pc_xbar`, `pc_ras` and `pc_csr` on c2a2169 and `pc_ltx` on e337e4a, on the RTL of
-  1e7c8b6, and for `pc_notify` on 3d3d2e4. `pc_lrx` last passed on a5ca8dc, and has not
-  run on this tree because the link testbench takes over two hours there. The testbenches
-  of the cell
-  buffer and the queues force or read internal signals and cannot drive a netlist, nor can
-  the top-level harness. Data outputs are checked only by the testbenches' own compares,
-  and a compare with `==` lets an unknown value pass.
-- Coverage: `make coverage` has not completed on this tree, because the harness build did
-  not finish on the loaded machine. Over the 22 unit rows alone it gives 98.0% of lines and
-  96.3% of branches, every unit at 90% or more except `pc_notify` (no counts then, its
-  testbench failed), and 35 of 35 cover points (commit 0f8247b, RTL of 1e7c8b6). Whether
-  `fabric-release-race` hits the two output release cover points is not known.
-- Mutants: the table has 123 rows, at least five in every unit and part. The rows run on
-  the RTL of 1e7c8b6 gave 44 killed, 3 proved equivalent, 10 equivalent by a written
-  argument only, 1 waived (M31) and 1 survivor (M89, `pc_cbuf` free list, open), and 63 rows
-  were not run there. M142 to M146 replace five rows whose lines went with the timing
-  changes and have not run. The equivalence proofs of M117 and M137 have not finished. M27
-  repeats the line and fault of M24. `make mutants` has not been run in full on this tree.
-- The 200,000-packet link-error run has not completed on this tree (about five hours on the
-  loaded machine). 50,000 packets with the same seed delivered every packet with no
-  reference-model mismatch, at 99.2% of the error-free goodput (e43f4a6).
-- The protocol model `port.m` does not yet follow the input queues' registered drops and
-  lost-entry refusal of this round, and `make model` last ran on e769f24.
+  are left to the chip's fill. On `pc_cbuf_out`, a block with macros, 12 of its 37 rule
+  tables ran and are clean. The other tables, the density check and the remaining rules did
+  not finish on the loaded machine.
+- Gate-level simulation: `pc_cbuf`, `pc_inq` and `pc_outq` have no run on a netlist, because
+  their testbenches read internal nets that synthesis removes (`pc_inq` needs five of them
+  on its `obs` port). The whole-switch run (`make gls-switch`) is of the synthesized netlist,
+  not a routed one, and once the simulator restarted itself in a slow mode on it and ran out
+  of memory beside another run, while the same command passed on every other run. Unit data
+  outputs are checked only by the testbenches' own compares, and a compare with `==` lets an
+  unknown value pass.
+- XOFF round trip: the specification's table fits the 64 cycles of the budget only with a
+  PHY delay of at most 14 cycles each way (the harness uses 8, which gives 52 cycles). Three
+  of its cycles come from the registered XOFF acknowledge, which takes one request every
+  second cycle, and a request per SAQ that carries its value would give them back.
+  `fabric-xoff-round-trip` measures 36 to 37 cycles, but its XOFF never waits behind other
+  owed XOFF or XON words, so the worst case of the table is not driven.
+- Mutants: 51 rows have not run on this tree, most of them in the units whose RTL changed
+  since (`pc_inq`, `pc_outq`, `pc_ltx`) and in `pc_cbuf`, where one mutant build takes
+  about 30 minutes on a loaded machine. They were killed on earlier trees. The written
+  arguments of M61, M77, M107, M120, M125 and M139 have not been checked against this RTL.
+  M27 repeats the line and fault of M24. `make mutants` has not run in full.
+- Coverage ran on b7e89b7, before the latest RTL and model changes. `pc_lrx` is one branch
+  over the target (47 of 52): no test reaches its five framing branches (a START during a
+  header, a START ahead of sequence with no NAK pending, a duplicate START closing an open
+  packet, an END or END_NULL with no packet open).
+- The CAM of the queues rewrites a failing copy a cycle after its check. Should the good copy
+  take two flips in that cycle, the bad value is copied over unseen, where it was marked lost
+  before.
 - The reference model reports a packet lost in a transfer during a flush of empty input
   queues as lost rather than flushed, because no observation output shows such a flush.
 - The chain tags of the cell buffer have no ECC. The register block does not enforce the
