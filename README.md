@@ -123,17 +123,20 @@ CI time of the whole `.ci/run` on a clean clone with an empty HOME, in seconds p
 
 | Cores | lint | elab | build | test | formal | mutants | Total | Commit |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| 8, alone on the machine | 95 | 4 | 671 | 433 | 210 | 194 | 1,607 (27 min) | 308a8be |
 | 8, shared with other builds | 114 | 3 | 890 | 522 | 233 | 215 | 1,977 (33 min) | 9c9670e |
 | 2 (`taskset -c 0,1`) | 81 | 3 | 1,248 | 619 | 193 | 323 | 2,467 (41 min) | 3d3d2e4 |
 
-The shared run of 9c9670e passed with 58 of 58 tests, while a testbench build,
-a DRC run and other jobs held two to four cores, so its time is not the figure of an idle
-machine. The 2-core run is of an earlier tree with 55 tests and was not repeated.
+The run of 308a8be passed with 59 of 59 tests. The shared run of 9c9670e, whose RTL and
+tests differ from it only by `unit-outq-notify-together`, passed with 58 of 58 while a
+testbench build, a DRC run and other jobs held two to four cores. The 2-core run is of an
+earlier tree with 55 tests and was not repeated on this one, whose build step took 20% longer
+on 8 cores.
 
 The limits are 30 minutes on 8 cores and 100 minutes on 2. The build step is most of the
 run. The cell-buffer testbench alone is 164 MB of generated C++, more than the harness,
 because its cycle task is inlined at every call, so it is compiled at `-O0`. The longest
-test is `fabric-hotspot-noiso` (366 s on 8 cores alone, 521 s on the shared machine),
+test is `fabric-hotspot-noiso` (433 s on 8 cores alone, 521 s on the shared machine),
 which bounds the test step on many cores. A new testbench adds its build to the build step,
 and a new CI mutant row adds one mutant build and one test run.
 
