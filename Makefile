@@ -66,10 +66,6 @@ $(BUILD)/tb/%/sim: dv/tb/%/tb.f $(shell cat $(RTL_F) $(SVA_F)) $(wildcard dv/tb/
 
 units: $(patsubst dv/tb/%/tb.f,$(BUILD)/tb/%/sim,$(wildcard dv/tb/*/tb.f))
 
-# The cell-buffer testbench inlines its cycle task at every call, which leaves two C++ files of
-# about 75 MB. Each compiles in about 4 minutes at -O0 and in over 20 at -O1.
-$(BUILD)/tb/cbuf/sim: SIM_OPT = -O0
-
 # TOP-LEVEL HARNESS
 # Every C++ file of dv/fabric but the self-test, with the monitors and the access list.
 FABRIC_SRC := $(filter-out dv/fabric/selftest.cpp,$(wildcard dv/fabric/*.cpp))

@@ -384,7 +384,23 @@ module cbuf_unit
   // ONE CYCLE
   // Inputs are driven after the falling edge and the model follows the actions then,
   // so each observation compares against the state after the rising edge.
+  // Callers hand the cycle to one process, so that its body is compiled once and not at every
+  // call site, which kept the generated C++ of this testbench near 160 MB.
+  event cycle_request;
+  event cycle_done;
+
   task automatic step_cycle();
+    ->cycle_request;
+    @(cycle_done);
+  endtask
+
+  always begin
+    @(cycle_request);
+    cycle_body();
+    ->cycle_done;
+  end
+
+  task automatic cycle_body();
     bit do_enqueue;
     bit do_dequeue;
     int queue_pick;
