@@ -31,7 +31,7 @@ CXX_MAKE = +$(MAKE) MAKEOVERRIDES= -s -C $(1) -f $(2).mk OPT_FAST="$(SIM_OPT)" O
 export OBJCACHE ?= python3 $(CURDIR)/dv/mutants/run.py --compile
 export MUTANT_OBJECT_CACHE ?= $(CURDIR)/$(BUILD)/objects
 
-.PHONY: all lint lint-verilator lint-verilator-sva lint-slang lint-slang-sva elab test coverage mutants mutants-ci linkerr-200k formal model fabric clean units synth synth-units pnr \
+.PHONY: all lint lint-verilator lint-verilator-sva lint-slang lint-slang-sva elab test coverage mutants linkerr-200k formal model fabric clean units synth synth-units pnr \
 	layout-table gls sim4-switch gls-switch
 
 all: lint elab test
@@ -104,10 +104,6 @@ coverage:
 # Each row of dv/mutants/table.tsv is applied to a copy of the tree and run against its test.
 mutants:
 	python3 dv/mutants/run.py --jobs $(NPROC)
-
-# Rows marked ci in the share column
-mutants-ci:
-	python3 dv/mutants/run.py --jobs $(NPROC) --share ci
 
 # SYNTHESIS AND LAYOUT (outside CI)
 # A unit alone is given the port budgets that it has inside the switch.

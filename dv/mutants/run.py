@@ -6,18 +6,40 @@ import hashlib
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 import time
 import uuid
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).with_name("table.tsv")
+EQUIVALENCE = Path(__file__).with_name("equivalence")
 WORK = ROOT / "build" / "mutants"
 CACHE = ROOT / "build" / "objects"
 RESULTS = ROOT / "build" / "test-logs"
 TIMEOUT = 900
+BUILD_TIMEOUT = 3600
+WAIVERS = 2
+# Every testbench marks a failed check with one of these at the start of a line, and so does
+# the simulator for an assertion.
+FAILURE = re.compile(r"^(\[\d+\] )?(FAIL|ERROR)\b|^%Error")
+# Wall seconds of one mutant row, build and test, by testbench
+COST = {
+    "build/tb/cbuf/sim": 300,
+    "build/tb/inq/sim": 200,
+    "build/tb/outq/sim": 150,
+    "build/tb/link/sim": 120,
+    "build/tb/alloc/sim": 100,
+    "build/tb/csr/sim": 80,
+    "build/tb/fc/sim": 80,
+    "build/tb/xbar/sim": 60,
+    "build/tb/notify/sim": 40,
+    "proof": 100,
+    "other": 100,
+}
 PARTS = ("rtl", "dv", "tools", "include", "Makefile")
 
 
@@ -30,11 +52,7 @@ def tests():
     return found
 
 
-SHARES = ("ci", "full")
-
-
-# A row with the wrong number of fields or an unknown share stops the run, so that no row is
-# left out of a run without notice.
+# A row with the wrong number of fields stops the run, so that no row is left out without notice.
 def read_table():
     header, *body = [line for line in TABLE.read_text().splitlines() if line and not line.startswith("#")]
     keys = header.split("\t")
@@ -43,10 +61,7 @@ def read_table():
         fields = line.split("\t")
         if len(fields) != len(keys):
             sys.exit(f"table row {number}: {len(fields)} fields, the header has {len(keys)}")
-        row = dict(zip(keys, fields))
-        if row["share"] not in SHARES:
-            sys.exit(f"table row {number}: share '{row['share']}' is neither ci nor full")
-        rows.append(row)
+        rows.append(dict(zip(keys, fields)))
     return rows
 
 
@@ -78,15 +93,7 @@ def check_lines(rows):
         print(f"{row['id']}  {row['file']}:{number}  {where}")
         wrong += 1
     print(f"{len(rows) - wrong} rows on their lines, {wrong} not")
-    return wrong == 0 and check_share(rows)
-
-
-def check_share(rows):
-    units = sorted({row["unit"] for row in rows})
-    missing = [unit for unit in units if not any(row["unit"] == unit and row["share"] == "ci" for row in rows)]
-    for unit in missing:
-        print(f"unit {unit} has no row in the ci share")
-    return not missing
+    return wrong == 0
 
 
 # OBJECT CACHE
@@ -115,6 +122,10 @@ def included_files(source):
             if candidate.is_file():
                 pending.append(candidate)
     return found
+
+
+def cache_folder():
+    return Path(os.environ.get("MUTANT_OBJECT_CACHE") or CACHE)
 
 
 def compile_cached(command):
@@ -156,6 +167,9 @@ def compile_cached(command):
         return 0
 
     status = subprocess.call(command)
+    if os.environ.get("MUTANT_COMPILE_LOG"):
+        with open(os.environ["MUTANT_COMPILE_LOG"], "a") as log:
+            log.write(f"{source.name}\n")
     if status == 0 and all(path.is_file() for path in outputs):
         staging = Path(cache) / f".{uuid.uuid4().hex}"
         staging.mkdir(parents=True)
@@ -221,64 +235,149 @@ def apply(row, tree):
     return True
 
 
-def build(tree, target, options):
+class Run:
+    """One child process group, its wall and CPU time, and why it ended."""
+
+    def __init__(self, command, cwd, log, limit, environment=None, stop=None):
+        start = time.time()
+        self.expired = False
+        self.stopped = False
+        with open(log, "a") as output:
+            output.write(f"$ {' '.join(command)}\n")
+            output.flush()
+            process = subprocess.Popen(command, cwd=cwd, env=environment, stdin=subprocess.DEVNULL,
+                                       stdout=subprocess.PIPE if stop else output,
+                                       stderr=subprocess.STDOUT, text=True, errors="replace",
+                                       start_new_session=True)
+            timer = threading.Timer(limit, self.expire, [process])
+            timer.start()
+            if stop:
+                for line in process.stdout:
+                    output.write(line)
+                    if stop.search(line):
+                        self.stopped = True
+                        self.end(process)
+                        break
+                process.stdout.close()
+            _, status, usage = os.wait4(process.pid, 0)
+            timer.cancel()
+        process.returncode = self.status = os.waitstatus_to_exitcode(status)
+        self.wall = time.time() - start
+        self.cpu = usage.ru_utime + usage.ru_stime
+
+    def expire(self, process):
+        self.expired = True
+        self.end(process)
+
+    @staticmethod
+    def end(process):
+        try:
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+
+def build(tree, target, options, log):
     environment = {key: value for key, value in os.environ.items()
                    if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "BUILD")}
     environment["OBJCACHE"] = f"{sys.executable} {Path(__file__).resolve()} --compile" if options.cache else ""
-    environment["MUTANT_OBJECT_CACHE"] = str(CACHE)
+    environment["MUTANT_OBJECT_CACHE"] = str(cache_folder())
+    environment["MUTANT_COMPILE_LOG"] = str(tree / "compiled")
     command = ["make", "-s", target, "NPROC=1", "BUILD=build"]
     if options.opt:
         command.append(f"SIM_OPT=-{options.opt}")
-    return subprocess.run(command, cwd=tree, env=environment, capture_output=True, text=True).returncode == 0
+    return Run(command, tree, log, BUILD_TIMEOUT, environment)
 
 
-def run_test(tree, command):
-    try:
-        result = subprocess.run(["bash", "-c", command], cwd=tree, capture_output=True, text=True,
-                                timeout=TIMEOUT)
-    except subprocess.TimeoutExpired:
-        return None
-    return result.returncode == 0
+# Output is line-buffered so that the first failure line is seen when it is printed.
+def run_test(tree, command, log, stop):
+    return Run(["stdbuf", "-oL", "-eL", "bash", "-c", command], tree, log, TIMEOUT,
+               stop=FAILURE if stop else None)
 
 
 def run_reference(target, names, test_table, options):
     tree = WORK / "reference"
-    if not build(tree, target, options):
-        return {name: "does not build unmutated" for name in names}
+    made = build(tree, target, options, WORK / "logs" / f"reference-{Path(target).parent.name}.log")
+    if made.status != 0:
+        return {name: ("does not build unmutated", False) for name in names}
     problems = {}
     for name in names:
-        passed = run_test(tree, test_table[name][1])
-        problems[name] = None if passed else ("times out unmutated" if passed is None else "fails unmutated")
+        log = WORK / "logs" / f"reference-{name}.log"
+        log.unlink(missing_ok=True)
+        ran = run_test(tree, test_table[name][1], log, stop=False)
+        problem = None if ran.status == 0 else "times out unmutated" if ran.expired else "fails unmutated"
+        problems[name] = (problem, clean_log(log))
     return problems
 
 
-def run_one(row, test_table, options):
+def clean_log(log):
+    try:
+        return not any(FAILURE.search(line) for line in log.read_text(errors="replace").splitlines())
+    except OSError:
+        return False
+
+
+def run_one(row, test_table, options, early):
     tree = WORK / row["id"]
+    log = WORK / "logs" / f"{row['id']}.log"
+    log.unlink(missing_ok=True)
     copy_tree(tree)
-    if not apply(row, tree):
-        return row["id"], "line gone"
-    # A mutant that is not legal SystemVerilog does not build, even where one simulator takes it.
-    legal = subprocess.run(["slang", "-q", "-f", "rtl/pc_switch.f", "-f", "dv/sim.f", "--top", "pc_switch"],
-                           cwd=tree, capture_output=True, text=True)
-    if legal.returncode != 0:
-        return row["id"], "no build"
-    if row["test"].startswith("waived"):
-        return row["id"], "waived"
-    # An equivalence that no config proves stands on the argument written in its row, and is
-    # counted apart from the proved ones.
+    spent = []
+
+    def measured(run):
+        spent.append(run)
+        return run
+
+    def outcome():
+        if not apply(row, tree):
+            return "line gone"
+        # A mutant that is not legal SystemVerilog does not build, even where one simulator takes it.
+        legal = measured(Run(["slang", "-q", "-f", "rtl/pc_switch.f", "-f", "dv/sim.f", "--top", "pc_switch"],
+                             tree, log, TIMEOUT))
+        if legal.status != 0:
+            return "no build"
+        if row["test"].startswith("waived"):
+            return "waived"
+        if row["test"].startswith("equivalent"):
+            if not (EQUIVALENCE / f"{row['id']}.eqy").is_file():
+                return "equivalent without proof"
+            proof = measured(Run([sys.executable, str(EQUIVALENCE / "prove.py"), row["id"]], ROOT, log, TIMEOUT))
+            return "proof time-out" if proof.expired else "proved equivalent" if proof.status == 0 else "proof fails"
+        target, command = test_table[row["test"]]
+        made = measured(build(tree, target, options, log))
+        if made.status != 0:
+            return "build time-out" if made.expired else "no build"
+        ran = measured(run_test(tree, command, log, early.get(row["test"], False)))
+        if ran.expired:
+            return "time-out"
+        return "killed" if ran.stopped or ran.status != 0 else "survived"
+
+    start = time.time()
+    result = outcome()
+    compiled = tree / "compiled"
+    count = len(compiled.read_text().splitlines()) if compiled.is_file() else 0
+    if result != "no build":
+        shutil.rmtree(tree, ignore_errors=True)
+    return {"outcome": result, "wall": time.time() - start, "cpu": sum(run.cpu for run in spent),
+            "compiled": count}
+
+
+def label(row):
+    return row["test"].split(":")[0] if row["test"].startswith(("waived", "equivalent")) else row["test"]
+
+
+def category(outcome):
+    return outcome if outcome in ("killed", "proved equivalent", "waived") else "survived"
+
+
+# Rows start in order of their estimated cost, the longest first, so that the last rows to
+# end are short ones.
+def estimate(row, test_table):
     if row["test"].startswith("equivalent"):
-        if not (Path(__file__).with_name("equivalence") / f"{row['id']}.eqy").is_file():
-            return row["id"], "equivalent (argued)"
-        import equivalence.prove as prove
-        return row["id"], prove.prove(row)
-    target, command = test_table[row["test"]]
-    if not build(tree, target, options):
-        return row["id"], "no build"
-    passed = run_test(tree, command)
-    if passed is None:
-        return row["id"], "survived (wall-clock time-out)"
-    shutil.rmtree(tree, ignore_errors=True)
-    return row["id"], "survived" if passed else "killed"
+        return COST["proof"]
+    if row["test"] in test_table:
+        return COST.get(test_table[row["test"]][0], COST["other"])
+    return 0
 
 
 def main():
@@ -291,7 +390,6 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", default="", help="comma-separated units whose mutants run")
     parser.add_argument("--rows", default="", help="comma-separated row ids that run, in this order")
-    parser.add_argument("--share", choices=SHARES, help="only the rows of this share")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--check", action="store_true",
                         help="only confirm that every row names a line holding its old text")
@@ -304,27 +402,31 @@ def main():
     rows = read_table()
     if options.check:
         sys.exit(0 if check_lines(rows) else 1)
-    if options.share == "ci" and not check_share(rows):
-        sys.exit(1)
     units = set(options.units.split(",")) if options.units else None
     chosen = set(options.rows.split(",")) if options.rows else None
     rows = [row for row in rows if (units is None or row["unit"] in units)
-            and (chosen is None or row["id"] in chosen)
-            and (options.share is None or row["share"] == options.share)]
-    if chosen is not None:
-        order = options.rows.split(",")
-        rows.sort(key=lambda row: order.index(row["id"]))
+            and (chosen is None or row["id"] in chosen)]
     test_table = tests()
     started = time.time()
+    if chosen is not None:
+        order = options.rows.split(",")
+        runnable = sorted(rows, key=lambda row: order.index(row["id"]))
+    else:
+        runnable = sorted(rows, key=lambda row: -estimate(row, test_table))
 
     # Every test must pass on the unmutated tree. A test that passed in the test step on the same
     # sources is taken as it is, and the others are built and run on an unmutated copy first.
-    CACHE.mkdir(parents=True, exist_ok=True)
+    # A test stops at its first failure line only if its unmutated run printed none.
+    shutil.rmtree(WORK / "logs", ignore_errors=True)
+    (WORK / "logs").mkdir(parents=True)
+    cache_folder().mkdir(parents=True, exist_ok=True)
     earlier = test_step_results()
     targets = {}
+    early = {}
     for name in sorted({row["test"] for row in rows if row["test"] in test_table}):
         if earlier.get(name) == "PASS" and (ROOT / test_table[name][0]).is_file():
             print(f"{name} passed in the test step on these sources")
+            early[name] = clean_log(RESULTS / f"{name}.log")
         else:
             targets.setdefault(test_table[name][0], []).append(name)
     broken = {}
@@ -332,39 +434,55 @@ def main():
         copy_tree(WORK / "reference")
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
         for problems in pool.map(lambda item: run_reference(*item, test_table, options), targets.items()):
-            broken.update(problems)
+            for name, (problem, clean) in problems.items():
+                broken[name] = problem
+                early[name] = clean
     for test, problem in broken.items():
         if problem:
-            print(f"{test} {problem}, so its rows count as failed")
+            print(f"{test} {problem}, so its rows survive")
+    for name in sorted(name for name, clean in early.items() if not clean):
+        print(f"{name} prints a failure line unmutated, so it runs to its end")
+    print(f"references ready at {time.time() - started:.0f} s", flush=True)
 
-    results = {}
-    runnable = [row for row in rows if not broken.get(row["test"])]
-    for row in rows:
-        if broken.get(row["test"]):
-            results[row["id"]] = f"test {broken[row['test']]}"
     # Each outcome is printed as it comes, so a run cut short still leaves its results.
+    results = {}
+    for row in runnable:
+        if broken.get(row["test"]):
+            results[row["id"]] = {"outcome": f"test {broken[row['test']]}", "wall": 0.0, "cpu": 0.0,
+                                  "compiled": 0}
+    runnable = [row for row in runnable if row["id"] not in results]
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        pending = [pool.submit(run_one, row, test_table, options) for row in runnable]
+        pending = {pool.submit(run_one, row, test_table, options, early): row for row in runnable}
         for future in concurrent.futures.as_completed(pending):
-            mutant, outcome = future.result()
-            results[mutant] = outcome
-            print(f"{mutant}  {outcome}  at {time.time() - started:.0f} s", flush=True)
-    waived = sum(1 for outcome in results.values() if outcome == "waived")
-    if waived > 2:
-        print(f"{waived} rows waived, at most two are allowed")
-        results = {mutant: ("too many waivers" if outcome == "waived" else outcome)
-                   for mutant, outcome in results.items()}
-    killed = sum(1 for outcome in results.values()
-                 if outcome in ("killed", "equivalent", "equivalent (argued)", "waived"))
+            row = pending[future]
+            result = results[row["id"]] = future.result()
+            print(f"{row['id']:5} {row['unit']:6} {label(row):26} {result['outcome']:24} "
+                  f"{result['wall']:5.0f} s wall {result['cpu']:6.0f} s CPU {result['compiled']:3} compiled  "
+                  f"at {time.time() - started:.0f} s", flush=True)
+
+    # COST PER TESTBENCH
+    kinds = {}
     for row in rows:
-        print(f"{row['id']}  {row['unit']:6} {row['test'][:28]:28} {results[row['id']]}")
-    tally = {}
-    for outcome in results.values():
-        tally[outcome] = tally.get(outcome, 0) + 1
-    print(", ".join(f"{count} {outcome}" for outcome, count in sorted(tally.items())))
-    survivors = len(rows) - killed
-    print(f"{killed} passed, {survivors} failed in {time.time() - started:.0f} s")
-    sys.exit(0 if survivors == 0 else 1)
+        if row["test"] in test_table and results[row["id"]]["wall"] > 0:
+            kinds.setdefault(Path(test_table[row["test"]][0]).parent.name, []).append(results[row["id"]])
+    for kind, runs in sorted(kinds.items()):
+        print(f"{kind:10} {len(runs):3} rows, wall {sum(run['wall'] for run in runs) / len(runs):5.0f} s mean "
+              f"{max(run['wall'] for run in runs):5.0f} s max, CPU {sum(run['cpu'] for run in runs) / len(runs):5.0f} s "
+              f"mean, {max(run['compiled'] for run in runs)} files compiled at most")
+
+    # COUNTS
+    tally = {name: 0 for name in ("killed", "proved equivalent", "waived", "survived")}
+    for row in rows:
+        tally[category(results[row["id"]]["outcome"])] += 1
+    for row in rows:
+        if category(results[row["id"]]["outcome"]) == "survived":
+            print(f"{row['id']:5} {row['unit']:6} {label(row):26} {results[row['id']]['outcome']}")
+    print(f"rows ended in {time.time() - started:.0f} s")
+    print(f"mutants: {tally['killed']} killed, {tally['proved equivalent']} proved equivalent, "
+          f"{tally['waived']} waived, {tally['survived']} survived ({len(rows)} rows)", flush=True)
+    if tally["waived"] > WAIVERS:
+        print(f"{tally['waived']} rows waived, at most {WAIVERS} may be")
+    sys.exit(0 if tally["survived"] == 0 and tally["waived"] <= WAIVERS else 1)
 
 
 if __name__ == "__main__":
