@@ -102,8 +102,9 @@ coverage:
 
 # MUTANTS
 # Each row of dv/mutants/table.tsv is applied to a copy of the tree and run against its test.
+MUTANT_OPTIONS ?=
 mutants:
-	python3 dv/mutants/run.py --jobs $(NPROC)
+	python3 dv/mutants/run.py --jobs $(NPROC) $(MUTANT_OPTIONS)
 
 # SYNTHESIS AND LAYOUT (outside CI)
 # A unit alone is given the port budgets that it has inside the switch.

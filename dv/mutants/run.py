@@ -261,9 +261,10 @@ class Run:
                 process.stdout.close()
             _, status, usage = os.wait4(process.pid, 0)
             timer.cancel()
-        process.returncode = self.status = os.waitstatus_to_exitcode(status)
-        self.wall = time.time() - start
-        self.cpu = usage.ru_utime + usage.ru_stime
+            process.returncode = self.status = os.waitstatus_to_exitcode(status)
+            self.wall = time.time() - start
+            self.cpu = usage.ru_utime + usage.ru_stime
+            output.write(f"# exit {self.status}, {self.wall:.1f} s wall, {self.cpu:.1f} s CPU\n")
 
     def expire(self, process):
         self.expired = True
@@ -317,7 +318,7 @@ def clean_log(log):
         return False
 
 
-def run_one(row, test_table, options, early):
+def run_one(row, test_table, options):
     tree = WORK / row["id"]
     log = WORK / "logs" / f"{row['id']}.log"
     log.unlink(missing_ok=True)
@@ -343,17 +344,24 @@ def run_one(row, test_table, options, early):
                 return "equivalent without proof"
             proof = measured(Run([sys.executable, str(EQUIVALENCE / "prove.py"), row["id"]], ROOT, log, TIMEOUT))
             return "proof time-out" if proof.expired else "proved equivalent" if proof.status == 0 else "proof fails"
+        if row["test"] not in test_table:
+            return "test not in the list"
         target, command = test_table[row["test"]]
         made = measured(build(tree, target, options, log))
         if made.status != 0:
             return "build time-out" if made.expired else "no build"
-        ran = measured(run_test(tree, command, log, early.get(row["test"], False)))
+        ran = measured(run_test(tree, command, log, stop=True))
         if ran.expired:
             return "time-out"
-        return "killed" if ran.stopped or ran.status != 0 else "survived"
+        if ran.stopped:
+            return "killed at its first failure"
+        return "killed" if ran.status != 0 else "survived"
 
     start = time.time()
-    result = outcome()
+    try:
+        result = outcome()
+    except (OSError, subprocess.SubprocessError) as error:
+        result = f"runner error: {error}"
     compiled = tree / "compiled"
     count = len(compiled.read_text().splitlines()) if compiled.is_file() else 0
     if result != "no build":
@@ -362,12 +370,39 @@ def run_one(row, test_table, options, early):
             "compiled": count}
 
 
+# Every test must pass on the unmutated tree. A test that passed in the test step on the same
+# sources is taken as it is, and the others are built and run on an unmutated copy.
+def references(rows, test_table, options):
+    earlier = test_step_results()
+    targets = {}
+    found = {}
+    for name in sorted({row["test"] for row in rows if row["test"] in test_table}):
+        if earlier.get(name) == "PASS" and (ROOT / test_table[name][0]).is_file():
+            print(f"{name} passed in the test step on these sources")
+            found[name] = (None, clean_log(RESULTS / f"{name}.log"))
+        else:
+            targets.setdefault(test_table[name][0], []).append(name)
+    if targets:
+        copy_tree(WORK / "reference")
+    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        for problems in pool.map(lambda item: run_reference(*item, test_table, options), targets.items()):
+            found.update(problems)
+    for name, (problem, clean) in sorted(found.items()):
+        if problem:
+            print(f"{name} {problem}, so its rows survive")
+        elif not clean:
+            print(f"{name} prints a failure line unmutated, so a stop at one is no kill")
+    return found
+
+
 def label(row):
     return row["test"].split(":")[0] if row["test"].startswith(("waived", "equivalent")) else row["test"]
 
 
 def category(outcome):
-    return outcome if outcome in ("killed", "proved equivalent", "waived") else "survived"
+    if outcome.startswith("killed"):
+        return "killed"
+    return outcome if outcome in ("proved equivalent", "waived") else "survived"
 
 
 # Rows start in order of their estimated cost, the longest first, so that the last rows to
@@ -391,6 +426,8 @@ def main():
     parser.add_argument("--units", default="", help="comma-separated units whose mutants run")
     parser.add_argument("--rows", default="", help="comma-separated row ids that run, in this order")
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--after", type=int, default=0,
+                        help="process id of a test step that runs beside, whose results are taken when it ends")
     parser.add_argument("--check", action="store_true",
                         help="only confirm that every row names a line holding its old text")
     parser.add_argument("--opt", default="",
@@ -414,56 +451,48 @@ def main():
     else:
         runnable = sorted(rows, key=lambda row: -estimate(row, test_table))
 
-    # Every test must pass on the unmutated tree. A test that passed in the test step on the same
-    # sources is taken as it is, and the others are built and run on an unmutated copy first.
-    # A test stops at its first failure line only if its unmutated run printed none.
+    # Rows stop at their first failure line, which counts as a kill only if the unmutated test
+    # prints no such line. With --after the rows run beside the test step and take its results
+    # when it ends, so the unmutated objects must already be in the cache.
     shutil.rmtree(WORK / "logs", ignore_errors=True)
     (WORK / "logs").mkdir(parents=True)
     cache_folder().mkdir(parents=True, exist_ok=True)
-    earlier = test_step_results()
-    targets = {}
-    early = {}
-    for name in sorted({row["test"] for row in rows if row["test"] in test_table}):
-        if earlier.get(name) == "PASS" and (ROOT / test_table[name][0]).is_file():
-            print(f"{name} passed in the test step on these sources")
-            early[name] = clean_log(RESULTS / f"{name}.log")
-        else:
-            targets.setdefault(test_table[name][0], []).append(name)
-    broken = {}
-    if targets:
-        copy_tree(WORK / "reference")
-    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        for problems in pool.map(lambda item: run_reference(*item, test_table, options), targets.items()):
-            for name, (problem, clean) in problems.items():
-                broken[name] = problem
-                early[name] = clean
-    for test, problem in broken.items():
-        if problem:
-            print(f"{test} {problem}, so its rows survive")
-    for name in sorted(name for name, clean in early.items() if not clean):
-        print(f"{name} prints a failure line unmutated, so it runs to its end")
-    print(f"references ready at {time.time() - started:.0f} s", flush=True)
+    if not options.after:
+        reference = references(rows, test_table, options)
+        print(f"references ready at {time.time() - started:.0f} s", flush=True)
 
     # Each outcome is printed as it comes, so a run cut short still leaves its results.
     results = {}
-    for row in runnable:
-        if broken.get(row["test"]):
-            results[row["id"]] = {"outcome": f"test {broken[row['test']]}", "wall": 0.0, "cpu": 0.0,
-                                  "compiled": 0}
-    runnable = [row for row in runnable if row["id"] not in results]
+    if not options.after:
+        for row in runnable:
+            if reference.get(row["test"], (None, True))[0]:
+                results[row["id"]] = {"outcome": "", "wall": 0.0, "cpu": 0.0, "compiled": 0}
+        runnable = [row for row in runnable if row["id"] not in results]
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        pending = {pool.submit(run_one, row, test_table, options, early): row for row in runnable}
+        pending = {pool.submit(run_one, row, test_table, options): row for row in runnable}
         for future in concurrent.futures.as_completed(pending):
             row = pending[future]
             result = results[row["id"]] = future.result()
-            print(f"{row['id']:5} {row['unit']:6} {label(row):26} {result['outcome']:24} "
+            print(f"{row['id']:5} {row['unit']:6} {label(row):26} {result['outcome']:28} "
                   f"{result['wall']:5.0f} s wall {result['cpu']:6.0f} s CPU {result['compiled']:3} compiled  "
                   f"at {time.time() - started:.0f} s", flush=True)
+
+    if options.after:
+        while Path(f"/proc/{options.after}").exists():
+            time.sleep(5)
+        print(f"test step ended at {time.time() - started:.0f} s", flush=True)
+        reference = references(rows, test_table, options)
+    for row in rows:
+        problem, clean = reference.get(row["test"], (None, True))
+        if problem:
+            results[row["id"]]["outcome"] = f"test {problem}"
+        elif results[row["id"]]["outcome"] == "killed at its first failure" and not clean:
+            results[row["id"]]["outcome"] = "stopped, test prints failures"
 
     # COST PER TESTBENCH
     kinds = {}
     for row in rows:
-        if row["test"] in test_table and results[row["id"]]["wall"] > 0:
+        if row["test"] in test_table and results[row["id"]]["cpu"] > 0:
             kinds.setdefault(Path(test_table[row["test"]][0]).parent.name, []).append(results[row["id"]])
     for kind, runs in sorted(kinds.items()):
         print(f"{kind:10} {len(runs):3} rows, wall {sum(run['wall'] for run in runs) / len(runs):5.0f} s mean "
