@@ -57,14 +57,20 @@ elab:
 	$(ELAB_CMD)
 
 # UNIT TESTBENCHES
-# dv/tb/NAME/tb.f lists the sources of testbench NAME_tb, checkers included.
+# dv/tb/NAME/tb.f lists the sources of testbench NAME_tb, checkers included. The data-flow
+# optimizer is off in these builds. Its temporaries are numbered across the whole model, so a
+# one-line mutant renumbers them, changes the model header and compiles every file again.
 $(BUILD)/tb/%/sim: dv/tb/%/tb.f $(shell cat $(RTL_F) $(SVA_F)) $(wildcard dv/tb/*/*.sv)
 	mkdir -p $(@D)
-	$(VERILATOR_SIM) --main --timing -Mdir $(@D)/obj -f $(SIM_F) -f dv/tb/$*/tb.f \
+	$(VERILATOR_SIM) -fno-dfg --main --timing -Mdir $(@D)/obj -f $(SIM_F) -f dv/tb/$*/tb.f \
 		--top-module $*_tb -o ../sim >$(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 	$(call CXX_MAKE,$(@D)/obj,V$*_tb) >>$(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
 units: $(patsubst dv/tb/%/tb.f,$(BUILD)/tb/%/sim,$(wildcard dv/tb/*/tb.f))
+
+# The output-queue testbench inlines its tasks into its initial process, one 7.5 MB function
+# whose file takes more than two minutes of CPU at -O1 and about 30 s at -O0.
+$(BUILD)/tb/outq/sim: SIM_OPT = -O0
 
 # TOP-LEVEL HARNESS
 # Every C++ file of dv/fabric but the self-test, with the monitors and the access list.

@@ -1317,7 +1317,6 @@ drawn from.
   lines, and the table now holds 57 control and 66 data rows.
 - The rows of ``pc_notify`` run against ``unit-notify`` and those of
   ``pc_ras`` against ``unit-csr``, whose testbench holds the RAS block.
-  Every unit has at least one row in the CI share.
 - The rows of ``pc_fc``, ``pc_lrx`` and ``pc_notify`` ran again with
   ``dv/mutants/run.py --rows`` after the XOFF acknowledge, the CRC-32 and
   the notification select changed, M43 to M56 on 53275ba and the receiver
@@ -1417,8 +1416,9 @@ argument that it is equivalent, or a waiver. At most two rows are waived.
   reset never marks a head slot that has started, and the output writes no
   sop beat into its buffer. M107 (``pc_inq``) and M125 (``pc_outq``) are
   defaults of a select that is read only when one of its cases matched.
-  The runner counts a row whose test column begins with "equivalent" and
-  that has no config as ``equivalent (argued)``.
+  The runner now counts a row whose test column begins with "equivalent"
+  and that has no config as survived, because only a proof that passes
+  counts.
 - A merge had put unit tests back into the test column of M47, M52, M77
   and M84. M47 and M84 survived those tests on this tree, M52 survived
   ``unit-xbar``, and all three got their dispositions back after the
@@ -1439,188 +1439,267 @@ argument that it is equivalent, or a waiver. At most two rows are waived.
 Results
 ~~~~~~~
 
-The rows ran with ``dv/mutants/run.py --rows`` on the RTL of commit
-b7e89b7, which this work leaves unchanged, on a machine shared with other
-builds (load average 19 to 24 on 8 cores). Each row's test is the one in its
-test column. The rows of the other units ran first and the cell-buffer rows
-last within them, because a cell-buffer build is by far the longest.
+The whole table ran with ``dv/mutants/run.py --jobs 3`` on commit c1e5623,
+whose RTL and testbenches are those of ae48bd7, on a machine shared with
+other builds (load average 12 to 38 on 8 cores). The tree had no test-step
+results, so the runner first built the nine testbenches and ran the eleven
+tests of the table unmutated, in 186 s. All of them passed and printed no
+failure line. The whole run took 2,820 s and ended with::
 
-- M139 to M57 (33 rows of ``pc_notify``, ``pc_fc``, ``pc_alloc``,
-  ``pc_ras`` and ``pc_lrx``) ran with two jobs in 4,274 s, of which the
-  unmutated builds of seven testbenches took the first 2,540 s. The
-  cell-buffer build alone took 40 minutes.
-- The rows of ``pc_csr``, ``pc_xbar``, ``pc_ltx``, ``pc_inq`` and
-  ``pc_outq`` ran with one job, rows without a result on this tree first.
-  The run reached 31 rows in 4,351 s (up to M42) before it was stopped.
-- The cell-buffer rows ran with one job beside it. The run reached M37 in
-  2,551 s and was stopped in the build of M73. M37 changes one of the two
-  75 MB C++ files of that testbench and took about 30 minutes to build,
-  against about 8 minutes for M89.
-- M89 ran against ``unit-cbuf-sweep`` on the RTL of b7e89b7 with the
-  testbench of 2cf356d, which adds that test and nothing else.
-- M47, M52 and M84 ran again after their dispositions were restored, M84
-  through its eqy config (170 s). The eqy configs of M117 and M137 ran with
-  ``dv/mutants/equivalence/prove.py``. M117 passed 80 partitions, 79 by SAT
-  and the twelve head timers by PDR, in 105 s (34 s of CPU). M137 passed 32
-  partitions by SAT in 17 s. The argued rows and M31 were run through the
-  runner, which only checks that the copy is legal SystemVerilog.
-- M10 ran against ``unit-outq-notify-together`` on a951f64, whose RTL is
-  newer than b7e89b7, and was killed in 78 s with two jobs. It is counted
-  as killed below.
+   mutants: 102 killed, 5 proved equivalent, 1 waived, 15 survived (123 rows)
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 10 10 10 10 10 10
+   :widths: 12 10 10 10 10 30
 
    * - Unit
      - Killed
-     - Survived
      - Proved equivalent
-     - Argued equivalent
      - Waived
-     - Not run
+     - Survived
+     - Rows not killed
    * - ``pc_lrx``
      - 10
      - 0
      - 0
      - 0
-     - 0
-     - 0
+     -
    * - ``pc_ltx``
-     - 5
+     - 10
      - 0
      - 0
      - 0
-     - 0
-     - 5
+     -
    * - ``pc_fc``
      - 4
      - 0
      - 0
      - 1
-     - 0
-     - 0
+     - M47 (no proof)
    * - ``pc_cbuf``
-     - 2
+     - 15
      - 0
      - 0
-     - 0
-     - 0
-     - 18
-   * - ``pc_inq``
-     - 11
-     - 0
-     - 1
-     - 1
-     - 0
-     - 10
-   * - ``pc_outq``
      - 5
+     - M91, M94, M95, M97, M142 (``unit-cbuf``)
+   * - ``pc_inq``
+     - 20
+     - 1
      - 0
-     - 1
      - 2
+     - M117 (proved), M107 (no proof), M118 (``unit-inq``)
+   * - ``pc_outq``
+     - 21
      - 1
-     - 18
+     - 1
+     - 4
+     - M137 (proved), M31 (waived), M120 and M125 (no proof), M77 and
+       M130 (``unit-outq``)
    * - ``pc_alloc``
      - 4
-     - 0
      - 1
      - 0
      - 0
-     - 0
+     - M84 (proved)
    * - ``pc_xbar``
      - 4
      - 0
      - 0
      - 1
-     - 0
-     - 0
+     - M52 (no proof)
    * - ``pc_notify``
      - 6
-     - 0
-     - 1
      - 1
      - 0
-     - 0
+     - 1
+     - M81 (proved), M139 (no proof)
    * - ``pc_ras``
      - 4
      - 0
      - 0
      - 1
-     - 0
-     - 0
+     - M61 (no proof)
    * - ``pc_csr``
      - 4
-     - 0
      - 1
      - 0
      - 0
-     - 0
+     - M65 (proved)
    * - Total
-     - 59
-     - 0
+     - 102
      - 5
-     - 7
      - 1
-     - 51
+     - 15
+     -
 
-The 51 rows not run on this tree are:
+Eight rows survived their test and seven are argued equivalent with no
+config, so they now count as survived. Every row built, and no test ran
+into the wall-clock limit. M95 leaves the C++ that Verilator generates for
+the cell-buffer testbench unchanged, so no test of that testbench can kill
+it.
 
-- ``pc_ltx``: M85 to M88 and M138, killed on 1e7c8b6. The transmitter has
-  not changed since.
-- ``pc_cbuf``: M01, M71, M72 and M90, killed on 1e7c8b6, and M73, M91,
-  M93 to M97, M99 to M103, M142 and M143, which have no result since the
-  cell buffer changed for timing.
-- ``pc_inq``: M104, M106, M108 to M111, M113 to M115 and M118, killed on
-  1e7c8b6 before the input queues changed for timing.
-- ``pc_outq``: M76 and M77, killed on earlier trees, and M119, M121 to M124
-  and M126 to M136, killed on 1e7c8b6 before the output queues changed.
+Cost of a row by testbench, from the same run. A row's CPU time covers
+slang, Verilator, the compiles that missed the object cache and the test.
+The machine was heavily loaded, so the times are high for an idle machine.
+A full compile is a row whose line changed the model header.
 
-The arguments of M107, M120, M125, M139 and M61 were written on 1e7c8b6
-and have not been checked again against the RTL of this tree.
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 14 14 24
 
-Before the rows run, each of their tests is built and run once on an
-unmutated copy. A test that fails there fails all its rows, because a kill
-means nothing when the test fails anyway. The copies are compiled at
-``-O1``, which builds faster than Verilator's default ``-Os`` and runs the
-unit tests no slower. Every compiler call goes through an object cache in
-the runner, keyed on its arguments, its source, the files that the source
-includes by quoted name and the headers of the object folder. Verilator's
-grouping of .cpp files is turned off for these builds, so a mutant compiles
-only the few generated files that its line changes and takes the rest from
-the unmutated build. We checked that a mutant built through the cache is
-byte-identical to the same mutant built from scratch. ``--no-cache`` and
-``--opt`` give the plain build, and ``--units`` and ``--rows`` choose rows.
+   * - Testbench
+     - Rows
+     - Mean wall time
+     - Mean CPU time
+     - Full compiles (CPU each)
+   * - cbuf
+     - 20
+     - 76 s
+     - 60 s
+     - 4 (159 s)
+   * - inq
+     - 21
+     - 103 s
+     - 80 s
+     - 10 (134 s)
+   * - outq
+     - 24
+     - 76 s
+     - 59 s
+     - 2 (353 s)
+   * - link
+     - 20
+     - 55 s
+     - 41 s
+     - 3 (107 s)
+   * - csr
+     - 8
+     - 60 s
+     - 45 s
+     - 2 (123 s)
+   * - alloc
+     - 4
+     - 46 s
+     - 33 s
+     - 0
+   * - xbar
+     - 4
+     - 34 s
+     - 25 s
+     - 1 (39 s)
+   * - fc
+     - 4
+     - 25 s
+     - 18 s
+     - 1 (39 s)
+   * - notify
+     - 5
+     - 8 s
+     - 6 s
+     - 0
 
-CPU time of the link testbench steps, on a loaded machine:
+A row that compiles only its changed files costs 30 to 35 s of CPU in the
+cbuf, inq, outq and link testbenches. Verilator alone takes 5 to 18 s of
+it (link 5 s, inq 9 s, outq 14 s and cbuf 18 s, measured apart). The five
+proofs took 334 s of wall time (176 s of CPU), M84 the longest at 76 s. The
+whole table took 5,988 s of CPU. The 23 full compiles took 3,327 s of it, and the two in
+the output-queue testbench (M128 and M130) took 353 s each, most of it in
+the 7.5 MB file of its initial process at ``-O1``.
 
-=============================================== ==========
-Step                                            CPU time
-=============================================== ==========
-Full build, ``-Os``, grouped .cpp files          93 s
-Full build, ``-O1``, ungrouped (reference)       123 s
-Mutant build through the cache, ``-O1`` (M39)    29 s
-Test run ``unit-link``, ``-Os`` or ``-O1``       3 s
-=============================================== ==========
+Runner
+~~~~~~
 
-The ten link receiver rows took 320 s with two jobs (302 s of CPU), against
-1,839 s (1,281 s of CPU) when every copy was built in full at ``-Os``. Of
-that, 900 s went to M23, whose test ran into the wall-clock limit and so
-counted as a survivor. The link testbench now stops at its first failing
-step and ends a drain that delivers nothing for 50,000 cycles, so M23 is
-now killed after about 50,000 cycles (under a second). The whole table (28
-rows killed, 2 waived) took 3,007 s with two jobs on the same machine
-(3,118 s of CPU), of which the five unmutated builds took the first 1,400 s.
+``make mutants`` runs every row of the table, ``NPROC`` rows at once, and
+is the mutant step of CI. Each row gets its own copy of the tree, in which
+its line is replaced and which slang must accept. Then:
 
-CI runs the rows marked ``ci`` in the last column of the table (``make
-mutants-ci``), at least one per unit, and ``make mutants`` runs every row. We
-chose the CI rows among those whose test is a unit testbench, because a
-mutated harness takes far longer to build. The test step compiles the
-testbenches and the harness with the same options and through the same
-object cache as the mutant builds, and records its results with a digest of
-the sources. A test that passed there on the same sources is not built and
-run again on an unmutated copy, and each mutant build takes the objects of
-the test step for every file that its line leaves unchanged.
+- a waived row ends there;
+- a row whose test column begins with "equivalent" runs its config in
+  ``dv/mutants/equivalence`` through ``prove.py``, timed like a test;
+- any other row builds the testbench of its test and runs the test, which
+  is stopped at the first line that reports a failed check.
+
+Every testbench reports a failed check on a line that begins with ``FAIL``
+or ``ERROR`` (``[cycle] FAIL`` in the input queue testbench), and the
+simulator reports a failed assertion with ``%Error``. The test's output is
+line-buffered, so the runner sees such a line when it is printed. Such a
+stop counts as a kill only if the unmutated run of the same test printed no
+such line. Otherwise the row counts as survived, and the testbench must be
+fixed. The testbench's own cycle watchdog reports a failed check, so it
+kills. The wall-clock limit of a test or proof is 900 s and that of a build
+3,600 s.
+
+Every test must pass on the unmutated tree. The runner takes the result of
+the test step when its sources are the same (the tree digest that
+``dv/run_tests.sh`` records), and builds and runs the others on an
+unmutated copy before the rows. In CI the mutant step starts together with
+the test step, after the build step has filled the object cache, and takes
+its results when it ends (``--after`` with the process id of the test
+step). A row whose test fails unmutated then survives.
+
+The outcome of each row is printed when the row ends, with its wall and
+CPU time and the number of files it compiled.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20
+
+   * - Outcome
+     - Counted as
+   * - ``killed``, ``killed at its first failure``
+     - killed
+   * - ``proved equivalent``
+     - proved equivalent
+   * - ``waived``
+     - waived
+   * - ``survived``, ``time-out``
+     - survived
+   * - ``no build``, ``build time-out``, ``line gone``
+     - survived
+   * - ``test fails unmutated``, ``test times out unmutated``,
+       ``test does not build unmutated``, ``test not in the list``
+     - survived
+   * - ``equivalent without proof``, ``proof fails``, ``proof time-out``
+     - survived
+   * - ``stopped, test prints failures``
+     - survived
+
+The run ends with the rows counted as survived and one count line::
+
+   mutants: N killed, N proved equivalent, N waived, N survived (N rows)
+
+It exits non-zero unless no row survives and at most two rows are waived.
+
+Every compiler call goes through an object cache in the runner, keyed on
+its arguments, its source, the files that the source includes by quoted
+name and the headers of the object folder. Verilator's grouping of .cpp
+files is turned off for these builds, so a mutant compiles only the
+generated files that its line changes and takes the rest from the build of
+the test step. We checked on an earlier tree that a mutant built through
+the cache is byte-identical to the same mutant built from scratch.
+``--no-cache`` and ``--opt`` give the plain build, and ``--units`` and
+``--rows`` choose rows. Rows start in order of an estimated cost per
+testbench, the longest first.
+
+A row whose line changes the set of model variables changes the model's
+class header. Every generated file includes that header, so such a row
+compiles its whole testbench again. In the run above the usual cause was
+the numbering of the temporaries that Verilator's data-flow optimizer adds,
+which runs across the whole model. The unit testbenches are therefore built
+with ``-fno-dfg``, in the test step and in the mutant builds alike. With it,
+M14, M38, M40, M104 and M109 (input queues) and M37 and M73 (cell buffer)
+change two or three generated files and no header, while M91, a loop one
+step longer, still changes the header. Random initial values are seeded per
+variable name, so the option leaves them as they were, and the cell-buffer
+test ran in 7.2 s of CPU against 7.8 s with the optimizer.
+
+The output-queue testbench is compiled at ``-O0``. Its initial process,
+with every task inlined, is one function in a 7.5 MB file, which took 28 s
+of CPU at ``-O0`` and was stopped after 132 s at ``-O1`` on the loaded
+machine. A full compile of that testbench (M128, M130) took 353 s of CPU
+per row in the run above. Its tests run slower at ``-O0`` (``unit-outq``
+in 12.0 s of CPU against 1.1 s), which costs a row less than a full
+compile at ``-O1``. All 26 unit tests of the list pass with both changes.
 
 ``dv/mutants/run.py --check`` builds nothing. It confirms that every row
 names a line holding its old text, prints the nearest line that holds it

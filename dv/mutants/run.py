@@ -26,19 +26,19 @@ WAIVERS = 2
 # Every testbench marks a failed check with one of these at the start of a line, and so does
 # the simulator for an assertion.
 FAILURE = re.compile(r"^(\[\d+\] )?(FAIL|ERROR)\b|^%Error")
-# Wall seconds of one mutant row, build and test, by testbench
+# Mean wall seconds of a row by testbench, from the whole-table run on c1e5623
 COST = {
-    "build/tb/cbuf/sim": 300,
-    "build/tb/inq/sim": 200,
-    "build/tb/outq/sim": 150,
-    "build/tb/link/sim": 120,
-    "build/tb/alloc/sim": 100,
-    "build/tb/csr/sim": 80,
-    "build/tb/fc/sim": 80,
-    "build/tb/xbar/sim": 60,
-    "build/tb/notify/sim": 40,
-    "proof": 100,
-    "other": 100,
+    "build/tb/inq/sim": 103,
+    "build/tb/cbuf/sim": 76,
+    "build/tb/outq/sim": 76,
+    "proof": 67,
+    "build/tb/csr/sim": 60,
+    "build/tb/link/sim": 55,
+    "build/tb/alloc/sim": 46,
+    "build/tb/xbar/sim": 34,
+    "build/tb/fc/sim": 25,
+    "build/tb/notify/sim": 8,
+    "other": 60,
 }
 PARTS = ("rtl", "dv", "tools", "include", "Makefile")
 

@@ -83,8 +83,10 @@ The specification of the ports and registers is `doc/interface.rst` (with the re
 ## Building and testing
 
 CI runs `.ci/run` on a clean clone. It installs the packages it needs, stops if a tool is
-missing, and runs the steps below in order, each on every core that the run may use (`nproc`).
-A step that fails stops the run, and each step prints its time.
+missing, and runs the steps below on every core that the run may use (`nproc`). Lint, elab
+and build run one after the other, and a step that fails stops the run. Test, formal and
+mutants then start together, and the run fails if any of the three fails. Each step prints
+its output and its time.
 
 | Step | Command | Checks |
 | --- | --- | --- |
@@ -93,7 +95,7 @@ A step that fails stops the run, and each step prints its time.
 | build | `make -j fabric units` | every unit testbench and the harness `obj/pc_fabric`, all at once |
 | test | `make test` | the unit testbenches and top-level scenarios of `dv/tests.list`, one per core |
 | formal | `make formal` | the SymbiYosys proofs of `dv/formal/` |
-| mutants | `make mutants-ci` | the rows of `dv/mutants/table.tsv` marked `ci` |
+| mutants | `make mutants` | every row of `dv/mutants/table.tsv`, run against its test or proved equivalent by its config |
 
 The harness takes a topology and a scenario:
 
@@ -108,16 +110,29 @@ Notes on the steps:
 
 - The testbenches and the harness are compiled at `-O1` (`SIM_OPT`), and their set-up code
   that runs once at `-O0` (`SIM_OPT_SLOW`), by one `make -j`. It runs Verilator for each of
-  them and shares its job slots with their C++ builds.
+  them and shares its job slots with their C++ builds. The output-queue testbench is
+  compiled at `-O0`, because its initial process is one 7.5 MB function. The unit
+  testbenches are built without Verilator's data-flow optimizer, so that a mutant changes
+  only a few generated files.
 - The tests of the list start in list order, longest first, and each fails after 900 s
   (`TEST_TIMEOUT`). A test with status `known` is a listed known issue and may fail. The
   runner ends with one line, `N passed, N failed`, and keeps a log per test in
   `build/test-logs/`. No scenario is shortened for CI.
-- Every C++ compile goes through the object cache of `dv/mutants/run.py`. The mutant step
-  takes the test results of the test step when its sources are the same, so it builds no
-  unmutated copy, and a mutant build compiles only the files that its line changes.
+- Formal and the mutant rows run beside the test step at a lower priority (`nice`), because
+  after its short tests the test step holds only the cores of its long fabric scenarios.
+  Each of the three writes its log to `build/ci/` and the log is printed when the step ends.
+- Every C++ compile goes through the object cache of `dv/mutants/run.py`, so a mutant build
+  compiles only the generated files that its line changes and takes the rest from the build
+  step. The mutant step waits for the end of the test step and takes its results for the
+  unmutated tests when its sources are the same, so it builds no unmutated copy.
+- The mutant step runs `nproc` rows at once, the costliest testbenches first. Each row's test
+  stops at its first failed check. The step prints a line per row as it ends and one count
+  line, `mutants: N killed, N proved equivalent, N waived, N survived (N rows)`. It fails
+  unless no row survives and at most two are waived. A build error, a line gone, a run into
+  the wall-clock limit, a test that fails unmutated and a row argued equivalent without a
+  passing proof all count as survived. The rules are in `doc/verification.rst` (Mutants).
 - `dv/mutants/run.py --check` builds nothing. It confirms that every row names the line
-  that holds its text and that every unit has a row in the CI share.
+  that holds its text.
 
 CI time of the whole `.ci/run` on a clean clone with an empty HOME, in seconds per step:
 
@@ -133,18 +148,18 @@ testbench build, a DRC run and other jobs held two to four cores. The 2-core run
 earlier tree with 55 tests and was not repeated on this one, whose build step took 20% longer
 on 8 cores.
 
-The limits are 30 minutes on 8 cores and 100 minutes on 2. The build step is most of the
-run. The cell-buffer testbench alone is 164 MB of generated C++, more than the harness,
-because its cycle task is inlined at every call, so it is compiled at `-O0`. The longest
-test is `fabric-hotspot-noiso` (433 s on 8 cores alone, 521 s on the shared machine),
-which bounds the test step on many cores. A new testbench adds its build to the build step,
-and a new CI mutant row adds one mutant build and one test run.
+The limits are 30 minutes on 8 cores and 100 minutes on 2. The times above are of the
+earlier schedule, in which the steps ran one after the other and the mutant step ran 11
+rows, and of the cell-buffer testbench before it was cut from 164 MB of C++ at `-O0` to
+14 MB at `-O1`. The build step is most of the run. The longest test is
+`fabric-hotspot-noiso` (433 s on 8 cores alone, 521 s on the shared machine), which bounds
+the test step on many cores while the mutant rows fill the other cores. A new testbench adds
+its build to the build step, and a new mutant row adds one mutant build and one test run.
 
 CI does not run the checks below. Each is a make target, listed with its last result.
 
 | Check | Command | Last result | Commit |
 | --- | --- | --- | --- |
-| Every mutant row, `full` and `ci` | `make mutants` | not run in full; the rows run with `dv/mutants/run.py --rows` gave 59 killed, 5 proved and 7 argued equivalent, 1 waived (M31), 0 survivors, 51 not run | RTL of b7e89b7 (M10 on a951f64) |
 | Line and branch coverage | `make coverage` | passes over every row: 98.4% of lines, 97.1% of branches, every unit at 90% or more, 35 of 35 cover points (`fabric-hotspot-noiso` ran past the then 30-minute run limit and passed alone on the same build) | b7e89b7 |
 | Link errors, 200,000 packets | `make linkerr-200k` | passes, every packet delivered once, no mismatch in either part, 97.9% of the error-free goodput | b7e89b7 |
 | Protocol models | `make model` | passes, `port.m` in 173 s and its slowest variant in 192 s of the 300 s limit | 9c9670e |
@@ -182,8 +197,7 @@ Figures from the runs of this tree. Each names the make target or command that m
 | XOFF round trip | within 64 cycles | 64 cycles by the specification's table at its 14-cycle PHY bound, 52 with the harness's 8-cycle PHY; measured at a leaf input fed by a spine, 36 cycles in the CI run and 37 at worst over seeds 1 to 5 (c28357c) | specification (Input SAQ), `make test` (`fabric-xoff-round-trip`, `unit-link`) |
 | Protocol models | no error | `link.m` 4,017,666 states, `port.m` 193,092 states with lost entries and registered drops, no error; each rule switched off fails | `make model` on 9c9670e |
 | Formal proofs | proved | 7 of 7 (six unbounded, the crossbar bounded at depth 8) | `make formal` |
-| Mutants, CI share | every row killed | 11 of 11 killed | `make mutants-ci` |
-| Mutants, whole table | every row killed or waived (at most two) | 72 rows run: 59 killed, 5 proved and 7 argued equivalent, 1 waived, none survives; 51 not run (see known issues) | `dv/mutants/run.py --rows` on b7e89b7 |
+| Mutants, whole table | every row killed or proved equivalent, at most two waived | 123 rows: 102 killed, 5 proved equivalent, 1 waived, 15 survived (see known issues) | `dv/mutants/run.py --jobs 3` on c1e5623 |
 | Line and branch coverage | 90% of lines and branches in every unit, every cover point hit | 98.4% of lines, 97.1% of branches, lowest unit `pc_lrx` at 95.5% of lines and 90.4% of branches, 35 of 35 cover points | `make coverage` on b7e89b7 |
 | Clock, every unit alone at the slow corner | 96 MHz | 12 of 12 meet | `make synth-BLOCK` (commits in `doc/implementation.rst`) |
 | Clock, every unit laid out alone, both corners | 96 MHz, hold met | 11 of 12 meet, `pc_cbuf_in` misses by 0.202 ns | `make pnr-BLOCK` (commits in `doc/implementation.rst`) |
@@ -244,11 +258,10 @@ its reason.
   second cycle, and a request per SAQ that carries its value would give them back.
   `fabric-xoff-round-trip` measures 36 to 37 cycles, but its XOFF never waits behind other
   owed XOFF or XON words, so the worst case of the table is not driven.
-- Mutants: 51 rows have not run on this tree, most of them in the units whose RTL changed
-  since (`pc_inq`, `pc_outq`, `pc_ltx`) and in `pc_cbuf`, where one mutant build takes
-  about 30 minutes on a loaded machine. They were killed on earlier trees. The written
-  arguments of M61, M77, M107, M120, M125 and M139 have not been checked against this RTL.
-  M27 repeats the line and fault of M24. `make mutants` has not run in full.
+- Mutants: 15 of the 123 rows survive on c1e5623. M77 and M130 (`pc_outq`), M91, M94, M95,
+  M97 and M142 (`pc_cbuf`) and M118 (`pc_inq`) survive their tests. M47, M52, M61, M107,
+  M120, M125 and M139 are argued equivalent with no proof, which counts as survived. M27
+  repeats the line and fault of M24.
 - Coverage ran on b7e89b7, before the latest RTL and model changes. `pc_lrx` is one branch
   over the target (47 of 52): no test reaches its five framing branches (a START during a
   header, a START ahead of sequence with no NAK pending, a duplicate START closing an open
