@@ -1,25 +1,223 @@
 #!/usr/bin/env python3
-"""Proves surviving mutants equivalent to the design with eqy, one config per row id."""
+"""Proves surviving mutants equivalent to the design, one config per row id."""
 import argparse
+import json
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parent))
 import run  # noqa: E402  the mutants' own table reader and line patcher
 
+FLOPS = ("$dff", "$dffe", "$sdff", "$sdffe", "$sdffce", "$adff", "$adffe", "$aldff", "$aldffe",
+         "$dffsr", "$dffsre", "$ff")
 
-def prove(row):
+
+# SEQUENTIAL MITER
+# A config with a [miter] section is proved on a miter of the unmutated and the mutated unit. The
+# two copies power up in the same arbitrary state, the reset named in the config is asserted in
+# the first cycle, and the outputs must agree in every cycle after it. Tying the power-up states
+# together matters for flops without a reset, which would otherwise start apart in the two copies.
+def read_sides(settings, work):
+    files = settings["files"].split()
+    top = settings["top"]
+    lines = []
+    for side in ("gold", "gate"):
+        sources = [f"{side}/{name}" if name.startswith("rtl/") else f"gold/{name}" for name in files]
+        lines += [
+            f"read_slang --top {top} {' '.join(sources)}",
+            f"hierarchy -top {top}",
+            "proc; flatten; memory; opt_clean",
+            f"rename {top} {side}",
+            f"write_rtlil {side}.il",
+            f"write_json {side}.json",
+            "design -reset",
+        ]
+    (work / "sides.ys").write_text("\n".join(lines) + "\n")
+
+
+# A mask line names an output and the output that qualifies it. The output is compared only while
+# its qualifier is 1, for data that its reader takes only together with its valid.
+def view(work, side, masks):
+    ports = json.loads((work / f"{side}.json").read_text())["modules"][side]["ports"]
+    def name(text):
+        return f"\\{text} "
+    lines = [f"module {side}_view ("]
+    lines.append(",\n".join(f"  {'input' if port['direction'] == 'input' else 'output'} "
+                            f"[{len(port['bits']) - 1}:0] {name(key)}" for key, port in ports.items()))
+    lines.append(");")
+    for key, port in ports.items():
+        if port["direction"] != "input":
+            lines.append(f"  wire [{len(port['bits']) - 1}:0] {name('unit_' + key)};")
+    lines.append(f"  {side} unit (")
+    lines.append(",\n".join(f"    .{name(key)}({name(key if port['direction'] == 'input' else 'unit_' + key)})"
+                            for key, port in ports.items()))
+    lines.append("  );")
+    for key, port in ports.items():
+        if port["direction"] == "input":
+            continue
+        if key in masks:
+            lines.append(f"  assign {name(key)} = {name('unit_' + masks[key])} ? {name('unit_' + key)} : "
+                         f"{len(port['bits'])}'d0;")
+        else:
+            lines.append(f"  assign {name(key)} = {name('unit_' + key)};")
+    lines.append("endmodule")
+    return "\n".join(lines) + "\n"
+
+
+def miter_script(settings, work):
+    masks = dict(line.split() for line in settings.get("mask", "").split(",") if line.strip())
+    lines = ["read_rtlil gold.il", "read_rtlil gate.il"]
+    gold, gate = "gold", "gate"
+    if masks:
+        (work / "view.v").write_text(view(work, "gold", masks) + view(work, "gate", masks))
+        lines.append("read_verilog view.v")
+        gold, gate = "gold_view", "gate_view"
+    lines += [
+        f"miter -equiv -flatten -make_assert {gold} {gate} miter",
+        "hierarchy -top miter",
+        "opt_clean",
+        "write_json miter.json",
+    ]
+    (work / "miter.ys").write_text("\n".join(lines) + "\n")
+
+
+def tie_power_up(work, reset):
+    design = json.loads((work / "miter.json").read_text())
+    module = design["modules"]["miter"]
+    names = {name: net["bits"] for name, net in module["netnames"].items() if not net.get("hide_name")}
+    bit_names = {}
+    for name, bits in names.items():
+        for index, bit in enumerate(bits):
+            bit_names.setdefault(bit, []).append((name, index))
+
+    gold_bits, gate_bits = [], []
+    for cell in module["cells"].values():
+        if cell["type"] not in FLOPS:
+            continue
+        for bit in cell["connections"]["Q"]:
+            for name, index in bit_names.get(bit, []):
+                twin = names.get("gate." + name[len("gold."):]) if name.startswith("gold.") else None
+                if twin is not None and len(twin) == len(names[name]):
+                    gold_bits.append(bit)
+                    gate_bits.append(twin[index])
+                    break
+    if not gold_bits:
+        sys.exit("miter: no flop of the gold copy found its twin")
+
+    used = [bit for net in module["netnames"].values() for bit in net["bits"]]
+    used += [bit for item in module["cells"].values() for bits in item["connections"].values() for bit in bits]
+    used += [bit for port in module["ports"].values() for bit in port["bits"]]
+    next_bit = 1 + max(bit for bit in used if isinstance(bit, int))
+    def fresh():
+        nonlocal next_bit
+        next_bit += 1
+        return next_bit - 1
+
+    def cell(kind, connections, directions, **parameters):
+        module["cells"][f"$tie${len(module['cells'])}"] = {
+            "hide_name": 1, "type": kind, "attributes": {},
+            "parameters": {key: format(value, "032b") for key, value in parameters.items()},
+            "port_directions": directions, "connections": connections}
+
+    first, later, same, allowed = fresh(), fresh(), fresh(), fresh()
+    width = len(gold_bits)
+    cell("$initstate", {"Y": [first]}, {"Y": "output"})
+    cell("$not", {"A": [first], "Y": [later]}, {"A": "input", "Y": "output"},
+         A_SIGNED=0, A_WIDTH=1, Y_WIDTH=1)
+    cell("$eq", {"A": gold_bits, "B": gate_bits, "Y": [same]},
+         {"A": "input", "B": "input", "Y": "output"},
+         A_SIGNED=0, B_SIGNED=0, A_WIDTH=width, B_WIDTH=width, Y_WIDTH=1)
+    cell("$or", {"A": [later], "B": [same], "Y": [allowed]},
+         {"A": "input", "B": "input", "Y": "output"},
+         A_SIGNED=0, B_SIGNED=0, A_WIDTH=1, B_WIDTH=1, Y_WIDTH=1)
+    cell("$assume", {"A": [allowed], "EN": ["1"]}, {"A": "input", "EN": "input"})
+
+    for name in reset.split():
+        port = names.get("in_" + name.lstrip("!"))
+        if port is None or len(port) != 1:
+            sys.exit(f"miter: no one-bit input {name.lstrip('!')}")
+        asserted = port[0]
+        if name.startswith("!"):
+            asserted = fresh()
+            cell("$not", {"A": port, "Y": [asserted]}, {"A": "input", "Y": "output"},
+                 A_SIGNED=0, A_WIDTH=1, Y_WIDTH=1)
+        held = fresh()
+        cell("$or", {"A": [later], "B": [asserted], "Y": [held]},
+             {"A": "input", "B": "input", "Y": "output"},
+             A_SIGNED=0, B_SIGNED=0, A_WIDTH=1, B_WIDTH=1, Y_WIDTH=1)
+        cell("$assume", {"A": [held], "EN": ["1"]}, {"A": "input", "EN": "input"})
+
+    checks = [item for item in module["cells"].values() if item["type"] == "$assert"]
+    if len(checks) != 1:
+        sys.exit("miter: expected one output check")
+    checks[0]["connections"]["EN"] = [later]
+    (work / "tied.json").write_text(json.dumps(design))
+    return width
+
+
+def prove_miter(settings, work):
+    read_sides(settings, work)
+    result = subprocess.run(["yosys", "-q", "-l", "sides.log", "sides.ys"], cwd=work,
+                            capture_output=True, text=True)
+    if result.returncode != 0:
+        return "no miter", result.stdout + result.stderr
+    miter_script(settings, work)
+    result = subprocess.run(["yosys", "-q", "-l", "miter.log", "miter.ys"], cwd=work,
+                            capture_output=True, text=True)
+    if result.returncode != 0:
+        return "no miter", result.stdout + result.stderr
+    width = tie_power_up(work, settings["reset"])
+    mode = settings.get("mode", "prove")
+    depth = settings.get("depth", "")
+    (work / "miter.sby").write_text(
+        "[options]\n"
+        f"mode {mode}\n"
+        + (f"depth {depth}\n" if depth else "")
+        + "\n[engines]\n"
+        f"{settings['engine']}\n\n"
+        "[script]\n"
+        "read_json tied.json\n"
+        "prep -top miter\n\n"
+        "[files]\n"
+        "tied.json\n")
+    result = subprocess.run(["sby", "-f", "miter.sby"], cwd=work, capture_output=True, text=True)
+    status = (work / "miter" / "status").read_text().split()[0] if (work / "miter" / "status").is_file() else "ERROR"
+    return ("equivalent" if status == "PASS" else "not proved"), \
+        f"{width} flop bits tied at power-up\n{result.stdout}{result.stderr}"
+
+
+# The [miter] section holds one setting a line, its name first.
+def miter_settings(config):
+    settings = None
+    for line in config.read_text().splitlines():
+        line = line.strip()
+        if line.startswith("["):
+            settings = {} if line == "[miter]" else None if settings is None else settings
+        elif settings is not None and line and not line.startswith("#"):
+            key, _, value = line.partition(" ")
+            settings[key] = value.strip()
+    return settings
+
+
+def prove(row, fault=None):
     work = run.WORK / "equivalence" / row["id"]
     shutil.rmtree(work, ignore_errors=True)
     for part in ("rtl", "dv/sram", "dv/mutants/equivalence"):
         shutil.copytree(run.ROOT / part, work / "gold" / part)
     shutil.copytree(work / "gold" / "rtl", work / "gate" / "rtl")
-    if not run.apply(row, work / "gate"):
+    if not run.apply(fault or row, work / "gate"):
         return "line gone"
-    result = subprocess.run(["eqy", "-f", "-j", "1", str(HERE / f"{row['id']}.eqy"), "-d", "eqy"],
+    config = HERE / f"{row['id']}.eqy"
+    settings = miter_settings(config)
+    if settings is not None:
+        outcome, log = prove_miter(settings, work)
+        (work / "prove.log").write_text(log)
+        return outcome
+    result = subprocess.run(["eqy", "-f", "-j", "1", str(config), "-d", "eqy"],
                             cwd=work, capture_output=True, text=True)
     (work / "eqy.log").write_text(result.stdout + result.stderr)
     return "equivalent" if result.returncode == 0 else "not proved"
@@ -28,6 +226,8 @@ def prove(row):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("ids", nargs="*", help="row ids, default every row with a config")
+    parser.add_argument("--fault", help="apply this row's fault under the config instead, "
+                        "to show that the config can fail")
     args = parser.parse_args()
 
     header, *body = [line for line in run.TABLE.read_text().splitlines() if not line.startswith("#")]
@@ -37,9 +237,12 @@ def main():
 
     proved = 0
     for mutant in ids:
-        outcome = prove(rows[mutant])
+        started = time.time()
+        fault = rows[args.fault] if args.fault else None
+        outcome = prove(rows[mutant], fault)
         proved += outcome == "equivalent"
-        print(f"{mutant}  {rows[mutant]['file']:24} {outcome}")
+        shown = f"{mutant} with the fault of {args.fault}" if fault else mutant
+        print(f"{shown}  {rows[mutant]['file']:24} {outcome}  in {time.time() - started:.0f} s")
     print(f"{proved} passed, {len(ids) - proved} failed")
     sys.exit(0 if proved == len(ids) else 1)
 
