@@ -28,7 +28,7 @@ def read_sides(settings, work):
     for side in ("gold", "gate"):
         sources = [f"{side}/{name}" if name.startswith("rtl/") else f"gold/{name}" for name in files]
         lines += [
-            f"read_slang --top {top} {' '.join(sources)}",
+            f"read_slang --allow-toplevel-iface-ports --top {top} {' '.join(sources)}",
             f"hierarchy -top {top}",
             "proc; flatten; memory; opt_clean",
             f"rename {top} {side}",
@@ -39,8 +39,9 @@ def read_sides(settings, work):
     (work / "sides.ys").write_text("\n".join(lines) + "\n")
 
 
-# A mask line names an output and the output that qualifies it. The output is compared only while
-# its qualifier is 1, for data that its reader takes only together with its valid.
+# A mask entry names an output and the outputs that qualify it, joined by & and each perhaps
+# inverted by !. The output is compared only while its qualifier holds, for data that its reader
+# takes only together with its valid.
 def view(work, side, masks):
     ports = json.loads((work / f"{side}.json").read_text())["modules"][side]["ports"]
     def name(text):
@@ -60,7 +61,9 @@ def view(work, side, masks):
         if port["direction"] == "input":
             continue
         if key in masks:
-            lines.append(f"  assign {name(key)} = {name('unit_' + masks[key])} ? {name('unit_' + key)} : "
+            terms = [("!" if term.startswith("!") else "") + name("unit_" + term.lstrip("!"))
+                     for term in masks[key].split("&")]
+            lines.append(f"  assign {name(key)} = ({' && '.join(terms)}) ? {name('unit_' + key)} : "
                          f"{len(port['bits'])}'d0;")
         else:
             lines.append(f"  assign {name(key)} = {name('unit_' + key)};")
@@ -217,7 +220,7 @@ def prove(row, fault=None):
         outcome, log = prove_miter(settings, work)
         (work / "prove.log").write_text(log)
         return outcome
-    result = subprocess.run(["eqy", "-f", "-j", "1", str(config), "-d", "eqy"],
+    result = subprocess.run(["eqy", "-f", "-j", "3", str(config), "-d", "eqy"],
                             cwd=work, capture_output=True, text=True)
     (work / "eqy.log").write_text(result.stdout + result.stderr)
     return "equivalent" if result.returncode == 0 else "not proved"
