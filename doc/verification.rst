@@ -1314,7 +1314,8 @@ drawn from.
   added a fifth row to the transmitter core and seed 134 three rows in
   ``pc_notify.sv`` itself, whose earlier rows were all in the arbiter it
   instantiates (M138 to M141). These 57 rows hold 26 control and 31 data
-  lines, and the table now holds 57 control and 66 data rows.
+  lines. With the four rows restored below, the table holds 58 control and
+  69 data rows.
 - The rows of ``pc_notify`` run against ``unit-notify`` and those of
   ``pc_ras`` against ``unit-csr``, whose testbench holds the RAS block.
   Every unit has at least one row in the CI share.
@@ -1345,11 +1346,11 @@ drawn from.
      - free list 5, queue 5, read 5, scrub 5
      - 20
    * - ``pc_inq``
-     - head 5, isolation 5, lookup 5, top level 3, transfer 5
-     - 23
+     - head 6, isolation 5, lookup 5, top level 4, transfer 5
+     - 25
    * - ``pc_outq``
-     - arrival 5, isolation 5, markers 1, notification 5, pick 5, purge 5, stream 1
-     - 27
+     - arrival 5, isolation 5, markers 2, notification 5, pick 5, purge 5, stream 2
+     - 29
    * - ``pc_alloc``
      - input stage 1, output stage 2, top level 2
      - 5
@@ -1367,13 +1368,16 @@ drawn from.
      - 5
    * - Total
      -
-     - 123
+     - 127
 
 Survivors
 ~~~~~~~~~
 
-A row that survives its test gets a case that kills it, a proof or an
-argument that it is equivalent, or a waiver. At most two rows are waived.
+A row that survives its test gets a case that kills it, a tool proof that
+it is equivalent, or a waiver with its reason in the table. At most two rows
+are waived. An argument in words is not a disposition: a row whose test
+column begins with "equivalent" has a config in ``dv/mutants/equivalence``,
+named by the row id, and counts only when its proof passes.
 
 - Killed by a new case: M124 (``pc_outq``) holds the pick arbiter in reset,
   which turns the round robin of the architecture into a fixed priority. The
@@ -1395,36 +1399,6 @@ argument that it is equivalent, or a waiver. At most two rows are waived.
   within 4 x C + 64 cycles and its write-back, the bound that Cell buffer
   checks in the specification gives for the sweep. It repeats this in eight
   rounds, each at another phase of the sweep.
-- Proved equivalent with eqy, each config in ``dv/mutants/equivalence``
-  with the reason in its header. M65 and M81 are loops one step past the
-  last element, proved on earlier trees. M84 is the same in the allocator's
-  output stage and M117 and M137 in the input queues' head logic and the
-  output purge. M84 was proved again on this tree after it survived
-  ``unit-alloc``. The configs of M117 and M137 run SAT induction at depth 1
-  with a solver limit of 20 s per partition, and a partition that reaches
-  the limit goes on to PDR. Their earlier configs (SAT at depth 5) had not
-  finished within 900 s. Each config refuses a killed row of its own file,
-  so the proof can fail: M117 refuses M115 and M137 refuses M134 on this
-  tree, and M84 refused M13 on an earlier one.
-- Argued equivalent, with the argument in the row's test column. Each
-  changes a value that no later cycle reads, which only a sequential proof
-  with the units around it could show, and eqy does not do that. M47
-  (``pc_fc``), M61 (``pc_ras``) and M120 (``pc_outq``) are reset values
-  that are overwritten or never read before a later load. M139
-  (``pc_notify``) is the reset value of ``ready``, which no request can meet
-  in the first cycle after the reset. M52 (``pc_xbar``) is the CRC of a
-  cancelled grant's beat. That beat always carries sop, because a port
-  reset never marks a head slot that has started, and the output writes no
-  sop beat into its buffer. M107 (``pc_inq``) and M125 (``pc_outq``) are
-  defaults of a select that is read only when one of its cases matched.
-  The runner counts a row whose test column begins with "equivalent" and
-  that has no config as ``equivalent (argued)``.
-- A merge had put unit tests back into the test column of M47, M52, M77
-  and M84. M47 and M84 survived those tests on this tree, M52 survived
-  ``unit-xbar``, and all three got their dispositions back after the
-  argument or proof was checked against the RTL of this tree. M77 still
-  names ``unit-outq`` and has not run on this tree, so its argument has not
-  been checked against the output queue after the timing changes.
 - Killed by a new case: M10 (``pc_outq`` notification) clears the owed
   XOFF of a queue's current sender whenever any queue's event is picked, not
   only when that queue's own XOFF is picked. It survived ``unit-outq`` on
@@ -1433,8 +1407,152 @@ argument that it is equivalent, or a waiver. At most two rows are waived.
   two inputs each, with an XON owed by a fourth, and requires each event on
   the bus exactly once. Against the mutant, three of the four XOFFs of the
   first round and five of the six of the second never appear.
-- Waived, with the reason in the table: M31 (``pc_marker``) changes a
-  default used only for a queue number that grants never carry.
+- Proved equivalent with eqy: M65, M81, M84, M117, M137, M16 and M26, each
+  a loop that runs one step past the last element and writes nothing there.
+  M16 (``pc_inq``) is proved with the submodules of the input queues as the
+  same black boxes on both sides, and M26 (``pc_marker``) with the
+  parameters of both the output and the input queues. M117 and M137 run SAT
+  induction at depth 1 with a solver limit of 20 s per partition, and a
+  partition that reaches the limit goes on to PDR.
+- Proved equivalent by a sequential miter: M21, M47, M52, M61, M77, M107,
+  M120, M125 and M139. These change a reset value or a default that no
+  reader takes, which only a proof over time can show.
+
+A config with a ``[miter]`` section is run by
+``dv/mutants/equivalence/prove.py`` as follows:
+
+- The unit named by ``top`` is read twice, unmutated and mutated, and the
+  two copies are joined in a miter with shared inputs.
+- Both copies power up in the same arbitrary state. The resets named by
+  ``reset`` are asserted in the first cycle, and the outputs must agree in
+  every cycle after it. Every other input is free in every cycle.
+- A ``mask`` entry compares an output only while its qualifier holds. It is
+  used only where every reader of the output takes it together with that
+  qualifier.
+- Where the fault needs the unit's neighbours, a small wrapper in the same
+  folder puts in front of it the registers that the design has there, and
+  nothing more.
+- A mutated flop whose next state is built exactly as its unmutated twin's
+  is merged into the twin before the proof, so the prover sees only the
+  flops that the fault can reach. SymbiYosys PDR (``abc pdr``) proves the
+  rest. The proof is unbounded.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 44 10 10
+
+   * - Row
+     - Unit proved
+     - Mask or neighbours
+     - Refuses
+     - Time
+   * - M21
+     - ``pc_outq_stream``
+     - ``pkt_sop`` with ``pkt_valid``, ``out_sop`` with ``out_valid``
+     - M42
+     - TIME_M21
+   * - M47
+     - ``pc_fc``
+     - none
+     - M45
+     - TIME_M47
+   * - M52
+     - ``pc_xbar``
+     - CRC of each output beat with valid and without bad
+     - M51
+     - TIME_M52
+   * - M61
+     - ``pc_ras``
+     - ``cap_port`` with ``cap_valid``
+     - M62
+     - TIME_M61
+   * - M77
+     - ``pc_outq_purge``
+     - registered port reset and buffer fault in front
+     - M134
+     - TIME_M77
+   * - M107
+     - ``pc_inq_lookup``
+     - ``bound_index`` with ``bound_refused``
+     - M104
+     - TIME_M107
+   * - M120
+     - ``pc_outq_arrive``
+     - none
+     - M33
+     - TIME_M120
+   * - M125
+     - ``pc_outq_pick``
+     - ``deq_hdr`` with ``deq_valid``, ``stream_rst`` with ``unit_rst``
+     - M123
+     - TIME_M125
+   * - M139
+     - ``pc_notify``
+     - request registers of the eight output queues in front
+     - M140
+     - TIME_M139
+
+Every config was shown able to fail: run with ``prove.py ID --fault
+OTHER``, it refuses the fault of a killed row of its own file (the column
+Refuses above). M16 refuses M22, and on an earlier tree M117 and M137
+refused M115 and M134.
+``pc_marker.sv`` has no killed row, so M26 was shown to refuse M31, whose
+default does reach the unit's outputs.
+
+Two findings of the miters are worth noting:
+
+- M52's written argument was that the beat of a cancelled grant always
+  carries sop. The miter found a cancel in the cycle after the first beat of
+  the packet moved, when the source's port reset rises in that same cycle,
+  so the beat carries eop and bad without sop. The proof rests on the bad
+  flag instead. A packet whose trailer is bad ends with END_NULL, which
+  carries no CRC-32. Whether the input queues can raise that timing in the
+  whole switch was not checked.
+- M125 is proved with ``stream_rst`` asserted along with ``unit_rst`` in
+  the first cycle, as the output queue always does. With ``unit_rst`` alone
+  the proof fails, because ``sel_valid`` is cleared by ``stream_rst`` only.
+
+Waived, with the reason in the table:
+
+- M31 (``pc_marker``) changes a default used only for a queue number that
+  grants never carry. A proof would need the grant path of the output queue
+  in front of the marker.
+- M116 (``pc_inq_head``) holds ``quiet`` and ``candidate`` low in the cycle
+  after a flush, so a buffer fault or a head discard that falls in that
+  cycle is acted on one cycle later. This is not equivalent, and no check
+  from the specification can see it, because the specification bounds
+  neither to the cycle.
+
+Restored rows
+~~~~~~~~~~~~~
+
+Five rows that had survived had left the table. M16, M21, M26 and M116 are
+back with their ids and faults, on the lines that do their job today:
+
+- M16 left in 46a7305 as "line gone", although its loop was still in
+  ``pc_inq.sv``. Today the grant count update is split into a select of
+  registered outcomes and the register loop, and the row is on the register
+  loop (``pc_inq.sv`` line 642), the loop that writes ``granted_cells``.
+- M21 left in 46a7305 as "line gone" while ``out_sop`` still had its reset
+  in ``pc_outq.sv``, together with its eqy config. The word stream now sits
+  in ``pc_outq_stream.sv``, and the row is on the reset of ``out_sop`` there
+  (line 92).
+- M26 left in 46a7305 as "line gone" while the marker loop was still in
+  ``pc_outq_iso.sv``, together with its eqy config. The markers now sit in
+  the shared ``pc_marker.sv``, and the row is on the loop that forms the
+  reached tags and the unblock of each marker (line 193), which is the job
+  of the old loop. The parent hold that the old loop formed as well has a
+  loop of its own today.
+- M116 was waived in 0c1ab15 and left in the merge 0f5afda, after 4a03c53
+  wrote its line ``if (flush) eligible_before <= '0;`` as a block. The row
+  is on the clear of ``eligible_before`` in that block (line 73).
+- M32 stays out. 46a7305 replaced its eqy proof by a waiver, and 733bfd0
+  made the release index a register that holds its value, so the default of
+  the free index is gone. The row left in the merge 31c4955.
+
+A merge had also put unit tests back into the test column of M47, M52, M77
+and M84, and the rows got their dispositions back afterwards. M77 then kept
+``unit-outq``, which it survives on this tree, and it is now proved.
 
 Results
 ~~~~~~~
@@ -1573,11 +1691,13 @@ The 51 rows not run on this tree are:
   cell buffer changed for timing.
 - ``pc_inq``: M104, M106, M108 to M111, M113 to M115 and M118, killed on
   1e7c8b6 before the input queues changed for timing.
-- ``pc_outq``: M76 and M77, killed on earlier trees, and M119, M121 to M124
-  and M126 to M136, killed on 1e7c8b6 before the output queues changed.
+- ``pc_outq``: M76 and M77, killed on earlier trees (M77 is now proved),
+  and M119, M121 to M124 and M126 to M136, killed on 1e7c8b6 before the
+  output queues changed.
 
-The arguments of M107, M120, M125, M139 and M61 were written on 1e7c8b6
-and have not been checked again against the RTL of this tree.
+The seven argued rows of this table (M47, M52, M61, M107, M120, M125 and
+M139) have since been proved on the RTL of ae48bd7, and M77 as well, as
+Survivors describes. ae48bd7 has the RTL of a951f64.
 
 Before the rows run, each of their tests is built and run once on an
 unmutated copy. A test that fails there fails all its rows, because a kill

@@ -5,6 +5,7 @@ import json
 import shutil
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -44,6 +45,11 @@ def read_sides(settings, work):
 # takes only together with its valid.
 def view(work, side, masks):
     ports = json.loads((work / f"{side}.json").read_text())["modules"][side]["ports"]
+    outputs = {key for key, port in ports.items() if port["direction"] == "output"}
+    named = set(masks) | {term.lstrip("!") for value in masks.values() for term in value.split("&")}
+    if named - outputs:
+        sys.exit(f"miter: mask names no output {' '.join(sorted(named - outputs))}")
+
     def name(text):
         return f"\\{text} "
     lines = [f"module {side}_view ("]
@@ -88,6 +94,96 @@ def miter_script(settings, work):
     (work / "miter.ys").write_text("\n".join(lines) + "\n")
 
 
+# FLOP MERGING
+# A gate flop whose next state is built exactly as its gold twin's, from the same inputs and from
+# flops merged in turn, holds the same value in every cycle, because the twins start alike. Such
+# flops are merged into their gold twins before the proof, so that the prover sees only the
+# flops that the fault can reach. The merged set starts with every pair and loses each pair whose
+# next state differs, until none is lost.
+def merge_twins(module, pairs):
+    drivers = {}
+    for name, item in module["cells"].items():
+        for port, direction in item["port_directions"].items():
+            if direction == "output":
+                for index, bit in enumerate(item["connections"][port]):
+                    drivers[bit] = (name, port, index)
+    inputs = {bit: (port, index) for port, net in module["ports"].items()
+              if net["direction"] == "input" for index, bit in enumerate(net["bits"])}
+    gold_of = dict((gate, gold) for gold, gate in pairs)
+    merged = set(gold_of)
+
+    while True:
+        shapes = {}
+        memo = {}
+        numbers = {}
+
+        def shape(bit):
+            if not isinstance(bit, int):
+                return ("const", bit)
+            if bit in memo:
+                return memo[bit]
+            if bit in inputs:
+                result = ("input",) + inputs[bit]
+            elif bit not in drivers:
+                result = ("open", bit)
+            else:
+                name, port, index = drivers[bit]
+                item = module["cells"][name]
+                if item["type"] in FLOPS:
+                    owner = gold_of[bit] if bit in merged else bit
+                    result = ("state", owner)
+                else:
+                    result = ("out", cell_shape(name), port, index)
+            memo[bit] = result
+            return result
+
+        def cell_shape(name):
+            if name not in shapes:
+                item = module["cells"][name]
+                connections = tuple(sorted((port, tuple(shape(bit) for bit in bits))
+                                           for port, bits in item["connections"].items()
+                                           if item["port_directions"][port] == "input"))
+                key = (item["type"], tuple(sorted(item["parameters"].items())), connections)
+                shapes[name] = numbers.setdefault(key, len(numbers))
+            return shapes[name]
+
+        def next_state(bit):
+            name, port, index = drivers[bit]
+            item = module["cells"][name]
+            width = len(item["connections"]["Q"])
+            parts = []
+            for key, bits in sorted(item["connections"].items()):
+                if item["port_directions"][key] != "input":
+                    continue
+                parts.append((key, shape(bits[index]) if len(bits) == width else tuple(shape(b) for b in bits)))
+            values = tuple(sorted((key, value[::-1][index] if len(value) == width and set(value) <= set("01xz")
+                                   else value) for key, value in item["parameters"].items()
+                                  if key not in ("WIDTH",)))
+            return (item["type"], values, tuple(parts))
+
+        lost = {gate for gate in merged if next_state(gate) != next_state(gold_of[gate])}
+        if not lost:
+            break
+        merged -= lost
+
+    # Every reader of a merged gate flop reads its gold twin, and the gate flop goes.
+    def replace(bits):
+        return [gold_of[bit] if bit in merged else bit for bit in bits]
+    for name in [name for name, item in module["cells"].items()
+                 if item["type"] in FLOPS and any(bit in merged for bit in item["connections"]["Q"])]:
+        item = module["cells"][name]
+        if all(bit in merged for bit in item["connections"]["Q"]):
+            del module["cells"][name]
+    for item in module["cells"].values():
+        for port, bits in item["connections"].items():
+            if item["port_directions"][port] == "input":
+                item["connections"][port] = replace(bits)
+    for net in module["ports"].values():
+        if net["direction"] != "input":
+            net["bits"] = replace(net["bits"])
+    return [(gold, gate) for gold, gate in pairs if gate not in merged], len(merged)
+
+
 def tie_power_up(work, reset):
     design = json.loads((work / "miter.json").read_text())
     module = design["modules"]["miter"]
@@ -110,6 +206,10 @@ def tie_power_up(work, reset):
                     break
     if not gold_bits:
         sys.exit("miter: no flop of the gold copy found its twin")
+    pairs, merged = merge_twins(module, list(zip(gold_bits, gate_bits)))
+    (work / "merged").write_text(f"{merged} gate flop bits merged into their gold twins, {len(pairs)} left\n")
+    gold_bits = [gold for gold, gate in pairs]
+    gate_bits = [gate for gold, gate in pairs]
 
     used = [bit for net in module["netnames"].values() for bit in net["bits"]]
     used += [bit for item in module["cells"].values() for bits in item["connections"].values() for bit in bits]
@@ -131,13 +231,14 @@ def tie_power_up(work, reset):
     cell("$initstate", {"Y": [first]}, {"Y": "output"})
     cell("$not", {"A": [first], "Y": [later]}, {"A": "input", "Y": "output"},
          A_SIGNED=0, A_WIDTH=1, Y_WIDTH=1)
-    cell("$eq", {"A": gold_bits, "B": gate_bits, "Y": [same]},
-         {"A": "input", "B": "input", "Y": "output"},
-         A_SIGNED=0, B_SIGNED=0, A_WIDTH=width, B_WIDTH=width, Y_WIDTH=1)
-    cell("$or", {"A": [later], "B": [same], "Y": [allowed]},
-         {"A": "input", "B": "input", "Y": "output"},
-         A_SIGNED=0, B_SIGNED=0, A_WIDTH=1, B_WIDTH=1, Y_WIDTH=1)
-    cell("$assume", {"A": [allowed], "EN": ["1"]}, {"A": "input", "EN": "input"})
+    if width:
+        cell("$eq", {"A": gold_bits, "B": gate_bits, "Y": [same]},
+             {"A": "input", "B": "input", "Y": "output"},
+             A_SIGNED=0, B_SIGNED=0, A_WIDTH=width, B_WIDTH=width, Y_WIDTH=1)
+        cell("$or", {"A": [later], "B": [same], "Y": [allowed]},
+             {"A": "input", "B": "input", "Y": "output"},
+             A_SIGNED=0, B_SIGNED=0, A_WIDTH=1, B_WIDTH=1, Y_WIDTH=1)
+        cell("$assume", {"A": [allowed], "EN": ["1"]}, {"A": "input", "EN": "input"})
 
     for name in reset.split():
         port = names.get("in_" + name.lstrip("!"))
@@ -168,12 +269,29 @@ def prove_miter(settings, work):
                             capture_output=True, text=True)
     if result.returncode != 0:
         return "no miter", result.stdout + result.stderr
-    miter_script(settings, work)
+    try:
+        miter_script(settings, work)
+    except SystemExit as stop:
+        return "no miter", str(stop)
     result = subprocess.run(["yosys", "-q", "-l", "miter.log", "miter.ys"], cwd=work,
                             capture_output=True, text=True)
     if result.returncode != 0:
         return "no miter", result.stdout + result.stderr
-    width = tie_power_up(work, settings["reset"])
+    # The shape of a deep cone is found by recursion, which needs a larger stack.
+    threading.stack_size(1 << 29)
+    sys.setrecursionlimit(1 << 20)
+    outcome = {}
+    def tie():
+        try:
+            outcome["width"] = tie_power_up(work, settings["reset"])
+        except SystemExit as stop:
+            outcome["stop"] = str(stop)
+    worker = threading.Thread(target=tie)
+    worker.start()
+    worker.join()
+    if "width" not in outcome:
+        return "no miter", outcome.get("stop", "")
+    width = outcome["width"]
     mode = settings.get("mode", "prove")
     depth = settings.get("depth", "")
     (work / "miter.sby").write_text(
@@ -190,7 +308,7 @@ def prove_miter(settings, work):
     result = subprocess.run(["sby", "-f", "miter.sby"], cwd=work, capture_output=True, text=True)
     status = (work / "miter" / "status").read_text().split()[0] if (work / "miter" / "status").is_file() else "ERROR"
     return ("equivalent" if status == "PASS" else "not proved"), \
-        f"{width} flop bits tied at power-up\n{result.stdout}{result.stderr}"
+        f"{width} flop bits tied at power-up, " + (work / "merged").read_text() + f"{result.stdout}{result.stderr}"
 
 
 # The [miter] section holds one setting a line, its name first.

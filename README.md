@@ -144,7 +144,7 @@ CI does not run the checks below. Each is a make target, listed with its last re
 
 | Check | Command | Last result | Commit |
 | --- | --- | --- | --- |
-| Every mutant row, `full` and `ci` | `make mutants` | not run in full; the rows run with `dv/mutants/run.py --rows` gave 59 killed, 5 proved and 7 argued equivalent, 1 waived (M31), 0 survivors, 51 not run | RTL of b7e89b7 (M10 on a951f64) |
+| Every mutant row, `full` and `ci` | `make mutants` | not run in full; of 127 rows, 59 killed with `dv/mutants/run.py --rows`, 16 proved equivalent with `dv/mutants/equivalence/prove.py`, 2 waived (M31, M116), 0 survivors, 50 not run | kills on the RTL of b7e89b7 (M10 on a951f64), proofs on ae48bd7 |
 | Line and branch coverage | `make coverage` | passes over every row: 98.4% of lines, 97.1% of branches, every unit at 90% or more, 35 of 35 cover points (`fabric-hotspot-noiso` ran past the then 30-minute run limit and passed alone on the same build) | b7e89b7 |
 | Link errors, 200,000 packets | `make linkerr-200k` | passes, every packet delivered once, no mismatch in either part, 97.9% of the error-free goodput | b7e89b7 |
 | Protocol models | `make model` | passes, `port.m` in 173 s and its slowest variant in 192 s of the 300 s limit | 9c9670e |
@@ -183,7 +183,7 @@ Figures from the runs of this tree. Each names the make target or command that m
 | Protocol models | no error | `link.m` 4,017,666 states, `port.m` 193,092 states with lost entries and registered drops, no error; each rule switched off fails | `make model` on 9c9670e |
 | Formal proofs | proved | 7 of 7 (six unbounded, the crossbar bounded at depth 8) | `make formal` |
 | Mutants, CI share | every row killed | 11 of 11 killed | `make mutants-ci` |
-| Mutants, whole table | every row killed or waived (at most two) | 72 rows run: 59 killed, 5 proved and 7 argued equivalent, 1 waived, none survives; 51 not run (see known issues) | `dv/mutants/run.py --rows` on b7e89b7 |
+| Mutants, whole table | every row killed, proved equivalent by a tool, or waived (at most two) | 77 of 127 rows: 59 killed, 16 proved equivalent, 2 waived, none survives; 50 not run (see known issues) | `dv/mutants/run.py --rows` on b7e89b7, `dv/mutants/equivalence/prove.py` on ae48bd7 |
 | Line and branch coverage | 90% of lines and branches in every unit, every cover point hit | 98.4% of lines, 97.1% of branches, lowest unit `pc_lrx` at 95.5% of lines and 90.4% of branches, 35 of 35 cover points | `make coverage` on b7e89b7 |
 | Clock, every unit alone at the slow corner | 96 MHz | 12 of 12 meet | `make synth-BLOCK` (commits in `doc/implementation.rst`) |
 | Clock, every unit laid out alone, both corners | 96 MHz, hold met | 11 of 12 meet, `pc_cbuf_in` misses by 0.202 ns | `make pnr-BLOCK` (commits in `doc/implementation.rst`) |
@@ -244,11 +244,12 @@ its reason.
   second cycle, and a request per SAQ that carries its value would give them back.
   `fabric-xoff-round-trip` measures 36 to 37 cycles, but its XOFF never waits behind other
   owed XOFF or XON words, so the worst case of the table is not driven.
-- Mutants: 51 rows have not run on this tree, most of them in the units whose RTL changed
+- Mutants: 50 rows have not run on this tree, most of them in the units whose RTL changed
   since (`pc_inq`, `pc_outq`, `pc_ltx`) and in `pc_cbuf`, where one mutant build takes
-  about 30 minutes on a loaded machine. They were killed on earlier trees. The written
-  arguments of M61, M77, M107, M120, M125 and M139 have not been checked against this RTL.
-  M27 repeats the line and fault of M24. `make mutants` has not run in full.
+  about 30 minutes on a loaded machine. They were killed on earlier trees. M31 and M116 are
+  waived, and M116 is a real difference: it delays by one cycle a buffer flush or head discard
+  that falls in the cycle after a flush, which the specification does not bound. M27 repeats
+  the line and fault of M24. `make mutants` has not run in full.
 - Coverage ran on b7e89b7, before the latest RTL and model changes. `pc_lrx` is one branch
   over the target (47 of 52): no test reaches its five framing branches (a START during a
   header, a START ahead of sequence with no NAK pending, a duplicate START closing an open
