@@ -1432,9 +1432,9 @@ A config with a ``[miter]`` section is run by
 - Where the fault needs the unit's neighbours, a small wrapper in the same
   folder puts in front of it the registers that the design has there, and
   nothing more.
-- A mutated flop whose next state is built exactly as its unmutated twin's
-  is merged into the twin before the proof, so the prover sees only the
-  flops that the fault can reach. SymbiYosys PDR (``abc pdr``) proves the
+- A flop of the mutated copy whose next state is built exactly as its
+  twin's in the unmutated copy is merged into the twin before the proof, so
+  the prover sees only the flops that the fault can reach. SymbiYosys PDR (``abc pdr``) proves the
   rest. The proof is unbounded.
 
 .. list-table::
@@ -1492,19 +1492,19 @@ A config with a ``[miter]`` section is run by
      - M140
      - TIME_M139
 
-Every config was shown able to fail: run with ``prove.py ID --fault
-OTHER``, it refuses the fault of a killed row of its own file (the column
-Refuses above). M16 refuses M22, and on an earlier tree M117 and M137
-refused M115 and M134.
-``pc_marker.sv`` has no killed row, so M26 was shown to refuse M31, whose
-default does reach the unit's outputs.
+Every config was shown able to fail. Run as ``prove.py ID --fault OTHER``,
+it refuses the fault of a killed row of its own file (the column Refuses
+above). M16 refuses M22, and on an earlier tree M117 and M137 refused M115
+and M134. ``pc_marker.sv`` has no killed row, so M26 was shown to refuse
+M31, whose default does reach the unit's outputs.
 
 Two findings of the miters are worth noting:
 
 - M52's written argument was that the beat of a cancelled grant always
-  carries sop. The miter found a cancel in the cycle after the first beat of
-  the packet moved, when the source's port reset rises in that same cycle,
-  so the beat carries eop and bad without sop. The proof rests on the bad
+  carries sop. The miter found a counterexample: when the port reset of the
+  source rises in the cycle in which the first beat of its packet moves,
+  the slot is cancelled in the next cycle, and the cancel beat carries eop
+  and bad without sop. The proof rests on the bad
   flag instead. A packet whose trailer is bad ends with END_NULL, which
   carries no CRC-32. Whether the input queues can raise that timing in the
   whole switch was not checked.

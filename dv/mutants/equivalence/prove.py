@@ -132,10 +132,41 @@ def merge_twins(module, pairs):
                 if item["type"] in FLOPS:
                     owner = gold_of[bit] if bit in merged else bit
                     result = ("state", owner)
+                elif bitwise(item):
+                    result = bit_shape(item, index)
                 else:
                     result = ("out", cell_shape(name), port, index)
             memo[bit] = result
             return result
+
+        # A mux or a bitwise gate of equal widths is followed bit by bit, so that a fault in
+        # one bit of a wide select does not set apart the other bits.
+        def bitwise(item):
+            widths = {key: int(value, 2) for key, value in item["parameters"].items()
+                      if key in ("A_WIDTH", "B_WIDTH", "Y_WIDTH")}
+            signed = any(int(item["parameters"].get(key, "0"), 2) for key in ("A_SIGNED", "B_SIGNED"))
+            if item["type"] in ("$mux", "$pmux"):
+                return True
+            if item["type"] in ("$and", "$or", "$xor", "$xnor"):
+                return not signed and len(set(widths.values())) == 1
+            if item["type"] == "$not":
+                return not signed and widths.get("A_WIDTH") == widths.get("Y_WIDTH")
+            return False
+
+        def bit_shape(item, index):
+            connections = item["connections"]
+            if item["type"] == "$mux":
+                return ("$mux", shape(connections["S"][0]), shape(connections["A"][index]),
+                        shape(connections["B"][index]))
+            if item["type"] == "$pmux":
+                width = len(connections["A"])
+                return ("$pmux", tuple(shape(bit) for bit in connections["S"]),
+                        shape(connections["A"][index]),
+                        tuple(shape(connections["B"][case * width + index])
+                              for case in range(len(connections["S"]))))
+            if item["type"] == "$not":
+                return ("$not", shape(connections["A"][index]))
+            return (item["type"], shape(connections["A"][index]), shape(connections["B"][index]))
 
         def cell_shape(name):
             if name not in shapes:
