@@ -1450,7 +1450,7 @@ A config with a ``[miter]`` section is run by
      - ``pc_outq_stream``
      - ``pkt_sop`` with ``pkt_valid``, ``out_sop`` with ``out_valid``
      - M42
-     - TIME_M21
+     - 4 s
    * - M47
      - ``pc_fc``
      - none
@@ -1460,43 +1460,54 @@ A config with a ``[miter]`` section is run by
      - ``pc_xbar``
      - CRC of each output beat with valid and without bad
      - M51
-     - TIME_M52
+     - 32 s
    * - M61
      - ``pc_ras``
      - ``cap_port`` with ``cap_valid``
      - M62
-     - TIME_M61
+     - 10 s
    * - M77
      - ``pc_outq_purge``
      - registered port reset and buffer fault in front
      - M134
-     - TIME_M77
+     - 11 s
    * - M107
      - ``pc_inq_lookup``
      - ``bound_index`` with ``bound_refused``
      - M104
-     - TIME_M107
+     - 4 s
    * - M120
      - ``pc_outq_arrive``
      - none
      - M33
-     - TIME_M120
+     - 4 s
    * - M125
      - ``pc_outq_pick``
      - ``deq_hdr`` with ``deq_valid``, ``stream_rst`` with ``unit_rst``
      - M123
-     - TIME_M125
+     - 359 s
    * - M139
      - ``pc_notify``
      - request registers of the eight output queues in front
      - M140
-     - TIME_M139
+     - 28 s
+
+The times are wall-clock times of ``prove.py`` on ae48bd7, on a machine
+shared with other builds (load average 30 to 40 on 8 cores). The eqy
+configs took 137 s (M16), 58 s (M26), 79 s
+(M65), 14 s (M81), 43 s (M84), 52 s (M117) and 10 s (M137).
 
 Every config was shown able to fail. Run as ``prove.py ID --fault OTHER``,
 it refuses the fault of a killed row of its own file (the column Refuses
 above). M16 refuses M22, and on an earlier tree M117 and M137 refused M115
 and M134. ``pc_marker.sv`` has no killed row, so M26 was shown to refuse
 M31, whose default does reach the unit's outputs.
+
+As a cross-check, every row of the miter list, M16, M26, M31 and M116 ran
+against its unit test (``unit-csr``, ``unit-inq``, ``unit-outq``,
+``unit-notify``, ``unit-fc`` or ``unit-xbar``) with ``dv/mutants/run.py
+--rows`` on this tree, and every one survived. For the proved rows this is
+what the proof requires.
 
 Two findings of the miters are worth noting:
 
