@@ -1434,8 +1434,14 @@ A config with a ``[miter]`` section is run by
   nothing more.
 - A flop of the mutated copy whose next state is built exactly as its
   twin's in the unmutated copy is merged into the twin before the proof, so
-  the prover sees only the flops that the fault can reach. SymbiYosys PDR (``abc pdr``) proves the
-  rest. The proof is unbounded.
+  the prover sees only the flops that the fault can reach. SymbiYosys PDR
+  (``abc pdr``) proves the rest, which is an unbounded proof.
+- PDR had not finished M47 in two runs of about 15 minutes each. The timer
+  feeds the state machine, so only 21 of its 528 flop bits merge. Its config therefore
+  states an invariant: the timers of the two copies may differ outside
+  ``LINK_INIT``, and every other flop agrees in every cycle after the
+  first. With these checks added the miter is inductive, and SymbiYosys
+  k-induction (``smtbmc``, depth 2) proves it.
 
 .. list-table::
    :header-rows: 1
@@ -1453,9 +1459,9 @@ A config with a ``[miter]`` section is run by
      - 4 s
    * - M47
      - ``pc_fc``
-     - none
+     - none, k-induction with an invariant
      - M45
-     - TIME_M47
+     - 36 s
    * - M52
      - ``pc_xbar``
      - CRC of each output beat with valid and without bad

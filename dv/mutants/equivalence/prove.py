@@ -215,7 +215,7 @@ def merge_twins(module, pairs):
     return [(gold, gate) for gold, gate in pairs if gate not in merged], len(merged)
 
 
-def tie_power_up(work, reset):
+def tie_power_up(work, reset, invariant=None):
     design = json.loads((work / "miter.json").read_text())
     module = design["modules"]["miter"]
     names = {name: net["bits"] for name, net in module["netnames"].items() if not net.get("hide_name")}
@@ -290,6 +290,44 @@ def tie_power_up(work, reset):
     if len(checks) != 1:
         sys.exit("miter: expected one output check")
     checks[0]["connections"]["EN"] = [later]
+
+    # INVARIANT FOR INDUCTION
+    # An invariant line names the flops that may differ between the copies and the condition
+    # under which they agree. Every other flop left by the merging must agree after the first
+    # cycle. These checks make the miter inductive, so that k-induction can prove it.
+    if invariant:
+        held, _, condition = invariant.partition(" when ")
+        signal, _, value = condition.partition("=")
+        def own(bit):
+            return [name.split(".", 1)[1] for name, _ in bit_names[bit] if name.startswith("gold.")]
+        always = [(gold, gate) for gold, gate in pairs if held not in own(gold)]
+        sometimes = [(gold, gate) for gold, gate in pairs if held in own(gold)]
+        selected = names.get("gold." + signal)
+        if selected is None:
+            sys.exit(f"miter: no signal {signal}")
+
+        def check(chosen, guard):
+            agree = fresh()
+            cell("$eq", {"A": [gold for gold, _ in chosen], "B": [gate for _, gate in chosen], "Y": [agree]},
+                 {"A": "input", "B": "input", "Y": "output"},
+                 A_SIGNED=0, B_SIGNED=0, A_WIDTH=len(chosen), B_WIDTH=len(chosen), Y_WIDTH=1)
+            if guard is not None:
+                relaxed = fresh()
+                cell("$or", {"A": [guard], "B": [agree], "Y": [relaxed]},
+                     {"A": "input", "B": "input", "Y": "output"},
+                     A_SIGNED=0, B_SIGNED=0, A_WIDTH=1, B_WIDTH=1, Y_WIDTH=1)
+                agree = relaxed
+            cell("$assert", {"A": [agree], "EN": [later]}, {"A": "input", "EN": "input"})
+
+        if always:
+            check(always, None)
+        if sometimes:
+            outside = fresh()
+            cell("$ne", {"A": selected, "B": list(format(int(value), f"0{len(selected)}b")[::-1]),
+                         "Y": [outside]},
+                 {"A": "input", "B": "input", "Y": "output"},
+                 A_SIGNED=0, B_SIGNED=0, A_WIDTH=len(selected), B_WIDTH=len(selected), Y_WIDTH=1)
+            check(sometimes, outside)
     (work / "tied.json").write_text(json.dumps(design))
     return width
 
@@ -314,7 +352,7 @@ def prove_miter(settings, work):
     outcome = {}
     def tie():
         try:
-            outcome["width"] = tie_power_up(work, settings["reset"])
+            outcome["width"] = tie_power_up(work, settings["reset"], settings.get("invariant"))
         except SystemExit as stop:
             outcome["stop"] = str(stop)
     worker = threading.Thread(target=tie)
