@@ -1505,9 +1505,10 @@ configs took 137 s (M16), 58 s (M26), 79 s
 
 Every config was shown able to fail. Run as ``prove.py ID --fault OTHER``,
 it refuses the fault of a killed row of its own file (the column Refuses
-above). M16 refuses M22, and on an earlier tree M117 and M137 refused M115
-and M134. ``pc_marker.sv`` has no killed row, so M26 was shown to refuse
-M31, whose default does reach the unit's outputs.
+above). Of the eqy configs, M16 refuses M22, M26 refuses M31, M65 refuses
+M66, M81 refuses M54, M84 refuses M13, M117 refuses M115 and M137 refuses
+M134. ``pc_marker.sv`` has no killed row, and the default of M31 does reach
+the outputs of the marker unit.
 
 As a cross-check, every row of the miter list, M16, M26, M31 and M116 ran
 against its unit test (``unit-csr``, ``unit-inq``, ``unit-outq``,
