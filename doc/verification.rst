@@ -1516,6 +1516,10 @@ against its unit test (``unit-csr``, ``unit-inq``, ``unit-outq``,
 --rows`` on this tree, and every one survived. For the proved rows this is
 what the proof requires.
 
+The runner sees the proofs: ``dv/mutants/run.py --rows`` over M16, M21,
+M26, M47, M52, M61, M77, M107, M120, M125, M139, M31 and M116 counted 11
+rows equivalent and 2 waived in 410 s with two jobs.
+
 Two findings of the miters are worth noting:
 
 - M52's written argument was that the beat of a cancelled grant always
