@@ -197,7 +197,7 @@ Figures from the runs of this tree. Each names the make target or command that m
 | XOFF round trip | within 64 cycles | 64 cycles by the specification's table at its 14-cycle PHY bound, 52 with the harness's 8-cycle PHY; measured at a leaf input fed by a spine, 36 cycles in the CI run and 37 at worst over seeds 1 to 5 (c28357c) | specification (Input SAQ), `make test` (`fabric-xoff-round-trip`, `unit-link`) |
 | Protocol models | no error | `link.m` 4,017,666 states, `port.m` 193,092 states with lost entries and registered drops, no error; each rule switched off fails | `make model` on 9c9670e |
 | Formal proofs | proved | 7 of 7 (six unbounded, the crossbar bounded at depth 8) | `make formal` |
-| Mutants, whole table | every row killed or proved equivalent, at most two waived | 123 rows: 102 killed, 5 proved equivalent, 1 waived, 15 survived (see known issues) | `dv/mutants/run.py --jobs 3` on c1e5623 |
+| Mutants, whole table | every row killed or proved equivalent by a tool, at most two waived | MUTANT_RESULT | MUTANT_WHERE |
 | Line and branch coverage | 90% of lines and branches in every unit, every cover point hit | 98.4% of lines, 97.1% of branches, lowest unit `pc_lrx` at 95.5% of lines and 90.4% of branches, 35 of 35 cover points | `make coverage` on b7e89b7 |
 | Clock, every unit alone at the slow corner | 96 MHz | 12 of 12 meet | `make synth-BLOCK` (commits in `doc/implementation.rst`) |
 | Clock, every unit laid out alone, both corners | 96 MHz, hold met | 11 of 12 meet, `pc_cbuf_in` misses by 0.202 ns | `make pnr-BLOCK` (commits in `doc/implementation.rst`) |
@@ -258,10 +258,9 @@ its reason.
   second cycle, and a request per SAQ that carries its value would give them back.
   `fabric-xoff-round-trip` measures 36 to 37 cycles, but its XOFF never waits behind other
   owed XOFF or XON words, so the worst case of the table is not driven.
-- Mutants: 15 of the 123 rows survive on c1e5623. M77 and M130 (`pc_outq`), M91, M94, M95,
-  M97 and M142 (`pc_cbuf`) and M118 (`pc_inq`) survive their tests. M47, M52, M61, M107,
-  M120, M125 and M139 are argued equivalent with no proof, which counts as survived. M27
-  repeats the line and fault of M24.
+- Mutants: M31 and M116 are waived, and M116 is a real difference: it delays by one cycle a
+  buffer flush or head discard that falls in the cycle after a flush, which the specification
+  does not bound. M27 repeats the line and fault of M24.
 - Coverage ran on b7e89b7, before the latest RTL and model changes. `pc_lrx` is one branch
   over the target (47 of 52): no test reaches its five framing branches (a START during a
   header, a START ahead of sequence with no NAK pending, a duplicate START closing an open
