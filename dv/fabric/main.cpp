@@ -898,7 +898,7 @@ void usage() {
          "[--cycles N] [--load F] [--iso on|off] [--trace SWITCH:PORT] [--reference on|off|only]\n"
          "scenarios: idle-latency uniform backpressure reset random-init apb hotspot linkerr port-reset sram line-rate\n"
          "  pointer-error hol-timeout hol-timeout-xoff cam-parity one-queue\n  shared-route-drop saq-threshold xoff-cam-full "
-         "nested-prefix release-race null-after-header\n  port-reset-markers xoff-age fence xoff-round-trip\n");
+         "nested-prefix release-race null-after-header\n  port-reset-markers xoff-age fence xoff-round-trip\n  xoff-round-trip-queued\n");
 }
 
 }  // namespace pc
@@ -1010,6 +1010,8 @@ int main(int argc, char** argv) {
       fence(f, checks, o);
     else if (o.scenario == "xoff-round-trip")
       xoff_round_trip(f, checks, o);
+    else if (o.scenario == "xoff-round-trip-queued")
+      xoff_round_trip_queued(f, checks, o);
     else {
       usage();
       return 2;

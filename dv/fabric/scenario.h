@@ -37,5 +37,6 @@ void port_reset_markers(Fabric& f, Checks& checks, const Options& o);
 void xoff_age(Fabric& f, Checks& checks, const Options& o);
 void fence(Fabric& f, Checks& checks, const Options& o);
 void xoff_round_trip(Fabric& f, Checks& checks, const Options& o);
+void xoff_round_trip_queued(Fabric& f, Checks& checks, const Options& o);
 
 }  // namespace pc

@@ -1,5 +1,7 @@
 #include <algorithm>
+#include <cstdint>
 #include <cstdio>
+#include <deque>
 #include <functional>
 #include <map>
 #include <random>
@@ -923,6 +925,329 @@ void xoff_round_trip(Fabric& f, Checks& checks, const Options& o) {
   f.on_step = nullptr;
   f.model.on_commit = nullptr;
   monitor.rx.on_header = header;
+  report(f, checks, start, f.cycle, false);
+}
+
+// XOFF ROUND TRIP BEHIND OWED WORDS
+// Three endnodes of leaf 0 hold their credit until the spine input that carries
+// their flows keeps a SAQ in link Xoff for each. With REFRESH above the 16-cycle
+// gap, those three SAQs owe their XOFF together at every refresh tick. In each
+// round the fourth endnode's SAQ is filled to one cell below IN_XOFF and P0 is
+// aimed one cycle later than in the round before, counted back from the first
+// XOFF of a tick, so that in some rounds the XOFF of P0 waits behind all three.
+namespace {
+
+// REFRESH is more than the 16-cycle gap plus three takes, so each tick finds all
+// three gaps run out. At 40 the XOFFs of one tick reached the spine while P0 was
+// crossing it and held P0 back by up to six cycles, into the next tick, so the
+// aim could not reach the rounds that matter.
+constexpr int kTickRefresh = 80;
+constexpr int kTickWindow = 16;        // CREDIT_WINDOW, so the fourth SAQ finds its reserve beside four full DQs
+constexpr int kOwedOthers = 3;         // owed words ahead of the XOFF in the table's worst row
+constexpr uint64_t kTakeToPins = 3;    // flow control's take to tx_data_o, from the table
+constexpr int kAimFirst = 7;           // P0's START before the first XOFF of a tick, in round 0
+constexpr uint64_t kTickGap = 10;      // the words of one tick are closer than this
+constexpr uint64_t kFillLimit = 4000;
+constexpr int kBatches = 16;
+constexpr uint64_t kSettle = 300;
+
+struct OwedWord {
+  uint64_t cycle;
+  uint64_t key;
+  bool xon;
+};
+
+uint64_t word_key(uint32_t prefix, int len) { return (uint64_t(len) << 32) | prefix; }
+
+}  // namespace
+
+void xoff_round_trip_queued(Fabric& f, Checks& checks, const Options& o) {
+  if (!checks.check(o.topo == "leaf4spine2", "xoff-round-trip-queued runs on leaf4spine2 only")) return;
+  if (!bring_up(f, checks, 16)) return;
+  const int rounds = o.packets ? o.packets : 6;
+  const uint64_t phy = uint64_t(f.options.phy_latency);
+  const uint64_t budget = kXoffLoopFixed + 2 * phy;
+  const int threshold = f.model.switches[0].config.xoff_cells;
+  uint64_t start = f.cycle;
+
+  // PATHS
+  // The leaf 0 input whose fewest senders per endnode is largest carries every
+  // flow of the scenario. Endnode 3 is measured, endnodes 0 to 2 are held.
+  std::map<int, std::vector<int>> senders[kPorts];  // per leaf 0 input, per endnode
+  for (int n = 4; n < f.node_count; n++) {
+    for (int d = 0; d < 4; d++) {
+      Hop path[kMaxHops];
+      uint32_t route = 0;
+      if (f.route(n, d, path, &route) == 3) senders[path[2].in][d].push_back(n);
+    }
+  }
+  int port = -1;
+  size_t fewest = 0;
+  for (int p = 4; p < kPorts; p++) {
+    size_t least = senders[p].size() == 4 ? SIZE_MAX : 0;
+    for (const auto& [d, nodes] : senders[p]) least = std::min(least, nodes.size());
+    if (least > fewest) {
+      fewest = least;
+      port = p;
+    }
+  }
+  if (!checks.check(port >= 0, "a leaf 0 input carries flows to all four endnodes of leaf 0")) return;
+  auto& from = senders[port];
+  const int measured = 3;
+  const uint64_t measured_key = word_key(uint32_t(measured), 1);
+  printf("Input %d of switch 0 carries the flows of", port);
+  for (const auto& [d, nodes] : from) {
+    printf(" endnode %d from", d);
+    for (int n : nodes) printf(" %d", n);
+    printf(";");
+  }
+  printf(" endnode %d is measured\n", measured);
+
+  f.apb_write(0, PC_SW_REFRESH, kTickRefresh);
+  f.apb_write(0, PC_SW_CREDIT_WINDOW, kTickWindow);
+
+  // WATCHES
+  XoffRound round;
+  bool armed = false;
+  uint64_t busy_naks = 0;
+  uint64_t tick_start = 0;    // first XOFF of the last tick of the held SAQs on tx_data_o
+  uint64_t last_other = 0;
+  uint64_t last_start = 0;    // last START for the measured endnode on rx_data_i
+  std::map<uint64_t, uint64_t> xoff_at, xon_at;  // last XOFF and XON on tx_data_o per prefix
+  std::deque<OwedWord> words;
+  std::map<uint64_t, uint64_t> start_of;
+  PortMonitor& monitor = f.switches[0].monitor[port];
+  auto header = monitor.rx.on_header;
+  monitor.rx.on_header = [&, header](const RxPacket& pkt) {
+    if (header) header(pkt);
+    start_of[pkt.header_cycle] = pkt.start_cycle;
+    while (start_of.size() > 64) start_of.erase(start_of.begin());
+    if (!prefix_match(header_route(pkt.header), uint32_t(measured), 1)) return;
+    last_start = pkt.start_cycle;
+    if (!round.p0_start) return;
+    if (pkt.start_cycle > round.p0_start) round.after_p0++;
+    round.last_start = std::max(round.last_start, pkt.start_cycle);
+  };
+
+  f.model.on_commit = [&](int sw, int in, int queue, uint64_t header_cycle, int cells_before, int cells) {
+    if (sw != 0 || in != port || queue < kPorts || queue >= kInQueues) return;
+    const QueueEntry& entry = f.model.switches[0].port[port].in_entry[queue - kPorts];
+    if (!entry.valid || entry.prefix != uint32_t(measured) || entry.len != 1) return;
+    round.peak_cells = std::max(round.peak_cells, cells_before + cells);
+    if (round.in_xoff || cells_before >= threshold || cells_before + cells < threshold) return;
+    round.in_xoff = true;
+    if (!armed || round.p0_start || !start_of.count(header_cycle)) return;
+    round.p0_start = start_of[header_cycle];
+    round.p0_commit = f.model.now;
+    round.last_start = round.p0_start;
+  };
+
+  f.on_step = [&] {
+    const Word& w = f.switches[0].tx[port];
+    if (!w.valid || !w.ctrl) return;
+    int type = ctrl_type(w.data);
+    uint64_t body = ctrl_body(w.data);
+    uint64_t at = f.cycle;
+    if (type == kNak && body_busy(body)) busy_naks++;
+    if (type != kXoff && type != kXon) return;
+    uint64_t key = word_key(body_prefix(body), body_prefix_len(body));
+    (type == kXoff ? xoff_at : xon_at)[key] = at;
+    words.push_back({at, key, type == kXon});
+    while (words.size() > 64) words.pop_front();
+    if (key != measured_key) {
+      if (at > last_other + kTickGap) tick_start = at;
+      last_other = at;
+      return;
+    }
+    if (type == kXoff && round.p0_start && !round.xoff_sent && at >= round.p0_commit) round.xoff_sent = at;
+    if (type == kXon) {
+      round.in_xoff = false;
+      if (round.xoff_sent && !round.xon_sent) round.xon_sent = at;
+    }
+  };
+
+  uint64_t created[4] = {};
+  auto send = [&](int n, int d) {
+    f.nodes[n]->enqueue(f.model.create(n, d, 1, f.cycle));
+    created[d]++;
+  };
+  auto feed = [&](int d, size_t depth) {
+    for (int n : from[d])
+      if (f.nodes[n]->queued() < depth) send(n, d);
+  };
+  auto entry_of = [&](int d) {
+    for (int k = 0; k < kSaqs; k++) {
+      const QueueEntry& e = f.model.switches[0].port[port].in_entry[k];
+      if (e.valid && e.prefix == uint32_t(d) && e.len == 1) return k;
+    }
+    return -1;
+  };
+  auto in_link_xoff = [&](int d) {
+    uint64_t key = word_key(uint32_t(d), 1);
+    return xoff_at.count(key) && (!xon_at.count(key) || xon_at[key] < xoff_at[key]);
+  };
+
+  // Each count is raised in batches of its shortfall from one endnode, so it
+  // never passes its target. A DQ is counted in packets, which are one cell each.
+  auto fill_to = [&](int n, int d, const std::function<int()>& level, int target) {
+    for (int batch = 0; batch < kBatches && level() < target; batch++) {
+      int shortfall = target - level();
+      for (int i = 0; i < shortfall; i++) send(n, d);
+      f.run(kFillLimit, [&] { return !f.nodes[n]->queued(); });
+      f.run(kSettle, nullptr);
+    }
+    return level() == target;
+  };
+  auto dq_level = [&](int d) { return [&, d] { return int(f.model.switches[0].port[port].in_q[d].size()); }; };
+  auto saq_level = [&](int d) {
+    return [&, d] {
+      int k = entry_of(d);
+      return k >= 0 ? f.model.switches[0].port[port].in_cells_shown[k] : 0;
+    };
+  };
+
+  // HELD SAQS
+  // The packet that takes a held SAQ to IN_XOFF is the last one sent to its
+  // endnode, so the spine queues none behind it. A packet of that prefix in the
+  // spine's normal queue would be held there for good and block the normal queue.
+  for (int d = 0; d < 4; d++) {
+    if (d == measured) continue;
+    int n = from[d].front();
+    f.nodes[d]->freeze_credit = true;
+    bool detected = fill_to(n, d, dq_level(d), threshold);
+    f.run(kSettle, [&] { return entry_of(d) >= 0; });
+    bool filled = entry_of(d) >= 0 && fill_to(n, d, saq_level(d), threshold - 1);
+    send(n, d);
+    f.run(kFillLimit, [&] { return in_link_xoff(d); });
+    f.run(kSettle, nullptr);
+    checks.check(detected && filled && in_link_xoff(d),
+                 "input %d of switch 0 holds SAQ %d for %d/1 in link Xoff while endnode %d holds its credit", port,
+                 entry_of(d), d, d);
+  }
+
+  // ROUNDS
+  Endnode& sink = *f.nodes[measured];
+  const int first_sender = from[measured].front();
+  uint64_t latency = 0;  // enqueue at the first sender to the START on rx_data_i
+  uint64_t worst = 0;
+  int worst_round = -1;
+  int measured_rounds = 0;
+  int behind_all = 0;
+  int peak_cells = 0;
+  for (int r = 0; r < rounds; r++) {
+    // FILL
+    // The last packet before P0 goes alone and gives the latency from the
+    // endnode to the input.
+    sink.freeze_credit = true;
+    armed = false;
+    round = XoffRound{};
+    bool detected = fill_to(first_sender, measured, dq_level(measured), threshold);
+    f.run(kSettle, [&] { return entry_of(measured) >= 0; });
+    int k = entry_of(measured);
+    bool filled = k >= 0 && fill_to(first_sender, measured, saq_level(measured), threshold - 2);
+    uint64_t queued_at = f.cycle;
+    send(first_sender, measured);
+    f.run(kSettle, [&] { return last_start > queued_at; });
+    if (last_start > queued_at) latency = last_start - queued_at;
+    f.run(kSettle, nullptr);
+    int level = saq_level(measured)();
+    bool ready = detected && filled && level == threshold - 1 && !in_link_xoff(measured) && tick_start;
+    checks.check(ready, "round %d: SAQ %d for %d/1 at %d cells, one below IN_XOFF, ticks seen", r, k, measured,
+                 level);
+    if (!ready) break;
+
+    // AIM
+    int lead = kAimFirst + r;
+    uint64_t tick = tick_start;
+    while (tick < f.cycle + latency + uint64_t(lead) + 2) tick += kTickRefresh;
+    uint64_t target = tick - uint64_t(lead);
+    f.run(target - latency - f.cycle, nullptr);
+    armed = true;
+    send(first_sender, measured);
+    bool timed = f.run(kXoffRoundLimit, [&] {
+      if (f.nodes[first_sender]->queued() < 4) send(first_sender, measured);
+      if (round.p0_start) feed(measured, 4);
+      return round.xoff_sent && f.cycle > round.p0_start + kXoffHold;
+    });
+    bool seen = timed && round.p0_start && round.xoff_sent;
+    checks.check(seen, "round %d: P0 took the SAQ for %d/1 to IN_XOFF and its XOFF went out", r, measured);
+
+    // WORDS AHEAD
+    // A word that flow control takes in the cycle of the request or later reaches
+    // tx_data_o at least kTakeToPins cycles after the request.
+    int ahead = 0;
+    printf("Round %d: P0 aimed %d cycles before a tick, START at %llu (%+lld), commit %llu cycles later", r, lead,
+           (unsigned long long)round.p0_start, (long long)round.p0_start - (long long)target,
+           (unsigned long long)(round.p0_commit - round.p0_start));
+    if (seen) {
+      uint64_t request = round.p0_commit + 1;
+      printf(", owed words on tx_data_o before its XOFF:");
+      for (const auto& w : words) {
+        if (w.key == measured_key || w.cycle < request + kTakeToPins || w.cycle >= round.xoff_sent) continue;
+        ahead++;
+        printf(" %s %llx/%llu at +%llu", w.xon ? "XON" : "XOFF", (unsigned long long)(w.key & 0x3FFFFFFFull),
+               (unsigned long long)(w.key >> 32), (unsigned long long)(w.cycle - round.p0_start));
+      }
+      if (!ahead) printf(" none");
+    }
+    uint64_t on_wire = seen ? round.xoff_sent - round.p0_start : 0;
+    uint64_t trip = seen ? round.last_start - round.p0_start : 0;
+    int missing = kOwedOthers - std::min(ahead, kOwedOthers);
+    uint64_t wire_limit = kXoffOnWire - 2 * uint64_t(missing);
+    uint64_t trip_limit = budget - 2 * uint64_t(missing);
+    printf("; XOFF at +%llu, last START for %d/1 at +%llu with %d STARTs after P0, SAQ peak %d cells\n",
+           (unsigned long long)on_wire, measured, (unsigned long long)trip, round.after_p0, round.peak_cells);
+    if (seen) {
+      measured_rounds++;
+      behind_all += ahead >= kOwedOthers;
+      checks.check(on_wire <= wire_limit,
+                   "round %d: XOFF on tx_data_o within %llu cycles of the START of P0 behind %d owed words (%llu)", r,
+                   (unsigned long long)wire_limit, ahead, (unsigned long long)on_wire);
+      checks.check(trip <= trip_limit,
+                   "round %d: round trip at most %llu cycles behind %d owed words with the %llu-cycle PHY (%llu)", r,
+                   (unsigned long long)trip_limit, ahead, (unsigned long long)phy, (unsigned long long)trip);
+      if (ahead >= kOwedOthers && (trip > worst || worst_round < 0)) {
+        worst = trip;
+        worst_round = r;
+      }
+    }
+    peak_cells = std::max(peak_cells, round.peak_cells);
+
+    // DRAIN
+    armed = false;
+    sink.freeze_credit = false;
+    bool drained = f.run(4 * kFillLimit, [&] {
+      return f.model.delivered_packets[measured] == created[measured] && entry_of(measured) < 0;
+    });
+    checks.check(drained, "round %d: the packets for endnode %d delivered and its SAQ released", r, measured);
+    if (!drained || !seen) break;
+  }
+
+  printf("XOFF behind %d owed words in %d of %d measured rounds, worst round trip among them %llu cycles in round "
+         "%d, budget %llu with the %llu-cycle PHY\n",
+         kOwedOthers, behind_all, measured_rounds, (unsigned long long)worst, worst_round,
+         (unsigned long long)budget, (unsigned long long)phy);
+  checks.check(behind_all > 0, "a round's XOFF waited behind %d owed words of its port, the table's worst row",
+               kOwedOthers);
+  checks.check(behind_all > 0 && worst <= budget, "XOFF round trip behind %d owed words at most %d + 2 x %llu = %llu "
+               "cycles (worst %llu)", kOwedOthers, kXoffLoopFixed, (unsigned long long)phy,
+               (unsigned long long)budget, (unsigned long long)worst);
+  checks.check(peak_cells <= kSaqBound, "the SAQ for %d/1 held at most %d cells (peak %d)", measured, kSaqBound,
+               peak_cells);
+  checks.check(busy_naks == 0, "no busy NAK from input %d of switch 0 on an error-free run (%llu)", port,
+               (unsigned long long)busy_naks);
+
+  // RELEASE
+  f.on_step = nullptr;
+  f.model.on_commit = nullptr;
+  monitor.rx.on_header = header;
+  for (int d = 0; d < 4; d++) f.nodes[d]->freeze_credit = false;
+  bool done = drain(f, 40000);
+  checks.check(done, "every packet delivered after the endnodes took their credit back");
+  bool free = f.run(6000, [&] { return f.cycle % 100 == 0 && every_saq_free(f); });
+  checks.check(free, "every SAQ released after the drain");
+  f.apb_write(0, PC_SW_REFRESH, kDefaultRefresh);
+  f.apb_write(0, PC_SW_CREDIT_WINDOW, PC_SW_CREDIT_WINDOW_RESET);
   report(f, checks, start, f.cycle, false);
 }
 
