@@ -29,22 +29,20 @@ namespace {
 
 uint64_t order_key(const SwitchModel::InFlight& f) { return (uint64_t(f.in) << 32) | f.route; }
 
+// A link XOFF or XON on the receive pins in cycle a sets or clears the output flag
+// or overflow entry at the end of cycle a + 4, and a refresh tick in that cycle
+// does not see it yet.
+constexpr uint64_t kXoffDecode = 4;
+constexpr size_t kWordsKept = 6;  // one more than can arrive before the oldest is decoded
+
+// A chip reset loses what the switch holds, and of that only a packet whose END had
+// already left may still arrive: the PHY delay bound of 14 cycles, the transmit flop
+// and the END decode.
+constexpr uint64_t kOnWire = 14 + 2;
+
 // A link XOFF reaches the output flags some cycles after the pins, so an XON that follows it
 // at once can already be the last word heard when the flag is set.
 constexpr uint64_t kXoffDecodeSlack = 16;
-
-// A link XOFF or XON on the receive pins in cycle a is decoded into the output
-// flags in cycle a + 4. The round-trip budget gives the receiver decode three
-// cycles and the flag write none, and the design takes one cycle more, within the
-// budget's margin. A word that the budget would decode in the cycle of a tick
-// is therefore taken as not decoded.
-constexpr uint64_t kXoffDecode = 4;
-constexpr size_t kWordsKept = 4;
-
-// A chip reset loses what the switch holds, and of that only a packet whose END had
-// already left may still arrive: the PHY delay bound of the interface specification,
-// the transmit flop and the END decode.
-constexpr uint64_t kOnWire = 20 + 2;
 
 bool heard_xoff(const PortQueues& q, uint64_t key, uint64_t now) {
   auto heard = q.rx_xoff.find(key);
@@ -455,8 +453,14 @@ namespace {
 
 constexpr uint64_t kHeldLag = 0;       // cycles after a fence or port reset ends that still show its decisions
 constexpr uint64_t kPortReady = 130;    // a port's output buffer is ready at most this long after its reset ends
-constexpr uint64_t kXonSlack = 8;       // flow control to the transmit pins
-constexpr uint64_t kHeaderWindow = 64;  // receive pins to the commit stage, with margin
+constexpr uint64_t kHeaderWindow = 64;  // headers kept for the commit match
+constexpr uint64_t kCommitDelay = 4;    // header on the receive pins to its commit
+
+// An input SAQ is released no earlier than the cycle in which flow control takes
+// its XON, and the release shows a cycle later. From the take the XON is on the
+// transmit pins within 6 cycles: the word register, skid buffer and output flop,
+// and a NAK, an ACK and a CREDIT handed over before it.
+constexpr uint64_t kXonSlack = 6 - 1;
 constexpr uint64_t kLostWindow = 24;    // failed copies to the lost flag, the input scrub period with margin
 constexpr uint64_t kLostSlack = 0;      // a lost flag shown at the start of a cycle already applies to its decisions
 constexpr uint64_t kFlushTransfer = 64;  // a granted packet crossing to its output, with margin
@@ -981,8 +985,9 @@ void Model::header_seen(int sw, int port, uint64_t header, uint64_t cycle) {
 void Model::obs_commit(int sw, int port, int queue, uint32_t route, int fseq, int len, int cells_before) {
   SwitchModel& s = switches[sw];
   PortQueues& q = s.port[port];
-  auto header = std::find_if(q.headers.begin(), q.headers.end(),
-                             [&](const PortQueues::Arrival& h) { return h.route == route && h.fseq == fseq; });
+  auto header = std::find_if(q.headers.begin(), q.headers.end(), [&](const PortQueues::Arrival& h) {
+    return h.route == route && h.fseq == fseq && h.header_cycle + kCommitDelay >= now;
+  });
   uint64_t header_cycle = header == q.headers.end() ? UINT64_MAX : header->header_cycle;
   if (header == q.headers.end()) {
     if (s.observed && !quiet(s))

@@ -215,9 +215,9 @@ void test_model(Checks& checks) {
       m.finish(1000);
     });
   };
-  checks.check(leave_after_reset(22) == 0 && leave_after_reset(23) == 1,
-               "model: a packet held at a chip reset may leave 22 cycles after it, the PHY bound with two cycles, "
-               "and not later");
+  checks.check(leave_after_reset(16) == 0 && leave_after_reset(17) == 1,
+               "model: a packet held at a chip reset may leave 16 cycles after it, the 14-cycle PHY bound with two "
+               "cycles, and not later");
 
   checks.check(mismatches_of([](Model& m) {
                  uint64_t a = m.create(0, 3, 4, 0);
@@ -379,6 +379,30 @@ void test_queue_model(Checks& checks) {
     u.at(60).m.tick();
     checks.check(s.mismatches() == 2 && t.mismatches() == 1 && u.mismatches() == 0,
                  "queue model: input release with a packet, in Xoff or before its XON is flagged");
+
+    Stream v, w;
+    for (Stream* x : {&v, &w}) {
+      detection_flow(*x);
+      x->at(21).link_out(0, kXoff, xoff_body(0x5, 1));
+      x->at(25).grant(0, 8, 5, 0, 1);
+      x->at(30).entry(0, kSideIn, 0, false, 0x5, 1, false, false);
+    }
+    v.at(35).m.tick();
+    v.at(35).link_out(0, kXon, xoff_body(0x5, 1));
+    w.at(36).m.tick();
+    w.at(36).link_out(0, kXon, xoff_body(0x5, 1));
+    checks.check(v.mismatches() == 0 && w.mismatches() == 1,
+                 "queue model: an input SAQ's XON may follow the release by five cycles, and not six");
+  }
+  {
+    Stream s, t;
+    for (Stream* x : {&s, &t}) x->at(10).commit(0, 3, 0x13, 4);
+    s.at(20).commit(0, 3, 0x13, 4, 0, 2);
+    t.at(20).m.header_seen(0, 0, make_header(0x13, 4, 2), 15);
+    t.at(20).m.obs_commit(0, 0, 3, 0x13, 2, 4, 0);
+    checks.check(s.mismatches() == 0 && t.mismatches() == 1,
+                 "queue model: a commit four cycles after its header on the pins is taken, one five cycles after is "
+                 "flagged");
   }
   {
     Stream s, t;
