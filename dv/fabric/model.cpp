@@ -40,15 +40,15 @@ constexpr size_t kWordsKept = 6;  // one more than can arrive before the oldest 
 // and the END decode.
 constexpr uint64_t kOnWire = 14 + 2;
 
-// A link XOFF reaches the output flags some cycles after the pins, so an XON that follows it
-// at once can already be the last word heard when the flag is set.
-constexpr uint64_t kXoffDecodeSlack = 16;
-
+// An entry or flag shown in cycle now was decided in now - 1, from the last word
+// decoded by then.
 bool heard_xoff(const PortQueues& q, uint64_t key, uint64_t now) {
   auto heard = q.rx_xoff.find(key);
   if (heard == q.rx_xoff.end()) return false;
-  if (heard->second.xoff) return true;
-  return heard->second.xoff_cycle != UINT64_MAX && now - heard->second.xoff_cycle <= kXoffDecodeSlack;
+  bool xoff = false;
+  for (const auto& w : heard->second.words)
+    if (w.first + kXoffDecode < now) xoff = w.second;
+  return xoff;
 }
 
 }  // namespace

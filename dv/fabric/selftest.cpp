@@ -346,13 +346,30 @@ void test_queue_model(Checks& checks) {
   {
     Stream s, t;
     s.at(4).commit(0, 3, 0x13, 4);
-    s.at(5).link_in(3, kXoff, xoff_body(0x2, 1));
+    s.at(3).link_in(3, kXoff, xoff_body(0x2, 1));
     s.at(8).entry(3, kSideOut, 0, true, 0x2, 1, false, true);
     s.at(12).grant(0, 3, 3, 0, 1);
     t.at(10).commit(0, 3, 0x13, 4);
     t.at(11).entry(3, kSideOut, 0, true, 0x2, 1, false, true);
     checks.check(s.mismatches() == 1 && t.mismatches() == 1,
                  "queue model: a grant past the output CAM match and an output entry without a link XOFF are flagged");
+  }
+  {
+    // A link XOFF on the pins in cycle 5 sets the output entry at the end of cycle 9,
+    // so the entry shows in 10 at the earliest. An XON decoded before the decision
+    // leaves no XOFF to allocate from.
+    Stream s, t, u;
+    for (Stream* x : {&s, &t, &u}) {
+      x->at(4).commit(0, 3, 0x13, 4);
+      x->at(5).link_in(3, kXoff, xoff_body(0x2, 1));
+    }
+    s.at(10).entry(3, kSideOut, 0, true, 0x2, 1, false, true);
+    t.at(9).entry(3, kSideOut, 0, true, 0x2, 1, false, true);
+    u.at(6).link_in(3, kXon, xoff_body(0x2, 1));
+    u.at(11).entry(3, kSideOut, 0, true, 0x2, 1, false, true);
+    checks.check(s.mismatches() == 0 && t.mismatches() == 1 && u.mismatches() == 1,
+                 "queue model: an output entry shows five cycles after its link XOFF on the pins, not sooner, and "
+                 "not after a decoded XON");
   }
   {
     Stream s;
@@ -408,7 +425,7 @@ void test_queue_model(Checks& checks) {
     Stream s, t;
     for (Stream* x : {&s, &t}) {
       x->at(4).commit(0, 3, 0x13, 32);
-      x->at(5).link_in(3, kXoff, xoff_body(0x2, 1));
+      x->at(3).link_in(3, kXoff, xoff_body(0x2, 1));
       x->at(8).entry(3, kSideOut, 0, true, 0x2, 1, false, true);
       x->at(10).m.obs_flag(0, 3, kSideOut, 0, kFlagXoff, 0);
       x->at(12).grant(0, 3, 3, 1, 8);
@@ -501,7 +518,7 @@ void test_queue_model(Checks& checks) {
         {"second entry for one prefix",
          [](Stream& s) {
            s.at(4).commit(0, 3, 0x13, 4);
-           s.at(5).link_in(3, kXoff, xoff_body(0x2, 1));
+           s.at(3).link_in(3, kXoff, xoff_body(0x2, 1));
            s.at(8).entry(3, kSideOut, 0, true, 0x2, 1, false, true);
            s.at(9).entry(3, kSideOut, 1, true, 0x2, 1, false, true);
          }},
@@ -559,7 +576,7 @@ void test_queue_model(Checks& checks) {
          [](Stream& s) {
            s.at(4).commit(0, 3, 0x13, 4, 0, 1);
            s.at(5).grant(0, 3, 3, 0, 1);
-           s.at(6).link_in(3, kXoff, xoff_body(0x2, 1));
+           s.at(3).link_in(3, kXoff, xoff_body(0x2, 1));
            s.at(8).entry(3, kSideOut, 0, true, 0x2, 1, true, true);
            s.at(10).commit(0, 3, 0x13, 4, 0, 2);
            s.at(12).grant(0, 3, 3, 1, 1);
@@ -595,7 +612,7 @@ void test_queue_model(Checks& checks) {
     // from the heads the inputs offer.
     Stream s, t;
     for (Stream* x : {&s, &t}) {
-      x->at(5).link_in(3, kXoff, xoff_body(0x2, 1));
+      x->at(3).link_in(3, kXoff, xoff_body(0x2, 1));
       x->at(8).entry(3, kSideRoom, 0, true, 0x2, 1, false, false);
       x->at(12).m.obs_grant(0, 0, 3, false, 3, 0x2, 32);
       x->at(12).m.obs_room(0, 3, false, 1, 0, 8);
@@ -730,7 +747,7 @@ void test_lost_and_drops(Checks& checks) {
     Stream s, t;
     for (Stream* x : {&s, &t}) {
       x->at(4).commit(0, 3, 0x3, 4);
-      x->at(5).link_in(3, kXoff, xoff_body(0x2, 1));
+      x->at(3).link_in(3, kXoff, xoff_body(0x2, 1));
       x->at(8).entry(3, kSideOut, 0, true, 0x2, 1, false, true);
       x->at(20).m.obs_flag(0, 3, kSideOut, 0, kFlagLost, 1);
       x->at(20).m.obs_flag(0, 3, kSideOut, 0, kFlagXoff, 0);
@@ -790,8 +807,8 @@ void test_lost_and_drops(Checks& checks) {
     // the longer prefix 0x12/2, with a packet for another prefix in the normal queue.
     Stream s;
     s.at(4).commit(0, 3, 0x1B, 4);
-    s.at(5).link_in(3, kXoff, xoff_body(0x2, 1));
-    s.at(6).link_in(3, kXon, xoff_body(0x2, 1));
+    s.at(3).link_in(3, kXoff, xoff_body(0x2, 1));
+    s.at(4).link_in(3, kXon, xoff_body(0x2, 1));
     s.at(8).entry(3, kSideOut, 0, true, 0x2, 1, false, true);
     s.at(11).m.obs_flag(0, 3, kSideOut, 0, kFlagXoff, 0);
     s.at(12).grant(0, 3, 3, 0, 1);
@@ -807,8 +824,8 @@ void test_lost_and_drops(Checks& checks) {
     // one cycle. The count goes from 7 to 4, so the SAQ never enters internal Xoff.
     Stream s;
     s.at(4).commit(0, 3, 0x13, 28, 0, 1);
-    s.at(5).link_in(3, kXoff, xoff_body(0x2, 1));
-    s.at(6).link_in(3, kXon, xoff_body(0x2, 1));
+    s.at(3).link_in(3, kXoff, xoff_body(0x2, 1));
+    s.at(4).link_in(3, kXon, xoff_body(0x2, 1));
     s.at(8).entry(3, kSideOut, 0, true, 0x2, 1, false, true);
     s.at(11).m.obs_flag(0, 3, kSideOut, 0, kFlagXoff, 0);
     s.at(12).grant(0, 3, 3, 1, 7);
@@ -833,7 +850,7 @@ void test_lost_and_drops(Checks& checks) {
     for (Stream* x : {&s, &t}) {
       x->at(4).commit(0, 3, 0x13, 4);
       x->at(5).link_in(3, kXoff, xoff_body(0x2, 1));
-      x->at(9).entry(3, kSideOut, 0, true, 0x2, 1, false, true);
+      x->at(10).entry(3, kSideOut, 0, true, 0x2, 1, false, true);
     }
     s.at(530).link_in(3, kXoff, xoff_body(0x2, 1));
     s.at(531).m.obs_flag(0, 3, kSideOut, 0, kFlagXoff, 0);
@@ -851,7 +868,7 @@ void test_lost_and_drops(Checks& checks) {
     for (Stream* x : {&s, &t}) {
       x->at(4).commit(0, 3, 0x13, 4);
       x->at(5).link_in(3, kXoff, xoff_body(0x2, 1));
-      x->at(9).entry(3, kSideOut, 0, true, 0x2, 1, false, true);
+      x->at(10).entry(3, kSideOut, 0, true, 0x2, 1, false, true);
     }
     s.at(700).m.obs_flag(0, 3, kSideOut, 0, kFlagXoff, 0);
     s.at(779).m.tick();
@@ -869,7 +886,7 @@ void test_lost_and_drops(Checks& checks) {
     for (Stream* x : {&s, &t}) {
       x->at(4).commit(0, 3, 0x13, 4);
       x->at(6).grant(0, 3, 3, 0, 1);
-      x->at(10).link_in(3, kXoff, xoff_body(0x2, 1));
+      x->at(9).link_in(3, kXoff, xoff_body(0x2, 1));
       x->at(14).entry(3, kSideOut, 0, true, 0x2, 1, true, true);
       x->at(31).m.tx_packet(0, 3, 0, make_header(0x2, 4, 1), 30);
     }
@@ -888,7 +905,7 @@ void test_lost_and_drops(Checks& checks) {
     for (Stream* x : {&s, &t}) {
       x->at(4).commit(0, 3, 0x13, 4);
       x->at(6).grant(0, 3, 3, 0, 1);
-      x->at(10).link_in(3, kXoff, xoff_body(0x2, 1));
+      x->at(9).link_in(3, kXoff, xoff_body(0x2, 1));
       x->at(14).entry(3, kSideOut, 0, true, 0x2, 1, true, true);
       x->at(15).m.tx_packet(0, 3, 0, make_header(0x2, 4, 1), 14);
     }
