@@ -162,10 +162,11 @@ For every switch the model keeps:
      - Check
    * - Commit
      - The queue is the longest matching valid entry that is not lost, or
-       DQ[turn 0]. The header was accepted at the port's pins. An input SAQ
-       stays within 40 cells. A DQ that reaches ``IN_XOFF`` raises a
-       detection request. No commit is made while an entry of the port is
-       lost.
+       DQ[turn 0]. The header was accepted at the port's pins at most four
+       cycles before the commit, the receiver decode and the first lookup
+       cycle of the XOFF round-trip table. An input SAQ stays within 40
+       cells. A DQ that reaches ``IN_XOFF`` raises a detection request. No
+       commit is made while an entry of the port is lost.
    * - Input grant
      - The queue holds a packet. A SAQ is valid, not blocked, every packet
        ahead of its marker has gone, and its Xoff flag was clear when the
@@ -188,12 +189,16 @@ For every switch the model keeps:
        cells, the other reserves and the credit promised upstream. The entry
        starts blocked while packets of its parent queue are queued.
    * - Output allocation, overflow entry
-     - A link XOFF for the prefix was received, and an output entry starts in
-       Xoff.
+     - The last link XOFF or XON for the prefix that was decoded by the cycle
+       before the entry shows (on the pins five or more cycles before) is an
+       XOFF, and an output entry starts in Xoff.
    * - Release
      - No packet in the mirror, a count of 0, unblocked and Xoff flag clear.
        At an input, an XOFF sent upstream is followed by its XON on the
-       transmit pins within 8 cycles. At an output, the SAQ is out of
+       transmit pins at most 5 cycles after the release shows. Flow control
+       takes the XON in the release cycle at the latest, and the XOFF
+       round-trip table gives 6 cycles from the take to the pins behind a
+       NAK, an ACK and a CREDIT. At an output, the SAQ is out of
        internal Xoff and owes no XON.
    * - Lost entry
      - The prefix shown for a valid entry changes only when both copies
@@ -209,8 +214,9 @@ For every switch the model keeps:
    * - Xoff flag
      - At an input, set or cleared only by an internal XOFF or XON for the
        prefix, or cleared while its output is reset, fenced or faulty. At an
-       output, set only by a link XOFF, and cleared by XON or more than two
-       refresh periods after the last XOFF that was decoded before the clear.
+       output, set only when the last word decoded for the prefix is a link
+       XOFF, and cleared by XON or more than two refresh periods after the
+       last XOFF that was decoded before the clear.
        A flag or overflow entry must be gone three refresh periods after the
        decode of its last XOFF.
    * - SAQ count
@@ -237,12 +243,9 @@ pins. A legal allocation is never flagged, but an allocation just short of
 its reserve can pass.
 
 The model takes a link XOFF or XON on the receive pins in cycle a as decoded
-into the output flags in cycle a + 4. The XOFF round-trip budget of the
-interface specification gives the receiver decode three cycles and the flag
-write none, and the design takes four (``xoff-age`` measures it). The
-specification gives no figure for this step, so the model uses the measured
-one. A word that the budget would decode in the cycle of a tick is therefore
-not checked against that tick. The Xoff age runs from the last XOFF
+into the output flags at the end of cycle a + 4, the figure of the Xoff state
+section of the interface specification (``xoff-age`` measures it). A tick
+in cycle a + 4 does not see the word. The Xoff age runs from the last XOFF
 decoded before the clear, and an XOFF that reaches the pins in the cycle of
 the clear does not count.
 
@@ -265,20 +268,30 @@ per switch, how many output markers were checked this way. An early clear
 shows as a SAQ packet leaving ahead of the packets of its marker, which the
 departure check reports.
 
-Some checks are looser than the specification, and these are deliberate:
+The settling windows after a chip reset, a fence and a lost flag are gone.
+A chip reset, a fence and the end of a fence or port reset are judged by the
+configuration of their own cycle, and a lost flag applies from the cycle in
+which it shows. These windows remain, each with its reason:
 
 - A grant of a SAQ is allowed when its Xoff flag rose in the cycle of the
   pick itself, a margin of one cycle for the flag's report.
 - While a port is held in soft reset the switch is not checked, and for 130
   cycles after the reset ends, the time by which its output buffer must be
-  ready again (Port soft reset in the interface specification).
+  ready again (Port soft reset in the interface specification). The whole
+  switch is left unchecked because the reset flushes the port without
+  reporting each packet, and the model does not yet follow the other ports
+  through it.
 - A drop names no source, and packets from different sources can share a
   route and a flow sequence at one queue. Among such copies the model takes
   one that may be dropped.
-- Between a changed prefix and the lost flag, at most 24 cycles (the
-  16-cycle scrub with margin), a commit may go to the entry or past it. From
-  the cycle in which the lost flag shows, no commit or grant may use the
-  entry.
+- Between a changed prefix and the lost flag, at most 24 cycles, a commit
+  may go to the entry or past it. The specification gives the 16-cycle scrub
+  but no figure from the failed check to the flag, so 8 cycles of margin are
+  added. From the cycle in which the lost flag shows, no commit or grant may
+  use the entry.
+- After the first drop of an input buffer flush, packets granted from that
+  input in the 64 cycles before may be lost in transfer. The specification
+  bounds no transfer in cycles.
 - A flush whose input queues held no packet reports no drop, and the
   observation interface has no flush signal, so the model does not see it. A
   packet that such a flush loses in transfer is reported lost, not written
@@ -353,8 +366,8 @@ measured.
 
 A reset excuses packets that it may lose. A chip reset excuses everything the
 switch holds, and a packet of that set may still leave only while its words
-are already on the wire, that is within 22 cycles of the reset (the PHY delay
-bound of 20 cycles, the transmit flop and the decode of its END). The
+are already on the wire, that is within 16 cycles of the reset (the PHY delay
+bound of 14 cycles, the transmit flop and the decode of its END). The
 specification resets every control state, so the model checks the switch
 from the first cycle after the reset with an empty mirror and no settling
 time.
@@ -655,6 +668,29 @@ words against one word per cycle.
        same ``rx_data_i``, is at most 36 + 2d cycles for the harness PHY
        delay d (52) and at most 64. The SAQ holds at most 40 cells and the
        input sends no busy NAK.
+   * - ``xoff-round-trip-queued``
+     - ``leaf4spine2`` only, switch 0 with ``REFRESH`` at 80 and
+       ``CREDIT_WINDOW`` at 16. The leaf 0 input that carries flows to all
+       four endnodes of leaf 0 is used. The smaller window leaves the fourth
+       SAQ its 40-cell reserve beside four DQs at ``IN_XOFF``. Endnodes 0 to
+       2 hold their credit, and one sender each fills the DQ, then the SAQ,
+       of its prefix in batches of 1-word packets that never pass the
+       target. The packet that crosses ``IN_XOFF`` is then the last one
+       sent, and the spine queues none behind it. These three SAQs stay in link Xoff and resend
+       their XOFF together at every refresh tick. In each of six rounds
+       (``--packets``) endnode 3 holds its credit, its SAQ is filled the same
+       way to 15 cells, and P0 is sent so that its START arrives 7 to 12
+       cycles before the first XOFF of a tick on ``tx_data_o``, one cycle
+       later per round, with the sender's latency taken from the packet
+       before. Packets for endnode 3 follow P0 for 400 cycles, then the
+       endnode takes its credit back and the SAQ is released.
+     - In some round the XOFF of P0 waits behind the XOFFs of all three
+       other SAQs. In every round the XOFF is on ``tx_data_o`` within
+       19 - 2m cycles of the START of P0 and the round trip is at most
+       36 + 2d - 2m cycles, where m is the number of the three owed words
+       that did not go ahead. The SAQ holds at most 40 cells and the input
+       sends no busy NAK. At the end every packet is delivered and every SAQ
+       released.
 
 Common checks in every run: the reference model reports no mismatch, no packet
 is lost, the watchdog never fires, no CRC fails on a word the PHY left
@@ -670,6 +706,15 @@ committed header. The first XOFF for the prefix on ``tx_data_o`` after that
 commit must follow, and the STARTs for the prefix are counted up to 2d
 cycles after an XON, because the upstream cannot have acted on the XON
 before then.
+
+In ``xoff-round-trip-queued`` a word counts as ahead of the XOFF of P0 when
+it is an XOFF or XON of another prefix on the same ``tx_data_o``, at least
+three cycles after the request (the commit of P0 plus one) and before the
+XOFF. Flow control takes such a word in the cycle of the request or later.
+The run prints each of these words with its cycle from the START of P0.
+``REFRESH`` is 80 because at 40 the resent XOFFs of one tick reached the
+spine while P0 was crossing it and held P0 back by up to six cycles, so no
+round could place it just before the next tick.
 
 The isolation queues in use are read from ``ISO_STATUS`` of every port of
 every switch, every 1,000 cycles (500 in ``hotspot`` and ``port-reset``, and
@@ -783,6 +828,11 @@ scenario is run by the row ``fabric-*`` of the same name.
        ``leaf4spine2``
      - The header had left before the damaged word arrived, and every switch
        on the path nullifies the packet once.
+   * - XOFF round trip with three other owed words ahead of the XOFF
+     - ``xoff-round-trip-queued``, ``unit-link``
+     - The worst row of the table in Isolation queue bounds. The unit test
+       times flow control and the transmitter alone, the fabric run the
+       whole loop through a spine.
    * - Link XOFF meets the two-cycle release of an empty output SAQ
      - ``unit-outq-release-xoff``
      - Hits ``c_out_release_vs_xoff``, which no other row reached.
@@ -1004,10 +1054,15 @@ cycle of the tick (flagged), a flag still set past three refresh periods, and an
 still shown after its bound. The first of these fails when the age is taken
 from the pins, as the model did before. Three streams hold the model to the
 figures that replaced its settling windows: a packet held at a chip reset may
-leave 22 cycles after it and not 23, a fenced drop is allowed in the cycle in
+leave 16 cycles after it and not 17, a fenced drop is allowed in the cycle in
 which the fence is seen to end and flagged in the next, and an output marker
 whose last packet left before its tag was taken may clear as late as three
-cycles after the entry shows and no later. A broken stream must raise the
+cycles after the entry shows and no later. Two more hold it to the XOFF
+round-trip table: the XON of a released input SAQ may reach the pins five
+cycles after the release shows and not six, and a commit four cycles after
+its header is taken while one five cycles after is flagged. One holds it to
+the decode figure: an output entry may show five cycles after its link XOFF
+on the pins but not four, and not once an XON has been decoded after it. A broken stream must raise the
 model's mismatch count, which every fabric run checks, the error-free
 reference run of ``linkerr`` included.
 
@@ -1192,6 +1247,26 @@ list was run with ``TEST_TIMEOUT=3000``.
        ``make fabric`` of commit c28357c. The SAQ peaked at 26 cells and no
        busy NAK was sent. Seeds 1 and 2 without the leaf 0 traffic (commit
        20db2ad) gave 36. ``nested-prefix`` still passes on c28357c.
+   * - ``xoff-round-trip-queued``, leaf4spine2, seed 1
+     - pass
+     - Input 4 of switch 0 held SAQs 0 to 2 for 0/1, 1/1 and 2/1 in link
+       Xoff, and SAQ 3 for 3/1 was measured. In four of the six rounds (P0
+       aimed 8 to 11 cycles before a tick) the XOFF of P0 went out behind
+       the XOFFs of all three, 14 to 16 cycles after the START of P0, and
+       the round trip was 38 or 39 cycles (budget 52 at the 8-cycle PHY).
+       Behind two words it was 34 cycles, and with none ahead the XOFF went
+       out after 10 cycles and the round trip was 34. The SAQ peaked at 25
+       cells and no busy NAK was sent. The run took 348 s and 377 s on the
+       shared machine.
+
+The model's windows were replaced by the figures of the Queue model section
+on 0a12b6f and 5bc46a3. On 5bc46a3 the self test passes (65 checks), and
+these rows pass, three at a time on a shared machine: ``xoff-round-trip``
+(317 s), ``xoff-round-trip-queued`` (377 s), ``hotspot`` (502 s),
+``reset`` on both topologies, ``release-race``, ``port-reset``,
+``port-reset-markers``, ``fence``, ``xoff-cam-full``, ``xoff-age``,
+``hol-timeout-xoff``, ``cam-parity``, ``nested-prefix``, ``saq-threshold``,
+``uniform`` on leaf4spine2 and ``linkerr`` on both topologies.
 
 The old sweep of ``release-race`` still reached the input XOFF case, and the
 model did not count it. In its 41st round (a last packet of four words,
