@@ -681,7 +681,7 @@ words against one word per cycle.
        (``--packets``) endnode 3 holds its credit, its SAQ is filled the same
        way to 15 cells, and P0 is sent so that its START arrives 7 to 12
        cycles before the first XOFF of a tick on ``tx_data_o``, one cycle
-       later per round, with the sender's latency taken from the packet
+       earlier per round, with the sender's latency taken from the packet
        before. Packets for endnode 3 follow P0 for 400 cycles, then the
        endnode takes its credit back and the SAQ is released.
      - In some round the XOFF of P0 waits behind the XOFFs of all three

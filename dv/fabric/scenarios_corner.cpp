@@ -933,8 +933,8 @@ void xoff_round_trip(Fabric& f, Checks& checks, const Options& o) {
 // their flows keeps a SAQ in link Xoff for each. With REFRESH above the 16-cycle
 // gap, those three SAQs owe their XOFF together at every refresh tick. In each
 // round the fourth endnode's SAQ is filled to one cell below IN_XOFF and P0 is
-// aimed one cycle later than in the round before, counted back from the first
-// XOFF of a tick, so that in some rounds the XOFF of P0 waits behind all three.
+// aimed one cycle further ahead of the first XOFF of a tick than in the round
+// before, so that in some rounds the XOFF of P0 waits behind all three.
 namespace {
 
 // REFRESH is more than the 16-cycle gap plus three takes, so each tick finds all
