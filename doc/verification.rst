@@ -1266,7 +1266,9 @@ these rows pass, three at a time on a shared machine: ``xoff-round-trip``
 ``reset`` on both topologies, ``release-race``, ``port-reset``,
 ``port-reset-markers``, ``fence``, ``xoff-cam-full``, ``xoff-age``,
 ``hol-timeout-xoff``, ``cam-parity``, ``nested-prefix``, ``saq-threshold``,
-``uniform`` on leaf4spine2 and ``linkerr`` on both topologies.
+``uniform`` on leaf4spine2 and ``linkerr`` on both topologies. The other
+fabric rows of the test list pass on the same build as well, among them
+``hotspot --iso off`` (413 s) and ``pointer-error``.
 
 The old sweep of ``release-race`` still reached the input XOFF case, and the
 model did not count it. In its 41st round (a last packet of four words,
