@@ -215,9 +215,9 @@ void test_model(Checks& checks) {
       m.finish(1000);
     });
   };
-  checks.check(leave_after_reset(22) == 0 && leave_after_reset(23) == 1,
-               "model: a packet held at a chip reset may leave 22 cycles after it, the PHY bound with two cycles, "
-               "and not later");
+  checks.check(leave_after_reset(16) == 0 && leave_after_reset(17) == 1,
+               "model: a packet held at a chip reset may leave 16 cycles after it, the 14-cycle PHY bound with two "
+               "cycles, and not later");
 
   checks.check(mismatches_of([](Model& m) {
                  uint64_t a = m.create(0, 3, 4, 0);
@@ -346,13 +346,30 @@ void test_queue_model(Checks& checks) {
   {
     Stream s, t;
     s.at(4).commit(0, 3, 0x13, 4);
-    s.at(5).link_in(3, kXoff, xoff_body(0x2, 1));
+    s.at(3).link_in(3, kXoff, xoff_body(0x2, 1));
     s.at(8).entry(3, kSideOut, 0, true, 0x2, 1, false, true);
     s.at(12).grant(0, 3, 3, 0, 1);
     t.at(10).commit(0, 3, 0x13, 4);
     t.at(11).entry(3, kSideOut, 0, true, 0x2, 1, false, true);
     checks.check(s.mismatches() == 1 && t.mismatches() == 1,
                  "queue model: a grant past the output CAM match and an output entry without a link XOFF are flagged");
+  }
+  {
+    // A link XOFF on the pins in cycle 5 sets the output entry at the end of cycle 9,
+    // so the entry shows in 10 at the earliest. An XON decoded before the decision
+    // leaves no XOFF to allocate from.
+    Stream s, t, u;
+    for (Stream* x : {&s, &t, &u}) {
+      x->at(4).commit(0, 3, 0x13, 4);
+      x->at(5).link_in(3, kXoff, xoff_body(0x2, 1));
+    }
+    s.at(10).entry(3, kSideOut, 0, true, 0x2, 1, false, true);
+    t.at(9).entry(3, kSideOut, 0, true, 0x2, 1, false, true);
+    u.at(6).link_in(3, kXon, xoff_body(0x2, 1));
+    u.at(11).entry(3, kSideOut, 0, true, 0x2, 1, false, true);
+    checks.check(s.mismatches() == 0 && t.mismatches() == 1 && u.mismatches() == 1,
+                 "queue model: an output entry shows five cycles after its link XOFF on the pins, not sooner, and "
+                 "not after a decoded XON");
   }
   {
     Stream s;
@@ -379,12 +396,36 @@ void test_queue_model(Checks& checks) {
     u.at(60).m.tick();
     checks.check(s.mismatches() == 2 && t.mismatches() == 1 && u.mismatches() == 0,
                  "queue model: input release with a packet, in Xoff or before its XON is flagged");
+
+    Stream v, w;
+    for (Stream* x : {&v, &w}) {
+      detection_flow(*x);
+      x->at(21).link_out(0, kXoff, xoff_body(0x5, 1));
+      x->at(25).grant(0, 8, 5, 0, 1);
+      x->at(30).entry(0, kSideIn, 0, false, 0x5, 1, false, false);
+    }
+    v.at(35).m.tick();
+    v.at(35).link_out(0, kXon, xoff_body(0x5, 1));
+    w.at(36).m.tick();
+    w.at(36).link_out(0, kXon, xoff_body(0x5, 1));
+    checks.check(v.mismatches() == 0 && w.mismatches() == 1,
+                 "queue model: an input SAQ's XON may follow the release by five cycles, and not six");
+  }
+  {
+    Stream s, t;
+    for (Stream* x : {&s, &t}) x->at(10).commit(0, 3, 0x13, 4);
+    s.at(20).commit(0, 3, 0x13, 4, 0, 2);
+    t.at(20).m.header_seen(0, 0, make_header(0x13, 4, 2), 15);
+    t.at(20).m.obs_commit(0, 0, 3, 0x13, 2, 4, 0);
+    checks.check(s.mismatches() == 0 && t.mismatches() == 1,
+                 "queue model: a commit four cycles after its header on the pins is taken, one five cycles after is "
+                 "flagged");
   }
   {
     Stream s, t;
     for (Stream* x : {&s, &t}) {
       x->at(4).commit(0, 3, 0x13, 32);
-      x->at(5).link_in(3, kXoff, xoff_body(0x2, 1));
+      x->at(3).link_in(3, kXoff, xoff_body(0x2, 1));
       x->at(8).entry(3, kSideOut, 0, true, 0x2, 1, false, true);
       x->at(10).m.obs_flag(0, 3, kSideOut, 0, kFlagXoff, 0);
       x->at(12).grant(0, 3, 3, 1, 8);
@@ -477,7 +518,7 @@ void test_queue_model(Checks& checks) {
         {"second entry for one prefix",
          [](Stream& s) {
            s.at(4).commit(0, 3, 0x13, 4);
-           s.at(5).link_in(3, kXoff, xoff_body(0x2, 1));
+           s.at(3).link_in(3, kXoff, xoff_body(0x2, 1));
            s.at(8).entry(3, kSideOut, 0, true, 0x2, 1, false, true);
            s.at(9).entry(3, kSideOut, 1, true, 0x2, 1, false, true);
          }},
@@ -535,7 +576,7 @@ void test_queue_model(Checks& checks) {
          [](Stream& s) {
            s.at(4).commit(0, 3, 0x13, 4, 0, 1);
            s.at(5).grant(0, 3, 3, 0, 1);
-           s.at(6).link_in(3, kXoff, xoff_body(0x2, 1));
+           s.at(3).link_in(3, kXoff, xoff_body(0x2, 1));
            s.at(8).entry(3, kSideOut, 0, true, 0x2, 1, true, true);
            s.at(10).commit(0, 3, 0x13, 4, 0, 2);
            s.at(12).grant(0, 3, 3, 1, 1);
@@ -571,7 +612,7 @@ void test_queue_model(Checks& checks) {
     // from the heads the inputs offer.
     Stream s, t;
     for (Stream* x : {&s, &t}) {
-      x->at(5).link_in(3, kXoff, xoff_body(0x2, 1));
+      x->at(3).link_in(3, kXoff, xoff_body(0x2, 1));
       x->at(8).entry(3, kSideRoom, 0, true, 0x2, 1, false, false);
       x->at(12).m.obs_grant(0, 0, 3, false, 3, 0x2, 32);
       x->at(12).m.obs_room(0, 3, false, 1, 0, 8);
@@ -706,7 +747,7 @@ void test_lost_and_drops(Checks& checks) {
     Stream s, t;
     for (Stream* x : {&s, &t}) {
       x->at(4).commit(0, 3, 0x3, 4);
-      x->at(5).link_in(3, kXoff, xoff_body(0x2, 1));
+      x->at(3).link_in(3, kXoff, xoff_body(0x2, 1));
       x->at(8).entry(3, kSideOut, 0, true, 0x2, 1, false, true);
       x->at(20).m.obs_flag(0, 3, kSideOut, 0, kFlagLost, 1);
       x->at(20).m.obs_flag(0, 3, kSideOut, 0, kFlagXoff, 0);
@@ -766,8 +807,8 @@ void test_lost_and_drops(Checks& checks) {
     // the longer prefix 0x12/2, with a packet for another prefix in the normal queue.
     Stream s;
     s.at(4).commit(0, 3, 0x1B, 4);
-    s.at(5).link_in(3, kXoff, xoff_body(0x2, 1));
-    s.at(6).link_in(3, kXon, xoff_body(0x2, 1));
+    s.at(3).link_in(3, kXoff, xoff_body(0x2, 1));
+    s.at(4).link_in(3, kXon, xoff_body(0x2, 1));
     s.at(8).entry(3, kSideOut, 0, true, 0x2, 1, false, true);
     s.at(11).m.obs_flag(0, 3, kSideOut, 0, kFlagXoff, 0);
     s.at(12).grant(0, 3, 3, 0, 1);
@@ -783,8 +824,8 @@ void test_lost_and_drops(Checks& checks) {
     // one cycle. The count goes from 7 to 4, so the SAQ never enters internal Xoff.
     Stream s;
     s.at(4).commit(0, 3, 0x13, 28, 0, 1);
-    s.at(5).link_in(3, kXoff, xoff_body(0x2, 1));
-    s.at(6).link_in(3, kXon, xoff_body(0x2, 1));
+    s.at(3).link_in(3, kXoff, xoff_body(0x2, 1));
+    s.at(4).link_in(3, kXon, xoff_body(0x2, 1));
     s.at(8).entry(3, kSideOut, 0, true, 0x2, 1, false, true);
     s.at(11).m.obs_flag(0, 3, kSideOut, 0, kFlagXoff, 0);
     s.at(12).grant(0, 3, 3, 1, 7);
@@ -809,7 +850,7 @@ void test_lost_and_drops(Checks& checks) {
     for (Stream* x : {&s, &t}) {
       x->at(4).commit(0, 3, 0x13, 4);
       x->at(5).link_in(3, kXoff, xoff_body(0x2, 1));
-      x->at(9).entry(3, kSideOut, 0, true, 0x2, 1, false, true);
+      x->at(10).entry(3, kSideOut, 0, true, 0x2, 1, false, true);
     }
     s.at(530).link_in(3, kXoff, xoff_body(0x2, 1));
     s.at(531).m.obs_flag(0, 3, kSideOut, 0, kFlagXoff, 0);
@@ -827,7 +868,7 @@ void test_lost_and_drops(Checks& checks) {
     for (Stream* x : {&s, &t}) {
       x->at(4).commit(0, 3, 0x13, 4);
       x->at(5).link_in(3, kXoff, xoff_body(0x2, 1));
-      x->at(9).entry(3, kSideOut, 0, true, 0x2, 1, false, true);
+      x->at(10).entry(3, kSideOut, 0, true, 0x2, 1, false, true);
     }
     s.at(700).m.obs_flag(0, 3, kSideOut, 0, kFlagXoff, 0);
     s.at(779).m.tick();
@@ -845,7 +886,7 @@ void test_lost_and_drops(Checks& checks) {
     for (Stream* x : {&s, &t}) {
       x->at(4).commit(0, 3, 0x13, 4);
       x->at(6).grant(0, 3, 3, 0, 1);
-      x->at(10).link_in(3, kXoff, xoff_body(0x2, 1));
+      x->at(9).link_in(3, kXoff, xoff_body(0x2, 1));
       x->at(14).entry(3, kSideOut, 0, true, 0x2, 1, true, true);
       x->at(31).m.tx_packet(0, 3, 0, make_header(0x2, 4, 1), 30);
     }
@@ -864,7 +905,7 @@ void test_lost_and_drops(Checks& checks) {
     for (Stream* x : {&s, &t}) {
       x->at(4).commit(0, 3, 0x13, 4);
       x->at(6).grant(0, 3, 3, 0, 1);
-      x->at(10).link_in(3, kXoff, xoff_body(0x2, 1));
+      x->at(9).link_in(3, kXoff, xoff_body(0x2, 1));
       x->at(14).entry(3, kSideOut, 0, true, 0x2, 1, true, true);
       x->at(15).m.tx_packet(0, 3, 0, make_header(0x2, 4, 1), 14);
     }
