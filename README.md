@@ -194,7 +194,7 @@ Figures from the runs of this tree. Each names the make target or command that m
 | One input queue of 1-word packets into an empty output | one grant per 2 cycles | 0.500 packets per cycle | `make test` (`fabric-one-queue`, also `unit-inq`, `unit-alloc`) |
 | Pointer error in an input buffer | port recovers, other ports lose nothing | `PTR_DBE` 100 cycles after the flip, headers taken again 296 cycles after the error (limit 320); a leaked cell found by the audit after 408 cycles (one sweep is 1,024); a rewritten link found as `AUDIT_LINK` 468 cycles after the rewrite, no loss elsewhere | `make test` (`fabric-pointer-error`) |
 | Fenced port | every arriving packet refused with a NAK without the busy bit and counted | 8 STARTs, 8 NAKs, `RX_DISCARDS` 8, packets taken again 76 cycles after the clear | `make test` (`fabric-fence`) |
-| XOFF round trip | within 64 cycles | 64 cycles by the specification's table at its 14-cycle PHY bound, 52 with the harness's 8-cycle PHY; measured at a leaf input fed by a spine, 36 cycles in the CI run and 37 at worst over seeds 1 to 5 (c28357c) | specification (Input SAQ), `make test` (`fabric-xoff-round-trip`, `unit-link`) |
+| XOFF round trip | within 64 cycles | 64 cycles by the specification's table at its 14-cycle PHY bound, 52 with the harness's 8-cycle PHY; at a leaf input fed by a spine, 36 cycles, and 39 at worst with the XOFF queued behind the XOFFs of the three other SAQs of its input (the table's worst row, XOFF on `tx_data_o` 16 cycles after the START of P0) | specification (Input SAQ), `make test` (`fabric-xoff-round-trip`, `fabric-xoff-round-trip-queued`, `unit-link`) |
 | Protocol models | no error | `link.m` 4,017,666 states, `port.m` 193,092 states with lost entries and registered drops, no error; each rule switched off fails | `make model` on 9c9670e |
 | Formal proofs | proved | 7 of 7 (six unbounded, the crossbar bounded at depth 8) | `make formal` |
 | Mutants, whole table | every row killed or proved equivalent by a tool, at most two waived | MUTANT_RESULT | MUTANT_WHERE |
@@ -256,8 +256,10 @@ its reason.
   PHY delay of at most 14 cycles each way (the harness uses 8, which gives 52 cycles). Three
   of its cycles come from the registered XOFF acknowledge, which takes one request every
   second cycle, and a request per SAQ that carries its value would give them back.
-  `fabric-xoff-round-trip` measures 36 to 37 cycles, but its XOFF never waits behind other
-  owed XOFF or XON words, so the worst case of the table is not driven.
+  `fabric-xoff-round-trip-queued` drives the table's worst row, an XOFF
+  that waits behind the XOFFs of three other SAQs of its input, and measures 38 to 39 cycles.
+  A NAK, ACK and CREDIT ahead of that XOFF and the seven control words ahead of the
+  upstream's last START are not forced in the same round.
 - Mutants: M31 and M116 are waived, and M116 is a real difference: it delays by one cycle a
   buffer flush or head discard that falls in the cycle after a flush, which the specification
   does not bound. M27 repeats the line and fault of M24.
@@ -270,6 +272,11 @@ its reason.
   before.
 - The reference model reports a packet lost in a transfer during a flush of empty input
   queues as lost rather than flushed, because no observation output shows such a flush.
+- The reference model leaves the whole switch unchecked while a port is held in soft reset
+  and for 130 cycles after, allows 24 cycles from a changed CAM prefix to the lost flag and 64
+  cycles of transfer after an input flush, and allows a SAQ grant picked in the cycle its Xoff
+  flag rose, because the specification gives no figure for those steps or for the timing of
+  the observation outputs.
 - The chain tags of the cell buffer have no ECC. The register block does not enforce the
   rules that tie `RESIDENCY` to `HOL_TIMEOUT` (at least (`HOL_TIMEOUT` + 64) / 16, and 0
   while `HOL_TIMEOUT` is 0), so software must keep them.
