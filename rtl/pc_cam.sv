@@ -44,6 +44,8 @@ module pc_cam #(
   logic [N-1:0] one_bad;
   logic [N-1:0] fix_first_q;  // first copy rewritten from the second in this cycle
   logic [N-1:0] fix_second_q;
+  copy_t source_q;  // good copy of the entry chosen for repair, as it was checked
+  logic [N-1:0] source_changed;
 
   // PARITY OF EVERY COPY
   always_comb begin
@@ -55,10 +57,15 @@ module pc_cam #(
     end
     // An even number of flips in one copy passes its parity, and only the compare with the
     // other copy shows it. Which copy is right is then unknown, so the entry is lost.
+    // In the repair cycle the source copy is compared with its value at the check, because
+    // two flips since then would pass its parity and be copied over.
     for (int k = 0; k < N; k++) begin
       use_second[k] = copy_bad[0][k];
       differ[k] = !copy_bad[0][k] && !copy_bad[1][k] && (copy_q[0][k] != copy_q[1][k]);
-      both_bad[k] = valid_q[k] && ((copy_bad[0][k] && copy_bad[1][k]) || differ[k]);
+      source_changed[k] = (fix_first_q[k] && (copy_q[1][k] != source_q))
+          || (fix_second_q[k] && (copy_q[0][k] != source_q));
+      both_bad[k] = valid_q[k] && ((copy_bad[0][k] && copy_bad[1][k]) || differ[k]
+          || source_changed[k]);
       one_bad[k] = valid_q[k] && !lost_q[k] && !both_bad[k] && (copy_bad[0][k] || copy_bad[1][k])
           && !fix_first_q[k] && !fix_second_q[k];
     end
@@ -66,9 +73,10 @@ module pc_cam #(
 
   // SCRUB
   // One failing copy is chosen per cycle, lowest entry first, and reported at once. The copy is
-  // rewritten in the next cycle from a registered choice, to keep the parity trees off the
-  // copy write enables, and the entry is left out of that cycle's choice so that it is reported
-  // once. A set of the entry in that cycle takes precedence.
+  // rewritten in the next cycle from a registered choice and a registered copy of the good one,
+  // to keep the parity trees off the copy write enables, and the entry is left out of that
+  // cycle's choice so that it is reported once. A set of the entry in either cycle takes
+  // precedence and cancels the repair.
   always_comb begin
     repair_valid = 1'b0;
     repair_index = '0;
@@ -115,17 +123,23 @@ module pc_cam #(
       fix_second_q <= '0;
     end else begin
       for (int k = 0; k < N; k++) begin
-        fix_first_q[k]  <= repair_valid && repair_index == IW'(k) && copy_bad[0][k];
-        fix_second_q[k] <= repair_valid && repair_index == IW'(k) && !copy_bad[0][k];
+        fix_first_q[k] <= repair_valid && repair_index == IW'(k) && copy_bad[0][k]
+            && !(set_valid && set_index == IW'(k));
+        fix_second_q[k] <= repair_valid && repair_index == IW'(k) && !copy_bad[0][k]
+            && !(set_valid && set_index == IW'(k));
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    source_q <= copy_bad[0][repair_index] ? copy_q[1][repair_index] : copy_q[0][repair_index];
   end
 
   // Plain always, because fault injection writes the copies too.
   always @(posedge clk) begin
     for (int k = 0; k < N; k++) begin
-      if (fix_first_q[k]) copy_q[0][k] <= copy_q[1][k];
-      if (fix_second_q[k]) copy_q[1][k] <= copy_q[0][k];
+      if (fix_first_q[k]) copy_q[0][k] <= source_q;
+      if (fix_second_q[k]) copy_q[1][k] <= source_q;
     end
     if (set_valid) begin
       for (int c = 0; c < NCOPY; c++) begin

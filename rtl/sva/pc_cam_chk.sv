@@ -93,6 +93,10 @@ module pc_cam_chk
   assert property (repair_valid |-> entry_valid[repair_index] && !entry_lost[repair_index]);
   a_lost_event :
   assert property (lost_valid |-> entry_lost != '0);
+  a_repair_once :
+  assert property (repair_valid && !clear |=> !(repair_valid && repair_index == $past(
+      repair_index
+  )));
 
 endmodule
 

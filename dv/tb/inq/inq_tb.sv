@@ -3206,6 +3206,63 @@ module inq_tb;
     cam_clear = 1'b0;
   endtask
 
+  // One copy of entry 2 is flipped, and in the next cycle, in which the other copy is written
+  // back over it, that source copy takes one flip or two. The entry must end lost and reported
+  // once, and never with one wrong prefix in both copies.
+  task automatic cam_repair_source_test(input int flips);
+    prefix_t p;
+    int first_bit;
+    int second_bit;
+    p = '{len: 4'd2, prefix: route_t'(6'o52)};
+    @(posedge clk);
+    #1;
+    cam_clear = 1'b1;
+    @(posedge clk);
+    #1;
+    cam_clear = 1'b0;
+    cam_set_valid = 1'b1;
+    cam_set_index = 2'd2;
+    cam_set_prefix = p;
+    cam_route = route_t'(6'o52);
+    @(posedge clk);
+    #1;
+    cam_set_valid = 1'b0;
+    #1;
+    check(cam_lost[2] === 1'b0 && cam_match[2] === 1'b1, "repair source: clean entry after a set");
+    u_cam.copy_q[0][2] = u_cam.copy_q[0][2] ^ 35'h2;
+    #1;
+    check(cam_repair_valid === 1'b1 && cam_repair_index === 2'd2 && cam_lost[2] === 1'b0,
+          "repair source: first copy chosen for repair");
+    @(posedge clk);
+    #1;
+    first_bit = $urandom_range(34);
+    second_bit = (first_bit + $urandom_range(34, 1)) % 35;
+    u_cam.copy_q[1][2] = u_cam.copy_q[1][2] ^ (35'(1) << first_bit);
+    if (flips == 2) u_cam.copy_q[1][2] = u_cam.copy_q[1][2] ^ (35'(1) << second_bit);
+    #1;
+    check(
+        cam_lost[2] === 1'b1 && cam_lost_valid === 1'b1 && cam_lost_index === 2'd2
+              && cam_match[2] === 1'b0 && cam_repair_valid === 1'b0,
+        $sformatf("repair source, %0d flips: entry not lost and reported in the repair cycle", flips
+        ));
+    @(posedge clk);
+    #1;
+    check(cam_lost[2] === 1'b1 && cam_lost_valid === 1'b0 && cam_match[2] === 1'b0, $sformatf(
+          "repair source, %0d flips: entry not kept lost or reported twice", flips));
+    check(!(u_cam.copy_q[0][2] === u_cam.copy_q[1][2] && u_cam.copy_q[0][2][33:0] !== p), $sformatf(
+          "repair source, %0d flips: one wrong prefix in both copies", flips));
+    repeat (3) @(posedge clk);
+    #1;
+    check(
+        cam_lost[2] === 1'b1 && cam_entry_valid[2] === 1'b1 && cam_lost_valid === 1'b0
+              && cam_repair_valid === 1'b0,
+        $sformatf("repair source, %0d flips: lost entry changed before its free", flips));
+    cam_clear = 1'b1;
+    @(posedge clk);
+    #1;
+    cam_clear = 1'b0;
+  endtask
+
   // WATCHDOG
   initial begin
     repeat (WATCHDOG_CYCLES) @(posedge clk);
@@ -3229,6 +3286,8 @@ module inq_tb;
     #1;
     rst_n = 1'b1;
     cam_test(3000);
+    cam_repair_source_test(1);
+    cam_repair_source_test(2);
     stepping = 1;
     run(600);
     drain("warm-up");
