@@ -58,9 +58,12 @@ module pc_outq_iso
 );
 
   // Xoff words decoded
+  prefix_t word_prefix;  // the word on the ports, a cycle ahead of its decision
   logic xoff_event;
   logic xon_event;
   prefix_t event_prefix;
+  logic event_parity;
+  logic event_len_ok;
 
   // CAM entry state
   logic [AGE_W-1:0] xoff_age[NSAQ];
@@ -78,6 +81,11 @@ module pc_outq_iso
   logic [1:0][NOVF-1:0] ovf_copy_bad;
   logic [NOVF-1:0] ovf_differ;  // both parities pass and the copies disagree
   logic [NOVF-1:0] ovf_live;
+  logic [NOVF-1:0] ovf_one_bad;
+  logic [NOVF-1:0] ovf_fix_first_q;  // first copy rewritten from the second in this cycle
+  logic [NOVF-1:0] ovf_fix_second_q;
+  copy_t ovf_source_q;  // good copy of the entry chosen for repair, as it was checked
+  logic [NOVF-1:0] ovf_source_changed;
   logic [AGE_W-1:0] ovf_age[NOVF];
   logic hold_all;
 
@@ -86,6 +94,12 @@ module pc_outq_iso
 
   logic [NSAQ-1:0] cam_exact;
   logic [NOVF-1:0] ovf_exact;
+  logic [NSAQ-1:0] cam_match_q;  // matches of the word, from the CAM a cycle before its decision
+  logic [NOVF-1:0] ovf_match_q;
+  logic repeat_q;  // the word repeats the prefix decided a cycle before it
+  logic [IW-1:0] set_index_q;
+  logic fill_done;  // an overflow entry was written at the end of last cycle
+  logic [OVF_W-1:0] fill_slot_q;
   logic cam_hit;
   logic ovf_hit;
   logic cam_free_found;
@@ -114,19 +128,20 @@ module pc_outq_iso
     end
   end
 
+  assign word_prefix.len = cw_body[BODY_PLEN_LSB+:PLEN_TURNS_W];
+  assign word_prefix.prefix = cw_body[BODY_PREFIX_LSB+:ROUTE_W] & prefix_mask(word_prefix.len);
+
   always_ff @(posedge clk) begin
-    event_prefix.len <= cw_body[BODY_PLEN_LSB+:PLEN_TURNS_W];
-    event_prefix.prefix <= cw_body[BODY_PREFIX_LSB+:ROUTE_W] & prefix_mask(
-        cw_body[BODY_PLEN_LSB+:PLEN_TURNS_W]
-    );
+    event_prefix <= word_prefix;
+    event_parity <= ^word_prefix;
+    event_len_ok <= (word_prefix.len != '0) && (word_prefix.len <= turns_t'(NTURN));
   end
 
-  logic event_len_ok;
-  assign event_len_ok = (event_prefix.len != '0) && (event_prefix.len <= turns_t'(NTURN));
-
   // OVERFLOW COPIES
-  // One failing copy is rewritten per cycle, lowest entry first. An entry whose two copies
-  // both fail, or disagree with good parity, is retired at once, and its Xoff is given up.
+  // One failing copy is chosen per cycle, lowest entry first, and reported at once. It is
+  // rewritten in the next cycle from a registered choice and a registered copy of the good one,
+  // and the entry is left out of that cycle's choice. An entry whose two copies both fail, or
+  // disagree with good parity, is retired at once, and its Xoff is given up.
   always_comb begin
     for (int c = 0; c < 2; c++) begin
       for (int i = 0; i < NOVF; i++) begin
@@ -139,16 +154,64 @@ module pc_outq_iso
       ovf_entry[i] = ovf_copy_bad[0][i] ? ovf_copy_q[1][i].prefix : ovf_copy_q[0][i].prefix;
       ovf_differ[i] = !ovf_copy_bad[0][i] && !ovf_copy_bad[1][i]
           && (ovf_copy_q[0][i] != ovf_copy_q[1][i]);
-      ovf_lost[i] = ovf_valid[i] && ((ovf_copy_bad[0][i] && ovf_copy_bad[1][i]) || ovf_differ[i]);
+      ovf_source_changed[i] = (ovf_fix_first_q[i] && (ovf_copy_q[1][i] != ovf_source_q))
+          || (ovf_fix_second_q[i] && (ovf_copy_q[0][i] != ovf_source_q));
+      ovf_lost[i] = ovf_valid[i] && ((ovf_copy_bad[0][i] && ovf_copy_bad[1][i]) || ovf_differ[i]
+          || ovf_source_changed[i]);
       ovf_live[i] = ovf_valid[i] && !ovf_lost[i];
-      if (ovf_live[i] && (ovf_copy_bad[0][i] || ovf_copy_bad[1][i])) begin
+      ovf_one_bad[i] = ovf_live[i] && (ovf_copy_bad[0][i] || ovf_copy_bad[1][i])
+          && !ovf_fix_first_q[i] && !ovf_fix_second_q[i];
+      if (ovf_one_bad[i]) begin
         ovf_repair_valid = 1'b1;
         ovf_repair_index = OVF_W'(i);
       end
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ovf_fix_first_q  <= '0;
+      ovf_fix_second_q <= '0;
+    end else begin
+      for (int i = 0; i < NOVF; i++) begin
+        ovf_fix_first_q[i] <= ovf_repair_valid && (ovf_repair_index == OVF_W'(i))
+            && ovf_copy_bad[0][i];
+        ovf_fix_second_q[i] <= ovf_repair_valid && (ovf_repair_index == OVF_W'(i))
+            && !ovf_copy_bad[0][i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ovf_source_q <= ovf_copy_bad[0][ovf_repair_index] ? ovf_copy_q[1][ovf_repair_index]
+        : ovf_copy_q[0][ovf_repair_index];
+  end
+
+  // MATCHES A CYCLE AHEAD
+  // The word on the ports is compared with the CAM and both overflow copies in the cycle before
+  // its decision. A copy equal to the word with the word's parity has good parity, so no parity
+  // tree lies on this path. The decision then takes these matches and corrects them for the
+  // entry that the word before may have written at the end of that cycle.
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < NSAQ; k++) begin
+      cam_match_q[k] <= cam_live[k] && (cam_entry[k] == word_prefix);
+    end
+    for (int i = 0; i < NOVF; i++) begin
+      ovf_match_q[i] <= (ovf_copy_q[0][i] == {^word_prefix, word_prefix})
+          || (ovf_copy_q[1][i] == {^word_prefix, word_prefix});
+    end
+    repeat_q <= word_prefix == event_prefix;
+    set_index_q <= cam_set_index;
+    fill_slot_q <= ovf_free_slot;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) fill_done <= 1'b0;
+    else fill_done <= ovf_fill;
+  end
+
   // EXACT MATCHES AND FREE SLOTS
+  // A copy that fails in the decision cycle is seen by the decision from the next cycle.
   assign cam_live = cam_valid & ~cam_lost;
 
   always_comb begin
@@ -156,7 +219,8 @@ module pc_outq_iso
     cam_free_found = 1'b0;
     cam_free_slot = '0;
     for (int k = 0; k < NSAQ; k++) begin
-      cam_exact[k] = cam_live[k] && (cam_entry[k] == event_prefix);
+      cam_exact[k] = (set_done && (set_index_q == IW'(k))) ? repeat_q
+          : (cam_valid[k] && cam_match_q[k]);
       cam_hit |= cam_exact[k];
       if (!cam_valid[k] && !notify_busy[k] && !cam_free_found) begin
         cam_free_found = 1'b1;
@@ -170,7 +234,8 @@ module pc_outq_iso
     ovf_free_found = 1'b0;
     ovf_free_slot = '0;
     for (int i = 0; i < NOVF; i++) begin
-      ovf_exact[i] = ovf_live[i] && (ovf_entry[i] == event_prefix);
+      ovf_exact[i] = ovf_valid[i] && ((fill_done && (fill_slot_q == OVF_W'(i))) ? repeat_q
+          : ovf_match_q[i]);
       ovf_hit |= ovf_exact[i];
       if (!ovf_valid[i] && !ovf_free_found) begin
         ovf_free_found = 1'b1;
@@ -303,10 +368,10 @@ module pc_outq_iso
         if (ovf_fill && (ovf_free_slot == OVF_W'(i))) begin
           ovf_valid[i] <= 1'b1;
           ovf_age[i]   <= '0;
-        end else if (xoff_event && ovf_exact[i]) begin
-          ovf_age[i] <= '0;
         end else if (ovf_lost[i]) begin
           ovf_valid[i] <= 1'b0;
+        end else if (xoff_event && ovf_exact[i]) begin
+          ovf_age[i] <= '0;
         end else if (xon_event && ovf_exact[i]) begin
           ovf_valid[i] <= 1'b0;
         end else if (ovf_expire[i]) begin
@@ -322,17 +387,12 @@ module pc_outq_iso
 
   // Plain always, because fault injection writes the copies too.
   always @(posedge clk) begin
-    if (ovf_repair_valid) begin
-      if (ovf_copy_bad[0][ovf_repair_index]) begin
-        ovf_copy_q[0][ovf_repair_index] <= ovf_copy_q[1][ovf_repair_index];
-      end else begin
-        ovf_copy_q[1][ovf_repair_index] <= ovf_copy_q[0][ovf_repair_index];
-      end
-    end
     for (int i = 0; i < NOVF; i++) begin
+      if (ovf_fix_first_q[i]) ovf_copy_q[0][i] <= ovf_source_q;
+      if (ovf_fix_second_q[i]) ovf_copy_q[1][i] <= ovf_source_q;
       if (ovf_fill && (ovf_free_slot == OVF_W'(i))) begin
-        ovf_copy_q[0][i] <= '{parity: ^event_prefix, prefix: event_prefix};
-        ovf_copy_q[1][i] <= '{parity: ^event_prefix, prefix: event_prefix};
+        ovf_copy_q[0][i] <= '{parity: event_parity, prefix: event_prefix};
+        ovf_copy_q[1][i] <= '{parity: event_parity, prefix: event_prefix};
       end
     end
   end

@@ -2178,6 +2178,265 @@ module outq_tb;
     check(xoff_left() == 0, "internal XOFF without its XON");
   endtask
 
+  // OVERFLOW TABLE RACES
+  // Link control words in consecutive cycles, any mix of XOFF and XON. The model's Xoff list
+  // follows them in order.
+  task automatic cw_burst(input cw_type_e kinds[$], input prefix_t list[$]);
+    foreach (list[n]) begin
+      @(posedge clk);
+      ctl.cw_valid <= 1'b1;
+      ctl.cw_type <= kinds[n];
+      ctl.cw_body <= '0;
+      ctl.cw_body[BODY_PLEN_LSB+:PLEN_TURNS_W] <= list[n].len;
+      ctl.cw_body[BODY_PREFIX_LSB+:ROUTE_W] <= list[n].prefix;
+    end
+    @(posedge clk);
+    ctl.cw_valid <= 1'b0;
+
+    foreach (list[n]) begin
+      int found = -1;
+      foreach (xoffs[i]) if (xoffs[i].prefix == list[n]) found = i;
+      if (kinds[n] == CW_XON) begin
+        if (found >= 0) xoffs[found].active = 1'b0;
+        continue;
+      end
+      if (found < 0) begin
+        xoff_t x;
+        x.prefix = list[n];
+        x.active = 1'b0;
+        xoffs.push_back(x);
+        found = xoffs.size() - 1;
+      end
+      if (!xoffs[found].active || cycle - xoffs[found].refreshed >= 2 * REFRESH) begin
+        xoffs[found].sent = cycle;
+      end
+      xoffs[found].active = 1'b1;
+      xoffs[found].refreshed = cycle;
+    end
+  endtask
+
+  // Overflow entries that hold prefix p, as the observation port shows them
+  function automatic int ovf_holding(input prefix_t p);
+    int count = 0;
+    for (int i = 0; i < NOVF; i++) if (obs.ovf_valid[i] && obs.ovf_prefix[i] == p) count++;
+    return count;
+  endfunction
+
+  function automatic int ovf_slot_of(input prefix_t p);
+    for (int i = 0; i < NOVF; i++) if (obs.ovf_valid[i] && obs.ovf_prefix[i] == p) return i;
+    return -1;
+  endfunction
+
+  task automatic fill_cam(input int turns);
+    for (int f = 0; f < NSAQ; f++) xoff(make_prefix(flow_route[f], turns));
+    wait_cycles(10);
+    check(room.cam_valid == '1, "precondition: the CAM is full");
+  endtask
+
+  task automatic clear_tables(input string phase);
+    all_xon();
+    cfg.refresh_cycles <= 16'(REFRESH);
+    drain(phase);
+    wait_cycles(NOTE_CYCLES);
+    check(room.cam_valid == '0, {"CAM entries left after ", phase});
+    check(obs.ovf_valid == '0, {"overflow entries left after ", phase});
+  endtask
+
+  // Words for one prefix in consecutive cycles, each decided on the table that the word before
+  // it left. With the CAM full an XOFF without an entry takes an overflow entry and is
+  // reported as refused, an XOFF with one restarts its age, and an XON frees it. With a free
+  // CAM entry the first XOFF allocates it and the next word finds it.
+  task automatic test_ovf_back_to_back();
+    prefix_t p;
+    cw_type_e kinds[$];
+    prefix_t list[$];
+    int refused_before;
+    int k;
+    $display("cycle %0d: XOFF and XON of one prefix back to back", cycle);
+    cfg.refresh_cycles <= 16'(20 * REFRESH);
+    fill_cam(3);
+    p = make_prefix(flow_route[FLOW_H], 3);
+
+    // XOFF, XON, XOFF
+    refused_before = refused_events;
+    kinds = {CW_XOFF, CW_XON, CW_XOFF};
+    list = {p, p, p};
+    cw_burst(kinds, list);
+    wait_cycles(10);
+    check(ovf_holding(p) == 1, $sformatf(
+          "XOFF, XON, XOFF: %0d overflow entries hold the prefix, expected 1", ovf_holding(p)));
+    check(refused_events - refused_before == 2, $sformatf(
+          "XOFF, XON, XOFF: %0d refusals, expected 2", refused_events - refused_before));
+
+    // XON, XOFF, XOFF, XON with the prefix already in the table
+    refused_before = refused_events;
+    kinds = {CW_XON, CW_XOFF, CW_XOFF, CW_XON};
+    list = {p, p, p, p};
+    cw_burst(kinds, list);
+    wait_cycles(10);
+    check(ovf_holding(p) == 0, "XON, XOFF, XOFF, XON: prefix still in the overflow table");
+    check(refused_events - refused_before == 1, $sformatf(
+          "XON, XOFF, XOFF, XON: %0d refusals, expected 1", refused_events - refused_before));
+
+    // XOFF, XOFF
+    refused_before = refused_events;
+    kinds = {CW_XOFF, CW_XOFF};
+    list = {p, p};
+    cw_burst(kinds, list);
+    wait_cycles(10);
+    check(ovf_holding(p) == 1, $sformatf(
+          "XOFF, XOFF: %0d overflow entries hold the prefix, expected 1", ovf_holding(p)));
+    check(refused_events - refused_before == 1, $sformatf(
+          "XOFF, XOFF: %0d refusals, expected 1", refused_events - refused_before));
+    check(room.cam_valid == '1 && entry_of(p) < 0, "CAM changed by overflow words");
+    clear_tables("back to back, CAM full");
+
+    // A free CAM entry: XOFF, XOFF, then XOFF, XON
+    p = make_prefix(flow_route[FLOW_G], 2);
+    refused_before = refused_events;
+    kinds = {CW_XOFF, CW_XOFF};
+    list = {p, p};
+    cw_burst(kinds, list);
+    wait_cycles(10);
+    k = entry_of(p);
+    check(k >= 0 && room.cam_valid == NSAQ'(1) << k, "XOFF, XOFF: not exactly one entry");
+    check(k >= 0 && obs.out_xoff[k], "XOFF, XOFF: entry not in Xoff");
+    check(ovf_holding(p) == 0 && refused_events == refused_before,
+          "XOFF, XOFF with a free entry went to the overflow table");
+    all_xon();
+    drain("back to back, XOFF XOFF");
+    wait_cycles(NOTE_CYCLES);
+    check(room.cam_valid == '0, "entry left after XOFF, XOFF and its XON");
+    kinds = {CW_XOFF, CW_XON};
+    list  = {p, p};
+    cw_burst(kinds, list);
+    @(posedge clk);
+    @(negedge clk);
+    k = entry_of(p);
+    check(k >= 0 && room.cam_valid == NSAQ'(1) << k, "XOFF, XON: not exactly one entry");
+    check(k >= 0 && !obs.out_xoff[k], "XOFF, XON: entry left in Xoff");
+    check(ovf_holding(p) == 0 && refused_events == refused_before,
+          "XOFF, XON with a free entry went to the overflow table");
+    wait_cycles(30);
+    check(entry_of(p) < 0, "XOFF, XON: empty entry in Xon not released");
+    clear_tables("back to back, free entry");
+  endtask
+
+  // An XOFF for a prefix held in the overflow table while one copy of its entry is flipped, in
+  // the cycle in which the word is on the ports or in the next one. One copy still holds the
+  // prefix, so the XOFF finds the entry, takes no other and is not refused. The copy is repaired
+  // and reported once.
+  task automatic test_ovf_flip_xoff();
+    prefix_t p;
+    int slot;
+    int refused_before;
+    int parity_before;
+    int lost_before;
+    $display("cycle %0d: XOFF in the cycle of a flip of its overflow entry", cycle);
+    expect_ras = 1'b1;
+    cfg.refresh_cycles <= 16'(20 * REFRESH);
+    fill_cam(3);
+    p = make_prefix(flow_route[FLOW_H], 3);
+    xoff(p);
+    wait_cycles(10);
+    slot = ovf_slot_of(p);
+    check(slot >= 0, "precondition: prefix in the overflow table");
+    if (slot < 0) slot = 0;
+    for (int offset = 0; offset < 2; offset++) begin
+      for (int copy = 0; copy < 2; copy++) begin
+        refused_before = refused_events;
+        parity_before  = err_count[ERR_CAM_PARITY];
+        lost_before    = err_count[ERR_CAM_LOST];
+        @(posedge clk);
+        ctl.cw_valid <= 1'b1;
+        ctl.cw_type <= CW_XOFF;
+        ctl.cw_body <= '0;
+        ctl.cw_body[BODY_PLEN_LSB+:PLEN_TURNS_W] <= p.len;
+        ctl.cw_body[BODY_PREFIX_LSB+:ROUTE_W] <= p.prefix;
+        if (offset == 1) begin
+          @(posedge clk);
+          ctl.cw_valid <= 1'b0;
+        end
+        @(negedge clk);
+        dut.u_iso.ovf_copy_q[copy][slot] = dut.u_iso.ovf_copy_q[copy][slot]
+            ^ (35'(1) << $urandom_range(34));
+        if (offset == 0) begin
+          @(posedge clk);
+          ctl.cw_valid <= 1'b0;
+        end
+        foreach (xoffs[i]) if (xoffs[i].prefix == p) xoffs[i].refreshed = cycle;
+        wait_cycles(10);
+        check(
+            ovf_holding(p) == 1 && ovf_slot_of(p) == slot, $sformatf(
+            "flip of copy %0d, offset %0d: prefix not kept in its own overflow entry", copy, offset
+            ));
+        check(refused_events == refused_before, $sformatf(
+              "flip of copy %0d, offset %0d: XOFF refused", copy, offset));
+        check(
+            err_count[ERR_CAM_PARITY] - parity_before == 1 &&
+                  err_last_addr[ERR_CAM_PARITY] == 8 + slot,
+            $sformatf(
+            "flip of copy %0d, offset %0d: %0d parity events",
+            copy,
+            offset,
+            err_count[ERR_CAM_PARITY] - parity_before
+            ));
+        check(err_count[ERR_CAM_LOST] == lost_before, "entry with one flipped copy reported lost");
+        check(dut.u_iso.ovf_copy_q[0][slot] == dut.u_iso.ovf_copy_q[1][slot],
+              "flipped overflow copy not repaired");
+      end
+    end
+    clear_tables("XOFF against a flip");
+    expect_ras = 1'b0;
+  endtask
+
+  // One copy of an overflow entry is flipped, and in the cycle in which the other copy is
+  // written back over it, that source copy takes one flip or two. The entry must end lost and
+  // reported, and never with one wrong prefix in both copies.
+  task automatic test_ovf_repair_source(input int flips);
+    prefix_t p;
+    int slot;
+    int parity_before;
+    int lost_before;
+    int first_bit;
+    int second_bit;
+    $display("cycle %0d: overflow repair with %0d flips of its source copy", cycle, flips);
+    expect_ras = 1'b1;
+    cfg.refresh_cycles <= 16'(20 * REFRESH);
+    fill_cam(3);
+    p = make_prefix(flow_route[FLOW_H], 3);
+    xoff(p);
+    wait_cycles(10);
+    slot = ovf_slot_of(p);
+    check(slot >= 0, "precondition: prefix in the overflow table");
+    if (slot < 0) slot = 0;
+    parity_before = err_count[ERR_CAM_PARITY];
+    lost_before   = err_count[ERR_CAM_LOST];
+    @(negedge clk);
+    dut.u_iso.ovf_copy_q[0][slot] = dut.u_iso.ovf_copy_q[0][slot] ^ (35'(1) << $urandom_range(34));
+    @(negedge clk);
+    first_bit = $urandom_range(34);
+    second_bit = (first_bit + $urandom_range(34, 1)) % 35;
+    dut.u_iso.ovf_copy_q[1][slot] = dut.u_iso.ovf_copy_q[1][slot] ^ (35'(1) << first_bit);
+    if (flips == 2) begin
+      dut.u_iso.ovf_copy_q[1][slot] = dut.u_iso.ovf_copy_q[1][slot] ^ (35'(1) << second_bit);
+    end
+    foreach (xoffs[i]) if (xoffs[i].prefix == p) xoffs[i].active = 1'b0;
+    wait_cycles(10);
+    check(!obs.ovf_valid[slot], "overflow entry kept after its repair source failed");
+    check(err_count[ERR_CAM_LOST] - lost_before == 1 && err_last_addr[ERR_CAM_LOST] == 8 + slot,
+          $sformatf(
+          "%0d lost events after the repair source failed", err_count[ERR_CAM_LOST] - lost_before));
+    check(err_count[ERR_CAM_PARITY] - parity_before == 1, $sformatf(
+          "%0d parity events for one repaired copy", err_count[ERR_CAM_PARITY] - parity_before));
+    check(
+        !(dut.u_iso.ovf_copy_q[0][slot] == dut.u_iso.ovf_copy_q[1][slot]
+            && dut.u_iso.ovf_copy_q[0][slot].prefix != p),
+        "one wrong prefix written into both copies");
+    clear_tables("overflow repair source");
+    expect_ras = 1'b0;
+  endtask
+
   task automatic finish();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "outq_tb failed");
@@ -2243,6 +2502,12 @@ module outq_tb;
         "offer_hold": test_offer_hold();
         "release_xoff": test_release_xoff();
         "notify_together": test_notify_together();
+        "ovf_back_to_back": test_ovf_back_to_back();
+        "ovf_flip_xoff": test_ovf_flip_xoff();
+        "ovf_repair_source": begin
+          test_ovf_repair_source(1);
+          test_ovf_repair_source(2);
+        end
         default: check(1'b0, {"unknown test ", only});
       endcase
       finish();
@@ -2417,6 +2682,10 @@ module outq_tb;
     drain("full rate");
     wait_cycles(NOTE_CYCLES);
     check(xoff_left() == 0, "internal XOFF without its XON");
+    test_ovf_back_to_back();
+    test_ovf_flip_xoff();
+    test_ovf_repair_source(1);
+    test_ovf_repair_source(2);
     check(other_errors == 0, $sformatf("%0d unexpected error events", other_errors));
 
     $display("%0d packets delivered, %0d dropped, %0d drop events", delivered, dropped,
