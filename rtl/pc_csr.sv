@@ -160,7 +160,9 @@ module pc_csr
         mapped = 1'b0;
       end
     end else if (ras_count_page) begin
-      read_value = 32'(ras.event_count[ras_port][ras_count_index]);
+      for (int k = 0; k < RAS_COUNTS; k++) begin
+        if (ras_count_index == RAS_COUNT_W'(k)) read_value = 32'(ras.event_count[ras_port][k]);
+      end
     end else if (port_ctrl_page) begin
       read_value[0] = port_rst[ctrl_port];
       read_value[1] = port_fence[ctrl_port] || ras.fence_req[ctrl_port];

@@ -94,6 +94,7 @@ module pc_outq_slots
   logic header_from_slot;
   slot_t start_entry;
   header_t entry_hdr;
+  logic entry_expired;
 
   assign slot_new = !slot_old;
   assign slot_gone = slot_discard | slot_drop;
@@ -111,6 +112,14 @@ module pc_outq_slots
     start_entry = slot[start_slot];
     entry_hdr = slot[head_slot].hdr;
     entry_q = slot[head_slot].q;
+  end
+
+  // Queue numbers past NOQ - 1 read as not expired, so that the netlist and the simulation agree.
+  always_comb begin
+    entry_expired = 1'b0;
+    for (int q = 0; q < NOQ; q++) begin
+      if (entry_q == oq_t'(q)) entry_expired = hol_expired[q];
+    end
   end
 
   // READ START
@@ -134,7 +143,7 @@ module pc_outq_slots
   assign entry_record = {entry_hdr.route, entry_hdr.fseq};
   assign load_hdr = header_from_deq ? deq_hdr : entry_hdr;
   assign load_q = header_from_deq ? deq_q : entry_q;
-  assign slot_expire = head_slot_valid && !slot_gone[head_slot] && hol_expired[entry_q]
+  assign slot_expire = head_slot_valid && !slot_gone[head_slot] && entry_expired
       && !header_from_slot && !flush_now;
 
   // SLOT STATE

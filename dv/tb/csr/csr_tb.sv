@@ -1214,6 +1214,34 @@ module csr_tb;
     end
   endtask
 
+  // The three words after the five RAS counts of every port hold no counter. Each read must be
+  // refused and return zero while the counts beside it are not zero.
+  task automatic test_ras_count_gap();
+    logic [31:0] rdata;
+    bit error;
+    int nonzero;
+    nonzero = 0;
+    for (int n = 0; n < 40; n++) begin
+      @(negedge clk);
+      random_events(0, 100, 0, 0);
+    end
+    @(negedge clk);
+    clear_events();
+    idle(4);
+    for (int p = 0; p < NPORT; p++) begin
+      for (int k = 0; k < NRAS; k++) begin
+        read_reg(a_ras(p, k), rdata);
+        if (rdata != 0) nonzero++;
+      end
+      for (int k = NRAS; k < 8; k++) begin
+        apb(1'b0, a_ras(p, k), '0, 4'h0, rdata, error);
+        check(error && rdata == 0, $sformatf(
+              "read of RAS offset 0x%02h of port %0d gave %h", 4 * k, p, rdata));
+      end
+    end
+    check(nonzero > 0, "no RAS count was raised before the reads past the last count");
+  endtask
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
@@ -1255,6 +1283,7 @@ module csr_tb;
     rst_n = 1'b1;
     test_reset_values();
     test_random(1000);
+    test_ras_count_gap();
 
     idle(5);
     $display("%0d passed, %0d failed", passed, failed);
