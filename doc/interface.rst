@@ -871,6 +871,10 @@ Output SAQ, from the downstream switch:
   entry. An entry is set by XOFF, cleared by XON with exactly its prefix,
   and ages like a CAM entry. If an XOFF finds both the CAM and the overflow
   table full, the output holds every queue until an overflow entry frees.
+- Each XOFF or XON is decided on the CAM and the overflow table as the word
+  before it left them, also when the two arrive in consecutive cycles. An
+  entry with one failing copy still takes the word, because its other copy
+  holds the prefix.
 - A queue head (normal queue or SAQ) is held while its route matches a
   prefix in Xoff in the CAM or the overflow table. The check is made before
   the header is offered to the transmitter. An offered header is never
@@ -1148,10 +1152,18 @@ The CAM parity of every entry is checked on each lookup and by a background
 scrub that visits every entry at least once per 16 cycles.
 
 At an output, both copies of every CAM entry and of every overflow table
-entry are checked in every cycle, and one failing copy is rewritten per
-cycle. Two copies that both pass their parity but differ count as both
-failing, in every CAM and in the overflow table, because an even number of
-flips in one copy escapes its parity. An output reports CAM entry k at
+entry are checked in every cycle, and one failing copy is chosen per cycle
+and reported as ``CAM_PARITY``. Two copies that both pass their parity but
+differ count as both failing, in every CAM and in the overflow table, because
+an even number of flips in one copy escapes its parity.
+
+In every CAM and in the overflow table, the failing copy is rewritten at the
+end of the cycle after its check, with the value that the other copy (the
+source) had at the check. In that rewrite cycle the source is compared with
+that value. If it has changed, by one flip or by two that its parity cannot
+see, the entry is lost in the rewrite cycle and reported as ``CAM_LOST``
+then. The rewrite still stores the checked value, so the two copies never
+end with one wrong prefix. An output reports CAM entry k at
 address k and overflow entry i at address 8 + i. An overflow entry whose two
 copies both fail is retired at once and reported as ``CAM_LOST``. Its prefix
 is no longer held, and the next XOFF for it from the downstream enters it
@@ -1578,7 +1590,22 @@ state at its start together with the bypasses named here.
      - The XOFF wins and the age restarts.
    * - Link XOFF and link XON for one prefix
      - They cannot meet. Control words arrive one per cycle and are taken in
-       order.
+       order, each on the entries as the word before it left them.
+   * - Link XOFF or XON for prefix P, and a flip of one copy of the output
+       entry or overflow entry that holds P
+     - The other copy holds P, so the word acts on that entry as usual and
+       the flipped copy is repaired. An XOFF is not refused and takes no
+       other entry.
+   * - Link XOFF or XON for prefix P, decided in the cycle in which the
+       output entry or overflow entry that holds P is found lost
+     - The decision sees the copies as they stood a cycle earlier, so the
+       word is taken by that entry and given up with it. The entry is
+       reported as ``CAM_LOST``, and the next XOFF for P (at the latest the
+       refresh) allocates an entry or enters the overflow table again.
+   * - Rewrite of a failing CAM or overflow copy, and a flip of its source
+       copy in the rewrite cycle
+     - The entry is lost and reported as ``CAM_LOST`` in that cycle. The
+       failing copy takes the value that the source had at the check.
    * - SAQ leaves internal Xoff with an XOFF still owed
      - The XOFF is dropped and the XON is owed.
    * - Input SAQ owes XON while a refresh XOFF is owed
