@@ -1244,6 +1244,52 @@ input queue scrub that led on ``437d9bf`` are no longer among them. The overflow
 would need the same treatment as the CAM, a repair written a cycle after its check from a
 registered choice. That change was not made.
 
+Overflow table decided a cycle ahead
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The overflow table of ``pc_outq_iso`` now repairs like the CAM. A failing copy is chosen and
+reported in one cycle and rewritten in the next from registered flags and a registered copy
+of the good one (``ovf_source_q``). An XOFF or XON is compared with every CAM entry and with
+both copies of every overflow entry in the cycle in which it is on the unit's ports, a cycle
+ahead of its decision, and the matches are registered. Each overflow copy is compared with
+the word's prefix together with the parity of that prefix, so a copy that matches has good
+parity and no parity tree lies in front of the match. In the decision cycle one correction
+is applied: the entry that the word before may have written at the end of that cycle (a CAM
+allocation or an overflow fill) takes a compare of the two words' prefixes, made a cycle
+ahead as well. The free-slot search and the hit, fill and refusal now start from registers.
+The cycles at the unit's ports are unchanged. A copy that fails in the decision cycle itself
+is seen from the next cycle, and the specification states the outcome (Simultaneous
+requests).
+
+The CAM and the overflow table now rewrite a failing copy with the value that the source
+copy had at the check, and compare the source with that value in the rewrite cycle. A
+source that changed by then, by two flips that its parity cannot see among others, makes
+the entry lost and reported, where before the two flips were copied into both copies.
+
+The register block now reads the RAS counts and the output slots read the head timers
+through a compare per existing entry, so the reads past the end of ``ras.event_count`` and
+``hol_expired`` that synthesis warned of (SV-276) are gone.
+
+Measured with ``make synth-pc_outq``, ``make synth-pc_inq`` and ``make synth-pc_csr`` with
+``NPROC=2``, before on commit ``ae48bd7`` and after on commit ``2704cf1``, on a machine
+shared with other builds. Slack is the layout estimate in ns. The overflow column gives the
+worst endpoint of the overflow table in the timing of the unit's whole netlist.
+
+==========  ============  ===========  ============  ===========  =========================
+Block       Cells before  Cells after  Slack before  Slack after  Overflow, before and after
+==========  ============  ===========  ============  ===========  =========================
+pc_outq           76,814       79,627         +0.12        +0.15  -0.41 and -0.10
+pc_inq            66,870       67,987        +0.005        +0.02
+pc_csr            19,557       19,627         +0.04       +0.003
+==========  ============  ===========  ============  ===========  =========================
+
+Before, the worst overflow endpoint ran from one copy through its parity check and the
+repair choice into the other copy (``u_iso.ovf_copy_q`` to ``u_iso.ovf_copy_q``). After, it
+runs from a copy through the same check and choice into the registered good copy
+(``u_iso.ovf_source_q``), a single register instead of every copy's write enable. The
+latest path of ``pc_csr`` moved from ``ras.cap_clear`` to ``cfg.port_rst_next``, both from
+the registered write address, and these figures move by about 0.1 ns from run to run.
+
 Before
 ~~~~~~
 

@@ -253,9 +253,9 @@ its reason.
   over the target (47 of 52): no test reaches its five framing branches (a START during a
   header, a START ahead of sequence with no NAK pending, a duplicate START closing an open
   packet, an END or END_NULL with no packet open).
-- The CAM of the queues rewrites a failing copy a cycle after its check. Should the good copy
-  take two flips in that cycle, the bad value is copied over unseen, where it was marked lost
-  before.
+- An XOFF that matches an overflow entry exactly only restarts the age of that entry, also
+  when a CAM entry is free, where the specification (Queue choice and isolation, Allocation)
+  has it allocate the entry and free the overflow entry.
 - The reference model reports a packet lost in a transfer during a flush of empty input
   queues as lost rather than flushed, because no observation output shows such a flush.
 - The chain tags of the cell buffer have no ECC. The register block does not enforce the
