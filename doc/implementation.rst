@@ -1290,6 +1290,33 @@ runs from a copy through the same check and choice into the registered good copy
 latest path of ``pc_csr`` moved from ``ras.cap_clear`` to ``cfg.port_rst_next``, both from
 the registered write address, and these figures move by about 0.1 ns from run to run.
 
+``make synth NPROC=3`` of the whole switch with the RTL of ``2704cf1`` gave 1,246,755 cells
+with 170,522 registers on 38.96 mm2 and peaked at 4.1 GB. It took 30 minutes of wall time
+on a machine with a load of 35 to 40. The layout estimate misses the clock by 1.13 ns (0.83 ns
+on ``9c9670e``). The overflow table is no longer among the twenty worst endpoints of the
+timing of the whole. The queue scrub of an input cell buffer leads again, as on ``437d9bf``,
+and these are the ten worst endpoints:
+
+==  ============================================  ===================================================  =======
+#   Startpoint                                    Endpoint                                               Slack
+==  ============================================  ===================================================  =======
+1   ``g_port[5].u_inq.u_cbuf.u_queue.q_pkts[2]``  ``g_port[5].u_inq.u_cbuf.u_queue.u_scrub.entry[7]``    -2.33
+2   ``g_port[5].u_inq.u_cbuf.u_queue.q_pkts[2]``  ``g_port[5].u_inq.u_cbuf.u_queue.u_scrub.entry[6]``    -2.29
+3   ``g_port[5].u_inq.u_cbuf.u_queue.q_pkts[2]``  ``g_port[5].u_inq.u_cbuf.u_queue.u_scrub.entry[4]``    -2.24
+4   ``g_port[5].u_inq.u_cbuf.u_queue.q_pkts[2]``  ``g_port[5].u_inq.u_cbuf.u_queue.u_scrub.entry[2]``    -2.22
+5   ``g_port[6].u_ltx.u_skid.read_ptr``           ``g_port[6].u_ltx.held_cells[15]``                     -2.21
+6   ``g_port[5].u_inq.u_cbuf.u_queue.q_pkts[2]``  ``g_port[5].u_inq.u_cbuf.u_queue.u_scrub.entry[5]``    -2.20
+7   ``g_port[5].u_inq.u_cbuf.u_queue.q_pkts[2]``  ``g_port[5].u_inq.u_cbuf.u_queue.u_scrub.entry[3]``    -2.16
+8   ``g_port[7].u_inq.u_cbuf.u_queue.q_pkts[2]``  ``g_port[7].u_inq.u_cbuf.u_queue.u_scrub.entry[4]``    -2.11
+9   ``g_port[5].u_inq.u_cbuf.u_queue.q_pkts[2]``  ``g_port[5].u_inq.u_cbuf.u_queue.u_scrub.entry[1]``    -2.09
+10  ``g_port[6].u_ltx.u_skid.read_ptr``           ``g_port[6].u_ltx.held_cells[14]``                     -2.07
+==  ============================================  ===================================================  =======
+
+Further down the twenty come the flush count of an output queue (-2.04 ns), the CAM compares
+of an input queue into its shorter-prefix request (-2.04 ns) and, new, the registered source
+copy of the input CAM repair (``g_port[0].u_inq.u_cam.source_q``, -2.02 ns), which sits
+behind the parity check and the choice of entry like the one of the overflow table.
+
 Before
 ~~~~~~
 

@@ -202,15 +202,15 @@ per unit are in `doc/implementation.rst`, and the results of every scenario are 
 Each line is a failing test, a missed target, a check not run or a part not built yet, with
 its reason.
 
-- Clock: the whole switch misses 96 MHz at the slow corner, by 0.83 ns in the synthesis estimate (`make synth` on
-  9c9670e, 1.26 ns on e3a1786). Every unit meets the
-  clock alone with the budgets it has in the switch. The twenty worst endpoints are now all the
-  overflow table of one output queue, whose copy repair writes one copy from the other
-  (`ovf_copy_q`, -2.27 ns in the timing of the whole), inside a unit that meets alone. On
-  437d9bf, without the input-queue changes, the CAM compares of an input queue into its
-  shorter-prefix request and the queue scrub of an input cell buffer came first
-  (Implementation notes, Timing closure). `make synth` and
-  a layout of the switch fail until these are shortened in the RTL.
+- Clock: the whole switch misses 96 MHz at the slow corner, by 1.13 ns in the synthesis
+  estimate (`make synth` with the RTL of 2704cf1, 0.83 ns on 9c9670e). Every unit meets the
+  clock alone with the budgets it has in the switch. The overflow table of the output queues
+  has left the worst endpoints. The queue scrub of an input cell buffer leads again (-2.33 ns
+  in the timing of the whole), then the held-cell count of a transmitter, the flush count of
+  an output queue, the CAM compares of an input queue into its shorter-prefix request and the
+  registered source copy of the input CAM repair (-2.02 ns), all inside units that meet alone
+  (Implementation notes, Timing closure). `make synth` and a layout of the switch fail until
+  these are shortened in the RTL.
 - The layout of `pc_cbuf_in` misses the clock by 0.202 ns at the slow corner on its head
   outputs (`head_hdr`, `head_cell`, `head_valid`), which a two-way slot multiplexer drives
   behind a clock tree up to 2.1 ns deep. Layout settings took the miss from 0.411 ns to
