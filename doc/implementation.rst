@@ -1317,6 +1317,27 @@ of an input queue into its shorter-prefix request (-2.04 ns) and, new, the regis
 copy of the input CAM repair (``g_port[0].u_inq.u_cam.source_q``, -2.02 ns), which sits
 behind the parity check and the choice of entry like the one of the overflow table.
 
+These runs cover the change, on the RTL of ``2704cf1`` and the CAM checker of ``4cd756c``:
+
+- ``make -j3 lint`` and ``make elab`` pass. ``make elab`` still warns of two reads past the
+  end of an array outside these units (``drop_left`` in ``pc_inq``, ``head_record`` in
+  ``pc_outq_purge``).
+- ``unit-outq`` and ``unit-outq-s2`` pass (79,277 and 79,847 checks) with the new cases at
+  the end of the run, and so do ``unit-outq-release-xoff`` and
+  ``unit-outq-notify-together``. ``unit-inq``, ``unit-inq-s2`` and ``unit-inq-s4`` pass
+  (1,675,380, 1,712,769 and 1,745,983 checks), and ``unit-csr`` and ``unit-csr-s2`` pass
+  (150,253 checks each).
+- ``fabric-xoff-cam-full``, ``fabric-cam-parity``, ``fabric-release-race``,
+  ``fabric-idle-single`` (18 cycles at worst) and ``fabric-nested-prefix`` pass. The other
+  scenarios were not run.
+- The CAM proof of ``make formal`` (``cam.sby``) passes.
+- Two faults planted in copies of the tree were caught: without the bypass of the entry
+  written by the word before, the back-to-back case of ``unit-outq`` fails, and without the
+  compare of the source copy, the repair case of ``unit-inq`` fails together with the CAM
+  checker's ``a_well_formed``.
+- ``dv/mutants/run.py --rows M63,M64,M67,M126,M127,M128,M129,M130 --jobs 2 --opt O0``
+  killed seven rows and M130 survived (see the README's known issues).
+
 Before
 ~~~~~~
 

@@ -249,6 +249,10 @@ its reason.
   about 30 minutes on a loaded machine. They were killed on earlier trees. The written
   arguments of M61, M77, M107, M120, M125 and M139 have not been checked against this RTL.
   M27 repeats the line and fault of M24. `make mutants` has not run in full.
+- Mutants: M130 (the loop bound of the overflow hit and free-slot search of `pc_outq_iso`,
+  `<` to `<=`) survives `unit-outq` on 2704cf1, where it was killed on 1e7c8b6. Its only
+  effect is a ninth pass that reads past the end of `ovf_valid` and `ovf_match_q`, and no
+  test kills it yet.
 - Coverage ran on b7e89b7, before the latest RTL and model changes. `pc_lrx` is one branch
   over the target (47 of 52): no test reaches its five framing branches (a START during a
   header, a START ahead of sequence with no NAK pending, a duplicate START closing an open
