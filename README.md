@@ -251,8 +251,9 @@ its reason.
   M27 repeats the line and fault of M24. `make mutants` has not run in full.
 - Mutants: M130 (the loop bound of the overflow hit and free-slot search of `pc_outq_iso`,
   `<` to `<=`) survives `unit-outq` on 2704cf1, where it was killed on 1e7c8b6. Its only
-  effect is a ninth pass that reads past the end of `ovf_valid` and `ovf_match_q`, and no
-  test kills it yet.
+  effect is a ninth pass past the end of `ovf_valid`, `ovf_match_q` and `ovf_exact`. The
+  simulator's model takes that index modulo 8, so the pass repeats entry 0 and changes
+  nothing there, while synthesis may give any value. It is neither killed nor proved.
 - Coverage ran on b7e89b7, before the latest RTL and model changes. `pc_lrx` is one branch
   over the target (47 of 52): no test reaches its five framing branches (a START during a
   header, a START ahead of sequence with no NAK pending, a duplicate START closing an open
