@@ -1244,6 +1244,100 @@ input queue scrub that led on ``437d9bf`` are no longer among them. The overflow
 would need the same treatment as the CAM, a repair written a cycle after its check from a
 registered choice. That change was not made.
 
+Overflow table decided a cycle ahead
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The overflow table of ``pc_outq_iso`` now repairs like the CAM. A failing copy is chosen and
+reported in one cycle and rewritten in the next from registered flags and a registered copy
+of the good one (``ovf_source_q``). An XOFF or XON is compared with every CAM entry and with
+both copies of every overflow entry in the cycle in which it is on the unit's ports, a cycle
+ahead of its decision, and the matches are registered. Each overflow copy is compared with
+the word's prefix together with the parity of that prefix, so a copy that matches has good
+parity and no parity tree lies in front of the match. In the decision cycle one correction
+is applied: the entry that the word before may have written at the end of that cycle (a CAM
+allocation or an overflow fill) takes a compare of the two words' prefixes, made a cycle
+ahead as well. The free-slot search and the hit, fill and refusal now start from registers.
+The cycles at the unit's ports are unchanged. A copy that fails in the decision cycle itself
+is seen from the next cycle, and the specification states the outcome (Simultaneous
+requests).
+
+The CAM and the overflow table now rewrite a failing copy with the value that the source
+copy had at the check, and compare the source with that value in the rewrite cycle. A
+source that changed by then, by two flips that its parity cannot see among others, makes
+the entry lost and reported, where before the two flips were copied into both copies.
+
+The register block now reads the RAS counts and the output slots read the head timers
+through a compare per existing entry, so the reads past the end of ``ras.event_count`` and
+``hol_expired`` that synthesis warned of (SV-276) are gone.
+
+Measured with ``make synth-pc_outq``, ``make synth-pc_inq`` and ``make synth-pc_csr`` with
+``NPROC=2``, before on commit ``ae48bd7`` and after on commit ``2704cf1``, on a machine
+shared with other builds. Slack is the layout estimate in ns. The overflow column gives the
+worst endpoint of the overflow table in the timing of the unit's whole netlist.
+
+==========  ============  ===========  ============  ===========  =========================
+Block       Cells before  Cells after  Slack before  Slack after  Overflow, before and after
+==========  ============  ===========  ============  ===========  =========================
+pc_outq           76,814       79,627         +0.12        +0.15  -0.41 and -0.10
+pc_inq            66,870       67,987        +0.005        +0.02
+pc_csr            19,557       19,627         +0.04       +0.003
+==========  ============  ===========  ============  ===========  =========================
+
+Before, the worst overflow endpoint ran from one copy through its parity check and the
+repair choice into the other copy (``u_iso.ovf_copy_q`` to ``u_iso.ovf_copy_q``). After, it
+runs from a copy through the same check and choice into the registered good copy
+(``u_iso.ovf_source_q``), a single register instead of every copy's write enable. The
+latest path of ``pc_csr`` moved from ``ras.cap_clear`` to ``cfg.port_rst_next``, both from
+the registered write address, and these figures move by about 0.1 ns from run to run.
+
+``make synth NPROC=3`` of the whole switch with the RTL of ``2704cf1`` gave 1,246,755 cells
+with 170,522 registers on 38.96 mm2 and peaked at 4.1 GB. It took 30 minutes of wall time
+on a machine with a load of 35 to 40. The layout estimate misses the clock by 1.13 ns (0.83 ns
+on ``9c9670e``). The overflow table is no longer among the twenty worst endpoints of the
+timing of the whole. The queue scrub of an input cell buffer leads again, as on ``437d9bf``,
+and these are the ten worst endpoints:
+
+==  ============================================  ===================================================  =======
+#   Startpoint                                    Endpoint                                               Slack
+==  ============================================  ===================================================  =======
+1   ``g_port[5].u_inq.u_cbuf.u_queue.q_pkts[2]``  ``g_port[5].u_inq.u_cbuf.u_queue.u_scrub.entry[7]``    -2.33
+2   ``g_port[5].u_inq.u_cbuf.u_queue.q_pkts[2]``  ``g_port[5].u_inq.u_cbuf.u_queue.u_scrub.entry[6]``    -2.29
+3   ``g_port[5].u_inq.u_cbuf.u_queue.q_pkts[2]``  ``g_port[5].u_inq.u_cbuf.u_queue.u_scrub.entry[4]``    -2.24
+4   ``g_port[5].u_inq.u_cbuf.u_queue.q_pkts[2]``  ``g_port[5].u_inq.u_cbuf.u_queue.u_scrub.entry[2]``    -2.22
+5   ``g_port[6].u_ltx.u_skid.read_ptr``           ``g_port[6].u_ltx.held_cells[15]``                     -2.21
+6   ``g_port[5].u_inq.u_cbuf.u_queue.q_pkts[2]``  ``g_port[5].u_inq.u_cbuf.u_queue.u_scrub.entry[5]``    -2.20
+7   ``g_port[5].u_inq.u_cbuf.u_queue.q_pkts[2]``  ``g_port[5].u_inq.u_cbuf.u_queue.u_scrub.entry[3]``    -2.16
+8   ``g_port[7].u_inq.u_cbuf.u_queue.q_pkts[2]``  ``g_port[7].u_inq.u_cbuf.u_queue.u_scrub.entry[4]``    -2.11
+9   ``g_port[5].u_inq.u_cbuf.u_queue.q_pkts[2]``  ``g_port[5].u_inq.u_cbuf.u_queue.u_scrub.entry[1]``    -2.09
+10  ``g_port[6].u_ltx.u_skid.read_ptr``           ``g_port[6].u_ltx.held_cells[14]``                     -2.07
+==  ============================================  ===================================================  =======
+
+Further down the twenty come the flush count of an output queue (-2.04 ns), the CAM compares
+of an input queue into its shorter-prefix request (-2.04 ns) and, new, the registered source
+copy of the input CAM repair (``g_port[0].u_inq.u_cam.source_q``, -2.02 ns), which sits
+behind the parity check and the choice of entry like the one of the overflow table.
+
+These runs cover the change, on the RTL of ``2704cf1`` and the CAM checker of ``4cd756c``:
+
+- ``make -j3 lint`` and ``make elab`` pass. ``make elab`` still warns of two reads past the
+  end of an array outside these units (``drop_left`` in ``pc_inq``, ``head_record`` in
+  ``pc_outq_purge``).
+- ``unit-outq`` and ``unit-outq-s2`` pass (79,277 and 79,847 checks) with the new cases at
+  the end of the run, and so do ``unit-outq-release-xoff`` and
+  ``unit-outq-notify-together``. ``unit-inq``, ``unit-inq-s2`` and ``unit-inq-s4`` pass
+  (1,675,380, 1,712,769 and 1,745,983 checks), and ``unit-csr`` and ``unit-csr-s2`` pass
+  (150,253 checks each).
+- ``fabric-xoff-cam-full``, ``fabric-cam-parity``, ``fabric-release-race``,
+  ``fabric-idle-single`` (18 cycles at worst) and ``fabric-nested-prefix`` pass. The other
+  scenarios were not run.
+- The CAM proof of ``make formal`` (``cam.sby``) passes.
+- Two faults planted in copies of the tree were caught: without the bypass of the entry
+  written by the word before, the back-to-back case of ``unit-outq`` fails, and without the
+  compare of the source copy, the repair case of ``unit-inq`` fails together with the CAM
+  checker's ``a_well_formed``.
+- ``dv/mutants/run.py --rows M63,M64,M67,M126,M127,M128,M129,M130 --jobs 2 --opt O0``
+  killed seven rows and M130 survived (see the README's known issues).
+
 Before
 ~~~~~~
 

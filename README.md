@@ -216,15 +216,15 @@ per unit are in `doc/implementation.rst`, and the results of every scenario are 
 Each line is a failing test, a missed target, a check not run or a part not built yet, with
 its reason.
 
-- Clock: the whole switch misses 96 MHz at the slow corner, by 0.83 ns in the synthesis estimate (`make synth` on
-  9c9670e, 1.26 ns on e3a1786). Every unit meets the
-  clock alone with the budgets it has in the switch. The twenty worst endpoints are now all the
-  overflow table of one output queue, whose copy repair writes one copy from the other
-  (`ovf_copy_q`, -2.27 ns in the timing of the whole), inside a unit that meets alone. On
-  437d9bf, without the input-queue changes, the CAM compares of an input queue into its
-  shorter-prefix request and the queue scrub of an input cell buffer came first
-  (Implementation notes, Timing closure). `make synth` and
-  a layout of the switch fail until these are shortened in the RTL.
+- Clock: the whole switch misses 96 MHz at the slow corner, by 1.13 ns in the synthesis
+  estimate (`make synth` with the RTL of 2704cf1, 0.83 ns on 9c9670e). Every unit meets the
+  clock alone with the budgets it has in the switch. The overflow table of the output queues
+  has left the worst endpoints. The queue scrub of an input cell buffer leads again (-2.33 ns
+  in the timing of the whole), then the held-cell count of a transmitter, the flush count of
+  an output queue, the CAM compares of an input queue into its shorter-prefix request and the
+  registered source copy of the input CAM repair (-2.02 ns), all inside units that meet alone
+  (Implementation notes, Timing closure). `make synth` and a layout of the switch fail until
+  these are shortened in the RTL.
 - The layout of `pc_cbuf_in` misses the clock by 0.202 ns at the slow corner on its head
   outputs (`head_hdr`, `head_cell`, `head_valid`), which a two-way slot multiplexer drives
   behind a clock tree up to 2.1 ns deep. Layout settings took the miss from 0.411 ns to
@@ -267,9 +267,9 @@ its reason.
   over the target (47 of 52): no test reaches its five framing branches (a START during a
   header, a START ahead of sequence with no NAK pending, a duplicate START closing an open
   packet, an END or END_NULL with no packet open).
-- The CAM of the queues rewrites a failing copy a cycle after its check. Should the good copy
-  take two flips in that cycle, the bad value is copied over unseen, where it was marked lost
-  before.
+- An XOFF that matches an overflow entry exactly only restarts the age of that entry, also
+  when a CAM entry is free, where the specification (Queue choice and isolation, Allocation)
+  has it allocate the entry and free the overflow entry.
 - The reference model reports a packet lost in a transfer during a flush of empty input
   queues as lost rather than flushed, because no observation output shows such a flush.
 - The reference model leaves the whole switch unchecked while a port is held in soft reset
