@@ -201,7 +201,7 @@ Figures from the runs of this tree. Each names the make target or command that m
 | Line and branch coverage | 90% of lines and branches in every unit, every cover point hit | 98.4% of lines, 97.1% of branches, lowest unit `pc_lrx` at 95.5% of lines and 90.4% of branches, 35 of 35 cover points | `make coverage` on b7e89b7 |
 | Clock, every unit alone at the slow corner | 96 MHz | 12 of 12 meet | `make synth-BLOCK` (commits in `doc/implementation.rst`) |
 | Clock, every unit laid out alone, both corners | 96 MHz, hold met | 11 of 12 meet, `pc_cbuf_in` misses by 0.202 ns | `make pnr-BLOCK` (commits in `doc/implementation.rst`) |
-| Clock, whole switch at the slow corner | 96 MHz | missed by 0.83 ns (see known issues) | `make synth` on 9c9670e |
+| Clock, whole switch at the slow corner | 96 MHz | missed by 1.13 ns (see known issues) | `make synth` with the RTL of 2704cf1 |
 | Switch netlist from X, idle latency and uniform traffic | no unknown output, every packet once and in order | 3,056 packets with seed 3, 17 cycles header to header | `make gls-switch` on 4f31d80 |
 
 Each `make test` figure is from the CI run of this tree on 8 cores (commit 9c9670e).
