@@ -112,4 +112,27 @@ package pc_crc_pkg;
     return part;
   endfunction
 
+  // The check field of a control word is linear in the same way:
+  // crc16_ctrl(word) == crc16_ctrl('0) ^ crc16_data_part(word).
+  typedef logic [15:0][47:0] crc16_data_rows_t;
+
+  function automatic crc16_data_rows_t crc16_data_rows();
+    crc16_data_rows_t rows;
+    logic [15:0] column;
+    rows = '0;
+    for (int j = 0; j < 48; j++) begin
+      column = crc16_next48('0, 48'(1) << j);
+      for (int i = 0; i < 16; i++) rows[i][j] = column[i];
+    end
+    return rows;
+  endfunction
+
+  localparam crc16_data_rows_t CRC16_DATA_ROWS = crc16_data_rows();
+
+  function automatic logic [15:0] crc16_data_part(input logic [47:0] data);
+    logic [15:0] part;
+    for (int i = 0; i < 16; i++) part[i] = ^(data & CRC16_DATA_ROWS[i]);
+    return part;
+  endfunction
+
 endpackage

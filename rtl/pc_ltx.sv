@@ -19,40 +19,17 @@ module pc_ltx
   import pc_crc_pkg::*;
 
   // CHECK FIELD OF A CONTROL WORD
-  // The CRC-16 is linear, so crc16_ctrl(word) == crc16_ctrl(0) ^ check_share(word), and each
-  // bit of the share is the parity of a fixed set of word bits, built as a balanced tree.
   localparam int CHECKED_W = CW_TYPE_W + CW_BODY_W;
-
-  typedef logic [CRC16_W-1:0][CHECKED_W-1:0] check_rows_t;
-
-  function automatic check_rows_t check_rows();
-    check_rows_t rows;
-    logic [CRC16_W-1:0] column;
-    rows = '0;
-    for (int j = 0; j < CHECKED_W; j++) begin
-      column = crc16_next48('0, CHECKED_W'(1) << j);
-      for (int i = 0; i < CRC16_W; i++) rows[i][j] = column[i];
-    end
-    return rows;
-  endfunction
-
-  localparam check_rows_t CHECK_ROWS = check_rows();
   localparam logic [CRC16_W-1:0] ZERO_CHECK = crc16_ctrl('0);
   localparam logic [CRC16_W-1:0] START_CHECK = crc16_ctrl({CW_START, CW_BODY_W'(0)});
   localparam logic [CRC16_W-1:0] CHARGE_CHECK = crc16_ctrl({CW_CHARGE, CW_BODY_W'(0)});
 
-  function automatic logic [CRC16_W-1:0] check_share(input logic [CHECKED_W-1:0] word);
-    logic [CRC16_W-1:0] share;
-    for (int i = 0; i < CRC16_W; i++) share[i] = ^(word & CHECK_ROWS[i]);
-    return share;
-  endfunction
-
   function automatic logic [CRC16_W-1:0] check_field(input logic [CHECKED_W-1:0] word);
-    return ZERO_CHECK ^ check_share(word);
+    return ZERO_CHECK ^ crc16_data_part(word);
   endfunction
 
   function automatic logic [CRC16_W-1:0] seq_check(input lseq_t seq);
-    return check_share(CHECKED_W'(seq) << BODY_SEQ_LSB);
+    return crc16_data_part(CHECKED_W'(seq) << BODY_SEQ_LSB);
   endfunction
 
   localparam int PTR_W = REPLAY_W + 1;  // replay word pointers with a wrap bit
@@ -60,7 +37,6 @@ module pc_ltx
   localparam int SLOTS = 2 ** SLOT_W;
   localparam int GAP_W = $clog2(CTRL_MIN_GAP);
   localparam int TIMER_W = 16;
-  localparam int ATTEMPT_W = 4;
   localparam int CHECK_W = pc_secded_pkg::check_bits(WORD_W);
   localparam int SKID_DEPTH = 2;
   localparam int SKID_CW = $clog2(SKID_DEPTH + 1);
@@ -75,15 +51,6 @@ module pc_ltx
     TX_DRAIN  // rest of a packet cut off by a sequence restart
   } tx_state_e;
 
-  typedef enum logic [2:0] {
-    RP_OFF,
-    RP_CHARGE,
-    RP_START,
-    RP_HDR,
-    RP_PAY,
-    RP_END
-  } rp_state_e;
-
   logic srst;
   assign srst = !rst_n || cfg.port_rst[PORT];
 
@@ -94,7 +61,6 @@ module pc_ltx
   assign start_open = on_line && !link.seq_restart;
 
   tx_state_e tx_state;
-  rp_state_e rp_state;
   lseq_t next_seq;  // sequence of the packet in progress or the next one
   lseq_t acked_seq;  // oldest unacknowledged sequence
   logic [PTR_W-1:0] wr_ptr;
@@ -102,8 +68,10 @@ module pc_ltx
   logic [PTR_W-1:0] retire_ptr;
   logic [PTR_W-1:0] pkt_start_ptr;
   logic rp_pending;
+  logic rp_idle;
+  logic rp_charging;
+  logic rp_waiting;  // replayed header seen, waiting for its START
   logic rb_broken;  // a replay word had a double error, nothing starts until the link drops
-  logic rb_dbe_stop;
 
   // FLOW-CONTROL WORD SKID
   // Flow control hands its words over on a registered ready, and the word it hands over keeps
@@ -257,7 +225,7 @@ module pc_ltx
   plen_t pkt_len;
 
   assign in_len = sk_data[ROUTE_W+:PLEN_W];
-  assign rp_busy = (rp_state != RP_OFF) || rp_pending || replay_due;
+  assign rp_busy = !rp_idle || rp_pending || replay_due;
   // Replays charge credits too, so the room that pc_outq saw at head select is checked again
   // before START. The room shows a START's charge two cycles later, so no START follows one
   // directly. Packets are three words apart at least, so this never costs a cycle.
@@ -367,7 +335,6 @@ module pc_ltx
   logic [PTR_W-1:0] end_ptr_read;
   logic crc_lookup;
   lseq_t rp_seq;
-  lseq_t rp_seq_next;
   logic [CRC16_W-1:0] rp_seq_check;  // check share of rp_seq in a START body
   logic [CRC32_W-1:0] rp_crc;
   logic send_start;
@@ -405,13 +372,13 @@ module pc_ltx
   // The table is read in the cycle the word arrives and the pointers move in
   // the next one. A lookup that meets a table write on its slot cannot belong
   // to a valid ACK and is skipped to avoid the RAM's undefined read.
-  logic  unacked;  // next_seq differs from acked_seq
-  logic  ack_in_range;  // ack_seq_q lies between acked_seq and next_seq
-  logic  ack_at_base;  // ack_seq_q equals acked_seq
-  logic  ack_at_next;  // ack_seq_q equals next_seq
-  logic  ack_in_window;
-  logic  nak_apply;
-  logic  progress;
+  logic unacked;  // next_seq differs from acked_seq
+  logic ack_in_range;  // ack_seq_q lies between acked_seq and next_seq
+  logic ack_at_base;  // ack_seq_q equals acked_seq
+  logic ack_at_next;  // ack_seq_q equals next_seq
+  logic ack_in_window;
+  logic nak_apply;
+  logic progress;
 
   assign ack_in = ctl.cw_valid && (ctl.cw_type inside {CW_ACK, CW_NAK});
   assign ack_in_seq = ctl.cw_body[BODY_SEQ_LSB+:LSEQ_W];
@@ -445,76 +412,14 @@ module pc_ltx
   assign ack_ptr = end_ptr_read;
   assign nak_apply = ack_in_window && ack_nak_q && (ack_at_base || ack_read_q);
 
-  // REPLAY CONTROL
-  logic [TIMER_W-1:0] ack_timer;
+  // REPLAY
   logic ack_timeout;
-  logic [ATTEMPT_W-1:0] attempts;
   logic rp_start;
-  logic rp_abort;
   logic rp_send_start;
   logic rp_send_end;
-  logic rp_last;
   logic retrain_req;
-  logic rp_busy_only;  // every reason for the pending replay is a busy NAK
-  logic other_due;
-
-  // The timer also runs during a replay, which can wait for credits that never come
-  assign ack_timeout = on_line && !rp_pending && !rb_broken && unacked &&
-      (ack_timer >= cfg.ack_timeout);
-  assign replay_due = (nak_apply && (!ack_at_next || tx_state != TX_IDLE)) ||
-      ack_timeout || (link.resume && unacked);
-  assign other_due = ack_timeout || (link.resume && unacked) || (nak_apply && !ack_busy_q);
-  assign rp_start = (rp_state == RP_OFF) && rp_pending && on_line && (tx_state == TX_IDLE) &&
-      unacked && !ack_valid_q && !rb_broken;
-
-  always_ff @(posedge clk) begin
-    if (srst || link.seq_restart) begin
-      rp_pending <= 1'b0;
-      ack_timer <= '0;
-      attempts <= '0;
-      retrain_req <= 1'b0;
-      rp_busy_only <= 1'b0;
-    end else begin
-      if (replay_due || (rp_abort && unacked)) rp_pending <= 1'b1;
-      else if (rp_start || (rp_state == RP_OFF && tx_state == TX_IDLE && !unacked))
-        rp_pending <= 1'b0;
-
-      if (progress || !on_line || rp_start || rp_pending || !unacked || ack_timeout) begin
-        ack_timer <= '0;
-      end else begin
-        ack_timer <= ack_timer + TIMER_W'(1);
-      end
-
-      // Replays asked for only by busy NAKs wait for the isolation queue to drain and do not
-      // count towards a retrain.
-      if (other_due) rp_busy_only <= 1'b0;
-      else if (replay_due) rp_busy_only <= !rp_pending || rp_busy_only;
-
-      if (progress || !on_line) attempts <= '0;
-      else if (rp_start && !rp_busy_only && attempts != '1) attempts <= attempts + ATTEMPT_W'(1);
-
-      if (!on_line) retrain_req <= 1'b0;
-      else if (rb_dbe_stop) retrain_req <= 1'b1;
-      else if (rp_start && !rp_busy_only && cfg.retrain_limit != '0
-          && attempts + ATTEMPT_W'(1) >= cfg.retrain_limit)
-        retrain_req <= 1'b1;
-    end
-  end
-
-  // A double error stops the replay when the word reaches the head, so the packets ahead of
-  // it still go out. The link is retrained and must then restart its sequences, because the
-  // packet cannot be sent again.
-  always_ff @(posedge clk) begin
-    if (srst || !on_line) rb_broken <= 1'b0;
-    else if (rb_dbe_stop) rb_broken <= 1'b1;
-  end
-
-  assign link.retrain_req = retrain_req;
-  assign link.restart_req = rb_broken;
-
-  // REPLAY SEQUENCER
-  logic [PTR_W-1:0] rp_issue_ptr;
-  plen_t rp_left;
+  logic rp_slot;
+  logic [REPLAY_W-1:0] rb_rd_addr;
   plen_t rp_len;
   logic rb_rd_valid;
   logic rb_rd_ready;
@@ -526,89 +431,74 @@ module pc_ltx
   logic rb_err_dbe;
   logic [REPLAY_W-1:0] rb_err_addr;
   logic [CHECK_W-1:0] rb_err_syndrome;
-  plen_t rp_hdr_len;
-  logic rp_hdr_bad;
   pkt_cells_t rp_cells;
-  logic rp_slot;
-  logic rp_seen;  // the replayed header has been at the head for a cycle, its fields are below
 
-  assign rb_dbe_stop = rb_head_valid && rb_head_dbe && (rp_state inside {RP_START, RP_HDR, RP_PAY});
-  assign rp_slot = on_line && slot_free;
-  assign rb_rd_valid = (rp_state != RP_OFF) && (rp_issue_ptr != wr_ptr) && rb_rd_ready;
-
-  // REPLAYED HEADER
-  // The fields of a replayed header are registered in its first cycle at the head, so that the
-  // START decision starts from flops and not from the replay read. The head cannot move while
-  // the replay waits in RP_START.
-  always_ff @(posedge clk) begin
-    if (srst || rp_state != RP_START || rp_send_start || rp_pending) rp_seen <= 1'b0;
-    else if (rb_head_valid) rp_seen <= 1'b1;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rp_seen) begin
-      rp_hdr_len <= rb_head_data[ROUTE_W+:PLEN_W];
-      rp_cells <= cells_of(rb_head_data[ROUTE_W+:PLEN_W]);
-      rp_hdr_bad <= rb_head_data[ROUTE_W+:PLEN_W] == '0 ||
-          rb_head_data[ROUTE_W+:PLEN_W] > PLEN_W'(MAX_PLEN);
-    end
-  end
-
-  // A header that cannot be trusted ends the replay, and the ACK timeout retries it
-  assign rp_abort = (rp_state != RP_OFF) && (!on_line || rb_dbe_stop ||
-      (rp_state == RP_START && rp_slot && rp_seen && rp_hdr_bad));
-  // A head with a double error has stopped the replay by the time rp_seen is set
-  assign rp_send_start = (rp_state == RP_START) && rp_slot && start_open && rp_seen &&
-      !rp_hdr_bad && !rp_pending && !link.charge_valid && (cred_t'(rp_cells) <= link.tx_room);
-  assign rp_send_end = (rp_state == RP_END) && rp_slot;
-  assign rp_last = (rp_seq + LSEQ_W'(1) == next_seq);
   assign crc_lookup = rp_send_start;
-  assign rb_pop = rp_slot && rb_head_valid && !rb_head_dbe && (rp_state inside {RP_HDR, RP_PAY});
 
-  always_ff @(posedge clk) begin
-    if (srst || link.seq_restart || rp_abort) begin
-      rp_state <= RP_OFF;
-    end else begin
-      unique case (rp_state)
-        RP_OFF: if (rp_start) rp_state <= RP_CHARGE;
-        RP_CHARGE: if (rp_slot) rp_state <= RP_START;
-        RP_START:
-        if (rp_pending) rp_state <= RP_OFF;
-        else if (rp_send_start) rp_state <= RP_HDR;
-        RP_HDR: if (rb_pop) rp_state <= RP_PAY;
-        RP_PAY: if (rb_pop && rp_left == PLEN_W'(1)) rp_state <= RP_END;
-        RP_END: if (rp_send_end) rp_state <= (rp_last || rp_pending) ? RP_OFF : RP_START;
-        default: rp_state <= RP_OFF;
-      endcase
-    end
-  end
+  pc_ltx_replay #(
+      .PTR_W  (PTR_W),
+      .TIMER_W(TIMER_W)
+  ) u_replay (
+      .clk           (clk),
+      .srst          (srst),
+      .on_line       (on_line),
+      .start_open    (start_open),
+      .slot_free     (slot_free),
+      .seq_restart   (link.seq_restart),
+      .resume        (link.resume),
+      .charge_valid  (link.charge_valid),
+      .tx_room       (link.tx_room),
+      .timeout_cycles(cfg.ack_timeout),
+      .retrain_limit (cfg.retrain_limit),
+      .tx_idle       (tx_state == TX_IDLE),
+      .next_seq      (next_seq),
+      .acked_seq     (acked_seq),
+      .wr_ptr        (wr_ptr),
+      .retire_ptr    (retire_ptr),
+      .unacked       (unacked),
+      .ack_valid_q   (ack_valid_q),
+      .ack_busy_q    (ack_busy_q),
+      .ack_at_next   (ack_at_next),
+      .progress      (progress),
+      .nak_apply     (nak_apply),
+      .rb_rd_ready   (rb_rd_ready),
+      .rb_head_valid (rb_head_valid),
+      .rb_head_len   (rb_head_data[ROUTE_W+:PLEN_W]),
+      .rb_head_dbe   (rb_head_dbe),
+      .replay_due    (replay_due),
+      .ack_timeout   (ack_timeout),
+      .retrain_req   (retrain_req),
+      .rb_broken     (rb_broken),
+      .rp_pending    (rp_pending),
+      .rp_start      (rp_start),
+      .rp_idle       (rp_idle),
+      .rp_charging   (rp_charging),
+      .rp_waiting    (rp_waiting),
+      .rp_slot       (rp_slot),
+      .rp_send_start (rp_send_start),
+      .rp_send_end   (rp_send_end),
+      .rp_cells      (rp_cells),
+      .rp_len        (rp_len),
+      .rp_seq        (rp_seq),
+      .rp_seq_check  (rp_seq_check),
+      .rb_rd_valid   (rb_rd_valid),
+      .rb_rd_addr    (rb_rd_addr),
+      .rb_pop        (rb_pop)
+  );
 
-  always_comb begin
-    rp_seq_next = rp_seq;
-    if (rp_start) rp_seq_next = acked_seq;
-    else if (rp_send_end) rp_seq_next = rp_seq + LSEQ_W'(1);
-  end
+  assign link.retrain_req = retrain_req;
+  assign link.restart_req = rb_broken;
 
-  always_ff @(posedge clk) begin
-    rp_seq <= rp_seq_next;
-    rp_seq_check <= seq_check(rp_seq_next);
-    if (rp_start) rp_issue_ptr <= retire_ptr;
-    else if (rb_rd_valid) rp_issue_ptr <= rp_issue_ptr + PTR_W'(1);
-    if (rp_send_start) begin
-      rp_left <= rp_hdr_len;
-      rp_len  <= rp_hdr_len;
-    end else if (rb_pop && rp_state == RP_PAY) rp_left <= rp_left - PLEN_W'(1);
-  end
-
+  // REPLAY BUFFER
   pc_ltx_rbuf u_rbuf (
       .clk         (clk),
       .srst        (srst),
       .wr_valid    (write_word),
       .wr_addr     (wr_ptr[REPLAY_W-1:0]),
       .wr_data     (sk_data),
-      .flush       (rp_state == RP_OFF),
+      .flush       (rp_idle),
       .rd_valid    (rb_rd_valid),
-      .rd_addr     (rp_issue_ptr[REPLAY_W-1:0]),
+      .rd_addr     (rb_rd_addr),
       .rd_ready    (rb_rd_ready),
       .head_valid  (rb_head_valid),
       .head_data   (rb_head_data),
@@ -631,11 +521,11 @@ module pc_ltx
   logic send_charge;
 
   assign credit_wait = on_line && (tx_state == TX_IDLE) && !rb_broken &&
-      ((rp_state == RP_START && rp_seen && cred_t'(rp_cells) > link.tx_room) ||
+      ((rp_waiting && cred_t'(rp_cells) > link.tx_room) ||
        (!rp_busy && link.tx_room < CRED_W'(MAX_PKT_CELLS)));
   assign charge_tick = cfg.refresh_cycles != '0 && charge_timer >= cfg.refresh_cycles;
   assign charge_due = rp_slot && start_open && (tx_state == TX_IDLE) &&
-      ((rp_state == RP_CHARGE) || (charge_tick && credit_wait));
+      (rp_charging || (charge_tick && credit_wait));
   assign send_charge = charge_due && !send_start;
 
   always_ff @(posedge clk) begin
@@ -708,7 +598,7 @@ module pc_ltx
     charge_body[BODY_CHARGE_LSB+:CRED_W] = link.tx_charge;
   end
 
-  assign charge_check = check_share({CW_TYPE_W'(0), charge_body});
+  assign charge_check = crc16_data_part({CW_TYPE_W'(0), charge_body});
 
   always_comb begin
     start_word = {START_CHECK ^ charge_check ^ next_seq_check, CW_START, charge_body};
@@ -777,7 +667,7 @@ module pc_ltx
   end
 
   assign own_cells = held_cells + (link.charge_valid ? cred_t'(link.charge_cells) : '0) +
-      ((rp_state == RP_START && rp_seen) ? cred_t'(rp_cells) : '0);
+      (rp_waiting ? cred_t'(rp_cells) : '0);
   assign own_words = (resv_ptr - retire_ptr) + held_words;
 
   // Each room is one subtraction of every term, and its sign bit clamps it at zero

@@ -103,7 +103,7 @@ bind pc_ltx pc_ltx_chk u_pc_ltx_chk (
       ack_seq_q == next_seq
     }),
     .tx_busy(tx_state != TX_IDLE),
-    .rp_busy(rp_state != RP_OFF),
+    .rp_busy(!rp_idle),
     .packet_events({
       start_new,
       rp_send_start,

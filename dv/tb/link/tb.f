@@ -14,6 +14,7 @@ rtl/pc_secded_enc.sv
 rtl/pc_secded_dec.sv
 rtl/pc_ram_2p.sv
 rtl/pc_ltx_rbuf.sv
+rtl/pc_ltx_replay.sv
 rtl/pc_lrx.sv
 rtl/pc_ltx.sv
 rtl/pc_fc.sv
