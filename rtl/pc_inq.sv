@@ -130,25 +130,16 @@ module pc_inq
   logic quiet;
 
   // ACCOUNTING
-  cell_cnt_t unused_cells;  // not held by a committed packet
+  cell_cnt_t [NSAQ-1:0] saq_cells;  // queued and granted, not yet freed
+  logic [NSAQ-1:0] saq_empty;
+  logic [NSAQ-1:0] entry_full;
+  cell_cnt_t reserved_cells;
+  cell_cnt_t avail_cells;  // registered, used for every decision
+  cell_cnt_t avail_shown;  // registered, what flow control may promise
   pkt_cells_t xfer_freed;
   iq_t xfer_freed_q;
   pkt_cells_t discard_freed;
   iq_t discard_freed_q;
-  cell_cnt_t [NSAQ-1:0] granted_cells;  // granted or discarded, not yet freed
-  cell_cnt_t [NSAQ-1:0] saq_cells;  // queued and granted, not yet freed
-  cell_cnt_t [NSAQ-1:0] saq_cells_next;
-  cell_cnt_t [NSAQ-1:0] reserve_base;  // reserve of the SAQ if its entry is valid
-  logic [NSAQ-1:0] saq_empty;
-  cell_cnt_t [NSAQ-1:0] reserve_left;
-  cell_cnt_t [NSAQ-1:0] reserve_base_next;
-  logic [NSAQ-1:0] reserve_short;  // reserve base below the cells in lookup stage 2
-  logic [NSAQ-1:0] entry_full;
-  cell_cnt_t reserved_cells;
-  cell_cnt_t avail_now;  // room before reserves
-  cell_cnt_t avail_held;  // reserves and the header in lookup stage 2
-  cell_cnt_t avail_cells;  // registered, used for every decision
-  cell_cnt_t avail_shown;  // registered, what flow control may promise
 
   // The unit keeps its own copy of the port reset, loaded from the next state of the register
   // block, so that the reset reaches the beat outputs from a flop. The crossbar takes the
@@ -388,8 +379,8 @@ module pc_inq
 
   always_ff @(posedge clk) begin
     if (flush) begin
-      fault_wait <= 1'b0;
-      rebuilding <= 1'b0;
+      fault_wait   <= 1'b0;
+      rebuilding   <= 1'b0;
       quiet_before <= 1'b0;
     end else begin
       quiet_before <= quiet;
@@ -600,172 +591,43 @@ module pc_inq
   assign beat.oq = '0;
 
   // BUFFER ACCOUNTING
-  // A packet holds all its cells from its commit until its last row is read or it is discarded.
-  always_ff @(posedge clk) begin
-    if (flush || buf_flush) begin
-      unused_cells <= cell_cnt_t'(IN_CELLS);
-    end else begin
-      unused_cells <= unused_cells - (enq_valid ? cell_cnt_t'(enq_cells) : '0)
-          + cell_cnt_t'(xfer_freed) + cell_cnt_t'(discard_freed);
-    end
-  end
-
-  // SAQ CELLS
-  // A SAQ keeps the cells of its granted packets until they are freed, so its reserve covers
-  // them and they are not counted twice in the available cells. The cells of each head are
-  // formed ahead of the grant, which arrives late.
-  pkt_cells_t [NSAQ-1:0] head_cells;
+  plen_t [NSAQ-1:0] saq_head_len;
 
   always_comb begin
-    for (int k = 0; k < NSAQ; k++) head_cells[k] = cells_of(buf_head_hdr[NDQ+k].len);
+    for (int k = 0; k < NSAQ; k++) saq_head_len[k] = buf_head_hdr[NDQ+k].len;
   end
 
-  // Both outcomes are formed from registers, and the grant, which comes late, only selects.
-  cell_cnt_t [NSAQ-1:0] granted_kept;
-  cell_cnt_t [NSAQ-1:0] granted_taken;
-  logic [NSAQ-1:0] saq_deq;
-
-  always_comb begin
-    for (int k = 0; k < NSAQ; k++) begin
-      granted_kept[k] = granted_cells[k]
-          - ((xfer_freed_q == iq_t'(IQ_SAQ_BASE + k)) ? cell_cnt_t'(xfer_freed) : '0)
-          - ((discard_freed_q == iq_t'(IQ_SAQ_BASE + k)) ? cell_cnt_t'(discard_freed) : '0);
-      granted_taken[k] = granted_kept[k] + cell_cnt_t'(head_cells[k]);
-      saq_deq[k] = deq_valid && deq_q == iq_t'(IQ_SAQ_BASE + k);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (flush || buf_flush) begin
-      granted_cells <= '0;
-    end else begin
-      for (int k = 0; k < NSAQ; k++) begin
-        granted_cells[k] <= saq_deq[k] ? granted_taken[k] : granted_kept[k];
-      end
-    end
-  end
-
-  // The SAQ counts and reserves are kept in registers of their own, equal to the queued plus
-  // granted cells, so that no adder of the counts sits on the path into the available cells.
-  always_comb begin
-    for (int k = 0; k < NSAQ; k++) begin
-      saq_cells_next[k] = saq_cells[k]
-          + ((enq_valid && enq_q == iq_t'(IQ_SAQ_BASE + k)) ? cell_cnt_t'(enq_cells) : '0)
-          - ((xfer_freed_q == iq_t'(IQ_SAQ_BASE + k)) ? cell_cnt_t'(xfer_freed) : '0)
-          - ((discard_freed_q == iq_t'(IQ_SAQ_BASE + k)) ? cell_cnt_t'(discard_freed) : '0);
-    end
-  end
-
-  always_comb begin
-    for (int k = 0; k < NSAQ; k++) begin
-      if (flush || buf_flush) begin
-        reserve_base_next[k] = cell_cnt_t'(SAQ_BOUND_CELLS);
-      end else begin
-        reserve_base_next[k] = (saq_cells_next[k] < cell_cnt_t'(SAQ_BOUND_CELLS)) ?
-            cell_cnt_t'(SAQ_BOUND_CELLS) - saq_cells_next[k] : '0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < NSAQ; k++) begin
-      saq_cells[k] <= (flush || buf_flush) ? '0 : saq_cells_next[k];
-    end
-    reserve_base <= reserve_base_next;
-  end
-
-  // BOUND CHECK
-  // Each reserve is compared with the cells of the header that enters lookup stage 2 a cycle
-  // ahead, so the bound refusal of the header starts from flops. An entry that is not valid
-  // has no reserve.
-  pkt_cells_t stage_cells_next;
-
-  assign stage_cells_next = pkt.hdr_valid ? cells_of(pkt.hdr.len) : enq_cells;
-
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < NSAQ; k++) begin
-      reserve_short[k] <= reserve_base_next[k] < cell_cnt_t'(stage_cells_next);
-    end
-  end
-
-  always_comb begin
-    for (int k = 0; k < NSAQ; k++) begin
-      entry_full[k] = saq_valid[k] ? reserve_short[k] : enq_cells != '0;
-    end
-  end
-
-  always_comb begin
-    reserved_cells = '0;
-    for (int k = 0; k < NSAQ; k++) begin
-      saq_empty[k] = q_pkts[NDQ+k] == '0 && granted_cells[k] == '0;
-      reserve_left[k] = saq_valid[k] ? reserve_base[k] : '0;
-      reserved_cells = reserved_cells + reserve_left[k];
-    end
-  end
-
-  // The buffer's own free count also bounds the room, in case it frees cells later than here.
-  assign avail_now   = (free_cells < unused_cells) ? free_cells : unused_cells;
-
-  // AVAILABLE CELLS REGISTER
-  // Flow control raises its received count in the cycle after a header, so the register takes
-  // the cells of a header in either lookup stage and a new SAQ's reserve off at once, until the
-  // commit reaches the counts. Otherwise the limit would run ahead of the buffer. A refused
-  // header is taken off too and comes back two cycles later.
-  assign avail_held = reserved_cells + (stage_valid ? cell_cnt_t'(enq_cells) : '0);
-
-  // Every result is formed ahead of the allocation decisions, which come late through the
-  // CAM and only select. The room left after zero, one or two reserves is formed from
-  // registers, and the cells of a header in stage 1, which arrive from the port, take one
-  // subtraction more. A flush and an unready buffer likewise only clear the registers,
-  // because the buffer's ready falls in the cycle of a flush.
-  typedef logic signed [CELL_CNT_W+1:0] room_t;
-
-  room_t room_none;
-  room_t room_one;
-  room_t room_two;
-  room_t header_cells;
-  cell_cnt_t avail_kept;
-  cell_cnt_t avail_reserved;
-  cell_cnt_t shown_kept;
-  cell_cnt_t shown_reserved;
-
-  function automatic cell_cnt_t room_left(input room_t room, input room_t taken);
-    room_t left;
-    left = room - taken;
-    return (left > 0) ? cell_cnt_t'(left) : '0;
-  endfunction
-
-  always_comb begin
-    room_none = room_t'(avail_now) - room_t'(avail_held);
-    room_one = room_none - room_t'(SAQ_BOUND_CELLS);
-    room_two = room_none - room_t'(2 * SAQ_BOUND_CELLS);
-    header_cells = pkt.hdr_valid ? room_t'(cells_of(pkt.hdr.len)) : '0;
-    avail_kept = room_left(room_none, header_cells);
-    avail_reserved = room_left(room_one, header_cells);
-    shown_kept = avail_reserved;
-    shown_reserved = room_left(room_two, header_cells);
-  end
-
-  always_ff @(posedge clk) begin
-    if (flush || !buf_ready || side_busy) begin
-      avail_cells <= '0;
-    end else begin
-      avail_cells <= saq_set_valid ? avail_reserved : avail_kept;
-    end
-  end
-
-  // SHOWN TO FLOW CONTROL
-  // A request in the second allocation stage may take a reserve, so flow control is shown 40
-  // cells fewer in that cycle and cannot promise them at the same time.
-  always_ff @(posedge clk) begin
-    if (flush || !buf_ready || side_busy) begin
-      avail_shown <= '0;
-    end else if (alloc_next) begin
-      avail_shown <= saq_set_valid ? shown_reserved : shown_kept;
-    end else begin
-      avail_shown <= saq_set_valid ? avail_reserved : avail_kept;
-    end
-  end
+  pc_inq_room u_room (
+      .clk            (clk),
+      .flush          (flush),
+      .buf_flush      (buf_flush),
+      .buf_ready      (buf_ready),
+      .side_busy      (side_busy),
+      .hdr_valid      (pkt.hdr_valid),
+      .hdr_len        (pkt.hdr.len),
+      .stage_valid    (stage_valid),
+      .enq_valid      (enq_valid),
+      .enq_q          (enq_q),
+      .enq_cells      (enq_cells),
+      .deq_valid      (deq_valid),
+      .deq_q          (deq_q),
+      .head_len       (saq_head_len),
+      .saq_pkts       (q_pkts[NIQ-1:NDQ]),
+      .free_cells     (free_cells),
+      .xfer_freed     (xfer_freed),
+      .xfer_freed_q   (xfer_freed_q),
+      .discard_freed  (discard_freed),
+      .discard_freed_q(discard_freed_q),
+      .saq_valid      (saq_valid),
+      .saq_set_valid  (saq_set_valid),
+      .alloc_next     (alloc_next),
+      .saq_cells      (saq_cells),
+      .saq_empty      (saq_empty),
+      .entry_full     (entry_full),
+      .reserved_cells (reserved_cells),
+      .avail_cells    (avail_cells),
+      .avail_shown    (avail_shown)
+  );
 
   assign bufstat.avail_cells = avail_shown;
 

@@ -1,0 +1,214 @@
+// Cell accounting of the input queues: SAQ counts and reserves, bound check and available room.
+module pc_inq_room
+  import pc_pkg::*;
+(
+    input logic clk,
+    input logic flush,
+    input logic buf_flush,
+    input logic buf_ready,
+    input logic side_busy,
+    input logic hdr_valid,
+    input plen_t hdr_len,
+    input logic stage_valid,
+    input logic enq_valid,
+    input iq_t enq_q,
+    input pkt_cells_t enq_cells,
+    input logic deq_valid,
+    input iq_t deq_q,
+    input plen_t [NSAQ-1:0] head_len,  // head of each SAQ
+    input cell_cnt_t [NSAQ-1:0] saq_pkts,
+    input cell_cnt_t free_cells,
+    input pkt_cells_t xfer_freed,
+    input iq_t xfer_freed_q,
+    input pkt_cells_t discard_freed,
+    input iq_t discard_freed_q,
+    input logic [NSAQ-1:0] saq_valid,
+    input logic saq_set_valid,
+    input logic alloc_next,
+    output cell_cnt_t [NSAQ-1:0] saq_cells,  // queued and granted, not yet freed
+    output logic [NSAQ-1:0] saq_empty,
+    output logic [NSAQ-1:0] entry_full,
+    output cell_cnt_t reserved_cells,
+    output cell_cnt_t avail_cells,  // registered, used for every decision
+    output cell_cnt_t avail_shown  // registered, what flow control may promise
+);
+
+  cell_cnt_t unused_cells;  // not held by a committed packet
+  cell_cnt_t [NSAQ-1:0] granted_cells;  // granted or discarded, not yet freed
+  cell_cnt_t [NSAQ-1:0] saq_cells_next;
+  cell_cnt_t [NSAQ-1:0] reserve_base;  // reserve of the SAQ if its entry is valid
+  cell_cnt_t [NSAQ-1:0] reserve_left;
+  cell_cnt_t [NSAQ-1:0] reserve_base_next;
+  logic [NSAQ-1:0] reserve_short;  // reserve base below the cells in lookup stage 2
+  cell_cnt_t avail_now;  // room before reserves
+  cell_cnt_t avail_held;  // reserves and the header in lookup stage 2
+
+  // BUFFER ACCOUNTING
+  // A packet holds all its cells from its commit until its last row is read or it is discarded.
+  always_ff @(posedge clk) begin
+    if (flush || buf_flush) begin
+      unused_cells <= cell_cnt_t'(IN_CELLS);
+    end else begin
+      unused_cells <= unused_cells - (enq_valid ? cell_cnt_t'(enq_cells) : '0)
+          + cell_cnt_t'(xfer_freed) + cell_cnt_t'(discard_freed);
+    end
+  end
+
+  // SAQ CELLS
+  // A SAQ keeps the cells of its granted packets until they are freed, so its reserve covers
+  // them and they are not counted twice in the available cells. The cells of each head are
+  // formed ahead of the grant, which arrives late.
+  pkt_cells_t [NSAQ-1:0] head_cells;
+
+  always_comb begin
+    for (int k = 0; k < NSAQ; k++) head_cells[k] = cells_of(head_len[k]);
+  end
+
+  // Both outcomes are formed from registers, and the grant, which comes late, only selects.
+  cell_cnt_t [NSAQ-1:0] granted_kept;
+  cell_cnt_t [NSAQ-1:0] granted_taken;
+  logic [NSAQ-1:0] saq_deq;
+
+  always_comb begin
+    for (int k = 0; k < NSAQ; k++) begin
+      granted_kept[k] = granted_cells[k]
+          - ((xfer_freed_q == iq_t'(IQ_SAQ_BASE + k)) ? cell_cnt_t'(xfer_freed) : '0)
+          - ((discard_freed_q == iq_t'(IQ_SAQ_BASE + k)) ? cell_cnt_t'(discard_freed) : '0);
+      granted_taken[k] = granted_kept[k] + cell_cnt_t'(head_cells[k]);
+      saq_deq[k] = deq_valid && deq_q == iq_t'(IQ_SAQ_BASE + k);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flush || buf_flush) begin
+      granted_cells <= '0;
+    end else begin
+      for (int k = 0; k < NSAQ; k++) begin
+        granted_cells[k] <= saq_deq[k] ? granted_taken[k] : granted_kept[k];
+      end
+    end
+  end
+
+  // The SAQ counts and reserves are kept in registers of their own, equal to the queued plus
+  // granted cells, so that no adder of the counts sits on the path into the available cells.
+  always_comb begin
+    for (int k = 0; k < NSAQ; k++) begin
+      saq_cells_next[k] = saq_cells[k]
+          + ((enq_valid && enq_q == iq_t'(IQ_SAQ_BASE + k)) ? cell_cnt_t'(enq_cells) : '0)
+          - ((xfer_freed_q == iq_t'(IQ_SAQ_BASE + k)) ? cell_cnt_t'(xfer_freed) : '0)
+          - ((discard_freed_q == iq_t'(IQ_SAQ_BASE + k)) ? cell_cnt_t'(discard_freed) : '0);
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < NSAQ; k++) begin
+      if (flush || buf_flush) begin
+        reserve_base_next[k] = cell_cnt_t'(SAQ_BOUND_CELLS);
+      end else begin
+        reserve_base_next[k] = (saq_cells_next[k] < cell_cnt_t'(SAQ_BOUND_CELLS)) ?
+            cell_cnt_t'(SAQ_BOUND_CELLS) - saq_cells_next[k] : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < NSAQ; k++) begin
+      saq_cells[k] <= (flush || buf_flush) ? '0 : saq_cells_next[k];
+    end
+    reserve_base <= reserve_base_next;
+  end
+
+  // BOUND CHECK
+  // Each reserve is compared with the cells of the header that enters lookup stage 2 a cycle
+  // ahead, so the bound refusal of the header starts from flops. An entry that is not valid
+  // has no reserve.
+  pkt_cells_t stage_cells_next;
+
+  assign stage_cells_next = hdr_valid ? cells_of(hdr_len) : enq_cells;
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < NSAQ; k++) begin
+      reserve_short[k] <= reserve_base_next[k] < cell_cnt_t'(stage_cells_next);
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < NSAQ; k++) begin
+      entry_full[k] = saq_valid[k] ? reserve_short[k] : enq_cells != '0;
+    end
+  end
+
+  always_comb begin
+    reserved_cells = '0;
+    for (int k = 0; k < NSAQ; k++) begin
+      saq_empty[k] = saq_pkts[k] == '0 && granted_cells[k] == '0;
+      reserve_left[k] = saq_valid[k] ? reserve_base[k] : '0;
+      reserved_cells = reserved_cells + reserve_left[k];
+    end
+  end
+
+  // The buffer's own free count also bounds the room, in case it frees cells later than here.
+  assign avail_now  = (free_cells < unused_cells) ? free_cells : unused_cells;
+
+  // AVAILABLE CELLS REGISTER
+  // Flow control raises its received count in the cycle after a header, so the register takes
+  // the cells of a header in either lookup stage and a new SAQ's reserve off at once, until the
+  // commit reaches the counts. Otherwise the limit would run ahead of the buffer. A refused
+  // header is taken off too and comes back two cycles later.
+  assign avail_held = reserved_cells + (stage_valid ? cell_cnt_t'(enq_cells) : '0);
+
+  // Every result is formed ahead of the allocation decisions, which come late through the
+  // CAM and only select. The room left after zero, one or two reserves is formed from
+  // registers, and the cells of a header in stage 1, which arrive from the port, take one
+  // subtraction more. A flush and an unready buffer likewise only clear the registers,
+  // because the buffer's ready falls in the cycle of a flush.
+  typedef logic signed [CELL_CNT_W+1:0] room_t;
+
+  room_t room_none;
+  room_t room_one;
+  room_t room_two;
+  room_t header_cells;
+  cell_cnt_t avail_kept;
+  cell_cnt_t avail_reserved;
+  cell_cnt_t shown_kept;
+  cell_cnt_t shown_reserved;
+
+  function automatic cell_cnt_t room_left(input room_t room, input room_t taken);
+    room_t left;
+    left = room - taken;
+    return (left > 0) ? cell_cnt_t'(left) : '0;
+  endfunction
+
+  always_comb begin
+    room_none = room_t'(avail_now) - room_t'(avail_held);
+    room_one = room_none - room_t'(SAQ_BOUND_CELLS);
+    room_two = room_none - room_t'(2 * SAQ_BOUND_CELLS);
+    header_cells = hdr_valid ? room_t'(cells_of(hdr_len)) : '0;
+    avail_kept = room_left(room_none, header_cells);
+    avail_reserved = room_left(room_one, header_cells);
+    shown_kept = avail_reserved;
+    shown_reserved = room_left(room_two, header_cells);
+  end
+
+  always_ff @(posedge clk) begin
+    if (flush || !buf_ready || side_busy) begin
+      avail_cells <= '0;
+    end else begin
+      avail_cells <= saq_set_valid ? avail_reserved : avail_kept;
+    end
+  end
+
+  // SHOWN TO FLOW CONTROL
+  // A request in the second allocation stage may take a reserve, so flow control is shown 40
+  // cells fewer in that cycle and cannot promise them at the same time.
+  always_ff @(posedge clk) begin
+    if (flush || !buf_ready || side_busy) begin
+      avail_shown <= '0;
+    end else if (alloc_next) begin
+      avail_shown <= saq_set_valid ? shown_reserved : shown_kept;
+    end else begin
+      avail_shown <= saq_set_valid ? avail_reserved : avail_kept;
+    end
+  end
+
+endmodule
