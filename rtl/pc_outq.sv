@@ -19,10 +19,6 @@ module pc_outq
 
   localparam int CELL_W = $clog2(OUT_CELLS);
   localparam int IW = $clog2(NSAQ);
-  localparam int GRANT_CNT_W = 4;  // grants in flight, up to eight
-  localparam int NQ_FLAG_DEPTH = OUT_NQ_ALLOW_CELLS;  // a packet has at least one cell
-  localparam int SAQ_FLAG_DEPTH = OUT_SAQ_ALLOW_CELLS;
-  localparam int FLAG_CNT_W = $clog2(NQ_FLAG_DEPTH + 1);
   localparam int ROOM_W = REPLAY_W + 1;
   localparam int NSLOT = 2;  // packets dequeued and not yet started
   localparam int ORDER_W = 8;  // grant order counts per queue, modulo
@@ -68,65 +64,14 @@ module pc_outq
   header_t beat_hdr;
   oq_t grant_head_q;
   pkt_cells_t grant_head_cells;
-  // verilator lint_off UNUSEDSIGNAL
-  // The grant order state is read by the bound checker only.
-  port_t grant_head_src;
-  logic grant_full;
-  logic grant_empty;
-  logic [GRANT_CNT_W-1:0] stale_count;
-  logic [NOQ-1:0][GRANT_CNT_W-1:0] queue_pending;
-  logic in_packet;
-  // verilator lint_on UNUSEDSIGNAL
   logic [ORDER_W-1:0] cancel_behind;
   logic header_beat;
   logic absorb;
   logic absorb_counted;
-  logic enq_valid;
   logic cancel_valid;
-  logic wr_valid;
-  logic wr_end;
-  logic writing;
-  oq_t writing_q;
 
   assign beat.ready = 1'b1;
   assign beat_hdr   = header_t'(beat.data[WORD_W-1:0]);
-
-  pc_outq_arrive #(
-      .ORDER_W(ORDER_W)
-  ) u_arrive (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .unit_rst        (unit_rst),
-      .stream_rst      (stream_rst),
-      .port_reset      (port_reset),
-      .flush_now       (flush_now),
-      .grant_valid     (room.grant_valid),
-      .grant_q         (room.grant_q),
-      .grant_src       (room.grant_src),
-      .grant_cells     (room.grant_cells),
-      .grant_full      (grant_full),
-      .grant_empty     (grant_empty),
-      .grant_head_q    (grant_head_q),
-      .grant_head_src  (grant_head_src),
-      .grant_head_cells(grant_head_cells),
-      .stale_count     (stale_count),
-      .queue_pending   (queue_pending),
-      .cancel_behind   (cancel_behind),
-      .beat_valid      (beat.valid),
-      .beat_sop        (beat.sop),
-      .beat_eop        (beat.eop),
-      .beat_oq         (beat.oq),
-      .header_beat     (header_beat),
-      .absorb          (absorb),
-      .absorb_counted  (absorb_counted),
-      .enq_valid       (enq_valid),
-      .cancel_valid    (cancel_valid),
-      .wr_valid        (wr_valid),
-      .wr_end          (wr_end),
-      .in_packet       (in_packet),
-      .writing         (writing),
-      .writing_q       (writing_q)
-  );
 
   // BUFFER READY
   // The allocator grants into this output only while ready, which follows the buffer with one
@@ -140,21 +85,12 @@ module pc_outq
   logic cbuf_ready;
   logic ready_q;
 
-  // BUFFER
+  // BUFFER AND FLAGS
   logic [NOQ-1:0] head_valid;
   header_t [NOQ-1:0] head_hdr;
-  // verilator lint_off UNUSEDSIGNAL
-  // Buffer counts, the row mask and the last flag are read by the bound checker only.
-  cell_cnt_t [NOQ-1:0] queue_cells;
-  cell_cnt_t [NOQ-1:0] queue_pkts;
-  cell_cnt_t buffer_free_cells;
-  logic [ROW_WORDS-1:0] rd_wmask;
-  logic rd_last;
-  // verilator lint_on UNUSEDSIGNAL
   logic deq_valid;
   oq_t deq_q;
   logic [CELL_W-1:0] deq_cell;
-  logic [NOQ-1:0][CELL_W-1:0] head_cell;
   logic rd_start;
   logic [CELL_W-1:0] rd_cell;
   plen_t rd_len;
@@ -165,86 +101,68 @@ module pc_outq
   logic [ROW_W-1:0] rd_row;
   logic rd_bad;
   logic [CRC32_W-1:0] rd_crc;
-
-  pc_cbuf #(
-      .CELLS(OUT_CELLS),
-      .NQ   (NOQ),
-      .UNIT (UNIT_OUTQ)
-  ) u_cbuf (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .srst          (flush_now),
-      .ready         (cbuf_ready),
-      .enq_valid     (enq_valid),
-      .enq_q         (beat.oq),
-      .enq_hdr       (beat_hdr),
-      .wr_valid      (wr_valid),
-      .wr_row        (beat.data),
-      .wr_end        (wr_end),
-      .wr_bad        (beat.bad),
-      .wr_crc        (beat.crc),
-      .head_valid    (head_valid),
-      .head_hdr      (head_hdr),
-      .q_cells       (queue_cells),
-      .q_pkts        (queue_pkts),
-      .free_cells    (buffer_free_cells),
-      .deq_valid     (deq_valid),
-      .deq_q         (deq_q),
-      .head_cell     (head_cell),
-      .rd_start      (rd_start),
-      .rd_cell       (rd_cell),
-      .rd_len        (rd_len),
-      .rd_discard    (rd_discard),
-      .rd_start_ready(rd_start_ready),
-      .rd_valid      (rd_valid),
-      .rd_ready      (rd_ready),
-      .rd_row        (rd_row),
-      .rd_wmask      (rd_wmask),
-      .rd_last       (rd_last),
-      .rd_bad        (rd_bad),
-      .rd_crc        (rd_crc),
-      .err           (cbuf_err),
-      .fault         (cbuf_fault),
-      .residency     (cfg.residency)
-  );
-
-  always_comb begin
-    deq_cell = '0;
-    for (int q = 0; q < NOQ; q++) if (deq_q == oq_t'(q)) deq_cell = head_cell[q];
-  end
-
-  // BAD FLAGS AND RECORDS PER QUEUED PACKET
-  // The records outlive a flush of the buffer, so that every packet lost in it is reported.
   logic [NOQ-1:0] head_bad;
   logic [NOQ-1:0] head_ended;
   logic [NOQ-1:0][RECORD_W-1:0] head_record;
+  logic [NOQ-1:0] record_left;
   logic purge_pop;
   oq_t purge_q;
-  logic [FLAG_CNT_W-1:0] flag_count[NOQ];
 
-  for (genvar q = 0; q < NOQ; q++) begin : g_flags
-    localparam int DEPTH = (q == 0) ? NQ_FLAG_DEPTH : SAQ_FLAG_DEPTH;
-    logic [$clog2(DEPTH+1)-1:0] count;
+  pc_outq_store #(
+      .ORDER_W(ORDER_W)
+  ) u_store (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .unit_rst        (unit_rst),
+      .stream_rst      (stream_rst),
+      .port_reset      (port_reset),
+      .flush_now       (flush_now),
+      .residency       (cfg.residency),
+      .grant_valid     (room.grant_valid),
+      .grant_q         (room.grant_q),
+      .grant_src       (room.grant_src),
+      .grant_cells     (room.grant_cells),
+      .beat_valid      (beat.valid),
+      .beat_sop        (beat.sop),
+      .beat_eop        (beat.eop),
+      .beat_oq         (beat.oq),
+      .beat_data       (beat.data),
+      .beat_bad        (beat.bad),
+      .beat_crc        (beat.crc),
+      .beat_hdr        (beat_hdr),
+      .grant_head_q    (grant_head_q),
+      .grant_head_cells(grant_head_cells),
+      .cancel_behind   (cancel_behind),
+      .header_beat     (header_beat),
+      .absorb          (absorb),
+      .absorb_counted  (absorb_counted),
+      .cancel_valid    (cancel_valid),
+      .cbuf_ready      (cbuf_ready),
+      .head_valid      (head_valid),
+      .head_hdr        (head_hdr),
+      .deq_valid       (deq_valid),
+      .deq_q           (deq_q),
+      .deq_cell        (deq_cell),
+      .rd_start        (rd_start),
+      .rd_cell         (rd_cell),
+      .rd_len          (rd_len),
+      .rd_discard      (rd_discard),
+      .rd_start_ready  (rd_start_ready),
+      .rd_valid        (rd_valid),
+      .rd_ready        (rd_ready),
+      .rd_row          (rd_row),
+      .rd_bad          (rd_bad),
+      .rd_crc          (rd_crc),
+      .cbuf_err        (cbuf_err),
+      .cbuf_fault      (cbuf_fault),
+      .purge_pop       (purge_pop),
+      .purge_q         (purge_q),
+      .head_bad        (head_bad),
+      .head_ended      (head_ended),
+      .head_record     (head_record),
+      .record_left     (record_left)
+  );
 
-    pc_outq_flags #(
-        .DEPTH (DEPTH),
-        .DATA_W(RECORD_W)
-    ) u_flags (
-        .clk      (clk),
-        .rst      (!rst_n),
-        .push     (enq_valid && (beat.oq == oq_t'(q))),
-        .push_data({beat_hdr.route, beat_hdr.fseq}),
-        .mark     (wr_end && (writing_q == oq_t'(q))),
-        .mark_bad (beat.bad),
-        .pop      ((deq_valid && (deq_q == oq_t'(q))) || (purge_pop && (purge_q == oq_t'(q)))),
-        .head_bad (head_bad[q]),
-        .head_data(head_record[q]),
-        .count    (count)
-    );
-
-    assign flag_count[q] = FLAG_CNT_W'(count);
-    assign head_ended[q] = !(writing && (writing_q == oq_t'(q)) && (count == 1));
-  end
 
   // ISOLATION QUEUES
   logic cam_set_valid;
@@ -316,7 +234,7 @@ module pc_outq
 
   for (genvar q = 0; q < NOQ; q++) begin : g_route
     assign head_route[q]  = head_hdr[q].route;
-    assign queue_empty[q] = (owed[q] == '0) && (flag_count[q] == '0);
+    assign queue_empty[q] = (owed[q] == '0) && !record_left[q];
   end
 
   pc_outq_iso #(
@@ -616,17 +534,12 @@ module pc_outq
   );
 
   // DROP REPORTS
-  logic [NOQ-1:0] record_left;
   logic report_valid;
   logic report_counted;
   oq_t report_q;
   logic [RECORD_W-1:0] report_record;
   logic hol_valid;
   oq_t hol_q;
-
-  always_comb begin
-    for (int q = 0; q < NOQ; q++) record_left[q] = flag_count[q] != '0;
-  end
 
   pc_outq_purge #(
       .NSLOT(NSLOT)

@@ -56,6 +56,7 @@ rtl/pc_outq_arrive.sv
 rtl/pc_outq_pick.sv
 rtl/pc_outq_slots.sv
 rtl/pc_outq_stream.sv
+rtl/pc_outq_store.sv
 rtl/pc_outq.sv
 rtl/pc_alloc_input.sv
 rtl/pc_alloc_output.sv

@@ -631,7 +631,7 @@ module outq_tb;
     if (room.grant_valid && room.grant_q != 0) saq_grants++;
     if (dut.u_iso.u_marker.mark_blocked != '0 && dut.head_valid[NOQ-1:1] != '0) marker_waits++;
     if (dut.u_iso.ovf_fill) overflow_fills++;
-    if (pkt.valid && pkt.ready && pkt.sop && dut.writing) cut_through++;
+    if (pkt.valid && pkt.ready && pkt.sop && dut.u_store.writing) cut_through++;
     if (notify.valid && notify.ready) notify_events++;
     if (pkt.valid && pkt.ready) words_taken++;
   end

@@ -36,6 +36,7 @@ rtl/pc_outq_arrive.sv
 rtl/pc_outq_pick.sv
 rtl/pc_outq_slots.sv
 rtl/pc_outq_stream.sv
+rtl/pc_outq_store.sv
 rtl/pc_outq.sv
 rtl/sva/pc_fifo_chk.sv
 rtl/sva/pc_cam_chk.sv
