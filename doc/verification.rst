@@ -1485,9 +1485,9 @@ named by the row id, and counts only when its proof passes.
   first round and five of the six of the second never appear.
 - Proved equivalent with eqy: M65, M81, M84, M117, M137, M16 and M26, each
   a loop that runs one step past the last element and writes nothing there.
-  M16 (``pc_inq``) is proved with the submodules of the input queues as the
-  same black boxes on both sides, and M26 (``pc_marker``) with the
-  parameters of both the output and the input queues. M117 and M137 run SAT
+  M16 is proved on ``pc_inq_room``, which holds the grant counts since the
+  input queues were split, and M26 (``pc_marker``) with the parameters of
+  both the output and the input queues. M117 and M137 run SAT
   induction at depth 1 with a solver limit of 20 s per partition, and a
   partition that reaches the limit goes on to PDR.
 - Proved equivalent by a sequential miter: M21, M47, M52, M61, M77, M107,
@@ -1576,7 +1576,7 @@ A config with a ``[miter]`` section is run by
 
 The times are wall-clock times of ``prove.py`` on ae48bd7, on a machine
 shared with other builds (load average 30 to 40 on 8 cores). The eqy
-configs took 137 s (M16), 58 s (M26), 79 s
+configs took 137 s (M16, 5 s on ``pc_inq_room`` alone), 58 s (M26), 79 s
 (M65), 14 s (M81), 43 s (M84), 52 s (M117) and 10 s (M137).
 
 Every config was shown able to fail. Run as ``prove.py ID --fault OTHER``,
@@ -1630,7 +1630,8 @@ back with their ids and faults, on the lines that do their job today:
 - M16 left in 46a7305 as "line gone", although its loop was still in
   ``pc_inq.sv``. Today the grant count update is split into a select of
   registered outcomes and the register loop, and the row is on the register
-  loop (``pc_inq.sv`` line 642), the loop that writes ``granted_cells``.
+  loop, the loop that writes ``granted_cells``. That loop has since moved
+  with the cell accounting into ``pc_inq_room.sv``.
 - M21 left in 46a7305 as "line gone" while ``out_sop`` still had its reset
   in ``pc_outq.sv``, together with its eqy config. The word stream now sits
   in ``pc_outq_stream.sv``, and the row is on the reset of ``out_sop`` there

@@ -32,6 +32,7 @@ rtl/pc_cbuf_read.sv
 rtl/pc_cbuf.sv
 rtl/pc_lrx.sv
 rtl/pc_ltx_rbuf.sv
+rtl/pc_ltx_replay.sv
 rtl/pc_ltx.sv
 rtl/pc_fc.sv
 rtl/pc_marker.sv
@@ -42,6 +43,7 @@ rtl/pc_inq_bad.sv
 rtl/pc_inq_events.sv
 rtl/pc_inq_xfer.sv
 rtl/pc_inq_iso.sv
+rtl/pc_inq_room.sv
 rtl/pc_inq.sv
 rtl/pc_outq_flags.sv
 rtl/pc_outq_hol.sv
@@ -54,6 +56,7 @@ rtl/pc_outq_arrive.sv
 rtl/pc_outq_pick.sv
 rtl/pc_outq_slots.sv
 rtl/pc_outq_stream.sv
+rtl/pc_outq_store.sv
 rtl/pc_outq.sv
 rtl/pc_alloc_input.sv
 rtl/pc_alloc_output.sv
