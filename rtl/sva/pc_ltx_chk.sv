@@ -23,6 +23,7 @@ module pc_ltx_chk
     input lseq_t outstanding,
     input logic [3:0] seq_flags,  // registered sequence compares, then the same from the sequences
     input logic [3:0] seq_compares,
+    input logic ack_valid,  // the ACK flags are read only with it
     input logic tx_busy,
     input logic rp_busy,
     input logic [6:0] packet_events,
@@ -64,8 +65,12 @@ module pc_ltx_chk
   assert property (write_word |-> wr_ptr != resv_ptr);
   a_slots :
   assert property (outstanding <= LSEQ_W'(REPLAY_WORDS / 2));
+  // The three flags of the ACK sequence follow a body that is unknown until the first control
+  // word, so they are compared only when an ACK is read.
+  a_seq_unacked :
+  assert property (seq_flags[3] == seq_compares[3]);
   a_seq_flags :
-  assert property (seq_flags == seq_compares);
+  assert property (ack_valid |-> seq_flags[2:0] == seq_compares[2:0]);
   a_ram_no_conflict :
   assert property (!(ram_write && ram_read && ram_write_addr == ram_read_addr));
 
@@ -102,6 +107,7 @@ bind pc_ltx pc_ltx_chk u_pc_ltx_chk (
       ack_seq_q == acked_seq,
       ack_seq_q == next_seq
     }),
+    .ack_valid(ack_valid_q),
     .tx_busy(tx_state != TX_IDLE),
     .rp_busy(!rp_idle),
     .packet_events({
