@@ -164,7 +164,7 @@ CI does not run the checks below. Each is a make target, listed with its last re
 | Link errors, 200,000 packets | `make linkerr-200k` | passes, every packet delivered once, no mismatch in either part, 97.9% of the error-free goodput | b7e89b7 |
 | Protocol models | `make model` | passes, `port.m` in 173 s and its slowest variant in 192 s of the 300 s limit | 9c9670e |
 | Synthesis of every unit | `make synth-BLOCK` | 12 of 12 meet 96 MHz | per unit, `doc/implementation.rst` |
-| Synthesis of the whole switch | `make synth` | fails, 96 MHz missed by 0.83 ns at the slow corner (1,218,747 cells, 38.63 mm2) | 9c9670e |
+| Synthesis of the whole switch | `make synth` | fails, 96 MHz missed by 1.13 ns at the slow corner (1,246,755 cells) | RTL of 2704cf1 |
 | Layout of every unit | `make pnr-BLOCK` | 11 of 12 meet the clock at both corners with no router DRC and proved equal; `pc_cbuf_in` misses by 0.202 ns | per unit, `doc/implementation.rst` |
 | Layout of the whole switch | `make layout-pc_switch` | stopped in clock tree synthesis when the shared machine ran short of memory | b7e89b7 |
 | PDK DRC | `make drc-BLOCK` | `pc_fc`: the eight density minimums only; `pc_cbuf_out`: 12 of 37 rule tables clean, the rest not finished | c2a2169, 1642d43 |
