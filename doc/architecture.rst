@@ -344,11 +344,10 @@ write one address in the same cycle.
      - 1 each
      - Flops, SECDED per entry, one link and one unlink per cycle.
    * - Chain tags
-     - 256 x 8 and 128 x 7
+     - 256 x 13 and 128 x 12
      - 1 each
-     - Flops without ECC, like the ownership bits. Written at every pop
-       with the cell that links to the new cell, read when the reader
-       follows a link.
+     - Flops, SECDED per entry. Written at every pop with the cell that
+       links to the new cell, read when the reader follows a link.
 
 Protocol models
 ---------------

@@ -1110,7 +1110,8 @@ syndrome. The register block captures the first one and counts them per port
        rebuilt as for ``PTR_DBE``, but the RAS block sets no fence.
    * - ``AUDIT_LINK``
      - A cell link that the reader followed names a cell outside the
-       packet's chain. The buffer frees no cell from then on, the packet
+       packet's chain, or the chain tag of the cell it names has a double
+       error. The buffer frees no cell from then on, the packet
        being read ends with a bad trailer, and the buffer is flushed and
        rebuilt as for ``AUDIT_LOST``. The address is the cell whose link
        failed and the syndrome is the cell it named.
@@ -1211,8 +1212,8 @@ Every cell buffer keeps its cell links, packet links and free list in RAMs
 with SECDED on each entry, and checks every entry it reads. Pointer events
 carry the RAM in the top two address bits and the entry below them: 0 for a
 cell link (entry = cell), 1 for a packet link (entry = first cell of the
-packet before), 2 for the free list (entry = FIFO slot). Audit events carry
-the cell.
+packet before), 2 for the free list (entry = FIFO slot), 3 for a chain tag
+(entry = cell). Audit events carry the cell.
 
 - One ownership bit per cell is set when the cell is taken and cleared when
   it is freed. Taking an owned cell is ``AUDIT_POP`` and freeing a free cell
@@ -1225,11 +1226,19 @@ the cell.
   error is ``FREE_LINK`` if the cell is free, and the entry gets the null
   codeword, or ``PTR_DBE`` if it is owned.
 - Every cell records, when it is taken, the cell whose link names it, and a
-  first cell records itself. When the reader follows the link of cell X to
-  cell Y, Y must be owned, must record X and must not be X. Otherwise the
-  buffer reports ``AUDIT_LINK`` in the next cycle. Each free waits one
-  cycle for this check, and after a failed check the buffer frees no cell
-  until the flush, so the wrong cell is never freed.
+  first cell records itself. This chain tag has SECDED of its own. When the
+  reader follows the link of cell X to cell Y, Y must be owned, must record
+  X and must not be X. Otherwise the buffer reports ``AUDIT_LINK`` in the
+  next cycle. Each free waits one cycle for this check, and after a failed
+  check the buffer frees no cell until the flush, so the wrong cell is never
+  freed.
+- The tag of Y is corrected before it is compared, so a single error in it
+  never fails a good link and never passes a bad one. When the check passes
+  on a corrected tag, the buffer reports ``PTR_SBE`` with RAM 3 and entry Y
+  in the next cycle instead, and the packet goes on unharmed. When it fails,
+  only ``AUDIT_LINK`` is reported. A double error in the tag fails the
+  check. Tags are not scrubbed or written back. Each is written anew when
+  its cell is next taken.
 - The sweep also ages the cells, as described under Residency limit below.
   A cell owned for longer than the limit is ``AUDIT_AGE``.
 - ``PTR_DBE`` and the five audit events raise the buffer's fault. A single

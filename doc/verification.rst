@@ -812,6 +812,13 @@ scenario is run by the row ``fabric-*`` of the same name.
        and a later cell of the same packet, each with the packet read and
        discarded, and checks that no cell outside the true chain is freed
        before the flush. The fabric run aims it at a cell of another packet.
+   * - Upset in a chain tag
+     - ``unit-cbuf-tag``
+     - One flipped bit in the tag of a cell in use, on a data bit or a
+       check bit, with the packet read and discarded, must give ``PTR_SBE``
+       on RAM 3 and no flush. A flipped tag behind a rewritten link, and two
+       flips in the tag of a good link, must still give ``AUDIT_LINK`` and
+       no wrong free.
    * - Cell left owned with no packet
      - ``unit-cbuf-residency``
      - The free of one cell is suppressed in the testbench. With

@@ -377,16 +377,27 @@ module pc_cbuf
   // Each cell taken records the cell whose link names it, and a first cell records itself.
   logic tag_rd_en;
   logic [CELL_W-1:0] tag_rd_addr;
-  logic [CELL_W-1:0] tag_rd_data;
+  logic [LINK_CODE_W-1:0] tag_rd_data;
+  logic [CELL_W-1:0] tag_cell;
+  logic [LINK_CODE_W-1:0] tag_code;
+
+  assign tag_cell = enq_valid ? pop_cell : write_cell;
+
+  pc_secded_enc #(
+      .DATA_W(CELL_W)
+  ) u_tag_enc (
+      .data(tag_cell),
+      .code(tag_code)
+  );
 
   pc_ram_2p #(
       .DEPTH(CELLS),
-      .WIDTH(CELL_W)
+      .WIDTH(LINK_CODE_W)
   ) u_tag (
       .clk(clk),
       .wr_en(pop),
       .wr_addr(pop_cell),
-      .wr_data(enq_valid ? pop_cell : write_cell),
+      .wr_data(tag_code),
       .rd_en(tag_rd_en),
       .rd_addr(tag_rd_addr),
       .rd_data(tag_rd_data)
@@ -548,7 +559,8 @@ module pc_cbuf
     end else begin
       err <= event_busy ? chosen_err : scrub_err;
       err.unit <= UNIT;
-      fault <= list_fault || cell_scrub_fault || packet_scrub_fault || chain_err.valid ||
+      fault <= list_fault || cell_scrub_fault || packet_scrub_fault ||
+          (chain_err.valid && chain_err.code == ERR_AUDIT_LINK) ||
           (queue_link_err.valid && queue_link_err.code == ERR_PTR_DBE) ||
           (read_link_err.valid && read_link_err.code == ERR_PTR_DBE);
     end

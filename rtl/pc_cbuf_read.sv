@@ -48,7 +48,7 @@ module pc_cbuf_read
     input logic [CELLS-1:0] owned,
     output logic tag_rd_en,
     output logic [CELL_W-1:0] tag_rd_addr,
-    input logic [CELL_W-1:0] tag_rd_data,  // cell that linked to the cell read
+    input logic [LINK_CODE_W-1:0] tag_rd_data,  // code of the cell that linked to the cell read
     // FREED CELLS
     output logic free_valid,  // a cell goes back to the ring
     output logic [CELL_W-1:0] free_cell,
@@ -71,6 +71,7 @@ module pc_cbuf_read
   localparam int TRAILER_ROWS = CRC32_W + 1 + PKT_CELLS_W;
   localparam logic [1:0] ERR_SPACE_CELL_LINK = 2'b00;
   localparam logic [1:0] ERR_SPACE_TRAILER = 2'b01;
+  localparam logic [1:0] ERR_SPACE_TAG = 2'b11;
 
   // ISSUE STATE
   logic busy;
@@ -270,6 +271,23 @@ module pc_cbuf_read
   logic chain_owned;
   logic [CELL_W-1:0] chain_from;
   logic [CELL_W-1:0] chain_to;
+  logic [CELL_W-1:0] tag_cell;
+  logic [LINK_CHECK_W-1:0] tag_syndrome;
+  logic tag_single;
+  logic tag_double;
+  logic tag_fixed;  // the tag held one flipped bit and the check passed on the corrected value
+
+  // A single error is corrected before the compare, so it neither fails a good link nor
+  // passes a bad one. A double error fails the check.
+  pc_secded_dec #(
+      .DATA_W(CELL_W)
+  ) u_tag_dec (
+      .code(tag_rd_data),
+      .data(tag_cell),
+      .syndrome(tag_syndrome),
+      .single_error(tag_single),
+      .double_error(tag_double)
+  );
 
   assign tag_rd_en   = link_used;
   assign tag_rd_addr = link_cell;
@@ -292,14 +310,21 @@ module pc_cbuf_read
   end
 
   assign chain_fail = chain_valid && !chain_broken &&
-      !(chain_owned && tag_rd_data == chain_from && chain_to != chain_from);
+      !(chain_owned && !tag_double && tag_cell == chain_from && chain_to != chain_from);
+  assign tag_fixed = chain_valid && !chain_broken && !chain_fail && tag_single;
 
   always_comb begin
     chain_err = '0;
-    chain_err.valid = chain_fail;
-    chain_err.code = ERR_AUDIT_LINK;
-    chain_err.addr = ERR_ADDR_W'(chain_from);
-    chain_err.syndrome = ERR_SYND_W'(chain_to);
+    chain_err.valid = chain_fail || tag_fixed;
+    if (chain_fail) begin
+      chain_err.code = ERR_AUDIT_LINK;
+      chain_err.addr = ERR_ADDR_W'(chain_from);
+      chain_err.syndrome = ERR_SYND_W'(chain_to);
+    end else begin
+      chain_err.code = ERR_PTR_SBE;
+      chain_err.addr = {ERR_SPACE_TAG, (ERR_ADDR_W - 2)'(chain_to)};
+      chain_err.syndrome = ERR_SYND_W'(tag_syndrome);
+    end
   end
 
   // ISSUE STATE UPDATE
@@ -486,10 +511,10 @@ module pc_cbuf_read
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fifo_count <= '0;
-      rd_valid <= 1'b0;
+      rd_valid   <= 1'b0;
     end else begin
       fifo_count <= fifo_next;
-      rd_valid <= fifo_next != '0;
+      rd_valid   <= fifo_next != '0;
     end
   end
 

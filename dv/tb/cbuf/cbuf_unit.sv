@@ -1559,6 +1559,177 @@ module cbuf_unit
     end_test();
   endtask
 
+  // DIRECTED: CHAIN TAG ERRORS
+  // Expected outcomes, from the cell buffer checks of the specification: one flipped bit in the
+  // tag of a cell in use gives PTR_SBE on RAM 3 at that cell, no flush and the packet intact.
+  // With the link that names the cell also rewritten, only AUDIT_LINK is reported and the
+  // buffer is flushed with no wrong free. Two flipped bits in a good tag give AUDIT_LINK.
+  expected_error_t event_log[$];
+  bit event_logging;
+
+  always @(posedge clk) begin
+    if (event_logging && err.valid === 1'b1) event_log.push_back('{err.code, int'(err.addr)});
+  end
+
+  function automatic logic [LINK_CODE_W-1:0] tag_entry(input int index);
+    return LINK_CODE_W'(u_dut.u_tag.memory[index]);
+  endfunction
+
+  function automatic bit logged(input err_e code, input int addr);
+    foreach (event_log[i]) if (event_log[i].code == code && event_log[i].addr == addr) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic tag_single_case(input int round, input bit discard);
+    packet p;
+    int chain[$];
+    int target;
+    int bit_index;
+    int faults_before;
+    int waited;
+    default_knobs();
+    inject_rate = 0;
+    abort_rate = 0;
+    bad_rate = 0;
+    dequeue_rate = 0;
+    start_hold = 1'b1;
+    fill_queue(0, 1, MAX_PLEN);
+    p = model.queues[0][0];
+    chain.push_back(p.first_cell);
+    for (int c = 1; c < MAX_PKT_CELLS; c++) chain.push_back(link_target(chain[c-1]));
+    target = chain[1 + $urandom % (MAX_PKT_CELLS - 1)];
+
+    // Data bits and check bits in turn
+    if (round % 2 == 0) bit_index = $urandom % CELL_W;
+    else bit_index = CELL_W + $urandom % (LINK_CODE_W - CELL_W);
+    void'(u_dut.u_tag.pc_ram_flip(target, bit_index));
+    mark_injected(p);
+    expected.push_back('{ERR_PTR_SBE, 'hC000 | target});
+    event_log.delete();
+    event_logging = 1'b1;
+    faults_before = faults;
+    fault_flushes = 0;
+    dequeue_rate = 100;
+    start_hold = 1'b0;
+    start_rate = 100;
+    ready_rate = 50;
+    discard_queue = discard ? 0 : -1;
+    waited = 0;
+    while ((model.queues[0].size() != 0 || model.waiting.size() != 0 ||
+            model.reading.size() != 0 || model.discarding.size() != 0) && waited < 400) begin
+      step_cycle();
+      waited++;
+    end
+    repeat (8) step_cycle();
+    event_logging = 1'b0;
+    discard_queue = -1;
+    $display("  tag of cell %0d, bit %0d flipped, %s: %0d events, %0d flushes, %0d cycles",
+             target, bit_index, discard ? "discarded" : "read", event_log.size(), fault_flushes,
+             waited);
+    check(logged(ERR_PTR_SBE, 'hC000 | target), $sformatf(
+          "PTR_SBE not reported for the tag of cell %0d", target));
+    check(event_log.size() == 1, $sformatf("%0d events for one tag error", event_log.size()));
+    check(faults == faults_before && fault_flushes == 0, "a single tag error flushed the buffer");
+    check(model.reading.size() == 0 && model.discarding.size() == 0 && model.waiting.size() == 0,
+          "packet not finished");
+    check(int'(free_cells) == CELLS, $sformatf("free cells %0d after the packet", free_cells));
+    expected.delete();
+  endtask
+
+  // The tag of the cell that the rewritten link names takes one flip, on a data bit in which
+  // it differs from the cell left where there is one, so the raw tag comes closer to passing.
+  task automatic tag_bad_link_case(input int kind, input bit discard, input bit good_link);
+    packet p;
+    packet other;
+    int chain[$];
+    int target;
+    int from;
+    int bit_index[2];
+    int waited;
+    bit wrong_free;
+    bit raw_equal;
+    logic [LINK_CODE_W-1:0] tag;
+    logic [CELL_W-1:0] difference;
+    string what;
+    default_knobs();
+    inject_rate = 0;
+    abort_rate = 0;
+    bad_rate = 0;
+    dequeue_rate = 0;
+    start_hold = 1'b1;
+    fill_queue(0, 2, MAX_PLEN);
+    p = model.queues[0][0];
+    other = model.queues[0][1];
+    chain.push_back(p.first_cell);
+    for (int c = 1; c < MAX_PKT_CELLS; c++) chain.push_back(link_target(chain[c-1]));
+    from = chain[0];
+    if (good_link) begin
+      target = chain[1];
+      bit_index[0] = $urandom % LINK_CODE_W;
+      bit_index[1] = (bit_index[0] + 1 + $urandom % (LINK_CODE_W - 1)) % LINK_CODE_W;
+      what = "its own next cell, tag with two flips";
+    end else begin
+      target = (kind == 0) ? link_target(other.first_cell) : chain[2];
+      what = (kind == 0) ? "a cell of another packet" : "a later cell of the same packet";
+      tag = tag_entry(target);
+      difference = tag[CELL_W-1:0] ^ CELL_W'(from);
+      bit_index[0] = $urandom % LINK_CODE_W;
+      for (int b = CELL_W - 1; b >= 0; b--) if (difference[b]) bit_index[0] = b;
+      bit_index[1] = -1;
+      rewrite_entry(1, from, cell_link_entry(from), target);
+    end
+    foreach (bit_index[n]) if (bit_index[n] >= 0) void'(u_dut.u_tag.pc_ram_flip(target, bit_index[n]));
+    tag = tag_entry(target);
+    raw_equal = tag[CELL_W-1:0] == CELL_W'(from);
+    mark_injected(p);
+    expected.push_back('{ERR_AUDIT_LINK, from});
+    event_log.delete();
+    event_logging = 1'b1;
+    push_log.delete();
+    push_logging = 1'b1;
+    fault_flushes = 0;
+    dequeue_rate = 100;
+    start_hold = 1'b0;
+    start_rate = 100;
+    ready_rate = discard ? 100 : 50;
+    discard_queue = discard ? 0 : -1;
+    waited = 0;
+    while (fault_flushes == 0 && waited < 200) begin
+      step_cycle();
+      waited++;
+    end
+    push_logging = 1'b0;
+    event_logging = 1'b0;
+    discard_queue = -1;
+    wrong_free = 1'b0;
+    foreach (push_log[i]) if (push_log[i] != from) wrong_free = 1'b1;
+    $display("  link of cell %0d to %s (%0d), tag bits %0d %0d flipped, raw tag data %s, %s: flush after %0d cycles, %0d cells freed",
+             from, what, target, bit_index[0], bit_index[1],
+             raw_equal ? "equal to the cell left" : "not equal",
+             discard ? "discarded" : "read", waited, push_log.size());
+    check(fault_flushes == 1, $sformatf("no flush after a link to %s", what));
+    check(logged(ERR_AUDIT_LINK, from), $sformatf("AUDIT_LINK not reported for a link to %s", what));
+    check(!logged(ERR_PTR_SBE, 'hC000 | target), "PTR_SBE reported for the tag of a failed check");
+    check(!wrong_free, $sformatf("a cell other than %0d freed after the link to %s", from, what));
+    check(int'(free_cells) == CELLS, $sformatf("free cells %0d after the rebuild", free_cells));
+    expected.delete();
+  endtask
+
+  task automatic tag_test();
+    begin_test("chain tag: one flip corrected and reported, a bad link still found");
+    for (int round = 0; round < 4; round++) begin
+      tag_single_case(round, round >= 2);
+    end
+    for (int kind = 0; kind < 2; kind++) begin
+      tag_bad_link_case(kind, 1'b0, 1'b0);
+      tag_bad_link_case(kind, 1'b1, 1'b0);
+    end
+    tag_bad_link_case(0, 1'b0, 1'b1);
+    default_knobs();
+    drain();
+    end_test();
+  endtask
+
   // DIRECTED: RESIDENCY
   localparam realtime CLOCK_PERIOD = 10;
   realtime age_report_time;
@@ -1754,6 +1925,7 @@ module cbuf_unit
     flush_due = 1'b0;
     residency = RESIDENCY_W'(DEF_RESIDENCY);
     push_logging = 1'b0;
+    event_logging = 1'b0;
     leaked_cells = 0;
     discard_queue = -1;
     sweep_limit = 4 * CELLS + 64;
@@ -1783,6 +1955,7 @@ module cbuf_unit
     end
     if (only == "sweep") sweep_after_prefetch_test();
     if (only inside {"", "chain"}) chain_test();
+    if (only inside {"", "tag"}) tag_test();
     if (only inside {"", "residency"}) residency_test();
     if (only inside {"", "discard"}) begin
       discard_share_test(MAX_PLEN);
