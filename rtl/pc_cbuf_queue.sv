@@ -60,10 +60,7 @@ module pc_cbuf_queue
 
   always_comb begin
     for (int q = 0; q < NQ; q++) begin
-      unloaded[q]   = q_pkts[q] - cell_cnt_t'(reserved[q]);
-      head_valid[q] = loaded[q][head_slot[q]];
-      head_hdr[q]   = slot_hdr[q][head_slot[q]];
-      head_cell[q]  = slot_cell[q][head_slot[q]];
+      unloaded[q] = q_pkts[q] - cell_cnt_t'(reserved[q]);
     end
   end
 
@@ -279,6 +276,8 @@ module pc_cbuf_queue
   );
 
   // QUEUE UPDATE
+  // The head outputs are flops loaded with the next value of the head slot, so that no slot
+  // multiplexer sits between a flop and the ports. They follow every slot write below.
   always_ff @(posedge clk) begin
     for (int q = 0; q < NQ; q++) begin
       logic dequeue;
@@ -287,11 +286,19 @@ module pc_cbuf_queue
       logic bypass;
       logic [1:0] reserved_next;
       logic new_slot;
+      logic next_head;  // head slot after this cycle
+      logic land_head;
+      logic bypass_head;
+      logic fetch_head;
       dequeue = deq_valid && (deq_q == QW'(q));
       enqueue = enq_valid && (enq_q == QW'(q));
       fetch = fetch_grant[q];
       bypass = enqueue && (unloaded[q] == '0) && (reserved[q] < 2'd2 || dequeue);
       new_slot = head_slot[q] ^ reserved[q][0];
+      next_head = rst_n && (head_slot[q] ^ dequeue);
+      land_head = stage1_valid && stage1_q == QW'(q) && stage1_slot == next_head;
+      bypass_head = bypass && new_slot == next_head;
+      fetch_head = fetch && new_slot == next_head;
 
       if (!rst_n) begin
         q_pkts[q] <= '0;
@@ -300,6 +307,7 @@ module pc_cbuf_queue
         head_slot[q] <= 1'b0;
         loaded[q] <= '0;
         next_wait[q] <= 1'b0;
+        head_valid[q] <= 1'b0;
       end else begin
         q_pkts[q] <= q_pkts[q] + cell_cnt_t'(enqueue) - cell_cnt_t'(dequeue);
         q_cells[q] <= q_cells[q] + (enqueue ? cell_cnt_t'(enq_cells) : '0) -
@@ -318,6 +326,8 @@ module pc_cbuf_queue
 
         if (fetch) next_wait[q] <= unloaded[q] > cell_cnt_t'(1);
         else if (stage1_valid && stage1_q == QW'(q)) next_wait[q] <= 1'b0;
+
+        head_valid[q] <= loaded[q][next_head] || land_head || bypass_head;
       end
 
       // Slot contents
@@ -328,6 +338,14 @@ module pc_cbuf_queue
       if (fetch) slot_cell[q][new_slot] <= next_cell[q];
       if (stage1_valid && stage1_q == QW'(q)) slot_hdr[q][stage1_slot] <= fetched_hdr;
       if (enqueue) tail_cell[q] <= enq_cell;
+
+      // Head copy
+      if (land_head) head_hdr[q] <= fetched_hdr;
+      else if (bypass_head) head_hdr[q] <= enq_hdr;
+      else head_hdr[q] <= slot_hdr[q][next_head];
+      if (fetch_head) head_cell[q] <= next_cell[q];
+      else if (bypass_head) head_cell[q] <= enq_cell;
+      else head_cell[q] <= slot_cell[q][next_head];
 
       // Next packet to fetch
       if (fetch && unloaded[q] == cell_cnt_t'(1) && enqueue) begin

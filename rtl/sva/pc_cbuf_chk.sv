@@ -18,6 +18,12 @@ module pc_cbuf_chk
     input logic wr_valid,
     input logic wr_end,
     input logic [NQ-1:0] head_valid,
+    input header_t [NQ-1:0] head_hdr,
+    input logic [NQ-1:0][CELL_W-1:0] head_cell,
+    input logic [NQ-1:0] head_slot,
+    input logic [NQ-1:0][1:0] slot_loaded,
+    input header_t [NQ-1:0][1:0] slot_hdr,
+    input logic [NQ-1:0][1:0][CELL_W-1:0] slot_cell,
     input cell_cnt_t [NQ-1:0] q_cells,
     input cell_cnt_t [NQ-1:0] q_pkts,
     input cell_cnt_t free_cells,
@@ -121,6 +127,13 @@ module pc_cbuf_chk
     assert property ((q_pkts[q] == '0) == (q_cells[q] == '0));
     a_head_has_packet :
     assert property (head_valid[q] |-> q_pkts[q] != '0);
+
+    // Head flops against the slot they copy
+    a_head_valid_copy :
+    assert property (head_valid[q] == slot_loaded[q][head_slot[q]]);
+    a_head_copy :
+    assert property (head_valid[q] |-> head_hdr[q] == slot_hdr[q][head_slot[q]] &&
+                     head_cell[q] == slot_cell[q][head_slot[q]]);
   end
 
   // CALLER RULES
@@ -154,7 +167,9 @@ module pc_cbuf_chk
       rd_last
   ));
   a_trailer_held :
-  assert property (rd_valid && rd_last && !rd_ready && !srst |=> $stable(rd_bad) && $stable(
+  assert property (rd_valid && rd_last && !rd_ready && !srst |=> $stable(
+      rd_bad
+  ) && $stable(
       rd_crc
   ));
   a_read_count_valid :
@@ -202,6 +217,12 @@ bind pc_cbuf pc_cbuf_chk #(
     .wr_valid(wr_valid),
     .wr_end(wr_end),
     .head_valid(head_valid),
+    .head_hdr(head_hdr),
+    .head_cell(head_cell),
+    .head_slot(u_queue.head_slot),
+    .slot_loaded(u_queue.loaded),
+    .slot_hdr(u_queue.slot_hdr),
+    .slot_cell(u_queue.slot_cell),
     .q_cells(q_cells),
     .q_pkts(q_pkts),
     .free_cells(free_cells),
