@@ -23,18 +23,43 @@ module pc_fault_code;
   // or -1 for a free cell.
   function automatic int pc_cell_back(input int port, input int index);
     logic owned;
-    logic [CellWidth-1:0] back;
+    logic [CodeWidth-1:0] back;
     case (port)
-      0: {owned, back} = {g_port[0].u_inq.u_cbuf.u_free.owned[index], g_port[0].u_inq.u_cbuf.u_tag.memory[index]};
-      1: {owned, back} = {g_port[1].u_inq.u_cbuf.u_free.owned[index], g_port[1].u_inq.u_cbuf.u_tag.memory[index]};
-      2: {owned, back} = {g_port[2].u_inq.u_cbuf.u_free.owned[index], g_port[2].u_inq.u_cbuf.u_tag.memory[index]};
-      3: {owned, back} = {g_port[3].u_inq.u_cbuf.u_free.owned[index], g_port[3].u_inq.u_cbuf.u_tag.memory[index]};
-      4: {owned, back} = {g_port[4].u_inq.u_cbuf.u_free.owned[index], g_port[4].u_inq.u_cbuf.u_tag.memory[index]};
-      5: {owned, back} = {g_port[5].u_inq.u_cbuf.u_free.owned[index], g_port[5].u_inq.u_cbuf.u_tag.memory[index]};
-      6: {owned, back} = {g_port[6].u_inq.u_cbuf.u_free.owned[index], g_port[6].u_inq.u_cbuf.u_tag.memory[index]};
-      default: {owned, back} = {g_port[7].u_inq.u_cbuf.u_free.owned[index], g_port[7].u_inq.u_cbuf.u_tag.memory[index]};
+      0:
+      {owned, back} = {
+        g_port[0].u_inq.u_cbuf.u_free.owned[index], g_port[0].u_inq.u_cbuf.u_tag.memory[index]
+      };
+      1:
+      {owned, back} = {
+        g_port[1].u_inq.u_cbuf.u_free.owned[index], g_port[1].u_inq.u_cbuf.u_tag.memory[index]
+      };
+      2:
+      {owned, back} = {
+        g_port[2].u_inq.u_cbuf.u_free.owned[index], g_port[2].u_inq.u_cbuf.u_tag.memory[index]
+      };
+      3:
+      {owned, back} = {
+        g_port[3].u_inq.u_cbuf.u_free.owned[index], g_port[3].u_inq.u_cbuf.u_tag.memory[index]
+      };
+      4:
+      {owned, back} = {
+        g_port[4].u_inq.u_cbuf.u_free.owned[index], g_port[4].u_inq.u_cbuf.u_tag.memory[index]
+      };
+      5:
+      {owned, back} = {
+        g_port[5].u_inq.u_cbuf.u_free.owned[index], g_port[5].u_inq.u_cbuf.u_tag.memory[index]
+      };
+      6:
+      {owned, back} = {
+        g_port[6].u_inq.u_cbuf.u_free.owned[index], g_port[6].u_inq.u_cbuf.u_tag.memory[index]
+      };
+      default:
+      {owned, back} = {
+        g_port[7].u_inq.u_cbuf.u_free.owned[index], g_port[7].u_inq.u_cbuf.u_tag.memory[index]
+      };
     endcase
-    return owned ? int'(back) : -1;
+    // The tag holds its SECDED code, with the cell in the low bits.
+    return owned ? int'(back[CellWidth-1:0]) : -1;
   endfunction
 
 endmodule
