@@ -286,7 +286,7 @@ module pc_cbuf_queue
       logic bypass;
       logic [1:0] reserved_next;
       logic new_slot;
-      logic next_head;  // head slot after this cycle
+      logic next_head;  // head slot after this cycle, reset left out for timing
       logic land_head;
       logic bypass_head;
       logic fetch_head;
@@ -295,7 +295,7 @@ module pc_cbuf_queue
       fetch = fetch_grant[q];
       bypass = enqueue && (unloaded[q] == '0) && (reserved[q] < 2'd2 || dequeue);
       new_slot = head_slot[q] ^ reserved[q][0];
-      next_head = rst_n && (head_slot[q] ^ dequeue);
+      next_head = head_slot[q] ^ dequeue;
       land_head = stage1_valid && stage1_q == QW'(q) && stage1_slot == next_head;
       bypass_head = bypass && new_slot == next_head;
       fetch_head = fetch && new_slot == next_head;
