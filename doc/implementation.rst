@@ -131,7 +131,7 @@ pc_ltx          24,759       3     1.425      47       1.360      0.638       2.
 pc_fc            3,918       0     0.139      52       0.897      0.618       2.031      0.184      0    yes
 pc_inq          89,319      13     5.887      45       0.032      0.615       1.473      0.128      0    yes
 pc_outq        103,445      13     5.748      46       0.386      0.569       1.823      0.136      0    yes
-pc_cbuf_in      64,086      13     3.692      62      -0.202      0.705       1.496      0.168      0    yes
+pc_cbuf_in      80,003      13     4.018      64       0.102      0.496       1.209      0.162      0    yes
 pc_cbuf_out     37,290      13     2.676      61       0.533      0.508       1.551      0.164      0    yes
 pc_alloc        60,863       0     1.526      51       0.085      0.698       1.366      0.160      0    yes
 pc_xbar         25,823       0     0.845      41       0.434      0.663       1.824      0.171      0    yes
@@ -152,10 +152,9 @@ pc_ltx          ``make pnr-pc_ltx NPROC=2``          437d9bf       about 8      
 pc_fc           ``make pnr-pc_fc NPROC=2``           b7e89b7          2.9         0.41   same
 pc_inq          ``make pnr-pc_inq NPROC=2``          8734f9e           22          1.3   same
 pc_outq         ``make pnr-pc_outq NPROC=2``         437d9bf      about 25                older (CAM repair)
-pc_cbuf_in      ``make pnr-pc_cbuf_in NPROC=2``      b7e89b7         22.4         1.13   same
-pc_cbuf_in      ``make layout-pc_cbuf_in NPROC=2``   7f25cbe         27.6         0.85   same
-pc_cbuf_out     ``make pnr-pc_cbuf_out NPROC=2``     b7e89b7         14.7         0.90   same
-pc_cbuf_out     ``make layout-pc_cbuf_out NPROC=2``  7f25cbe         14.7         0.71   same
+pc_cbuf_in      ``make pnr-pc_cbuf_in NPROC=2``      15d4570         28.3                same
+pc_cbuf_out     ``make pnr-pc_cbuf_out NPROC=2``     b7e89b7         14.7         0.90   older (tag SECDED, head flops)
+pc_cbuf_out     ``make layout-pc_cbuf_out NPROC=2``  7f25cbe         14.7         0.71   older (tag SECDED, head flops)
 pc_alloc        ``make pnr-pc_alloc NPROC=2``        b7e89b7         13.6         0.76   same
 pc_xbar         ``make pnr-pc_xbar NPROC=2``         c2a2169                             older (reset drop)
 pc_notify       ``make pnr-pc_notify NPROC=2``       b7e89b7          3.3         0.41   same
@@ -163,9 +162,8 @@ pc_ras          ``make pnr-pc_ras NPROC=2``          b6cfd88                    
 pc_csr          ``make pnr-pc_csr NPROC=2``          b6cfd88                             older (next port reset)
 ==============  ===================================  ==========  =========  ===========  =========================
 
-The second layout of ``pc_cbuf_in`` stopped at the timing check, so its time holds no
-proof. ``make equiv-pc_cbuf_in NPROC=2`` on ``1642d43``, whose RTL and layout settings are
-those of ``7f25cbe``, proved it in another 2.3 minutes. The layout of ``pc_outq`` predates
+The layout of ``pc_cbuf_out`` predates the chain tag SECDED and the head flops (Cell
+buffer, Tag SECDED and registered head outputs). The layout of ``pc_outq`` predates
 the CAM change that writes a copy repair a cycle after its check (Input queues at 96 MHz),
 the crossbar's predates the drop of a grant whose input was in reset in the cycle before,
 and the register block's predates the port reset of the next cycle.
@@ -255,6 +253,10 @@ instance a head slot that is always slot 0, refilled from slot 1 when the head l
 shorter clock tree would help the port paths on both sides, but the macro read paths (such
 as the one that failed in ``pc_cbuf_out``) rely on the registers being clocked about 1 ns
 after the macros.
+
+The head outputs now come from flops of their own (Cell buffer, Tag SECDED and registered
+head outputs), and the layout of ``pc_cbuf_in`` on ``15d4570`` meets the clock at both
+corners (the row above).
 
 PDK DRC
 ~~~~~~~
@@ -952,8 +954,8 @@ pc_ltx          7200bfd        17,156      3,688    +0.30  ``cfg.ack_timeout[2]`
 pc_fc           88448e2         2,750        515    +0.09  ``cfg.credit_window[1]`` to ``adv_limit[5]``
 pc_inq          e3a1786        65,945      9,293    -1.03  ``cfg.port_rst[0]`` to ``beat.valid``, port to port
 pc_outq         f5bd570        77,584     11,684    +0.01  ``u_cbuf.u_queue.u_hdr_ram`` read data to ``u_cbuf.err[10]``
-pc_cbuf_in      e60b484        43,105      6,761    +0.10  cell-link macro through the link decoder to the chain check's tag read
-pc_cbuf_out     e60b484        24,022      3,614    +0.01  packet-header macro into its two scrubs
+pc_cbuf_in      15d4570        53,500      8,922   +0.006  ``enq_valid`` through the bypass into the head copy
+pc_cbuf_out     15d4570        28,416      4,619    +0.02  ``enq_valid`` into the free-list read pointer
 pc_alloc        835e87f        45,041      3,208   +0.007  ``g_output[1].u_output.grant_src_onehot[6]`` to ``room[1].grant_valid``
 pc_xbar         3d3d2e4        16,604      1,896    +0.01  ``order_read[14]`` to ``beat_in[7].ready``
 pc_notify       3d3d2e4         1,795        367    +0.83  ``req[6].valid`` to ``bcast_xon``
@@ -1622,11 +1624,8 @@ clock and fix the paths in the RTL.
 - A unit laid out alone reaches its flops through a clock tree of about 1.55 ns at the slow
   corner (``pc_inq``), and its registered outputs are timed from an ideal edge, so they
   must come from flops with little logic behind them.
-- The layout of ``pc_cbuf_in`` misses by 0.202 ns on its head outputs, which a two-way slot
-  multiplexer drives behind a clock tree up to 2.1 ns deep (Layout results, Cell buffers).
-  The fix is in the RTL.
-- The whole switch has not been laid out to the end, and the layouts of ``pc_outq``, the
-  crossbar and the register block predate their last RTL changes.
+- The whole switch has not been laid out to the end, and the layouts of ``pc_outq``,
+  ``pc_cbuf_out``, the crossbar and the register block predate their last RTL changes.
 - The testbenches of the cell buffer and the queue units and the top-level harness cannot
   drive a netlist (Gate-level simulation).
 
@@ -1788,3 +1787,69 @@ buffer on seeds 1 and 2, so the fault is raised in the cycle of the check. The i
 scenarios ``pointer-error``, ``sram``, ``uniform`` and ``idle-latency`` on single, and
 ``idle-latency`` on leaf4spine2, passed on ``93210d7``, with the header out 18 cycles after
 the header in at worst on both topologies (limit 24).
+
+Tag SECDED and registered head outputs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The chain tags now carry SECDED of their own, so the tag arrays are 256 x 13 and 128 x 12
+flops. The encoder sits on the tag write at the pop, and the decoder between the tag read
+register and the compare of the next cycle, so the tag read itself is unchanged. We kept the
+tags in flops, because their read address comes from the link decoder on the latest path of
+the buffer, and a macro in its place was not tried.
+
+The head outputs of every queue (``head_valid``, ``head_hdr``, ``head_cell``) are now flops
+of their own. Each cycle they take the value that the head slot will hold after the clock:
+the header that lands from the fetch, the header bypassed at the commit, or the other slot
+when the head leaves. The two header slots stay as they were, so ``head_valid`` is the same
+in every cycle as before, and so are ``head_hdr`` and ``head_cell`` whenever ``head_valid``
+is set. The checker compares the flops with the slot they copy (``a_head_valid_copy``,
+``a_head_copy``). The copies cost 876 flops at the input and 360 at the output.
+
+Measured with ``make synth-pc_cbuf_in synth-pc_cbuf_out NPROC=2``, before on commit
+``ae48bd7``, then on ``92666e4`` with both changes and on ``15d4570`` with the reset left
+out of the head select. Area holds the macros, and slack is the layout estimate in ns.
+
+=========================  ========  =========  ========  =======
+Block                      Cells     Registers  Area mm2  Slack
+=========================  ========  =========  ========  =======
+pc_cbuf_in, ``ae48bd7``      43,105      6,761     1.957    +0.10
+pc_cbuf_in, ``92666e4``      53,054      8,922     2.132    +0.07
+pc_cbuf_in, ``15d4570``      53,500      8,922     2.133   +0.006
+pc_cbuf_out, ``ae48bd7``     24,022      3,614     1.409    +0.01
+pc_cbuf_out, ``92666e4``     28,581      4,619     1.492    +0.05
+pc_cbuf_out, ``15d4570``     28,416      4,619     1.490    +0.02
+=========================  ========  =========  ========  =======
+
+Both buffers meet the clock alone, and the head outputs have left the latest paths of both.
+On ``15d4570`` the latest path of the input buffer runs from ``enq_valid`` through the
+bypass into the head copy (``u_queue.head_hdr[370]``), followed by the packet-header macro
+into the header slots (+0.03 ns) and the data macro into the read FIFO (+0.03 ns). The
+latest output ports are ``ready`` and ``rd_start_ready`` (+0.07 ns). The latest paths of the
+output buffer run from ``enq_valid`` into the free-list read pointer (+0.02 ns) and from
+the packet-header macro into the error register (+0.02 ns). These figures move by about
+0.1 ns from run to run (Registered read outputs and ownership checks).
+
+The first version also took the reset into the select of the copies, so that they matched
+the slot in the cycle after a reset as well. Its layout (``make pnr-pc_cbuf_in NPROC=2`` on
+``92666e4``) missed by 0.179 ns at the slow corner (TNS -1.248 ns, hold and the fast corner
+met, no router DRC), on ``rst_n`` through the hold buffers of the input and the select into
+``u_queue.head_hdr[664]``. The reset is now left out of the select, so the header and cell
+copies may differ from the slot for one cycle after a reset, while ``head_valid`` is low.
+
+The layout of ``15d4570`` (``make pnr-pc_cbuf_in NPROC=2``, 28 minutes on the shared machine)
+meets the clock at both corners with every net routed and no router DRC: setup +0.102 ns and
+hold +0.496 ns at the slow corner, setup +1.209 ns and hold +0.162 ns at the fast one, 80,003
+cells on a 4.02 mm2 die at 64% utilization. The routed netlist was proved equal. The
+layout of ``pc_cbuf_out`` was not run again.
+
+On ``15d4570`` the cell-buffer testbench passes all its runs: ``unit-cbuf`` and
+``unit-cbuf-s2`` with 36 tests each, ``unit-cbuf-chain``, ``unit-cbuf-tag``,
+``unit-cbuf-residency``, ``unit-cbuf-discard`` and ``unit-cbuf-sweep``. ``unit-cbuf-tag``
+failed, as it should, on a copy whose chain check compared the raw tag without correction:
+single flips gave false ``AUDIT_LINK`` flushes, and a rewritten link whose flipped tag
+showed the cell left freed 7 to 9 cells before the flush.
+
+The fabric scenarios that use the buffer pass on ``15d4570`` with the fault harness of
+``87fd3dd``, which reads the tag's cell from the low bits of its code: ``pointer-error``
+(``AUDIT_LINK`` 468 cycles after the rewrite), ``sram``, ``idle-latency`` (header out 18
+cycles after header in, limit 24), ``uniform``, ``reset`` and ``port-reset``, all on single.
