@@ -165,7 +165,7 @@ CI does not run the checks below. Each is a make target, listed with its last re
 | Protocol models | `make model` | passes, `port.m` in 173 s and its slowest variant in 192 s of the 300 s limit | 9c9670e |
 | Synthesis of every unit | `make synth-BLOCK` | 12 of 12 meet 96 MHz | per unit, `doc/implementation.rst` |
 | Synthesis of the whole switch | `make synth` | fails, 96 MHz missed by 1.13 ns at the slow corner (1,246,755 cells) | RTL of 2704cf1 |
-| Layout of every unit | `make pnr-BLOCK` | 11 of 12 meet the clock at both corners with no router DRC and proved equal; `pc_cbuf_in` misses by 0.202 ns | per unit, `doc/implementation.rst` |
+| Layout of every unit | `make pnr-BLOCK` | 12 of 12 meet the clock at both corners with no router DRC and proved equal, seven of them on older RTL (see known issues) | per unit, `doc/implementation.rst` |
 | Layout of the whole switch | `make layout-pc_switch` | stopped in clock tree synthesis when the shared machine ran short of memory | b7e89b7 |
 | PDK DRC | `make drc-BLOCK` | `pc_fc`: the eight density minimums only; `pc_cbuf_out`: 12 of 37 rule tables clean, the rest not finished | c2a2169, 1642d43 |
 | Gate-level simulation from X | `make gls` | passes for `pc_fc`, `pc_alloc`, `pc_xbar`, `pc_ras`, `pc_csr`, `pc_ltx` and `pc_notify` (earlier trees) and `pc_lrx` (340,025 checks) | c2a2169, e337e4a, 3d3d2e4, b7e89b7 |
@@ -200,7 +200,7 @@ Figures from the runs of this tree. Each names the make target or command that m
 | Mutants, whole table | every row killed or proved equivalent by a tool, at most two waived | MUTANT_RESULT | MUTANT_WHERE |
 | Line and branch coverage | 90% of lines and branches in every unit, every cover point hit | 98.4% of lines, 97.1% of branches, lowest unit `pc_lrx` at 95.5% of lines and 90.4% of branches, 35 of 35 cover points | `make coverage` on b7e89b7 |
 | Clock, every unit alone at the slow corner | 96 MHz | 12 of 12 meet | `make synth-BLOCK` (commits in `doc/implementation.rst`) |
-| Clock, every unit laid out alone, both corners | 96 MHz, hold met | 11 of 12 meet, `pc_cbuf_in` misses by 0.202 ns | `make pnr-BLOCK` (commits in `doc/implementation.rst`) |
+| Clock, every unit laid out alone, both corners | 96 MHz, hold met | 12 of 12 meet, seven on older RTL, `pc_cbuf_in` (+0.102 ns) on 15d4570 | `make pnr-BLOCK` (commits in `doc/implementation.rst`) |
 | Clock, whole switch at the slow corner | 96 MHz | missed by 1.13 ns (see known issues) | `make synth` with the RTL of 2704cf1 |
 | Switch netlist from X, idle latency and uniform traffic | no unknown output, every packet once and in order | 3,056 packets with seed 3, 17 cycles header to header | `make gls-switch` on 4f31d80 |
 
@@ -225,17 +225,17 @@ its reason.
   registered source copy of the input CAM repair (-2.02 ns), all inside units that meet alone
   (Implementation notes, Timing closure). `make synth` and a layout of the switch fail until
   these are shortened in the RTL.
-- The layout of `pc_cbuf_in` misses the clock by 0.202 ns at the slow corner on its head
-  outputs (`head_hdr`, `head_cell`, `head_valid`), which a two-way slot multiplexer drives
-  behind a clock tree up to 2.1 ns deep. Layout settings took the miss from 0.411 ns to
-  0.202 ns and cannot close it. The fix is in the RTL (head outputs from registers).
 - A unit laid out alone reaches its flops through a clock tree of 1.5 to 2.4 ns at the slow
   corner, and its registered outputs are timed from an ideal edge, so they must come from
   flops with little logic behind them. `pc_inq` meets with a setup repair margin of its own
   (`syn/config.mk`).
-- The layouts of `pc_outq`, `pc_xbar` and `pc_csr` predate their last RTL changes (the CAM
-  copy repair a cycle after its check, the drop of a grant whose input was in reset, the
-  next port reset state). The other nine are of the RTL of this tree.
+- The layouts of `pc_outq`, `pc_inq`, `pc_cbuf_out`, `pc_lrx`, `pc_ltx`, `pc_xbar` and
+  `pc_csr` predate their last RTL changes (among them the overflow table decided a cycle
+  ahead, the CAM repair from the checked source, the tag SECDED and head flops of the cell
+  buffer, the receiver's framing fixes and the split of the transmitter and queue files).
+  `pc_cbuf_in` was laid out on the RTL of this tree and meets both corners.
+- `pc_cbuf_in` meets 96 MHz in synthesis by only 0.006 ns (`enq_valid` through the bypass
+  into the head copy), and `pc_ltx` by 0.004 ns after its split.
 - The flat layout of the whole switch was stopped twice on the shared machine when its free
   memory fell below 2 GB, once in detailed placement and once in clock tree synthesis. The
   layout itself peaked at 5.8 GB. The clock tree, routing, the corner timing and the
@@ -277,7 +277,7 @@ its reason.
   cycles of transfer after an input flush, and allows a SAQ grant picked in the cycle its Xoff
   flag rose, because the specification gives no figure for those steps or for the timing of
   the observation outputs.
-- The chain tags of the cell buffer have no ECC. The register block does not enforce the
+- The register block does not enforce the
   rules that tie `RESIDENCY` to `HOL_TIMEOUT` (at least (`HOL_TIMEOUT` + 64) / 16, and 0
   while `HOL_TIMEOUT` is 0), so software must keep them.
 - A discard holds the reader for up to nine cycles. When every read waits behind one
