@@ -56,6 +56,7 @@ module link_tb;
   bit strict;  // no errors, NAKs or replays expected
   bit eager_pick;  // the output model picks its next head in the cycle after a header is taken
   bit room_watch;  // rooms offered to the output are checked against the headers taken
+  int bad_id = -1;  // id of one packet that the output model nullifies
 
   // DIRECTED CHANNEL FAULTS, indexed by the receiving side
   bit blackout[2];  // every word dropped
@@ -79,6 +80,11 @@ module link_tb;
   bit swap_charge[2];  // replacement is a CHARGE with the sender's charge
   bit swap_armed[2];
   int swap_data_seen[2];
+  int swap_start_seq[2] = '{-1, -1};  // replacement is a START of this sequence, sender's charge
+  int cut_seq[2] = '{-1, -1};  // START of the packet whose words are cut on the line
+  bit cut_start[2];  // the cut takes that START too
+  bit cut_to_end[2];  // the cut stops at the END or END_NULL, else at the next START
+  bit cutting[2];
   logic [WORD_W:0] damaged_word[2];  // last word replaced or corrupted on purpose
   bit damaged_pending[2];
   int damaged_arrived[2];  // cycle in which it was on rx_data_i
@@ -92,6 +98,22 @@ module link_tb;
     if (bursting[s]) begin
       if (ctrl && word_type == CW_START && seq == burst_to_seq[s]) bursting[s] = 1'b0;
       return 1'b0;
+    end
+    // The word that ends a cut is kept and marked, because it meets the receiver out of frame
+    if (cutting[s]) begin
+      if (ctrl && (cut_to_end[s] ? word_type inside {CW_END, CW_END_NULL} : word_type == CW_START))
+      begin
+        cutting[s] = 1'b0;
+        damaged_word[s] = {ctrl, data};
+        damaged_pending[s] = 1'b1;
+        return 1'b1;
+      end
+      return 1'b0;
+    end
+    if (ctrl && word_type == CW_START && seq == cut_seq[s]) begin
+      cutting[s] = 1'b1;
+      cut_seq[s] = -1;
+      return !cut_start[s];
     end
     if (ctrl && word_type == CW_START && seq == burst_from_seq[s]) begin
       bursting[s] = 1'b1;
@@ -122,6 +144,10 @@ module link_tb;
     header_type_top = -1;
     swap_seq = '{-1, -1};
     swap_armed = '{1'b0, 1'b0};
+    swap_start_seq = '{-1, -1};
+    cut_seq = '{-1, -1};
+    cutting = '{1'b0, 1'b0};
+    bad_id = -1;
     damaged_pending = '{1'b0, 1'b0};
   endtask
 
@@ -185,6 +211,8 @@ module link_tb;
   int wire_other[2];
   int retrain_asked[2];  // cycles with a retrain request
   int busy_naks[2];
+  bit ack_watch[2];  // the next ACK is recorded in first_ack_seq
+  int first_ack_seq[2];
   int rx_discards[2];  // receiver discard pulses, by receiving side
   int cw_taken[2];  // control words passed on by the receiver, by receiving side
   int restart_pulses[2];
@@ -388,6 +416,12 @@ module link_tb;
           word = swap_word[s];
           if (swap_charge[s])
             word = {1'b1, make_ctrl(CW_CHARGE, 44'(fcl[OTHER].tx_charge) << BODY_CHARGE_LSB)};
+          if (swap_start_seq[s] >= 0) begin
+            logic [CW_BODY_W-1:0] body;
+            body = (44'(swap_start_seq[s]) << BODY_SEQ_LSB)
+                | (44'(fcl[OTHER].tx_charge) << BODY_CHARGE_LSB);
+            word = {1'b1, make_ctrl(CW_START, body)};
+          end
           damaged_word[s] = word;
           swap_armed[s] = 1'b0;
           damaged_pending[s] = 1'b1;
@@ -629,7 +663,7 @@ module link_tb;
       if ($urandom_range(3, 0) == 0) len = $urandom_range(2, 1);
       if (fixed_len > 0) len = fixed_len;
       if (fixed_len < 0) len = (next_id[s] % 2 == 0) ? 1 : MAX_PLEN;
-      made = new(next_id[s], len, $urandom_range(99, 0) < bad_pct);
+      made = new(next_id[s], len, $urandom_range(99, 0) < bad_pct || next_id[s] == bad_id);
       if (header_type_top >= 0) begin
         made.hdr[47:44] = 4'(header_type_top);
         made.hdr[63:48] = ref_crc16_48(made.hdr[47:0]);
@@ -1008,6 +1042,8 @@ module link_tb;
             fail($sformatf("side %0d: control word sent with a bad CRC-16", s));
           if (word_type == CW_ACK) begin
             ack_words[s]++;
+            if (ack_watch[s]) first_ack_seq[s] = int'(tx_data[s][43:36]);
+            ack_watch[s] = 1'b0;
             if (cycle - last_ack < CTRL_MIN_GAP) fail($sformatf("side %0d: ACKs too close", s));
             last_ack = cycle;
           end
@@ -1056,6 +1092,7 @@ module link_tb;
           if (err_rx[s].ev.valid) $display("%0d lrx%0d err %0d", cycle, s, err_rx[s].ev.code);
           if (rxp[s].hdr_valid) $display("%0d lrx%0d hdr %h", cycle, s, rxp[s].hdr);
           if (rxp[s].end_valid) $display("%0d lrx%0d end bad %0d", cycle, s, rxp[s].end_bad);
+          if (st[s].rx_discard) $display("%0d lrx%0d discard", cycle, s);
           if (txp[s].valid && txp[s].ready && txp[s].sop)
             $display("%0d outq%0d sop %h", cycle, s, txp[s].data);
         end
@@ -1875,6 +1912,227 @@ module link_tb;
           "flag flip: %0d of 5 packets delivered", delivered[0] - delivered_before));
   endtask
 
+  // RECEIVER FRAMING CASES
+  // Packets 0 to 2 go through first, so E is 3 and nothing is owed when the case begins. The
+  // word that meets the receiver out of frame is the one marked as damaged on the line.
+  typedef struct {
+    int packets;    // sent into the fault
+    int after_nak;  // sent once the NAK has gone out
+    int framing;
+    int seq_gap;
+    int headers;    // passed to the input queues
+    int bad_ends;
+    int discards;
+    int replays;
+    int delivered;
+  } rx_case_t;
+
+  localparam int CASE_SEQ = 3;
+
+  task automatic framing_prologue(string name);
+    directed_start();
+    fixed_len = 4;
+    packets_left[0] = 3;
+    wait_drain({name, " 1"}, 5000);
+  endtask
+
+  function automatic int lrx_events(int side);
+    int sum;
+    sum = 0;
+    for (int c = 0; c < 32; c++) sum += err_count[side][0][c];
+    return sum;
+  endfunction
+
+  task automatic framing_case(string name, rx_case_t want);
+    int framing_before;
+    int gap_before;
+    int dup_before;
+    int events_before;
+    int nak_before;
+    int busy_before;
+    int accepted_before;
+    int bad_before;
+    int discards_before;
+    int replays_before;
+    int timeout_before;
+    int delivered_before;
+    int lost_before;
+    int framing;
+    int gaps;
+    int dups;
+    int events;
+    int naks;
+    int busy;
+    int headers;
+    int bad_ends;
+    int discards;
+    int resends;
+    int received;
+    int start;
+    framing_before = err_count[1][0][ERR_FRAMING];
+    gap_before = err_count[1][0][ERR_SEQ_GAP];
+    dup_before = err_count[1][0][ERR_SEQ_DUP];
+    events_before = lrx_events(1);
+    nak_before = nak_words[1];
+    busy_before = busy_naks[1];
+    accepted_before = accepted[1];
+    bad_before = bad_seen[0];
+    discards_before = rx_discards[1];
+    replays_before = replays[0];
+    timeout_before = err_count[0][1][ERR_ACK_TIMEOUT];
+    delivered_before = delivered[0];
+    lost_before = lost[0];
+    check(!lc[1].nak_req && !lc[1].ack_req, $sformatf("%s: ACK or NAK owed before the case", name));
+    damaged_arrived[1] = -1;
+    ack_watch[1] = 1'b1;
+    first_ack_seq[1] = -1;
+    packets_left[0] = want.packets;
+
+    start = cycle;
+    while (damaged_arrived[1] < 0 && cycle - start < 2000) @(posedge clk);
+    check(damaged_arrived[1] >= 0, $sformatf("%s: the fault never reached the receiver", name));
+    expect_nak(name, damaged_arrived[1], CASE_SEQ);
+    packets_left[0] += want.after_nak;
+    wait_drain({name, " 2"}, 5000);
+
+    framing = err_count[1][0][ERR_FRAMING] - framing_before;
+    gaps = err_count[1][0][ERR_SEQ_GAP] - gap_before;
+    dups = err_count[1][0][ERR_SEQ_DUP] - dup_before;
+    events = lrx_events(1) - events_before;
+    naks = nak_words[1] - nak_before;
+    busy = busy_naks[1] - busy_before;
+    headers = accepted[1] - accepted_before;
+    bad_ends = bad_seen[0] - bad_before;
+    discards = rx_discards[1] - discards_before;
+    resends = replays[0] - replays_before;
+    received = delivered[0] - delivered_before;
+
+    // Error events and counters of the receiver
+    check(framing == want.framing, $sformatf(
+          "%s: %0d framing errors, expected %0d", name, framing, want.framing));
+    check(gaps == want.seq_gap, $sformatf(
+          "%s: %0d SEQ_GAP events, expected %0d", name, gaps, want.seq_gap));
+    check(dups == 0, $sformatf("%s: %0d SEQ_DUP events, expected none", name, dups));
+    check(events == want.framing + want.seq_gap, $sformatf(
+          "%s: %0d receiver events in all, expected %0d", name, events, want.framing + want.seq_gap
+          ));
+    check(discards == want.discards, $sformatf(
+          "%s: %0d discards counted, expected %0d", name, discards, want.discards));
+
+    // Link words sent back
+    check(naks == 1 && busy == 0, $sformatf(
+          "%s: %0d NAKs (%0d busy), expected one without the busy bit", name, naks, busy));
+    check(first_ack_seq[1] > CASE_SEQ, $sformatf(
+          "%s: first ACK after the fault carries %0d, expected the E of a delivered packet", name,
+          first_ack_seq[1]));
+    check(resends == want.replays, $sformatf(
+          "%s: %0d replays, expected %0d", name, resends, want.replays));
+    check(err_count[0][1][ERR_ACK_TIMEOUT] == timeout_before, $sformatf(
+          "%s: recovered by the ACK timeout", name));
+
+    // What reached the input queues
+    check(headers == want.headers, $sformatf(
+          "%s: %0d headers passed on, expected %0d", name, headers, want.headers));
+    check(bad_ends == want.bad_ends, $sformatf(
+          "%s: %0d packets closed bad, expected %0d", name, bad_ends, want.bad_ends));
+    check(received == want.delivered && lost[0] == lost_before, $sformatf(
+          "%s: %0d packets delivered and %0d lost, expected %0d delivered", name, received,
+          lost[0] - lost_before, want.delivered));
+  endtask
+
+  // Eight more packets must pass with no error, NAK or replay
+  task automatic clean_after(string name);
+    int events_before;
+    int nak_before;
+    int replays_before;
+    int delivered_before;
+    int lost_before;
+    int events;
+    int naks;
+    int resends;
+    events_before = lrx_events(1);
+    nak_before = nak_words[1];
+    replays_before = replays[0];
+    delivered_before = delivered[0];
+    lost_before = lost[0];
+    packets_left[0] = 8;
+    wait_drain({name, " after"}, 5000);
+    events = lrx_events(1) - events_before;
+    naks = nak_words[1] - nak_before;
+    resends = replays[0] - replays_before;
+    check(events == 0 && naks == 0 && resends == 0, $sformatf(
+          "%s: traffic after the case saw %0d errors, %0d NAKs and %0d replays", name, events,
+          naks, resends));
+    check(delivered[0] - delivered_before == 8 && lost[0] == lost_before, $sformatf(
+          "%s: %0d of 8 packets delivered after the case", name, delivered[0] - delivered_before));
+    wait_room(0, 1000, name);
+  endtask
+
+  // Header, payload and END of packet 3 are cut, so START 4 arrives while the receiver waits
+  // for the header. Packet 3 never reached the input queues, and both STARTs are discards.
+  task automatic test_start_in_header();
+    rx_case_t want;
+    framing_prologue("start in header");
+    cut_seq[1] = CASE_SEQ;
+    cut_start[1] = 1'b0;
+    cut_to_end[1] = 1'b0;
+    want = '{packets: 2, after_nak: 0, framing: 1, seq_gap: 0, headers: 2, bad_ends: 0,
+             discards: 2, replays: 1, delivered: 2};
+    framing_case("start in header", want);
+    clean_after("start in header");
+  endtask
+
+  // Packet 3 is cut whole, so START 4 is ahead and arrives with no packet open and nothing owed
+  task automatic test_start_ahead();
+    rx_case_t want;
+    framing_prologue("start ahead");
+    cut_seq[1] = CASE_SEQ;
+    cut_start[1] = 1'b1;
+    cut_to_end[1] = 1'b0;
+    want = '{packets: 2, after_nak: 0, framing: 0, seq_gap: 1, headers: 2, bad_ends: 0,
+             discards: 1, replays: 1, delivered: 2};
+    framing_case("start ahead", want);
+    clean_after("start ahead");
+  endtask
+
+  // The END of packet 3 is replaced by a START of sequence 2, as a replay after a lost END and
+  // a lost ACK would send it. Packet 3 has been passed on and is closed bad.
+  task automatic test_start_dup_open();
+    rx_case_t want;
+    framing_prologue("dup start");
+    swap_index[1] = -1;
+    swap_word[1] = '0;
+    swap_charge[1] = 1'b0;
+    swap_start_seq[1] = CASE_SEQ - 1;
+    swap_seq[1] = CASE_SEQ;
+    want = '{packets: 1, after_nak: 0, framing: 1, seq_gap: 0, headers: 2, bad_ends: 1,
+             discards: 1, replays: 1, delivered: 1};
+    framing_case("dup start", want);
+    clean_after("dup start");
+  endtask
+
+  // START, header and payload of packet 3 are cut, so its END or END_NULL arrives with no
+  // packet open. A nullified packet leaves the replay buffer and the NAK equals the sender's
+  // next sequence, so it starts no replay, and the next two packets reuse sequence 3.
+  task automatic test_end_outside(bit nullified);
+    rx_case_t want;
+    string name;
+    name = nullified ? "end_null outside" : "end outside";
+    framing_prologue(name);
+    if (nullified) bad_id = next_id[0];
+    cut_seq[1] = CASE_SEQ;
+    cut_start[1] = 1'b1;
+    cut_to_end[1] = 1'b1;
+    if (nullified)
+      want = '{packets: 1, after_nak: 2, framing: 1, seq_gap: 0, headers: 2, bad_ends: 0,
+               discards: 0, replays: 0, delivered: 2};
+    else
+      want = '{packets: 1, after_nak: 0, framing: 1, seq_gap: 0, headers: 1, bad_ends: 0,
+               discards: 0, replays: 1, delivered: 1};
+    framing_case(name, want);
+    clean_after(name);
+  endtask
+
   // LINE RATE
   // Both directions at full load with credits to spare. Every link cycle must carry a packet
   // word or a control word, and the payload words per cycle must reach the figure that the
@@ -2142,6 +2400,8 @@ module link_tb;
     end
   endtask
 
+  string only;  // name of one directed test run alone
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = 0;
@@ -2168,6 +2428,21 @@ module link_tb;
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
     bounce(1'b1);
+
+    // One receiver framing case alone
+    if ($value$plusargs("test=%s", only)) begin
+      case (only)
+        "start_in_header": test_start_in_header();
+        "start_ahead": test_start_ahead();
+        "start_dup_open": test_start_dup_open();
+        "end_outside": test_end_outside(1'b0);
+        "end_null_outside": test_end_outside(1'b1);
+        default: fail($sformatf("no test named %s", only));
+      endcase
+      report(only);
+      $display("%0d passed, %0d failed", passed, failed);
+      $finish;
+    end
 
     if (flag_flip_only) begin
       test_header_flag_flip();
