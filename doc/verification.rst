@@ -747,6 +747,44 @@ one when the mutants reached it.
        of its grant, exactly once, and no other event may appear. The
        specification gives no bound for the bus, so 200 cycles is a
        generous limit for seven owed events.
+   * - ``unit-link-start-in-header``
+     - The header, payload and END of packet 3 are cut, so START 4 arrives
+       while the receiver waits for a header. Expected: one ``FRAMING`` and
+       no sequence event, no trailer shown, two discards, one replay, and
+       packets 3 and 4 delivered once.
+   * - ``unit-link-start-ahead``
+     - Packet 3 is cut whole, so START 4 arrives ahead of E with no packet
+       open and nothing owed. Expected: one ``SEQ_GAP``, one discard, one
+       replay, and packets 3 and 4 delivered once.
+   * - ``unit-link-start-dup-open``
+     - The END of packet 3 is replaced by a START of sequence 2, as a replay
+       after a lost END and a lost ACK would send it. Expected: one
+       ``FRAMING`` and no ``SEQ_DUP``, packet 3 closed bad, one discard, no
+       ACK carrying 3, one replay, and packet 3 delivered once.
+   * - ``unit-link-end-outside``
+     - START, header and payload of packet 3 are cut, so its END arrives
+       with no packet open. Expected: one ``FRAMING``, nothing passed on, no
+       discard, one replay, and packet 3 delivered once.
+   * - ``unit-link-end-null-outside``
+     - As ``unit-link-end-outside`` for a nullified packet 3, whose END_NULL
+       arrives with no packet open. Expected: one ``FRAMING`` and a NAK that
+       starts no replay, because it carries the sender's next sequence. Two
+       more packets are then sent under sequence 3 and 4 and delivered once.
+
+The five receiver framing rows share one frame. Packets 0 to 2 pass first,
+so E is 3 and no ACK or NAK is owed. In each case we check:
+
+- the error events and the discards counted by the receiver,
+- exactly one NAK, carrying 3, without the busy bit and at most 4 cycles
+  after the word that caused it reached ``rx_data_i``,
+- that the first ACK after the fault carries the E of a delivered packet,
+- the headers and bad trailers shown to the input queues and the packets
+  delivered, with none lost and no ACK timeout,
+- and that eight more packets then pass with no error, NAK or replay.
+
+``unit-link-start-in-header``, ``unit-link-start-dup-open`` and
+``unit-link-end-null-outside`` fail against the present receiver and are
+listed as known issues.
 
 Requirements and review cases
 -----------------------------
@@ -840,6 +878,21 @@ scenario is run by the row ``fabric-*`` of the same name.
      - ``port-reset``
      - INIT on the port, a word on every other port and an APB read in that
        cycle.
+   * - START before the header of the open packet
+     - ``unit-link-start-in-header``
+     - Fails, one discard counted where two are specified.
+   * - START ahead of E with no packet open and no NAK owed
+     - ``unit-link-start-ahead``
+     -
+   * - Duplicate START inside an open packet
+     - ``unit-link-start-dup-open``
+     - Fails, an ACK carrying E follows the NAK.
+   * - END with no packet open
+     - ``unit-link-end-outside``
+     -
+   * - END_NULL with no packet open
+     - ``unit-link-end-null-outside``
+     - Fails, ``FRAMING`` is reported but no NAK goes out.
    * - Receiver of a fenced port
      - ``unit-link`` fence step, ``fence``
      - The fence is set during the payload of an accepted packet, which
