@@ -749,27 +749,31 @@ one when the mutants reached it.
        generous limit for seven owed events.
    * - ``unit-link-start-in-header``
      - The header, payload and END of packet 3 are cut, so START 4 arrives
-       while the receiver waits for a header. Expected: one ``FRAMING`` and
-       no sequence event, no trailer shown, two discards, one replay, and
-       packets 3 and 4 delivered once.
+       while the receiver waits for a header. The receiver must report one
+       ``FRAMING`` and no sequence event, show no trailer and count two
+       discards. Packets 3 and 4 are then delivered once after one replay.
    * - ``unit-link-start-ahead``
      - Packet 3 is cut whole, so START 4 arrives ahead of E with no packet
-       open and nothing owed. Expected: one ``SEQ_GAP``, one discard, one
-       replay, and packets 3 and 4 delivered once.
+       open and nothing owed. The receiver must report one ``SEQ_GAP`` and
+       count one discard. Packets 3 and 4 are then delivered once after one
+       replay.
    * - ``unit-link-start-dup-open``
      - The END of packet 3 is replaced by a START of sequence 2, as a replay
-       after a lost END and a lost ACK would send it. Expected: one
-       ``FRAMING`` and no ``SEQ_DUP``, packet 3 closed bad, one discard, no
-       ACK carrying 3, one replay, and packet 3 delivered once.
+       after a lost END and a lost ACK would send it. The receiver must
+       report one ``FRAMING`` and no ``SEQ_DUP``, close packet 3 bad, count
+       one discard and send no ACK carrying 3. Packet 3 is then delivered
+       once after one replay.
    * - ``unit-link-end-outside``
      - START, header and payload of packet 3 are cut, so its END arrives
-       with no packet open. Expected: one ``FRAMING``, nothing passed on, no
-       discard, one replay, and packet 3 delivered once.
+       with no packet open. The receiver must report one ``FRAMING``, pass
+       nothing on and count no discard. Packet 3 is then delivered once after
+       one replay.
    * - ``unit-link-end-null-outside``
      - As ``unit-link-end-outside`` for a nullified packet 3, whose END_NULL
-       arrives with no packet open. Expected: one ``FRAMING`` and a NAK that
-       starts no replay, because it carries the sender's next sequence. Two
-       more packets are then sent under sequence 3 and 4 and delivered once.
+       arrives with no packet open. The receiver must report one
+       ``FRAMING`` and send a NAK, which starts no replay because it carries
+       the sender's next sequence. Two more packets are then sent under
+       sequences 3 and 4 and delivered once.
 
 The five receiver framing rows share one frame. Packets 0 to 2 pass first,
 so E is 3 and no ACK or NAK is owed. In each case we check:
@@ -880,19 +884,19 @@ scenario is run by the row ``fabric-*`` of the same name.
        cycle.
    * - START before the header of the open packet
      - ``unit-link-start-in-header``
-     - Fails, one discard counted where two are specified.
+     - Fails because one discard is counted where two are specified.
    * - START ahead of E with no packet open and no NAK owed
      - ``unit-link-start-ahead``
      -
    * - Duplicate START inside an open packet
      - ``unit-link-start-dup-open``
-     - Fails, an ACK carrying E follows the NAK.
+     - Fails because an ACK carrying E follows the NAK.
    * - END with no packet open
      - ``unit-link-end-outside``
      -
    * - END_NULL with no packet open
      - ``unit-link-end-null-outside``
-     - Fails, ``FRAMING`` is reported but no NAK goes out.
+     - Fails because ``FRAMING`` is reported but no NAK goes out.
    * - Receiver of a fenced port
      - ``unit-link`` fence step, ``fence``
      - The fence is set during the payload of an accepted packet, which
