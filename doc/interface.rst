@@ -290,14 +290,17 @@ caused it as in the discarding state. A START with sequence E therefore
 opens a packet at once, and any other START is dropped. This gives the
 following outcomes:
 
-- A START that arrives before the header of the open packet closes that
-  packet. No header has been passed on, so no trailer is shown for it.
+- A START, END or END_NULL that arrives before the header of the open
+  packet closes that packet. No header has been passed on, so no trailer is
+  shown for it.
 - A START behind E inside a packet closes the open packet with its trailer
   marked bad and is then dropped. The ACK that the duplicate owes is dropped
   because the NAK is owed as well.
 - END or END_NULL with no packet open passes nothing on and leaves E
-  unchanged. It owes a NAK like every other framing error, also when it is
-  END_NULL.
+  unchanged.
+- An END_NULL that arrives before the header or with no packet open owes a
+  NAK like every other framing error, although the packet it ends is never
+  resent.
 
 A START that closes an open packet is reported as ``FRAMING`` only, with no
 ``SEQ_GAP`` or ``SEQ_DUP`` event for its own sequence. Every START that does

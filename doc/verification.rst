@@ -768,14 +768,23 @@ one when the mutants reached it.
        with no packet open. The receiver must report one ``FRAMING``, pass
        nothing on and count no discard. Packet 3 is then delivered once after
        one replay.
-   * - ``unit-link-end-null-outside``
+   * - ``unit-link-null-outside``
      - As ``unit-link-end-outside`` for a nullified packet 3, whose END_NULL
        arrives with no packet open. The receiver must report one
        ``FRAMING`` and send a NAK, which starts no replay because it carries
        the sender's next sequence. Two more packets are then sent under
        sequences 3 and 4 and delivered once.
+   * - ``unit-link-end-in-header``
+     - The header and payload of packet 3 are cut, so its END arrives while
+       the receiver waits for a header. The receiver must report one
+       ``FRAMING``, show no trailer and count the START as one discard.
+       Packet 3 is then delivered once after one replay.
+   * - ``unit-link-null-in-header``
+     - As ``unit-link-end-in-header`` for a nullified packet 3, whose
+       END_NULL arrives while the receiver waits for a header. The outcome
+       is that of ``unit-link-null-outside`` with one discard for the START.
 
-The five receiver framing rows share one frame. Packets 0 to 2 pass first,
+The seven receiver framing rows share one frame. Packets 0 to 2 pass first,
 so E is 3 and no ACK or NAK is owed. In each case we check:
 
 - the error events and the discards counted by the receiver,
@@ -786,9 +795,9 @@ so E is 3 and no ACK or NAK is owed. In each case we check:
   delivered, with none lost and no ACK timeout,
 - and that eight more packets then pass with no error, NAK or replay.
 
-``unit-link-start-in-header``, ``unit-link-start-dup-open`` and
-``unit-link-end-null-outside`` fail against the present receiver and are
-listed as known issues.
+``unit-link-start-in-header``, ``unit-link-start-dup-open``,
+``unit-link-null-outside`` and ``unit-link-null-in-header`` fail against the
+present receiver and are listed as known issues.
 
 Requirements and review cases
 -----------------------------
@@ -895,8 +904,14 @@ scenario is run by the row ``fabric-*`` of the same name.
      - ``unit-link-end-outside``
      -
    * - END_NULL with no packet open
-     - ``unit-link-end-null-outside``
+     - ``unit-link-null-outside``
      - Fails because ``FRAMING`` is reported but no NAK goes out.
+   * - END before the header of the open packet
+     - ``unit-link-end-in-header``
+     -
+   * - END_NULL before the header of the open packet
+     - ``unit-link-null-in-header``
+     - Fails because neither ``FRAMING`` nor a NAK follows the END_NULL.
    * - Receiver of a fenced port
      - ``unit-link`` fence step, ``fence``
      - The fence is set during the payload of an accepted packet, which

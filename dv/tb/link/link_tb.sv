@@ -2133,6 +2133,27 @@ module link_tb;
     clean_after(name);
   endtask
 
+  // START of packet 3 passes, its header and payload are cut, so its END or END_NULL arrives
+  // while the receiver waits for the header. Only the START is counted as a discard.
+  task automatic test_end_in_header(bit nullified);
+    rx_case_t want;
+    string name;
+    name = nullified ? "end_null in header" : "end in header";
+    framing_prologue(name);
+    if (nullified) bad_id = next_id[0];
+    cut_seq[1] = CASE_SEQ;
+    cut_start[1] = 1'b0;
+    cut_to_end[1] = 1'b1;
+    if (nullified)
+      want = '{packets: 1, after_nak: 2, framing: 1, seq_gap: 0, headers: 2, bad_ends: 0,
+               discards: 1, replays: 0, delivered: 2};
+    else
+      want = '{packets: 1, after_nak: 0, framing: 1, seq_gap: 0, headers: 1, bad_ends: 0,
+               discards: 1, replays: 1, delivered: 1};
+    framing_case(name, want);
+    clean_after(name);
+  endtask
+
   // LINE RATE
   // Both directions at full load with credits to spare. Every link cycle must carry a packet
   // word or a control word, and the payload words per cycle must reach the figure that the
@@ -2437,6 +2458,8 @@ module link_tb;
         "start_dup_open": test_start_dup_open();
         "end_outside": test_end_outside(1'b0);
         "end_null_outside": test_end_outside(1'b1);
+        "end_in_header": test_end_in_header(1'b0);
+        "end_null_in_header": test_end_in_header(1'b1);
         default: fail($sformatf("no test named %s", only));
       endcase
       report(only);
