@@ -132,6 +132,7 @@ module pc_lrx
   logic owe_nak;
   logic leave_nak;
   logic discard;  // a START whose packet is not committed
+  logic discard_pair;  // a second such START in the same word
   err_e err_code;
 
   // A packet opens only with the expected sequence, which holds until it closes
@@ -153,6 +154,7 @@ module pc_lrx
     owe_nak = 1'b0;
     leave_nak = 1'b0;
     discard = 1'b0;
+    discard_pair = 1'b0;
     err_code = ERR_NONE;
 
     // A refused header turns the rest of its packet into a discard
@@ -236,6 +238,7 @@ module pc_lrx
         state_next = RX_HDR;
       end else if (!seq_delta[LSEQ_W-1]) begin
         // Ahead of the expected sequence, NAKed once until the expected START arrives
+        discard_pair = discard;
         discard = 1'b1;
         state_next = RX_SKIP;
         if (!nak_mode && !owe_nak) begin
@@ -243,6 +246,7 @@ module pc_lrx
           owe_nak  = 1'b1;
         end
       end else begin
+        discard_pair = discard;
         discard = 1'b1;
         owe_ack = 1'b1;
         state_next = RX_SKIP;
@@ -255,14 +259,12 @@ module pc_lrx
       unique case (current)
         RX_IDLE: begin
           err_code = ERR_FRAMING;
-          owe_nak  = is_end;
+          owe_nak  = 1'b1;
         end
         RX_HDR: begin
-          discard = 1'b1;
-          if (is_end || seq_delta != '0) begin
-            err_code = ERR_FRAMING;
-            owe_nak  = 1'b1;
-          end
+          err_code = ERR_FRAMING;
+          owe_nak  = 1'b1;
+          discard  = 1'b1;
         end
         RX_PAY: begin
           emit_end = 1'b1;
@@ -336,6 +338,10 @@ module pc_lrx
   logic nak_req;
   logic nak_busy;  // the NAK owed is for a refusal by the isolation queue bound
   logic [TIMER_W-1:0] nak_timer;
+  logic nak_again;
+
+  // The NAK is owed again when the expected START does not follow in time
+  assign nak_again = nak_mode && !nak_req && nak_timer >= cfg.ack_timeout;
 
   always_ff @(posedge clk) begin
     if (srst || link.seq_restart) begin
@@ -345,8 +351,10 @@ module pc_lrx
       nak_mode  <= 1'b0;
       nak_timer <= '0;
     end else begin
-      // The sent report is a cycle late, so it clears only a request whose value is unchanged
-      if (owe_ack) ack_req <= 1'b1;
+      // An ACK owed beside a NAK is dropped, because the NAK carries the same E. The sent report
+      // is a cycle late, so it clears only a request whose value is unchanged.
+      if ((owe_nak || nak_again) && !leave_nak || nak_req) ack_req <= 1'b0;
+      else if (owe_ack) ack_req <= 1'b1;
       else if (ctl.ack_sent && ctl.sent_seq == expected_seq) ack_req <= 1'b0;
 
       if (leave_nak) begin
@@ -358,11 +366,10 @@ module pc_lrx
         nak_busy <= refused && pkt.hdr_resp_valid && pkt.hdr_busy;
       end else if (ctl.nak_sent && ctl.sent_seq == expected_seq && ctl.sent_busy == nak_busy) begin
         nak_req <= 1'b0;
-      end else if (nak_mode && !nak_req && nak_timer >= cfg.ack_timeout) begin
+      end else if (nak_again) begin
         nak_req <= 1'b1;
       end
 
-      // The NAK is owed again when the expected START does not follow in time
       if (!nak_mode || nak_req || owe_nak) nak_timer <= '0;
       else nak_timer <= nak_timer + TIMER_W'(1);
     end
@@ -411,14 +418,20 @@ module pc_lrx
   end
 
   // STATISTICS AND ERRORS
+  // The counter takes one discard a cycle, so the second of a pair waits a cycle. A pair needs
+  // RX_HDR or a refusal, and neither can follow a cycle that leaves a carry, so one bit is enough.
+  logic discard_carry;
+
   always_ff @(posedge clk) begin
     if (srst) begin
       stat.rx_pkt <= 1'b0;
       stat.rx_discard <= 1'b0;
+      discard_carry <= 1'b0;
       err.ev.valid <= 1'b0;
     end else begin
       stat.rx_pkt <= resp_expect && pkt.hdr_resp_valid && pkt.hdr_accept;
-      stat.rx_discard <= discard;
+      stat.rx_discard <= discard || discard_carry;
+      discard_carry <= discard && (discard_pair || discard_carry);
       err.ev.valid <= (err_code != ERR_NONE);
     end
   end

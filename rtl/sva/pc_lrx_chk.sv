@@ -15,8 +15,11 @@ module pc_lrx_chk
     input logic start_valid,
     input lseq_t ack_seq,
     input logic seq_restart,
+    input logic ack_req,
     input logic nak_req,
     input logic nak_mode,
+    input logic discard_pair,
+    input logic discard_carry,
     input logic in_payload,
     input plen_t pkt_len,
     input logic [PLEN_W:0] pkt_count
@@ -71,6 +74,12 @@ module pc_lrx_chk
   )));
   a_nak_in_mode :
   assert property (nak_req |-> nak_mode);
+  a_nak_drops_ack :
+  assert property (nak_req |-> !ack_req);
+
+  // DISCARD COUNT
+  a_discard_carry :
+  assert property (discard_pair |-> !discard_carry);
 
 endmodule
 
@@ -88,8 +97,11 @@ bind pc_lrx pc_lrx_chk u_pc_lrx_chk (
     .start_valid   (ctl.start_valid),
     .ack_seq       (ctl.ack_seq),
     .seq_restart   (link.seq_restart),
+    .ack_req       (ctl.ack_req),
     .nak_req       (ctl.nak_req),
     .nak_mode      (nak_mode),
+    .discard_pair  (discard_pair),
+    .discard_carry (discard_carry),
     .in_payload    (state == RX_PAY),
     .pkt_len       (pkt_len),
     .pkt_count     (pkt_count)
