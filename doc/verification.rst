@@ -795,9 +795,16 @@ so E is 3 and no ACK or NAK is owed. In each case we check:
   delivered, with none lost and no ACK timeout,
 - and that eight more packets then pass with no error, NAK or replay.
 
-``unit-link-start-in-header``, ``unit-link-start-dup-open``,
-``unit-link-null-outside`` and ``unit-link-null-in-header`` fail against the
-present receiver and are listed as known issues.
+``unit-link-null-outside`` and ``unit-link-null-in-header`` fail and are
+listed as known issues. The receiver reports one ``FRAMING`` and sends the
+NAK carrying 3 in time, and in the in-header case it counts the START as one
+discard. The testbench then sends the next two packets as soon as the NAK
+has left, so the NAK arrives at the sender about 24 cycles later, when it
+has already sent packets 3 and 4. The sender replays both, and the receiver
+skips them as duplicates. We see one replay, two ``SEQ_DUP`` events and two
+more discards where the cases expect none. The same happens on any link
+whose sender has traffic waiting, because the nullified packet leaves the
+replay buffer at once.
 
 Requirements and review cases
 -----------------------------
@@ -893,25 +900,26 @@ scenario is run by the row ``fabric-*`` of the same name.
        cycle.
    * - START before the header of the open packet
      - ``unit-link-start-in-header``
-     - Fails because one discard is counted where two are specified.
+     -
    * - START ahead of E with no packet open and no NAK owed
      - ``unit-link-start-ahead``
      -
    * - Duplicate START inside an open packet
      - ``unit-link-start-dup-open``
-     - Fails because an ACK carrying E follows the NAK.
+     -
    * - END with no packet open
      - ``unit-link-end-outside``
      -
    * - END_NULL with no packet open
      - ``unit-link-null-outside``
-     - Fails because ``FRAMING`` is reported but no NAK goes out.
+     - Fails because the NAK reaches the sender after it has reused
+       sequence 3, so it starts a replay that the case does not expect.
    * - END before the header of the open packet
      - ``unit-link-end-in-header``
      -
    * - END_NULL before the header of the open packet
      - ``unit-link-null-in-header``
-     - Fails because neither ``FRAMING`` nor a NAK follows the END_NULL.
+     - Fails for the same reason as ``unit-link-null-outside``.
    * - Receiver of a fenced port
      - ``unit-link`` fence step, ``fence``
      - The fence is set during the payload of an accepted packet, which
