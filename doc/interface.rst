@@ -306,7 +306,8 @@ A START that closes an open packet is reported as ``FRAMING`` only, with no
 ``SEQ_GAP`` or ``SEQ_DUP`` event for its own sequence. Every START that does
 not lead to a committed packet is counted once in ``RX_DISCARDS``, including
 a START whose packet is closed before its header arrives. A START that
-arrives before a header and is itself dropped therefore adds two discards.
+arrives before the header of the open packet and is itself dropped
+therefore adds two discards.
 
 Link layer
 ----------

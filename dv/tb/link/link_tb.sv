@@ -2113,7 +2113,7 @@ module link_tb;
 
   // START, header and payload of packet 3 are cut, so its END or END_NULL arrives with no
   // packet open. A nullified packet leaves the replay buffer and the NAK equals the sender's
-  // next sequence, so it starts no replay, and the next two packets reuse sequence 3.
+  // next sequence, so it starts no replay, and the next packet reuses sequence 3.
   task automatic test_end_outside(bit nullified);
     rx_case_t want;
     string name;
