@@ -792,6 +792,64 @@ one when the mutants reached it.
        of its grant, exactly once, and no other event may appear. The
        specification gives no bound for the bus, so 200 cycles is a
        generous limit for seven owed events.
+   * - ``unit-link-start-in-header``
+     - The header, payload and END of packet 3 are cut, so START 4 arrives
+       while the receiver waits for a header. The receiver must report one
+       ``FRAMING`` and no sequence event, show no trailer and count two
+       discards. Packets 3 and 4 are then delivered once after one replay.
+   * - ``unit-link-start-ahead``
+     - Packet 3 is cut whole, so START 4 arrives ahead of E with no packet
+       open and nothing owed. The receiver must report one ``SEQ_GAP`` and
+       count one discard. Packets 3 and 4 are then delivered once after one
+       replay.
+   * - ``unit-link-start-dup-open``
+     - The END of packet 3 is replaced by a START of sequence 2, as a replay
+       after a lost END and a lost ACK would send it. The receiver must
+       report one ``FRAMING`` and no ``SEQ_DUP``, close packet 3 bad, count
+       one discard and send no ACK carrying 3. Packet 3 is then delivered
+       once after one replay.
+   * - ``unit-link-end-outside``
+     - START, header and payload of packet 3 are cut, so its END arrives
+       with no packet open. The receiver must report one ``FRAMING``, pass
+       nothing on and count no discard. Packet 3 is then delivered once after
+       one replay.
+   * - ``unit-link-null-outside``
+     - As ``unit-link-end-outside`` for a nullified packet 3, whose END_NULL
+       arrives with no packet open. The receiver must report one
+       ``FRAMING`` and send a NAK, which starts no replay because it carries
+       the sender's next sequence. Two more packets are then sent under
+       sequences 3 and 4 and delivered once.
+   * - ``unit-link-end-in-header``
+     - The header and payload of packet 3 are cut, so its END arrives while
+       the receiver waits for a header. The receiver must report one
+       ``FRAMING``, show no trailer and count the START as one discard.
+       Packet 3 is then delivered once after one replay.
+   * - ``unit-link-null-in-header``
+     - As ``unit-link-end-in-header`` for a nullified packet 3, whose
+       END_NULL arrives while the receiver waits for a header. The outcome
+       is that of ``unit-link-null-outside`` with one discard for the START.
+
+The seven receiver framing rows share one frame. Packets 0 to 2 pass first,
+so E is 3 and no ACK or NAK is owed. In each case we check:
+
+- the error events and the discards counted by the receiver,
+- exactly one NAK, carrying 3, without the busy bit and at most 4 cycles
+  after the word that caused it reached ``rx_data_i``,
+- that the first ACK after the fault carries the E of a delivered packet,
+- the headers and bad trailers shown to the input queues and the packets
+  delivered, with none lost and no ACK timeout,
+- and that eight more packets then pass with no error, NAK or replay.
+
+``unit-link-null-outside`` and ``unit-link-null-in-header`` fail and are
+listed as known issues. The receiver reports one ``FRAMING`` and sends the
+NAK carrying 3 in time, and in the in-header case it counts the START as one
+discard. The testbench then sends the next two packets as soon as the NAK
+has left, so the NAK arrives at the sender about 24 cycles later, when it
+has already sent packets 3 and 4. The sender replays both, and the receiver
+skips them as duplicates. We see one replay, two ``SEQ_DUP`` events and two
+more discards where the cases expect none. The same happens on any link
+whose sender has traffic waiting, because the nullified packet leaves the
+replay buffer at once.
 
 Requirements and review cases
 -----------------------------
@@ -897,6 +955,28 @@ scenario is run by the row ``fabric-*`` of the same name.
      - ``port-reset``
      - INIT on the port, a word on every other port and an APB read in that
        cycle.
+   * - START before the header of the open packet
+     - ``unit-link-start-in-header``
+     -
+   * - START ahead of E with no packet open and no NAK owed
+     - ``unit-link-start-ahead``
+     -
+   * - Duplicate START inside an open packet
+     - ``unit-link-start-dup-open``
+     -
+   * - END with no packet open
+     - ``unit-link-end-outside``
+     -
+   * - END_NULL with no packet open
+     - ``unit-link-null-outside``
+     - Fails because the NAK reaches the sender after it has reused
+       sequence 3, so it starts a replay that the case does not expect.
+   * - END before the header of the open packet
+     - ``unit-link-end-in-header``
+     -
+   * - END_NULL before the header of the open packet
+     - ``unit-link-null-in-header``
+     - Fails for the same reason as ``unit-link-null-outside``.
    * - Receiver of a fenced port
      - ``unit-link`` fence step, ``fence``
      - The fence is set during the payload of an accepted packet, which
