@@ -263,10 +263,17 @@ its reason.
 - Mutants: M31 and M116 are waived, and M116 is a real difference: it delays by one cycle a
   buffer flush or head discard that falls in the cycle after a flush, which the specification
   does not bound. M27 repeats the line and fault of M24.
-- Coverage ran on b7e89b7, before the latest RTL and model changes. `pc_lrx` is one branch
-  over the target (47 of 52): no test reaches its five framing branches (a START during a
-  header, a START ahead of sequence with no NAK pending, a duplicate START closing an open
-  packet, an END or END_NULL with no packet open).
+- Coverage ran on b7e89b7, before the latest RTL and model changes. `pc_lrx` was one branch
+  over the target (47 of 52). The framing rows `unit-link-start-*`, `unit-link-end-*` and
+  `unit-link-null-*` now drive the five framing branches it missed (52 of 52 with every link
+  row, measured on the link testbench alone), but `make coverage` has not run since, and a
+  failing row stops before the simulator writes its coverage data.
+- `unit-link-null-outside` and `unit-link-null-in-header` fail. The receiver reports
+  `FRAMING` and sends the NAK carrying E that the specification asks for after an END_NULL
+  out of frame. The testbench sends the next packets as soon as the NAK leaves, so the NAK
+  reaches the sender after it has reused the sequence and starts a replay (two `SEQ_DUP`
+  events and two more discards) that the cases do not expect. Whether the cases or the rule
+  change is open.
 - An XOFF that matches an overflow entry exactly only restarts the age of that entry, also
   when a CAM entry is free, where the specification (Queue choice and isolation, Allocation)
   has it allocate the entry and free the overflow entry.
