@@ -1902,6 +1902,52 @@ module cbuf_unit
     end_test();
   endtask
 
+  // DIRECTED: ENQUEUE BESIDE THE LAST FETCH
+  // A queue holds three one-cell packets, so both header slots are loaded and one packet waits.
+  // A dequeue frees a slot, and a new packet is enqueued to the same queue some cycles later.
+  // With no gap the enqueue falls in the cycle that fetches the waiting packet, and the new
+  // packet must still be the next one fetched. Every head is compared with the model.
+  task automatic fetch_enqueue_test();
+    int together;
+    begin_test("enqueue in the cycle that fetches the last waiting packet");
+    default_knobs();
+    inject_rate = 0;
+    abort_rate = 0;
+    discard_rate = 0;
+    bad_rate = 0;
+    start_rate = 100;
+    ready_rate = 100;
+    together = 0;
+    for (int gap = 0; gap < 4; gap++) begin
+      for (int round = 0; round < 2; round++) begin
+        dequeue_rate = 0;
+        fill_queue(0, 3, 1);
+        repeat (4) step_cycle();
+
+        dequeue_rate = 100;
+        step_cycle();
+        dequeue_rate = 0;
+        repeat (gap) step_cycle();
+
+        enqueue_hold = 1'b0;
+        enqueue_rate = 100;
+        step_cycle();
+        if (u_dut.u_queue.fetch_grant[0] && u_dut.u_queue.unloaded[0] == cell_cnt_t'(1) &&
+            enq_valid && enq_q == '0) begin
+          together++;
+        end
+        enqueue_hold = 1'b1;
+        while (!writing.ended) step_cycle();
+
+        dequeue_rate = 100;
+        drain();
+      end
+    end
+    check(together > 0, "no enqueue in a cycle that fetched the last waiting packet");
+    default_knobs();
+    end_test();
+  endtask
+
   string only;
 
   initial begin
@@ -1954,6 +2000,7 @@ module cbuf_unit
       dequeue_rate_test();
     end
     if (only == "sweep") sweep_after_prefetch_test();
+    if (only == "refill") fetch_enqueue_test();
     if (only inside {"", "chain"}) chain_test();
     if (only inside {"", "tag"}) tag_test();
     if (only inside {"", "residency"}) residency_test();
