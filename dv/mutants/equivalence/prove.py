@@ -42,11 +42,13 @@ def read_sides(settings, work):
 
 # A mask entry names an output and the outputs that qualify it, joined by & and each perhaps
 # inverted by !. The output is compared only while its qualifier holds, for data that its reader
-# takes only together with its valid.
+# takes only together with its valid. A qualifier can be one bit of an output, such as the
+# valid bit of an error event (link_err[34]).
 def view(work, side, masks):
     ports = json.loads((work / f"{side}.json").read_text())["modules"][side]["ports"]
     outputs = {key for key, port in ports.items() if port["direction"] == "output"}
-    named = set(masks) | {term.lstrip("!") for value in masks.values() for term in value.split("&")}
+    named = set(masks) | {term.lstrip("!").split("[")[0] for value in masks.values()
+                          for term in value.split("&")}
     if named - outputs:
         sys.exit(f"miter: mask names no output {' '.join(sorted(named - outputs))}")
 
@@ -67,8 +69,11 @@ def view(work, side, masks):
         if port["direction"] == "input":
             continue
         if key in masks:
-            terms = [("!" if term.startswith("!") else "") + name("unit_" + term.lstrip("!"))
-                     for term in masks[key].split("&")]
+            terms = []
+            for term in masks[key].split("&"):
+                base, _, index = term.lstrip("!").partition("[")
+                terms.append(("!" if term.startswith("!") else "") + name("unit_" + base)
+                             + (f"[{index}" if index else ""))
             lines.append(f"  assign {name(key)} = ({' && '.join(terms)}) ? {name('unit_' + key)} : "
                          f"{len(port['bits'])}'d0;")
         else:
