@@ -1424,6 +1424,33 @@ named by the row id, and counts only when its proof passes.
 - Proved equivalent by a sequential miter: M21, M47, M52, M61, M77, M107,
   M120, M125 and M139. These change a reset value or a default that no
   reader takes, which only a proof over time can show.
+- Killed by a new case: M94 (``pc_cbuf`` queues) loses the next packet of
+  a queue when it is enqueued in the cycle that fetches the last waiting
+  packet, so that packet's header is fetched again later. ``unit-cbuf``
+  never enqueued in that cycle. The new test ``unit-cbuf-refill`` holds
+  three one-cell packets in a queue, dequeues one and enqueues a fourth
+  zero to three cycles later, and compares every head with the model. It
+  also requires at least one enqueue in the fetch cycle.
+- Proved equivalent with eqy: M95 (``pc_cbuf`` queues) widens the cast of
+  the cell number in the header error address. The header space code is
+  zero, so the bits that replace it are zero too. Only ``hdr_err`` is
+  compared, because the line assigns nothing else, and the RAMs are black
+  boxes on both sides. The config refuses M94.
+- Proved equivalent with eqy: M118 (``pc_inq_head``) starts the discard loop
+  two steps past the last queue. Those steps read ``droppable`` out of
+  range. The simulator reads that as zero, and an if on an unknown
+  condition takes no branch, so the steps write nothing. The front end of
+  the prover leaves such a read undefined and the prover would take either
+  value, so the config ties undefined bits to zero on both sides. Note that
+  synthesis may also take the undefined bit as either value. The config
+  refuses M115.
+- Proved equivalent by a sequential miter: M97 (``pc_cbuf`` reader) resets
+  ``link_landing`` to 1, so in the cycle after every reset cycle the link
+  decoder sees the link RAM output and ``link_held`` loads it. Every output
+  that follows the link there is taken only with a valid: the RAM read
+  addresses with their read enables, ``free_cell`` with ``free_valid``, and
+  the chain and link error events with their valid bit. The mask names bit
+  34, the valid bit of an error event.
 
 A config with a ``[miter]`` section is run by
 ``dv/mutants/equivalence/prove.py`` as follows:
@@ -1498,6 +1525,12 @@ A config with a ``[miter]`` section is run by
      - request registers of the eight output queues in front
      - M140
      - TIME_M139
+   * - M97
+     - ``pc_cbuf_read``
+     - read addresses with their enables, ``free_cell`` with
+       ``free_valid``, ``chain_err`` and ``link_err`` with their valid bit
+     - M143
+     - 633 s
 
 Every config was shown able to fail: run with ``prove.py ID --fault
 OTHER``, it refuses the fault of a killed row of its own file (the column

@@ -1948,6 +1948,73 @@ module cbuf_unit
     end_test();
   endtask
 
+  // DIRECTED: LOST CELL ADDRESS
+  // A free-list entry is rewritten to name another free cell, so one cell is neither free nor
+  // owned, and the sweep must report AUDIT_LOST with that cell. The event leaves a cycle after
+  // the fault. The cycle body above flushes in the fault cycle itself, which resets the event
+  // away, so this test runs its own cycles with the inputs idle and flushes in the cycle after
+  // the fault, as the parent does.
+  task automatic check_lost_event(input int lost);
+    check(err.code == ERR_AUDIT_LOST && int'(err.addr) == lost, $sformatf(
+          "event %s at %h, expected AUDIT_LOST at %h", err.code.name(), err.addr, lost));
+  endtask
+
+  task automatic lost_address_test();
+    int slot;
+    int lost;
+    int waited;
+    bit seen;
+    bit flushed;
+    begin_test("lost cell reported with its address");
+    default_knobs();
+    inject_rate = 0;
+    enqueue_hold = 1'b1;
+    start_hold = 1'b1;
+    repeat (8) step_cycle();
+    for (int round = 0; round < 4; round++) begin
+      @(negedge clk);
+      enq_valid = 1'b0;
+      wr_valid = 1'b0;
+      wr_end = 1'b0;
+      deq_valid = 1'b0;
+      rd_start = 1'b0;
+      rd_discard = 1'b0;
+      rd_ready = 1'b0;
+      slot = list_slot(8 + 5 * round);
+      lost = int'(list_entry(slot)) % CELLS;
+      rewrite_entry(0, slot, list_entry(slot), (lost + 1) % CELLS);
+
+      seen = 1'b0;
+      flushed = 1'b0;
+      waited = 0;
+      while (!flushed && waited < sweep_limit) begin
+        @(negedge clk);
+        waited++;
+        if (err.valid === 1'b1) begin
+          check_lost_event(lost);
+          seen = 1'b1;
+        end
+        if (fault === 1'b1) begin
+          @(negedge clk);
+          if (err.valid === 1'b1) begin
+            check_lost_event(lost);
+            seen = 1'b1;
+          end
+          srst = 1'b1;
+          @(negedge clk);
+          srst = 1'b0;
+          flushed = 1'b1;
+        end
+      end
+      check(flushed, $sformatf("no fault within %0d cycles for lost cell %0d", sweep_limit, lost));
+      check(seen, $sformatf("no error event for lost cell %0d", lost));
+      flush_model();
+      wait_ready(1'b0);
+    end
+    default_knobs();
+    end_test();
+  endtask
+
   string only;
 
   initial begin
@@ -2001,6 +2068,7 @@ module cbuf_unit
     end
     if (only == "sweep") sweep_after_prefetch_test();
     if (only == "refill") fetch_enqueue_test();
+    if (only == "lost") lost_address_test();
     if (only inside {"", "chain"}) chain_test();
     if (only inside {"", "tag"}) tag_test();
     if (only inside {"", "residency"}) residency_test();
