@@ -1444,6 +1444,15 @@ named by the row id, and counts only when its proof passes.
   value, so the config ties undefined bits to zero on both sides. Note that
   synthesis may also take the undefined bit as either value. The config
   refuses M115.
+- Killed by a new case: M142 (``pc_cbuf`` free list) breaks the lowest-bit
+  search, so every ``AUDIT_LOST`` and ``AUDIT_AGE`` event carries cell 0.
+  It survived because no test of ``unit-cbuf`` ever sees these events. The
+  free list sends them a cycle after the fault, and the common cycle body
+  of the testbench flushes in the fault cycle itself, which resets the event
+  away. The specification flushes in the cycle after the fault. The new test
+  ``unit-cbuf-lost`` plants a lost cell as the audit test does, runs idle
+  cycles of its own, flushes in the cycle after the fault and requires
+  ``AUDIT_LOST`` with the planted cell, in four rounds.
 - Proved equivalent by a sequential miter: M97 (``pc_cbuf`` reader) resets
   ``link_landing`` to 1, so in the cycle after every reset cycle the link
   decoder sees the link RAM output and ``link_held`` loads it. Every output
