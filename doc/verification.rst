@@ -1453,6 +1453,18 @@ named by the row id, and counts only when its proof passes.
   ``unit-cbuf-lost`` plants a lost cell as the audit test does, runs idle
   cycles of its own, flushes in the cycle after the fault and requires
   ``AUDIT_LOST`` with the planted cell, in four rounds.
+- Open: M91 (``pc_cbuf`` free list) marks held slot 2 at the start of a
+  sweep only while ``held_count`` is 3, which the fetch rule never allows,
+  so we take it as equivalent, but no proof has finished. A sequential
+  miter of the free list at 128 cells, with the RAM in flops, was still in
+  PDR after 30 minutes.
+- Open: M130 (``pc_outq_iso``) runs the overflow hit and free-slot loop a
+  ninth time. The two-state simulator takes the index modulo 8, so that
+  pass repeats entry 0 and changes nothing, and no test of ours can kill
+  it. By the language rules the ninth pass reads unknown values, which
+  make the overflow hit unknown, so the row is not equivalent either. A
+  four-state run of a full overflow table could kill it, and has not been
+  written.
 - Proved equivalent by a sequential miter: M97 (``pc_cbuf`` reader) resets
   ``link_landing`` to 1, so in the cycle after every reset cycle the link
   decoder sees the link RAM output and ``link_held`` loads it. Every output
