@@ -1580,6 +1580,54 @@ named by the row id, and counts only when its proof passes.
 - Proved equivalent by a sequential miter: M21, M47, M52, M61, M77, M107,
   M120, M125 and M139. These change a reset value or a default that no
   reader takes, which only a proof over time can show.
+- Killed by a new case: M94 (``pc_cbuf`` queues) loses the next packet of
+  a queue when it is enqueued in the cycle that fetches the last waiting
+  packet, so that packet's header is fetched again later. ``unit-cbuf``
+  never enqueued in that cycle. The new test ``unit-cbuf-refill`` holds
+  three one-cell packets in a queue, dequeues one and enqueues a fourth
+  zero to three cycles later, and compares every head with the model. It
+  also requires at least one enqueue in the fetch cycle.
+- Proved equivalent with eqy: M95 (``pc_cbuf`` queues) widens the cast of
+  the cell number in the header error address. The header space code is
+  zero, so the bits that replace it are zero too. Only ``hdr_err`` is
+  compared, because the line assigns nothing else, and the RAMs are black
+  boxes on both sides. The config refuses M94.
+- Proved equivalent with eqy: M118 (``pc_inq_head``) starts the discard loop
+  two steps past the last queue. Those steps read ``droppable`` out of
+  range. The simulator reads that as zero, and an if on an unknown
+  condition takes no branch, so the steps write nothing. The front end of
+  the prover leaves such a read undefined and the prover would take either
+  value, so the config ties undefined bits to zero on both sides. Note that
+  synthesis may also take the undefined bit as either value. The config
+  refuses M115.
+- Killed by a new case: M142 (``pc_cbuf`` free list) breaks the lowest-bit
+  search, so every ``AUDIT_LOST`` and ``AUDIT_AGE`` event carries cell 0.
+  It survived because no test of ``unit-cbuf`` ever sees these events. The
+  free list sends them a cycle after the fault, and the common cycle body
+  of the testbench flushes in the fault cycle itself, which resets the event
+  away. The specification flushes in the cycle after the fault. The new test
+  ``unit-cbuf-lost`` plants a lost cell as the audit test does, runs idle
+  cycles of its own, flushes in the cycle after the fault and requires
+  ``AUDIT_LOST`` with the planted cell, in four rounds.
+- Open: M91 (``pc_cbuf`` free list) marks held slot 2 at the start of a
+  sweep only while ``held_count`` is 3, which the fetch rule never allows,
+  so we take it as equivalent, but no proof has finished. A sequential
+  miter of the free list at 128 cells, with the RAM in flops, was still in
+  PDR after 30 minutes.
+- Open: M130 (``pc_outq_iso``) runs the overflow hit and free-slot loop a
+  ninth time. The two-state simulator takes the index modulo 8, so that
+  pass repeats entry 0 and changes nothing, and no test of ours can kill
+  it. By the language rules the ninth pass reads unknown values, which
+  make the overflow hit unknown, so the row is not equivalent either. A
+  four-state run of a full overflow table could kill it, and has not been
+  written.
+- Proved equivalent by a sequential miter: M97 (``pc_cbuf`` reader) resets
+  ``link_landing`` to 1, so in the cycle after every reset cycle the link
+  decoder sees the link RAM output and ``link_held`` loads it. Every output
+  that follows the link there is taken only with a valid: the RAM read
+  addresses with their read enables, ``free_cell`` with ``free_valid``, and
+  the chain and link error events with their valid bit. The mask names bit
+  34, the valid bit of an error event.
 
 A config with a ``[miter]`` section is run by
 ``dv/mutants/equivalence/prove.py`` as follows:
@@ -1660,6 +1708,12 @@ A config with a ``[miter]`` section is run by
      - request registers of the eight output queues in front
      - M140
      - 28 s
+   * - M97
+     - ``pc_cbuf_read``
+     - read addresses with their enables, ``free_cell`` with
+       ``free_valid``, ``chain_err`` and ``link_err`` with their valid bit
+     - M143
+     - 633 s
 
 The times are wall-clock times of ``prove.py`` on ae48bd7, on a machine
 shared with other builds (load average 30 to 40 on 8 cores). The eqy
