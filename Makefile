@@ -162,7 +162,7 @@ drc-%:
 
 # FOUR-STATE RUN OF A UNIT TESTBENCH
 sim4-%:
-	$(call SIM4_CMD,$*,$(or $(SEED),1))
+	$(call SIM4_CMD,$*,$(or $(SEED),1)) $(SIM4_ARGS)
 
 # GATE-LEVEL SIMULATION FROM X
 # The netlist of a unit runs under the unit's own testbench with the kit's cell models, from

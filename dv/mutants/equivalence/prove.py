@@ -22,14 +22,16 @@ FLOPS = ("$dff", "$dffe", "$sdff", "$sdffe", "$sdffce", "$adff", "$adffe", "$ald
 # two copies power up in the same arbitrary state, the reset named in the config is asserted in
 # the first cycle, and the outputs must agree in every cycle after it. Tying the power-up states
 # together matters for flops without a reset, which would otherwise start apart in the two copies.
+# A parameters setting overrides parameters of the unit, NAME=VALUE each.
 def read_sides(settings, work):
     files = settings["files"].split()
     top = settings["top"]
+    overrides = "".join(f"-G {value} " for value in settings.get("parameters", "").split())
     lines = []
     for side in ("gold", "gate"):
         sources = [f"{side}/{name}" if name.startswith("rtl/") else f"gold/{name}" for name in files]
         lines += [
-            f"read_slang --allow-toplevel-iface-ports --top {top} {' '.join(sources)}",
+            f"read_slang --allow-toplevel-iface-ports {overrides}--top {top} {' '.join(sources)}",
             f"hierarchy -top {top}",
             "proc; flatten; memory; opt_clean",
             f"rename {top} {side}",
