@@ -1609,18 +1609,27 @@ named by the row id, and counts only when its proof passes.
   ``unit-cbuf-lost`` plants a lost cell as the audit test does, runs idle
   cycles of its own, flushes in the cycle after the fault and requires
   ``AUDIT_LOST`` with the planted cell, in four rounds.
-- Open: M91 (``pc_cbuf`` free list) marks held slot 2 at the start of a
-  sweep only while ``held_count`` is 3, which the fetch rule never allows,
-  so we take it as equivalent, but no proof has finished. A sequential
-  miter of the free list at 128 cells, with the RAM in flops, was still in
-  PDR after 30 minutes.
-- Open: M130 (``pc_outq_iso``) runs the overflow hit and free-slot loop a
-  ninth time. The two-state simulator takes the index modulo 8, so that
-  pass repeats entry 0 and changes nothing, and no test of ours can kill
-  it. By the language rules the ninth pass reads unknown values, which
-  make the overflow hit unknown, so the row is not equivalent either. A
-  four-state run of a full overflow table could kill it, and has not been
-  written.
+- Proved equivalent by a sequential miter: M91 (``pc_cbuf`` free list)
+  marks held slot 2 at the start of a sweep only while ``held_count`` is 3,
+  which the fetch rule never allows while pops come only with an offered
+  cell. A first miter at 128 cells was still in PDR after 30 minutes, and
+  at 8 cells PDR found why: with its inputs free the list can be popped
+  while empty, and ``held_count`` wraps to 3. The config now puts the free
+  list behind ``pc_cbuf_free_legal``, which grants it the two handshake
+  rules that the cell buffer's checker asserts (a pop only while a cell is
+  offered, a push only while the list has room). At 16 cells, with the RAM
+  in flops, PDR proves it in 5 s and refuses M90 in 187 s. At 128 cells it
+  did not finish within 10 minutes. The held-cell logic does not depend on
+  the size.
+- Killed by a new case: M130 (``pc_outq_iso``) runs the overflow hit and
+  free-slot loop a ninth time. The two-state simulator takes the index
+  modulo 8, so that pass repeats entry 0 and changes nothing, and no test
+  built by it can kill the row. By the language rules the ninth pass reads
+  unknown values, which make the overflow hit unknown. The new row
+  ``unit-outq-ovf-4state`` runs the back-to-back overflow case
+  (``ovf_back_to_back``) of the output-queue testbench in four-state
+  simulation (``make sim4-outq``), where it takes under a second. The
+  unmutated design passes it with 35 checks, and M130 fails 11 of them.
 - Proved equivalent by a sequential miter: M97 (``pc_cbuf`` reader) resets
   ``link_landing`` to 1, so in the cycle after every reset cycle the link
   decoder sees the link RAM output and ``link_held`` loads it. Every output

@@ -262,7 +262,20 @@ its reason.
   upstream's last START are not forced in the same round.
 - Mutants: M31 and M116 are waived, and M116 is a real difference: it delays by one cycle a
   buffer flush or head discard that falls in the cycle after a flush, which the specification
-  does not bound. M27 repeats the line and fault of M24.
+  does not bound. M27 repeats the line and fault of M24. Two proofs rest on reduced sizes or
+  on a tie of undefined values: M91 is proved on the free list at 16 cells (128 did not
+  finish), and M118 with undefined bits tied to zero, where synthesis may take either value.
+  M130 is killed only in four-state simulation (`unit-outq-ovf-4state`).
+- The common cycle body of the cell-buffer testbench flushes in the fault cycle, a cycle
+  before the specification's parent does, so the audit events that the free list sends a
+  cycle after a fault (`AUDIT_POP`, `AUDIT_PUSH`, `AUDIT_LOST`, `AUDIT_AGE`) are flushed
+  away before they reach the port, and the audit and residency tests count faults without
+  checking these events. Only `unit-cbuf-lost` checks `AUDIT_LOST` with the specified
+  timing.
+- `make sim4-link` failed on `a_seq_flags` in the first cycles after reset, because the
+  ACK flags follow a body that is unknown until the first control word. The checker now
+  compares them only when an ACK is read, and the four-state run passes (340,025 checks).
+  The other unit testbenches have not been run in four-state simulation on this tree.
 - Coverage ran on b7e89b7, before the latest RTL and model changes. `pc_lrx` was one branch
   over the target (47 of 52). The framing rows `unit-link-start-*`, `unit-link-end-*` and
   `unit-link-null-*` now drive the five framing branches it missed (52 of 52 with every link
@@ -284,8 +297,7 @@ its reason.
   cycles of transfer after an input flush, and allows a SAQ grant picked in the cycle its Xoff
   flag rose, because the specification gives no figure for those steps or for the timing of
   the observation outputs.
-- The register block does not enforce the
-  rules that tie `RESIDENCY` to `HOL_TIMEOUT` (at least (`HOL_TIMEOUT` + 64) / 16, and 0
+- The register block does not enforce the rules that tie `RESIDENCY` to `HOL_TIMEOUT` (at least (`HOL_TIMEOUT` + 64) / 16, and 0
   while `HOL_TIMEOUT` is 0), so software must keep them.
 - A discard holds the reader for up to nine cycles. When every read waits behind one
   discard of eight cells, 32-word packets still leave at 1.26 words per cycle, but 1-word
