@@ -2,6 +2,7 @@
 """Proves surviving mutants equivalent to the design, one config per row id."""
 import argparse
 import json
+import re
 import shutil
 import subprocess
 import sys
@@ -49,8 +50,16 @@ def read_sides(settings, work):
 def view(work, side, masks):
     ports = json.loads((work / f"{side}.json").read_text())["modules"][side]["ports"]
     outputs = {key for key, port in ports.items() if port["direction"] == "output"}
-    named = set(masks) | {term.lstrip("!").split("[")[0] for value in masks.values()
-                          for term in value.split("&")}
+    # A trailing index selects a bit only where the name without it is an output, because
+    # interface ports keep their own indices in their names (beat_out[0].valid).
+    def split(term):
+        text = term.lstrip("!")
+        found = re.fullmatch(r"(.*)\[(\d+)\]", text)
+        if text not in outputs and found and found.group(1) in outputs:
+            return found.group(1), f"[{found.group(2)}]"
+        return text, ""
+
+    named = set(masks) | {split(term)[0] for value in masks.values() for term in value.split("&")}
     if named - outputs:
         sys.exit(f"miter: mask names no output {' '.join(sorted(named - outputs))}")
 
@@ -73,9 +82,8 @@ def view(work, side, masks):
         if key in masks:
             terms = []
             for term in masks[key].split("&"):
-                base, _, index = term.lstrip("!").partition("[")
-                terms.append(("!" if term.startswith("!") else "") + name("unit_" + base)
-                             + (f"[{index}" if index else ""))
+                base, index = split(term)
+                terms.append(("!" if term.startswith("!") else "") + name("unit_" + base) + index)
             lines.append(f"  assign {name(key)} = ({' && '.join(terms)}) ? {name('unit_' + key)} : "
                          f"{len(port['bits'])}'d0;")
         else:
