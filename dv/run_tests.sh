@@ -7,7 +7,7 @@ list=$1
 root=$(cd "$(dirname "$0")/.." && pwd)
 log_dir=${BUILD:-build}/test-logs
 jobs=${JOBS:-$(nproc)}
-limit=${TEST_TIMEOUT:-900}
+limit=${TEST_TIMEOUT:-1800}
 rm -rf "$log_dir"
 mkdir -p "$log_dir"
 

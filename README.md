@@ -114,7 +114,7 @@ Notes on the steps:
   compiled at `-O0`, because its initial process is one 7.5 MB function. The unit
   testbenches are built without Verilator's data-flow optimizer, so that a mutant changes
   only a few generated files.
-- The tests of the list start in list order, longest first, and each fails after 900 s
+- The tests of the list start in list order, longest first, and each fails after 1,800 s
   (`TEST_TIMEOUT`). A test with status `known` is a listed known issue and may fail. The
   runner ends with one line, `N passed, N failed`, and keeps a log per test in
   `build/test-logs/`. No scenario is shortened for CI.
@@ -304,5 +304,7 @@ its reason.
   packets get 0.10 words per cycle, below the link rate (`unit-cbuf-discard`).
 - The input keeps records of eight queued packets with a bad trailer. A ninth is passed on
   and dropped or nullified by the output, as the specification states.
-- On a loaded machine `fabric-hotspot` and `fabric-hotspot-noiso` can run past the 900 s of
-  `TEST_TIMEOUT` (778 s and 1,052 s seen at a load of 25).
+- `fabric-hotspot` and `fabric-hotspot-noiso` take 250 to 430 s alone, but on a loaded
+  machine they have run past 900 s (1,052 s at a load of 25, and `fabric-hotspot-noiso`
+  beside the formal and mutant steps of a 6-core CI run), so `TEST_TIMEOUT` is 1,800 s and
+  formal and the mutant rows run at the lowest priority beside the test step.
