@@ -1806,7 +1806,21 @@ and M84, and the rows got their dispositions back afterwards. M77 then kept
 Results
 ~~~~~~~
 
-The whole table ran with ``dv/mutants/run.py --jobs 3`` on commit c1e5623,
+The mutant step of a CI run on commit 9232454 (``.ci/run`` on a clean clone,
+pinned to six cores with ``taskset -c 2-7``, beside a two-core run on the
+other two) ran all 127 rows in 901 s and ended with::
+
+    mutants: 105 killed, 20 proved equivalent, 2 waived, 0 survived (127 rows)
+
+The two waived rows are M31 and M116. The 20 proofs are M16, M21, M26, M47,
+M52, M61, M65, M77, M81, M84, M91, M95, M97, M107, M117, M118, M120, M125,
+M137 and M139. The run before it, on 3c7cfd5, counted M52 as failed,
+because a change of the proof script had read the index in
+``beat_out[0].valid`` as a bit of an output named ``beat_out``. 9232454
+fixes that.
+
+The earlier whole-table run below predates the dispositions of Survivors.
+It ran with ``dv/mutants/run.py --jobs 3`` on commit c1e5623,
 whose RTL and testbenches are those of ae48bd7, on a machine shared with
 other builds (load average 12 to 38 on 8 cores). The tree had no test-step
 results, so the runner first built the nine testbenches and ran the eleven

@@ -197,7 +197,7 @@ Figures from the runs of this tree. Each names the make target or command that m
 | XOFF round trip | within 64 cycles | 64 cycles by the specification's table at its 14-cycle PHY bound, 52 with the harness's 8-cycle PHY; at a leaf input fed by a spine, 36 cycles, and 39 at worst with the XOFF queued behind the XOFFs of the three other SAQs of its input (the table's worst row, XOFF on `tx_data_o` 16 cycles after the START of P0) | specification (Input SAQ), `make test` (`fabric-xoff-round-trip`, `fabric-xoff-round-trip-queued`, `unit-link`) |
 | Protocol models | no error | `link.m` 4,017,666 states, `port.m` 193,092 states with lost entries and registered drops, no error; each rule switched off fails | `make model` on 9c9670e |
 | Formal proofs | proved | 7 of 7 (six unbounded, the crossbar bounded at depth 8) | `make formal` |
-| Mutants, whole table | every row killed or proved equivalent by a tool, at most two waived | MUTANT_RESULT | MUTANT_WHERE |
+| Mutants, whole table | every row killed or proved equivalent by a tool, at most two waived | 127 rows: 105 killed, 20 proved equivalent by a tool, 2 waived (M31, M116), 0 survived, in 901 s | `make mutants` in `.ci/run` on 9232454 (6 cores) |
 | Line and branch coverage | 90% of lines and branches in every unit, every cover point hit | 98.4% of lines, 97.1% of branches, lowest unit `pc_lrx` at 95.5% of lines and 90.4% of branches, 35 of 35 cover points | `make coverage` on b7e89b7 |
 | Clock, every unit alone at the slow corner | 96 MHz | 12 of 12 meet | `make synth-BLOCK` (commits in `doc/implementation.rst`) |
 | Clock, every unit laid out alone, both corners | 96 MHz, hold met | 12 of 12 meet, seven on older RTL, `pc_cbuf_in` (+0.102 ns) on 15d4570 | `make pnr-BLOCK` (commits in `doc/implementation.rst`) |
