@@ -134,27 +134,24 @@ Notes on the steps:
 - `dv/mutants/run.py --check` builds nothing. It confirms that every row names the line
   that holds its text.
 
-CI time of the whole `.ci/run` on a clean clone with an empty HOME, in seconds per step:
+CI time of the whole `.ci/run` on a clean clone with an empty HOME, in seconds per step. On
+four cores or more, test, formal and mutants run side by side, so the total is less than
+the sum of the steps.
 
-| Cores | lint | elab | build | test | formal | mutants | Total | Commit |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| 8, alone on the machine | 95 | 4 | 671 | 433 | 210 | 194 | 1,607 (27 min) | 308a8be |
-| 8, shared with other builds | 114 | 3 | 890 | 522 | 233 | 215 | 1,977 (33 min) | 9c9670e |
-| 2 (`taskset -c 0,1`) | 81 | 3 | 1,248 | 619 | 193 | 323 | 2,467 (41 min) | 3d3d2e4 |
+| Cores | lint | elab | build | test | formal | mutants | Total | Result | Commit |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| 6 (`taskset -c 2-7`) | 87 | 3 | 318 | 1,072 | 1,097 | 1,077 | 1,505 (25 min) | passed, 69 tests and 2 known failing, mutants 105 killed, 20 proved, 2 waived, 0 survived | a85648b |
+| 6 (`taskset -c 2-7`) | 94 | 2 | 312 | 901 | 962 | 901 | 1,370 (23 min) | failed, `fabric-hotspot-noiso` ran past the then 900 s limit; mutants as above | 9232454 |
+| 2 (`taskset -c 0,1`) | 95 | 3 | 844 | 739 | 189 | CI2_MUT | CI2_TOTAL | CI2_RESULT | 9232454 |
 
-The run of 308a8be passed with 59 of 59 tests. The shared run of 9c9670e, whose RTL and
-tests differ from it only by `unit-outq-notify-together`, passed with 58 of 58 while a
-testbench build, a DRC run and other jobs held two to four cores. The 2-core run is of an
-earlier tree with 55 tests and was not repeated on this one, whose build step took 20% longer
-on 8 cores.
-
-The limits are 30 minutes on 8 cores and 100 minutes on 2. The times above are of the
-earlier schedule, in which the steps ran one after the other and the mutant step ran 11
-rows, and of the cell-buffer testbench before it was cut from 164 MB of C++ at `-O0` to
-14 MB at `-O1`. The build step is most of the run. The longest test is
-`fabric-hotspot-noiso` (433 s on 8 cores alone, 521 s on the shared machine), which bounds
-the test step on many cores while the mutant rows fill the other cores. A new testbench adds
-its build to the build step, and a new mutant row adds one mutant build and one test run.
+The limits are 30 minutes on 8 cores and 100 minutes on 2. The 6-core runs were pinned with
+`taskset -c 2-7` while a 2-core run held the other two cores, so they are an upper bound
+for 8 cores alone. On 2 cores the three steps run one after the other, because
+run side by side there the two hot-spot scenarios ran past their time limit. On 6 cores the
+hot-spot scenarios took 965 s and about 1,000 s beside the formal and mutant steps, against
+250 to 430 s alone, and formal took 1,097 s against 189 s alone, so the test step now allows
+each test 1,800 s. The commits after 9232454 change only that limit, the priority of the
+side steps and the documents.
 
 CI does not run the checks below. Each is a make target, listed with its last result.
 
@@ -186,7 +183,7 @@ Figures from the runs of this tree. Each names the make target or command that m
 | Hot spot, throughput to other destinations during the window | within 10% of before | 98.6% of before | `make test` (`fabric-hotspot`) |
 | Hot spot with isolation off (`--iso off`) | shows that the scenario needs isolation | 81.8% of before | `make test` (`fabric-hotspot-noiso`) |
 | Hot spot, every SAQ free after the last hot-spot delivery | within 1,000 cycles | 34 cycles | `make test` (`fabric-hotspot`) |
-| Link errors, same seed, packets and load as the error-free run | none lost, duplicated or reordered, goodput at least 90% | none lost, goodput 98.8% (single) and 98.9% (fabric) | `make test` (`fabric-linkerr-single`, `fabric-linkerr-fabric`) |
+| Link errors, same seed, packets and load as the error-free run | none lost, duplicated or reordered, goodput at least 90% | none lost, goodput 99.2% (single) and 99.1% (fabric) | `make test` (`fabric-linkerr-single`, `fabric-linkerr-fabric`) |
 | Link errors, 200,000 packets | as above | 200,000 delivered, none lost, no reference-model mismatch, goodput 97.9% (b7e89b7) | `make linkerr-200k` |
 | Line rate, 1-word packets, every output | 0.219 payload words per cycle (1.34 Gb/s) | 0.219 at the lowest output | `make test` (`fabric-line-rate`) |
 | Line rate, 32-word packets | 0.800 words per cycle (4.92 Gb/s) | 0.865 (5.31 Gb/s) | `make test` (`fabric-line-rate`) |
@@ -204,7 +201,7 @@ Figures from the runs of this tree. Each names the make target or command that m
 | Clock, whole switch at the slow corner | 96 MHz | missed by 1.13 ns (see known issues) | `make synth` with the RTL of 2704cf1 |
 | Switch netlist from X, idle latency and uniform traffic | no unknown output, every packet once and in order | 3,056 packets with seed 3, 17 cycles header to header | `make gls-switch` on 4f31d80 |
 
-Each `make test` figure is from the CI run of this tree on 8 cores (commit 9c9670e).
+Each `make test` figure is from the CI run of a85648b on 6 cores. The line-rate, one-queue, pointer-error and fence figures are from the CI run of 9c9670e and were not read again from the later run, which passed the same rows.
 
 The line-rate targets are the link rate less START, header and END per packet and one ACK
 and one CREDIT per 16 cycles (the specification, Line rate). Synthesis and layout figures
