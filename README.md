@@ -142,7 +142,7 @@ the sum of the steps.
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | 6 (`taskset -c 2-7`) | 87 | 3 | 318 | 1,072 | 1,097 | 1,077 | 1,505 (25 min) | passed, 69 tests and 2 known failing, mutants 105 killed, 20 proved, 2 waived, 0 survived | a85648b |
 | 6 (`taskset -c 2-7`) | 94 | 2 | 312 | 901 | 962 | 901 | 1,370 (23 min) | failed, `fabric-hotspot-noiso` ran past the then 900 s limit; mutants as above | 9232454 |
-| 2 (`taskset -c 0,1`) | 95 | 3 | 844 | 739 | 189 | CI2_MUT | CI2_TOTAL | CI2_RESULT | 9232454 |
+| 2 (`taskset -c 0,1`) | 95 | 3 | 844 | 739 | 189 | 1,998 | 3,868 (64 min) | passed, 69 tests and 2 known failing, mutants 105 killed, 20 proved, 2 waived, 0 survived | 9232454 |
 
 The limits are 30 minutes on 8 cores and 100 minutes on 2. The 6-core runs were pinned with
 `taskset -c 2-7` while a 2-core run held the other two cores, so they are an upper bound
