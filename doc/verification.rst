@@ -485,11 +485,16 @@ Fabric rows
    * - ``fabric-xoff-round-trip-queued``
      - ``leaf4spine2``, seed 1, switch 0 with ``REFRESH`` at 80 and ``CREDIT_WINDOW`` at 16.
        At the leaf 0 input that carries flows to all four endnodes of leaf 0, endnodes 0 to 2
-       hold their credit and one sender each fills the DQ, then the SAQ, of its prefix with
-       1-word packets, so three SAQs stay in link Xoff and resend their XOFF together at every
-       refresh tick. In each of six rounds endnode 3 holds its credit, its SAQ is filled to 15
+       hold their credit and one sender each fills the DQ, then the SAQ, of its prefix in
+       batches of 1-word packets that never pass the target, so the packet that crosses
+       ``IN_XOFF`` is the last one sent and the spine queues none behind it. These three SAQs
+       stay in link Xoff and resend their XOFF together at every refresh tick. The smaller
+       window leaves the fourth SAQ its 40-cell reserve beside four DQs at ``IN_XOFF``. In
+       each of six rounds endnode 3 holds its credit, its SAQ is filled the same way to 15
        cells, and P0 is sent so that its START arrives 7 to 12 cycles before the first XOFF of
-       a tick, one cycle earlier per round. Packets for endnode 3 follow P0 for 400 cycles.
+       a tick, one cycle earlier per round, with the sender's latency taken from the packet
+       before. Packets for endnode 3 follow P0 for 400 cycles, then the endnode takes its
+       credit back and the SAQ is released.
      - In some round the XOFF of P0 waits behind the XOFFs of all three other SAQs. In every
        round the XOFF is on ``tx_data_o`` within 19 - 2m cycles of the START of P0 and the
        round trip is at most 36 + 2d - 2m cycles, where m is the number of the three owed words
@@ -513,7 +518,8 @@ Fabric rows
        from the spine. Eight rounds of 1-word, 32-word, 1 to 4-word and 1 to 32-word packets,
        each after a random delay. In the last four, endnodes 1 to 3 also send to the other
        leaves at full rate, so ACK and CREDIT words queue ahead of the XOFF and of the spine's
-       STARTs.
+       STARTs. The sink stays frozen for 400 cycles after P0, then the round drains and every
+       SAQ is released.
      - In every round the SAQ crosses ``IN_XOFF`` and sends its XOFF within 19 cycles of the
        START of P0. The round trip, from the START of P0 to the START of the last packet for
        0/1 on the same ``rx_data_i``, is at most 36 + 2d cycles (52 at the harness's 8-cycle
@@ -526,8 +532,12 @@ Fabric rows
        followed at once by an XOFF, and an input SAQ for 0/2 that drains when output 0's SAQ
        sends its internal XON, met by a header from endnode 1 or by an internal XOFF caused by a
        4-cell packet from endnode 2. The header moves by one cycle per round, up to 40 rounds,
-       after a calibration round. The XOFF is aimed from calibration rounds for each length of
-       the SAQ's last packet, with offsets up to two cycles either side.
+       after a calibration round. The XOFF is aimed instead: a calibration round for each
+       length of the SAQ's last packet (four words down to one) gives the cycle in which the
+       SAQ meets the release conditions, and a round with the output still held gives the
+       delay from endnode 2 queueing its packet to the XOFF on the bus. Offsets up to two
+       cycles either side of the aim are tried for each length, because the grants of the last
+       packet and of the 4-cell packet cannot share a cycle of the output.
      - Each of the four release cases counted by the queue model, the SAQ kept, all delivered
        and every SAQ released at the end
      - Output grant case in round 22, output XOFF case in round 1, input header case in round
@@ -617,7 +627,9 @@ Fabric rows
        permutation (p to p + 1, then a seeded derangement), with 1-word, 32-word and mixed
        packets, 4,000 cycles per phase after the previous phase has drained
      - Payload words per cycle on every output at least (1 - 2/16) L / (L + 3) for the packets
-       it carried (the specification, Line rate), counted over every cycle of the phase. No
+       it carried (START, header and END per packet, ACK and CREDIT each at most once per 16
+       cycles, the specification's Line rate), counted over every cycle of the phase,
+       including those the isolation samples spend in APB reads. No
        IDLE word between packets while a packet has waited whole for more than 24 cycles and
        the credits and replay room cover it, and none inside a packet that was whole at its
        input more than 24 cycles before its START.
@@ -626,10 +638,12 @@ Fabric rows
    * - ``fabric-one-queue``
      - ``single``, port 3, seed 1. Isolation cleared and ``CREDIT_WINDOW`` at 255. Output 7 is
        held in soft reset while endnode 3 sends it 160 one-word packets, which wait in one
-       detection queue. Then the reset is cleared.
+       detection queue. Then the reset is cleared. No packet for that output arrived before
+       the reset, so its buffer is empty when the drain starts.
      - All 160 committed and none sent before the drain. Timed by the credit limits that the
-       input advertises (R + A, one more for every freed cell), from the 8th freed cell to the
-       last limit within the first 64, the input frees at least one packet every two cycles,
+       input advertises (R + A, one more for every freed cell and none for arrivals), from the
+       8th freed cell to the last limit within the first 64 (which the output's normal queue
+       takes without waiting for its link), the input frees at least one packet every two cycles,
        one cell short allowed for the sampling instant. The limit rises by exactly the freed
        cells up to the window (159).
      - 0.500 packets per cycle (9c9670e)
@@ -697,7 +711,7 @@ Fabric rows
        an XOFF for 0/1, its XON, eight more unmatched prefixes and a ninth. Last, endnodes 3 to
        7 hold 0/1, and endnode 1 sends a 32-word packet to each of 3 to 6 and then to 7.
      - The 0/1 XOFF enters the overflow table with every entry valid, no START to endnode 0
-       while it holds, and the XON frees it. With the overflow table full the ninth XOFF stops
+       while it holds, and the XON frees it and the packets drain. With the overflow table full the ninth XOFF stops
        every START of output 0 until an overflow entry frees. Input 1 holds four SAQs, output
        7's internal XOFF finds its CAM full and ``ALLOC_REFUSED`` of input 1 is captured.
        Every entry released at the end.
@@ -851,13 +865,16 @@ Unit rows
        follows one to six cycles later, one round per gap. Each round ends with an XON.
      - After every round the prefix has an entry, kept or allocated again, at least one round
        keeps it without a free because the XOFF wins against the release, and the SAQ is
-       released after the last XON
+       released after the last XON. The testbench's own checks of frees and change flags run
+       throughout.
      - pass
    * - ``unit-outq-notify-together``
      - Link XOFFs for the prefixes of two flows in consecutive cycles, both SAQs filled past
        ``OUT_XOFF`` while the bus takes nothing, then one more packet from a second input. In
-       a second round four SAQs allocated in four consecutive cycles, so that six XOFFs and
-       one XON are owed together.
+       a second round four SAQs allocated by XOFFs in four consecutive cycles. One of them
+       enters internal Xoff and sends its XOFFs first, then the bus is held while the other
+       three fill and the first drains to ``OUT_XON`` after its link XON, so six XOFFs and one
+       XON are owed together.
      - When the bus opens, every owed event is taken within 200 cycles with the extended link
        prefix and the input of its grant, exactly once, and no other event appears. The
        specification gives no bound for the bus, so 200 cycles is a generous limit.
@@ -945,7 +962,8 @@ Unit rows
      - ``ready`` low exactly while the output's one-entry hold is full, one event broadcast
        whenever a request is held or arrives, the winner the first output after the last
        winner among held and arriving requests (so none is passed over eight times), and its
-       event broadcast with its prefix, XON or XOFF and sender in the next cycle
+       event broadcast with its prefix, XON or XOFF and sender in the next cycle. The first
+       winner after a reset is free and is read back from its broadcast.
      - pass
 
 The seven receiver framing rows share one frame. Packets 0 to 2 pass first, so E is 3 and no
