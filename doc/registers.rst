@@ -108,9 +108,14 @@ Notes on the values:
 - A ``RETRAIN_LIMIT`` of 0 turns off both the retrain request and the
   failed-link fence.
 - A ``HOL_TIMEOUT`` of 0 turns the head-of-queue timeout off.
-- ``RESIDENCY`` must be at least (``HOL_TIMEOUT`` + 64) / 16, rounded up, and
-  0 while ``HOL_TIMEOUT`` is 0 (see Residency limit). A change takes effect
-  from the next age check.
+- Programming rule: software must keep ``RESIDENCY`` at least
+  (``HOL_TIMEOUT`` + 64) / 16, rounded up, and must keep it 0 while
+  ``HOL_TIMEOUT`` is 0 (see Residency limit). The register block does not
+  enforce this and accepts any pair of values. With a smaller ``RESIDENCY``
+  the residency check can report the cells of a legal packet as
+  ``AUDIT_AGE`` and flush the buffer. The reset values (65,535 and 4,100)
+  keep the rule. A change of ``RESIDENCY`` takes effect from the next age
+  check.
 
 Port control
 ~~~~~~~~~~~~
