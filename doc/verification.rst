@@ -882,7 +882,7 @@ Unit rows
    * - ``unit-outq-ovf-4state``
      - The back-to-back overflow case (``ovf_back_to_back``) of the output-queue testbench in
        four-state simulation (``make sim4-outq``)
-     - As in the two-state run, where an unknown overflow hit now fails
+     - The checks of the two-state run, where an unknown overflow hit fails them
      - 35 checks (0329237)
    * - ``unit-link``, ``unit-link-s2``, ``unit-link-s4``
      - Two link ends (``pc_lrx`` and ``pc_ltx`` each) joined through PHY models, with
