@@ -475,11 +475,14 @@ module pc_cbuf
       reserved_cells <= '0;
     end else begin
       release_line <= {release_line[RELEASE_DELAY-2:0], free_count};
+      // The commit select comes after the adders, since enq_valid arrives late in the cycle.
       if (rebuild_valid) begin
         free_cells <= free_cells + cell_cnt_t'(1);
-      end else begin
+      end else if (enq_valid) begin
         free_cells <= free_cells + cell_cnt_t'(release_line[RELEASE_DELAY-1]) -
-            (enq_valid ? cell_cnt_t'(enq_cells) : '0);
+            cell_cnt_t'(enq_cells);
+      end else begin
+        free_cells <= free_cells + cell_cnt_t'(release_line[RELEASE_DELAY-1]);
       end
       reserved_cells <= reserved_cells + (enq_valid ? cell_cnt_t'(enq_cells) : '0) -
           cell_cnt_t'(pop) - cell_cnt_t'(free_count && !free_valid);

@@ -60,8 +60,54 @@ module pc_cbuf_data_scrub
   assign touched = (row_write && row_write_addr == row) || (pop && pop_cell == row_cell) ||
       (push && push_cell == row_cell);
 
-  // The macros return random data when a read meets a write of the same row.
-  assign rd_en = (state == SCRUB_SEEK) && eligible && !reader_rd_en && !touched;
+  // OWNER ACCESSES OF THE LAST CYCLE
+  // The walk decides from registered copies of the owner's accesses, so that the reader's
+  // start and the writer's address end at these flops and at the RAM enables below.
+  logic reader_read_last;
+  logic row_write_last;
+  logic [ROW_AW-1:0] row_write_addr_last;
+  logic pop_last;
+  logic [CELL_W-1:0] pop_cell_last;
+  logic push_last;
+  logic [CELL_W-1:0] push_cell_last;
+  logic touched_last;
+  logic stale_now;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reader_read_last <= 1'b0;
+      row_write_last <= 1'b0;
+      pop_last <= 1'b0;
+      push_last <= 1'b0;
+    end else begin
+      reader_read_last <= reader_rd_en;
+      row_write_last <= row_write;
+      pop_last <= pop;
+      push_last <= push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    row_write_addr_last <= row_write_addr;
+    pop_cell_last <= pop_cell;
+    push_cell_last <= push_cell;
+  end
+
+  assign touched_last = (row_write_last && row_write_addr_last == row) ||
+      (pop_last && pop_cell_last == row_cell) || (push_last && push_cell_last == row_cell);
+  assign stale_now = stale || touched_last;
+
+  // READ
+  // A read is offered in every cycle until one lands. The RAM enable alone sees the reader and
+  // the writer of this cycle, and the walk learns a cycle later whether its read was taken. The
+  // macros return random data when a read meets a write of the same row, so a read in a cycle
+  // that touched the row does not land.
+  logic offer;
+  logic landed;
+
+  assign landed  = (state == SCRUB_LAND) && eligible && !reader_read_last && !touched_last;
+  assign offer   = ((state == SCRUB_SEEK) || (state == SCRUB_LAND && !landed)) && eligible;
+  assign rd_en   = offer && !reader_rd_en && !(row_write && row_write_addr == row);
   assign rd_addr = row;
 
   // CHECK
@@ -73,6 +119,7 @@ module pc_cbuf_data_scrub
   logic row_double;
   logic found;
   logic report;
+  logic accepted;  // the event went out in the last cycle
 
   for (genvar index = 0; index < ROW_WORDS; index++) begin : g_word
     pc_secded_dec #(
@@ -88,12 +135,14 @@ module pc_cbuf_data_scrub
 
   assign row_double = |word_double;
   assign row_single = !row_double && (|word_single);
-  assign found = (state == SCRUB_CHECK) && !stale && (row_single || row_double);
+  assign found = (state == SCRUB_CHECK) && !stale_now && !accepted && (row_single || row_double);
   assign report = found && !report_busy;
 
   // WRITE BACK
   // The writer and a reader of the same row both outrank the write-back, which waits.
-  assign wr_en = (state == SCRUB_FIX) && !stale && !touched && !row_write &&
+  logic wrote;
+
+  assign wr_en = (state == SCRUB_FIX) && !wrote && !stale_now && !touched && !row_write &&
       !(reader_rd_en && (reader_rd_linked || reader_rd_addr == row));
   assign wr_addr = row;
 
@@ -112,8 +161,8 @@ module pc_cbuf_data_scrub
   always_comb begin
     case (state)
       SCRUB_SEEK: advance = !eligible;
-      SCRUB_CHECK: advance = stale || (row_double && report) || !(row_single || row_double);
-      SCRUB_FIX: advance = wr_en || stale || touched;
+      SCRUB_CHECK: advance = stale_now || (row_double && accepted) || !(row_single || row_double);
+      SCRUB_FIX: advance = wrote || stale_now;
       default: advance = 1'b0;
     endcase
   end
@@ -123,23 +172,30 @@ module pc_cbuf_data_scrub
       state <= SCRUB_SEEK;
       row <= '0;
       stale <= 1'b0;
+      accepted <= 1'b0;
+      wrote <= 1'b0;
     end else begin
       case (state)
-        SCRUB_SEEK: if (rd_en) state <= SCRUB_LAND;
-        SCRUB_LAND: state <= SCRUB_CHECK;
+        SCRUB_SEEK: if (offer) state <= SCRUB_LAND;
+        SCRUB_LAND: begin
+          if (landed) state <= SCRUB_CHECK;
+          else if (!eligible) state <= SCRUB_SEEK;
+        end
         SCRUB_CHECK: begin
           if (advance) state <= SCRUB_SEEK;
-          else if (report) state <= SCRUB_FIX;
+          else if (accepted) state <= SCRUB_FIX;
         end
         default: if (advance) state <= SCRUB_SEEK;
       endcase
       if (advance) row <= row + ROW_AW'(1);
-      stale <= (state != SCRUB_SEEK) && (stale || touched);
+      stale <= (state == SCRUB_CHECK || state == SCRUB_FIX) && !advance && stale_now;
+      accepted <= report;
+      wrote <= wr_en;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (state == SCRUB_LAND) code <= rd_data;
+    if (landed) code <= rd_data;
   end
 
   // WRITTEN ROWS
@@ -153,7 +209,7 @@ module pc_cbuf_data_scrub
         written[{pop_cell, 1'b0}] <= 1'b0;
         written[{pop_cell, 1'b1}] <= 1'b0;
       end
-      if (report && row_double) written[row] <= 1'b0;
+      if (accepted && row_double && !stale_now) written[row] <= 1'b0;
       if (row_write) written[row_write_addr] <= 1'b1;
     end
   end

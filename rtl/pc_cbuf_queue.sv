@@ -56,6 +56,8 @@ module pc_cbuf_queue
   logic [NQ-1:0][CELL_W-1:0] tail_cell;
   logic [NQ-1:0][CELL_W-1:0] next_cell;  // first packet not yet in a slot
   logic [NQ-1:0] next_wait;  // next_cell is being read from the link RAM
+  cell_cnt_t [NQ-1:0] pkts_above;  // q_pkts + 1
+  cell_cnt_t [NQ-1:0] pkts_below;  // q_pkts - 1
   cell_cnt_t [NQ-1:0] unloaded;  // packets behind the slots
 
   always_comb begin
@@ -206,7 +208,7 @@ module pc_cbuf_queue
       .enable(!rebuild_valid),
       .user_rd_en(fetch_valid),
       .user_rd_addr(fetch_cell),
-      .user_rd_linked(1'b0),
+      .user_rd_linked(1'b1),
       .user_wr_en(link_taken),
       .user_wr_addr(link_taken_addr),
       .rd_en(scrub_rd_en),
@@ -282,6 +284,7 @@ module pc_cbuf_queue
     for (int q = 0; q < NQ; q++) begin
       logic dequeue;
       logic enqueue;
+      cell_cnt_t cells_left;
       logic fetch;
       logic bypass;
       logic [1:0] reserved_next;
@@ -302,6 +305,8 @@ module pc_cbuf_queue
 
       if (!rst_n) begin
         q_pkts[q] <= '0;
+        pkts_above[q] <= cell_cnt_t'(1);
+        pkts_below[q] <= '1;
         q_cells[q] <= '0;
         reserved[q] <= '0;
         head_slot[q] <= 1'b0;
@@ -309,11 +314,19 @@ module pc_cbuf_queue
         next_wait[q] <= 1'b0;
         head_valid[q] <= 1'b0;
       end else begin
-        q_pkts[q] <= q_pkts[q] + cell_cnt_t'(enqueue) - cell_cnt_t'(dequeue);
-        q_cells[q] <= q_cells[q] + (enqueue ? cell_cnt_t'(enq_cells) : '0) -
-            (dequeue ? cell_cnt_t'(cells_of(
-            head_hdr[q].len
-        )) : '0);
+        // The counts one above and one below are kept in flops, so that the late enqueue and
+        // dequeue only select and no adder follows enq_q or deq_q.
+        if (enqueue && !dequeue) begin
+          q_pkts[q] <= pkts_above[q];
+          pkts_above[q] <= pkts_above[q] + cell_cnt_t'(1);
+          pkts_below[q] <= q_pkts[q];
+        end else if (dequeue && !enqueue) begin
+          q_pkts[q] <= pkts_below[q];
+          pkts_above[q] <= q_pkts[q];
+          pkts_below[q] <= pkts_below[q] - cell_cnt_t'(1);
+        end
+        cells_left = q_cells[q] - (dequeue ? cell_cnt_t'(cells_of(head_hdr[q].len)) : '0);
+        q_cells[q] <= enqueue ? cells_left + cell_cnt_t'(enq_cells) : cells_left;
         reserved_next = reserved[q] - 2'(dequeue) + 2'(bypass) + 2'(fetch);
         reserved[q] <= reserved_next;
 

@@ -209,13 +209,32 @@ module pc_cbuf_read
     else allowed = view_known || (cell_index == '0);
 
     credit = (FIFO_CW'(stage1_valid) + fifo_count) < FIFO_CW'(FIFO_DEPTH);
-    issue = (busy || start) && !view_discard && allowed && credit;
-    step = (busy || start) && view_discard && allowed;
+    issue  = (busy || start) && !view_discard && allowed && credit;
+    step   = (busy || start) && view_discard && allowed;
 
-    link_used = (issue || step) && (cell_index != '0) && first_row_of_cell && kept;
     if (cell_index == '0) row_cell = view_first;
     else if (first_row_of_cell) row_cell = link_cell;
     else row_cell = current_cell;
+  end
+
+  // LINK FOLLOWED
+  // A start cycle reads row 0 of its first cell and follows no link, so the link is decided
+  // from the held request alone. This keeps the request inputs off the path into err.
+  logic [ROWS_W-2:0] held_index;
+  pkt_cells_t held_taken_cells;
+  logic held_kept;
+  logic held_allowed;
+
+  assign held_taken_cells = held_double ? total_cells : held_trailer[TRAILER_TAKEN+:PKT_CELLS_W];
+
+  always_comb begin
+    held_index = discard ? (ROWS_W - 1)'(next_row) : next_row[ROWS_W-1:1];
+    held_kept  = !known || ({1'b0, held_index} < ROWS_W'(held_taken_cells));
+    if (discard) held_allowed = !live && known;
+    else if (live) held_allowed = (next_row < write_rows) && (next_row != total_rows - ROWS_W'(1));
+    else held_allowed = known;
+    link_used = busy && (discard || credit) && held_allowed && (held_index != '0) &&
+        (discard || !next_row[0]) && held_kept;
   end
 
   // The scrubs compare their write-back with these, so the link decode stays off their paths.

@@ -30,17 +30,61 @@ module pc_cbuf_scrub
     output logic fault
 );
 
-  logic [CELL_W-1:0] entry;  // visited now
-  logic landing;
+  logic [CELL_W-1:0] cursor;  // next entry to read
+  logic [CELL_W-1:0] entry;  // entry held in code for check, report and write-back
+  logic [CODE_W-1:0] code;
+  logic asked;  // a read of cursor was offered in the last cycle
+  logic checking;
+  logic report_valid;
+  logic accepted;  // the event went out in the last cycle
+  logic fixable;
   logic fix_valid;
-  logic [CELL_W-1:0] fix_data;
-  logic touched;  // the owner writes the entry this cycle
+  logic wrote;
 
-  assign touched = user_wr_en && user_wr_addr == entry;
+  // OWNER ACCESSES OF THE LAST CYCLE
+  // The walk decides only from registered copies of the owner's accesses, so the owner's
+  // address and arbitration paths end at these flops and at the RAM enables below.
+  logic owner_read;
+  logic owner_write;
+  logic [CELL_W-1:0] owner_write_addr;
+  logic cursor_hit;
+  logic entry_hit;
 
-  // The macros return random data when a read meets a write of the same word.
-  assign rd_en = enable && !landing && !fix_valid && !user_rd_en && !touched;
-  assign rd_addr = entry;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owner_read  <= 1'b0;
+      owner_write <= 1'b0;
+    end else begin
+      owner_read  <= user_rd_en;
+      owner_write <= user_wr_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    owner_write_addr <= user_wr_addr;
+  end
+
+  assign cursor_hit = owner_write && owner_write_addr == cursor;
+  assign entry_hit  = owner_write && owner_write_addr == entry;
+
+  // READ
+  // A read is offered in every walking cycle until one lands, since the owner may take the
+  // port in any cycle. The macros return random data when a read meets a write of the same
+  // word, so a read in the cycle of an owner write to its entry does not land.
+  logic walking;
+  logic landing;
+
+  assign walking = !report_valid && !fix_valid;
+  assign landing = walking && asked && !owner_read && !cursor_hit;
+  assign rd_en   = enable && walking && !landing;
+  assign rd_addr = cursor;
+
+  always_ff @(posedge clk) begin
+    if (landing) begin
+      code  <= rd_data;
+      entry <= cursor;
+    end
+  end
 
   // CHECK
   logic [CELL_W-1:0] data;
@@ -48,31 +92,30 @@ module pc_cbuf_scrub
   logic single;
   logic double;
   logic found;
-  logic held;
-  logic found_single;
-  logic free_double;
+  logic report;
   logic owned_double;
 
   pc_secded_dec #(
       .DATA_W(CELL_W)
   ) u_dec (
-      .code(rd_data),
+      .code(code),
       .data(data),
       .syndrome(syndrome),
       .single_error(single),
       .double_error(double)
   );
 
-  // An event that cannot go out this cycle is dropped and the entry read again.
-  assign found = landing && !touched && (single || double);
-  assign held = found && !report_ready;
-  assign found_single = found && report_ready && !double;
-  assign free_double = found && report_ready && double && !owned[entry];
-  assign owned_double = found && report_ready && double && owned[entry];
+  // An entry that the owner rewrote after the read holds a fresh code, so it is skipped.
+  assign found = checking && !entry_hit && (single || double);
+  assign report = report_valid && !accepted && !entry_hit;
+  assign owned_double = report && report_ready && double && owned[entry];
 
   // WRITE BACK
-  // A free entry's entry gets the null codeword, which is what the rebuild writes.
-  assign wr_en = fix_valid && !user_wr_en &&
+  // A free cell's entry with a double error gets the null codeword, as the rebuild writes.
+  logic [CELL_W-1:0] fix_data;
+
+  assign fix_data = double ? '0 : data;
+  assign wr_en = fix_valid && !wrote && !entry_hit && !user_wr_en &&
       !(user_rd_en && (user_rd_linked || user_rd_addr == entry));
   assign wr_addr = entry;
 
@@ -83,25 +126,37 @@ module pc_cbuf_scrub
       .code(wr_data)
   );
 
+  // WALK
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      entry <= '0;
-      landing <= 1'b0;
+      cursor <= '0;
+      asked <= 1'b0;
+      checking <= 1'b0;
+      report_valid <= 1'b0;
+      accepted <= 1'b0;
+      fixable <= 1'b0;
       fix_valid <= 1'b0;
+      wrote <= 1'b0;
     end else begin
-      landing <= rd_en;
-      if (found_single || free_double) begin
+      asked <= rd_en;
+      checking <= landing;
+      accepted <= enable && report && report_ready;
+      fixable <= !owned_double;
+      wrote <= wr_en;
+      if (landing) cursor <= cursor + CELL_W'(1);
+
+      if (found) begin
+        report_valid <= 1'b1;
+      end else if (accepted || entry_hit) begin
+        report_valid <= 1'b0;
+      end
+
+      if (report_valid && accepted && fixable && !entry_hit) begin
         fix_valid <= 1'b1;
-      end else if ((landing && !held) || (fix_valid && (wr_en || touched))) begin
+      end else if (wrote || entry_hit) begin
         fix_valid <= 1'b0;
-        entry <= entry + CELL_W'(1);
       end
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (found_single) fix_data <= data;
-    else if (free_double) fix_data <= '0;
   end
 
   // ERRORS
@@ -109,7 +164,7 @@ module pc_cbuf_scrub
 
   always_comb begin
     err = '0;
-    if (enable && found) begin
+    if (enable && report) begin
       err.valid = 1'b1;
       err.code = !double ? ERR_PTR_SBE : owned[entry] ? ERR_PTR_DBE : ERR_FREE_LINK;
       err.addr = {SPACE, (ERR_ADDR_W - 2)'(entry)};

@@ -26,6 +26,8 @@ module pc_cbuf_chk
     input logic [NQ-1:0][1:0][CELL_W-1:0] slot_cell,
     input cell_cnt_t [NQ-1:0] q_cells,
     input cell_cnt_t [NQ-1:0] q_pkts,
+    input cell_cnt_t [NQ-1:0] pkts_above,
+    input cell_cnt_t [NQ-1:0] pkts_below,
     input cell_cnt_t free_cells,
     input logic deq_valid,
     input logic [QW-1:0] deq_q,
@@ -127,6 +129,9 @@ module pc_cbuf_chk
     assert property ((q_pkts[q] == '0) == (q_cells[q] == '0));
     a_head_has_packet :
     assert property (head_valid[q] |-> q_pkts[q] != '0);
+    a_count_neighbours :
+    assert property (pkts_above[q] == q_pkts[q] + cell_cnt_t'(1) &&
+                     pkts_below[q] == q_pkts[q] - cell_cnt_t'(1));
 
     // Head flops against the slot they copy
     a_head_valid_copy :
@@ -225,6 +230,8 @@ bind pc_cbuf pc_cbuf_chk #(
     .slot_cell(u_queue.slot_cell),
     .q_cells(q_cells),
     .q_pkts(q_pkts),
+    .pkts_above(u_queue.pkts_above),
+    .pkts_below(u_queue.pkts_below),
     .free_cells(free_cells),
     .deq_valid(deq_valid),
     .deq_q(deq_q),

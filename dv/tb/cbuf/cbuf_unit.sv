@@ -759,11 +759,19 @@ module cbuf_unit
   endtask
 
   // DIRECTED: DATA SCRUB WRITE-BACK RACES
-  // A single error is planted and the test waits for the scrub to report it. In the next
-  // cycle, the write-back cycle, either the writer writes a row, which holds the write-back,
-  // or the packet is discarded, which frees the cell so that the write-back is dropped.
+  // A single error is planted and the test waits for the scrub to report it. The scrub learns
+  // a cycle later that its event went out and writes back in the cycle after that. In the
+  // write-back cycle either the writer writes a row, which holds the write-back, or the packet
+  // is discarded, which frees the cell so that the write-back is dropped.
   task automatic wait_scrub_check(input int row);
     wait_scrub_state(row, 2'd2);
+  endtask
+
+  // The cycle after the report, the last one before the write-back
+  task automatic wait_scrub_accepted(input int row);
+    wait_scrub_check(row);
+    while (!u_dut.u_data_scrub.accepted && int'(u_dut.u_data_scrub.state) == 2) step_cycle();
+    check(u_dut.u_data_scrub.accepted, $sformatf("report of row %0d not taken", row));
   endtask
 
   task automatic wait_scrub_state(input int row, input logic [1:0] state);
@@ -800,11 +808,11 @@ module cbuf_unit
     held = model.queues[0][0];
 
     // Write-back cycle in which the cell is freed by a discard. The free reaches the list a
-    // cycle after the discard starts, so the start goes in the check cycle.
+    // cycle after the discard starts, so the start goes in the cycle after the report.
     row = 2 * held.first_cell;
     void'(u_dut.u_data.pc_ram_flip(row, $urandom % DATA_CODE_W));
     expected.push_back('{ERR_DATA_SBE, row});
-    wait_scrub_state(row, 2'd1);
+    wait_scrub_check(row);
     write_backs_before = scrub_write_backs;
     dequeue_rate = 100;
     start_hold = 1'b0;
@@ -839,7 +847,7 @@ module cbuf_unit
     row = 2 * held.first_cell + 1;
     void'(u_dut.u_data.pc_ram_flip(row, $urandom % DATA_CODE_W));
     expected.push_back('{ERR_DATA_SBE, row});
-    wait_scrub_check(row);
+    wait_scrub_accepted(row);
     holds_before = scrub_holds;
     write_gap_left = 0;
     while (!stream.ended) step_cycle();
