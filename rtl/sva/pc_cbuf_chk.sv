@@ -102,13 +102,25 @@ module pc_cbuf_chk
     owned_count = $countones(owned);
   end
 
-  // Free, reserved and in-use cells make up the buffer every cycle.
+  // Free, reserved and in-use cells make up the buffer every cycle. A fault reports accounts
+  // that no longer add up, and the parent flushes at the earliest in the next cycle, so the
+  // sums are not checked from the fault until the flush.
+  logic faulted;
+  logic accounted;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || srst) faulted <= 1'b0;
+    else if (fault) faulted <= 1'b1;
+  end
+
+  assign accounted = ready && !fault && !faulted;
+
   a_free_reserved_owned :
-  assert property (ready |-> free_now + int'(reserved_cells) + owned_count == CELLS);
+  assert property (accounted |-> free_now + int'(reserved_cells) + owned_count == CELLS);
   a_list_matches :
-  assert property (ready |-> int'(list_count) + owned_count == CELLS);
+  assert property (accounted |-> int'(list_count) + owned_count == CELLS);
   a_cells_conserved :
-  assert property (ready |-> free_now + queued + int'(in_flight) == CELLS);
+  assert property (accounted |-> free_now + queued + int'(in_flight) == CELLS);
   a_list_bound :
   assert property (int'(list_count) <= CELLS);
 

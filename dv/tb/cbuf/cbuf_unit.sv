@@ -182,7 +182,9 @@ module cbuf_unit
   int discard_and_pop;  // cycles in which a discard frees a cell and a cell is taken
   int reserved_only;  // cycles with no free cell and cells reserved
   int fault_flushes;
-  bit flush_due;  // a fault was seen, so the next cycle flushes like a parent would
+  bit fault_now;  // fault is up in this cycle
+  bit flush_due;  // fault was up in the last cycle, so this one flushes as the parent does
+  err_event_t flush_err;  // event shown in the last flush cycle
   int sweep_limit;  // cycles within which the audit must visit every entry
   int scrub_limit;  // cycles within which the data scrub visits every row with no reads
   int scrub_reports;  // data errors reported by the data scrub
@@ -238,7 +240,7 @@ module cbuf_unit
     if (free_cells == '0 && u_dut.reserved_cells != '0) reserved_only++;
     if (fault === 1'b1) begin
       faults++;
-      flush_due = 1'b1;
+      fault_now = 1'b1;
     end
 
     // Counts
@@ -408,15 +410,26 @@ module cbuf_unit
 
     @(negedge clk);
     cycle_count++;
+    fault_now = 1'b0;
     observe();
+
+    // A fault is answered as the parent answers it. The fault cycle takes nothing new, and the
+    // flush follows in the next cycle, in which the audit events of the fault go out.
     if (flush_due) begin
       flush_due = 1'b0;
+      flush_err = err;
+      idle_inputs();
       srst = 1'b1;
       @(negedge clk);
       srst = 1'b0;
       fault_flushes++;
       flush_model();
       wait_ready(1'b0);
+      return;
+    end
+    if (fault_now) begin
+      flush_due = 1'b1;
+      idle_inputs();
       return;
     end
 
@@ -583,6 +596,16 @@ module cbuf_unit
       if (rd_discard) model.discarding.push_back(p);
       else model.reading.push_back(p);
     end
+  endtask
+
+  task automatic idle_inputs();
+    enq_valid = 1'b0;
+    wr_valid = 1'b0;
+    wr_end = 1'b0;
+    deq_valid = 1'b0;
+    rd_start = 1'b0;
+    rd_discard = 1'b0;
+    rd_ready = 1'b0;
   endtask
 
   // RESETS
@@ -1337,6 +1360,16 @@ module cbuf_unit
     expected.delete();
   endtask
 
+  // The audit events leave a cycle after their fault, in the cycle of the flush.
+  function automatic bit flush_event_is(input err_e code, input int addr);
+    return flush_err.valid === 1'b1 && flush_err.code == code && int'(flush_err.addr) == addr;
+  endfunction
+
+  task automatic check_flush_event(input bit found, input string what);
+    check(found, $sformatf("%s: flush cycle shows %s at %h", what,
+                           flush_err.valid ? flush_err.code.name() : "no event", flush_err.addr));
+  endtask
+
   task automatic audit_test();
     int slot;
     int lost;
@@ -1375,6 +1408,7 @@ module cbuf_unit
     expected.push_back('{ERR_AUDIT_LOST, lost});
     wait_events(sweep_limit);
     check(faults == faults_before + 1, "no fault for a lost cell");
+    check_flush_event(flush_event_is(ERR_AUDIT_LOST, lost), "lost cell");
     repeat (4) step_cycle();
 
     // Cell link naming a free cell, found when the discard follows it
@@ -1426,6 +1460,9 @@ module cbuf_unit
     fixed_len = 0;
     wait_any_event(sweep_limit);
     check(faults == faults_before + 1, "no fault for a pop of an owned cell");
+    check_flush_event(flush_event_is(ERR_AUDIT_POP, p.first_cell) ||
+                      flush_event_is(ERR_AUDIT_LOST, lost) ||
+                      flush_event_is(ERR_AUDIT_LOST, p.first_cell), "pop of an owned cell");
     default_knobs();
     drain();
     end_test();
@@ -1792,6 +1829,8 @@ module cbuf_unit
       $display("  residency: cell %0d reported %0d cycles after its packet was taken (unit %0d cycles)",
                target, age_cycles, unit_cycles);
     check(expected.size() == 0, "AUDIT_AGE not reported");
+    check(age_report_time != 0, "no AUDIT_AGE event seen");
+    check_flush_event(flush_event_is(ERR_AUDIT_AGE, target), "residency");
     check(age_report_time == 0 || age_cycles > unit_cycles, "reported before the limit");
     check(age_cycles <= 2 * unit_cycles + sweep_limit, "reported later than two units and a sweep");
     expected.delete();
