@@ -792,6 +792,16 @@ Output trigger:
   any reason (CAM full, ``ISO_EN`` clear, or free entries whose slots still
   owe an internal XON after a port reset), goes to the overflow table.
 
+An entry is free for a link XOFF only if it is free at the start of the
+cycle that decides the XOFF. An entry that a release frees at the end of
+that cycle is not, so the XOFF then restarts the age of its overflow entry,
+and the next XOFF for the prefix (at the latest its refresh) takes the
+entry. An XOFF that moves a prefix from the overflow table into the CAM is
+not reported as ``ALLOC_REFUSED``. Its new entry starts in Xoff and ages
+from that XOFF, as after any XOFF, and the age of the overflow entry is not
+carried over. Without a free entry, an XOFF that matches an overflow entry
+only restarts its age.
+
 An entry made from a notification (internal or link XOFF) starts in Xoff. A
 detection entry starts in Xon. An input allocation also needs its 40-cell
 reserve (see Credits). A refused allocation is reported as
@@ -1636,7 +1646,14 @@ state at its start together with the bypasses named here.
      - The decision sees the copies as they stood a cycle earlier, so the
        word is taken by that entry and given up with it. The entry is
        reported as ``CAM_LOST``, and the next XOFF for P (at the latest the
-       refresh) allocates an entry or enters the overflow table again.
+       refresh) allocates an entry or enters the overflow table again. An
+       XOFF that finds a lost overflow entry and a free CAM entry takes the
+       CAM entry, as for any overflow entry.
+   * - Link XOFF for a prefix in the overflow table, and the release of an
+       output entry
+     - The XOFF takes the released entry only if the entry was freed before
+       the cycle that decides the XOFF. Otherwise the overflow entry keeps
+       the prefix and its age restarts.
    * - Rewrite of a failing CAM or overflow copy, and a flip of its source
        copy in the rewrite cycle
      - The entry is lost and reported as ``CAM_LOST`` in that cycle. The

@@ -107,6 +107,7 @@ module pc_outq_iso
   logic ovf_free_found;
   logic [OVF_W-1:0] ovf_free_slot;
   logic allocate;
+  logic ovf_moved;  // the Xoff of an overflow entry took a CAM entry
   logic ovf_fill;
   logic ovf_none;
   logic [NSAQ-1:0] release_ok;
@@ -245,8 +246,11 @@ module pc_outq_iso
   end
 
   // ALLOCATION
-  // An unmatched Xoff takes a free entry, else an overflow entry, else it holds every queue.
-  assign allocate = xoff_event && event_len_ok && !cam_hit && !ovf_hit && iso_en && cam_free_found;
+  // An Xoff without a CAM entry takes a free entry, also when an overflow entry holds its
+  // prefix, which then frees. Otherwise an unmatched Xoff takes an overflow entry, else it holds
+  // every queue. An entry freed by a release in this cycle is not yet free.
+  assign allocate = xoff_event && event_len_ok && !cam_hit && iso_en && cam_free_found;
+  assign ovf_moved = allocate && ovf_hit;
   assign ovf_fill = xoff_event && event_len_ok && !cam_hit && !ovf_hit && !allocate
       && ovf_free_found;
   assign ovf_none = xoff_event && event_len_ok && !cam_hit && !ovf_hit && !allocate
@@ -356,7 +360,7 @@ module pc_outq_iso
     end
   end
 
-  assign ovf_freed = (xon_event && ovf_hit) || (|ovf_expire) || (|ovf_lost);
+  assign ovf_freed = (xon_event && ovf_hit) || ovf_moved || (|ovf_expire) || (|ovf_lost);
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -369,6 +373,8 @@ module pc_outq_iso
           ovf_valid[i] <= 1'b1;
           ovf_age[i]   <= '0;
         end else if (ovf_lost[i]) begin
+          ovf_valid[i] <= 1'b0;
+        end else if (ovf_moved && ovf_exact[i]) begin
           ovf_valid[i] <= 1'b0;
         end else if (xoff_event && ovf_exact[i]) begin
           ovf_age[i] <= '0;

@@ -2437,6 +2437,212 @@ module outq_tb;
     expect_ras = 1'b0;
   endtask
 
+  // OVERFLOW ENTRY TO CAM ENTRY
+  // The output decides a control word in the cycle after it is on the control port.
+  localparam int CW_DECIDE_CYCLES = 1;
+  localparam int AGE_REFRESH = 128;  // refresh period of the ageing checks
+
+  bit watch_on = 1'b0;
+  prefix_t watch_prefix;  // prefix of the XOFF that is timed
+  int watch_index = 0;  // CAM entry whose free is timed
+  int watch_free_cycle = -1;  // first cycle with the entry free
+  int watch_word_cycle = -1;  // cycle with the XOFF on the control port
+  int watch_both = 0;  // cycles with the prefix in the CAM and the overflow table at once
+
+  always @(posedge clk) begin
+    if (watch_on) begin
+      if (watch_free_cycle < 0 && !room.cam_valid[watch_index]) watch_free_cycle = cycle;
+      if (ctl.cw_valid && ctl.cw_type == CW_XOFF
+          && ctl.cw_body[BODY_PLEN_LSB+:PLEN_TURNS_W] == watch_prefix.len
+          && ctl.cw_body[BODY_PREFIX_LSB+:ROUTE_W] == watch_prefix.prefix) begin
+        watch_word_cycle = cycle;
+      end
+      if (ovf_holding(watch_prefix) > 0 && entry_of(watch_prefix) >= 0) watch_both++;
+    end
+  end
+
+  // With the CAM full, an XOFF goes to the overflow table. Once a CAM entry is free, the next
+  // XOFF for that prefix takes the entry in Xoff and frees the overflow entry at once. The new
+  // entry ages from that XOFF, so it is still in Xoff two refresh periods later, while the age
+  // of the overflow entry would have cleared it by then.
+  task automatic test_ovf_move();
+    prefix_t p;
+    prefix_t freed;
+    int refused_before;
+    int sent;
+    int k;
+    $display("cycle %0d: XOFF of an overflow entry with a free CAM entry", cycle);
+    cfg.refresh_cycles <= 16'(AGE_REFRESH);
+    fill_cam(3);
+    p = make_prefix(flow_route[FLOW_H], 3);
+    freed = make_prefix(flow_route[0], 3);
+    refused_before = refused_events;
+    xoff(p);
+    sent = cycle;
+    wait_cycles(10);
+    check(ovf_holding(p) == 1 && entry_of(p) < 0, "precondition: prefix in the overflow table");
+    check(refused_events - refused_before == 1, "XOFF into the overflow table not refused");
+    xon(freed);
+    wait_cycles(20);
+    check(entry_of(freed) < 0 && room.cam_valid != '1, "precondition: one CAM entry free");
+
+    refused_before = refused_events;
+    watch_prefix = p;
+    watch_both = 0;
+    watch_on = 1'b1;
+    wait_cycles(sent + AGE_REFRESH * 3 / 2 - cycle);
+    xoff(p);
+    sent = cycle;
+    wait_cycles(10);
+    k = entry_of(p);
+    check(k >= 0, "XOFF of an overflow entry took no free CAM entry");
+    check(k >= 0 && obs.out_xoff[k], "entry taken from the overflow table not in Xoff");
+    check(ovf_holding(p) == 0, "overflow entry kept after its prefix took a CAM entry");
+    check(refused_events == refused_before, "XOFF that took a CAM entry reported as refused");
+    check(watch_both == 0, "prefix held by the CAM and the overflow table in one cycle");
+    watch_on = 1'b0;
+
+    wait_cycles(sent + 2 * AGE_REFRESH - 10 - cycle);
+    k = entry_of(p);
+    check(k >= 0 && obs.out_xoff[k], "entry from the overflow table aged from the overflow entry");
+    wait_cycles(sent + 3 * AGE_REFRESH + 10 - cycle);
+    k = entry_of(p);
+    check(k < 0 || !obs.out_xoff[k], "entry from the overflow table in Xoff past its age");
+    foreach (xoffs[i]) xoffs[i].active = 1'b0;
+    clear_tables("overflow entry to CAM entry");
+  endtask
+
+  // With the CAM full, an XOFF that finds its prefix in the overflow table restarts the age of
+  // that entry and changes nothing else.
+  task automatic test_ovf_restart_full();
+    prefix_t p;
+    int refused_before;
+    int slot;
+    int sent;
+    logic [NSAQ-1:0] cam_before;
+    $display("cycle %0d: XOFF of an overflow entry with the CAM full", cycle);
+    cfg.refresh_cycles <= 16'(AGE_REFRESH);
+    fill_cam(3);
+    p = make_prefix(flow_route[FLOW_H], 3);
+    xoff(p);
+    sent = cycle;
+    wait_cycles(10);
+    slot = ovf_slot_of(p);
+    check(slot >= 0, "precondition: prefix in the overflow table");
+
+    wait_cycles(sent + AGE_REFRESH * 3 / 2 - 12 - cycle);
+    for (int f = 0; f < NSAQ; f++) xoff(make_prefix(flow_route[f], 3));
+    cam_before = room.cam_valid;
+    refused_before = refused_events;
+    xoff(p);
+    sent = cycle;
+    wait_cycles(10);
+    check(ovf_holding(p) == 1 && ovf_slot_of(p) == slot,
+          "XOFF with the CAM full moved its overflow entry");
+    check(room.cam_valid == cam_before && cam_before == '1 && entry_of(p) < 0,
+          "XOFF with the CAM full changed the CAM");
+    check(refused_events == refused_before, "XOFF of an overflow entry reported as refused");
+
+    wait_cycles(sent + 2 * AGE_REFRESH - 10 - cycle);
+    check(ovf_holding(p) == 1, "overflow entry aged out without its age restarted");
+    wait_cycles(sent + 3 * AGE_REFRESH + 10 - cycle);
+    check(ovf_holding(p) == 0, "overflow entry kept past its age");
+    foreach (xoffs[i]) xoffs[i].active = 1'b0;
+    clear_tables("overflow entry with the CAM full");
+  endtask
+
+  // An XON frees a CAM entry through its release while an XOFF for a prefix in the overflow
+  // table follows it a few cycles later. The XOFF takes the entry only if the entry was free at
+  // the start of the cycle that decides the XOFF. An entry freed at the end of that cycle is not
+  // yet free, and the XOFF restarts the age of its overflow entry instead.
+  task automatic test_ovf_move_release();
+    prefix_t p;
+    prefix_t victim;
+    int moved = 0;
+    int kept = 0;
+    int kept_at_free = 0;
+    int refused_before;
+    int k;
+    $display("cycle %0d: XOFF of an overflow entry against the release of a CAM entry", cycle);
+    cfg.refresh_cycles <= 16'(20 * REFRESH);
+    fill_cam(3);
+    p = make_prefix(flow_route[FLOW_H], 3);
+    victim = make_prefix(flow_route[0], 3);
+    for (int gap = 1; gap <= 6; gap++) begin
+      bit expect_move;
+      if (entry_of(p) >= 0) begin
+        xon(p);
+        wait_cycles(20);
+      end
+      if (entry_of(victim) < 0) begin
+        xoff(victim);
+        wait_cycles(10);
+      end
+      if (ovf_holding(p) == 0) begin
+        xoff(p);
+        wait_cycles(10);
+      end
+      check(room.cam_valid == '1 && ovf_holding(p) == 1, $sformatf(
+            "gap %0d: precondition, CAM full and prefix in the overflow table", gap));
+      watch_index = entry_of(victim);
+      if (watch_index < 0) watch_index = 0;
+      watch_prefix = p;
+      watch_free_cycle = -1;
+      watch_word_cycle = -1;
+      watch_both = 0;
+      watch_on = 1'b1;
+      refused_before = refused_events;
+
+      // XON of the victim, then the XOFF gap cycles later
+      @(posedge clk);
+      ctl.cw_valid <= 1'b1;
+      ctl.cw_type <= CW_XON;
+      ctl.cw_body <= '0;
+      ctl.cw_body[BODY_PLEN_LSB+:PLEN_TURNS_W] <= victim.len;
+      ctl.cw_body[BODY_PREFIX_LSB+:ROUTE_W] <= victim.prefix;
+      foreach (xoffs[i]) if (xoffs[i].prefix == victim) xoffs[i].active = 1'b0;
+      for (int n = 1; n < gap; n++) begin
+        @(posedge clk);
+        ctl.cw_valid <= 1'b0;
+      end
+      @(posedge clk);
+      ctl.cw_valid <= 1'b1;
+      ctl.cw_type <= CW_XOFF;
+      ctl.cw_body <= '0;
+      ctl.cw_body[BODY_PLEN_LSB+:PLEN_TURNS_W] <= p.len;
+      ctl.cw_body[BODY_PREFIX_LSB+:ROUTE_W] <= p.prefix;
+      @(posedge clk);
+      ctl.cw_valid <= 1'b0;
+      foreach (xoffs[i]) if (xoffs[i].prefix == p) xoffs[i].refreshed = cycle;
+      wait_cycles(20);
+      watch_on = 1'b0;
+
+      check(watch_free_cycle >= 0 && watch_word_cycle >= 0, $sformatf(
+            "gap %0d: victim entry never freed or XOFF not seen", gap));
+      expect_move = watch_free_cycle >= 0
+          && watch_free_cycle <= watch_word_cycle + CW_DECIDE_CYCLES;
+      k = entry_of(p);
+      if (expect_move) begin
+        moved++;
+        check(k >= 0 && obs.out_xoff[k] && ovf_holding(p) == 0, $sformatf(
+              "gap %0d: XOFF decided on a free entry did not take it", gap));
+      end else begin
+        kept++;
+        if (watch_free_cycle == watch_word_cycle + CW_DECIDE_CYCLES + 1) kept_at_free++;
+        check(k < 0 && ovf_holding(p) == 1 && room.cam_valid != '1, $sformatf(
+              "gap %0d: XOFF decided before its entry was free took it", gap));
+      end
+      check(refused_events == refused_before, $sformatf("gap %0d: XOFF reported as refused", gap));
+      check(watch_both == 0, $sformatf(
+            "gap %0d: prefix held by the CAM and the overflow table in one cycle", gap));
+    end
+    $display("XOFF against a release: %0d took the entry, %0d kept the overflow entry", moved,
+             kept);
+    check(moved > 0 && kept > 0, "the XOFF never met the release on both sides");
+    check(kept_at_free > 0, "no XOFF was decided in the cycle in which its entry was freed");
+    clear_tables("overflow entry against a release");
+  endtask
+
   task automatic finish();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "outq_tb failed");
@@ -2504,6 +2710,9 @@ module outq_tb;
         "notify_together": test_notify_together();
         "ovf_back_to_back": test_ovf_back_to_back();
         "ovf_flip_xoff": test_ovf_flip_xoff();
+        "ovf_move": test_ovf_move();
+        "ovf_restart_full": test_ovf_restart_full();
+        "ovf_move_release": test_ovf_move_release();
         "ovf_repair_source": begin
           test_ovf_repair_source(1);
           test_ovf_repair_source(2);
@@ -2686,6 +2895,9 @@ module outq_tb;
     test_ovf_flip_xoff();
     test_ovf_repair_source(1);
     test_ovf_repair_source(2);
+    test_ovf_move();
+    test_ovf_restart_full();
+    test_ovf_move_release();
     check(other_errors == 0, $sformatf("%0d unexpected error events", other_errors));
 
     $display("%0d packets delivered, %0d dropped, %0d drop events", delivered, dropped,
