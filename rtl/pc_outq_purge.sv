@@ -74,11 +74,18 @@ module pc_outq_purge
   logic flush_start;
   logic purge_any;
   logic purge_take;
+  logic [RECORD_W-1:0] purge_record;
 
+  // The record is chosen with the queue rather than indexed by it, because the queue number
+  // has room for more queues than there are.
   always_comb begin
     purge_q = '0;
+    purge_record = '0;
     for (int q = NOQ - 1; q >= 0; q--) begin
-      if (record_left[q]) purge_q = oq_t'(q);
+      if (record_left[q]) begin
+        purge_q = oq_t'(q);
+        purge_record = head_record[q];
+      end
     end
   end
 
@@ -178,7 +185,7 @@ module pc_outq_purge
     end else if (purge_pop) begin
       next_counted = purge_fault;
       next_q = purge_q;
-      next_record = head_record[purge_q];
+      next_record = purge_record;
     end else begin
       next_valid = 1'b0;
     end
