@@ -198,6 +198,7 @@ module pc_outq
   logic [NSAQ-1:0] notify_busy;
   logic overflow_refused;
   cell_cnt_t [NOQ-1:0] owed;
+  prefix_t [NSAQ-1:0] room_entry;  // entries as the allocator reads them
 
   pc_cam #(
       .N(NSAQ)
@@ -266,6 +267,7 @@ module pc_outq
       .cam_free_index  (cam_free_index),
       .cam_valid       (cam_valid),
       .cam_entry       (cam_entry),
+      .cam_entry_q     (room_entry),
       .cam_lost        (cam_lost),
       .cam_change      (room.cam_change),
       .xoff            (xoff),
@@ -283,8 +285,6 @@ module pc_outq
   // The allocator reads the entries from flops. They are reloaded in every cycle from the copy
   // with good parity and written together with the CAM, so they equal its entries except on a
   // lost entry, for which the output drops ready.
-  prefix_t [NSAQ-1:0] room_entry;
-
   always_ff @(posedge clk) begin
     for (int k = 0; k < NSAQ; k++) begin
       if (cam_set_valid && (cam_set_index == IW'(k))) room_entry[k] <= cam_set_prefix;

@@ -93,41 +93,50 @@ module pc_outq_free
   end
 
   // NEXT FLUSH COUNTS
-  // The stream's free follows the transmitter's handshake late in the cycle, so the counts are
-  // formed for both of its values and the handshake only selects.
-  cell_cnt_t [1:0][NOQ-1:0] flush_next;  // [stream free]
+  // The stream's free follows the transmitter's handshake, the sink's free the last row of the
+  // buffer and a cancel the crossbar beat, all late in the cycle, so the counts are formed for
+  // every combination of the three and they only select.
+  cell_cnt_t [1:0][1:0][1:0][NOQ-1:0] flush_next;  // [stream free][sink free][cancel]
 
   always_comb begin
     for (int with_stream = 0; with_stream < 2; with_stream++) begin
-      logic stream;
-      logic engine;
-      oq_t out_q;
-      pkt_cells_t out_cells;
-      logic take;
-      stream = with_stream == 1;
-      engine = stream || sink_free || discard_free;
-      out_q = stream ? stream_q : sink_free ? sink_q : discard_q;
-      out_cells = stream ? stream_cells : sink_free ? sink_cells : discard_cells;
-      take = flush_found && !engine && !cancel_free;
-      for (int q = 0; q < NOQ; q++) begin
-        cell_cnt_t taken;
-        cell_cnt_t deferred;
-        taken = (take && (flush_q == oq_t'(q))) ? cell_cnt_t'(flush_cells) : '0;
-        deferred = '0;
-        if (sink_free && stream && (sink_q == oq_t'(q))) begin
-          deferred = deferred + cell_cnt_t'(sink_cells);
-        end
-        if (discard_free && (stream || sink_free) && (discard_q == oq_t'(q))) begin
-          deferred = deferred + cell_cnt_t'(discard_cells);
-        end
-        if (cancel_free && engine && (cancel_q == oq_t'(q))) begin
-          deferred = deferred + cell_cnt_t'(cancel_cells);
-        end
-        if (flush_now) begin
-          flush_next[with_stream][q] = owed_kept[q] - taken
-              - ((engine && (out_q == oq_t'(q))) ? cell_cnt_t'(out_cells) : '0);
-        end else begin
-          flush_next[with_stream][q] = flush[q] + deferred - taken;
+      for (int with_sink = 0; with_sink < 2; with_sink++) begin
+        for (int with_cancel = 0; with_cancel < 2; with_cancel++) begin
+          logic stream;
+          logic sink;
+          logic cancel;
+          logic engine;
+          oq_t out_q;
+          pkt_cells_t out_cells;
+          logic take;
+          stream = with_stream == 1;
+          sink = with_sink == 1;
+          cancel = with_cancel == 1;
+          engine = stream || sink || discard_free;
+          out_q = stream ? stream_q : sink ? sink_q : discard_q;
+          out_cells = stream ? stream_cells : sink ? sink_cells : discard_cells;
+          take = flush_found && !engine && !cancel;
+          for (int q = 0; q < NOQ; q++) begin
+            cell_cnt_t taken;
+            cell_cnt_t deferred;
+            taken = (take && (flush_q == oq_t'(q))) ? cell_cnt_t'(flush_cells) : '0;
+            deferred = '0;
+            if (sink && stream && (sink_q == oq_t'(q))) begin
+              deferred = deferred + cell_cnt_t'(sink_cells);
+            end
+            if (discard_free && (stream || sink) && (discard_q == oq_t'(q))) begin
+              deferred = deferred + cell_cnt_t'(discard_cells);
+            end
+            if (cancel && engine && (cancel_q == oq_t'(q))) begin
+              deferred = deferred + cell_cnt_t'(cancel_cells);
+            end
+            if (flush_now) begin
+              flush_next[with_stream][with_sink][with_cancel][q] = owed_kept[q] - taken
+                  - ((engine && (out_q == oq_t'(q))) ? cell_cnt_t'(out_cells) : '0);
+            end else begin
+              flush_next[with_stream][with_sink][with_cancel][q] = flush[q] + deferred - taken;
+            end
+          end
         end
       end
     end
@@ -139,7 +148,7 @@ module pc_outq_free
       flush <= '0;
     end else begin
       owed  <= owed_next;
-      flush <= flush_next[stream_free];
+      flush <= flush_next[stream_free][sink_free][cancel_free];
     end
   end
 

@@ -12,26 +12,25 @@ module pc_outq_hol #(
 );
 
   logic [COUNT_W-1:0] timer[NQ];
-  logic [COUNT_W-1:0] timer_next[NQ];
+  logic [COUNT_W-1:0] timer_step[NQ];
 
   // The timer saturates, so the largest timeout still expires.
   always_comb begin
     for (int q = 0; q < NQ; q++) begin
-      if (restart[q] || !present[q]) timer_next[q] = '0;
-      else if (timer[q] == '1) timer_next[q] = timer[q];
-      else timer_next[q] = timer[q] + COUNT_W'(1);
+      timer_step[q] = (timer[q] == '1) ? timer[q] : timer[q] + COUNT_W'(1);
     end
   end
 
-  // The compare is made on the next count, so the expiry is a flop output.
+  // The compare is made on the next count, so the expiry is a flop output. A restart arrives
+  // late in the cycle, so it only masks the compare of the stepped count.
   always_ff @(posedge clk) begin
     if (rst) begin
       expired <= '0;
       for (int q = 0; q < NQ; q++) timer[q] <= '0;
     end else begin
       for (int q = 0; q < NQ; q++) begin
-        timer[q]   <= timer_next[q];
-        expired[q] <= (timeout != '0) && present[q] && !restart[q] && (timer_next[q] >= timeout);
+        timer[q]   <= (restart[q] || !present[q]) ? '0 : timer_step[q];
+        expired[q] <= (timeout != '0) && present[q] && !restart[q] && (timer_step[q] >= timeout);
       end
     end
   end

@@ -39,6 +39,7 @@ module pc_outq_iso
     output logic [IW-1:0] cam_free_index,
     input logic [NSAQ-1:0] cam_valid,
     input prefix_t [NSAQ-1:0] cam_entry,
+    input prefix_t [NSAQ-1:0] cam_entry_q,  // flops equal to cam_entry while an entry is live
     input logic [NSAQ-1:0] cam_lost,  // both copies failed
     output logic cam_change,
     output logic [NSAQ-1:0] xoff,
@@ -183,9 +184,24 @@ module pc_outq_iso
     end
   end
 
+  // The good copy is chosen per entry and then by the one-hot repair choice, so the parity
+  // checks and the choice run side by side.
+  copy_t ovf_source;
+
+  always_comb begin
+    logic lower_bad;
+    lower_bad  = 1'b0;
+    ovf_source = '0;
+    for (int i = 0; i < NOVF; i++) begin
+      if (ovf_one_bad[i] && !lower_bad) begin
+        ovf_source = ovf_copy_bad[0][i] ? ovf_copy_q[1][i] : ovf_copy_q[0][i];
+      end
+      lower_bad |= ovf_one_bad[i];
+    end
+  end
+
   always_ff @(posedge clk) begin
-    ovf_source_q <= ovf_copy_bad[0][ovf_repair_index] ? ovf_copy_q[1][ovf_repair_index]
-        : ovf_copy_q[0][ovf_repair_index];
+    ovf_source_q <= ovf_source;
   end
 
   // MATCHES A CYCLE AHEAD
@@ -310,14 +326,18 @@ module pc_outq_iso
     else set_done <= cam_set_valid;
   end
 
-  assign cam_change   = release_wait || set_done || xoff_event;
+  assign cam_change = release_wait || set_done || xoff_event;
 
   // REFRESH PERIODS
-  assign refresh_tick = (refresh_cycles != '0) && (refresh_count >= refresh_cycles - 16'd1);
+  // The tick is compared on the next count and registered, because the period comes from a
+  // register block port late in the cycle. A new period therefore applies a cycle later.
+  logic [15:0] refresh_count_next;
+
+  assign refresh_count_next = (rst || refresh_tick) ? '0 : refresh_count + 16'd1;
 
   always_ff @(posedge clk) begin
-    if (rst || refresh_tick) refresh_count <= '0;
-    else refresh_count <= refresh_count + 16'd1;
+    refresh_count <= refresh_count_next;
+    refresh_tick  <= (refresh_cycles != '0) && (refresh_count_next >= refresh_cycles - 16'd1);
   end
 
   // ENTRY XOFF STATE
@@ -410,8 +430,10 @@ module pc_outq_iso
   // of the counts instead of being dequeued, because older packets of its queue may still wait.
   // A free entry shows the prefix of this cycle's XOFF, which an allocation writes into it,
   // because the marker compares the new prefix with the other entries in the allocation cycle.
+  // The other entries come from flops rather than through the parity check of the copies, and
+  // the marker reads them only while they are live.
   always_comb begin
-    for (int k = 0; k < NSAQ; k++) marker_entry[k] = cam_valid[k] ? cam_entry[k] : event_prefix;
+    for (int k = 0; k < NSAQ; k++) marker_entry[k] = cam_valid[k] ? cam_entry_q[k] : event_prefix;
   end
 
   pc_marker #(
@@ -447,7 +469,7 @@ module pc_outq_iso
     for (int q = 0; q < NROUTE; q++) begin
       held_next[q] = hold_all;
       for (int k = 0; k < NSAQ; k++) begin
-        held_next[q] |= cam_live[k] && xoff[k] && prefix_match(head_route[q], cam_entry[k]);
+        held_next[q] |= cam_live[k] && xoff[k] && prefix_match(head_route[q], cam_entry_q[k]);
       end
       for (int i = 0; i < NOVF; i++) begin
         held_next[q] |= ovf_live[i] && prefix_match(head_route[q], ovf_entry[i]);

@@ -46,6 +46,8 @@ module pc_outq_pick
 );
 
   localparam int LOOKAHEAD_WORDS = 4;
+  localparam int ROOM_CELLS_W = 6;  // the room is counted up to 63 cells
+  localparam cred_t ROOM_CELLS_MAX = cred_t'((1 << ROOM_CELLS_W) - 1);
 
   // HEAD-OF-QUEUE TIMERS
   logic [NOQ-1:0] hol_present;
@@ -83,7 +85,7 @@ module pc_outq_pick
   oq_t pick_q;
   logic sel_valid;
   oq_t sel_q;
-  cred_t room_cells;
+  logic [ROOM_CELLS_W-1:0] room_cells;
   logic [ROOM_W-1:0] room_words;
 
   always_ff @(posedge clk) begin
@@ -101,18 +103,43 @@ module pc_outq_pick
   // selected in this cycle is charged at once, whether or not its dequeue goes ahead, so a
   // charge never lags. The transmitter's room and the words that the stream moves in this
   // cycle are seen a cycle late, which only holds a pick back.
-  logic [  CRED_W:0] charged_cells;
-  logic [  ROOM_W:0] charged_words;
+  logic [ROOM_CELLS_W-1:0] room_near;
+  logic [ROOM_CELLS_W-1:0] pending_near;
+  logic [ROOM_CELLS_W+1:0] cells_pending;  // signed
+  logic [ROOM_CELLS_W+1:0] cells_after[NOQ];  // signed, by the queue of the selected head
+  logic [ROOM_W+1:0] words_pending;  // signed
+  logic [ROOM_W+1:0] words_after[NOQ];  // signed
+  logic [ROOM_CELLS_W+1:0] cells_left;
+  logic [ROOM_W+1:0] words_left;
   logic [ROOM_W-1:0] sel_words;
-  logic [  ROOM_W:0] ahead_next;
-  logic [  ROOM_W:0] ahead_q;
+  logic [ROOM_W:0] ahead_next;
+  logic [ROOM_W:0] ahead_q;
 
+  // The cell room is clamped at 63 cells. No more than three packets of eight cells are ever
+  // pending, so a clamped room still fits every head and the clamp changes no decision, while
+  // the arithmetic stays eight bits wide.
+  assign room_near = (pkt_room_cells > ROOM_CELLS_MAX) ? '1 : pkt_room_cells[ROOM_CELLS_W-1:0];
+  assign pending_near = (pending_cells > ROOM_CELLS_MAX) ? '1 : pending_cells[ROOM_CELLS_W-1:0];
+
+  // The room left after each queue's head is formed beside the selection, which then only
+  // picks one, and a negative result gives no room.
   assign sel_words = sel_valid ? ROOM_W'(deq_hdr.len) + ROOM_W'(1) : '0;
-  assign charged_cells = {1'b0, pending_cells} + (sel_valid ? (CRED_W + 1)'(cells_of(
-      deq_hdr.len
-  )) : '0);
-  assign charged_words = {1'b0, pending_words} + {1'b0, sel_words};
+  assign cells_pending = {2'b0, room_near} - {2'b0, pending_near};
+  assign words_pending = {2'b0, pkt_room_words} - {2'b0, pending_words};
   assign ahead_next = {1'b0, words_ahead} + {1'b0, sel_words};
+
+  always_comb begin
+    cells_left = cells_pending;
+    words_left = words_pending;
+    for (int q = 0; q < NOQ; q++) begin
+      cells_after[q] = cells_pending - (ROOM_CELLS_W + 2)'(cells_of(head_hdr[q].len));
+      words_after[q] = words_pending - (ROOM_W + 2)'(head_hdr[q].len) - (ROOM_W + 2)'(1);
+      if (sel_valid && (sel_q == oq_t'(q))) begin
+        cells_left = cells_after[q];
+        words_left = words_after[q];
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (stream_rst) begin
@@ -120,10 +147,8 @@ module pc_outq_pick
       room_words <= '0;
       ahead_q <= '0;
     end else begin
-      room_cells <= ({1'b0, pkt_room_cells} > charged_cells) ?
-          pkt_room_cells - charged_cells[CRED_W-1:0] : '0;
-      room_words <= ({1'b0, pkt_room_words} > charged_words) ?
-          pkt_room_words - charged_words[ROOM_W-1:0] : '0;
+      room_cells <= cells_left[ROOM_CELLS_W+1] ? '0 : cells_left[ROOM_CELLS_W-1:0];
+      room_words <= words_left[ROOM_W+1] ? '0 : words_left[ROOM_W-1:0];
       ahead_q <= ahead_next;
     end
   end
@@ -131,7 +156,7 @@ module pc_outq_pick
   // A head that times out is discarded unless it can be sent in the same cycle.
   always_comb begin
     for (int q = 0; q < NOQ; q++) begin
-      fits[q] = (cred_t'(cells_of(head_hdr[q].len)) <= room_cells) &&
+      fits[q] = (ROOM_CELLS_W'(cells_of(head_hdr[q].len)) <= room_cells) &&
           (ROOM_W'(head_hdr[q].len) + ROOM_W'(1) <= room_words);
       send_ok[q] = head_valid[q] && !fenced && !(held[q] && head_seen[q]) && !blocked[q] && fits[q];
       hol_discard[q] = hol_expired[q] && !in_slot[q] && !send_ok[q];

@@ -71,6 +71,10 @@ module pc_outq_chk
     input pkt_cells_t free_cells,
     input logic [NSAQ-1:0] cam_valid,
     input prefix_t [NSAQ-1:0] cam_entry,
+    input logic [NSAQ-1:0] cam_lost,
+    input logic [NOVF-1:0] ovf_valid,
+    input logic [NOVF-1:0] ovf_lost,
+    input prefix_t [NOVF-1:0] ovf_entry,
     input cell_cnt_t [NOQ-1:0] owed,
     input cell_cnt_t [NOQ-1:0] flush
 );
@@ -214,6 +218,16 @@ module pc_outq_chk
     end
   end
 
+  // An XOFF that finds its prefix in the overflow table and takes a CAM entry frees the
+  // overflow entry in the same cycle, so no prefix is held in both.
+  for (genvar k = 0; k < NSAQ; k++) begin : g_cam_entry
+    for (genvar i = 0; i < NOVF; i++) begin : g_ovf_entry
+      a_ovf_apart :
+      assert property (cam_valid[k] && !cam_lost[k] && ovf_valid[i] && !ovf_lost[i]
+          |-> cam_entry[k] != ovf_entry[i]);
+    end
+  end
+
 endmodule
 
 bind pc_outq pc_outq_chk u_pc_outq_chk (
@@ -275,6 +289,10 @@ bind pc_outq pc_outq_chk u_pc_outq_chk (
     .free_cells      (room.free_cells),
     .cam_valid       (room.cam_valid),
     .cam_entry       (room.cam_entry),
+    .cam_lost        (cam_lost),
+    .ovf_valid       (ovf_valid),
+    .ovf_lost        (ovf_lost),
+    .ovf_entry       (ovf_entry),
     .owed            (owed),
     .flush           (flush)
 );
