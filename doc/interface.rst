@@ -1176,7 +1176,10 @@ syndrome. The register block captures the first one and counts them per port
        flag. At an input the address is the queue number.
 
 The CAM parity of every entry is checked on each lookup and by a background
-scrub that visits every entry at least once per 16 cycles.
+scrub that visits every entry at least once per 16 cycles. An input entry
+whose two copies have both failed from cycle x on is therefore checked by
+cycle x + 15 and lost at the latest in cycle x + 16, the rewrite cycle of
+that check.
 
 At an output, both copies of every CAM entry and of every overflow table
 entry are checked in every cycle, and one failing copy is chosen per cycle

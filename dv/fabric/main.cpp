@@ -898,7 +898,7 @@ void usage() {
          "[--cycles N] [--load F] [--iso on|off] [--trace SWITCH:PORT] [--reference on|off|only]\n"
          "scenarios: idle-latency uniform backpressure reset random-init apb hotspot linkerr port-reset sram line-rate\n"
          "  pointer-error hol-timeout hol-timeout-xoff cam-parity one-queue\n  shared-route-drop saq-threshold xoff-cam-full "
-         "nested-prefix release-race null-after-header\n  port-reset-markers xoff-age fence xoff-round-trip\n  xoff-round-trip-queued\n");
+         "xoff-ovf-match nested-prefix release-race null-after-header\n  port-reset-markers xoff-age fence xoff-round-trip\n  xoff-round-trip-queued\n");
 }
 
 }  // namespace pc
@@ -996,6 +996,8 @@ int main(int argc, char** argv) {
       saq_threshold(f, checks, o);
     else if (o.scenario == "xoff-cam-full")
       xoff_cam_full(f, checks, o);
+    else if (o.scenario == "xoff-ovf-match")
+      xoff_ovf_match(f, checks, o);
     else if (o.scenario == "nested-prefix")
       nested_prefix(f, checks, o);
     else if (o.scenario == "release-race")

@@ -40,6 +40,11 @@ constexpr size_t kWordsKept = 6;  // one more than can arrive before the oldest 
 // and the END decode.
 constexpr uint64_t kOnWire = 14 + 2;
 
+// The shown prefix of an entry can change once both copies have failed. An input
+// entry is lost at the latest 16 cycles later, in the rewrite cycle after its next
+// scrub check, and its lost flag shows in the cycle after that.
+constexpr uint64_t kLostWindow = 17;
+
 // An entry or flag shown in cycle now was decided in now - 1, from the last word
 // decoded by then.
 bool heard_xoff(const PortQueues& q, uint64_t key, uint64_t now) {
@@ -371,6 +376,10 @@ void Model::finish(uint64_t cycle) {
            (unsigned long long)total.releases, (unsigned long long)total.out_releases,
            (unsigned long long)total.markers, (unsigned long long)total.drops,
            (unsigned long long)total.credit_checks);
+    if (switches[sw].lost_entries)
+      printf("Queue model, switch %d: %llu lost entries, the lost flag at most %llu cycles after the prefix changed "
+             "(bound %llu)\n", sw, (unsigned long long)switches[sw].lost_entries,
+             (unsigned long long)switches[sw].lost_delay, (unsigned long long)kLostWindow);
     if (seen.marker_bounds)
       printf("Queue model, switch %d: %llu output markers whose last packet left, each gone by its bound\n", sw,
              (unsigned long long)seen.marker_bounds);
@@ -452,7 +461,7 @@ void HeaderLatency::clear() {
 namespace {
 
 constexpr uint64_t kHeldLag = 0;       // cycles after a fence or port reset ends that still show its decisions
-constexpr uint64_t kPortReady = 130;    // a port's output buffer is ready at most this long after its reset ends
+constexpr uint64_t kOutResetLag = 1;    // the output queues of a port leave its reset a cycle after the other units
 constexpr uint64_t kHeaderWindow = 64;  // headers kept for the commit match
 constexpr uint64_t kCommitDelay = 4;    // header on the receive pins to its commit
 
@@ -461,7 +470,6 @@ constexpr uint64_t kCommitDelay = 4;    // header on the receive pins to its com
 // transmit pins within 6 cycles: the word register, skid buffer and output flop,
 // and a NAK, an ACK and a CREDIT handed over before it.
 constexpr uint64_t kXonSlack = 6 - 1;
-constexpr uint64_t kLostWindow = 24;    // failed copies to the lost flag, the input scrub period with margin
 constexpr uint64_t kLostSlack = 0;      // a lost flag shown at the start of a cycle already applies to its decisions
 constexpr uint64_t kFlushTransfer = 64;  // a granted packet crossing to its output, with margin
 constexpr uint64_t kOutMarkerBound = 1;  // header of the last packet ahead on the pins to the output marker clear
@@ -515,12 +523,12 @@ void Model::obs_config(int sw, const SwitchConfig& config) {
   uint32_t rising = (config.port_rst | config.port_fence) & ~(s.config.port_rst | s.config.port_fence);
 
   // A port in reset is flushed without a report of each packet, so the switch is not
-  // checked while a port is held and until its output buffer is ready again.
+  // checked while a port is held, nor in the extra cycle of reset of its output queues.
   uint32_t released_ports = s.config.port_rst & ~config.port_rst;
   if (config.port_rst)
     s.quiet_until = UINT64_MAX;
   else if (released_ports)
-    s.quiet_until = s.quiet_until == UINT64_MAX ? now + kPortReady : std::max(s.quiet_until, now + kPortReady);
+    s.quiet_until = s.quiet_until == UINT64_MAX ? now + kOutResetLag : std::max(s.quiet_until, now + kOutResetLag);
 
   // A fence takes effect from the cycle after its write and ends the same way, so the
   // drops and Xoff clears it allows are checked against the fence of their own cycle.
@@ -534,6 +542,7 @@ void Model::obs_config(int sw, const SwitchConfig& config) {
   for (int p = 0; p < kPorts; p++) {
     if (!((rising >> p) & 1) || !((config.port_rst >> p) & 1)) continue;
     PortQueues& q = s.port[p];
+    q.was_reset = true;
     for (auto& queue : q.in_q) {
       for (auto& c : queue) {
         c->in_gone = true;
@@ -880,6 +889,10 @@ void Model::obs_flag(int sw, int port, int side, int entry, int kind, int value)
     case kFlagLost:
       if (!value && checked) mismatch(now, "%s: lost flag cleared while the entry is still in use", where);
       if (value && !e.lost) e.lost_since = now;
+      if (value && !e.lost && e.garbled) {
+        s.lost_entries++;
+        s.lost_delay = std::max(s.lost_delay, now - e.garbled_since);
+      }
       e.lost = value;
       e.garbled = false;
       return;
@@ -1194,9 +1207,10 @@ void Model::obs_grant(int sw, int port, int queue, bool discard, int head_out, u
     if (e.blocked) mismatch(now, "%s: granted while its marker is outstanding", where);
     if (outstanding(e.ahead, false))
       mismatch(now, "%s: granted route %08x before the packets ahead of its marker left", where, c->route);
-    // Eligibility is sampled at the pick, the cycle before the request shows busy.
+    // Eligibility is sampled at the pick, the cycle before the request shows busy. The
+    // flag shown in a cycle is the flag at its start, so a pick in that cycle sees it.
     uint64_t pick = now - std::min<uint64_t>(now, uint64_t(busy_cycles) + 1);
-    if (e.xoff && e.xoff_since < pick)
+    if (e.xoff && e.xoff_since <= pick)
       mismatch(now, "%s: granted while in Xoff since cycle %llu, picked in cycle %llu", where,
                (unsigned long long)e.xoff_since, (unsigned long long)pick);
   }
@@ -1476,7 +1490,10 @@ void Model::link_rx(int sw, int port, const Word& w) {
       auto& heard = q.rx_xoff[prefix_key(body_prefix(body), len)];
       heard.xoff = ctrl_type(w.data) == kXoff;
       heard.cycle = now;
-      if (heard.xoff) heard.xoff_cycle = now;
+      if (heard.xoff) {
+        heard.xoff_cycle = now;
+        q.xoff_decode.push_back({now, body_prefix(body) & prefix_mask(len), len});
+      }
       heard.words.push_back({now, heard.xoff});
       if (heard.words.size() > kWordsKept) heard.words.pop_front();
       return;
@@ -1535,6 +1552,48 @@ void Model::link_tx(int sw, int port, const Word& w) {
     }
     default:
       return;
+  }
+}
+
+// A link XOFF whose prefix an overflow entry holds takes a free output entry, if
+// there is one, and frees the overflow entry in the same cycle. It is decided at the
+// end of cycle a + 4 on the entries shown in that cycle, and the change shows in a + 5.
+void Model::check_overflow_take(int sw, int port) {
+  SwitchModel& s = switches[sw];
+  PortQueues& q = s.port[port];
+  char where[48];
+  snprintf(where, sizeof where, "switch %d output %d", sw, port);
+
+  // DECISION
+  while (!q.xoff_decode.empty() && q.xoff_decode.front().heard + kXoffDecode <= now) {
+    PortQueues::XoffWord w = q.xoff_decode.front();
+    q.xoff_decode.pop_front();
+    bool held = ((held_ports(s) >> port) & 1) != 0;
+    if (w.heard + kXoffDecode < now || !s.observed || quiet(s) || held || q.was_reset || !s.config.iso_en) continue;
+    uint64_t key = prefix_key(w.prefix, w.len);
+    for (int k = 0; k < kOverflow && w.overflow < 0; k++)
+      if (q.overflow[k].valid && prefix_key(q.overflow[k].prefix, q.overflow[k].len) == key) w.overflow = k;
+    for (int k = 0; k < kSaqs && w.free_entry < 0; k++)
+      if (!q.out_entry[k].valid) w.free_entry = k;
+    if (w.overflow >= 0 && w.free_entry >= 0) q.xoff_takes.push_back(w);
+  }
+
+  // OUTCOME
+  while (!q.xoff_takes.empty() && q.xoff_takes.front().heard + kXoffDecode < now) {
+    PortQueues::XoffWord w = q.xoff_takes.front();
+    q.xoff_takes.pop_front();
+    uint64_t key = prefix_key(w.prefix, w.len);
+    bool entry = false;
+    bool overflow = false;
+    for (const auto& e : q.out_entry) entry |= e.valid && !e.lost && prefix_key(e.prefix, e.len) == key;
+    for (const auto& e : q.overflow) overflow |= e.valid && prefix_key(e.prefix, e.len) == key;
+    if (!entry || overflow)
+      mismatch(now, "%s: the XOFF for %x/%d on the pins in cycle %llu matched overflow entry %d while entry %d was "
+               "free, so it must take an entry and free the overflow entry at the end of cycle %llu, but %s", where,
+               w.prefix, w.len, (unsigned long long)w.heard, w.overflow, w.free_entry,
+               (unsigned long long)(w.heard + kXoffDecode),
+               entry ? "the overflow entry is still held" : overflow ? "only the overflow entry holds the prefix"
+                                                                     : "no entry holds the prefix");
   }
 }
 
@@ -1600,6 +1659,7 @@ void Model::tick() {
         }
       }
       check_ageing(sw, p);
+      check_overflow_take(sw, p);
 
       auto& due = switches[sw].port[p].xon_due;
       for (auto it = due.begin(); it != due.end();) {

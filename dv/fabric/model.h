@@ -195,6 +195,18 @@ struct PortQueues {
   std::map<uint64_t, bool> tx_xoff;    // an XOFF sent and not yet followed by its XON
   std::map<uint64_t, uint64_t> tx_xon_at;  // cycle of the last XON sent per prefix key
   std::map<uint64_t, uint64_t> xon_due;  // released input SAQs whose XON has not been seen, with a deadline
+
+  // link XOFFs on their way to the output decision, and those that must take a free entry
+  struct XoffWord {
+    uint64_t heard;
+    uint32_t prefix;
+    int len;
+    int overflow = -1;  // overflow entry that held the prefix at the decision
+    int free_entry = -1;
+  };
+  std::deque<XoffWord> xoff_decode;
+  std::deque<XoffWord> xoff_takes;
+  bool was_reset = false;  // owed internal XONs of a port reset may still keep free entries
   uint16_t sent_limit = 0;
   bool sent_limit_valid = false;
   uint16_t heard_limit = 0;
@@ -275,6 +287,8 @@ struct SwitchModel {
   uint64_t held_until[kPorts] = {};  // last cycle whose decisions may still show the port fenced or in reset
   std::map<uint64_t, PortQueues::Heard> bcast;  // last internal XOFF or XON per prefix key
   CornerCounts corners;
+  uint64_t lost_entries = 0;  // lost flags that followed a changed prefix
+  uint64_t lost_delay = 0;    // longest wait for such a flag
   struct Placed {
     int src;
     CopyRef copy;
@@ -399,6 +413,7 @@ class Model {
   bool out_releasable(const PortQueues& q, int entry, uint64_t cycle) const;
   bool in_releasable(const SwitchModel& s, const PortQueues& q, int entry) const;
   void check_ageing(int sw, int port);
+  void check_overflow_take(int sw, int port);
 
   int nodes_;
   bool finished_ = false;

@@ -30,6 +30,7 @@ void one_queue(Fabric& f, Checks& checks, const Options& o);
 void shared_route_drop(Fabric& f, Checks& checks, const Options& o);
 void saq_threshold(Fabric& f, Checks& checks, const Options& o);
 void xoff_cam_full(Fabric& f, Checks& checks, const Options& o);
+void xoff_ovf_match(Fabric& f, Checks& checks, const Options& o);
 void nested_prefix(Fabric& f, Checks& checks, const Options& o);
 void release_race(Fabric& f, Checks& checks, const Options& o);
 void null_after_header(Fabric& f, Checks& checks, const Options& o);

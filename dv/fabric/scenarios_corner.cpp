@@ -192,6 +192,96 @@ void xoff_cam_full(Fabric& f, Checks& checks, const Options& o) {
   report(f, checks, start, f.cycle, false);
 }
 
+// XOFF ON AN OVERFLOW ENTRY WITH A CAM ENTRY FREE
+// Four XOFFs that no packet matches fill the CAM of output 0, and the XOFF for
+// 0/1 that follows goes to the overflow table. The XON for 1/1 frees one CAM
+// entry. The next XOFF for 0/1 matches the overflow entry exactly, so it must
+// take the free entry, in Xoff, and free the overflow entry in the same cycle.
+// The queue model checks that outcome on every such XOFF.
+void xoff_ovf_match(Fabric& f, Checks& checks, const Options& o) {
+  (void)o;
+  if (!bring_up(f, checks, 16)) return;
+  go_live(f);
+  follow_refusals(f);
+  const int sw = 0;
+  const int sink = 0;
+  Endnode& node = *f.nodes[sink];
+  const CornerCounts& seen = f.model.switches[sw].corners;
+  const PortQueues& mirror = f.model.switches[sw].port[sink];
+  uint64_t start = f.cycle;
+  StartCount out{f, sw, sink};
+  f.on_step = [&] { out.step(); };
+  auto entry_of = [&](uint32_t prefix, int len) {
+    for (int k = 0; k < kSaqs; k++)
+      if (mirror.out_entry[k].valid && mirror.out_entry[k].prefix == prefix && mirror.out_entry[k].len == len) return k;
+    return -1;
+  };
+
+  // OUTPUT CAM FULL
+  for (uint32_t p = 1; p <= 4; p++) node.hold_xoff(p, 1);
+  f.run(200, nullptr);
+  uint32_t cam = out_saqs(f, sw, sink);
+  checks.check(cam == 0xF, "output %d allocates four SAQs for prefixes that no packet matches (ISO_STATUS output %x)",
+               sink, cam);
+  for (int n = 1; n <= 3; n++) {
+    f.sources[n].load = 0.25;
+    f.sources[n].dst = sink;
+  }
+  f.run(500, nullptr);
+
+  // XOFF INTO THE OVERFLOW TABLE
+  uint64_t into_overflow = seen.overflow_cam_full;
+  node.hold_xoff(0, 1);
+  f.run(kHoldSlack, nullptr);
+  uint64_t held = out.over(500);
+  checks.check(seen.overflow_cam_full > into_overflow && overflow_used(f, sw, sink) == 1 && entry_of(0, 1) < 0,
+               "the XOFF for 0/1 enters the overflow table while every entry of output %d is valid", sink);
+  checks.check(held == 0, "no packet to endnode %d starts while the overflow entry holds them (%llu in 500 cycles)",
+               sink, (unsigned long long)held);
+
+  // ONE CAM ENTRY FREED
+  int freed_entry = entry_of(1, 1);
+  node.release_xoff(1, 1);
+  f.run(100, nullptr);
+  cam = out_saqs(f, sw, sink);
+  checks.check(freed_entry >= 0 && !((cam >> freed_entry) & 1) && overflow_used(f, sw, sink) == 1,
+               "the XON for 1/1 releases entry %d of output %d and the overflow entry for 0/1 stays (ISO_STATUS output "
+               "%x)", freed_entry, sink, cam);
+
+  // XOFF ON THE OVERFLOW ENTRY
+  uint64_t freed = seen.overflow_freed;
+  uint64_t mismatches = f.model.mismatches;
+  node.hold_xoff(0, 1);
+  f.run(kHoldSlack, nullptr);
+  int taken = entry_of(0, 1);
+  cam = out_saqs(f, sw, sink);
+  checks.check(taken >= 0 && mirror.out_entry[taken].xoff && cam == 0xF,
+               "the next XOFF for 0/1 takes the free entry of output %d in Xoff (entry %d, ISO_STATUS output %x)", sink,
+               taken, cam);
+  checks.check(seen.overflow_freed > freed && overflow_used(f, sw, sink) == 0,
+               "the same XOFF frees the overflow entry for 0/1 (%d overflow entries in use)", overflow_used(f, sw, sink));
+  checks.check(f.model.mismatches == mismatches, "the queue model sees the entry taken and the overflow entry freed "
+               "in the decision cycle of the XOFF");
+  uint64_t still = out.over(500);
+  checks.check(still == 0, "packets to endnode %d stay held while 0/1 is in Xoff (%llu STARTs in 500 cycles)", sink,
+               (unsigned long long)still);
+
+  // RELEASE
+  node.release_xoff(0, 1);
+  f.run(kHoldSlack, nullptr);
+  uint64_t resumed = out.over(500);
+  checks.check(resumed > 0, "the XON for 0/1 lets the held packets go (%llu STARTs in 500 cycles)",
+               (unsigned long long)resumed);
+  for (uint32_t p = 2; p <= 4; p++) node.release_xoff(p, 1);
+  stop_sources(f);
+  bool drained = drain(f, 20000);
+  f.run(200, nullptr);
+  checks.check(drained && out_saqs(f, sw, sink) == 0 && overflow_used(f, sw, sink) == 0,
+               "after the XONs every packet is delivered, every output entry released and the overflow table empty");
+  f.on_step = nullptr;
+  report(f, checks, start, f.cycle, false);
+}
+
 // LONGER PREFIX UNDER A SHORTER ONE
 // Endnode 3 holds its credit, so output 3 of switch 0 fills and the inputs
 // that send to it allocate detection SAQs for prefix 3/1, which fill behind

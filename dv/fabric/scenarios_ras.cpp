@@ -12,6 +12,7 @@ namespace pc {
 namespace {
 
 constexpr uint32_t kHolTimeout = 2000;
+constexpr uint64_t kInLostBound = 17;  // both copies failed to the lost flag of an input entry
 
 uint32_t field(uint32_t value, uint32_t mask, uint32_t shift) { return (value & mask) >> shift; }
 
@@ -551,6 +552,20 @@ void cam_parity(Fabric& f, Checks& checks, const Options& o) {
            (unsigned long long)cam_copy(f, 0, port, false, 0, entry),
            (unsigned long long)cam_copy(f, 0, port, false, 1, entry));
     uint64_t flip_cycle = f.cycle;
+
+    // LOST WITHIN ONE SCRUB PASS
+    // Both copies fail from flip_cycle on, so the scrub checks the entry by flip_cycle + 15 and the entry is lost
+    // by the rewrite cycle after it. The lost flag shows a cycle later.
+    const QueueEntry& mirrored = f.model.switches[0].port[port].in_entry[entry];
+    uint64_t lost_at = 0;
+    f.run(64, [&] {
+      if (mirrored.valid && mirrored.lost) lost_at = mirrored.lost_since;
+      return lost_at != 0;
+    });
+    checks.check(lost_at && lost_at <= flip_cycle + kInLostBound,
+                 "the entry shows lost %lld cycles after both copies failed (at most %llu)",
+                 lost_at ? (long long)(lost_at - flip_cycle) : -1ll, (unsigned long long)kInLostBound);
+
     std::vector<ErrorEvent> events;
     uint64_t freed = 0;
     while (!freed && f.cycle < flip_cycle + 20000 && !f.watchdog_fired) {
