@@ -176,7 +176,7 @@ void Model::arrive(int sw, int port, const RxPacket& p, uint64_t cycle) {
     q.last_commit->id = id;
 
     // A flush can drop a packet whose END is still arriving, and the END is then acknowledged.
-    if (q.last_commit->dropped) excuse(id, cycle);
+    if (q.last_commit->dropped || q.last_commit->cut) excuse(id, cycle);
   } else {
     q.arrivals.push_back({id, route, k.fseq, p.header_cycle});
     if (q.arrivals.size() > 32) q.arrivals.pop_front();
@@ -376,6 +376,15 @@ void Model::finish(uint64_t cycle) {
            (unsigned long long)total.releases, (unsigned long long)total.out_releases,
            (unsigned long long)total.markers, (unsigned long long)total.drops,
            (unsigned long long)total.credit_checks);
+    uint64_t flushes = 0;
+    uint64_t cut = 0;
+    for (const auto& q : switches[sw].port) {
+      flushes += q.flushes;
+      cut += q.flush_lost;
+    }
+    if (flushes)
+      printf("Queue model, switch %d: %llu input buffer flushes with drops, %llu transfers running at them\n", sw,
+             (unsigned long long)flushes, (unsigned long long)cut);
     if (switches[sw].lost_entries)
       printf("Queue model, switch %d: %llu lost entries, the lost flag at most %llu cycles after the prefix changed "
              "(bound %llu)\n", sw, (unsigned long long)switches[sw].lost_entries,
@@ -471,7 +480,8 @@ constexpr uint64_t kCommitDelay = 4;    // header on the receive pins to its com
 // and a NAK, an ACK and a CREDIT handed over before it.
 constexpr uint64_t kXonSlack = 6 - 1;
 constexpr uint64_t kLostSlack = 0;      // a lost flag shown at the start of a cycle already applies to its decisions
-constexpr uint64_t kFlushTransfer = 64;  // a granted packet crossing to its output, with margin
+constexpr uint64_t kFlushSeen = 1;  // the flush cycle to its first drop on the observation outputs
+constexpr size_t kTransfersKept = 16;
 constexpr uint64_t kOutMarkerBound = 1;  // header of the last packet ahead on the pins to the output marker clear
 constexpr uint64_t kMarkerGiveUp = 1000;  // a late marker is reported when it clears, or after this long
 
@@ -522,13 +532,14 @@ void Model::obs_config(int sw, const SwitchConfig& config) {
   SwitchModel& s = switches[sw];
   uint32_t rising = (config.port_rst | config.port_fence) & ~(s.config.port_rst | s.config.port_fence);
 
-  // A port in reset is flushed without a report of each packet, so the switch is not
-  // checked while a port is held, nor in the extra cycle of reset of its output queues.
-  uint32_t released_ports = s.config.port_rst & ~config.port_rst;
-  if (config.port_rst)
-    s.quiet_until = UINT64_MAX;
-  else if (released_ports)
-    s.quiet_until = s.quiet_until == UINT64_MAX ? now + kOutResetLag : std::max(s.quiet_until, now + kOutResetLag);
+  // A port in reset is flushed without a report of each packet, so its own events are
+  // not checked while it is held, nor in the extra cycle of reset of its output queues.
+  for (int p = 0; p < kPorts; p++) {
+    if ((config.port_rst >> p) & 1)
+      s.quiet_until[p] = UINT64_MAX;
+    else if ((s.config.port_rst >> p) & 1)
+      s.quiet_until[p] = now + kOutResetLag;
+  }
 
   // A fence takes effect from the cycle after its write and ends the same way, so the
   // drops and Xoff clears it allows are checked against the fence of their own cycle.
@@ -560,28 +571,23 @@ void Model::obs_config(int sw, const SwitchConfig& config) {
     for (auto& d : q.detect) d = false;
     q.internal.clear();
 
-    // Grants from the reset input that have not started leave the output allowance.
-    for (int o = 0; o < kPorts; o++) {
-      PortQueues& out = s.port[o];
-      for (int k = 0; k < kOutQueues; k++) {
-        auto& fifo = out.out_q[k];
-        for (auto it = fifo.begin(); it != fifo.end();) {
-          if ((*it)->in != p) {
-            ++it;
-            continue;
-          }
-          (*it)->out_gone = true;
-          write_off(s, **it);
-          out.out_cells[k] = std::max(0, out.out_cells[k] - cells_of((*it)->len));
-          it = fifo.erase(it);
-        }
-      }
+    // Grants from the reset input whose last beat had not left are either cancelled,
+    // and leave their output queue with a free, or end with a bad trailer. Either way
+    // they no longer hold back a marker. Those that had left are intact.
+    for (const auto& t : q.transfers) {
+      if (!t.copy) continue;
+      t.copy->cut = true;
+      t.copy->out_gone = true;
+      if (t.copy->id != UINT64_MAX) excuse(t.copy->id, now);
+    }
+    for (int o = 0; o < kPorts; o++)
       s.granted[o].erase(std::remove_if(s.granted[o].begin(), s.granted[o].end(),
                                         [p](const SwitchModel::Placed& g) { return g.src == p; }),
                          s.granted[o].end());
-    }
     q.tx_xoff.clear();
     q.xon_due.clear();
+    q.transfers.clear();
+    q.finished.clear();
   }
 }
 
@@ -606,7 +612,7 @@ bool Model::drop_allowed(SwitchModel& s, const Copy& c, int out, const char** wh
   if (c.id == UINT64_MAX) return true;  // a copy whose trailer was not seen intact
   if (packets_[c.id].excused) return true;
   if (((held >> c.in) & 1) || ((held >> out) & 1)) return true;
-  if (quiet(s)) return true;
+  if (quiet(s, c.in, out) || c.cut) return true;
   bool head = c.head_since != UINT64_MAX;
   if (cfg.hol_timeout && head && now + 2 >= c.head_since + uint64_t(cfg.hol_timeout)) return true;
   *why = "the packet arrived intact, its ports are neither fenced nor in reset and its head timer has not expired";
@@ -621,7 +627,7 @@ void Model::obs_entry(int sw, int port, int side, int entry, bool set, uint32_t 
   PortQueues& q = s.port[port];
   if (side == kSideOverflow) {
     QueueEntry& e = q.overflow[entry];
-    if (set && !quiet(s)) {
+    if (set && !quiet(s, port)) {
       if (!heard_xoff(q, prefix_key(prefix, len), now))
         mismatch(now, "switch %d output %d: overflow entry %d set for prefix %x/%d without a link XOFF for it", sw, port,
                  entry, prefix, len);
@@ -660,7 +666,7 @@ void Model::allocate(int sw, int port, int side, int entry, uint32_t prefix, int
   char where[64];
   snprintf(where, sizeof where, "switch %d %s %d entry %d, prefix %x/%d", sw, side_name(side), port, entry, prefix, len);
   uint64_t key = prefix_key(prefix, len);
-  bool checked = (s.observed || !flags_known) && !quiet(s);
+  bool checked = (s.observed || !flags_known) && !quiet(s, port);
   (input ? q.count.allocations : q.count.out_allocations)++;
 
   // TRIGGER
@@ -758,7 +764,7 @@ void Model::release(int sw, int port, int side, int entry, bool blocked, bool xo
   snprintf(where, sizeof where, "switch %d %s %d entry %d, prefix %x/%d", sw, side_name(side), port, entry, e.prefix,
            e.len);
   bool reset = ((s.config.port_rst >> port) & 1) != 0;
-  bool checked = (s.observed || !flags_known) && !reset && !quiet(s) && e.valid;
+  bool checked = (s.observed || !flags_known) && !reset && !quiet(s, port) && e.valid;
   (input ? q.count.releases : q.count.out_releases)++;
 
   if (checked) {
@@ -837,14 +843,18 @@ bool Model::out_releasable(const PortQueues& q, int entry, uint64_t cycle) const
 bool Model::in_releasable(const SwitchModel& s, const PortQueues& q, int entry) const {
   const QueueEntry& e = q.in_entry[entry];
   for (const auto& t : q.transfers)
-    if (t.second == kPorts + entry) return false;
+    if (t.queue == kPorts + entry) return false;
   return e.valid && !e.lost && !e.blocked && !e.xoff && q.in_cells_shown[entry] == 0 &&
          q.in_q[kPorts + entry].empty() && e.peak_cells < s.config.xoff_cells;
 }
 
 void Model::obs_xfer(int sw, int port) {
-  auto& transfers = switches[sw].port[port].transfers;
-  if (!transfers.empty()) transfers.pop_front();
+  PortQueues& q = switches[sw].port[port];
+  if (q.transfers.empty()) return;
+  q.finished.push_back(q.transfers.front());
+  q.finished.back().cycle = now;
+  q.transfers.pop_front();
+  if (q.finished.size() > kTransfersKept) q.finished.pop_front();
 }
 
 void Model::obs_flag(int sw, int port, int side, int entry, int kind, int value) {
@@ -855,7 +865,7 @@ void Model::obs_flag(int sw, int port, int side, int entry, int kind, int value)
   char where[64];
   snprintf(where, sizeof where, "switch %d %s %d entry %d, prefix %x/%d", sw, side_name(side), port, entry, e.prefix,
            e.len);
-  bool checked = s.observed && !quiet(s);
+  bool checked = s.observed && !quiet(s, port);
   uint64_t key = prefix_key(e.prefix, e.len);
 
   static const char* kind_name[] = {"blocked", "Xoff", "cells", "lost"};
@@ -906,7 +916,7 @@ void Model::obs_flag(int sw, int port, int side, int entry, int kind, int value)
       // on the link, and the transmitter may hold several packets that it has taken
       // from the queue, so an early clear shows only as a reorder at departure.
       if (!value) {
-        if (!input && e.unblock_due != UINT64_MAX && now > e.unblock_due && !quiet(s))
+        if (!input && e.unblock_due != UINT64_MAX && now > e.unblock_due && !quiet(s, port))
           mismatch(now, "%s: marker cleared in cycle %llu, %llu cycles after the header of the last packet ahead of "
                    "it left in cycle %llu", where, (unsigned long long)now,
                    (unsigned long long)(now - (e.unblock_due - kOutMarkerBound)),
@@ -1003,7 +1013,7 @@ void Model::obs_commit(int sw, int port, int queue, uint32_t route, int fseq, in
   });
   uint64_t header_cycle = header == q.headers.end() ? UINT64_MAX : header->header_cycle;
   if (header == q.headers.end()) {
-    if (s.observed && !quiet(s))
+    if (s.observed && !quiet(s, port))
       mismatch(now, "switch %d input %d: commit of route %08x flow sequence %d, which the port did not receive", sw,
                port, route, fseq);
     if (!s.observed) return;
@@ -1022,7 +1032,7 @@ void Model::obs_commit(int sw, int port, int queue, uint32_t route, int fseq, in
     const QueueEntry& entry = q.in_entry[e];
     if (!entry.valid) continue;
     settling |= entry.garbled || (entry.lost && now < entry.lost_since + kLostSlack);
-    if (entry.lost && now >= entry.lost_since + kLostSlack && !quiet(s))
+    if (entry.lost && now >= entry.lost_since + kLostSlack && !quiet(s, port))
       mismatch(now, "switch %d input %d: route %08x, flow sequence %d committed while entry %d is lost", sw, port,
                route, fseq, e);
   }
@@ -1128,13 +1138,21 @@ void Model::obs_drop(int sw, int port, int side, int queue, uint32_t route, int 
     CopyRef c = fifo.front();
     q.count.flush_drops++;
 
-    // Transfers that were running at the flush end with a bad trailer, so a packet
-    // granted shortly before the first drop may be lost downstream. It may also arrive.
-    if (q.flush_at == UINT64_MAX || now > q.flush_at + kFlushTransfer) {
-      q.flush_at = now;
-      for (const auto& [cycle, granted] : q.recent_grants)
-        if (cycle + kFlushTransfer >= now && granted->id != UINT64_MAX) excuse(granted->id, now);
+    // Transfers still running at the flush end with a bad trailer, so they may be lost
+    // downstream. They may also arrive.
+    if (q.flush_drop_at == UINT64_MAX || q.flush_drop_at + 1 < now) {
+      q.flushes++;
+      auto cut = [&](const PortQueues::Transfer& t) {
+        if (!t.copy) return;
+        t.copy->cut = true;
+        q.flush_lost++;
+        if (t.copy->id != UINT64_MAX) excuse(t.copy->id, now);
+      };
+      for (const auto& t : q.transfers) cut(t);
+      for (const auto& t : q.finished)
+        if (t.cycle + kFlushSeen >= now) cut(t);
     }
+    q.flush_drop_at = now;
     write_off(s, *c);
     in_dequeue(q, queue);
     return;
@@ -1147,7 +1165,7 @@ void Model::obs_drop(int sw, int port, int side, int queue, uint32_t route, int 
         return;
       }
     }
-    if (!quiet(s)) mismatch(now, "%s: dropped route %08x flow sequence %d, which the queue does not hold", where, route, fseq);
+    if (!quiet(s, port)) mismatch(now, "%s: dropped route %08x flow sequence %d, which the queue does not hold", where, route, fseq);
     return;
   }
   CopyRef c = *it;
@@ -1172,8 +1190,8 @@ void Model::obs_grant(int sw, int port, int queue, bool discard, int head_out, u
   SwitchModel& s = switches[sw];
   PortQueues& q = s.port[port];
   q.count.grants++;
-  if (!discard) q.transfers.push_back({now, queue});
-  while (!q.transfers.empty() && q.transfers.front().first + kFlushTransfer < now) q.transfers.pop_front();
+  if (!discard) q.transfers.push_back({now, queue, nullptr});
+  if (q.transfers.size() > kTransfersKept) q.transfers.pop_front();
   char where[64];
   snprintf(where, sizeof where, "switch %d input %d queue %d", sw, port, queue);
 
@@ -1187,21 +1205,22 @@ void Model::obs_grant(int sw, int port, int queue, bool discard, int head_out, u
     c->out = head_out & 7;
       c->committed = now;
     c->in_gone = true;
+    if (!discard) q.transfers.back().copy = c;
     place(sw, port, c);
     return;
   }
 
   if (queue >= kInQueues || q.in_q[queue].empty()) {
-    if (!quiet(s)) mismatch(now, "%s: granted with no packet committed to it", where);
+    if (!quiet(s, port)) mismatch(now, "%s: granted with no packet committed to it", where);
     return;
   }
   CopyRef c = q.in_q[queue].front();
-  if (!quiet(s) && ((c->route >> kTurnBits) != head_route || c->out != head_out || c->len != head_len))
+  if (!quiet(s, port) && ((c->route >> kTurnBits) != head_route || c->out != head_out || c->len != head_len))
     mismatch(now, "%s: granted head has route %08x and length %d, the first packet committed to the queue has route "
              "%08x and length %d", where, (head_route << kTurnBits) | uint32_t(head_out), head_len, c->route, c->len);
 
   // MARKERS AND FLAGS
-  if (queue >= kPorts && !quiet(s)) {
+  if (queue >= kPorts && !quiet(s, port)) {
     QueueEntry& e = q.in_entry[queue - kPorts];
     if (!e.valid) mismatch(now, "%s: granted from a SAQ whose entry is free", where);
     if (e.blocked) mismatch(now, "%s: granted while its marker is outstanding", where);
@@ -1215,15 +1234,13 @@ void Model::obs_grant(int sw, int port, int queue, bool discard, int head_out, u
                (unsigned long long)e.xoff_since, (unsigned long long)pick);
   }
   in_dequeue(q, queue);
-  q.recent_grants.push_back({now, c});
-  while (q.recent_grants.size() > 64 || q.recent_grants.front().first + kFlushTransfer < now)
-    q.recent_grants.pop_front();
+  if (!discard) q.transfers.back().copy = c;
 
   if (discard) {
     uint32_t held = held_ports(s);
     bool refusing = false;
     for (const auto& e : s.port[c->out].out_entry) refusing |= e.valid && e.lost;
-    if (!((held >> c->out) & 1) && !refusing && !quiet(s))
+    if (!((held >> c->out) & 1) && !refusing && !quiet(s, port, c->out))
       mismatch(now, "%s: head discarded for output %d, which is neither fenced nor refusing grants", where, c->out);
     write_off(s, *c);
     q.discarded.push_back(c);
@@ -1256,7 +1273,7 @@ void Model::obs_room(int sw, int port, bool free, int queue, int src, int cells)
   if (free) {
     q.out_cells[queue] -= cells;
     if (q.out_cells[queue] < 0) {
-      if (!quiet(s))
+      if (!quiet(s, port))
         mismatch(now, "switch %d output %d queue %d: %d cells freed, more than were granted", sw, port, queue, cells);
       q.out_cells[queue] = 0;
     }
@@ -1288,7 +1305,7 @@ void Model::obs_room(int sw, int port, bool free, int queue, int src, int cells)
   }
   s.room_waiting[port].push_back({queue, src, cells});
   if (s.room_waiting[port].size() > 8) {
-    if (!quiet(s))
+    if (!quiet(s, port))
       mismatch(now, "switch %d output %d: grant from input %d has no matching grant at the input", sw, port, src);
     s.room_waiting[port].pop_front();
   }
@@ -1302,7 +1319,7 @@ void Model::out_enqueue(int sw, int out, int queue, int src, int cells, const Co
   uint32_t key = c->route >> kTurnBits;
   int k = longest(q.out_entry, key);
   int expected = k >= 0 ? 1 + k : 0;
-  bool checked = !quiet(s);
+  bool checked = !quiet(s, out, src);
   if (checked && queue != expected)
     mismatch(now, "%s: grant from input %d (route %08x, flow sequence %d) into queue %d, the output CAM gives %d", where,
              src, c->route, c->fseq, queue, expected);
@@ -1374,7 +1391,7 @@ void Model::tx_packet(int sw, int port, uint64_t id, uint64_t header, uint64_t h
     for (auto it = q.overtaken.begin(); it != q.overtaken.end(); ++it) {
       const Copy& c = **it;
       if ((c.fseq == fseq || c.fseq < 0) && (c.route >> kTurnBits) == route && (c.id == id || c.id == UINT64_MAX)) {
-        if (!quiet(s))
+        if (!quiet(s, port))
           mismatch(now, "switch %d output %d queue %d: packet %llu left after a later packet of its queue", sw, port,
                    c.out_queue, (unsigned long long)id);
         q.overtaken.erase(it);
@@ -1388,7 +1405,7 @@ void Model::tx_packet(int sw, int port, uint64_t id, uint64_t header, uint64_t h
         (unsigned long long)header_cycle);
   char where[64];
   snprintf(where, sizeof where, "switch %d output %d queue %d", sw, port, found->out_queue);
-  if (found->out_queue > 0 && !quiet(s)) {
+  if (found->out_queue > 0 && !quiet(s, port)) {
     QueueEntry& e = q.out_entry[found->out_queue - 1];
     if (e.valid && outstanding(e.ahead, true))
       mismatch(now, "%s: packet %llu left before the packets ahead of its marker", where, (unsigned long long)id);
@@ -1569,7 +1586,7 @@ void Model::check_overflow_take(int sw, int port) {
     PortQueues::XoffWord w = q.xoff_decode.front();
     q.xoff_decode.pop_front();
     bool held = ((held_ports(s) >> port) & 1) != 0;
-    if (w.heard + kXoffDecode < now || !s.observed || quiet(s) || held || q.was_reset || !s.config.iso_en) continue;
+    if (w.heard + kXoffDecode < now || !s.observed || quiet(s, port) || held || q.was_reset || !s.config.iso_en) continue;
     uint64_t key = prefix_key(w.prefix, w.len);
     for (int k = 0; k < kOverflow && w.overflow < 0; k++)
       if (q.overflow[k].valid && prefix_key(q.overflow[k].prefix, q.overflow[k].len) == key) w.overflow = k;
@@ -1603,7 +1620,7 @@ void Model::check_ageing(int sw, int port) {
   SwitchModel& s = switches[sw];
   PortQueues& q = s.port[port];
   bool held = (held_ports(s) >> port) & 1;
-  if (!s.observed || !s.config.refresh || held || quiet(s)) return;
+  if (!s.observed || !s.config.refresh || held || quiet(s, port)) return;
   uint64_t limit = kXoffDecode + 3 * uint64_t(s.config.refresh) + 1;
   auto overdue = [&](QueueEntry& e, const char* what, int index) {
     auto heard = q.rx_xoff.find(prefix_key(e.prefix, e.len));
@@ -1628,8 +1645,8 @@ void Model::tick() {
       for (int side = kSideIn; side <= kSideOut; side++) {
         for (int k = 0; k < kSaqs; k++) {
           QueueEntry& e = side == kSideIn ? q.in_entry[k] : q.out_entry[k];
-          if (!e.valid || !e.garbled || now <= e.garbled_since + kLostWindow) continue;
-          if (!quiet(switches[sw]))
+          if (!e.valid || !e.garbled || now < e.garbled_since + kLostWindow) continue;
+          if (!quiet(switches[sw], p))
             mismatch(now, "switch %d %s %d entry %d: prefix %x/%d shown as %x/%d from cycle %llu, and the entry is "
                      "not lost", sw, side_name(side), p, k, e.prefix, e.len, e.shown_prefix, e.shown_len,
                      (unsigned long long)e.garbled_since);
@@ -1651,7 +1668,7 @@ void Model::tick() {
         }
         QueueEntry& out = q.out_entry[k];
         if (out.valid && out.blocked && out.unblock_due != UINT64_MAX && now >= out.unblock_due + kMarkerGiveUp) {
-          if (!quiet(s))
+          if (!quiet(s, p))
             mismatch(now, "switch %d output %d entry %d, prefix %x/%d: marker still shown in cycle %llu, after the "
                      "header of the last packet ahead of it left in cycle %llu", sw, p, k, out.prefix, out.len,
                      (unsigned long long)now, (unsigned long long)(out.unblock_due - kOutMarkerBound));
@@ -1667,7 +1684,7 @@ void Model::tick() {
           ++it;
           continue;
         }
-        if (!quiet(switches[sw]))
+        if (!quiet(switches[sw], p))
           mismatch(now, "switch %d input %d: SAQ for prefix %llx/%llu released before its XON went upstream", sw, p,
                    (unsigned long long)(it->first & 0x3FFFFFFFull), (unsigned long long)(it->first >> 32));
         it = due.erase(it);

@@ -99,6 +99,7 @@ struct Copy {
   bool in_gone = false;      // granted or dropped at the input
   bool out_gone = false;     // started on the link or dropped at the output
   bool dropped = false;      // written off by a drop or a reset
+  bool cut = false;          // its transfer was running at an input buffer flush
 };
 using CopyRef = std::shared_ptr<Copy>;
 
@@ -229,9 +230,16 @@ struct PortQueues {
   CopyRef last_commit;
   std::deque<CopyRef> discarded;  // heads discarded by a fenced grant
   std::deque<CopyRef> overtaken;  // passed in their output queue by a later packet
-  std::deque<std::pair<uint64_t, CopyRef>> recent_grants;  // with their cycle
-  std::deque<std::pair<uint64_t, int>> transfers;  // grants whose last beat has not left the input, with their queue
-  uint64_t flush_at = UINT64_MAX;  // first drop of the last input buffer flush
+  struct Transfer {
+    uint64_t cycle;  // of the grant, or of the last beat once it has left
+    int queue;
+    CopyRef copy;
+  };
+  std::deque<Transfer> transfers;  // grants whose last beat has not left the input
+  std::deque<Transfer> finished;   // the last few whose last beat has left
+  uint64_t flush_drop_at = UINT64_MAX;  // last drop of an input buffer flush
+  uint64_t flushes = 0;
+  uint64_t flush_lost = 0;  // transfers that a flush may have cut
 
   QueueCounts count;
 };
@@ -283,7 +291,7 @@ struct SwitchModel {
   SwitchConfig config;
   bool iso_was_on = false;
   bool observed = false;             // the monitor has reported a commit
-  uint64_t quiet_until = 0;          // a port reset is held or its output buffer is rebuilding
+  uint64_t quiet_until[kPorts] = {};  // the port is held in soft reset, or its output queues still are
   uint64_t held_until[kPorts] = {};  // last cycle whose decisions may still show the port fenced or in reset
   std::map<uint64_t, PortQueues::Heard> bcast;  // last internal XOFF or XON per prefix key
   CornerCounts corners;
@@ -399,7 +407,8 @@ class Model {
   uint64_t packet_id(const RxPacket& p, uint64_t cycle, const char* where);
   bool check_payload(const Packet& k, const RxPacket& p, uint64_t cycle, const char* where);
   void close_flow(const Packet& k, uint64_t cycle);
-  bool quiet(const SwitchModel& s) const { return now < s.quiet_until; }
+  bool quiet(const SwitchModel& s, int port) const { return now < s.quiet_until[port]; }
+  bool quiet(const SwitchModel& s, int port, int other) const { return quiet(s, port) || quiet(s, other); }
   uint32_t held_ports(const SwitchModel& s) const;
   bool drop_allowed(SwitchModel& s, const Copy& c, int out, const char** why);
   void write_off(SwitchModel& s, Copy& c);
