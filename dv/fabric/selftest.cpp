@@ -675,7 +675,11 @@ void internal_entry(Stream& s) {
 // Packet a is granted from input 0 and packet b waits behind it when the input
 // buffer is flushed. The flush drops b, and a, whose transfer ends bad, is
 // dropped at output 3.
-uint64_t flush_stream(uint64_t flush_cycle) {
+// Packet a is granted in cycle 20 and its last beat leaves the input in
+// xfer_cycle (0 for not yet). The flush drops packet b in cycle 40, and the
+// output then drops a.
+uint64_t flush_stream(uint64_t xfer_cycle) {
+  const uint64_t flush_cycle = 40;
   Stream s;
   uint64_t a = s.m.create(0, 3, 4, 0);
   uint64_t b = s.m.create(0, 3, 4, 0);
@@ -685,6 +689,7 @@ uint64_t flush_stream(uint64_t flush_cycle) {
   s.at(14).commit(0, 3, 0x3, 4, 1, s.m.packet(b).fseq);
   s.at(16).m.arrive(0, 0, rx_of(s.m.packet(b), 0), 16);
   s.at(20).grant(0, 3, 3, 0, 1);
+  if (xfer_cycle) s.at(xfer_cycle).m.obs_xfer(0, 0);
   s.at(flush_cycle).m.obs_drop(0, 0, kSideIn, 3, 0, 0);
   s.at(flush_cycle + 6).m.obs_drop(0, 3, kSideOut, 0, 0, s.m.packet(a).fseq);
   s.m.finish(flush_cycle + 100);
@@ -916,11 +921,12 @@ void test_lost_and_drops(Checks& checks) {
                  "after the entry shows, and later is flagged");
   }
   {
-    uint64_t inside = flush_stream(40);
-    uint64_t after = flush_stream(200);
-    checks.check(inside == 0 && after == 1,
-                 "queue model: a flush writes off what it drops and the packets granted within 64 cycles before "
-                 "it, and no earlier grant");
+    uint64_t running = flush_stream(0);
+    uint64_t edge = flush_stream(39);
+    uint64_t before = flush_stream(38);
+    checks.check(running == 0 && edge == 0 && before == 1,
+                 "queue model: a flush writes off what it drops and the transfers still running at its first drop or "
+                 "ending in the cycle before, and no transfer that ended earlier");
   }
   {
     uint64_t bad = bad_trailer_stream(false);
@@ -928,6 +934,66 @@ void test_lost_and_drops(Checks& checks) {
     checks.check(bad == 0 && intact >= 1,
                  "queue model: a copy with a bad trailer may be dropped at its input head and its replay is "
                  "delivered, an intact copy may not");
+  }
+}
+
+// Output 3 has entries for 1/1 to 4/1 and an overflow entry for 0/1. Entry 0 is
+// released in cycle 40, and an XOFF for 0/1 reaches the pins in cycle 50. Taken
+// says whether entry 0 and the freed overflow entry show in cycle 55.
+uint64_t overflow_take_stream(bool taken) {
+  Stream s;
+  s.at(4).commit(0, 5, 0x15, 4);
+  for (uint32_t p = 1; p <= 4; p++) s.at(4 + p).link_in(3, kXoff, xoff_body(p, 1));
+  for (uint32_t p = 1; p <= 4; p++) s.at(9 + p).entry(3, kSideOut, int(p - 1), true, p, 1, false, true);
+  s.at(20).link_in(3, kXoff, xoff_body(0, 1));
+  s.at(25).entry(3, kSideOverflow, 0, true, 0, 1, false, false);
+  s.at(40).link_in(3, kXon, xoff_body(1, 1));
+  s.at(45).m.obs_flag(0, 3, kSideOut, 0, kFlagXoff, 0);
+  s.at(48).entry(3, kSideOut, 0, false, 1, 1, false, false);
+  s.at(50).link_in(3, kXoff, xoff_body(0, 1));
+  for (uint64_t cycle = 51; cycle <= 60; cycle++) {
+    s.at(cycle);
+    if (taken && cycle == 55) {
+      s.entry(3, kSideOverflow, 0, false, 0, 1, false, false);
+      s.entry(3, kSideOut, 0, true, 0, 1, false, true);
+    }
+    s.m.tick();
+  }
+  return s.mismatches();
+}
+
+// Input 0 holds SAQ 0 for 0x0B/2 with one packet. Its Xoff flag shows set from
+// cycle 19, and the packet is granted in cycle 20 after busy_cycles in the allocator.
+uint64_t xoff_pick_stream(int busy_cycles) {
+  Stream s;
+  const uint32_t prefix = 0x0B;
+  s.at(4).commit(0, 5, 0x15, 4);
+  s.at(8).m.obs_notify(0, kBroadcast, false, prefix, 2, 0);
+  s.at(10).entry(0, kSideIn, 0, true, prefix, 2, false, true);
+  s.at(12).m.obs_notify(0, kBroadcast, true, prefix, 2, 0);
+  s.at(13).m.obs_flag(0, 0, kSideIn, 0, kFlagXoff, 0);
+  s.at(14).commit(0, kPorts, prefix, 4);
+  s.at(18).m.obs_notify(0, kBroadcast, false, prefix, 2, 1);
+  s.at(19).m.obs_flag(0, 0, kSideIn, 0, kFlagXoff, 1);
+  s.at(20).m.obs_grant(0, 0, kPorts, false, 3, prefix >> kTurnBits, 4, busy_cycles);
+  s.m.obs_room(0, 3, false, 0, 0, 1);
+  return s.mismatches();
+}
+
+void test_overflow_and_pick(Checks& checks) {
+  {
+    uint64_t taken = overflow_take_stream(true);
+    uint64_t kept = overflow_take_stream(false);
+    checks.check(taken == 0 && kept >= 1,
+                 "queue model: an XOFF on an overflow entry with a CAM entry free must take the entry and free the "
+                 "overflow entry in its decision cycle");
+  }
+  {
+    uint64_t before = xoff_pick_stream(1);
+    uint64_t shown = xoff_pick_stream(0);
+    checks.check(before == 0 && shown == 1,
+                 "queue model: a SAQ grant picked in the cycle before its Xoff flag shows stands, one picked in the "
+                 "cycle it shows is flagged");
   }
 }
 
@@ -1097,6 +1163,7 @@ int main(int argc, char** argv) {
   test_model(checks);
   test_queue_model(checks);
   test_lost_and_drops(checks);
+  test_overflow_and_pick(checks);
   test_link(checks, seed, packets);
   checks.summary();
   return checks.failed ? 1 : 0;
