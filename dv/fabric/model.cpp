@@ -1228,12 +1228,17 @@ void Model::obs_grant(int sw, int port, int queue, bool discard, int head_out, u
       mismatch(now, "%s: granted route %08x before the packets ahead of its marker left", where, c->route);
     // Eligibility is sampled at the pick, the cycle before the request shows busy. The
     // flag shown in a cycle is the flag at its start, so a pick in that cycle sees it.
+    // Back-to-back grants of one queue keep it busy throughout, and the next head is
+    // offered only in the cycle after the last grant, so it cannot be picked earlier.
     uint64_t pick = now - std::min<uint64_t>(now, uint64_t(busy_cycles) + 1);
+    pick = std::max(pick, q.next_head[queue]);
     if (e.xoff && e.xoff_since <= pick)
       mismatch(now, "%s: granted while in Xoff since cycle %llu, picked in cycle %llu", where,
                (unsigned long long)e.xoff_since, (unsigned long long)pick);
+    if (e.xoff && e.xoff_since == pick + 1) s.corners.xoff_at_pick++;
   }
   in_dequeue(q, queue);
+  q.next_head[queue] = now + 1;
   if (!discard) q.transfers.back().copy = c;
 
   if (discard) {

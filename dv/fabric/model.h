@@ -237,6 +237,7 @@ struct PortQueues {
   };
   std::deque<Transfer> transfers;  // grants whose last beat has not left the input
   std::deque<Transfer> finished;   // the last few whose last beat has left
+  uint64_t next_head[kInQueues] = {};  // cycle after the last grant of each input queue, its next head's first offer
   uint64_t flush_drop_at = UINT64_MAX;  // last drop of an input buffer flush
   uint64_t flushes = 0;
   uint64_t flush_lost = 0;  // transfers that a flush may have cut
@@ -256,6 +257,7 @@ struct CornerCounts {
   uint64_t overflow_freed = 0;
   uint64_t in_xoff_cam_full = 0;  // internal XOFF naming an input whose four entries are valid
   uint64_t marker_bounds = 0;     // output markers whose last packet left by the link
+  uint64_t xoff_at_pick = 0;      // SAQ grant picked in the cycle before its Xoff flag showed
   CornerCounts& operator+=(const CornerCounts& o) {
     out_release_vs_grant += o.out_release_vs_grant;
     out_release_vs_xoff += o.out_release_vs_xoff;
@@ -267,6 +269,7 @@ struct CornerCounts {
     overflow_freed += o.overflow_freed;
     in_xoff_cam_full += o.in_xoff_cam_full;
     marker_bounds += o.marker_bounds;
+    xoff_at_pick += o.xoff_at_pick;
     return *this;
   }
 };
