@@ -480,7 +480,7 @@ constexpr uint64_t kCommitDelay = 4;    // header on the receive pins to its com
 // and a NAK, an ACK and a CREDIT handed over before it.
 constexpr uint64_t kXonSlack = 6 - 1;
 constexpr uint64_t kLostSlack = 0;      // a lost flag shown at the start of a cycle already applies to its decisions
-constexpr uint64_t kFlushSeen = 1;  // the flush cycle to its first drop on the observation outputs
+constexpr uint64_t kFlushSeen = 1;  // the first drop of a flush may show in the cycle after the flush
 constexpr size_t kTransfersKept = 16;
 constexpr uint64_t kOutMarkerBound = 1;  // header of the last packet ahead on the pins to the output marker clear
 constexpr uint64_t kMarkerGiveUp = 1000;  // a late marker is reported when it clears, or after this long
