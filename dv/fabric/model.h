@@ -99,6 +99,7 @@ struct Copy {
   bool in_gone = false;      // granted or dropped at the input
   bool out_gone = false;     // started on the link or dropped at the output
   bool dropped = false;      // written off by a drop or a reset
+  bool cut = false;          // its transfer was running at an input buffer flush
 };
 using CopyRef = std::shared_ptr<Copy>;
 
@@ -195,6 +196,18 @@ struct PortQueues {
   std::map<uint64_t, bool> tx_xoff;    // an XOFF sent and not yet followed by its XON
   std::map<uint64_t, uint64_t> tx_xon_at;  // cycle of the last XON sent per prefix key
   std::map<uint64_t, uint64_t> xon_due;  // released input SAQs whose XON has not been seen, with a deadline
+
+  // link XOFFs on their way to the output decision, and those that must take a free entry
+  struct XoffWord {
+    uint64_t heard;
+    uint32_t prefix;
+    int len;
+    int overflow = -1;  // overflow entry that held the prefix at the decision
+    int free_entry = -1;
+  };
+  std::deque<XoffWord> xoff_decode;
+  std::deque<XoffWord> xoff_takes;
+  bool was_reset = false;  // owed internal XONs of a port reset may still keep free entries
   uint16_t sent_limit = 0;
   bool sent_limit_valid = false;
   uint16_t heard_limit = 0;
@@ -217,9 +230,17 @@ struct PortQueues {
   CopyRef last_commit;
   std::deque<CopyRef> discarded;  // heads discarded by a fenced grant
   std::deque<CopyRef> overtaken;  // passed in their output queue by a later packet
-  std::deque<std::pair<uint64_t, CopyRef>> recent_grants;  // with their cycle
-  std::deque<std::pair<uint64_t, int>> transfers;  // grants whose last beat has not left the input, with their queue
-  uint64_t flush_at = UINT64_MAX;  // first drop of the last input buffer flush
+  struct Transfer {
+    uint64_t cycle;  // of the grant, or of the last beat once it has left
+    int queue;
+    CopyRef copy;
+  };
+  std::deque<Transfer> transfers;  // grants whose last beat has not left the input
+  std::deque<Transfer> finished;   // the last few whose last beat has left
+  uint64_t next_head[kInQueues] = {};  // cycle after the last grant of each input queue, its next head's first offer
+  uint64_t flush_drop_at = UINT64_MAX;  // last drop of an input buffer flush
+  uint64_t flushes = 0;
+  uint64_t flush_lost = 0;  // transfers that a flush may have cut
 
   QueueCounts count;
 };
@@ -236,6 +257,7 @@ struct CornerCounts {
   uint64_t overflow_freed = 0;
   uint64_t in_xoff_cam_full = 0;  // internal XOFF naming an input whose four entries are valid
   uint64_t marker_bounds = 0;     // output markers whose last packet left by the link
+  uint64_t xoff_at_pick = 0;      // SAQ grant picked in the cycle before its Xoff flag showed
   CornerCounts& operator+=(const CornerCounts& o) {
     out_release_vs_grant += o.out_release_vs_grant;
     out_release_vs_xoff += o.out_release_vs_xoff;
@@ -247,6 +269,7 @@ struct CornerCounts {
     overflow_freed += o.overflow_freed;
     in_xoff_cam_full += o.in_xoff_cam_full;
     marker_bounds += o.marker_bounds;
+    xoff_at_pick += o.xoff_at_pick;
     return *this;
   }
 };
@@ -271,10 +294,12 @@ struct SwitchModel {
   SwitchConfig config;
   bool iso_was_on = false;
   bool observed = false;             // the monitor has reported a commit
-  uint64_t quiet_until = 0;          // a port reset is held or its output buffer is rebuilding
+  uint64_t quiet_until[kPorts] = {};  // the port is held in soft reset, or its output queues still are
   uint64_t held_until[kPorts] = {};  // last cycle whose decisions may still show the port fenced or in reset
   std::map<uint64_t, PortQueues::Heard> bcast;  // last internal XOFF or XON per prefix key
   CornerCounts corners;
+  uint64_t lost_entries = 0;  // lost flags that followed a changed prefix
+  uint64_t lost_delay = 0;    // longest wait for such a flag
   struct Placed {
     int src;
     CopyRef copy;
@@ -385,7 +410,8 @@ class Model {
   uint64_t packet_id(const RxPacket& p, uint64_t cycle, const char* where);
   bool check_payload(const Packet& k, const RxPacket& p, uint64_t cycle, const char* where);
   void close_flow(const Packet& k, uint64_t cycle);
-  bool quiet(const SwitchModel& s) const { return now < s.quiet_until; }
+  bool quiet(const SwitchModel& s, int port) const { return now < s.quiet_until[port]; }
+  bool quiet(const SwitchModel& s, int port, int other) const { return quiet(s, port) || quiet(s, other); }
   uint32_t held_ports(const SwitchModel& s) const;
   bool drop_allowed(SwitchModel& s, const Copy& c, int out, const char** why);
   void write_off(SwitchModel& s, Copy& c);
@@ -399,6 +425,7 @@ class Model {
   bool out_releasable(const PortQueues& q, int entry, uint64_t cycle) const;
   bool in_releasable(const SwitchModel& s, const PortQueues& q, int entry) const;
   void check_ageing(int sw, int port);
+  void check_overflow_take(int sw, int port);
 
   int nodes_;
   bool finished_ = false;
