@@ -300,9 +300,10 @@ following outcomes:
   unchanged.
 - An END_NULL that arrives before the header or with no packet open owes a
   NAK like every other framing error, although the packet it ends is never
-  resent. A sender that has started a packet under the reused sequence by
-  the time the NAK arrives resends that packet and the ones after it, and
-  the receiver skips them as duplicates.
+  resent. A sender that has started packets under the reused sequence by
+  the time the NAK arrives resends all of them in one replay. The receiver
+  has already taken them, so it skips each copy as a duplicate, which is
+  reported as ``SEQ_DUP`` and counted in ``RX_DISCARDS``.
 
 A START that closes an open packet is reported as ``FRAMING`` only, with no
 ``SEQ_GAP`` or ``SEQ_DUP`` event for its own sequence. Every START that does

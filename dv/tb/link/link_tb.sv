@@ -1922,12 +1922,47 @@ module link_tb;
     int seq_gap;
     int headers;    // passed to the input queues
     int bad_ends;
-    int discards;
-    int replays;
+    int discards;   // besides the duplicates of a replay
     int delivered;
+    bit reused;     // packet 3 is nullified, so the packets after it reuse its sequence
   } rx_case_t;
 
   localparam int CASE_SEQ = 3;
+
+  // SENDER WIRE DURING A CASE
+  // The packets that side A holds for replay when the NAK of the case reaches it are the STARTs
+  // sent so far from sequence 3 on, less a packet that ended with END_NULL. The replay after the
+  // NAK must resend exactly these, and their STARTs are recorded after the replay's CHARGE.
+  bit case_watch;
+  int case_nak_at;
+  int case_held[$];  // sequences held for replay, up to the NAK
+  int case_replay_set[$];  // the same, when the NAK was on rx_data_i of side A
+  int case_late_starts;  // STARTs after the NAK and before the replay's CHARGE
+  bit case_charged;
+  int case_resent[$];
+
+  always @(posedge clk) begin
+    if (case_watch && fcl[0].link_up) begin
+      int seq;
+      seq = int'(tx_data[0][BODY_SEQ_LSB+:LSEQ_W]);
+      if (tx_ctrl[0] && tx_data[0][47:44] == CW_START) begin
+        if (case_charged) case_resent.push_back(seq);
+        else if (case_nak_at >= 0) case_late_starts++;
+        else if (seq >= CASE_SEQ) case_held.push_back(seq);
+      end
+      if (tx_ctrl[0] && tx_data[0][47:44] == CW_END_NULL && case_nak_at < 0 &&
+          case_held.size() > 0)
+        void'(case_held.pop_back());
+      if (tx_ctrl[0] && tx_data[0][47:44] == CW_CHARGE && case_nak_at >= 0) case_charged = 1'b1;
+
+      // A START on the wire in the same cycle was chosen before the NAK could be seen
+      if (case_nak_at < 0 && rx_valid[0] && rx_ctrl[0] && rx_data[0][47:44] == CW_NAK &&
+          int'(rx_data[0][BODY_SEQ_LSB+:LSEQ_W]) == CASE_SEQ) begin
+        case_nak_at = cycle;
+        case_replay_set = case_held;
+      end
+    end
+  end
 
   task automatic framing_prologue(string name);
     directed_start();
@@ -1955,6 +1990,7 @@ module link_tb;
     int discards_before;
     int replays_before;
     int timeout_before;
+    int nak_rx_before;
     int delivered_before;
     int lost_before;
     int framing;
@@ -1967,7 +2003,12 @@ module link_tb;
     int bad_ends;
     int discards;
     int resends;
+    int nak_rx;
     int received;
+    int held;
+    int want_dups;
+    int want_discards;
+    int want_replays;
     int start;
     framing_before = err_count[1][0][ERR_FRAMING];
     gap_before = err_count[1][0][ERR_SEQ_GAP];
@@ -1980,8 +2021,16 @@ module link_tb;
     discards_before = rx_discards[1];
     replays_before = replays[0];
     timeout_before = err_count[0][1][ERR_ACK_TIMEOUT];
+    nak_rx_before = err_count[0][1][ERR_NAK_RX];
     delivered_before = delivered[0];
     lost_before = lost[0];
+    case_nak_at = -1;
+    case_held.delete();
+    case_replay_set.delete();
+    case_late_starts = 0;
+    case_charged = 1'b0;
+    case_resent.delete();
+    case_watch = 1'b1;
     check(!lc[1].nak_req && !lc[1].ack_req, $sformatf("%s: ACK or NAK owed before the case", name));
     damaged_arrived[1] = -1;
     ack_watch[1] = 1'b1;
@@ -1994,6 +2043,7 @@ module link_tb;
     expect_nak(name, damaged_arrived[1], CASE_SEQ);
     packets_left[0] += want.after_nak;
     wait_drain({name, " 2"}, 5000);
+    case_watch = 1'b0;
 
     framing = err_count[1][0][ERR_FRAMING] - framing_before;
     gaps = err_count[1][0][ERR_SEQ_GAP] - gap_before;
@@ -2005,19 +2055,51 @@ module link_tb;
     bad_ends = bad_seen[0] - bad_before;
     discards = rx_discards[1] - discards_before;
     resends = replays[0] - replays_before;
+    nak_rx = err_count[0][1][ERR_NAK_RX] - nak_rx_before;
     received = delivered[0] - delivered_before;
+
+    // EXPECTED REPLAY
+    // The NAK carries 3 and asks for every held packet again, in one replay. After an END_NULL
+    // the held packets reused sequence 3 and on and are delivered before their copies arrive,
+    // so each copy is a duplicate.
+    held = case_replay_set.size();
+    want_replays = (held > 0) ? 1 : 0;
+    want_dups = want.reused ? held : 0;
+    want_discards = want.discards + want_dups;
+    check(case_nak_at >= 0, $sformatf("%s: the NAK never reached side A", name));
+    for (int i = 0; i < held; i++)
+    check(case_replay_set[i] == CASE_SEQ + i, $sformatf(
+          "%s: side A held sequence %0d at place %0d of its replay", name, case_replay_set[i], i));
+    if (want.reused)
+      check(held > 0 && held <= want.after_nak, $sformatf(
+            "%s: side A held %0d packets under reused sequences when the NAK came, the case needs 1 to %0d",
+            name, held, want.after_nak));
+    else
+      check(held == want.packets, $sformatf(
+            "%s: side A held %0d packets when the NAK came, expected %0d", name, held, want.packets
+            ));
+
+    // The cycle in which the transmitter takes the NAK is not fixed, so a new START close
+    // behind it would leave the replay set open. The stimulus keeps them apart.
+    check(case_late_starts == 0, $sformatf(
+          "%s: %0d STARTs between the NAK and the replay", name, case_late_starts));
+    check(case_charged == (held > 0), $sformatf(
+          "%s: CHARGE after the NAK %0d, expected %0d", name, case_charged, held > 0));
+    check(case_resent == case_replay_set, $sformatf(
+          "%s: replay resent %p, expected %p", name, case_resent, case_replay_set));
 
     // Error events and counters of the receiver
     check(framing == want.framing, $sformatf(
           "%s: %0d framing errors, expected %0d", name, framing, want.framing));
     check(gaps == want.seq_gap, $sformatf(
           "%s: %0d SEQ_GAP events, expected %0d", name, gaps, want.seq_gap));
-    check(dups == 0, $sformatf("%s: %0d SEQ_DUP events, expected none", name, dups));
-    check(events == want.framing + want.seq_gap, $sformatf(
-          "%s: %0d receiver events in all, expected %0d", name, events, want.framing + want.seq_gap
-          ));
-    check(discards == want.discards, $sformatf(
-          "%s: %0d discards counted, expected %0d", name, discards, want.discards));
+    check(dups == want_dups, $sformatf(
+          "%s: %0d SEQ_DUP events, expected %0d", name, dups, want_dups));
+    check(events == want.framing + want.seq_gap + want_dups, $sformatf(
+          "%s: %0d receiver events in all, expected %0d", name, events,
+          want.framing + want.seq_gap + want_dups));
+    check(discards == want_discards, $sformatf(
+          "%s: %0d discards counted, expected %0d", name, discards, want_discards));
 
     // Link words sent back
     check(naks == 1 && busy == 0, $sformatf(
@@ -2025,8 +2107,9 @@ module link_tb;
     check(first_ack_seq[1] > CASE_SEQ, $sformatf(
           "%s: first ACK after the fault carries %0d, expected the E of a delivered packet", name,
           first_ack_seq[1]));
-    check(resends == want.replays, $sformatf(
-          "%s: %0d replays, expected %0d", name, resends, want.replays));
+    check(resends == want_replays, $sformatf(
+          "%s: %0d replays, expected %0d", name, resends, want_replays));
+    check(nak_rx == 1, $sformatf("%s: side A took %0d NAKs, expected one", name, nak_rx));
     check(err_count[0][1][ERR_ACK_TIMEOUT] == timeout_before, $sformatf(
           "%s: recovered by the ACK timeout", name));
 
@@ -2077,7 +2160,7 @@ module link_tb;
     cut_start[1] = 1'b0;
     cut_to_end[1] = 1'b0;
     want = '{packets: 2, after_nak: 0, framing: 1, seq_gap: 0, headers: 2, bad_ends: 0,
-             discards: 2, replays: 1, delivered: 2};
+             discards: 2, delivered: 2, reused: 1'b0};
     framing_case("start in header", want);
     clean_after("start in header");
   endtask
@@ -2090,7 +2173,7 @@ module link_tb;
     cut_start[1] = 1'b1;
     cut_to_end[1] = 1'b0;
     want = '{packets: 2, after_nak: 0, framing: 0, seq_gap: 1, headers: 2, bad_ends: 0,
-             discards: 1, replays: 1, delivered: 2};
+             discards: 1, delivered: 2, reused: 1'b0};
     framing_case("start ahead", want);
     clean_after("start ahead");
   endtask
@@ -2106,14 +2189,15 @@ module link_tb;
     swap_start_seq[1] = CASE_SEQ - 1;
     swap_seq[1] = CASE_SEQ;
     want = '{packets: 1, after_nak: 0, framing: 1, seq_gap: 0, headers: 2, bad_ends: 1,
-             discards: 1, replays: 1, delivered: 1};
+             discards: 1, delivered: 1, reused: 1'b0};
     framing_case("dup start", want);
     clean_after("dup start");
   endtask
 
   // START, header and payload of packet 3 are cut, so its END or END_NULL arrives with no
-  // packet open. A nullified packet leaves the replay buffer and the NAK equals the sender's
-  // next sequence, so it starts no replay, and the next packet reuses sequence 3.
+  // packet open. A nullified packet leaves the replay buffer and the next packets reuse
+  // sequence 3. They are sent once the NAK has left, so they start before the NAK reaches the
+  // sender, which then resends them, and the receiver skips the copies as duplicates.
   task automatic test_end_outside(bit nullified);
     rx_case_t want;
     string name;
@@ -2125,16 +2209,17 @@ module link_tb;
     cut_to_end[1] = 1'b1;
     if (nullified)
       want = '{packets: 1, after_nak: 2, framing: 1, seq_gap: 0, headers: 2, bad_ends: 0,
-               discards: 0, replays: 0, delivered: 2};
+               discards: 0, delivered: 2, reused: 1'b1};
     else
       want = '{packets: 1, after_nak: 0, framing: 1, seq_gap: 0, headers: 1, bad_ends: 0,
-               discards: 0, replays: 1, delivered: 1};
+               discards: 0, delivered: 1, reused: 1'b0};
     framing_case(name, want);
     clean_after(name);
   endtask
 
   // START of packet 3 passes, its header and payload are cut, so its END or END_NULL arrives
-  // while the receiver waits for the header. Only the START is counted as a discard.
+  // while the receiver waits for the header. That START is a discard, and the duplicates of
+  // the replay after an END_NULL are counted on top.
   task automatic test_end_in_header(bit nullified);
     rx_case_t want;
     string name;
@@ -2146,10 +2231,10 @@ module link_tb;
     cut_to_end[1] = 1'b1;
     if (nullified)
       want = '{packets: 1, after_nak: 2, framing: 1, seq_gap: 0, headers: 2, bad_ends: 0,
-               discards: 1, replays: 0, delivered: 2};
+               discards: 1, delivered: 2, reused: 1'b1};
     else
       want = '{packets: 1, after_nak: 0, framing: 1, seq_gap: 0, headers: 1, bad_ends: 0,
-               discards: 1, replays: 1, delivered: 1};
+               discards: 1, delivered: 1, reused: 1'b0};
     framing_case(name, want);
     clean_after(name);
   endtask
