@@ -336,8 +336,9 @@ packet, skipping a duplicate, or discarding after an error.
 - A START that is ahead is discarded, a NAK carrying E is owed, and the
   receiver starts discarding.
 - A START that is behind is a duplicate. The receiver skips it and the rest
-  of its packet, up to its END or END_NULL or the next START, with no error
-  and no NAK. It owes its current ACK again, so that one lost ACK at the end
+  of its packet, up to its END or END_NULL or the next START, with no NAK.
+  It reports ``SEQ_DUP``, counts the packet in ``RX_DISCARDS`` and owes its
+  current ACK again, so that one lost ACK at the end
   of a burst cannot cause endless replay. The ACK is owed in every state, and
   a receiver that is discarding stays in that state.
 - A header whose CRC-16 fails is discarded before it is routed. A NAK is
