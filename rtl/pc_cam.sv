@@ -39,9 +39,11 @@ module pc_cam #(
   logic [NCOPY-1:0][N-1:0] copy_bad;
   logic [NCOPY-1:0][N-1:0] copy_match;
   logic [N-1:0] use_second;
+  copy_t [N-1:0] good;  // copy with good parity
   logic [N-1:0] differ;  // both parities pass and the copies disagree
   logic [N-1:0] both_bad;
   logic [N-1:0] one_bad;
+  logic [N-1:0] repair_onehot;
   logic [N-1:0] fix_first_q;  // first copy rewritten from the second in this cycle
   logic [N-1:0] fix_second_q;
   copy_t source_q;  // good copy of the entry chosen for repair, as it was checked
@@ -59,14 +61,18 @@ module pc_cam #(
     // other copy shows it. Which copy is right is then unknown, so the entry is lost.
     // In the repair cycle the source copy is compared with its value at the check, because
     // two flips since then would pass its parity and be copied over.
+    // A repair is chosen only outside a rewrite, where no source can have changed, and with
+    // exactly one failing copy, where the copies cannot differ with both parities good. Its
+    // condition is written without the copy compares, to keep them off the repair choice.
     for (int k = 0; k < N; k++) begin
       use_second[k] = copy_bad[0][k];
+      good[k] = use_second[k] ? copy_q[1][k] : copy_q[0][k];
       differ[k] = !copy_bad[0][k] && !copy_bad[1][k] && (copy_q[0][k] != copy_q[1][k]);
       source_changed[k] = (fix_first_q[k] && (copy_q[1][k] != source_q))
           || (fix_second_q[k] && (copy_q[0][k] != source_q));
       both_bad[k] = valid_q[k] && ((copy_bad[0][k] && copy_bad[1][k]) || differ[k]
           || source_changed[k]);
-      one_bad[k] = valid_q[k] && !lost_q[k] && !both_bad[k] && (copy_bad[0][k] || copy_bad[1][k])
+      one_bad[k] = valid_q[k] && !lost_q[k] && (copy_bad[0][k] != copy_bad[1][k])
           && !fix_first_q[k] && !fix_second_q[k];
     end
   end
@@ -78,12 +84,15 @@ module pc_cam #(
   // cycle's choice so that it is reported once. A set of the entry in either cycle takes
   // precedence and cancels the repair.
   always_comb begin
-    repair_valid = 1'b0;
-    repair_index = '0;
+    repair_valid  = 1'b0;
+    repair_index  = '0;
+    repair_onehot = '0;
     for (int k = N - 1; k >= 0; k--) begin
       if (one_bad[k]) begin
         repair_valid = 1'b1;
         repair_index = IW'(k);
+        repair_onehot = '0;
+        repair_onehot[k] = 1'b1;
       end
     end
     lost_valid = 1'b0;
@@ -123,16 +132,20 @@ module pc_cam #(
       fix_second_q <= '0;
     end else begin
       for (int k = 0; k < N; k++) begin
-        fix_first_q[k] <= repair_valid && repair_index == IW'(k) && copy_bad[0][k]
-            && !(set_valid && set_index == IW'(k));
-        fix_second_q[k] <= repair_valid && repair_index == IW'(k) && !copy_bad[0][k]
+        fix_first_q[k] <= repair_onehot[k] && copy_bad[0][k] && !(set_valid && set_index == IW'(k));
+        fix_second_q[k] <= repair_onehot[k] && !copy_bad[0][k]
             && !(set_valid && set_index == IW'(k));
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    source_q <= copy_bad[0][repair_index] ? copy_q[1][repair_index] : copy_q[0][repair_index];
+    copy_t source_next;
+    source_next = '0;
+    for (int k = 0; k < N; k++) begin
+      if (repair_onehot[k]) source_next = good[k];
+    end
+    source_q <= source_next;
   end
 
   // Plain always, because fault injection writes the copies too.
@@ -153,7 +166,7 @@ module pc_cam #(
     lookup_hit   = 1'b0;
     lookup_index = '0;
     for (int k = 0; k < N; k++) begin
-      entry[k] = use_second[k] ? copy_q[1][k].prefix : copy_q[0][k].prefix;
+      entry[k] = good[k].prefix;
       lookup_match[k] = valid_q[k] && !lost_q[k] && !both_bad[k]
           && (use_second[k] ? copy_match[1][k] : copy_match[0][k]);
     end
