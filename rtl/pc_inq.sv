@@ -67,6 +67,7 @@ module pc_inq
   logic buf_fault;
   logic enq_valid;
   iq_t enq_q;
+  logic [NSAQ-1:0] enq_saq;
   header_t enq_hdr;
   pkt_cells_t enq_cells;
   logic wr_valid;
@@ -106,6 +107,8 @@ module pc_inq
   logic rebuilding;
   logic side_busy;  // headers refused with the busy bit, no head offered
   cell_cnt_t [NIQ-1:0] drop_left;  // flushed packets still to be reported
+  cell_cnt_t [NIQ-1:0] drop_left_next;
+  logic [NIQ-1:0] drop_pending;  // drop_left is not zero
   logic drop_counted;
   logic walk_found;
   logic walk_valid;
@@ -137,6 +140,7 @@ module pc_inq
   cell_cnt_t avail_cells;  // registered, used for every decision
   cell_cnt_t avail_shown;  // registered, what flow control may promise
   pkt_cells_t xfer_freed;
+  pkt_cells_t xfer_ending;
   iq_t xfer_freed_q;
   pkt_cells_t discard_freed;
   iq_t discard_freed_q;
@@ -186,6 +190,7 @@ module pc_inq
       .notify_sender (notify.sender),
       .enq_valid     (enq_valid),
       .enq_q         (enq_q),
+      .enq_saq       (enq_saq),
       .enq_cells     (enq_cells),
       .bound_refused (bound_refused),
       .bound_index   (bound_index),
@@ -278,8 +283,6 @@ module pc_inq
       .set_valid     (saq_set_valid),
       .set_index     (saq_set_index),
       .set_prefix    (saq_set_prefix),
-      .free_valid    (saq_free_valid),
-      .free_index    (saq_free_index),
       .entry         (saq_prefix),
       .fenced        (fence_before[PORT]),
       .busy          (lost_before || side_busy),
@@ -288,6 +291,7 @@ module pc_inq
       .stage_valid   (stage_valid),
       .enq_valid     (enq_valid),
       .enq_q         (enq_q),
+      .enq_saq       (enq_saq),
       .enq_hdr       (enq_hdr),
       .enq_route     (enq_route),
       .enq_cells     (enq_cells),
@@ -391,12 +395,14 @@ module pc_inq
   end
 
   // Flushed packets are reported one per cycle, lowest queue first. Only rst_n clears the
-  // walk, so a port reset reports the packets it drops too.
+  // walk, so a port reset reports the packets it drops too. Whether a queue has packets left
+  // is registered with its count, so the walk starts from flops and stays short on the
+  // discard path.
   always_comb begin
     walk_found = 1'b0;
     walk_q = '0;
     for (int q = NIQ - 1; q >= 0; q--) begin
-      if (drop_left[q] != '0) begin
+      if (drop_pending[q]) begin
         walk_found = 1'b1;
         walk_q = iq_t'(q);
       end
@@ -405,16 +411,24 @@ module pc_inq
 
   assign walk_valid = walk_found && !grant_drop;
 
-  always_ff @(posedge clk) begin
+  always_comb begin
+    drop_left_next = drop_left;
     if (!rst_n) begin
-      drop_left <= '0;
-      drop_counted <= 1'b0;
+      drop_left_next = '0;
     end else if (buf_flush || (soft_rst && !soft_rst_before)) begin
-      drop_left <= q_pkts;
-      drop_counted <= buf_flush;
-    end else if (walk_valid) begin
-      drop_left[walk_q] <= drop_left[walk_q] - cell_cnt_t'(1);
+      drop_left_next = q_pkts;
+    end else begin
+      for (int q = 0; q < NIQ; q++) begin
+        if (walk_valid && walk_q == iq_t'(q)) drop_left_next[q] = drop_left[q] - cell_cnt_t'(1);
+      end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    drop_left <= drop_left_next;
+    for (int q = 0; q < NIQ; q++) drop_pending[q] <= drop_left_next[q] != '0;
+    if (!rst_n) drop_counted <= 1'b0;
+    else if (buf_flush || (soft_rst && !soft_rst_before)) drop_counted <= buf_flush;
   end
 
   // HEADS
@@ -573,6 +587,7 @@ module pc_inq
       .rd_bad         (rd_bad),
       .rd_crc         (rd_crc),
       .xfer_freed     (xfer_freed),
+      .xfer_ending    (xfer_ending),
       .xfer_freed_q   (xfer_freed_q),
       .discard_freed  (discard_freed),
       .discard_freed_q(discard_freed_q),
@@ -607,7 +622,7 @@ module pc_inq
       .hdr_len        (pkt.hdr.len),
       .stage_valid    (stage_valid),
       .enq_valid      (enq_valid),
-      .enq_q          (enq_q),
+      .enq_saq        (enq_saq),
       .enq_cells      (enq_cells),
       .deq_valid      (deq_valid),
       .deq_q          (deq_q),
@@ -615,6 +630,8 @@ module pc_inq
       .saq_pkts       (q_pkts[NIQ-1:NDQ]),
       .free_cells     (free_cells),
       .xfer_freed     (xfer_freed),
+      .xfer_ending    (xfer_ending),
+      .xfer_take      (beat.ready),
       .xfer_freed_q   (xfer_freed_q),
       .discard_freed  (discard_freed),
       .discard_freed_q(discard_freed_q),

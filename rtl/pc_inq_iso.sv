@@ -26,6 +26,7 @@ module pc_inq_iso
     // COMMIT AND DEQUEUE
     input logic                  enq_valid,
     input iq_t                   enq_q,
+    input logic       [NSAQ-1:0] enq_saq,         // enq_valid into each SAQ
     input pkt_cells_t            enq_cells,
     input logic                  bound_refused,
     input logic       [  IW-1:0] bound_index,
@@ -74,9 +75,11 @@ module pc_inq_iso
   logic [NSAQ-1:0] notify_exact;
   logic notify_hit;
   logic notify_alloc;
+  logic [NSAQ-1:0] notify_equal;  // entry holds the notified prefix, usable or not
+  logic [NSAQ-1:0] notify_shorter;  // entry prefix is a proper prefix of the notified one
 
   // Detection
-  logic [NPORT-1:0] detect_exact;
+  logic detect_exact;  // a usable entry holds the prefix of the committing queue
   logic [NPORT-1:0] detect_pending;
   logic detect_raise;
   logic detect_found;
@@ -85,13 +88,18 @@ module pc_inq_iso
   // Allocation, first stage
   logic alloc_want;
   logic alloc_from_notify;
-  prefix_t alloc_prefix;
-  logic [NSAQ-1:0] alloc_exact;
-  logic [NSAQ-1:0] alloc_shorter;  // entry prefix is a proper prefix of the request
+  port_t alloc_detect_port;
+  logic [NSAQ-1:0] detect_equal;  // entry holds the detection prefix
+  logic detect_held;  // a usable entry holds the pending detection prefix
 
   // Allocation, second stage
   logic req_valid;
   logic req_from_notify;
+  prefix_t req_notify_prefix;
+  port_t req_detect_port;
+  logic [NSAQ-1:0] req_notify_equal;
+  logic [NSAQ-1:0] req_notify_shorter;
+  logic [NSAQ-1:0] req_detect_equal;
   prefix_t req_prefix;
   logic [NSAQ-1:0] req_exact;
   logic [NSAQ-1:0] req_shorter;
@@ -122,7 +130,9 @@ module pc_inq_iso
   logic [NSAQ-1:0] xon_owed;
   logic [NSAQ-1:0] enter_xoff;
   logic [NSAQ-1:0] leave_xoff;
-  logic [NSAQ-1:0] resend;
+  logic [NSAQ-1:0] resend;  // without the refresh tick
+  logic [NSAQ-1:0] tick_resend;
+  logic [NSAQ-1:0] xoff_owed_ticked;
   logic [NSAQ-1:0] gap_open;
   logic [GAP_W-1:0] gap_count[NSAQ];
   logic [NSAQ-1:0] link_xoff_next;
@@ -132,8 +142,9 @@ module pc_inq_iso
   logic send_found_next;
   logic send_xon_next;
   logic [IW-1:0] send_index_next;
+  logic [NSAQ-1:0] send_onehot_next;
   prefix_t [NSAQ-1:0] link_prefix_next;
-  logic [15:0] refresh_count;
+  logic [16:0] refresh_ahead;  // cycles since the last tick, plus one
   logic refresh_tick;
   logic send_found;
   logic send_xon;
@@ -149,7 +160,7 @@ module pc_inq_iso
 
   always_comb begin
     for (int k = 0; k < NSAQ; k++) begin
-      commit_hit[k] = enq_valid && enq_q == iq_t'(IQ_SAQ_BASE + k);
+      commit_hit[k] = enq_saq[k];
       usable[k] = cam_valid[k] && !cam_fault[k];
     end
   end
@@ -175,6 +186,9 @@ module pc_inq_iso
     for (int k = 0; k < NSAQ; k++) begin
       notify_exact[k] = notify_valid && notify_len_ok && usable[k] && cam_entry[k] == notify_masked;
       notify_hit |= notify_exact[k];
+      notify_equal[k] = cam_entry[k] == notify_masked;
+      notify_shorter[k] = cam_entry[k].len < notify_masked.len &&
+          prefix_match(notify_masked.prefix, cam_entry[k]);
     end
   end
 
@@ -183,22 +197,21 @@ module pc_inq_iso
 
   // DETECTION
   // A request is raised by a commit that leaves its detection queue at the threshold and is
-  // served in a later cycle, lowest output first.
+  // served in a later cycle, lowest output first. Each entry is compared with the committing
+  // queue directly, so the entries, which wait for the parity of the copies, drive no select.
   always_comb begin
-    for (int o = 0; o < NPORT; o++) begin
-      detect_exact[o] = 1'b0;
-      for (int k = 0; k < NSAQ; k++) begin
-        if (usable[k] && cam_entry[k].len == turns_t'(1)
-            && cam_entry[k].prefix[TURN_W-1:0] == port_t'(o)) begin
-          detect_exact[o] = 1'b1;
-        end
+    detect_exact = 1'b0;
+    for (int k = 0; k < NSAQ; k++) begin
+      if (usable[k] && cam_entry[k].len == turns_t'(1)
+          && cam_entry[k].prefix[TURN_W-1:0] == enq_q[PORT_W-1:0]) begin
+        detect_exact = 1'b1;
       end
     end
   end
 
   assign detect_raise = enq_valid && enq_q < iq_t'(NDQ) && iso_en
       && (dq_cells[enq_q[PORT_W-1:0]] + cell_cnt_t'(enq_cells)) >= xoff_cells
-      && !detect_exact[enq_q[PORT_W-1:0]];
+      && !detect_exact;
 
   always_comb begin
     detect_found = 1'b0;
@@ -222,19 +235,23 @@ module pc_inq_iso
 
   // ALLOCATION, FIRST STAGE
   // The request is picked and compared with the CAM as it stands now. The second stage fixes
-  // up the one entry written and the entries freed in this cycle.
+  // up the one entry written and the entries freed in this cycle. Both candidates are compared
+  // with every entry at once and registered, and the pick is registered beside them and
+  // selects in the second stage. The notification hit waits for the parity of the copies, so
+  // it is followed by no second compare and drives no wide select. No entry is shorter than a
+  // detection prefix, which has one turn.
   always_comb begin
     alloc_from_notify = notify_alloc;
-    alloc_prefix = notify_masked;
-    if (!notify_alloc) begin
-      alloc_prefix.len = turns_t'(1);
-      alloc_prefix.prefix = route_t'(detect_port);
-    end
-    alloc_want = notify_alloc || (detect_found && iso_en && !detect_exact[detect_port]);
+    alloc_detect_port = detect_port;
+    detect_held = 1'b0;
     for (int k = 0; k < NSAQ; k++) begin
-      alloc_exact[k] = cam_entry[k] == alloc_prefix;
-      alloc_shorter[k] = cam_entry[k].len < alloc_prefix.len &&
-          prefix_match(alloc_prefix.prefix, cam_entry[k]);
+      detect_held |= usable[k] && cam_entry[k].len == turns_t'(1)
+          && cam_entry[k].prefix[TURN_W-1:0] == detect_port;
+    end
+    alloc_want = notify_alloc || (detect_found && iso_en && !detect_held);
+    for (int k = 0; k < NSAQ; k++) begin
+      detect_equal[k] = cam_entry[k].len == turns_t'(1)
+          && cam_entry[k].prefix == route_t'(detect_port);
     end
   end
 
@@ -252,9 +269,11 @@ module pc_inq_iso
 
   always_ff @(posedge clk) begin
     req_from_notify <= alloc_from_notify;
-    req_prefix <= alloc_prefix;
-    req_exact <= alloc_exact;
-    req_shorter <= alloc_shorter;
+    req_notify_prefix <= notify_masked;
+    req_detect_port <= alloc_detect_port;
+    req_notify_equal <= notify_equal;
+    req_notify_shorter <= notify_shorter;
+    req_detect_equal <= detect_equal;
     req_usable <= usable;
     for (int k = 0; k < NSAQ; k++) req_len[k] <= cam_entry[k].len;
     last_set_index  <= cam_set_index;
@@ -265,6 +284,18 @@ module pc_inq_iso
   // The entry written last cycle is compared here, from registers, and every other entry
   // keeps its first-stage result while it stays valid. The lost flags are also those of the
   // first stage, to keep the parity checks of the CAM copies off this path.
+  always_comb begin
+    req_prefix  = req_notify_prefix;
+    req_exact   = req_notify_equal;
+    req_shorter = req_notify_shorter;
+    if (!req_from_notify) begin
+      req_prefix.len = turns_t'(1);
+      req_prefix.prefix = route_t'(req_detect_port);
+      req_exact = req_detect_equal;
+      req_shorter = '0;
+    end
+  end
+
   always_comb begin
     for (int k = 0; k < NSAQ; k++) begin
       live_now[k] = cam_valid[k] && req_usable[k];
@@ -383,11 +414,13 @@ module pc_inq_iso
   end
 
   // REFRESH PERIODS
-  assign refresh_tick = refresh_cycles != '0 && refresh_count >= refresh_cycles - 16'd1;
+  // The cycle count is kept plus one, so the tick takes one compare with the register port
+  // and no subtraction. The count itself wraps at 16 bits.
+  assign refresh_tick = refresh_cycles != '0 && refresh_ahead >= {1'b0, refresh_cycles};
 
   always_ff @(posedge clk) begin
-    if (flush || refresh_tick) refresh_count <= '0;
-    else refresh_count <= refresh_count + 16'd1;
+    if (flush || refresh_tick) refresh_ahead <= 17'd1;
+    else refresh_ahead <= {1'b0, refresh_ahead[15:0]} + 17'd1;
   end
 
   // LINK XOFF
@@ -399,77 +432,111 @@ module pc_inq_iso
           && (saq_cells[k] + cell_cnt_t'(enq_cells)) >= xoff_cells;
       leave_xoff[k] = link_xoff[k] && !commit_hit[k] && saq_cells[k] <= xon_cells;
       resend[k] = link_xoff[k] && !leave_xoff[k]
-          && (refresh_tick || commit_hit[k] || (bound_refused && bound_index == IW'(k)));
+          && (commit_hit[k] || (bound_refused && bound_index == IW'(k)));
+      tick_resend[k] = !flush && link_xoff[k] && !leave_xoff[k];
       gap_open[k] = gap_count[k] == GAP_W'(CTRL_MIN_GAP);
     end
   end
 
+  // The threshold compares with the register ports come late, so leaving Xoff is applied
+  // last, over the state that every other event gives.
   always_comb begin
     for (int k = 0; k < NSAQ; k++) begin
       link_xoff_next[k] = link_xoff[k];
       xoff_owed_next[k] = xoff_owed[k];
       xon_owed_next[k] = xon_owed[k];
       gap_next[k] = gap_count[k];
+      if (xoff_ack && send_index == IW'(k)) begin
+        if (send_xon) xon_owed_next[k] = 1'b0;
+        else xoff_owed_next[k] = 1'b0;
+      end
+      if (enter_xoff[k]) begin
+        link_xoff_next[k] = 1'b1;
+        xoff_owed_next[k] = 1'b1;
+        xon_owed_next[k] = 1'b0;
+        gap_next[k] = GAP_W'(CTRL_MIN_GAP);
+      end else begin
+        if (resend[k]) xoff_owed_next[k] = 1'b1;
+        if (xoff_ack && !send_xon && send_index == IW'(k)) begin
+          gap_next[k] = '0;
+        end else if (!gap_open[k]) begin
+          gap_next[k] = gap_count[k] + GAP_W'(1);
+        end
+      end
+      if (leave_xoff[k]) begin
+        link_xoff_next[k] = 1'b0;
+        xoff_owed_next[k] = 1'b0;
+        xon_owed_next[k] = 1'b1;
+        gap_next[k] = gap_count[k];
+      end
       if (flush) begin
         link_xoff_next[k] = 1'b0;
         xoff_owed_next[k] = 1'b0;
         xon_owed_next[k] = 1'b0;
         gap_next[k] = GAP_W'(CTRL_MIN_GAP);
-      end else begin
-        if (xoff_ack && send_index == IW'(k)) begin
-          if (send_xon) xon_owed_next[k] = 1'b0;
-          else xoff_owed_next[k] = 1'b0;
-        end
-        if (enter_xoff[k]) begin
-          link_xoff_next[k] = 1'b1;
-          xoff_owed_next[k] = 1'b1;
-          xon_owed_next[k] = 1'b0;
-          gap_next[k] = GAP_W'(CTRL_MIN_GAP);
-        end else if (leave_xoff[k]) begin
-          link_xoff_next[k] = 1'b0;
-          xoff_owed_next[k] = 1'b0;
-          xon_owed_next[k] = 1'b1;
-        end else begin
-          if (resend[k]) xoff_owed_next[k] = 1'b1;
-          if (xoff_ack && !send_xon && send_index == IW'(k)) begin
-            gap_next[k] = '0;
-          end else if (!gap_open[k]) begin
-            gap_next[k] = gap_count[k] + GAP_W'(1);
-          end
-        end
       end
     end
   end
 
+  // The refresh tick comes late from its compare with the register port, so every outcome
+  // is formed without it and with it, and the tick only selects.
+  assign xoff_owed_ticked = xoff_owed_next | tick_resend;
+
   always_ff @(posedge clk) begin
     link_xoff <= link_xoff_next;
-    xoff_owed <= xoff_owed_next;
+    xoff_owed <= refresh_tick ? xoff_owed_ticked : xoff_owed_next;
     xon_owed  <= xon_owed_next;
     gap_count <= gap_next;
   end
 
   // The word to send is chosen from the next state and registered, so the request and its
   // prefix leave the unit from flops. An XON goes first, lowest entry first.
+  typedef struct packed {
+    logic found;
+    logic xon;
+    logic [IW-1:0] index;
+    logic [NSAQ-1:0] onehot;
+  } word_t;
+
+  function automatic word_t pick_word(input logic [NSAQ-1:0] xoff_ready,
+                                      input logic [NSAQ-1:0] xon_ready);
+    word_t word;
+    logic [NSAQ-1:0] ready;
+    logic [NSAQ-1:0] ready_below;  // a ready entry below this one
+    word.xon = xon_ready != '0;
+    ready = word.xon ? xon_ready : xoff_ready;
+    word.found = word.xon || xoff_ready != '0;
+    ready_below[0] = 1'b0;
+    for (int k = 1; k < NSAQ; k++) ready_below[k] = ready_below[k-1] || ready[k-1];
+    word.onehot = ready & ~ready_below;
+    if (!word.found) word.onehot[0] = 1'b1;
+    word.index = '0;
+    for (int k = 0; k < NSAQ; k++) begin
+      if (word.onehot[k]) word.index |= IW'(k);
+    end
+    return word;
+  endfunction
+
+  logic [NSAQ-1:0] gap_full_next;
+  word_t word_plain;
+  word_t word_ticked;
+  word_t word_next;
+  prefix_t word_prefix_next;
+
   always_comb begin
-    send_found_next = 1'b0;
-    send_xon_next   = 1'b0;
-    send_index_next = '0;
-    for (int k = NSAQ - 1; k >= 0; k--) begin
-      if (xoff_owed_next[k] && gap_next[k] == GAP_W'(CTRL_MIN_GAP)) begin
-        send_found_next = 1'b1;
-        send_index_next = IW'(k);
-      end
-    end
-    for (int k = NSAQ - 1; k >= 0; k--) begin
-      if (xon_owed_next[k]) begin
-        send_found_next = 1'b1;
-        send_xon_next   = 1'b1;
-        send_index_next = IW'(k);
-      end
-    end
+    for (int k = 0; k < NSAQ; k++) gap_full_next[k] = gap_next[k] == GAP_W'(CTRL_MIN_GAP);
+    word_plain = pick_word(xoff_owed_next & gap_full_next, xon_owed_next);
+    word_ticked = pick_word(xoff_owed_ticked & gap_full_next, xon_owed_next);
+    word_next = refresh_tick ? word_ticked : word_plain;
+    send_found_next = word_next.found;
+    send_xon_next = word_next.xon;
+    send_index_next = word_next.index;
+    send_onehot_next = word_next.onehot;
+    word_prefix_next = '0;
     for (int k = 0; k < NSAQ; k++) begin
       link_prefix_next[k] = (cam_set_valid && cam_set_index == IW'(k)) ? cam_set_prefix :
           link_prefix[k];
+      word_prefix_next |= send_onehot_next[k] ? link_prefix_next[k] : '0;
     end
   end
 
@@ -477,7 +544,7 @@ module pc_inq_iso
     send_found  <= send_found_next;
     send_xon    <= send_xon_next;
     send_index  <= send_index_next;
-    xoff_prefix <= link_prefix_next[send_index_next];
+    xoff_prefix <= word_prefix_next;
   end
 
   assign xoff_req = send_found;

@@ -18,8 +18,6 @@ module pc_inq_lookup
     input logic                set_valid,
     input logic    [SAQ_W-1:0] set_index,
     input prefix_t             set_prefix,
-    input logic                free_valid,
-    input logic    [SAQ_W-1:0] free_index,
     input prefix_t [ NSAQ-1:0] entry,
 
     // STAGE 2, COMMIT
@@ -30,6 +28,7 @@ module pc_inq_lookup
     output logic                  stage_valid,
     output logic                  enq_valid,
     output iq_t                   enq_q,
+    output logic      [ NSAQ-1:0] enq_saq,        // enq_valid into each SAQ
     output header_t               enq_hdr,
     output route_t                enq_route,
     output pkt_cells_t            enq_cells,
@@ -45,6 +44,9 @@ module pc_inq_lookup
   logic [NSAQ-1:0] match_next;
   turns_t [NSAQ-1:0] len_next;
   logic [NSAQ-1:0] hit_next;
+  logic [NSAQ-1:0] match_set;  // with the entry written in this cycle
+  turns_t [NSAQ-1:0] len_set;
+  logic [NSAQ-1:0] hit_set;
   logic stage_fits;
   port_t stage_out;
   logic hit;
@@ -55,15 +57,18 @@ module pc_inq_lookup
 
   // STAGE 1
   // A CAM entry written in this cycle is folded into the registered vector, so stage 2 sees the
-  // CAM as it stands at the start of the commit cycle.
+  // CAM as it stands at the start of the commit cycle. The write comes late, so the vector is
+  // formed with and without it and the write only selects. An entry that a header in stage 1
+  // matches is held and never freed in that cycle, so a free changes no match here.
   always_comb begin
     for (int k = 0; k < NSAQ; k++) begin
       match_next[k] = lookup_match[k];
       len_next[k]   = entry[k].len;
-      if (free_valid && free_index == SAQ_W'(k)) match_next[k] = 1'b0;
-      if (set_valid && set_index == SAQ_W'(k)) begin
-        match_next[k] = prefix_match(route_in, set_prefix);
-        len_next[k]   = set_prefix.len;
+      match_set[k]  = match_next[k];
+      len_set[k]    = len_next[k];
+      if (set_index == SAQ_W'(k)) begin
+        match_set[k] = prefix_match(route_in, set_prefix);
+        len_set[k]   = set_prefix.len;
       end
     end
   end
@@ -88,12 +93,19 @@ module pc_inq_lookup
         if (j > k && match_next[j] && len_next[j] > len_next[k]) hit_next[k] = 1'b0;
       end
     end
+    for (int k = 0; k < NSAQ; k++) begin
+      hit_set[k] = match_set[k];
+      for (int j = 0; j < NSAQ; j++) begin
+        if (j < k && match_set[j] && len_set[j] >= len_set[k]) hit_set[k] = 1'b0;
+        if (j > k && match_set[j] && len_set[j] > len_set[k]) hit_set[k] = 1'b0;
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
     if (hdr_valid) begin
-      stage_match <= match_next;
-      hit_onehot <= hit_next;
+      stage_match <= set_valid ? match_set : match_next;
+      hit_onehot <= set_valid ? hit_set : hit_next;
       stage_fits <= avail_cells >= cell_cnt_t'(cells_of(hdr.len));
       stage_out <= out_port;
       enq_hdr <= hdr;
@@ -121,6 +133,7 @@ module pc_inq_lookup
   // makes it drop them, so the reset does not reach them from the port.
   assign hdr_accept = stage_valid && !fenced && !refuse_busy && (hit || stage_fits);
   assign enq_valid = hdr_accept && !flush;
+  assign enq_saq = enq_valid ? hit_onehot : '0;
   assign refused = stage_valid && !enq_valid;
   assign bound_refused = stage_valid && !flush && !fenced && bound_full;
   assign bound_index = hit_index;

@@ -11,7 +11,7 @@ module pc_inq_room
     input plen_t hdr_len,
     input logic stage_valid,
     input logic enq_valid,
-    input iq_t enq_q,
+    input logic [NSAQ-1:0] enq_saq,  // enq_valid into each SAQ
     input pkt_cells_t enq_cells,
     input logic deq_valid,
     input iq_t deq_q,
@@ -19,6 +19,8 @@ module pc_inq_room
     input cell_cnt_t [NSAQ-1:0] saq_pkts,
     input cell_cnt_t free_cells,
     input pkt_cells_t xfer_freed,
+    input pkt_cells_t xfer_ending,  // freed if the crossbar takes the beat
+    input logic xfer_take,  // the crossbar's ready
     input iq_t xfer_freed_q,
     input pkt_cells_t discard_freed,
     input iq_t discard_freed_q,
@@ -36,12 +38,13 @@ module pc_inq_room
   cell_cnt_t unused_cells;  // not held by a committed packet
   cell_cnt_t [NSAQ-1:0] granted_cells;  // granted or discarded, not yet freed
   cell_cnt_t [NSAQ-1:0] saq_cells_next;
+  cell_cnt_t [NSAQ-1:0][1:0][1:0] saq_cells_case;  // by commit into the SAQ, then beat taken
+  cell_cnt_t [NSAQ-1:0][1:0][1:0] reserve_case;
   cell_cnt_t [NSAQ-1:0] reserve_base;  // reserve of the SAQ if its entry is valid
   cell_cnt_t [NSAQ-1:0] reserve_left;
   cell_cnt_t [NSAQ-1:0] reserve_base_next;
   logic [NSAQ-1:0] reserve_short;  // reserve base below the cells in lookup stage 2
   cell_cnt_t avail_now;  // room before reserves
-  cell_cnt_t avail_held;  // reserves and the header in lookup stage 2
 
   // BUFFER ACCOUNTING
   // A packet holds all its cells from its commit until its last row is read or it is discarded.
@@ -91,12 +94,24 @@ module pc_inq_room
 
   // The SAQ counts and reserves are kept in registers of their own, equal to the queued plus
   // granted cells, so that no adder of the counts sits on the path into the available cells.
+  // A commit into the SAQ and the crossbar's ready come late, so every outcome of the two is
+  // formed and they only select.
+  function automatic cell_cnt_t reserve_of(input cell_cnt_t cells);
+    return (cells < cell_cnt_t'(SAQ_BOUND_CELLS)) ? cell_cnt_t'(SAQ_BOUND_CELLS) - cells : '0;
+  endfunction
+
   always_comb begin
     for (int k = 0; k < NSAQ; k++) begin
-      saq_cells_next[k] = saq_cells[k]
-          + ((enq_valid && enq_q == iq_t'(IQ_SAQ_BASE + k)) ? cell_cnt_t'(enq_cells) : '0)
-          - ((xfer_freed_q == iq_t'(IQ_SAQ_BASE + k)) ? cell_cnt_t'(xfer_freed) : '0)
-          - ((discard_freed_q == iq_t'(IQ_SAQ_BASE + k)) ? cell_cnt_t'(discard_freed) : '0);
+      for (int e = 0; e < 2; e++) begin
+        for (int t = 0; t < 2; t++) begin
+          saq_cells_case[k][e][t] = saq_cells[k] + ((e == 1) ? cell_cnt_t'(enq_cells) : '0)
+              - ((discard_freed_q == iq_t'(IQ_SAQ_BASE + k)) ? cell_cnt_t'(discard_freed) : '0)
+              - ((t == 1 && xfer_freed_q == iq_t'(IQ_SAQ_BASE + k)) ? cell_cnt_t'(xfer_ending)
+              : '0);
+          reserve_case[k][e][t] = reserve_of(saq_cells_case[k][e][t]);
+        end
+      end
+      saq_cells_next[k] = saq_cells_case[k][enq_saq[k]][xfer_take];
     end
   end
 
@@ -105,8 +120,7 @@ module pc_inq_room
       if (flush || buf_flush) begin
         reserve_base_next[k] = cell_cnt_t'(SAQ_BOUND_CELLS);
       end else begin
-        reserve_base_next[k] = (saq_cells_next[k] < cell_cnt_t'(SAQ_BOUND_CELLS)) ?
-            cell_cnt_t'(SAQ_BOUND_CELLS) - saq_cells_next[k] : '0;
+        reserve_base_next[k] = reserve_case[k][enq_saq[k]][xfer_take];
       end
     end
   end
@@ -126,15 +140,42 @@ module pc_inq_room
 
   assign stage_cells_next = hdr_valid ? cells_of(hdr_len) : enq_cells;
 
+  // The header in stage 2 has cells, registered with it, to keep the compare off the refusal.
+  logic stage_has_cells;
+
+  always_ff @(posedge clk) stage_has_cells <= stage_cells_next != '0;
+
+  // A reserve is below the header's cells exactly when the header has cells and the SAQ's
+  // cells and the header's together pass the bound, which takes one sum and no subtraction.
+  function automatic logic short_of(input cell_cnt_t cells, input pkt_cells_t header);
+    return header != '0
+        && ({1'b0, cells} + (CELL_CNT_W + 1)'(header)) > (CELL_CNT_W + 1)'(SAQ_BOUND_CELLS);
+  endfunction
+
+  logic [NSAQ-1:0][1:0][1:0] short_case;
+
+  always_comb begin
+    for (int k = 0; k < NSAQ; k++) begin
+      for (int e = 0; e < 2; e++) begin
+        for (int t = 0; t < 2; t++)
+        short_case[k][e][t] = short_of(saq_cells_case[k][e][t], stage_cells_next);
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int k = 0; k < NSAQ; k++) begin
-      reserve_short[k] <= reserve_base_next[k] < cell_cnt_t'(stage_cells_next);
+      if (flush || buf_flush) begin
+        reserve_short[k] <= cell_cnt_t'(SAQ_BOUND_CELLS) < cell_cnt_t'(stage_cells_next);
+      end else begin
+        reserve_short[k] <= short_case[k][enq_saq[k]][xfer_take];
+      end
     end
   end
 
   always_comb begin
     for (int k = 0; k < NSAQ; k++) begin
-      entry_full[k] = saq_valid[k] ? reserve_short[k] : enq_cells != '0;
+      entry_full[k] = saq_valid[k] ? reserve_short[k] : stage_has_cells;
     end
   end
 
@@ -148,46 +189,53 @@ module pc_inq_room
   end
 
   // The buffer's own free count also bounds the room, in case it frees cells later than here.
-  assign avail_now  = (free_cells < unused_cells) ? free_cells : unused_cells;
+  assign avail_now = (free_cells < unused_cells) ? free_cells : unused_cells;
 
   // AVAILABLE CELLS REGISTER
   // Flow control raises its received count in the cycle after a header, so the register takes
   // the cells of a header in either lookup stage and a new SAQ's reserve off at once, until the
   // commit reaches the counts. Otherwise the limit would run ahead of the buffer. A refused
   // header is taken off too and comes back two cycles later.
-  assign avail_held = reserved_cells + (stage_valid ? cell_cnt_t'(enq_cells) : '0);
 
   // Every result is formed ahead of the allocation decisions, which come late through the
-  // CAM and only select. The room left after zero, one or two reserves is formed from
-  // registers, and the cells of a header in stage 1, which arrive from the port, take one
-  // subtraction more. A flush and an unready buffer likewise only clear the registers,
+  // CAM and only select. The room left after zero, one or two reserves is one sum each, of
+  // registers and the cells of a header in stage 1, which arrive from the port. A sum below
+  // zero leaves no room. A flush and an unready buffer likewise only clear the registers,
   // because the buffer's ready falls in the cycle of a flush.
   typedef logic signed [CELL_CNT_W+1:0] room_t;
 
+  room_t stage_held;
+  room_t header_cells;
   room_t room_none;
   room_t room_one;
   room_t room_two;
-  room_t header_cells;
   cell_cnt_t avail_kept;
   cell_cnt_t avail_reserved;
   cell_cnt_t shown_kept;
   cell_cnt_t shown_reserved;
 
-  function automatic cell_cnt_t room_left(input room_t room, input room_t taken);
-    room_t left;
-    left = room - taken;
-    return (left > 0) ? cell_cnt_t'(left) : '0;
+  function automatic cell_cnt_t room_left(input room_t room);
+    return room[CELL_CNT_W+1] ? '0 : cell_cnt_t'(room);
   endfunction
 
+  room_t [NSAQ-1:0] reserve_held;
+  room_t room_base;  // registers only
+
   always_comb begin
-    room_none = room_t'(avail_now) - room_t'(avail_held);
-    room_one = room_none - room_t'(SAQ_BOUND_CELLS);
-    room_two = room_none - room_t'(2 * SAQ_BOUND_CELLS);
+    stage_held = stage_valid ? room_t'(enq_cells) : '0;
     header_cells = hdr_valid ? room_t'(cells_of(hdr_len)) : '0;
-    avail_kept = room_left(room_none, header_cells);
-    avail_reserved = room_left(room_one, header_cells);
+    room_base = room_t'(avail_now) - stage_held;
+    for (int k = 0; k < NSAQ; k++) begin
+      reserve_held[k] = saq_valid[k] ? room_t'(reserve_base[k]) : '0;
+      room_base -= reserve_held[k];
+    end
+    room_none = room_base - header_cells;
+    room_one = room_base - header_cells - room_t'(SAQ_BOUND_CELLS);
+    room_two = room_base - header_cells - room_t'(2 * SAQ_BOUND_CELLS);
+    avail_kept = room_left(room_none);
+    avail_reserved = room_left(room_one);
     shown_kept = avail_reserved;
-    shown_reserved = room_left(room_two, header_cells);
+    shown_reserved = room_left(room_two);
   end
 
   always_ff @(posedge clk) begin
@@ -204,10 +252,9 @@ module pc_inq_room
   always_ff @(posedge clk) begin
     if (flush || !buf_ready || side_busy) begin
       avail_shown <= '0;
-    end else if (alloc_next) begin
-      avail_shown <= saq_set_valid ? shown_reserved : shown_kept;
     end else begin
-      avail_shown <= saq_set_valid ? avail_reserved : avail_kept;
+      avail_shown <= alloc_next ? (saq_set_valid ? shown_reserved : shown_kept)
+          : (saq_set_valid ? avail_reserved : avail_kept);
     end
   end
 

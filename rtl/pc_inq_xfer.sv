@@ -45,6 +45,7 @@ module pc_inq_xfer
 
     // FREED CELLS
     output pkt_cells_t xfer_freed,
+    output pkt_cells_t xfer_ending,     // freed if the crossbar takes the beat
     output iq_t        xfer_freed_q,
     output pkt_cells_t discard_freed,
     output iq_t        discard_freed_q,
@@ -189,7 +190,10 @@ module pc_inq_xfer
   end
 
   assign discard_busy = drop_count != '0;
-  assign discard_freed = discard_taken ? cells_of(drop_len[drop_read]) : '0;
+  // The freed count leaves out the port reset and the buffer flush, which clear every count
+  // that takes it, so it does not wait for them.
+  assign discard_freed = (drop_count != '0 && started == pending && rd_start_ready) ?
+      cells_of(drop_len[drop_read]) : '0;
   assign discard_freed_q = drop_q[drop_read];
 
   // HEAD ENTRY
@@ -224,8 +228,9 @@ module pc_inq_xfer
   assign null_close = running && head_null;
   assign rd_ready = !flush && !close_pending && running && !head_null && beat_ready;
   // The freed count leaves out the port reset, which clears every count that takes it.
-  assign xfer_freed = (running && !close_pending && normal_base && beat_ready && rd_last
-      && !head_null) ? cells_of(head_hdr.len) : '0;
+  assign xfer_ending = (running && !close_pending && normal_base && rd_last && !head_null)
+      ? cells_of(head_hdr.len) : '0;
+  assign xfer_freed = beat_ready ? xfer_ending : '0;
   assign xfer_freed_q = entry_q[head_ptr];
 
   always_ff @(posedge clk) begin
