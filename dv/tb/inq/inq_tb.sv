@@ -2470,6 +2470,92 @@ module inq_tb;
     cfg_iso_en = 1'b0;
   endtask
 
+  // DIRECTED: THE CYCLE AFTER A CAM WRITE
+  // A header whose lookup starts in the cycle after its entry is written, a second request
+  // for a prefix written in the cycle before, and a nested request whose parent is written in
+  // the cycle before while a packet of the flow commits to that parent.
+  task automatic write_after_test();
+    route_t flow;
+    prefix_t outer;
+    prefix_t inner;
+    int k;
+    int outer_k;
+    int inner_k;
+    int refused_before;
+    int reorders_before;
+
+    iso_start("before writes read in the next cycle");
+    flow = turns(4, 6, 2);
+    outer = make_prefix(2, flow);
+    inner = make_prefix(3, flow);
+
+    // lookup stage 1 in the cycle after the write
+    while (rx_state != RX_IDLE || rx_gap > 0) step();
+    notify_now(inner, 0, port_t'(PORT));
+    step();
+    k = entry_of(inner);
+    check(k >= 0, "entry written before the header");
+    force_header = 1;
+    force_header_len = 4;
+    force_route_valid = 1;
+    force_route = flow;
+    step();
+    step();
+    check(k >= 0 && queues[IQ_SAQ_BASE+k].size() == 1 && queues[4].size() == 0
+              && shown_entry(inner) == k,
+          "header looked up in the cycle after the write goes to the new entry");
+    while (rx_state != RX_IDLE) step();
+    notify_now(inner, 1, port_t'(PORT));
+    iso_end("lookup after a write");
+
+    // the same prefix requested again in the cycle after its write is dropped, not refused
+    iso_start("before a repeated request");
+    refused_before = seen_refusals;
+    notify_now(outer, 0, port_t'(PORT));
+    notify_now(outer, 0, port_t'(PORT));
+    run(3);
+    check(model_entries() == 1 && shown_count(outer) == 1 && seen_refusals == refused_before,
+          "second request for a prefix written the cycle before makes no entry and no event");
+    notify_now(outer, 1, port_t'(PORT));
+    iso_end("repeated request");
+
+    // nested request in the cycle after its parent's write, with a packet committed to the
+    // parent in the nested entry's write cycle, so the nested entry waits for that packet
+    iso_start("before a nested request");
+    reorders_before = reorders;
+    while (rx_state != RX_IDLE || rx_gap > 0) step();
+    notify_now(outer, 0, port_t'(PORT));
+    force_header = 1;
+    force_header_len = 6;
+    force_route_valid = 1;
+    force_route = flow;
+    notify_now(inner, 0, port_t'(PORT));
+    step();
+    outer_k = entry_of(outer);
+    inner_k = entry_of(inner);
+    check(outer_k >= 0 && inner_k >= 0 && queues[IQ_SAQ_BASE+outer_k].size() == 1,
+          "packet of the flow committed to the parent in the nested write cycle");
+    check(inner_k >= 0 && m_blocked[inner_k], "nested entry starts blocked behind that packet");
+    run(1);
+    check(inner_k >= 0 && obs.in_blocked[inner_k] === 1'b1, "port shows the nested entry blocked");
+    while (rx_state != RX_IDLE) step();
+    send(flow, 2);
+    send(flow, 2);
+    check(inner_k >= 0 && queues[IQ_SAQ_BASE+inner_k].size() == 2,
+          "later packets of the flow go to the nested entry");
+    notify_now(outer, 1, port_t'(PORT));
+    notify_now(inner, 1, port_t'(PORT));
+    grant_prefer_high = 1;
+    grant_enable = 1;
+    grant_percent = 100;
+    while (model_packets() > 0 || transfers.size() > 0) step();
+    grant_enable = 0;
+    grant_prefer_high = 0;
+    check(reorders == reorders_before, "flow order kept across the nested write");
+    iso_end("nested request");
+    cfg_iso_en = 1'b0;
+  endtask
+
   // ISOLATION STATE AS THE PORT SHOWS IT
   function automatic int shown_entry(input prefix_t prefix);
     for (int k = 0; k < NSAQ; k++) begin
@@ -3319,6 +3405,7 @@ module inq_tb;
     repair_test();
     lost_test();
     lookup_alloc_test();
+    write_after_test();
     model_case_tests();
     reserve_boundary_test();
     alloc_events_test();
