@@ -167,9 +167,12 @@ module pc_inq_iso
 
   // ENTRY COPIES
   // Link words and head outputs read a copy taken at allocation, so a lost entry still sends
-  // its XON with the right prefix and its packets still go to the right output.
+  // its XON with the right prefix and its packets still go to the right output. The copies
+  // are reset, because the fence of every SAQ head is formed from its output whether or not
+  // the entry is valid.
   always_ff @(posedge clk) begin
-    if (cam_set_valid) link_prefix[cam_set_index] <= cam_set_prefix;
+    if (flush) link_prefix <= '0;
+    else if (cam_set_valid) link_prefix[cam_set_index] <= cam_set_prefix;
   end
 
   always_comb begin

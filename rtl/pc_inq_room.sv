@@ -157,8 +157,9 @@ module pc_inq_room
   always_comb begin
     for (int k = 0; k < NSAQ; k++) begin
       for (int e = 0; e < 2; e++) begin
-        for (int t = 0; t < 2; t++)
-        short_case[k][e][t] = short_of(saq_cells_case[k][e][t], stage_cells_next);
+        for (int t = 0; t < 2; t++) begin
+          short_case[k][e][t] = short_of(saq_cells_case[k][e][t], stage_cells_next);
+        end
       end
     end
   end
@@ -196,7 +197,7 @@ module pc_inq_room
   // the cells of a header in either lookup stage and a new SAQ's reserve off at once, until the
   // commit reaches the counts. Otherwise the limit would run ahead of the buffer. A refused
   // header is taken off too and comes back two cycles later.
-
+  //
   // Every result is formed ahead of the allocation decisions, which come late through the
   // CAM and only select. The room left after zero, one or two reserves is one sum each, of
   // registers and the cells of a header in stage 1, which arrive from the port. A sum below
