@@ -125,12 +125,22 @@ module pc_sram_2p_model #(
   end
 
   // FAULT INJECTION
+  export "DPI-C" function pc_sram_flip;
+
   function automatic void flip_bit(input int address, input int bit_index);
     if (address < 0 || address >= DEPTH || bit_index < 0 || bit_index >= DATA_W) begin
       $error("%m: flip_bit(%0d, %0d) out of range", address, bit_index);
     end else begin
       memory[address][bit_index] = !memory[address][bit_index];
     end
+  endfunction
+
+  // The same flip for a caller that reaches the model by its scope. Returns 0, or -1 when the
+  // address or bit is out of range.
+  function automatic int pc_sram_flip(input int address, input int bit_index);
+    if (address < 0 || address >= DEPTH || bit_index < 0 || bit_index >= DATA_W) return -1;
+    flip_bit(address, bit_index);
+    return 0;
   endfunction
 
 endmodule
