@@ -56,13 +56,22 @@ lint-slang-sva:
 elab:
 	$(ELAB_CMD)
 
+# RAM FAULT INJECTION
+# dv/fault/fault.f binds a fault module into every RAM wrapper of a testbench build. It flips
+# the bits of a flop array through VPI, so those builds open the arrays to VPI.
+FAULT_F := dv/fault/fault.f
+FAULT_VLT := dv/fault/pc_ram_2p_fault.vlt
+FAULT_SRC := $(FAULT_F) $(FAULT_VLT) $(shell cat $(FAULT_F))
+fault_options = $(if $(shell grep -x -e '-f $(FAULT_F)' $(1)),--vpi $(FAULT_VLT))
+
 # UNIT TESTBENCHES
 # dv/tb/NAME/tb.f lists the sources of testbench NAME_tb, checkers included. The data-flow
 # optimizer is off in these builds. Its temporaries are numbered across the whole model, so a
 # one-line mutant renumbers them, changes the model header and compiles every file again.
-$(BUILD)/tb/%/sim: dv/tb/%/tb.f $(shell cat $(RTL_F) $(SVA_F)) $(wildcard dv/tb/*/*.sv)
+$(BUILD)/tb/%/sim: dv/tb/%/tb.f $(shell cat $(RTL_F) $(SVA_F) $(SIM_F)) $(wildcard dv/tb/*/*.sv) $(FAULT_SRC)
 	mkdir -p $(@D)
-	$(VERILATOR_SIM) -fno-dfg --main --timing -Mdir $(@D)/obj -f $(SIM_F) -f dv/tb/$*/tb.f \
+	$(VERILATOR_SIM) $(call fault_options,dv/tb/$*/tb.f) -fno-dfg --main --timing -Mdir $(@D)/obj \
+		-f $(SIM_F) -f dv/tb/$*/tb.f \
 		--top-module $*_tb -o ../sim >$(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 	$(call CXX_MAKE,$(@D)/obj,V$*_tb) >>$(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
@@ -77,10 +86,11 @@ $(BUILD)/tb/outq/sim: SIM_OPT = -O0
 FABRIC_SRC := $(filter-out dv/fabric/selftest.cpp,$(wildcard dv/fabric/*.cpp))
 FABRIC_SV := $(wildcard dv/fabric/*.sv) $(wildcard dv/fabric/*.vlt)
 FABRIC_CFLAGS ?= -std=c++17
-obj/pc_fabric: $(shell cat $(RTL_F) $(SVA_F) $(SIM_F)) $(FABRIC_SRC) $(FABRIC_SV) $(wildcard dv/fabric/*.h)
+obj/pc_fabric: $(shell cat $(RTL_F) $(SVA_F) $(SIM_F)) $(FABRIC_SRC) $(FABRIC_SV) $(wildcard dv/fabric/*.h) $(FAULT_SRC)
 	mkdir -p obj $(BUILD)/fabric
-	$(VERILATOR_SIM) -CFLAGS "$(FABRIC_CFLAGS)" -CFLAGS -I$(CURDIR)/include -CFLAGS -I$(CURDIR)/dv/fabric \
-		-Mdir $(BUILD)/fabric/obj -f $(RTL_F) -f $(SVA_F) -f $(SIM_F) $(FABRIC_SV) --top-module pc_switch \
+	$(VERILATOR_SIM) --vpi -CFLAGS "$(FABRIC_CFLAGS)" -CFLAGS -I$(CURDIR)/include -CFLAGS -I$(CURDIR)/dv/fabric \
+		-Mdir $(BUILD)/fabric/obj -f $(RTL_F) -f $(SVA_F) -f $(SIM_F) $(FAULT_VLT) -f $(FAULT_F) $(FABRIC_SV) \
+		--top-module pc_switch \
 		$(FABRIC_SRC) -o pc_fabric >$(BUILD)/fabric/build.log 2>&1 \
 		|| (tail -40 $(BUILD)/fabric/build.log; exit 1)
 	$(call CXX_MAKE,$(BUILD)/fabric/obj,Vpc_switch) >>$(BUILD)/fabric/build.log 2>&1 \

@@ -25,19 +25,16 @@ module pc_ram_2p #(
   localparam int COLUMNS = (WIDTH + FULL_W - 1) / FULL_W;
   localparam int LAST_BITS = WIDTH - (COLUMNS - 1) * FULL_W;
   localparam int LAST_W = (LAST_BITS <= 8) ? 8 : (LAST_BITS <= 16) ? 16 : 32;
-  localparam int FLOP_DEPTH = USE_MACRO ? 2 : DEPTH;
-  localparam int FLOP_AW = $clog2(FLOP_DEPTH);
 
   if (USE_MACRO && (DEPTH > 512 || COLUMNS > MAX_COLUMNS)) begin : g_unsupported
     $error("pc_ram_2p: no macro arrangement for %0d x %0d", DEPTH, WIDTH);
   end
 
   // FLOP ARRAY
-  logic [WIDTH-1:0] memory[FLOP_DEPTH];
-
   if (!USE_MACRO) begin : g_flop
-    // Plain always, because fault injection writes the array too.
-    always @(posedge clk) begin
+    logic [WIDTH-1:0] memory[DEPTH];
+
+    always_ff @(posedge clk) begin
       if (wr_en) memory[wr_addr] <= wr_data;
     end
 
@@ -47,282 +44,41 @@ module pc_ram_2p #(
   end
 
   // MACRO COLUMNS
-  // Generate case, not if-else, because Verilator loses the names below under if-else chains.
-  for (genvar column = 0; column < MAX_COLUMNS; column++) begin : g_column
+  for (genvar column = 0; column < COLUMNS; column++) begin : g_column
     localparam int BASE = column * FULL_W;
     localparam int COLUMN_W = (column == COLUMNS - 1) ? LAST_W : FULL_W;
     localparam int USED_W = (column == COLUMNS - 1) ? LAST_BITS : FULL_W;
 
-    case (USE_MACRO && column < COLUMNS)
-      1'b1: begin : g_used
-        logic [MACRO_AW-1:0] write_address;
-        logic [MACRO_AW-1:0] read_address;
-        logic [COLUMN_W-1:0] write_column;
-        logic [COLUMN_W-1:0] read_column;
-        // Port A only writes, and a narrow last column leaves spare bits.
-        /* verilator lint_off UNUSEDSIGNAL */
-        logic [COLUMN_W-1:0] write_dout;
-        logic [COLUMN_W-1:0] read_spare;
-        /* verilator lint_on UNUSEDSIGNAL */
+    if (USE_MACRO) begin : g_used
+      logic [MACRO_AW-1:0] write_address;
+      logic [MACRO_AW-1:0] read_address;
+      logic [COLUMN_W-1:0] write_column;
+      logic [COLUMN_W-1:0] read_column;
+      // Port A only writes, and a narrow last column leaves spare bits.
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic [COLUMN_W-1:0] write_dout;
+      logic [COLUMN_W-1:0] read_spare;
+      /* verilator lint_on UNUSEDSIGNAL */
 
-        assign write_address = MACRO_AW'(wr_addr);
-        assign read_address = MACRO_AW'(rd_addr);
-        assign write_column = COLUMN_W'(wr_data[BASE+:USED_W]);
-        assign rd_data[BASE+:USED_W] = read_column[USED_W-1:0];
-        assign read_spare = read_column;
+      assign write_address = MACRO_AW'(wr_addr);
+      assign read_address = MACRO_AW'(rd_addr);
+      assign write_column = COLUMN_W'(wr_data[BASE+:USED_W]);
+      assign rd_data[BASE+:USED_W] = read_column[USED_W-1:0];
+      assign read_spare = read_column;
 
-        case (MACRO_DEPTH * 1000 + COLUMN_W)
-          256008: begin : g_sram
-            RM_IHPSG13_2P_256x8_c2_bm_bist u_sram (
-                .A_CLK(clk),
-                .A_MEN(wr_en),
-                .A_WEN(1'b1),
-                .A_REN(1'b0),
-                .A_ADDR(write_address),
-                .A_DIN(write_column),
-                .A_DLY(1'b1),
-                .A_DOUT(write_dout),
-                .A_BM('1),
-                .A_BIST_CLK(1'b0),
-                .A_BIST_EN(1'b0),
-                .A_BIST_MEN(1'b0),
-                .A_BIST_WEN(1'b0),
-                .A_BIST_REN(1'b0),
-                .A_BIST_ADDR('0),
-                .A_BIST_DIN('0),
-                .A_BIST_BM('0),
-                .B_CLK(clk),
-                .B_MEN(rd_en),
-                .B_WEN(1'b0),
-                .B_REN(1'b1),
-                .B_ADDR(read_address),
-                .B_DIN('0),
-                .B_DLY(1'b1),
-                .B_DOUT(read_column),
-                .B_BM('0),
-                .B_BIST_CLK(1'b0),
-                .B_BIST_EN(1'b0),
-                .B_BIST_MEN(1'b0),
-                .B_BIST_WEN(1'b0),
-                .B_BIST_REN(1'b0),
-                .B_BIST_ADDR('0),
-                .B_BIST_DIN('0),
-                .B_BIST_BM('0)
-            );
-          end
-          256016: begin : g_sram
-            RM_IHPSG13_2P_256x16_c2_bm_bist u_sram (
-                .A_CLK(clk),
-                .A_MEN(wr_en),
-                .A_WEN(1'b1),
-                .A_REN(1'b0),
-                .A_ADDR(write_address),
-                .A_DIN(write_column),
-                .A_DLY(1'b1),
-                .A_DOUT(write_dout),
-                .A_BM('1),
-                .A_BIST_CLK(1'b0),
-                .A_BIST_EN(1'b0),
-                .A_BIST_MEN(1'b0),
-                .A_BIST_WEN(1'b0),
-                .A_BIST_REN(1'b0),
-                .A_BIST_ADDR('0),
-                .A_BIST_DIN('0),
-                .A_BIST_BM('0),
-                .B_CLK(clk),
-                .B_MEN(rd_en),
-                .B_WEN(1'b0),
-                .B_REN(1'b1),
-                .B_ADDR(read_address),
-                .B_DIN('0),
-                .B_DLY(1'b1),
-                .B_DOUT(read_column),
-                .B_BM('0),
-                .B_BIST_CLK(1'b0),
-                .B_BIST_EN(1'b0),
-                .B_BIST_MEN(1'b0),
-                .B_BIST_WEN(1'b0),
-                .B_BIST_REN(1'b0),
-                .B_BIST_ADDR('0),
-                .B_BIST_DIN('0),
-                .B_BIST_BM('0)
-            );
-          end
-          256032: begin : g_sram
-            RM_IHPSG13_2P_256x32_c2_bm_bist u_sram (
-                .A_CLK(clk),
-                .A_MEN(wr_en),
-                .A_WEN(1'b1),
-                .A_REN(1'b0),
-                .A_ADDR(write_address),
-                .A_DIN(write_column),
-                .A_DLY(1'b1),
-                .A_DOUT(write_dout),
-                .A_BM('1),
-                .A_BIST_CLK(1'b0),
-                .A_BIST_EN(1'b0),
-                .A_BIST_MEN(1'b0),
-                .A_BIST_WEN(1'b0),
-                .A_BIST_REN(1'b0),
-                .A_BIST_ADDR('0),
-                .A_BIST_DIN('0),
-                .A_BIST_BM('0),
-                .B_CLK(clk),
-                .B_MEN(rd_en),
-                .B_WEN(1'b0),
-                .B_REN(1'b1),
-                .B_ADDR(read_address),
-                .B_DIN('0),
-                .B_DLY(1'b1),
-                .B_DOUT(read_column),
-                .B_BM('0),
-                .B_BIST_CLK(1'b0),
-                .B_BIST_EN(1'b0),
-                .B_BIST_MEN(1'b0),
-                .B_BIST_WEN(1'b0),
-                .B_BIST_REN(1'b0),
-                .B_BIST_ADDR('0),
-                .B_BIST_DIN('0),
-                .B_BIST_BM('0)
-            );
-          end
-          512008: begin : g_sram
-            RM_IHPSG13_2P_512x8_c2_bm_bist u_sram (
-                .A_CLK(clk),
-                .A_MEN(wr_en),
-                .A_WEN(1'b1),
-                .A_REN(1'b0),
-                .A_ADDR(write_address),
-                .A_DIN(write_column),
-                .A_DLY(1'b1),
-                .A_DOUT(write_dout),
-                .A_BM('1),
-                .A_BIST_CLK(1'b0),
-                .A_BIST_EN(1'b0),
-                .A_BIST_MEN(1'b0),
-                .A_BIST_WEN(1'b0),
-                .A_BIST_REN(1'b0),
-                .A_BIST_ADDR('0),
-                .A_BIST_DIN('0),
-                .A_BIST_BM('0),
-                .B_CLK(clk),
-                .B_MEN(rd_en),
-                .B_WEN(1'b0),
-                .B_REN(1'b1),
-                .B_ADDR(read_address),
-                .B_DIN('0),
-                .B_DLY(1'b1),
-                .B_DOUT(read_column),
-                .B_BM('0),
-                .B_BIST_CLK(1'b0),
-                .B_BIST_EN(1'b0),
-                .B_BIST_MEN(1'b0),
-                .B_BIST_WEN(1'b0),
-                .B_BIST_REN(1'b0),
-                .B_BIST_ADDR('0),
-                .B_BIST_DIN('0),
-                .B_BIST_BM('0)
-            );
-          end
-          512016: begin : g_sram
-            RM_IHPSG13_2P_512x16_c2_bm_bist u_sram (
-                .A_CLK(clk),
-                .A_MEN(wr_en),
-                .A_WEN(1'b1),
-                .A_REN(1'b0),
-                .A_ADDR(write_address),
-                .A_DIN(write_column),
-                .A_DLY(1'b1),
-                .A_DOUT(write_dout),
-                .A_BM('1),
-                .A_BIST_CLK(1'b0),
-                .A_BIST_EN(1'b0),
-                .A_BIST_MEN(1'b0),
-                .A_BIST_WEN(1'b0),
-                .A_BIST_REN(1'b0),
-                .A_BIST_ADDR('0),
-                .A_BIST_DIN('0),
-                .A_BIST_BM('0),
-                .B_CLK(clk),
-                .B_MEN(rd_en),
-                .B_WEN(1'b0),
-                .B_REN(1'b1),
-                .B_ADDR(read_address),
-                .B_DIN('0),
-                .B_DLY(1'b1),
-                .B_DOUT(read_column),
-                .B_BM('0),
-                .B_BIST_CLK(1'b0),
-                .B_BIST_EN(1'b0),
-                .B_BIST_MEN(1'b0),
-                .B_BIST_WEN(1'b0),
-                .B_BIST_REN(1'b0),
-                .B_BIST_ADDR('0),
-                .B_BIST_DIN('0),
-                .B_BIST_BM('0)
-            );
-          end
-          512032: begin : g_sram
-            RM_IHPSG13_2P_512x32_c2_bm_bist u_sram (
-                .A_CLK(clk),
-                .A_MEN(wr_en),
-                .A_WEN(1'b1),
-                .A_REN(1'b0),
-                .A_ADDR(write_address),
-                .A_DIN(write_column),
-                .A_DLY(1'b1),
-                .A_DOUT(write_dout),
-                .A_BM('1),
-                .A_BIST_CLK(1'b0),
-                .A_BIST_EN(1'b0),
-                .A_BIST_MEN(1'b0),
-                .A_BIST_WEN(1'b0),
-                .A_BIST_REN(1'b0),
-                .A_BIST_ADDR('0),
-                .A_BIST_DIN('0),
-                .A_BIST_BM('0),
-                .B_CLK(clk),
-                .B_MEN(rd_en),
-                .B_WEN(1'b0),
-                .B_REN(1'b1),
-                .B_ADDR(read_address),
-                .B_DIN('0),
-                .B_DLY(1'b1),
-                .B_DOUT(read_column),
-                .B_BM('0),
-                .B_BIST_CLK(1'b0),
-                .B_BIST_EN(1'b0),
-                .B_BIST_MEN(1'b0),
-                .B_BIST_WEN(1'b0),
-                .B_BIST_REN(1'b0),
-                .B_BIST_ADDR('0),
-                .B_BIST_DIN('0),
-                .B_BIST_BM('0)
-            );
-          end
-        endcase
-      end
-
-      default:
-      begin : g_used
-`ifndef SYNTHESIS
-        // Simulation only: a stand-in macro gives fault injection a name to call here.
-        if (1) begin : g_sram
-          /* verilator lint_off UNUSEDSIGNAL */
-          logic [7:0] spare_a;
-          logic [7:0] spare_b;
-          /* verilator lint_on UNUSEDSIGNAL */
-
+      // Generate case, not if-else, because Verilator loses the names below under if-else chains.
+      case (MACRO_DEPTH * 1000 + COLUMN_W)
+        256008: begin : g_sram
           RM_IHPSG13_2P_256x8_c2_bm_bist u_sram (
-              .A_CLK(1'b0),
-              .A_MEN(1'b0),
-              .A_WEN(1'b0),
+              .A_CLK(clk),
+              .A_MEN(wr_en),
+              .A_WEN(1'b1),
               .A_REN(1'b0),
-              .A_ADDR('0),
-              .A_DIN('0),
+              .A_ADDR(write_address),
+              .A_DIN(write_column),
               .A_DLY(1'b1),
-              .A_DOUT(spare_a),
-              .A_BM('0),
+              .A_DOUT(write_dout),
+              .A_BM('1),
               .A_BIST_CLK(1'b0),
               .A_BIST_EN(1'b0),
               .A_BIST_MEN(1'b0),
@@ -331,14 +87,14 @@ module pc_ram_2p #(
               .A_BIST_ADDR('0),
               .A_BIST_DIN('0),
               .A_BIST_BM('0),
-              .B_CLK(1'b0),
-              .B_MEN(1'b0),
+              .B_CLK(clk),
+              .B_MEN(rd_en),
               .B_WEN(1'b0),
-              .B_REN(1'b0),
-              .B_ADDR('0),
+              .B_REN(1'b1),
+              .B_ADDR(read_address),
               .B_DIN('0),
               .B_DLY(1'b1),
-              .B_DOUT(spare_b),
+              .B_DOUT(read_column),
               .B_BM('0),
               .B_BIST_CLK(1'b0),
               .B_BIST_EN(1'b0),
@@ -350,48 +106,198 @@ module pc_ram_2p #(
               .B_BIST_BM('0)
           );
         end
-`endif
-      end
-    endcase
-  end
-
-  // FAULT INJECTION
-`ifndef SYNTHESIS
-  export "DPI-C" function pc_ram_flip;
-
-  // Flips one stored bit. Returns 0, or -1 when the address or bit is out of range.
-  function automatic int pc_ram_flip(input int address, input int bit_index);
-    if (address < 0 || address >= DEPTH || bit_index < 0 || bit_index >= WIDTH) return -1;
-    if (USE_MACRO) begin
-      if (0 < COLUMNS && bit_index >= 0 * FULL_W && bit_index < 1 * FULL_W) begin
-        g_column[0].g_used.g_sram.u_sram.flip_bit(address, bit_index - 0 * FULL_W);
-      end
-      if (1 < COLUMNS && bit_index >= 1 * FULL_W && bit_index < 2 * FULL_W) begin
-        g_column[1].g_used.g_sram.u_sram.flip_bit(address, bit_index - 1 * FULL_W);
-      end
-      if (2 < COLUMNS && bit_index >= 2 * FULL_W && bit_index < 3 * FULL_W) begin
-        g_column[2].g_used.g_sram.u_sram.flip_bit(address, bit_index - 2 * FULL_W);
-      end
-      if (3 < COLUMNS && bit_index >= 3 * FULL_W && bit_index < 4 * FULL_W) begin
-        g_column[3].g_used.g_sram.u_sram.flip_bit(address, bit_index - 3 * FULL_W);
-      end
-      if (4 < COLUMNS && bit_index >= 4 * FULL_W && bit_index < 5 * FULL_W) begin
-        g_column[4].g_used.g_sram.u_sram.flip_bit(address, bit_index - 4 * FULL_W);
-      end
-      if (5 < COLUMNS && bit_index >= 5 * FULL_W && bit_index < 6 * FULL_W) begin
-        g_column[5].g_used.g_sram.u_sram.flip_bit(address, bit_index - 5 * FULL_W);
-      end
-      if (6 < COLUMNS && bit_index >= 6 * FULL_W && bit_index < 7 * FULL_W) begin
-        g_column[6].g_used.g_sram.u_sram.flip_bit(address, bit_index - 6 * FULL_W);
-      end
-      if (7 < COLUMNS && bit_index >= 7 * FULL_W && bit_index < 8 * FULL_W) begin
-        g_column[7].g_used.g_sram.u_sram.flip_bit(address, bit_index - 7 * FULL_W);
-      end
-    end else begin
-      memory[FLOP_AW'(address)][bit_index] = !memory[FLOP_AW'(address)][bit_index];
+        256016: begin : g_sram
+          RM_IHPSG13_2P_256x16_c2_bm_bist u_sram (
+              .A_CLK(clk),
+              .A_MEN(wr_en),
+              .A_WEN(1'b1),
+              .A_REN(1'b0),
+              .A_ADDR(write_address),
+              .A_DIN(write_column),
+              .A_DLY(1'b1),
+              .A_DOUT(write_dout),
+              .A_BM('1),
+              .A_BIST_CLK(1'b0),
+              .A_BIST_EN(1'b0),
+              .A_BIST_MEN(1'b0),
+              .A_BIST_WEN(1'b0),
+              .A_BIST_REN(1'b0),
+              .A_BIST_ADDR('0),
+              .A_BIST_DIN('0),
+              .A_BIST_BM('0),
+              .B_CLK(clk),
+              .B_MEN(rd_en),
+              .B_WEN(1'b0),
+              .B_REN(1'b1),
+              .B_ADDR(read_address),
+              .B_DIN('0),
+              .B_DLY(1'b1),
+              .B_DOUT(read_column),
+              .B_BM('0),
+              .B_BIST_CLK(1'b0),
+              .B_BIST_EN(1'b0),
+              .B_BIST_MEN(1'b0),
+              .B_BIST_WEN(1'b0),
+              .B_BIST_REN(1'b0),
+              .B_BIST_ADDR('0),
+              .B_BIST_DIN('0),
+              .B_BIST_BM('0)
+          );
+        end
+        256032: begin : g_sram
+          RM_IHPSG13_2P_256x32_c2_bm_bist u_sram (
+              .A_CLK(clk),
+              .A_MEN(wr_en),
+              .A_WEN(1'b1),
+              .A_REN(1'b0),
+              .A_ADDR(write_address),
+              .A_DIN(write_column),
+              .A_DLY(1'b1),
+              .A_DOUT(write_dout),
+              .A_BM('1),
+              .A_BIST_CLK(1'b0),
+              .A_BIST_EN(1'b0),
+              .A_BIST_MEN(1'b0),
+              .A_BIST_WEN(1'b0),
+              .A_BIST_REN(1'b0),
+              .A_BIST_ADDR('0),
+              .A_BIST_DIN('0),
+              .A_BIST_BM('0),
+              .B_CLK(clk),
+              .B_MEN(rd_en),
+              .B_WEN(1'b0),
+              .B_REN(1'b1),
+              .B_ADDR(read_address),
+              .B_DIN('0),
+              .B_DLY(1'b1),
+              .B_DOUT(read_column),
+              .B_BM('0),
+              .B_BIST_CLK(1'b0),
+              .B_BIST_EN(1'b0),
+              .B_BIST_MEN(1'b0),
+              .B_BIST_WEN(1'b0),
+              .B_BIST_REN(1'b0),
+              .B_BIST_ADDR('0),
+              .B_BIST_DIN('0),
+              .B_BIST_BM('0)
+          );
+        end
+        512008: begin : g_sram
+          RM_IHPSG13_2P_512x8_c2_bm_bist u_sram (
+              .A_CLK(clk),
+              .A_MEN(wr_en),
+              .A_WEN(1'b1),
+              .A_REN(1'b0),
+              .A_ADDR(write_address),
+              .A_DIN(write_column),
+              .A_DLY(1'b1),
+              .A_DOUT(write_dout),
+              .A_BM('1),
+              .A_BIST_CLK(1'b0),
+              .A_BIST_EN(1'b0),
+              .A_BIST_MEN(1'b0),
+              .A_BIST_WEN(1'b0),
+              .A_BIST_REN(1'b0),
+              .A_BIST_ADDR('0),
+              .A_BIST_DIN('0),
+              .A_BIST_BM('0),
+              .B_CLK(clk),
+              .B_MEN(rd_en),
+              .B_WEN(1'b0),
+              .B_REN(1'b1),
+              .B_ADDR(read_address),
+              .B_DIN('0),
+              .B_DLY(1'b1),
+              .B_DOUT(read_column),
+              .B_BM('0),
+              .B_BIST_CLK(1'b0),
+              .B_BIST_EN(1'b0),
+              .B_BIST_MEN(1'b0),
+              .B_BIST_WEN(1'b0),
+              .B_BIST_REN(1'b0),
+              .B_BIST_ADDR('0),
+              .B_BIST_DIN('0),
+              .B_BIST_BM('0)
+          );
+        end
+        512016: begin : g_sram
+          RM_IHPSG13_2P_512x16_c2_bm_bist u_sram (
+              .A_CLK(clk),
+              .A_MEN(wr_en),
+              .A_WEN(1'b1),
+              .A_REN(1'b0),
+              .A_ADDR(write_address),
+              .A_DIN(write_column),
+              .A_DLY(1'b1),
+              .A_DOUT(write_dout),
+              .A_BM('1),
+              .A_BIST_CLK(1'b0),
+              .A_BIST_EN(1'b0),
+              .A_BIST_MEN(1'b0),
+              .A_BIST_WEN(1'b0),
+              .A_BIST_REN(1'b0),
+              .A_BIST_ADDR('0),
+              .A_BIST_DIN('0),
+              .A_BIST_BM('0),
+              .B_CLK(clk),
+              .B_MEN(rd_en),
+              .B_WEN(1'b0),
+              .B_REN(1'b1),
+              .B_ADDR(read_address),
+              .B_DIN('0),
+              .B_DLY(1'b1),
+              .B_DOUT(read_column),
+              .B_BM('0),
+              .B_BIST_CLK(1'b0),
+              .B_BIST_EN(1'b0),
+              .B_BIST_MEN(1'b0),
+              .B_BIST_WEN(1'b0),
+              .B_BIST_REN(1'b0),
+              .B_BIST_ADDR('0),
+              .B_BIST_DIN('0),
+              .B_BIST_BM('0)
+          );
+        end
+        512032: begin : g_sram
+          RM_IHPSG13_2P_512x32_c2_bm_bist u_sram (
+              .A_CLK(clk),
+              .A_MEN(wr_en),
+              .A_WEN(1'b1),
+              .A_REN(1'b0),
+              .A_ADDR(write_address),
+              .A_DIN(write_column),
+              .A_DLY(1'b1),
+              .A_DOUT(write_dout),
+              .A_BM('1),
+              .A_BIST_CLK(1'b0),
+              .A_BIST_EN(1'b0),
+              .A_BIST_MEN(1'b0),
+              .A_BIST_WEN(1'b0),
+              .A_BIST_REN(1'b0),
+              .A_BIST_ADDR('0),
+              .A_BIST_DIN('0),
+              .A_BIST_BM('0),
+              .B_CLK(clk),
+              .B_MEN(rd_en),
+              .B_WEN(1'b0),
+              .B_REN(1'b1),
+              .B_ADDR(read_address),
+              .B_DIN('0),
+              .B_DLY(1'b1),
+              .B_DOUT(read_column),
+              .B_BM('0),
+              .B_BIST_CLK(1'b0),
+              .B_BIST_EN(1'b0),
+              .B_BIST_MEN(1'b0),
+              .B_BIST_WEN(1'b0),
+              .B_BIST_REN(1'b0),
+              .B_BIST_ADDR('0),
+              .B_BIST_DIN('0),
+              .B_BIST_BM('0)
+          );
+        end
+      endcase
     end
-    return 0;
-  endfunction
-`endif
+  end
 
 endmodule

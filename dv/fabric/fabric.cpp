@@ -460,9 +460,9 @@ bool Fabric::all_links_up() const {
 // SRAM FAULTS
 // The instance is the path of a pc_ram_2p below pc_switch, such as
 // "g_port[2].u_inq.u_cbuf.u_data". Address and bit are the wrapper's word and
-// code bit.
+// code bit. The flip is made by the fault module bound into the wrapper.
 bool Fabric::flip_ram_bit(int sw, const std::string& instance, int address, int bit) {
-  std::string scope = "sw" + std::to_string(sw) + ".pc_switch." + instance;
+  std::string scope = "sw" + std::to_string(sw) + ".pc_switch." + instance + ".u_fault";
   svScope handle = svGetScopeFromName(scope.c_str());
   if (!handle) return false;
   svSetScope(handle);

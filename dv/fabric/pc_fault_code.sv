@@ -27,35 +27,43 @@ module pc_fault_code;
     case (port)
       0:
       {owned, back} = {
-        g_port[0].u_inq.u_cbuf.u_free.owned[index], g_port[0].u_inq.u_cbuf.u_tag.memory[index]
+        g_port[0].u_inq.u_cbuf.u_free.owned[index],
+        g_port[0].u_inq.u_cbuf.u_tag.g_flop.memory[index]
       };
       1:
       {owned, back} = {
-        g_port[1].u_inq.u_cbuf.u_free.owned[index], g_port[1].u_inq.u_cbuf.u_tag.memory[index]
+        g_port[1].u_inq.u_cbuf.u_free.owned[index],
+        g_port[1].u_inq.u_cbuf.u_tag.g_flop.memory[index]
       };
       2:
       {owned, back} = {
-        g_port[2].u_inq.u_cbuf.u_free.owned[index], g_port[2].u_inq.u_cbuf.u_tag.memory[index]
+        g_port[2].u_inq.u_cbuf.u_free.owned[index],
+        g_port[2].u_inq.u_cbuf.u_tag.g_flop.memory[index]
       };
       3:
       {owned, back} = {
-        g_port[3].u_inq.u_cbuf.u_free.owned[index], g_port[3].u_inq.u_cbuf.u_tag.memory[index]
+        g_port[3].u_inq.u_cbuf.u_free.owned[index],
+        g_port[3].u_inq.u_cbuf.u_tag.g_flop.memory[index]
       };
       4:
       {owned, back} = {
-        g_port[4].u_inq.u_cbuf.u_free.owned[index], g_port[4].u_inq.u_cbuf.u_tag.memory[index]
+        g_port[4].u_inq.u_cbuf.u_free.owned[index],
+        g_port[4].u_inq.u_cbuf.u_tag.g_flop.memory[index]
       };
       5:
       {owned, back} = {
-        g_port[5].u_inq.u_cbuf.u_free.owned[index], g_port[5].u_inq.u_cbuf.u_tag.memory[index]
+        g_port[5].u_inq.u_cbuf.u_free.owned[index],
+        g_port[5].u_inq.u_cbuf.u_tag.g_flop.memory[index]
       };
       6:
       {owned, back} = {
-        g_port[6].u_inq.u_cbuf.u_free.owned[index], g_port[6].u_inq.u_cbuf.u_tag.memory[index]
+        g_port[6].u_inq.u_cbuf.u_free.owned[index],
+        g_port[6].u_inq.u_cbuf.u_tag.g_flop.memory[index]
       };
       default:
       {owned, back} = {
-        g_port[7].u_inq.u_cbuf.u_free.owned[index], g_port[7].u_inq.u_cbuf.u_tag.memory[index]
+        g_port[7].u_inq.u_cbuf.u_free.owned[index],
+        g_port[7].u_inq.u_cbuf.u_tag.g_flop.memory[index]
       };
     endcase
     // The tag holds its SECDED code, with the cell in the low bits.

@@ -14,6 +14,8 @@ RESET_REGISTER = re.compile(r"\$_SDFFC?E?_")
 MACRO = re.compile(r"^\s*RM_IHPSG13_2P_(\d+)x(\d+)_c2_bm_bist\s+\\(\S+)\.g_column\[(\d+)\]"
                    r"\.g_used\.g_sram\.u_sram\s+\(", re.M)
 COLUMN_BITS = 32
+# Instance name of the fault module that the testbench builds bind into every RAM wrapper
+FAULT_INSTANCE = "u_fault"
 
 
 def header(rtl_text):
@@ -49,8 +51,9 @@ def ports(netlist_text, top):
 
 
 def ram_scopes(rams):
-    """Named blocks that stand in for the RAM wrappers of the RTL, so that the testbench can
-    still call pc_ram_flip on them. The flip goes to the macro model inside the netlist."""
+    """Named blocks that stand in for the RAM wrappers of the RTL and the fault module bound
+    into each, so that the testbench can still call pc_ram_flip on them. The flip goes to the
+    macro model inside the netlist."""
     tree = {}
     for scope in rams:
         # A named block cannot carry a generate index, so such a RAM takes no flips here.
@@ -73,16 +76,18 @@ def ram_scopes(rams):
                 last = max(columns)
                 depth = columns[0][0]
                 width = last * COLUMN_BITS + columns[last][1]
-                lines.append(f"{indent}  function automatic int pc_ram_flip(input int address, input int bit_index);")
-                lines.append(f"{indent}    if (address < 0 || address >= {depth} || bit_index < 0 || bit_index >= {width}) return -1;")
-                lines.append(f"{indent}    case (bit_index / {COLUMN_BITS})")
+                lines.append(f"{indent}  if (1) begin : {FAULT_INSTANCE}")
+                lines.append(f"{indent}    function automatic int pc_ram_flip(input int address, input int bit_index);")
+                lines.append(f"{indent}      if (address < 0 || address >= {depth} || bit_index < 0 || bit_index >= {width}) return -1;")
+                lines.append(f"{indent}      case (bit_index / {COLUMN_BITS})")
                 for column in sorted(columns):
                     path = f"g_gate.u_gate.\\{scope}.g_column[{column}].g_used.g_sram.u_sram "
-                    lines.append(f"{indent}      {column}: {path}.flip_bit(address, bit_index % {COLUMN_BITS});")
-                lines.append(f"{indent}      default: return -1;")
-                lines.append(f"{indent}    endcase")
-                lines.append(f"{indent}    return 0;")
-                lines.append(f"{indent}  endfunction")
+                    lines.append(f"{indent}        {column}: {path}.flip_bit(address, bit_index % {COLUMN_BITS});")
+                lines.append(f"{indent}        default: return -1;")
+                lines.append(f"{indent}      endcase")
+                lines.append(f"{indent}      return 0;")
+                lines.append(f"{indent}    endfunction")
+                lines.append(f"{indent}  end")
             walk(child, indent + "  ")
             lines.append(f"{indent}end")
 

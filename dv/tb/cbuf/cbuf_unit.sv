@@ -311,8 +311,8 @@ module cbuf_unit
           first = $urandom % WORD_CODE_W;
           second = (first + 1 + $urandom % (WORD_CODE_W - 1)) % WORD_CODE_W;
           target = 2 * p.handle + row;
-          void'(u_dut.u_data.pc_ram_flip(target, word * WORD_CODE_W + first));
-          if (double) void'(u_dut.u_data.pc_ram_flip(target, word * WORD_CODE_W + second));
+          void'(u_dut.u_data.u_fault.pc_ram_flip(target, word * WORD_CODE_W + first));
+          if (double) void'(u_dut.u_data.u_fault.pc_ram_flip(target, word * WORD_CODE_W + second));
           expected.push_back('{double ? ERR_DATA_DBE : ERR_DATA_SBE, target});
           if (double) begin
             p.poisoned = 1'b1;
@@ -371,11 +371,11 @@ module cbuf_unit
     for (int n = 0; n < 2; n++) begin
       if (bit_index[n] >= 0) begin
         case (ram)
-          1: void'(u_dut.u_trailer.pc_ram_flip(address, bit_index[n]));
-          5: void'(u_dut.u_free.u_ram.pc_ram_flip(address, bit_index[n]));
-          2: void'(u_dut.u_link.pc_ram_flip(address, bit_index[n]));
-          3: void'(u_dut.u_queue.u_hdr_ram.pc_ram_flip(address, bit_index[n]));
-          default: void'(u_dut.u_queue.u_link_ram.pc_ram_flip(address, bit_index[n]));
+          1: void'(u_dut.u_trailer.u_fault.pc_ram_flip(address, bit_index[n]));
+          5: void'(u_dut.u_free.u_ram.u_fault.pc_ram_flip(address, bit_index[n]));
+          2: void'(u_dut.u_link.u_fault.pc_ram_flip(address, bit_index[n]));
+          3: void'(u_dut.u_queue.u_hdr_ram.u_fault.pc_ram_flip(address, bit_index[n]));
+          default: void'(u_dut.u_queue.u_link_ram.u_fault.pc_ram_flip(address, bit_index[n]));
         endcase
       end
     end
@@ -712,7 +712,7 @@ module cbuf_unit
     p = model.queues[0][0];
     mark_injected(p);
     row = 2 * p.first_cell + $urandom % 2;
-    void'(u_dut.u_data.pc_ram_flip(row, $urandom % DATA_CODE_W));
+    void'(u_dut.u_data.u_fault.pc_ram_flip(row, $urandom % DATA_CODE_W));
     reports_before = scrub_reports;
     expected.push_back('{ERR_DATA_SBE, row});
     wait_events(scrub_limit);
@@ -728,8 +728,8 @@ module cbuf_unit
     row = 2 * p.first_cell + p.damaged_row;
     word = $urandom % ROW_WORDS;
     first = $urandom % WORD_CODE_W;
-    void'(u_dut.u_data.pc_ram_flip(row, word * WORD_CODE_W + first));
-    void'(u_dut.u_data.pc_ram_flip(row, word * WORD_CODE_W +
+    void'(u_dut.u_data.u_fault.pc_ram_flip(row, word * WORD_CODE_W + first));
+    void'(u_dut.u_data.u_fault.pc_ram_flip(row, word * WORD_CODE_W +
                                    (first + 1 + $urandom % (WORD_CODE_W - 1)) % WORD_CODE_W));
     reports_before = scrub_reports;
     expected.push_back('{ERR_DATA_DBE, row});
@@ -744,7 +744,7 @@ module cbuf_unit
     free_cell = -1;
     for (int c = 0; c < CELLS; c++) if (free_cell < 0 && !u_dut.u_free.owned[c]) free_cell = c;
     reports_before = scrub_reports;
-    void'(u_dut.u_data.pc_ram_flip(2 * free_cell + $urandom % 2, $urandom % DATA_CODE_W));
+    void'(u_dut.u_data.u_fault.pc_ram_flip(2 * free_cell + $urandom % 2, $urandom % DATA_CODE_W));
     repeat (scrub_limit) step_cycle();
     check(scrub_reports == reports_before, "error in a free cell reported");
 
@@ -802,7 +802,7 @@ module cbuf_unit
     // Write-back cycle in which the cell is freed by a discard. The free reaches the list a
     // cycle after the discard starts, so the start goes in the check cycle.
     row = 2 * held.first_cell;
-    void'(u_dut.u_data.pc_ram_flip(row, $urandom % DATA_CODE_W));
+    void'(u_dut.u_data.u_fault.pc_ram_flip(row, $urandom % DATA_CODE_W));
     expected.push_back('{ERR_DATA_SBE, row});
     wait_scrub_state(row, 2'd1);
     write_backs_before = scrub_write_backs;
@@ -837,7 +837,7 @@ module cbuf_unit
 
     // Write-back cycle taken by a row write
     row = 2 * held.first_cell + 1;
-    void'(u_dut.u_data.pc_ram_flip(row, $urandom % DATA_CODE_W));
+    void'(u_dut.u_data.u_fault.pc_ram_flip(row, $urandom % DATA_CODE_W));
     expected.push_back('{ERR_DATA_SBE, row});
     wait_scrub_check(row);
     holds_before = scrub_holds;
@@ -893,7 +893,7 @@ module cbuf_unit
           target = model.queues[held_queue][$urandom % model.queues[held_queue].size()];
           if (target.ended && target.rows.size() > 0 && target != driven_row_packet) begin
             row = 2 * target.first_cell + $urandom % ((target.rows.size() > 1) ? 2 : 1);
-            void'(u_dut.u_data.pc_ram_flip(row, $urandom % DATA_CODE_W));
+            void'(u_dut.u_data.u_fault.pc_ram_flip(row, $urandom % DATA_CODE_W));
             expected.push_back('{ERR_DATA_SBE, row});
             flip_cycle = cycle_count;
             flips++;
@@ -1309,8 +1309,8 @@ module cbuf_unit
     for (int b = 0; b < LINK_CODE_W; b++) begin
       if (difference[b]) begin
         case (ram)
-          0: void'(u_dut.u_free.u_ram.pc_ram_flip(address, b));
-          default: void'(u_dut.u_link.pc_ram_flip(address, b));
+          0: void'(u_dut.u_free.u_ram.u_fault.pc_ram_flip(address, b));
+          default: void'(u_dut.u_link.u_fault.pc_ram_flip(address, b));
         endcase
       end
     end
@@ -1343,7 +1343,7 @@ module cbuf_unit
 
     // Free-list entry, one bit
     slot = list_slot(8);
-    void'(u_dut.u_free.u_ram.pc_ram_flip(slot, $urandom % LINK_CODE_W));
+    void'(u_dut.u_free.u_ram.u_fault.pc_ram_flip(slot, $urandom % LINK_CODE_W));
     expected.push_back('{ERR_PTR_SBE, 'h8000 | slot});
     wait_events(sweep_limit);
     repeat (4) step_cycle();
@@ -1443,14 +1443,14 @@ module cbuf_unit
 
       // Entry of the next prefetch, taken by a one-cell packet
       slot = list_slot(0);
-      void'(u_dut.u_free.u_ram.pc_ram_flip(slot, $urandom % LINK_CODE_W));
+      void'(u_dut.u_free.u_ram.u_fault.pc_ram_flip(slot, $urandom % LINK_CODE_W));
       expected.push_back('{ERR_PTR_SBE, 'h8000 | slot});
       fill_queue(0, round + 1, 1);
       wait_events(sweep_limit);
 
       // Entry left in the list
       slot = list_slot(8);
-      void'(u_dut.u_free.u_ram.pc_ram_flip(slot, $urandom % LINK_CODE_W));
+      void'(u_dut.u_free.u_ram.u_fault.pc_ram_flip(slot, $urandom % LINK_CODE_W));
       expected.push_back('{ERR_PTR_SBE, 'h8000 | slot});
       wait_events(sweep_limit);
       repeat (4) step_cycle();
@@ -1572,7 +1572,7 @@ module cbuf_unit
   end
 
   function automatic logic [LINK_CODE_W-1:0] tag_entry(input int index);
-    return LINK_CODE_W'(u_dut.u_tag.memory[index]);
+    return LINK_CODE_W'(u_dut.u_tag.g_flop.memory[index]);
   endfunction
 
   function automatic bit logged(input err_e code, input int addr);
@@ -1602,7 +1602,7 @@ module cbuf_unit
     // Data bits and check bits in turn
     if (round % 2 == 0) bit_index = $urandom % CELL_W;
     else bit_index = CELL_W + $urandom % (LINK_CODE_W - CELL_W);
-    void'(u_dut.u_tag.pc_ram_flip(target, bit_index));
+    void'(u_dut.u_tag.u_fault.pc_ram_flip(target, bit_index));
     mark_injected(p);
     expected.push_back('{ERR_PTR_SBE, 'hC000 | target});
     event_log.delete();
@@ -1678,7 +1678,7 @@ module cbuf_unit
       bit_index[1] = -1;
       rewrite_entry(1, from, cell_link_entry(from), target);
     end
-    foreach (bit_index[n]) if (bit_index[n] >= 0) void'(u_dut.u_tag.pc_ram_flip(target, bit_index[n]));
+    foreach (bit_index[n]) if (bit_index[n] >= 0) void'(u_dut.u_tag.u_fault.pc_ram_flip(target, bit_index[n]));
     tag = tag_entry(target);
     raw_equal = tag[CELL_W-1:0] == CELL_W'(from);
     mark_injected(p);

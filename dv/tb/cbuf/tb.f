@@ -15,6 +15,7 @@ rtl/pc_cbuf.sv
 rtl/sva/pc_fifo_chk.sv
 rtl/sva/pc_cbuf_chk.sv
 -f dv/sim.f
+-f dv/fault/fault.f
 dv/tb/cbuf/cbuf_tb_pkg.sv
 dv/tb/cbuf/cbuf_unit.sv
 dv/tb/cbuf/cbuf_tb.sv

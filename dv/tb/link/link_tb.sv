@@ -1631,13 +1631,13 @@ module link_tb;
     wait_taken(0, 3, 2000);
     repeat (10) @(posedge clk);
     if (double_error) begin
-      check(u_ltx_a.u_rbuf.u_ram.pc_ram_flip(11, 4) == 0, "flip refused");
-      check(u_ltx_a.u_rbuf.u_ram.pc_ram_flip(11, 40) == 0, "flip refused");
+      check(u_ltx_a.u_rbuf.u_ram.u_fault.pc_ram_flip(11, 4) == 0, "flip refused");
+      check(u_ltx_a.u_rbuf.u_ram.u_fault.pc_ram_flip(11, 40) == 0, "flip refused");
     end else begin
       // a payload bit, a header bit and a check bit
-      check(u_ltx_a.u_rbuf.u_ram.pc_ram_flip(flipped[0], 10) == 0, "flip refused");
-      check(u_ltx_a.u_rbuf.u_ram.pc_ram_flip(flipped[1], 5) == 0, "flip refused");
-      check(u_ltx_a.u_rbuf.u_ram.pc_ram_flip(flipped[2], 70) == 0, "flip refused");
+      check(u_ltx_a.u_rbuf.u_ram.u_fault.pc_ram_flip(flipped[0], 10) == 0, "flip refused");
+      check(u_ltx_a.u_rbuf.u_ram.u_fault.pc_ram_flip(flipped[1], 5) == 0, "flip refused");
+      check(u_ltx_a.u_rbuf.u_ram.u_fault.pc_ram_flip(flipped[2], 70) == 0, "flip refused");
     end
     blackout[1] = 1'b0;
 
@@ -1827,8 +1827,8 @@ module link_tb;
     packets_left[0] = 3;
     wait_taken(0, 3, 2000);
     repeat (10) @(posedge clk);
-    check(u_ltx_a.u_rbuf.u_ram.pc_ram_flip(11, 4) == 0, "flip refused");
-    check(u_ltx_a.u_rbuf.u_ram.pc_ram_flip(11, 40) == 0, "flip refused");
+    check(u_ltx_a.u_rbuf.u_ram.u_fault.pc_ram_flip(11, 4) == 0, "flip refused");
+    check(u_ltx_a.u_rbuf.u_ram.u_fault.pc_ram_flip(11, 40) == 0, "flip refused");
     blackout[1] = 1'b0;
 
     start = cycle;

@@ -18,6 +18,7 @@ rtl/pc_ltx_replay.sv
 rtl/pc_lrx.sv
 rtl/pc_ltx.sv
 rtl/pc_fc.sv
+-f dv/fault/fault.f
 dv/tb/link/link_tb_pkg.sv
 dv/tb/link/link_tb.sv
 rtl/sva/pc_fifo_chk.sv
