@@ -135,8 +135,8 @@ module pc_cam #(
     source_q <= copy_bad[0][repair_index] ? copy_q[1][repair_index] : copy_q[0][repair_index];
   end
 
-  // Plain always, because fault injection writes the copies too.
-  always @(posedge clk) begin
+  // Copy writes
+  always_ff @(posedge clk) begin
     for (int k = 0; k < N; k++) begin
       if (fix_first_q[k]) copy_q[0][k] <= source_q;
       if (fix_second_q[k]) copy_q[1][k] <= source_q;

@@ -385,8 +385,8 @@ module pc_outq_iso
     end
   end
 
-  // Plain always, because fault injection writes the copies too.
-  always @(posedge clk) begin
+  // Copy writes
+  always_ff @(posedge clk) begin
     for (int i = 0; i < NOVF; i++) begin
       if (ovf_fix_first_q[i]) ovf_copy_q[0][i] <= ovf_source_q;
       if (ovf_fix_second_q[i]) ovf_copy_q[1][i] <= ovf_source_q;

@@ -1488,15 +1488,19 @@ module inq_tb;
   bit fault_now = 0;
   bit fault_forced = 0;
 
+  // The CAM writes its copies in always_ff, so a flip is forced and released at once. The
+  // copies then keep the flipped value until the CAM writes them again.
+  typedef logic [$bits(prefix_t):0] copy_word_t;  // parity above the prefix
+  copy_word_t [1:0][NSAQ-1:0] dut_copies;
+  copy_word_t [1:0][NSAQ-1:0] unit_copies;
+
   task automatic flip_copies();
+    dut_copies = dut.u_cam.copy_q;
     for (int c = 0; c < 2; c++) begin
-      if (flip_mask[c]) begin
-        logic [$bits(prefix_t):0] word;
-        word = dut.u_cam.copy_q[c][flip_entry];
-        word[flip_bit] = ~word[flip_bit];
-        dut.u_cam.copy_q[c][flip_entry] = word;
-      end
+      if (flip_mask[c]) dut_copies[c][flip_entry][flip_bit] = ~dut_copies[c][flip_entry][flip_bit];
     end
+    force dut.u_cam.copy_q = dut_copies;
+    release dut.u_cam.copy_q;
     if (flip_mask == 3) begin
       if (m_valid[flip_entry]) begin
         m_lost[flip_entry] = 1;
@@ -3047,6 +3051,13 @@ module inq_tb;
   endtask
 
   // CAM UNIT TEST
+  task automatic flip_unit_cam(input int copy, input int k, input int bit_index);
+    unit_copies = u_cam.copy_q;
+    unit_copies[copy][k][bit_index] = ~unit_copies[copy][k][bit_index];
+    force u_cam.copy_q = unit_copies;
+    release u_cam.copy_q;
+  endtask
+
   logic cam_clear;
   logic cam_set_valid;
   logic [SAQ_W-1:0] cam_set_index;
@@ -3178,7 +3189,7 @@ module inq_tb;
     #1;
     check(cam_lost[1] === 1'b0 && cam_repair_valid === 1'b0 && cam_match[1] === 1'b1,
           "clean entry after a set");
-    u_cam.copy_q[0][1] = u_cam.copy_q[0][1] ^ 35'h4;
+    flip_unit_cam(0, 1, 2);
     #1;
     check(
         cam_repair_valid === 1'b1 && cam_repair_index === 2'd1 && cam_lost[1] === 1'b0
@@ -3190,8 +3201,8 @@ module inq_tb;
     @(posedge clk);
     #1;
     check(cam_repair_valid === 1'b0 && u_cam.copy_q[0][1] === u_cam.copy_q[1][1], "copy rewritten");
-    u_cam.copy_q[0][1] = u_cam.copy_q[0][1] ^ 35'h10;
-    u_cam.copy_q[1][1] = u_cam.copy_q[1][1] ^ 35'h10;
+    flip_unit_cam(0, 1, 4);
+    flip_unit_cam(1, 1, 4);
     #1;
     check(
         cam_lost[1] === 1'b1 && cam_lost_valid === 1'b1 && cam_lost_index === 2'd1
@@ -3229,7 +3240,7 @@ module inq_tb;
     cam_set_valid = 1'b0;
     #1;
     check(cam_lost[2] === 1'b0 && cam_match[2] === 1'b1, "repair source: clean entry after a set");
-    u_cam.copy_q[0][2] = u_cam.copy_q[0][2] ^ 35'h2;
+    flip_unit_cam(0, 2, 1);
     #1;
     check(cam_repair_valid === 1'b1 && cam_repair_index === 2'd2 && cam_lost[2] === 1'b0,
           "repair source: first copy chosen for repair");
@@ -3237,8 +3248,8 @@ module inq_tb;
     #1;
     first_bit = $urandom_range(34);
     second_bit = (first_bit + $urandom_range(34, 1)) % 35;
-    u_cam.copy_q[1][2] = u_cam.copy_q[1][2] ^ (35'(1) << first_bit);
-    if (flips == 2) u_cam.copy_q[1][2] = u_cam.copy_q[1][2] ^ (35'(1) << second_bit);
+    flip_unit_cam(1, 2, first_bit);
+    if (flips == 2) flip_unit_cam(1, 2, second_bit);
     #1;
     check(
         cam_lost[2] === 1'b1 && cam_lost_valid === 1'b1 && cam_lost_index === 2'd2

@@ -1332,9 +1332,30 @@ module outq_tb;
     end
   end
 
+  // COPY FLIPS
+  // The CAM and the overflow table write their copies in always_ff, so a flip is forced and
+  // released at once. The copies then keep the flipped value until the design writes them again.
+  typedef logic [$bits(prefix_t):0] copy_word_t;  // parity above the prefix
+  copy_word_t [1:0][NSAQ-1:0] cam_copies;
+  copy_word_t [1:0][NOVF-1:0] ovf_copies;
+
+  task automatic flip_cam_copy(input int copy, input int k, input int bit_index);
+    cam_copies = dut.u_cam.copy_q;
+    cam_copies[copy][k][bit_index] = ~cam_copies[copy][k][bit_index];
+    force dut.u_cam.copy_q = cam_copies;
+    release dut.u_cam.copy_q;
+  endtask
+
+  task automatic flip_ovf_copy(input int copy, input int slot, input int bit_index);
+    ovf_copies = dut.u_iso.ovf_copy_q;
+    ovf_copies[copy][slot][bit_index] = ~ovf_copies[copy][slot][bit_index];
+    force dut.u_iso.ovf_copy_q = ovf_copies;
+    release dut.u_iso.ovf_copy_q;
+  endtask
+
   task automatic flip_cam(input int copy, input int k, input int bit_index);
     @(negedge clk);
-    dut.u_cam.copy_q[copy][k] = dut.u_cam.copy_q[copy][k] ^ (35'(1) << bit_index);
+    flip_cam_copy(copy, k, bit_index);
   endtask
 
   // One copy of an entry in use is flipped, then one bit of the other copy. Each is repaired
@@ -1414,8 +1435,7 @@ module outq_tb;
       first_bit  = $urandom_range(34);
       second_bit = (first_bit + $urandom_range(34, 1)) % 35;
       flip_cam(0, k, first_bit);
-      dut.u_cam.copy_q[same_copy ? 0 : 1][k] = dut.u_cam.copy_q[same_copy ? 0 : 1][k]
-          ^ (35'(1) << second_bit);
+      flip_cam_copy(same_copy ? 0 : 1, k, second_bit);
     end
     foreach (xoffs[i]) if (xoffs[i].prefix == prefix_f) xoffs[i].active = 1'b0;
     lost_cycle = cycle;
@@ -1475,7 +1495,7 @@ module outq_tb;
     parity_before = err_count[ERR_CAM_PARITY];
     lost_before   = err_count[ERR_CAM_LOST];
     @(negedge clk);
-    dut.u_iso.ovf_copy_q[0][slot] = dut.u_iso.ovf_copy_q[0][slot] ^ (35'(1) << $urandom_range(34));
+    flip_ovf_copy(0, slot, $urandom_range(34));
     wait_cycles(30);
     check(err_count[ERR_CAM_PARITY] - parity_before == 1, "overflow repair not reported");
     check(err_last_addr[ERR_CAM_PARITY] == 8 + slot, "overflow repair names another entry");
@@ -1483,8 +1503,8 @@ module outq_tb;
           "overflow copy not repaired");
     check(offers[FLOW_H] == offers_before, "packet offered while its overflow entry holds it");
     @(negedge clk);
-    dut.u_iso.ovf_copy_q[0][slot] = dut.u_iso.ovf_copy_q[0][slot] ^ (35'(1) << $urandom_range(34));
-    dut.u_iso.ovf_copy_q[1][slot] = dut.u_iso.ovf_copy_q[1][slot] ^ (35'(1) << $urandom_range(34));
+    flip_ovf_copy(0, slot, $urandom_range(34));
+    flip_ovf_copy(1, slot, $urandom_range(34));
     foreach (xoffs[i]) if (xoffs[i].prefix == prefix_p) xoffs[i].active = 1'b0;
     wait_cycles(60);
     check(err_count[ERR_CAM_LOST] - lost_before == 1, "retired overflow entry not reported");
@@ -2358,8 +2378,7 @@ module outq_tb;
           ctl.cw_valid <= 1'b0;
         end
         @(negedge clk);
-        dut.u_iso.ovf_copy_q[copy][slot] = dut.u_iso.ovf_copy_q[copy][slot]
-            ^ (35'(1) << $urandom_range(34));
+        flip_ovf_copy(copy, slot, $urandom_range(34));
         if (offset == 0) begin
           @(posedge clk);
           ctl.cw_valid <= 1'b0;
@@ -2413,14 +2432,12 @@ module outq_tb;
     parity_before = err_count[ERR_CAM_PARITY];
     lost_before   = err_count[ERR_CAM_LOST];
     @(negedge clk);
-    dut.u_iso.ovf_copy_q[0][slot] = dut.u_iso.ovf_copy_q[0][slot] ^ (35'(1) << $urandom_range(34));
+    flip_ovf_copy(0, slot, $urandom_range(34));
     @(negedge clk);
     first_bit = $urandom_range(34);
     second_bit = (first_bit + $urandom_range(34, 1)) % 35;
-    dut.u_iso.ovf_copy_q[1][slot] = dut.u_iso.ovf_copy_q[1][slot] ^ (35'(1) << first_bit);
-    if (flips == 2) begin
-      dut.u_iso.ovf_copy_q[1][slot] = dut.u_iso.ovf_copy_q[1][slot] ^ (35'(1) << second_bit);
-    end
+    flip_ovf_copy(1, slot, first_bit);
+    if (flips == 2) flip_ovf_copy(1, slot, second_bit);
     foreach (xoffs[i]) if (xoffs[i].prefix == p) xoffs[i].active = 1'b0;
     wait_cycles(10);
     check(!obs.ovf_valid[slot], "overflow entry kept after its repair source failed");
