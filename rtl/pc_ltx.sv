@@ -40,8 +40,9 @@ module pc_ltx
   localparam int CHECK_W = pc_secded_pkg::check_bits(WORD_W);
   localparam int SKID_DEPTH = 2;
   localparam int SKID_CW = $clog2(SKID_DEPTH + 1);
-  localparam int SKID_W = WORD_W + 1 + $bits(pkt_cells_t) + 2 + CRC32_W;
+  localparam int SKID_W = WORD_W + 2 + CRC32_W;
   localparam int CW_W = CW_TYPE_W + CW_BODY_W;
+  localparam int OWN_W = PKT_CELLS_W + 2;  // cells held here, at most a few packets
 
   typedef enum logic [2:0] {
     TX_IDLE,
@@ -120,13 +121,14 @@ module pc_ltx
   // CONTROL WORD PRIORITY
   logic [GAP_W-1:0] nak_gap;
   logic [GAP_W-1:0] ack_gap;
+  logic nak_open;  // nak_gap has run out
   logic send_nak;
   logic send_ack;
   logic merge_credit;
   logic send_fc;
   logic slot_free;
 
-  assign send_nak = on_line && ctl.nak_req && (nak_gap == '1);
+  assign send_nak = on_line && ctl.nak_req && nak_open;
   assign send_ack = on_line && !send_nak && ctl.ack_req && (ack_gap == '1);
   assign merge_credit = send_ack && cw_head_valid && (cw_head_type == CW_CREDIT);
   assign send_fc = !send_nak && !send_ack && cw_head_valid;
@@ -152,11 +154,13 @@ module pc_ltx
 
   always_ff @(posedge clk) begin
     if (srst) begin
-      nak_gap <= '1;
-      ack_gap <= '1;
+      nak_gap  <= '1;
+      ack_gap  <= '1;
+      nak_open <= 1'b1;
     end else begin
       if (send_nak) nak_gap <= '0;
-      else if (nak_gap != '1) nak_gap <= nak_gap + GAP_W'(1);
+      else if (!nak_open) nak_gap <= nak_gap + GAP_W'(1);
+      nak_open <= !send_nak && (nak_open || nak_gap == GAP_W'(CTRL_MIN_GAP - 2));
       if (send_ack) ack_gap <= '0;
       else if (ack_gap != '1) ack_gap <= ack_gap + GAP_W'(1);
     end
@@ -171,8 +175,6 @@ module pc_ltx
   logic sk_empty;
   logic sk_valid;
   logic [WORD_W-1:0] sk_data;
-  logic sk_sop;
-  pkt_cells_t sk_cells;
   logic sk_eop;
   logic sk_bad;
   logic [CRC32_W-1:0] sk_crc;
@@ -193,15 +195,36 @@ module pc_ltx
       .rst_n    (!srst),
       .clear    (1'b0),
       .push     (sk_push),
-      .push_data({pkt.data, pkt.sop, pkt.cells, pkt.eop, pkt.bad, pkt.crc}),
+      .push_data({pkt.data, pkt.eop, pkt.bad, pkt.crc}),
       .full     (sk_full),
       .pop      (sk_pop),
-      .pop_data ({sk_data, sk_sop, sk_cells, sk_eop, sk_bad, sk_crc}),
+      .pop_data ({sk_data, sk_eop, sk_bad, sk_crc}),
       .empty    (sk_empty),
       .count    (sk_count)
   );
 
   assign sk_count_next = sk_count + SKID_CW'(sk_push) - SKID_CW'(sk_pop);
+
+  // The header flag and cells of the head are kept in flops of their own beside the skid,
+  // because the skid's read pointer selects every bit of the word and reaches them late.
+  logic head_sop;
+  pkt_cells_t head_cells;
+  logic behind_sop;  // the word behind the head
+  pkt_cells_t behind_cells;
+
+  always_ff @(posedge clk) begin
+    if (sk_pop && sk_count == SKID_CW'(2)) begin
+      head_sop   <= behind_sop;
+      head_cells <= behind_cells;
+    end else if (sk_push && (sk_count == '0 || (sk_pop && sk_count == SKID_CW'(1)))) begin
+      head_sop   <= pkt.sop;
+      head_cells <= pkt.cells;
+    end
+    if (sk_push && sk_count_next == SKID_CW'(2)) begin
+      behind_sop   <= pkt.sop;
+      behind_cells <= pkt.cells;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (srst) sk_ready <= 1'b0;
@@ -213,7 +236,10 @@ module pc_ltx
   // FIRST TRANSMISSION
   plen_t in_len;
   logic rp_busy;
+  logic rp_busy_live;  // rp_busy on a live link
   logic replay_due;
+  logic replay_due_live;
+  logic rp_start_ready;
   logic start_new;
   logic in_packet;
   logic take;
@@ -226,11 +252,12 @@ module pc_ltx
 
   assign in_len = sk_data[ROUTE_W+:PLEN_W];
   assign rp_busy = !rp_idle || rp_pending || replay_due;
+  assign rp_busy_live = !rp_idle || rp_pending || replay_due_live;
   // Replays charge credits too, so the room that pc_outq saw at head select is checked again
   // before START. The room shows a START's charge two cycles later, so no START follows one
   // directly. Packets are three words apart at least, so this never costs a cycle.
   assign start_new = (tx_state == TX_IDLE) && start_open && slot_free && !rp_busy && !rb_broken &&
-      sk_valid && sk_sop && !link.charge_valid && (cred_t'(sk_cells) <= link.tx_room);
+      sk_valid && head_sop && !link.charge_valid && (cred_t'(head_cells) <= link.tx_room);
 
   // While the link is down the packet in progress keeps filling the replay
   // buffer without being sent, so a resumed link can replay it whole.
@@ -306,10 +333,15 @@ module pc_ltx
     else if (ack_apply) acked_seq_next = ack_seq_q;
   end
 
+  // The check share follows next_seq. Both values are formed ahead and END only selects.
   always_ff @(posedge clk) begin
-    resv_ptr <= resv_next;
-    next_seq <= next_seq_next;
-    next_seq_check <= seq_check(next_seq_next);
+    if (srst || link.seq_restart) next_seq_check <= seq_check('0);
+    else if (end_good) next_seq_check <= seq_check(next_seq + LSEQ_W'(1));
+  end
+
+  always_ff @(posedge clk) begin
+    resv_ptr  <= resv_next;
+    next_seq  <= next_seq_next;
     acked_seq <= acked_seq_next;
     if (srst || link.seq_restart) begin
       wr_ptr <= '0;
@@ -328,9 +360,17 @@ module pc_ltx
   // PACKET TABLES
   // Each sent packet leaves its end pointer, for retiring on a cumulative
   // ACK, and its CRC-32, for the END of a replay.
+  //
+  // The END decision settles late and would reach every row enable of both tables, so the
+  // entry is registered and written a cycle after END. An ACK lookup of the slot in that
+  // cycle takes the registered pointer instead of the table.
   logic table_write;
   logic [SLOT_W-1:0] table_slot;
+  logic [PTR_W-1:0] table_end_ptr;
+  logic [CRC32_W-1:0] table_crc;
   logic ack_lookup;
+  logic ack_meets_end;
+  logic ack_meets_write;
   logic [SLOT_W-1:0] ack_slot;
   logic [PTR_W-1:0] end_ptr_read;
   logic crc_lookup;
@@ -339,8 +379,19 @@ module pc_ltx
   logic [CRC32_W-1:0] rp_crc;
   logic send_start;
 
-  assign table_write = end_good;
-  assign table_slot  = next_seq[SLOT_W-1:0];
+  always_ff @(posedge clk) begin
+    if (srst) table_write <= 1'b0;
+    else table_write <= end_good;
+  end
+
+  // Loaded in every END cycle, sent or not, so that END itself only reaches the write enable
+  always_ff @(posedge clk) begin
+    if (tx_state == TX_END) begin
+      table_slot <= next_seq[SLOT_W-1:0];
+      table_end_ptr <= wr_ptr;
+      table_crc <= pkt_crc;
+    end
+  end
 
   pc_ram_2p #(
       .DEPTH(SLOTS),
@@ -349,7 +400,7 @@ module pc_ltx
       .clk    (clk),
       .wr_en  (table_write),
       .wr_addr(table_slot),
-      .wr_data(wr_ptr),
+      .wr_data(table_end_ptr),
       .rd_en  (ack_lookup),
       .rd_addr(ack_slot),
       .rd_data(end_ptr_read)
@@ -362,7 +413,7 @@ module pc_ltx
       .clk    (clk),
       .wr_en  (table_write),
       .wr_addr(table_slot),
-      .wr_data(pkt_crc),
+      .wr_data(table_crc),
       .rd_en  (crc_lookup),
       .rd_addr(rp_seq[SLOT_W-1:0]),
       .rd_data(rp_crc)
@@ -370,8 +421,8 @@ module pc_ltx
 
   // RECEIVED ACK AND NAK
   // The table is read in the cycle the word arrives and the pointers move in
-  // the next one. A lookup that meets a table write on its slot cannot belong
-  // to a valid ACK and is skipped to avoid the RAM's undefined read.
+  // the next one. A lookup that meets the END of a packet on its slot cannot
+  // belong to a valid ACK and is skipped.
   logic unacked;  // next_seq differs from acked_seq
   logic ack_in_range;  // ack_seq_q lies between acked_seq and next_seq
   logic ack_at_base;  // ack_seq_q equals acked_seq
@@ -379,11 +430,18 @@ module pc_ltx
   logic ack_in_window;
   logic nak_apply;
   logic progress;
+  logic ack_bypass_q;
+  logic [PTR_W-1:0] bypass_ptr_q;
+  lseq_t acked_kept;  // acked_seq_next unless the sequences restart
+  lseq_t ack_offset;
+  lseq_t ack_window;
 
   assign ack_in = ctl.cw_valid && (ctl.cw_type inside {CW_ACK, CW_NAK});
   assign ack_in_seq = ctl.cw_body[BODY_SEQ_LSB+:LSEQ_W];
   assign ack_slot = SLOT_W'(ack_in_seq - LSEQ_W'(1));
-  assign ack_lookup = ack_in && !(table_write && table_slot == ack_slot);
+  assign ack_meets_end = end_good && next_seq[SLOT_W-1:0] == ack_slot;
+  assign ack_meets_write = table_write && table_slot == ack_slot;
+  assign ack_lookup = ack_in && !ack_meets_end && !ack_meets_write;
 
   always_ff @(posedge clk) begin
     if (srst || link.seq_restart) ack_valid_q <= 1'b0;
@@ -391,25 +449,39 @@ module pc_ltx
   end
 
   always_ff @(posedge clk) begin
-    ack_nak_q  <= (ctl.cw_type == CW_NAK);
+    ack_nak_q <= (ctl.cw_type == CW_NAK);
     ack_busy_q <= ctl.cw_body[BODY_BUSY_BIT];
-    ack_read_q <= ack_lookup;
-    ack_seq_q  <= ack_in_seq;
+    ack_read_q <= ack_in && !ack_meets_end;
+    ack_seq_q <= ack_in_seq;
+    ack_bypass_q <= ack_meets_write;
+    bypass_ptr_q <= table_end_ptr;
   end
 
   // The sequence compares are made a cycle ahead on the next values of the three sequences,
-  // so the replay decision and the START behind it begin at flops.
+  // so the replay decision and the START behind it begin at flops. Both outcomes of END are
+  // compared, and END and the restart only select.
+  assign acked_kept = ack_apply ? ack_seq_q : acked_seq;
+  assign ack_offset = ack_in_seq - acked_kept;
+  assign ack_window = next_seq - acked_kept;
+
   always_ff @(posedge clk) begin
-    unacked <= next_seq_next != acked_seq_next;
-    ack_in_range <= ack_in_seq - acked_seq_next <= next_seq_next - acked_seq_next;
-    ack_at_base <= ack_in_seq == acked_seq_next;
-    ack_at_next <= ack_in_seq == next_seq_next;
+    if (srst || link.seq_restart) begin
+      unacked <= 1'b0;
+      ack_in_range <= ack_in_seq == '0;
+      ack_at_base <= ack_in_seq == '0;
+      ack_at_next <= ack_in_seq == '0;
+    end else begin
+      unacked <= end_good ? ack_window != '1 : ack_window != '0;
+      ack_in_range <= end_good ? ack_offset <= ack_window + LSEQ_W'(1) : ack_offset <= ack_window;
+      ack_at_base <= ack_in_seq == acked_kept;
+      ack_at_next <= end_good ? ack_in_seq == next_seq + LSEQ_W'(1) : ack_in_seq == next_seq;
+    end
   end
 
   assign ack_in_window = ack_valid_q && ack_in_range;
   assign progress = ack_in_window && !ack_at_base && ack_read_q;
   assign ack_apply = progress;
-  assign ack_ptr = end_ptr_read;
+  assign ack_ptr = ack_bypass_q ? bypass_ptr_q : end_ptr_read;
   assign nak_apply = ack_in_window && ack_nak_q && (ack_at_base || ack_read_q);
 
   // REPLAY
@@ -427,6 +499,8 @@ module pc_ltx
   logic [WORD_W-1:0] rb_head_data;
   logic rb_head_dbe;
   logic rb_pop;
+  logic rb_pop_ready;
+  logic rp_end_ready;
   logic rb_err_sbe;
   logic rb_err_dbe;
   logic [REPLAY_W-1:0] rb_err_addr;
@@ -439,51 +513,55 @@ module pc_ltx
       .PTR_W  (PTR_W),
       .TIMER_W(TIMER_W)
   ) u_replay (
-      .clk           (clk),
-      .srst          (srst),
-      .on_line       (on_line),
-      .start_open    (start_open),
-      .slot_free     (slot_free),
-      .seq_restart   (link.seq_restart),
-      .resume        (link.resume),
-      .charge_valid  (link.charge_valid),
-      .tx_room       (link.tx_room),
-      .timeout_cycles(cfg.ack_timeout),
-      .retrain_limit (cfg.retrain_limit),
-      .tx_idle       (tx_state == TX_IDLE),
-      .next_seq      (next_seq),
-      .acked_seq     (acked_seq),
-      .wr_ptr        (wr_ptr),
-      .retire_ptr    (retire_ptr),
-      .unacked       (unacked),
-      .ack_valid_q   (ack_valid_q),
-      .ack_busy_q    (ack_busy_q),
-      .ack_at_next   (ack_at_next),
-      .progress      (progress),
-      .nak_apply     (nak_apply),
-      .rb_rd_ready   (rb_rd_ready),
-      .rb_head_valid (rb_head_valid),
-      .rb_head_len   (rb_head_data[ROUTE_W+:PLEN_W]),
-      .rb_head_dbe   (rb_head_dbe),
-      .replay_due    (replay_due),
-      .ack_timeout   (ack_timeout),
-      .retrain_req   (retrain_req),
-      .rb_broken     (rb_broken),
-      .rp_pending    (rp_pending),
-      .rp_start      (rp_start),
-      .rp_idle       (rp_idle),
-      .rp_charging   (rp_charging),
-      .rp_waiting    (rp_waiting),
-      .rp_slot       (rp_slot),
-      .rp_send_start (rp_send_start),
-      .rp_send_end   (rp_send_end),
-      .rp_cells      (rp_cells),
-      .rp_len        (rp_len),
-      .rp_seq        (rp_seq),
-      .rp_seq_check  (rp_seq_check),
-      .rb_rd_valid   (rb_rd_valid),
-      .rb_rd_addr    (rb_rd_addr),
-      .rb_pop        (rb_pop)
+      .clk            (clk),
+      .srst           (srst),
+      .on_line        (on_line),
+      .start_open     (start_open),
+      .slot_free      (slot_free),
+      .seq_restart    (link.seq_restart),
+      .resume         (link.resume),
+      .charge_valid   (link.charge_valid),
+      .tx_room        (link.tx_room),
+      .timeout_cycles (cfg.ack_timeout),
+      .retrain_limit  (cfg.retrain_limit),
+      .tx_idle        (tx_state == TX_IDLE),
+      .next_seq       (next_seq),
+      .acked_seq      (acked_seq),
+      .wr_ptr         (wr_ptr),
+      .retire_ptr     (retire_ptr),
+      .unacked        (unacked),
+      .ack_valid_q    (ack_valid_q),
+      .ack_busy_q     (ack_busy_q),
+      .ack_at_next    (ack_at_next),
+      .progress       (progress),
+      .nak_apply      (nak_apply),
+      .rb_rd_ready    (rb_rd_ready),
+      .rb_head_valid  (rb_head_valid),
+      .rb_head_len    (rb_head_data[ROUTE_W+:PLEN_W]),
+      .rb_head_dbe    (rb_head_dbe),
+      .replay_due     (replay_due),
+      .replay_due_live(replay_due_live),
+      .ack_timeout    (ack_timeout),
+      .retrain_req    (retrain_req),
+      .rb_broken      (rb_broken),
+      .rp_pending     (rp_pending),
+      .rp_start       (rp_start),
+      .rp_idle        (rp_idle),
+      .rp_charging    (rp_charging),
+      .rp_waiting     (rp_waiting),
+      .rp_slot        (rp_slot),
+      .rp_send_start  (rp_send_start),
+      .rp_start_ready (rp_start_ready),
+      .rp_send_end    (rp_send_end),
+      .rp_cells       (rp_cells),
+      .rp_len         (rp_len),
+      .rp_seq         (rp_seq),
+      .rp_seq_check   (rp_seq_check),
+      .rb_rd_valid    (rb_rd_valid),
+      .rb_rd_addr     (rb_rd_addr),
+      .rb_pop         (rb_pop),
+      .rb_pop_ready   (rb_pop_ready),
+      .rp_end_ready   (rp_end_ready)
   );
 
   assign link.retrain_req = retrain_req;
@@ -515,83 +593,122 @@ module pc_ltx
   // room is below the largest packet. CHARGE is harmless then, because it never moves the
   // receiver's count past what it will see in the next START.
   logic [TIMER_W-1:0] charge_timer;
+  logic [TIMER_W-1:0] charge_timer_step;
   logic credit_wait;
-  logic charge_tick;
+  logic credit_wait_live;  // credit_wait on a live link
+  logic charge_tick;  // registered compare of the timer with the refresh period
   logic charge_due;
   logic send_charge;
 
-  assign credit_wait = on_line && (tx_state == TX_IDLE) && !rb_broken &&
+  assign credit_wait = on_line && credit_wait_live;
+  assign credit_wait_live = (tx_state == TX_IDLE) && !rb_broken &&
       ((rp_waiting && cred_t'(rp_cells) > link.tx_room) ||
-       (!rp_busy && link.tx_room < CRED_W'(MAX_PKT_CELLS)));
-  assign charge_tick = cfg.refresh_cycles != '0 && charge_timer >= cfg.refresh_cycles;
+       (!rp_busy_live && link.tx_room < CRED_W'(MAX_PKT_CELLS)));
+  assign charge_timer_step = charge_timer + TIMER_W'(1);
   assign charge_due = rp_slot && start_open && (tx_state == TX_IDLE) &&
       (rp_charging || (charge_tick && credit_wait));
   assign send_charge = charge_due && !send_start;
 
   always_ff @(posedge clk) begin
-    if (srst || !credit_wait || send_charge) charge_timer <= '0;
-    else if (!charge_tick) charge_timer <= charge_timer + TIMER_W'(1);
+    if (srst || !credit_wait || send_charge) begin
+      charge_timer <= '0;
+      charge_tick  <= 1'b0;
+    end else if (!charge_tick) begin
+      charge_timer <= charge_timer_step;
+      charge_tick  <= cfg.refresh_cycles != '0 && charge_timer_step >= cfg.refresh_cycles;
+    end else begin
+      charge_tick <= cfg.refresh_cycles != '0 && charge_timer >= cfg.refresh_cycles;
+    end
   end
 
   // OUTPUT WORD
-  // START and CHARGE wait on the replay and credit decisions, which settle late in the cycle.
-  // Both are exclusive with every other word, so their words are formed whole beside the
-  // others and the decision only selects at the register. The check field of a word is linear
-  // in its bits, and the shares of the sequence numbers are registered with them.
-  logic out_data;
-  logic [WORD_W-1:0] out_word;
-  cw_type_e out_type;
-  logic [CW_BODY_W-1:0] out_body;
-  logic [WORD_W-1:0] other_word;
+  // Every candidate word is formed whole with its check field, so that the decisions, which
+  // settle late in the cycle, only select. The check field of a word is linear in its bits,
+  // and the shares of the sequence numbers are registered with them.
+  localparam logic [WORD_W-1:0] IDLE_WORD = {
+    crc16_ctrl({CW_IDLE, CW_BODY_W'(0)}), CW_IDLE, CW_BODY_W'(0)
+  };
+
+  function automatic logic [WORD_W-1:0] control_word(input cw_type_e kind,
+                                                     input logic [CW_BODY_W-1:0] body);
+    return {check_field({kind, body}), kind, body};
+  endfunction
+
+  logic packet_data;
+  logic [WORD_W-1:0] packet_word;
+  logic [CW_BODY_W-1:0] nak_body;
+  logic [CW_BODY_W-1:0] ack_body;
+  logic [CW_BODY_W-1:0] end_body;
+  logic [CW_BODY_W-1:0] replay_end_body;
+  logic [WORD_W-1:0] nak_word;
+  logic [WORD_W-1:0] ack_word;
+  logic [WORD_W-1:0] fc_word;
+  logic [WORD_W-1:0] end_word;
+  logic [WORD_W-1:0] replay_end_word;
   logic [CRC16_W-1:0] charge_check;
   logic [CW_BODY_W-1:0] charge_body;
   logic [WORD_W-1:0] start_word;
   logic [WORD_W-1:0] replay_start_word;
   logic [WORD_W-1:0] charge_word;
+  logic free_start;
+  logic free_replay_start;
+  logic free_charge;
+  logic free_credit;  // one of the three goes
+  logic [WORD_W-1:0] credit_word;
+  logic free_ctrl;
+  logic [WORD_W-1:0] free_word;
   pkt_cells_t start_cells;
 
   assign send_start  = start_new || rp_send_start;
-  assign start_cells = rp_send_start ? rp_cells : sk_cells;
+  assign start_cells = rp_send_start ? rp_cells : head_cells;
 
+  // CONTROL WORD BODIES
   always_comb begin
-    out_data = 1'b0;
-    out_word = sk_data;
-    out_type = CW_IDLE;
-    out_body = '0;
+    nak_body = '0;
+    nak_body[BODY_SEQ_LSB+:LSEQ_W] = ctl.ack_seq;
+    nak_body[BODY_BUSY_BIT] = ctl.nak_busy;
 
-    if (send_nak) begin
-      out_type = CW_NAK;
-      out_body[BODY_SEQ_LSB+:LSEQ_W] = ctl.ack_seq;
-      out_body[BODY_BUSY_BIT] = ctl.nak_busy;
-    end else if (send_ack) begin
-      out_type = CW_ACK;
-      out_body[BODY_SEQ_LSB+:LSEQ_W] = ctl.ack_seq;
-      if (merge_credit) begin
-        out_body[BODY_CRVALID_BIT] = 1'b1;
-        out_body[BODY_CREDIT_LSB+:CRED_W] = cw_head_body[BODY_CREDIT_LSB+:CRED_W];
-      end
-    end else if (send_fc) begin
-      out_type = cw_head_type;
-      out_body = cw_head_body;
-    end else if (!on_line) begin
-      out_type = CW_IDLE;
-    end else if (take && tx_state != TX_DRAIN) begin
-      out_data = 1'b1;
-    end else if (end_go) begin
-      out_type = pkt_bad ? CW_END_NULL : CW_END;
-      out_body[BODY_SEQ_LSB+:LSEQ_W] = next_seq;
-      if (!pkt_bad) out_body[BODY_CRC32_LSB+:CRC32_W] = pkt_crc;
-    end else if (rb_pop) begin
-      out_data = 1'b1;
-      out_word = rb_head_data;
-    end else if (rp_send_end) begin
-      out_type = CW_END;
-      out_body[BODY_SEQ_LSB+:LSEQ_W] = rp_seq;
-      out_body[BODY_CRC32_LSB+:CRC32_W] = rp_crc;
+    ack_body = '0;
+    ack_body[BODY_SEQ_LSB+:LSEQ_W] = ctl.ack_seq;
+    if (cw_head_valid && cw_head_type == CW_CREDIT) begin
+      ack_body[BODY_CRVALID_BIT] = 1'b1;
+      ack_body[BODY_CREDIT_LSB+:CRED_W] = cw_head_body[BODY_CREDIT_LSB+:CRED_W];
     end
+
+    end_body = '0;
+    end_body[BODY_SEQ_LSB+:LSEQ_W] = next_seq;
+    if (!pkt_bad) end_body[BODY_CRC32_LSB+:CRC32_W] = pkt_crc;
+
+    replay_end_body = '0;
+    replay_end_body[BODY_SEQ_LSB+:LSEQ_W] = rp_seq;
+    replay_end_body[BODY_CRC32_LSB+:CRC32_W] = rp_crc;
   end
 
-  assign other_word = out_data ? out_word : {check_field({out_type, out_body}), out_type, out_body};
+  assign nak_word = control_word(CW_NAK, nak_body);
+  assign ack_word = control_word(CW_ACK, ack_body);
+  assign fc_word = control_word(cw_head_type, cw_head_body);
+  assign end_word = control_word(pkt_bad ? CW_END_NULL : CW_END, end_body);
+  assign replay_end_word = control_word(CW_END, replay_end_body);
+
+  // PACKET WORD OF A FREE SLOT
+  // In a slot that no control word takes, on a live link, the packet word follows from flops
+  // alone, so it is chosen before the control words are known.
+  always_comb begin
+    packet_data = 1'b0;
+    packet_word = IDLE_WORD;
+
+    if (sk_valid && tx_state inside {TX_HDR, TX_PAY}) begin
+      packet_data = 1'b1;
+      packet_word = sk_data;
+    end else if (tx_state == TX_END) begin
+      packet_word = end_word;
+    end else if (rb_pop_ready) begin
+      packet_data = 1'b1;
+      packet_word = rb_head_data;
+    end else if (rp_end_ready) begin
+      packet_word = replay_end_word;
+    end
+  end
 
   always_comb begin
     charge_body = '0;
@@ -608,19 +725,50 @@ module pc_ltx
     charge_word = {CHARGE_CHECK ^ charge_check, CW_CHARGE, charge_body};
   end
 
+  // FREE SLOT
+  // START, CHARGE and the packet word as they are decided for a slot that no control word
+  // takes on a live link. All three decisions need such a slot, so the word of the slot is
+  // formed before NAK, ACK and the link state are known, and these select last.
+  assign free_start = (tx_state == TX_IDLE) && !link.seq_restart && !rp_busy_live && !rb_broken &&
+      sk_valid && head_sop && !link.charge_valid && (cred_t'(head_cells) <= link.tx_room);
+  assign free_replay_start = rp_start_ready && !link.seq_restart;
+  assign free_charge = !link.seq_restart && (tx_state == TX_IDLE) &&
+      (rp_charging || (charge_tick && credit_wait_live));
+
+  // The three credit words share their charge field, so only their sequence, type and check
+  // bits wait on which of them goes.
+  assign free_credit = free_start || free_replay_start || free_charge;
+
+  always_comb begin
+    if (free_start) credit_word = start_word;
+    else if (free_replay_start) credit_word = replay_start_word;
+    else credit_word = charge_word;
+  end
+
+  assign free_ctrl = free_credit || !packet_data;
+  assign free_word = free_credit ? credit_word : packet_word;
+
+  // OUTPUT REGISTER
+  // Below NAK and ACK a flow-control word goes whenever one waits
   always_ff @(posedge clk) begin
     if (srst) begin
       tx_ctrl_o <= 1'b1;
-      tx_data_o <= {crc16_ctrl({CW_IDLE, CW_BODY_W'(0)}), CW_IDLE, CW_BODY_W'(0)};
-    end else if (send_start) begin
+      tx_data_o <= IDLE_WORD;
+    end else if (send_nak) begin
       tx_ctrl_o <= 1'b1;
-      tx_data_o <= rp_send_start ? replay_start_word : start_word;
-    end else if (charge_due) begin
+      tx_data_o <= nak_word;
+    end else if (send_ack) begin
       tx_ctrl_o <= 1'b1;
-      tx_data_o <= charge_word;
+      tx_data_o <= ack_word;
+    end else if (cw_head_valid) begin
+      tx_ctrl_o <= 1'b1;
+      tx_data_o <= fc_word;
+    end else if (!on_line) begin
+      tx_ctrl_o <= 1'b1;
+      tx_data_o <= IDLE_WORD;
     end else begin
-      tx_ctrl_o <= !out_data;
-      tx_data_o <= other_word;
+      tx_ctrl_o <= free_ctrl;
+      tx_data_o <= free_word;
     end
   end
 
@@ -640,39 +788,72 @@ module pc_ltx
   // credit room and the replay pointers do not show yet: the header in the skid, a replayed
   // header waiting for its START and the charge on its way to flow control. They are formed
   // from flops, and a header arriving from the output only selects. Credits and ACKs may lag.
-  cred_t held_cells;
-  logic [PTR_W-1:0] held_words;
-  cred_t own_cells;
+  //
+  // The cells of a new packet are counted from its arrival until flow control has its charge.
+  // The count gives them back on the registered charge rather than at START, and the held
+  // words give back a header on a registered copy of its take, so that neither count waits
+  // on the decisions of the cycle.
+  logic [OWN_W-1:0] queued_cells;  // arrived headers whose charge the room does not show
+  logic [OWN_W-1:0] own_cells;
+  logic [PTR_W-1:0] held_words;  // still counts the header taken in the last cycle
+  logic [PTR_W-1:0] taken_words;  // words of that header
   logic [PTR_W-1:0] own_words;
+  logic [PTR_W-1:0] head_words;
   logic arrive_sop;
   logic [PTR_W-1:0] arrive_words;
-  logic [CRED_W:0] spare_cells;  // negative when the top bit is set
-  logic [CRED_W:0] spare_cells_arrive;
+  logic charge_replay;  // the charge on its way belongs to a replayed START
+  logic charge_new;
+  logic [OWN_W:0] low_cells;  // low bits of the room less the own cells, sign on top
+  logic [OWN_W:0] low_cells_arrive;
+  logic [CRED_W-OWN_W-1:0] high_room;
+  logic [CRED_W-OWN_W-1:0] high_room_less;
+  logic high_room_zero;
   logic [PTR_W:0] spare_words;
   logic [PTR_W:0] spare_words_arrive;
 
   assign arrive_sop   = sk_push && pkt.sop;
   assign arrive_words = PTR_W'(pkt.data[ROUTE_W+:PLEN_W]) + PTR_W'(1);
+  assign head_words   = PTR_W'(in_len) + PTR_W'(1);
+  assign charge_new   = link.charge_valid && !charge_replay;
+
+  always_ff @(posedge clk) begin
+    if (srst) charge_replay <= 1'b0;
+    else charge_replay <= rp_send_start;
+  end
 
   always_ff @(posedge clk) begin
     if (srst) begin
-      held_cells <= '0;
-      held_words <= '0;
+      queued_cells <= '0;
+      held_words   <= '0;
+      taken_words  <= '0;
     end else begin
-      held_cells <= held_cells + (arrive_sop ? cred_t'(pkt.cells) : '0) -
-          (start_new ? cred_t'(sk_cells) : '0);
-      held_words <= held_words + (arrive_sop ? arrive_words : '0) -
-          ((take && sk_sop) ? PTR_W'(in_len) + PTR_W'(1) : '0);
+      queued_cells <= queued_cells + (arrive_sop ? OWN_W'(pkt.cells) : '0) -
+          (charge_new ? OWN_W'(link.charge_cells) : '0);
+      held_words <= held_words + (arrive_sop ? arrive_words : '0) - taken_words;
+      taken_words <= (take && head_sop) ? head_words : '0;
     end
   end
 
-  assign own_cells = held_cells + (link.charge_valid ? cred_t'(link.charge_cells) : '0) +
-      (rp_waiting ? cred_t'(rp_cells) : '0);
-  assign own_words = (resv_ptr - retire_ptr) + held_words;
+  assign own_cells = queued_cells + (charge_replay ? OWN_W'(link.charge_cells) : '0) +
+      (rp_waiting ? OWN_W'(rp_cells) : '0);
+  assign own_words = (resv_ptr - retire_ptr) + held_words - taken_words;
 
-  // Each room is one subtraction of every term, and its sign bit clamps it at zero
-  assign spare_cells = {1'b0, link.tx_room} - {1'b0, own_cells};
-  assign spare_cells_arrive = {1'b0, link.tx_room} - {1'b0, own_cells} - (CRED_W + 1)'(pkt.cells);
+  // The own cells stay below 2 ** OWN_W, so only the low bits of the credit room are
+  // subtracted, and the high bits take the borrow from a decrement formed beside it.
+  assign high_room = link.tx_room[CRED_W-1:OWN_W];
+  assign high_room_less = high_room - (CRED_W - OWN_W)'(1);
+  assign high_room_zero = high_room == '0;
+  assign low_cells = {1'b0, link.tx_room[OWN_W-1:0]} - {1'b0, own_cells};
+  assign low_cells_arrive = {1'b0, link.tx_room[OWN_W-1:0]} - {1'b0, own_cells} -
+      (OWN_W + 1)'(pkt.cells);
+
+  function automatic cred_t room_of(input logic [OWN_W:0] low);
+    if (!low[OWN_W]) return {high_room, low[OWN_W-1:0]};
+    if (high_room_zero) return '0;
+    return {high_room_less, low[OWN_W-1:0]};
+  endfunction
+
+  // The word room is one subtraction of every term, and its sign bit clamps it at zero
   assign spare_words = (PTR_W + 1)'(REPLAY_WORDS) - {1'b0, own_words};
   assign spare_words_arrive = (PTR_W + 1)'(REPLAY_WORDS) - {1'b0, own_words} - {1'b0, arrive_words};
 
@@ -682,10 +863,10 @@ module pc_ltx
       pkt.room_words <= '0;
     end else begin
       if (arrive_sop) begin
-        pkt.room_cells <= spare_cells_arrive[CRED_W] ? '0 : spare_cells_arrive[CRED_W-1:0];
+        pkt.room_cells <= room_of(low_cells_arrive);
         pkt.room_words <= spare_words_arrive[PTR_W] ? '0 : spare_words_arrive[PTR_W-1:0];
       end else begin
-        pkt.room_cells <= spare_cells[CRED_W] ? '0 : spare_cells[CRED_W-1:0];
+        pkt.room_cells <= room_of(low_cells);
         pkt.room_words <= spare_words[PTR_W] ? '0 : spare_words[PTR_W-1:0];
       end
     end

@@ -34,6 +34,7 @@ module pc_ltx_replay
     input plen_t rb_head_len,
     input logic rb_head_dbe,
     output logic replay_due,
+    output logic replay_due_live,  // replay_due on a live link
     output logic ack_timeout,
     output logic retrain_req,
     output logic rb_broken,
@@ -44,6 +45,7 @@ module pc_ltx_replay
     output logic rp_waiting,  // replayed header seen, waiting for its START
     output logic rp_slot,
     output logic rp_send_start,
+    output logic rp_start_ready,  // rp_send_start in a free slot on a live link
     output logic rp_send_end,
     output pkt_cells_t rp_cells,
     output plen_t rp_len,
@@ -51,10 +53,16 @@ module pc_ltx_replay
     output logic [CRC16_W-1:0] rp_seq_check,  // check share of rp_seq in a START body
     output logic rb_rd_valid,
     output logic [REPLAY_W-1:0] rb_rd_addr,
-    output logic rb_pop
+    output logic rb_pop,
+    output logic rb_pop_ready,  // rb_pop in a free slot
+    output logic rp_end_ready  // rp_send_end in a free slot
 );
 
   localparam int CHECKED_W = CW_TYPE_W + CW_BODY_W;
+
+  function automatic logic [CRC16_W-1:0] seq_check(input lseq_t seq);
+    return crc16_data_part(CHECKED_W'(seq) << BODY_SEQ_LSB);
+  endfunction
 
   typedef enum logic [2:0] {
     RP_OFF,
@@ -69,6 +77,10 @@ module pc_ltx_replay
 
   // REPLAY CONTROL
   logic [TIMER_W-1:0] ack_timer;
+  logic [TIMER_W-1:0] ack_timer_step;
+  logic timer_clear;
+  logic timer_reached;  // ack_timer is at or past the timeout
+  logic ack_timeout_live;
   logic [ATTEMPT_W-1:0] attempts;
   logic rp_abort;
   logic rp_last;
@@ -76,11 +88,17 @@ module pc_ltx_replay
   logic rp_busy_only;  // every reason for the pending replay is a busy NAK
   logic other_due;
 
-  // The timer also runs during a replay, which can wait for credits that never come
-  assign ack_timeout = on_line && !rp_pending && !rb_broken && unacked &&
-      (ack_timer >= timeout_cycles);
+  // The timer also runs during a replay, which can wait for credits that never come.
+  // Its compare with the timeout is registered with the timer, so a new timeout value is
+  // used from the cycle after it is written.
+  assign ack_timeout_live = !rp_pending && !rb_broken && unacked && timer_reached;
+  assign ack_timeout = on_line && ack_timeout_live;
+  assign timer_clear = progress || !on_line || rp_start || rp_pending || !unacked || ack_timeout;
+  assign ack_timer_step = ack_timer + TIMER_W'(1);
   assign replay_due = (nak_apply && (!ack_at_next || !tx_idle)) ||
       ack_timeout || (resume && unacked);
+  assign replay_due_live = (nak_apply && (!ack_at_next || !tx_idle)) ||
+      ack_timeout_live || (resume && unacked);
   assign other_due = ack_timeout || (resume && unacked) || (nak_apply && !ack_busy_q);
   assign rp_start = (rp_state == RP_OFF) && rp_pending && on_line && tx_idle &&
       unacked && !ack_valid_q && !rb_broken;
@@ -89,6 +107,7 @@ module pc_ltx_replay
     if (srst || seq_restart) begin
       rp_pending <= 1'b0;
       ack_timer <= '0;
+      timer_reached <= timeout_cycles == '0;
       attempts <= '0;
       retrain_req <= 1'b0;
       rp_busy_only <= 1'b0;
@@ -96,10 +115,12 @@ module pc_ltx_replay
       if (replay_due || (rp_abort && unacked)) rp_pending <= 1'b1;
       else if (rp_start || (rp_state == RP_OFF && tx_idle && !unacked)) rp_pending <= 1'b0;
 
-      if (progress || !on_line || rp_start || rp_pending || !unacked || ack_timeout) begin
+      if (timer_clear) begin
         ack_timer <= '0;
+        timer_reached <= timeout_cycles == '0;
       end else begin
-        ack_timer <= ack_timer + TIMER_W'(1);
+        ack_timer <= ack_timer_step;
+        timer_reached <= ack_timer_step >= timeout_cycles;
       end
 
       // Replays asked for only by busy NAKs wait for the isolation queue to drain and do not
@@ -160,11 +181,14 @@ module pc_ltx_replay
   assign rp_abort = (rp_state != RP_OFF) && (!on_line || rb_dbe_stop ||
       (rp_state == RP_START && rp_slot && rp_seen && rp_hdr_bad));
   // A head with a double error has stopped the replay by the time rp_seen is set
-  assign rp_send_start = (rp_state == RP_START) && rp_slot && start_open && rp_seen &&
-      !rp_hdr_bad && !rp_pending && !charge_valid && (cred_t'(rp_cells) <= tx_room);
-  assign rp_send_end = (rp_state == RP_END) && rp_slot;
+  assign rp_start_ready = (rp_state == RP_START) && rp_seen && !rp_hdr_bad && !rp_pending &&
+      !charge_valid && (cred_t'(rp_cells) <= tx_room);
+  assign rp_send_start = rp_start_ready && rp_slot && start_open;
+  assign rp_end_ready = rp_state == RP_END;
+  assign rp_send_end = rp_end_ready && rp_slot;
   assign rp_last = (rp_seq + LSEQ_W'(1) == next_seq);
-  assign rb_pop = rp_slot && rb_head_valid && !rb_head_dbe && (rp_state inside {RP_HDR, RP_PAY});
+  assign rb_pop_ready = rb_head_valid && !rb_head_dbe && (rp_state inside {RP_HDR, RP_PAY});
+  assign rb_pop = rp_slot && rb_pop_ready;
 
   always_ff @(posedge clk) begin
     if (srst || seq_restart || rp_abort) begin
@@ -196,7 +220,8 @@ module pc_ltx_replay
 
   always_ff @(posedge clk) begin
     rp_seq <= rp_seq_next;
-    rp_seq_check <= crc16_data_part(CHECKED_W'(rp_seq_next) << BODY_SEQ_LSB);
+    if (rp_start) rp_seq_check <= seq_check(acked_seq);
+    else if (rp_send_end) rp_seq_check <= seq_check(rp_seq + LSEQ_W'(1));
     if (rp_start) rp_issue_ptr <= retire_ptr;
     else if (rb_rd_valid) rp_issue_ptr <= rp_issue_ptr + PTR_W'(1);
     if (rp_send_start) begin

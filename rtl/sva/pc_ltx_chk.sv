@@ -30,7 +30,34 @@ module pc_ltx_chk
     input logic ram_write,
     input logic [REPLAY_W-1:0] ram_write_addr,
     input logic ram_read,
-    input logic [REPLAY_W-1:0] ram_read_addr
+    input logic [REPLAY_W-1:0] ram_read_addr,
+    input logic skid_push,
+    input logic skid_write_ptr,
+    input logic skid_read_ptr,
+    input logic skid_valid,
+    input logic arrive_sop,
+    input logic arrive_header,  // pkt.sop, with skid_push
+    input pkt_cells_t arrive_cells,
+    input logic [PTR_W-1:0] arrive_words,
+    input logic head_sop,
+    input pkt_cells_t head_cells,
+    input logic header_taken,
+    input logic [PTR_W-1:0] head_words,
+    input pkt_cells_t charge_cells,
+    input logic replay_waiting,
+    input cred_t own_cells,
+    input logic [PTR_W-1:0] own_words,
+    input cred_t room_cells,
+    input logic [PTR_W-1:0] room_words_offered,
+    input logic [15:0] ack_timer,
+    input logic [15:0] ack_timeout_cycles,
+    input logic ack_timer_reached,
+    input logic [15:0] charge_timer,
+    input logic [15:0] refresh_cycles,
+    input logic charge_tick,
+    input logic crc_lookup,
+    input logic crc_table_write,
+    input logic crc_slots_equal
 );
 
   default clocking cb @(posedge clk);
@@ -74,6 +101,90 @@ module pc_ltx_chk
   a_ram_no_conflict :
   assert property (!(ram_write && ram_read && ram_write_addr == ram_read_addr));
 
+  // SKID HEAD COPY
+  // The header flag and cells of each skid entry, kept by the skid's own pointers
+  logic [PKT_CELLS_W:0] skid_fields[2];
+
+  always_ff @(posedge clk) begin
+    if (skid_push) skid_fields[skid_write_ptr] <= {arrive_header, arrive_cells};
+  end
+
+  a_skid_head :
+  assert property (skid_valid |-> {head_sop, head_cells} == skid_fields[skid_read_ptr]);
+
+  // OWN CELLS AND WORDS
+  // Counted here the direct way, from arrival to START and to the take of the header
+  cred_t arrived_cells;
+  logic [PTR_W-1:0] arrived_words;
+
+  always_ff @(posedge clk) begin
+    if (srst) begin
+      arrived_cells <= '0;
+      arrived_words <= '0;
+    end else begin
+      arrived_cells <= arrived_cells + (arrive_sop ? CRED_W'(arrive_cells) : '0) -
+          (start_new ? CRED_W'(cells) : '0);
+      arrived_words <= arrived_words + (arrive_sop ? arrive_words : '0) -
+          (header_taken ? head_words : '0);
+    end
+  end
+
+  a_own_cells :
+  assert property (own_cells == arrived_cells + (charge_pending ? CRED_W'(charge_cells) : '0) +
+                   (replay_waiting ? CRED_W'(replay_cells) : '0));
+  a_own_words :
+  assert property (own_words == (resv_ptr - retire_ptr) + arrived_words);
+
+  // ROOMS OFFERED
+  // The rooms follow from the own counts and the credit room of the cycle before
+  function automatic cred_t clamp_cells(input logic [CRED_W:0] spare);
+    return spare[CRED_W] ? '0 : spare[CRED_W-1:0];
+  endfunction
+
+  function automatic logic [PTR_W-1:0] clamp_words(input logic [PTR_W:0] spare);
+    return spare[PTR_W] ? '0 : spare[PTR_W-1:0];
+  endfunction
+
+  cred_t room_cells_due;
+  logic [PTR_W-1:0] room_words_due;
+
+  always_ff @(posedge clk) begin
+    room_cells_due <= clamp_cells(
+        {1'b0, tx_room} - {1'b0, own_cells} - (arrive_sop ? (CRED_W + 1)'(arrive_cells) : '0)
+    );
+    room_words_due <= clamp_words(
+        (PTR_W + 1)'(REPLAY_WORDS) - {1'b0, own_words} - (arrive_sop ? {1'b0, arrive_words} : '0)
+    );
+  end
+
+  // The antecedent samples the reset, so that the cycle after a reset is not checked
+  a_room_offered :
+  assert property (!srst |=> room_cells == room_cells_due);
+  a_room_words_offered :
+  assert property (!srst |=> room_words_offered == room_words_due);
+
+  // TIMER COMPARES
+  // Registered with their timers, so they hold whenever the limit did not change
+  logic [15:0] ack_timeout_last;
+  logic [15:0] refresh_last;
+
+  always_ff @(posedge clk) begin
+    ack_timeout_last <= ack_timeout_cycles;
+    refresh_last <= refresh_cycles;
+  end
+
+  a_ack_timer :
+  assert property (ack_timeout_cycles == ack_timeout_last |->
+                   ack_timer_reached == (ack_timer >= ack_timeout_cycles));
+  a_charge_tick :
+  assert property (refresh_cycles == refresh_last |->
+                   charge_tick == (refresh_cycles != '0 && charge_timer >= refresh_cycles));
+
+  // The CRC table entry of a packet is written a cycle after its END, long before a replay
+  // of it can start.
+  a_crc_table_written :
+  assert property (!(crc_lookup && crc_table_write && crc_slots_equal));
+
   // ONE PACKET WORD PER SLOT
   a_one_packet_word :
   assert property ($onehot0(packet_events));
@@ -86,7 +197,7 @@ bind pc_ltx pc_ltx_chk u_pc_ltx_chk (
     .clk(clk),
     .srst(srst),
     .start_new(start_new),
-    .cells(sk_cells),
+    .cells(head_cells),
     .replay_start(rp_send_start),
     .replay_cells(rp_cells),
     .start_len(in_len),
@@ -122,5 +233,32 @@ bind pc_ltx pc_ltx_chk u_pc_ltx_chk (
     .ram_write(u_rbuf.write_valid),
     .ram_write_addr(u_rbuf.write_addr),
     .ram_read(u_rbuf.rd_valid),
-    .ram_read_addr(u_rbuf.rd_addr)
+    .ram_read_addr(u_rbuf.rd_addr),
+    .skid_push(sk_push),
+    .skid_write_ptr(u_skid.write_ptr),
+    .skid_read_ptr(u_skid.read_ptr),
+    .skid_valid(sk_valid),
+    .arrive_sop(arrive_sop),
+    .arrive_header(pkt.sop),
+    .arrive_cells(pkt.cells),
+    .arrive_words(arrive_words),
+    .head_sop(head_sop),
+    .head_cells(head_cells),
+    .header_taken(take && head_sop),
+    .head_words(head_words),
+    .charge_cells(link.charge_cells),
+    .replay_waiting(rp_waiting),
+    .own_cells(CRED_W'(own_cells)),
+    .own_words(own_words),
+    .room_cells(pkt.room_cells),
+    .room_words_offered(pkt.room_words),
+    .ack_timer(u_replay.ack_timer),
+    .ack_timeout_cycles(cfg.ack_timeout),
+    .ack_timer_reached(u_replay.timer_reached),
+    .charge_timer(charge_timer),
+    .refresh_cycles(cfg.refresh_cycles),
+    .charge_tick(charge_tick),
+    .crc_lookup(crc_lookup),
+    .crc_table_write(table_write),
+    .crc_slots_equal(table_slot == rp_seq[SLOT_W-1:0])
 );
