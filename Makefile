@@ -126,9 +126,10 @@ mutants:
 # A unit alone is given the port budgets that it has inside the switch.
 block_sdc = syn/$(if $(filter pc_switch,$(1)),pc_switch,pc_unit).sdc
 
-# Each layout block takes NPROC cores, so pnr runs without -j.
+# Each layout block takes NPROC cores, so pnr runs without -j. The switch is laid out unit by
+# unit, because flat it holds over a million cells.
 PNR_BLOCKS ?= pc_lrx pc_ltx pc_fc pc_inq pc_outq pc_cbuf_in pc_cbuf_out pc_alloc pc_xbar \
-	pc_notify pc_ras pc_csr pc_switch
+	pc_notify pc_ras pc_csr
 synth:
 	$(call SYNTH_CMD,pc_switch)
 
