@@ -101,36 +101,24 @@ module pc_inq
   iq_t writing_q;
 
   // BUFFER FLUSH
-  logic fault_wait;  // fault seen, waiting for the allocator to let go of every head
-  logic quiet_before;
   logic buf_flush;
-  logic rebuilding;
   logic side_busy;  // headers refused with the busy bit, no head offered
-  cell_cnt_t [NIQ-1:0] drop_left;  // flushed packets still to be reported
-  cell_cnt_t [NIQ-1:0] drop_left_next;
-  logic [NIQ-1:0] drop_pending;  // drop_left is not zero
-  logic drop_counted;
-  logic walk_found;
   logic walk_valid;
   iq_t walk_q;
 
   // HEADS AND DEQUEUE
-  port_t [NIQ-1:0] queue_out;
-  logic [NIQ-1:0] head_present;
-  logic [NIQ-1:0] head_ready;
-  logic [NIQ-1:0] head_fenced;
-  logic [NIQ-1:0] head_held;
-  logic [NIQ-1:0] head_bad;
   logic grant_take;
   logic grant_drop;
-  logic discard_free;
-  logic discard_valid;
-  iq_t discard_q;
   logic discard_timeout;
   logic discard_fenced;
   logic discard_deq;
   logic discard_busy;
-  logic quiet;
+  header_t grant_hdr;
+  port_t grant_dest;
+  logic [ROUTE_W-TURN_W-1:0] deq_route;  // turn 9 of a stored route is always zero
+  plen_t deq_len;
+  logic [FSEQ_W-1:0] deq_fseq;
+  port_t deq_out;
 
   // ACCOUNTING
   cell_cnt_t [NSAQ-1:0] saq_cells;  // queued and granted, not yet freed
@@ -374,187 +362,64 @@ module pc_inq
     for (int q = 0; q < NIQ; q++) if (deq_q == iq_t'(q)) deq_cell = head_cell[q];
   end
 
-  // BUFFER FLUSH
-  // A buffer fault fences this side. Heads are withdrawn first, and the flush starts in the
-  // cycle after the allocator held no request, so no grant can arrive for a packet that is
-  // gone. A head not eligible in the two cycles before cannot be picked or granted in it.
-  assign buf_flush = fault_wait && quiet_before;
-  assign side_busy = fault_wait || rebuilding;
-
-  always_ff @(posedge clk) begin
-    if (flush) begin
-      fault_wait   <= 1'b0;
-      rebuilding   <= 1'b0;
-      quiet_before <= 1'b0;
-    end else begin
-      quiet_before <= quiet;
-      if (buf_fault) fault_wait <= 1'b1;
-      else if (buf_flush) fault_wait <= 1'b0;
-      rebuilding <= buf_flush || (rebuilding && !buf_ready);
-    end
-  end
-
-  // Flushed packets are reported one per cycle, lowest queue first. Only rst_n clears the
-  // walk, so a port reset reports the packets it drops too. Whether a queue has packets left
-  // is registered with its count, so the walk starts from flops and stays short on the
-  // discard path.
-  always_comb begin
-    walk_found = 1'b0;
-    walk_q = '0;
-    for (int q = NIQ - 1; q >= 0; q--) begin
-      if (drop_pending[q]) begin
-        walk_found = 1'b1;
-        walk_q = iq_t'(q);
-      end
-    end
-  end
-
-  assign walk_valid = walk_found && !grant_drop;
-
-  always_comb begin
-    drop_left_next = drop_left;
-    if (!rst_n) begin
-      drop_left_next = '0;
-    end else if (buf_flush || (soft_rst && !soft_rst_before)) begin
-      drop_left_next = q_pkts;
-    end else begin
-      for (int q = 0; q < NIQ; q++) begin
-        if (walk_valid && walk_q == iq_t'(q)) drop_left_next[q] = drop_left[q] - cell_cnt_t'(1);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    drop_left <= drop_left_next;
-    for (int q = 0; q < NIQ; q++) drop_pending[q] <= drop_left_next[q] != '0;
-    if (!rst_n) drop_counted <= 1'b0;
-    else if (buf_flush || (soft_rst && !soft_rst_before)) drop_counted <= buf_flush;
-  end
-
-  // HEADS
-  always_comb begin
-    for (int q = 0; q < NIQ; q++) begin
-      if (q < NDQ) begin
-        queue_out[q]  = port_t'(q);
-        head_ready[q] = 1'b1;
-      end else begin
-        queue_out[q]  = saq_out[q-NDQ];
-        head_ready[q] = !(saq_blocked[q-NDQ] || saq_xoff[q-NDQ]);
-      end
-      head_present[q] = !flush && !buf_flush && !rebuilding && buf_head_valid[q];
-      head_held[q] = writing && writing_q == iq_t'(q) && q_pkts[q] == cell_cnt_t'(1);
-      req.head_valid[q] = !flush_before && !buf_flush && !rebuilding && buf_head_valid[q];
-      req.head_out[q] = queue_out[q];
-      req.head_route[q] = buf_head_hdr[q].route;
-      req.head_len[q] = buf_head_hdr[q].len;
-    end
-  end
-
-  // The fence of a head is registered with the output that its queue has in the next cycle,
-  // to keep the output select off the eligibility path. A SAQ's output changes only when its
-  // entry is set.
-  port_t [NIQ-1:0] queue_out_next;
-
-  always_comb begin
-    for (int q = 0; q < NIQ; q++) begin
-      queue_out_next[q] = queue_out[q];
-      if (q >= NDQ && saq_set_valid && saq_set_index == SAQ_W'(q - NDQ)) begin
-        queue_out_next[q] = saq_set_prefix.prefix[TURN_W-1:0];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      head_fenced <= '0;
-    end else begin
-      for (int q = 0; q < NIQ; q++) begin
-        head_fenced[q] <= cfg.port_fence[queue_out_next[q]] || cfg.port_fence[PORT];
-      end
-    end
-  end
-
-  assign discard_free = !grant_take && !discard_busy && !fault_wait && !walk_found;
-
-  pc_inq_bad u_bad (
-      .clk      (clk),
-      .flush    (flush || buf_flush),
-      .enq_valid(enq_valid),
-      .enq_q    (enq_q),
-      .deq_valid(deq_valid),
-      .deq_q    (deq_q),
-      .end_valid(wr_end),
-      .end_bad  (wr_bad),
-      .end_q    (writing_q),
-      .head_bad (head_bad)
-  );
-
-  pc_inq_head u_head (
+  // HEADS AND DEQUEUE
+  pc_inq_dequeue #(
+      .PORT(PORT)
+  ) u_dequeue (
       .clk            (clk),
-      .flush          (flush || buf_flush),
+      .rst_n          (rst_n),
+      .flush          (flush),
+      .flush_before   (flush_before),
+      .soft_rst       (soft_rst),
+      .soft_rst_before(soft_rst_before),
+      .port_fence     (cfg.port_fence),
       .hol_timeout    (cfg.hol_timeout),
-      .head_present   (head_present),
-      .head_ready     (head_ready),
-      .head_fenced    (head_fenced),
-      .head_held      (head_held),
-      .head_bad       (head_bad),
-      .withdraw_all   (fault_wait),
+      .buf_fault      (buf_fault),
+      .buf_ready      (buf_ready),
+      .buf_head_valid (buf_head_valid),
+      .buf_head_hdr   (buf_head_hdr),
+      .q_pkts         (q_pkts),
+      .enq_valid      (enq_valid),
+      .enq_q          (enq_q),
+      .writing        (writing),
+      .writing_q      (writing_q),
+      .wr_end         (wr_end),
+      .wr_bad         (wr_bad),
+      .discard_busy   (discard_busy),
+      .saq_out        (saq_out),
+      .saq_blocked    (saq_blocked),
+      .saq_xoff       (saq_xoff),
+      .saq_set_valid  (saq_set_valid),
+      .saq_set_index  (saq_set_index),
+      .saq_set_out    (saq_set_prefix.prefix[TURN_W-1:0]),
+      .head_valid     (req.head_valid),
+      .head_eligible  (req.head_eligible),
+      .head_out       (req.head_out),
+      .head_route     (req.head_route),
+      .head_len       (req.head_len),
       .head_busy      (req.head_busy),
+      .grant_valid    (req.grant_valid),
+      .grant_q        (req.grant_q),
+      .grant_discard  (req.grant_discard),
+      .buf_flush      (buf_flush),
+      .side_busy      (side_busy),
+      .walk_valid     (walk_valid),
+      .walk_q         (walk_q),
       .deq_valid      (deq_valid),
       .deq_q          (deq_q),
-      .discard_free   (discard_free),
-      .head_eligible  (req.head_eligible),
-      .discard_valid  (discard_valid),
-      .discard_q      (discard_q),
+      .grant_take     (grant_take),
+      .grant_drop     (grant_drop),
+      .discard_deq    (discard_deq),
       .discard_timeout(discard_timeout),
       .discard_fenced (discard_fenced),
-      .quiet          (quiet)
+      .grant_hdr      (grant_hdr),
+      .grant_dest     (grant_dest),
+      .deq_route      (deq_route),
+      .deq_len        (deq_len),
+      .deq_fseq       (deq_fseq),
+      .deq_out        (deq_out),
+      .in_drop        (stat.in_drop)
   );
-
-  // SELECTED QUEUES
-  // Each queue is picked by comparison, so a number past the last queue reads nothing.
-  header_t grant_hdr;
-  port_t grant_dest;
-  logic [ROUTE_W-TURN_W-1:0] deq_route;  // turn 9 of a stored route is always zero
-  plen_t deq_len;
-  logic [FSEQ_W-1:0] deq_fseq;
-  port_t deq_out;
-
-  always_comb begin
-    grant_hdr = '0;
-    grant_dest = '0;
-    deq_route = '0;
-    deq_len = '0;
-    deq_fseq = '0;
-    deq_out = '0;
-    for (int q = 0; q < NIQ; q++) begin
-      if (req.grant_q == iq_t'(q)) begin
-        grant_hdr  = buf_head_hdr[q];
-        grant_dest = queue_out[q];
-      end
-      if (deq_q == iq_t'(q)) begin
-        deq_route = buf_head_hdr[q].route[ROUTE_W-TURN_W-1:0];
-        deq_len   = buf_head_hdr[q].len;
-        deq_fseq  = buf_head_hdr[q].fseq;
-        deq_out   = queue_out[q];
-      end
-    end
-  end
-
-  // DEQUEUE
-  assign grant_take = req.grant_valid && !flush;
-  assign grant_drop = grant_take && req.grant_discard;
-  assign discard_deq = discard_valid && !flush;
-  assign deq_valid = grant_take || discard_deq;
-  assign deq_q = req.grant_valid ? req.grant_q : discard_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stat.in_drop <= 1'b0;
-    end else begin
-      stat.in_drop <= discard_deq || grant_drop || (walk_valid && drop_counted);
-    end
-  end
 
   // TRANSFERS
   pc_inq_xfer #(

@@ -44,6 +44,7 @@ rtl/pc_inq_events.sv
 rtl/pc_inq_xfer.sv
 rtl/pc_inq_iso.sv
 rtl/pc_inq_room.sv
+rtl/pc_inq_dequeue.sv
 rtl/pc_inq.sv
 rtl/pc_outq_flags.sv
 rtl/pc_outq_hol.sv

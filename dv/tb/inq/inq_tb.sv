@@ -838,8 +838,9 @@ module inq_tb;
     done_next = 0;
     if (req.xfer_done === 1'b1) dones++;
     check(dones + grant_discards <= grants, "no more done reports than grants");
-    if (req.grant_valid === 1'b1 && dut.u_head.droppable != '0) coincide++;
-    if (req.grant_valid === 1'b1 && dut.u_head.expired[req.grant_q] === 1'b1) coincide_timeout++;
+    if (req.grant_valid === 1'b1 && dut.u_dequeue.u_head.droppable != '0) coincide++;
+    if (req.grant_valid === 1'b1 && dut.u_dequeue.u_head.expired[req.grant_q] === 1'b1)
+      coincide_timeout++;
     if (stat.in_drop === 1'b1) stat_drops++;
     if (obs.in_drop === 1'b1) check_drop();
     check_frees();
@@ -883,7 +884,7 @@ module inq_tb;
     bit bad;
     if (dut.walk_valid === 1'b1) begin
       walk_drops++;
-      if (dut.drop_counted) expected_stat_drops++;
+      if (dut.u_dequeue.drop_counted) expected_stat_drops++;
       return;
     end
     q = int'(obs.in_drop_q);
@@ -2386,7 +2387,7 @@ module inq_tb;
       grant_enable = 1;
       step();
       grant_enable = 0;
-      check(rq_q.size() == 1 && dut.u_head.expired[5] === 1'b1,
+      check(rq_q.size() == 1 && dut.u_dequeue.u_head.expired[5] === 1'b1,
             "model case timeout: picked in the cycle the timeout expired");
       drops_before = drops;
       delivered_before = delivered;
