@@ -1607,8 +1607,8 @@ state at its start together with the bypasses named here.
    * - Grant into output SAQ k, and the free of cells of an earlier packet
        of k
      - ``OUT_XOFF`` and ``OUT_XON`` are compared with the count after both,
-       so a count that passes the threshold only within the cycle sends no
-       internal XOFF.
+       so a count that passes ``OUT_XOFF`` only within the cycle does not
+       enter internal Xoff and owes neither an internal XOFF nor an XON.
    * - Release of entry k, and an allocation that needs a free entry
      - k is free only from the next cycle, so the allocation cannot take it
        in the release cycle.
