@@ -879,6 +879,15 @@ Unit rows
        prefix and the input of its grant, exactly once, and no other event appears. The
        specification gives no bound for the bus, so 200 cycles is a generous limit.
      - pass
+   * - ``unit-outq-grant-meets-free``
+     - An output SAQ holds a four-cell and a two-cell packet behind a link XOFF. After its XON
+       a grant into the SAQ lands in the cycle in which the four-cell packet is freed. In the
+       first round the grant takes the count to ``OUT_XOFF`` only within the cycle, with the
+       bus held. In the second it leaves ``OUT_XOFF`` cells after the free, with the bus open.
+     - The first round owes nothing, so the SAQ is released with the bus held and no event
+       appears when it opens. The second sends one XOFF naming the grant's input and one XON
+       before the release.
+     - pass
    * - ``unit-outq-ovf-4state``
      - The back-to-back overflow case (``ovf_back_to_back``) of the output-queue testbench in
        four-state simulation (``make sim4-outq``)

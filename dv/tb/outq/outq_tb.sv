@@ -225,6 +225,15 @@ module outq_tb;
 
   int pending_grants = 0;  // granted, eop beat not yet sent
 
+  // The output takes a booked grant at the next clock edge, together with the free that it
+  // shows in the same cycle, so the notification model reads the grant after that free.
+  typedef struct {
+    oq_t q;
+    int  src;
+    int  booked;
+  } grant_note_t;
+  grant_note_t grant_notes[$];
+
   // Books a grant of flow f in the model and returns its sequence number, or -1 if its queue
   // has no room.
   function automatic int book_grant(input int f, input int len, input int src, input bit bad,
@@ -255,7 +264,7 @@ module outq_tb;
     xbar_order.push_back(seq);
     owed[p.queue] += int'(cells_of(p.hdr.len));
     pending_grants++;
-    note_grant(p.queue, src);
+    grant_notes.push_back('{p.queue, src, cycle});
     return seq;
   endfunction
 
@@ -264,8 +273,13 @@ module outq_tb;
     if (rst_n && room.free_valid) begin
       owed[room.free_q] -= int'(room.free_cells);
       check(owed[room.free_q] >= 0, $sformatf("free of queue %0d below zero", room.free_q));
-      note_free(room.free_q);
     end
+    while (grant_notes.size() > 0) begin
+      grant_note_t g;
+      g = grant_notes.pop_front();
+      note_grant(g.q, g.src, g.booked);
+    end
+    if (rst_n && room.free_valid) note_free(room.free_q);
     if (rst_n && granting && !hold_grants && room.ready && !cfg.port_rst[PORT]
         && !cfg.port_fence[PORT] && !room.cam_change && !cam_change_prev
         && pending_grants < XBAR_PEND && ($urandom_range(
@@ -298,15 +312,20 @@ module outq_tb;
   end
 
   // A directed grant is made in the first cycle in which the allocator may grant, so it is
-  // driven from the falling edge.
+  // driven from the falling edge. With at_free set it waits for a cycle in which the output
+  // also frees cells of queue at_free.
   int last_grant = -1;
+  int last_free_cells = 0;  // cells of the free met by the last such grant
 
-  task automatic grant_now(input int f, input int len, input int src, input bit cancel = 1'b0);
+  task automatic grant_now(input int f, input int len, input int src, input bit cancel = 1'b0,
+                           input int at_free = -1);
     int seq;
     do
       @(negedge clk);
     while (!ready_prev || reset_prev || cam_change_prev || cam_change_prev2 ||
-           pending_grants >= XBAR_PEND);
+           pending_grants >= XBAR_PEND ||
+           (at_free >= 0 && !(room.free_valid && room.free_q == oq_t'(at_free))));
+    if (at_free >= 0) last_free_cells = int'(room.free_cells);
     lookup_prev = 1'b1;
     seq = book_grant(f, len, src, 1'b0, cancel);
     lookup_prev = 1'b0;
@@ -639,7 +658,8 @@ module outq_tb;
   // INTERNAL NOTIFICATION MODEL
   // A SAQ enters internal Xoff on a grant that brings it to the output Xoff threshold. While in
   // Xoff every grant into it owes an XOFF naming its input, and falling to the Xon threshold
-  // drops the owed XOFFs and owes one XON. A bus event meets what was owed before it.
+  // drops the owed XOFFs and owes one XON. Both thresholds are compared with the count after
+  // the grant and the free of its cycle. A bus event meets what was owed before it.
   typedef struct {
     bit in_xoff;
     prefix_t ext;
@@ -665,7 +685,7 @@ module outq_tb;
     foreach (note[k].owe_since[i]) note[k].owe_since[i] = -1;
   endfunction
 
-  function automatic void note_grant(input oq_t q, input int src);
+  function automatic void note_grant(input oq_t q, input int src, input int since);
     int k;
     if (q == 0) return;
     k = int'(q) - 1;
@@ -680,7 +700,7 @@ module outq_tb;
     end
     if (note[k].in_xoff) begin
       note[k].named[src] = 1'b1;
-      if (note[k].owe_since[src] < 0) note[k].owe_since[src] = cycle;
+      if (note[k].owe_since[src] < 0) note[k].owe_since[src] = since;
     end
   endfunction
 
@@ -2095,7 +2115,10 @@ module outq_tb;
     log_notify = 1'b0;
     $display("%s: %0d events expected, %0d kinds seen, last expected after %0d cycles", phase,
              notify_expect.size(), notify_seen.size(), waited);
+    notify_match(phase);
+  endtask
 
+  task automatic notify_match(input string phase);
     foreach (notify_expect[key]) begin
       int seen;
       seen = notify_seen.exists(key) ? notify_seen[key] : 0;
@@ -2195,6 +2218,78 @@ module outq_tb;
     cfg.refresh_cycles <= 16'(REFRESH);
     drain("owed together");
     wait_cycles(NOTE_CYCLES);
+    check(xoff_left() == 0, "internal XOFF without its XON");
+  endtask
+
+  // GRANT AGAINST A FREE
+  // A SAQ holds a four-cell packet and a two-cell one, and a grant into it lands in the cycle
+  // in which the output frees the four-cell packet. In the first round the count passes
+  // OUT_XOFF only within that cycle, so nothing is owed and the SAQ is released while the bus
+  // takes nothing. In the second round the count after both is OUT_XOFF, so the grant's input
+  // is named once and one XON follows.
+  task automatic test_grant_meets_free();
+    localparam int INPUT_A = 2;
+    localparam int INPUT_B = 6;
+    localparam int OLDER_CELLS = 4;
+    prefix_t prefix_f;
+    string phase;
+    int k;
+    int held;
+    int cells;
+    int waited;
+    $display("cycle %0d: grant against the free of its SAQ", cycle);
+    prefix_f = make_prefix(flow_route[FLOW_F], 1);
+    cfg.refresh_cycles <= 16'(20 * REFRESH);
+    for (int round = 0; round < 2; round++) begin
+      phase = (round == 0) ? "count over OUT_XOFF within the cycle"
+          : "count at OUT_XOFF after the free";
+      xoff(prefix_f);
+      wait_cycles(10);
+      k = entry_of(prefix_f);
+      check(k >= 0, "no SAQ for the XOFF of flow F");
+      if (k < 0) break;
+
+      // Two packets held by the link Xoff
+      notify_on = (round == 1);
+      notify_expect.delete();
+      notify_seen.delete();
+      log_notify = 1'b1;
+      grant_now(FLOW_F, 4 * OLDER_CELLS, INPUT_A);
+      grant_now(FLOW_F, 8, INPUT_A);
+      held = owed[k+1];
+      check(held == OLDER_CELLS + 2 && !note[k].in_xoff, $sformatf(
+            "%s: SAQ holds %0d cells before the grant, internal Xoff %0d", phase, held,
+            note[k].in_xoff));
+
+      // The grant meets the free of the older packet
+      xon(prefix_f);
+      cells = int'(cfg.out_xoff_cells) - held + ((round == 1) ? OLDER_CELLS : 0);
+      grant_now(FLOW_F, 4 * cells, INPUT_B, 1'b0, k + 1);
+      check(packets[last_grant].queue == oq_t'(k + 1) && last_free_cells == OLDER_CELLS,
+            $sformatf("%s: grant into queue %0d met a free of %0d cells", phase,
+                      packets[last_grant].queue, last_free_cells));
+      if (round == 1) begin
+        notify_expect[event_key(1'b0, extend(prefix_f), INPUT_B)] = 1;
+        notify_expect[event_key(1'b1, extend(prefix_f), 0)] = 1;
+      end
+      drain(phase);
+
+      // Released at once when nothing is owed, after the XON otherwise
+      waited = 0;
+      while (entry_of(prefix_f) >= 0 && waited < NOTE_CYCLES) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(entry_of(prefix_f) < 0, $sformatf("%s: SAQ kept %0d cycles after the drain", phase,
+                                              waited));
+      // The bus stays open for longer than an owed event may wait, so that the model's own
+      // check also fails on an event that it owes and never sees.
+      notify_on = 1'b1;
+      wait_cycles(NOTE_CYCLES + 40);
+      log_notify = 1'b0;
+      notify_match(phase);
+    end
+    cfg.refresh_cycles <= 16'(REFRESH);
     check(xoff_left() == 0, "internal XOFF without its XON");
   endtask
 
@@ -2725,6 +2820,7 @@ module outq_tb;
         "offer_hold": test_offer_hold();
         "release_xoff": test_release_xoff();
         "notify_together": test_notify_together();
+        "grant_meets_free": test_grant_meets_free();
         "ovf_back_to_back": test_ovf_back_to_back();
         "ovf_flip_xoff": test_ovf_flip_xoff();
         "ovf_move": test_ovf_move();
