@@ -19,7 +19,6 @@ module pc_outq
 
   localparam int CELL_W = $clog2(OUT_CELLS);
   localparam int IW = $clog2(NSAQ);
-  localparam int ROOM_W = REPLAY_W + 1;
   localparam int NSLOT = 2;  // packets dequeued and not yet started
   localparam int ORDER_W = 8;  // grant order counts per queue, modulo
   localparam int RECORD_W = ROUTE_W + FSEQ_W;  // route, then flow sequence
@@ -163,16 +162,11 @@ module pc_outq
       .record_left     (record_left)
   );
 
-
   // ISOLATION QUEUES
-  logic cam_set_valid;
-  logic [IW-1:0] cam_set_index;
-  prefix_t cam_set_prefix;
-  logic cam_free_valid;
-  logic [IW-1:0] cam_free_index;
   logic [NSAQ-1:0] cam_valid;
   prefix_t [NSAQ-1:0] cam_entry;
   logic [NSAQ-1:0] cam_lost;
+  prefix_t [NSAQ-1:0] room_entry;  // entries as the allocator reads them
   logic cam_repair_valid;
   logic [IW-1:0] cam_repair_index;
   logic cam_lost_valid;
@@ -183,45 +177,74 @@ module pc_outq
   logic ovf_repair_valid;
   logic [$clog2(NOVF)-1:0] ovf_repair_index;
   logic [NOVF-1:0] ovf_lost;
+  logic overflow_refused;
+  logic [ERR_ADDR_W-1:0] refused_addr;
   logic drop_valid;  // a purged or absorbed packet leaves its queue's count
   oq_t drop_q;
-  // verilator lint_off UNUSEDSIGNAL
-  // The allocator does the output lookup, so this port of the CAM is left unused.
-  logic cam_lookup_hit;
-  logic [IW-1:0] cam_lookup_index;
-  logic [NSAQ-1:0] cam_lookup_match;
-  // verilator lint_on UNUSEDSIGNAL
   route_t [NOQ+NSLOT-1:0] head_route;  // queue heads and the start slots
   logic [NOQ+NSLOT-1:0] held;
   logic [NOQ-1:0] blocked;
   logic [NOQ-1:0] queue_empty;
-  logic [NSAQ-1:0] notify_busy;
-  logic overflow_refused;
   cell_cnt_t [NOQ-1:0] owed;
-  prefix_t [NSAQ-1:0] room_entry;  // entries as the allocator reads them
 
-  pc_cam #(
-      .N(NSAQ)
-  ) u_cam (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear       (port_reset),
-      .set_valid   (cam_set_valid),
-      .set_index   (cam_set_index),
-      .set_prefix  (cam_set_prefix),
-      .free_valid  (cam_free_valid),
-      .free_index  (cam_free_index),
-      .lookup_route(beat_hdr.route),
-      .lookup_hit  (cam_lookup_hit),
-      .lookup_index(cam_lookup_index),
-      .entry_valid (cam_valid),
-      .entry       (cam_entry),
-      .entry_lost  (cam_lost),
-      .lookup_match(cam_lookup_match),
-      .repair_valid(cam_repair_valid),
-      .repair_index(cam_repair_index),
-      .lost_valid  (cam_lost_valid),
-      .lost_index  (cam_lost_index)
+  for (genvar q = 0; q < NOQ; q++) begin : g_route
+    assign head_route[q]  = head_hdr[q].route;
+    assign queue_empty[q] = (owed[q] == '0) && !record_left[q];
+  end
+
+  pc_outq_saq #(
+      .PORT   (PORT),
+      .NROUTE (NOQ + NSLOT),
+      .COUNT_W(ORDER_W)
+  ) u_saq (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .unit_rst        (unit_rst),
+      .port_reset      (port_reset),
+      .iso_en          (cfg.iso_en),
+      .refresh_cycles  (cfg.refresh_cycles),
+      .out_xoff_cells  (cfg.out_xoff_cells),
+      .out_xon_cells   (cfg.out_xon_cells),
+      .cw_valid        (ctl.cw_valid),
+      .cw_type         (ctl.cw_type),
+      .cw_body         (ctl.cw_body[BODY_PLEN_LSB+PLEN_TURNS_W-1:0]),
+      .grant_valid     (room.grant_valid),
+      .grant_q         (room.grant_q),
+      .grant_src       (room.grant_src),
+      .deq_valid       (deq_valid),
+      .deq_q           (deq_q),
+      .drop_valid      (drop_valid),
+      .drop_q          (drop_q),
+      .cancel_valid    (cancel_valid),
+      .cancel_q        (grant_head_q),
+      .cancel_behind   (cancel_behind),
+      .queue_empty     (queue_empty),
+      .saq_cells       (owed[NOQ-1:1]),
+      .cam_valid       (cam_valid),
+      .cam_entry       (cam_entry),
+      .cam_lost        (cam_lost),
+      .room_entry      (room_entry),
+      .cam_change      (room.cam_change),
+      .refused_addr    (refused_addr),
+      .cam_repair_valid(cam_repair_valid),
+      .cam_repair_index(cam_repair_index),
+      .cam_lost_valid  (cam_lost_valid),
+      .cam_lost_index  (cam_lost_index),
+      .xoff            (xoff),
+      .ovf_valid       (ovf_valid),
+      .ovf_entry       (ovf_entry),
+      .ovf_repair_valid(ovf_repair_valid),
+      .ovf_repair_index(ovf_repair_index),
+      .ovf_lost        (ovf_lost),
+      .overflow_refused(overflow_refused),
+      .head_route      (head_route),
+      .held            (held),
+      .blocked         (blocked),
+      .req_valid       (notify.valid),
+      .req_ready       (notify.ready),
+      .req_xon         (notify.xon),
+      .req_prefix      (notify.prefix),
+      .req_sender      (notify.sender)
   );
 
   // Every term of ready but the buffer fault is registered in one flop from its next value,
@@ -232,147 +255,20 @@ module pc_outq
   end
 
   assign room.ready = ready_q && !buffer_fault;
-
-  for (genvar q = 0; q < NOQ; q++) begin : g_route
-    assign head_route[q]  = head_hdr[q].route;
-    assign queue_empty[q] = (owed[q] == '0) && !record_left[q];
-  end
-
-  pc_outq_iso #(
-      .NROUTE (NOQ + NSLOT),
-      .COUNT_W(ORDER_W)
-  ) u_iso (
-      .clk             (clk),
-      .rst             (unit_rst),
-      .iso_en          (cfg.iso_en),
-      .refresh_cycles  (cfg.refresh_cycles),
-      .cw_valid        (ctl.cw_valid),
-      .cw_type         (ctl.cw_type),
-      .cw_body         (ctl.cw_body[BODY_PLEN_LSB+PLEN_TURNS_W-1:0]),
-      .grant_valid     (room.grant_valid),
-      .grant_q         (room.grant_q),
-      .deq_valid       (deq_valid),
-      .deq_q           (deq_q),
-      .drop_valid      (drop_valid),
-      .drop_q          (drop_q),
-      .cancel_valid    (cancel_valid),
-      .cancel_q        (grant_head_q),
-      .cancel_behind   (cancel_behind),
-      .queue_empty     (queue_empty),
-      .notify_busy     (notify_busy),
-      .cam_set_valid   (cam_set_valid),
-      .cam_set_index   (cam_set_index),
-      .cam_set_prefix  (cam_set_prefix),
-      .cam_free_valid  (cam_free_valid),
-      .cam_free_index  (cam_free_index),
-      .cam_valid       (cam_valid),
-      .cam_entry       (cam_entry),
-      .cam_entry_q     (room_entry),
-      .cam_lost        (cam_lost),
-      .cam_change      (room.cam_change),
-      .xoff            (xoff),
-      .ovf_valid       (ovf_valid),
-      .ovf_entry       (ovf_entry),
-      .ovf_repair_valid(ovf_repair_valid),
-      .ovf_repair_index(ovf_repair_index),
-      .ovf_lost        (ovf_lost),
-      .head_route      (head_route),
-      .held            (held),
-      .blocked         (blocked),
-      .overflow_refused(overflow_refused)
-  );
-
-  // The allocator reads the entries from flops. They are reloaded in every cycle from the copy
-  // with good parity and written together with the CAM, so they equal its entries except on a
-  // lost entry, for which the output drops ready.
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < NSAQ; k++) begin
-      if (cam_set_valid && (cam_set_index == IW'(k))) room_entry[k] <= cam_set_prefix;
-      else room_entry[k] <= cam_entry[k];
-    end
-  end
-
   assign room.cam_valid = cam_valid;
   assign room.cam_entry = room_entry;
   assign stat.out_saq_valid = cam_valid;
 
-  pc_outq_notify #(
-      .PORT(PORT)
-  ) u_notify (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .port_rst      (port_reset),
-      .out_xoff_cells(cfg.out_xoff_cells),
-      .out_xon_cells (cfg.out_xon_cells),
-      .cam_valid     (cam_valid & ~cam_lost),
-      .cam_entry     (cam_entry),
-      .saq_cells     (owed[NOQ-1:1]),
-      .grant_valid   (room.grant_valid),
-      .grant_q       (room.grant_q),
-      .grant_src     (room.grant_src),
-      .busy          (notify_busy),
-      .req_valid     (notify.valid),
-      .req_ready     (notify.ready),
-      .req_xon       (notify.xon),
-      .req_prefix    (notify.prefix),
-      .req_sender    (notify.sender)
-  );
-
-  // HEAD SELECT AND DEQUEUE
+  // HEAD SELECT AND START SLOTS
   // verilator lint_off UNUSEDSIGNAL
-  // The bound checker reads which heads are past their first cycle.
+  // The bound checker reads which heads are past their first cycle and which have timed out.
   logic [NOQ-1:0] head_seen;
-  // verilator lint_on UNUSEDSIGNAL
   logic [NOQ-1:0] hol_expired;
-  logic [NOQ-1:0] in_slot;
-  header_t deq_hdr;
-  logic sel_discard;
-  logic sel_hol;
-  cred_t pending_cells;
-  logic [ROOM_W-1:0] pending_words;
-  logic [ROOM_W-1:0] words_ahead;
-  logic slot_free;
+  // verilator lint_on UNUSEDSIGNAL
   logic sinking;
   logic header_load;
   oq_t load_q;
-  logic slot_expire;
   oq_t entry_q;
-
-  pc_outq_pick u_pick (
-      .clk           (clk),
-      .unit_rst      (unit_rst),
-      .stream_rst    (stream_rst),
-      .flush_now     (flush_now),
-      .fenced        (fenced),
-      .head_valid    (head_valid),
-      .head_hdr      (head_hdr),
-      .head_bad      (head_bad),
-      .head_ended    (head_ended),
-      .held          (held[NOQ-1:0]),
-      .blocked       (blocked),
-      .hol_timeout   (cfg.hol_timeout),
-      .hol_expired   (hol_expired),
-      .in_slot       (in_slot),
-      .header_load   (header_load),
-      .load_q        (load_q),
-      .slot_expire   (slot_expire),
-      .expire_q      (entry_q),
-      .head_seen     (head_seen),
-      .pkt_room_cells(pkt.room_cells),
-      .pkt_room_words(pkt.room_words),
-      .pending_cells (pending_cells),
-      .pending_words (pending_words),
-      .words_ahead   (words_ahead),
-      .slot_free     (slot_free),
-      .sinking       (sinking),
-      .deq_valid     (deq_valid),
-      .deq_q         (deq_q),
-      .deq_hdr       (deq_hdr),
-      .sel_discard   (sel_discard),
-      .sel_hol       (sel_hol)
-  );
-
-  // START SLOTS
   logic discard_start;
   logic discard_hol;
   oq_t discard_q;
@@ -390,24 +286,29 @@ module pc_outq
   pkt_cells_t out_cells;
   plen_t words_left;
 
-  pc_outq_slots #(
+  pc_outq_dequeue #(
       .NSLOT(NSLOT)
-  ) u_slots (
+  ) u_dequeue (
       .clk             (clk),
+      .unit_rst        (unit_rst),
       .stream_rst      (stream_rst),
       .flush_now       (flush_now),
+      .fenced          (fenced),
+      .head_valid      (head_valid),
+      .head_hdr        (head_hdr),
+      .head_bad        (head_bad),
+      .head_ended      (head_ended),
+      .held            (held),
+      .blocked         (blocked),
+      .head_seen       (head_seen),
+      .slot_route      (head_route[NOQ+:NSLOT]),
+      .hol_timeout     (cfg.hol_timeout),
+      .hol_expired     (hol_expired),
+      .pkt_room_cells  (pkt.room_cells),
+      .pkt_room_words  (pkt.room_words),
       .deq_valid       (deq_valid),
       .deq_q           (deq_q),
       .deq_cell        (deq_cell),
-      .deq_hdr         (deq_hdr),
-      .sel_discard     (sel_discard),
-      .sel_hol         (sel_hol),
-      .slot_free       (slot_free),
-      .slot_held       (held[NOQ+:NSLOT]),
-      .hol_expired     (hol_expired),
-      .slot_route      (head_route[NOQ+:NSLOT]),
-      .in_slot         (in_slot),
-      .slot_expire     (slot_expire),
       .rd_start_ready  (rd_start_ready),
       .rd_start        (rd_start),
       .rd_cell         (rd_cell),
@@ -429,9 +330,6 @@ module pc_outq
       .entry_len       (entry_len),
       .entry_record    (entry_record),
       .entry_q         (entry_q),
-      .pending_cells   (pending_cells),
-      .pending_words   (pending_words),
-      .words_ahead     (words_ahead),
       .slot_lost       (slot_lost),
       .slot_lost_q     (slot_lost_q),
       .slot_lost_record(slot_lost_record)
@@ -615,7 +513,7 @@ module pc_outq
       .ovf_repair_index(ovf_repair_index),
       .ovf_lost        (ovf_lost),
       .refused_valid   (overflow_refused),
-      .refused_addr    (ERR_ADDR_W'(cam_set_prefix.prefix)),
+      .refused_addr    (refused_addr),
       .hol_valid       (hol_valid),
       .hol_q           (hol_q),
       .flush_valid     (fault_flush),

@@ -22,8 +22,10 @@ CamStorage& cam_storage(Fabric& f, int sw, int port, bool output) {
 #define PC_CAM(p, unit) &root->pc_switch__DOT__g_port__BRA__##p##__KET____DOT__##unit##__DOT__u_cam__DOT__copy_q
   CamStorage* input[kPorts] = {PC_CAM(0, u_inq), PC_CAM(1, u_inq), PC_CAM(2, u_inq), PC_CAM(3, u_inq),
                                PC_CAM(4, u_inq), PC_CAM(5, u_inq), PC_CAM(6, u_inq), PC_CAM(7, u_inq)};
-  CamStorage* outputs[kPorts] = {PC_CAM(0, u_outq), PC_CAM(1, u_outq), PC_CAM(2, u_outq), PC_CAM(3, u_outq),
-                                 PC_CAM(4, u_outq), PC_CAM(5, u_outq), PC_CAM(6, u_outq), PC_CAM(7, u_outq)};
+  CamStorage* outputs[kPorts] = {
+      PC_CAM(0, u_outq__DOT__u_saq), PC_CAM(1, u_outq__DOT__u_saq), PC_CAM(2, u_outq__DOT__u_saq),
+      PC_CAM(3, u_outq__DOT__u_saq), PC_CAM(4, u_outq__DOT__u_saq), PC_CAM(5, u_outq__DOT__u_saq),
+      PC_CAM(6, u_outq__DOT__u_saq), PC_CAM(7, u_outq__DOT__u_saq)};
 #undef PC_CAM
   return output ? *outputs[port & 7] : *input[port & 7];
 }

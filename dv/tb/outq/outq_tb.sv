@@ -629,8 +629,9 @@ module outq_tb;
 
   always @(posedge clk) begin
     if (room.grant_valid && room.grant_q != 0) saq_grants++;
-    if (dut.u_iso.u_marker.mark_blocked != '0 && dut.head_valid[NOQ-1:1] != '0) marker_waits++;
-    if (dut.u_iso.ovf_fill) overflow_fills++;
+    if (dut.u_saq.u_iso.u_marker.mark_blocked != '0 && dut.head_valid[NOQ-1:1] != '0)
+      marker_waits++;
+    if (dut.u_saq.u_iso.ovf_fill) overflow_fills++;
     if (pkt.valid && pkt.ready && pkt.sop && dut.u_store.writing) cut_through++;
     if (notify.valid && notify.ready) notify_events++;
     if (pkt.valid && pkt.ready) words_taken++;
@@ -1302,12 +1303,12 @@ module outq_tb;
     grant_now(FLOW_G, 8, 1);
     // The head select sees the transmitter's room a cycle late, so the credits come in the
     // cycle before the timer expires.
-    do @(negedge clk); while (dut.u_pick.u_hol.timer[0] != 16'(TIMEOUT - 1));
+    do @(negedge clk); while (dut.u_dequeue.u_pick.u_hol.timer[0] != 16'(TIMEOUT - 1));
     credit_cap = (1 << CRED_W) - 1;
     @(negedge clk);
     #1;
-    met = dut.hol_expired[0] && dut.u_pick.send_ok[0] && dut.u_pick.pick_valid
-        && dut.u_pick.pick_onehot[0] && !dut.u_pick.discard_ok[0];
+    met = dut.hol_expired[0] && dut.u_dequeue.u_pick.send_ok[0] && dut.u_dequeue.u_pick.pick_valid
+        && dut.u_dequeue.u_pick.pick_onehot[0] && !dut.u_dequeue.u_pick.discard_ok[0];
     check(met, "the timeout and the start did not meet in one cycle");
     wait_cycles(100);
     check(flow_delivered[FLOW_G] == 1, "head that started at its timeout was not sent");
@@ -1340,17 +1341,17 @@ module outq_tb;
   copy_word_t [1:0][NOVF-1:0] ovf_copies;
 
   task automatic flip_cam_copy(input int copy, input int k, input int bit_index);
-    cam_copies = dut.u_cam.copy_q;
+    cam_copies = dut.u_saq.u_cam.copy_q;
     cam_copies[copy][k][bit_index] = ~cam_copies[copy][k][bit_index];
-    force dut.u_cam.copy_q = cam_copies;
-    release dut.u_cam.copy_q;
+    force dut.u_saq.u_cam.copy_q = cam_copies;
+    release dut.u_saq.u_cam.copy_q;
   endtask
 
   task automatic flip_ovf_copy(input int copy, input int slot, input int bit_index);
-    ovf_copies = dut.u_iso.ovf_copy_q;
+    ovf_copies = dut.u_saq.u_iso.ovf_copy_q;
     ovf_copies[copy][slot][bit_index] = ~ovf_copies[copy][slot][bit_index];
-    force dut.u_iso.ovf_copy_q = ovf_copies;
-    release dut.u_iso.ovf_copy_q;
+    force dut.u_saq.u_iso.ovf_copy_q = ovf_copies;
+    release dut.u_saq.u_iso.ovf_copy_q;
   endtask
 
   task automatic flip_cam(input int copy, input int k, input int bit_index);
@@ -1387,7 +1388,7 @@ module outq_tb;
             "%0d parity events after %0d flips", err_count[ERR_CAM_PARITY] - parity_before, copy + 1
             ));
       check(err_last_addr[ERR_CAM_PARITY] == k, "parity event names another entry");
-      check(dut.u_cam.copy_q[0][k] == dut.u_cam.copy_q[1][k], "copy not repaired");
+      check(dut.u_saq.u_cam.copy_q[0][k] == dut.u_saq.u_cam.copy_q[1][k], "copy not repaired");
       check(room.cam_valid[k] && room.cam_entry[k] == prefix_f, "entry changed by the repair");
     end
     watch_ready = 1'b0;
@@ -1487,7 +1488,7 @@ module outq_tb;
     xoff(prefix_p);
     wait_cycles(10);
     slot = -1;
-    for (int i = 0; i < NOVF; i++) if (dut.u_iso.ovf_valid[i]) slot = i;
+    for (int i = 0; i < NOVF; i++) if (dut.u_saq.u_iso.ovf_valid[i]) slot = i;
     check(slot >= 0 && dut.ovf_entry[slot] == prefix_p, "prefix not in the overflow table");
     grant_now(FLOW_H, 8, 4);
     wait_cycles(30);
@@ -1499,7 +1500,7 @@ module outq_tb;
     wait_cycles(30);
     check(err_count[ERR_CAM_PARITY] - parity_before == 1, "overflow repair not reported");
     check(err_last_addr[ERR_CAM_PARITY] == 8 + slot, "overflow repair names another entry");
-    check(dut.u_iso.ovf_copy_q[0][slot] == dut.u_iso.ovf_copy_q[1][slot],
+    check(dut.u_saq.u_iso.ovf_copy_q[0][slot] == dut.u_saq.u_iso.ovf_copy_q[1][slot],
           "overflow copy not repaired");
     check(offers[FLOW_H] == offers_before, "packet offered while its overflow entry holds it");
     @(negedge clk);
@@ -1509,7 +1510,7 @@ module outq_tb;
     wait_cycles(60);
     check(err_count[ERR_CAM_LOST] - lost_before == 1, "retired overflow entry not reported");
     check(err_last_addr[ERR_CAM_LOST] == 8 + slot, "retired overflow entry named wrongly");
-    check(!dut.u_iso.ovf_valid[slot], "overflow entry with two bad copies kept");
+    check(!dut.u_saq.u_iso.ovf_valid[slot], "overflow entry with two bad copies kept");
     check(offers[FLOW_H] > offers_before, "hold kept after the overflow entry was retired");
     all_xon();
     cfg.refresh_cycles <= 16'(REFRESH);
@@ -1539,7 +1540,7 @@ module outq_tb;
     wait_cycles(20);
     port_reset(4);
     while (!room.ready) @(posedge clk);
-    check(room.cam_valid == '0 && dut.notify_busy == '1,
+    check(room.cam_valid == '0 && dut.u_saq.notify_busy == '1,
           "precondition: every free entry still owes its XON");
     refused_before = refused_events;
     prefix_p = make_prefix(flow_route[1], 2);
@@ -1548,7 +1549,8 @@ module outq_tb;
     check(room.cam_valid == '0, "entry allocated while its slot still owes an XON");
     check(refused_events - refused_before == 1, "XOFF without a usable entry not reported");
     found = 1'b0;
-    for (int i = 0; i < NOVF; i++) found |= dut.u_iso.ovf_valid[i] && dut.ovf_entry[i] == prefix_p;
+    for (int i = 0; i < NOVF; i++)
+      found |= dut.u_saq.u_iso.ovf_valid[i] && dut.ovf_entry[i] == prefix_p;
     check(found, "XOFF without a usable entry not in the overflow table");
     offers_before = offers[1];
     grant_now(1, 8, 5);
@@ -2401,7 +2403,7 @@ module outq_tb;
             err_count[ERR_CAM_PARITY] - parity_before
             ));
         check(err_count[ERR_CAM_LOST] == lost_before, "entry with one flipped copy reported lost");
-        check(dut.u_iso.ovf_copy_q[0][slot] == dut.u_iso.ovf_copy_q[1][slot],
+        check(dut.u_saq.u_iso.ovf_copy_q[0][slot] == dut.u_saq.u_iso.ovf_copy_q[1][slot],
               "flipped overflow copy not repaired");
       end
     end
@@ -2447,8 +2449,8 @@ module outq_tb;
     check(err_count[ERR_CAM_PARITY] - parity_before == 1, $sformatf(
           "%0d parity events for one repaired copy", err_count[ERR_CAM_PARITY] - parity_before));
     check(
-        !(dut.u_iso.ovf_copy_q[0][slot] == dut.u_iso.ovf_copy_q[1][slot]
-            && dut.u_iso.ovf_copy_q[0][slot].prefix != p),
+        !(dut.u_saq.u_iso.ovf_copy_q[0][slot] == dut.u_saq.u_iso.ovf_copy_q[1][slot]
+            && dut.u_saq.u_iso.ovf_copy_q[0][slot].prefix != p),
         "one wrong prefix written into both copies");
     clear_tables("overflow repair source");
     expect_ras = 1'b0;
@@ -2832,7 +2834,7 @@ module outq_tb;
     begin
       int offers_before;
       offers_before = offers[NFLOW-1];
-      check(dut.u_iso.hold_all == 1'b0, "every queue held before the tables were full");
+      check(dut.u_saq.u_iso.hold_all == 1'b0, "every queue held before the tables were full");
       xoff(make_prefix(route_t'(8'o15), 2));
       wait_cycles(10);
       offers_before = offers[NFLOW-1];

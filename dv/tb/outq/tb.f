@@ -32,9 +32,11 @@ rtl/pc_outq_purge.sv
 rtl/pc_marker.sv
 rtl/pc_outq_iso.sv
 rtl/pc_outq_notify.sv
+rtl/pc_outq_saq.sv
 rtl/pc_outq_arrive.sv
 rtl/pc_outq_pick.sv
 rtl/pc_outq_slots.sv
+rtl/pc_outq_dequeue.sv
 rtl/pc_outq_stream.sv
 rtl/pc_outq_store.sv
 rtl/pc_outq.sv
