@@ -488,16 +488,31 @@ void cam_parity(Fabric& f, Checks& checks, const Options& o) {
     uint64_t naks = f.switches[0].monitor[port].tx_naks;
     uint32_t discards = f.apb_read(0, PC_SW_RX_DISCARDS(port));
     flip_cam_bit(f, 0, port, false, 0, entry, 3);
+    uint64_t flip_cycle = f.cycle;
     printf("Copy 0 flipped to %09llx\n", (unsigned long long)cam_copy(f, 0, port, false, 0, entry));
+
+    // Read the copies and ISO_STATUS as soon as the CAM_PARITY event is taken,
+    // because the SAQ goes on draining and may be released by the usual rules
+    // within the window.
     std::vector<ErrorEvent> events;
-    collect_errors(f, 0, 200, &events);
+    uint64_t end = f.cycle + 200;
+    while (f.cycle < end && !f.watchdog_fired && !f.assertion_stop && !f.mismatch_stop &&
+           !has_event(events, PC_SW_ERR_CAM_PARITY, PC_SW_UNIT_INQ, port)) {
+      ErrorEvent event;
+      if (take_error(f, 0, &event)) events.push_back(event);
+    }
+    uint64_t seen = f.cycle;
+    bool repaired = cam_copy(f, 0, port, false, 0, entry) == copy1 && cam_copy(f, 0, port, false, 1, entry) == copy1;
+    uint32_t in = field(f.apb_read(0, PC_SW_ISO_STATUS(port)), PC_SW_ISO_STATUS_IN_MASK, PC_SW_ISO_STATUS_IN_SHIFT);
+    if (f.cycle < end) collect_errors(f, 0, end - f.cycle, &events);
     print_events("Errors after one input copy flipped", events);
     uint32_t errors = f.apb_read(0, PC_SW_ERRORS(port));
-    bool repaired = cam_copy(f, 0, port, false, 0, entry) == copy1 && cam_copy(f, 0, port, false, 1, entry) == copy1;
     checks.check(has_event(events, PC_SW_ERR_CAM_PARITY, PC_SW_UNIT_INQ, port) && errors >= 1,
                  "CAM_PARITY of the input queues of port %d captured and counted (ERRORS %u)", port, errors);
-    uint32_t in = field(f.apb_read(0, PC_SW_ISO_STATUS(port)), PC_SW_ISO_STATUS_IN_MASK, PC_SW_ISO_STATUS_IN_SHIFT);
-    checks.check(repaired && ((in >> entry) & 1), "the flipped copy rewritten from the other, the SAQ still in use");
+    checks.check(repaired && ((in >> entry) & 1),
+                 "the flipped copy rewritten from the other, the SAQ still in use when the event was taken "
+                 "(%llu cycles after the flip, ISO_STATUS input field %x)",
+                 (unsigned long long)(seen - flip_cycle), in);
     uint32_t repairs = f.apb_read(0, PC_SW_CAM_REPAIRS(port));
     checks.check(repairs == 1, "CAM_REPAIRS of port %d counts one repair (%u)", port, repairs);
     checks.check(f.switches[0].monitor[port].tx_naks == naks && f.apb_read(0, PC_SW_RX_DISCARDS(port)) == discards,
