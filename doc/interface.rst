@@ -1277,7 +1277,11 @@ packet before), 2 for the free list (entry = FIFO slot), 3 for a chain tag
 - A scrub reads every cell-link and packet-link entry in turn. A single
   error is corrected, written back and reported as ``PTR_SBE``. A double
   error is ``FREE_LINK`` if the cell is free, and the entry gets the null
-  codeword, or ``PTR_DBE`` if it is owned.
+  codeword, or ``PTR_DBE`` if it is owned. A bit that flips in an entry
+  between the scrub's read and its write-back is overwritten and not
+  reported. A double error in an owned entry that the scrub and the reader
+  or the queue fetch both read is reported by each of them, the second time
+  after the fault and before the flush.
 - Every cell records, when it is taken, the cell whose link names it, and a
   first cell records itself. This chain tag has SECDED of its own. When the
   reader follows the link of cell X to cell Y, Y must be owned, must record

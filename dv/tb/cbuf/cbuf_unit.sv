@@ -170,6 +170,8 @@ module cbuf_unit
   int abort_at;
   int read_row;  // next row of model.reading[0]
   expected_error_t expected[$];
+  int rewritten[$];  // link entries flipped inside a scrub's window, as error addresses
+  int rewritten_flips;
   bit reported[logic [$bits(err_e)+ERR_ADDR_W-1:0]];
   int no_head[NQ];
   int observed_errors[64];  // by error code
@@ -222,11 +224,13 @@ module cbuf_unit
           found = i;
         end
       end
-      // An error can be reported twice, by a scrub and by the reader that uses it.
-      // A cell link with a double error is freed as it is read, so the scrub can also find
-      // it as the link of a free cell.
+      // An error can be reported twice, by a scrub and by the reader that uses it. A double
+      // error in a link is reported again only in the flush cycle, by the one that read it
+      // before the fault. A cell link with a double error is freed as it is read, so the
+      // scrub can also find it as the link of a free cell.
       check(found >= 0 || (err.code inside {ERR_PTR_SBE, ERR_DESC_SBE, ERR_DATA_SBE, ERR_DATA_DBE} &&
                           reported.exists({err.code, err.addr})) ||
+                (err.code == ERR_PTR_DBE && flush_due && reported.exists({err.code, err.addr})) ||
                 (err.code == ERR_FREE_LINK && (reported.exists({ERR_PTR_DBE, err.addr}) ||
                                               due(ERR_PTR_DBE, int'(err.addr)))), $sformatf(
             "unexpected error event %s addr %h", err.code.name(), err.addr));
@@ -242,6 +246,7 @@ module cbuf_unit
       faults++;
       fault_now = 1'b1;
     end
+    check_rewritten();
 
     // Counts
     for (int q = 0; q < NQ; q++) begin
@@ -326,7 +331,8 @@ module cbuf_unit
           if (double) p.poisoned = 1'b1;
         end else begin
           flip_pair(2, p.handle, LINK_CODE_W, CELL_W, double);
-          expected.push_back('{double ? ERR_PTR_DBE : ERR_PTR_SBE, p.handle});
+          if (cell_scrub_rewrites(p.handle)) rewritten.push_back(p.handle);
+          else expected.push_back('{double ? ERR_PTR_DBE : ERR_PTR_SBE, p.handle});
         end
         mark_injected(p);
       end
@@ -343,7 +349,8 @@ module cbuf_unit
           expected.push_back('{double ? ERR_DESC_DBE : ERR_DESC_SBE, p.first_cell});
         end else begin
           flip_pair(4, p.first_cell, LINK_CODE_W, CELL_W, double);
-          expected.push_back('{double ? ERR_PTR_DBE : ERR_PTR_SBE, 'h4000 | p.first_cell});
+          if (packet_scrub_rewrites(p.first_cell)) rewritten.push_back('h4000 | p.first_cell);
+          else expected.push_back('{double ? ERR_PTR_DBE : ERR_PTR_SBE, 'h4000 | p.first_cell});
         end
       end
     endcase
@@ -442,7 +449,7 @@ module cbuf_unit
     rd_discard = 1'b0;
     rd_ready = chance(ready_rate);
 
-    if (expected.size() == 0 && chance(inject_rate)) inject();
+    if (expected.size() == 0 && rewritten.size() == 0 && chance(inject_rate)) inject();
 
     // Writer
     if (writing != null && !writing.ended) begin
@@ -614,6 +621,7 @@ module cbuf_unit
     leaked_cells = 0;
     writing = null;
     expected.delete();
+    rewritten.delete();
     reported.delete();
     read_row = 0;
     foreach (no_head[q]) no_head[q] = 0;
@@ -660,7 +668,7 @@ module cbuf_unit
     guard = 0;
     while ((writing != null && !writing.ended) || model.all_queued_cells() != 0 ||
            model.waiting.size() != 0 || model.reading.size() != 0 ||
-           model.discarding.size() != 0 || expected.size() != 0) begin
+           model.discarding.size() != 0 || expected.size() != 0 || rewritten.size() != 0) begin
       step_cycle();
       guard++;
       if (guard > 20000) begin
@@ -1052,6 +1060,51 @@ module cbuf_unit
   function automatic bit scrub_holds_row();
     return u_dut.u_data_scrub.state inside {2'd2, 2'd3};
   endfunction
+
+  // A link entry flipped after its scrub read and before the write-back is overwritten
+  // unreported. The window opens when the read lands with an error and closes with the write,
+  // or early with an owner's write, which drops the write-back.
+  function automatic bit scrub_window(input int index, input bit landing, input int cursor,
+                                      input logic [LINK_CODE_W-1:0] landed, input bit found,
+                                      input bit report_valid, input bit fix_valid,
+                                      input bit wrote, input bit entry_hit, input int entry);
+    if (landing && cursor == index && !link_valid(landed)) return 1'b1;
+    if (entry != index) return 1'b0;
+    return found || (!entry_hit && (report_valid || (fix_valid && !wrote)));
+  endfunction
+
+  function automatic bit cell_scrub_rewrites(input int index);
+    return scrub_window(index, u_dut.u_scrub.landing, int'(u_dut.u_scrub.cursor),
+                        u_dut.u_scrub.rd_data, u_dut.u_scrub.found, u_dut.u_scrub.report_valid,
+                        u_dut.u_scrub.fix_valid, u_dut.u_scrub.wrote, u_dut.u_scrub.entry_hit,
+                        int'(u_dut.u_scrub.entry));
+  endfunction
+
+  function automatic bit packet_scrub_rewrites(input int index);
+    return scrub_window(index, u_dut.u_queue.u_scrub.landing, int'(u_dut.u_queue.u_scrub.cursor),
+                        u_dut.u_queue.u_scrub.rd_data, u_dut.u_queue.u_scrub.found,
+                        u_dut.u_queue.u_scrub.report_valid, u_dut.u_queue.u_scrub.fix_valid,
+                        u_dut.u_queue.u_scrub.wrote, u_dut.u_queue.u_scrub.entry_hit,
+                        int'(u_dut.u_queue.u_scrub.entry));
+  endfunction
+
+  // Once the window has closed, the entry holds the write-back or an owner's write. After a
+  // fault the flush rewrites every entry.
+  task automatic check_rewritten();
+    if (fault_now || flush_due) return;
+    for (int i = rewritten.size() - 1; i >= 0; i--) begin
+      int index;
+      bit packet_link;
+      index = rewritten[i] & 'h3fff;
+      packet_link = rewritten[i][14];
+      if (packet_link ? !packet_scrub_rewrites(index) : !cell_scrub_rewrites(index)) begin
+        check(link_valid(packet_link ? packet_link_entry(index) : cell_link_entry(index)),
+              $sformatf("link entry %h flipped in the scrub's window not rewritten", rewritten[i]));
+        rewritten.delete(i);
+        rewritten_flips++;
+      end
+    end
+  endtask
 
   function automatic bit row_clean(input int row);
     logic [DATA_CODE_W-1:0] code;
@@ -1916,6 +1969,7 @@ module cbuf_unit
     fault_flushes = 0;
     pop_and_push = 0;
     discard_and_pop = 0;
+    rewritten_flips = 0;
     for (int i = 0; i < resets; i++) reset_at.push_back(1000 + $urandom % (cycles - 2000));
     for (int c = 0; c < cycles; c++) begin
       if (c % 3000 == 0) begin
@@ -1944,6 +1998,7 @@ module cbuf_unit
              cut_through_reads, aborted_reads, discards, flushes, fault_flushes);
     $display("  cycles with a pop and a push %0d, with a discard step and a pop %0d",
              pop_and_push, discard_and_pop);
+    $display("  link flips overwritten by a scrub write-back %0d", rewritten_flips);
     check(cut_through_reads > 0 && aborted_reads > 0 && discards > 0 && flushes == resets &&
               pop_and_push > 0 && discard_and_pop > 0, "traffic missed a case");
     end_test();
