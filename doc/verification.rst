@@ -273,7 +273,7 @@ For every switch the model keeps:
      - The packet is in the queue. A copy whose END was not seen intact (a bad trailer) may be
        dropped. A copy whose END arrived intact may be dropped only while its input or output
        is fenced or in reset, once its head timer has run out, or when a flush of its input
-       buffer may lose it, and it is then written off.
+       buffer or a failed chain check there may lose it, and it is then written off.
    * - Input buffer flush
      - The drops name only the queue and take its oldest packets.
    * - Credit word, START
@@ -336,8 +336,13 @@ the timing of the observation outputs:
   or past it. The specification gives the 16-cycle scrub but no figure from the failed check to
   the flag, so 8 cycles of margin are added. From the cycle in which the lost flag shows, no
   commit or grant may use the entry.
-- After the first drop of an input buffer flush, packets granted from that input in the 64
-  cycles before may be lost in transfer. The specification bounds no transfer in cycles.
+- An input buffer flush writes off the transfers of its input still running at its first
+  drop, and also one whose last beat was reported in the cycle before, because the first drop
+  may show in the cycle after the flush.
+- ``AUDIT_LINK`` of an input buffer shows at the error output of the input queues two cycles
+  after the failed check, and the model writes off the oldest transfer of that input still
+  running then, which is the packet being read. The event does not say whether the reader was
+  discarding, in which case no packet ends bad, so that transfer is written off either way.
 - A flush whose input queues held no packet reports no drop, and the observation interface has
   no flush signal, so the model does not see it. A packet that such a flush loses in transfer
   is reported lost, not written off. The flush is visible only as ``FLUSH_DROP`` in the

@@ -378,13 +378,18 @@ void Model::finish(uint64_t cycle) {
            (unsigned long long)total.credit_checks);
     uint64_t flushes = 0;
     uint64_t cut = 0;
+    uint64_t chain_cut = 0;
     for (const auto& q : switches[sw].port) {
       flushes += q.flushes;
       cut += q.flush_lost;
+      chain_cut += q.chain_cut;
     }
     if (flushes)
       printf("Queue model, switch %d: %llu input buffer flushes with drops, %llu transfers running at them\n", sw,
              (unsigned long long)flushes, (unsigned long long)cut);
+    if (chain_cut)
+      printf("Queue model, switch %d: %llu reads ended by a failed chain check\n", sw,
+             (unsigned long long)chain_cut);
     if (switches[sw].lost_entries)
       printf("Queue model, switch %d: %llu lost entries, the lost flag at most %llu cycles after the prefix changed "
              "(bound %llu)\n", sw, (unsigned long long)switches[sw].lost_entries,
@@ -855,6 +860,21 @@ void Model::obs_xfer(int sw, int port) {
   q.finished.back().cycle = now;
   q.transfers.pop_front();
   if (q.finished.size() > kTransfersKept) q.finished.pop_front();
+}
+
+// A failed chain check ends the packet being read with a bad trailer. The input reads its
+// grants in order, and the event shows at the input queues' error output two cycles after the
+// check. By then every earlier transfer has reported its last beat, and the packet being read
+// reports its own no earlier than in the cycle of the event, which the monitor passes on
+// first. It is therefore the oldest transfer still running. The event does not say whether
+// the reader was discarding, which cuts no transfer, so that transfer is written off either way.
+void Model::obs_audit_link(int sw, int port) {
+  PortQueues& q = switches[sw].port[port];
+  if (q.transfers.empty() || !q.transfers.front().copy) return;
+  Copy& c = *q.transfers.front().copy;
+  c.cut = true;
+  q.chain_cut++;
+  if (c.id != UINT64_MAX) excuse(c.id, now);
 }
 
 void Model::obs_flag(int sw, int port, int side, int entry, int kind, int value) {

@@ -241,6 +241,7 @@ struct PortQueues {
   uint64_t flush_drop_at = UINT64_MAX;  // last drop of an input buffer flush
   uint64_t flushes = 0;
   uint64_t flush_lost = 0;  // transfers that a flush may have cut
+  uint64_t chain_cut = 0;   // reads ended bad by a failed chain check
 
   QueueCounts count;
 };
@@ -370,6 +371,7 @@ class Model {
                  int busy_cycles = 0);  // cycles its request was in the allocator before the grant
   void obs_room(int sw, int port, bool free, int queue, int src, int cells);
   void obs_xfer(int sw, int port);  // the last beat of a granted packet left the input
+  void obs_audit_link(int sw, int port);  // the input buffer's chain check failed
   void obs_notify(int sw, int port, bool xon, uint32_t prefix, int len, int sender);
   void obs_config(int sw, const SwitchConfig& config);
 

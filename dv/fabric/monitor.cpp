@@ -91,6 +91,11 @@ void pc_mon_xfer(int port) {
   if (Model* m = pc::model_for(&sw)) m->obs_xfer(sw, port);
 }
 
+void pc_mon_audit_link(int port) {
+  int sw;
+  if (Model* m = pc::model_for(&sw)) m->obs_audit_link(sw, port);
+}
+
 void pc_mon_room(int port, int free, int queue, int src, int cells) {
   int sw;
   if (Model* m = pc::model_for(&sw)) m->obs_room(sw, port, free, queue, src, cells);

@@ -9,7 +9,8 @@ module pc_fabric_monitor
     pc_room_if room[NPORT],
     pc_notify_if notify_req[NPORT],
     pc_notify_if notify_bcast,
-    pc_cfg_if cfg
+    pc_cfg_if cfg,
+    pc_err_if err[NPORT*5+2]
 );
 
   // STATE CHANGES, reported as (port, side, entry, set, prefix, len, blocked, xoff, cells, lost, extra)
@@ -72,6 +73,7 @@ module pc_fabric_monitor
     input int busy_cycles
   );
   import "DPI-C" context function void pc_mon_xfer(input int port);
+  import "DPI-C" context function void pc_mon_audit_link(input int port);
   import "DPI-C" context function void pc_mon_room(
     input int port,
     input int freed,
@@ -107,6 +109,7 @@ module pc_fabric_monitor
   localparam int FLAG_CELLS = 2;
   localparam int FLAG_LOST = 3;
   localparam int BCAST = -1;
+  localparam int ERR_INQ = 3;  // event source of the input queues among the five of each port
 
   // INTERFACE COPIES
   // Interface arrays take constant indices only, so every field is copied into
@@ -143,6 +146,7 @@ module pc_fabric_monitor
   iq_t [NPORT-1:0] grant_q;
   logic [NPORT-1:0] grant_discard;
   logic [NPORT-1:0] xfer_done;
+  logic [NPORT-1:0] audit_link;
   port_t [NPORT-1:0][NIQ-1:0] head_out;
   route_t [NPORT-1:0][NIQ-1:0] head_route;
   plen_t [NPORT-1:0][NIQ-1:0] head_len;
@@ -195,6 +199,7 @@ module pc_fabric_monitor
     assign grant_q[p] = req[p].grant_q;
     assign grant_discard[p] = req[p].grant_discard;
     assign xfer_done[p] = req[p].xfer_done;
+    assign audit_link[p] = err[p*5+ERR_INQ].ev.valid && err[p*5+ERR_INQ].ev.code == ERR_AUDIT_LINK;
     assign head_out[p] = req[p].head_out;
     assign head_route[p] = req[p].head_route;
     assign head_len[p] = req[p].head_len;
@@ -359,6 +364,10 @@ module pc_fabric_monitor
           pc_mon_commit(p, int'(in_commit_q[p]), int'(in_commit_route[p]), int'(in_commit_fseq[p]),
                         int'(in_commit_len[p]), int'(in_q_cells[p][in_commit_q[p]]));
       end
+      // A failed chain check ends the read that its input is making. That read may report its
+      // last beat in the cycle of the event, and a grant of that cycle comes behind it, so the
+      // event goes first.
+      for (int p = 0; p < NPORT; p++) if (audit_link[p]) pc_mon_audit_link(p);
       for (int p = 0; p < NPORT; p++)
         if (grant_valid[p])
           pc_mon_grant(p, int'(grant_q[p]), int'(grant_discard[p]), int'(head_out[p][grant_q[p]]),
@@ -409,5 +418,6 @@ bind pc_switch pc_fabric_monitor u_fabric_monitor (
     .room        (room),
     .notify_req  (notify_req),
     .notify_bcast(notify_bcast),
-    .cfg         (cfg)
+    .cfg         (cfg),
+    .err         (err)
 );

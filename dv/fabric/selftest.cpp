@@ -696,6 +696,31 @@ uint64_t flush_stream(uint64_t xfer_cycle) {
   return s.mismatches() + s.m.lost;
 }
 
+// Packet a is granted from input 0 in cycle 20 and its last beat leaves the
+// input in cycle 30. The buffer's chain check fails and its AUDIT_LINK shows in
+// event_cycle, the flush drops packet b in cycle 40 and the output then drops a.
+uint64_t audit_link_stream(uint64_t event_cycle) {
+  const uint64_t flush_cycle = 40;
+  Stream s;
+  uint64_t a = s.m.create(0, 3, 4, 0);
+  uint64_t b = s.m.create(0, 3, 4, 0);
+  for (uint64_t id : {a, b}) s.m.sent(id, 0, 0);
+  s.at(10).commit(0, 3, 0x3, 4, 0, s.m.packet(a).fseq);
+  s.at(12).m.arrive(0, 0, rx_of(s.m.packet(a), 0), 12);
+  s.at(14).commit(0, 3, 0x3, 4, 1, s.m.packet(b).fseq);
+  s.at(16).m.arrive(0, 0, rx_of(s.m.packet(b), 0), 16);
+  s.at(20).grant(0, 3, 3, 0, 1);
+  for (uint64_t cycle = 21; cycle <= 31; cycle++) {
+    s.at(cycle);
+    if (cycle == event_cycle) s.m.obs_audit_link(0, 0);
+    if (cycle == 30) s.m.obs_xfer(0, 0);
+  }
+  s.at(flush_cycle).m.obs_drop(0, 0, kSideIn, 3, 0, 0);
+  s.at(flush_cycle + 6).m.obs_drop(0, 3, kSideOut, 0, 0, s.m.packet(a).fseq);
+  s.m.finish(flush_cycle + 100);
+  return s.mismatches() + s.m.lost;
+}
+
 // The first copy of a packet ends with a bad trailer and is dropped at its
 // input queue head. The replay brings an intact copy, which is delivered.
 uint64_t bad_trailer_stream(bool intact_first) {
@@ -927,6 +952,14 @@ void test_lost_and_drops(Checks& checks) {
     checks.check(running == 0 && edge == 0 && before == 1,
                  "queue model: a flush writes off what it drops and the transfers still running at its first drop or "
                  "ending in the cycle before, and no transfer that ended earlier");
+  }
+  {
+    uint64_t running = audit_link_stream(25);
+    uint64_t last = audit_link_stream(30);
+    uint64_t after = audit_link_stream(31);
+    checks.check(running == 0 && last == 0 && after == 1,
+                 "queue model: a failed chain check writes off the read still running at its event, also one whose "
+                 "last beat is reported in the same cycle, and no read that ended earlier");
   }
   {
     uint64_t bad = bad_trailer_stream(false);
