@@ -17,6 +17,8 @@ module pc_cam #(
     output logic [IW-1:0] lookup_index,  // longest match
     output logic [N-1:0] entry_valid,
     output pc_pkg::prefix_t [N-1:0] entry,  // from a copy with good parity
+    output pc_pkg::prefix_t [1:0][N-1:0] entry_copy,  // both copies, parity unchecked
+    output logic [N-1:0] entry_second,  // first copy fails its parity, entry is the second
     output logic [N-1:0] entry_lost,  // both copies failed, held until freed
     output logic repair_valid,  // one copy rewritten from the other this cycle
     output logic [IW-1:0] repair_index,
@@ -178,7 +180,16 @@ module pc_cam #(
     end
   end
 
-  assign entry_valid = valid_q;
-  assign entry_lost  = lost_q | both_bad;
+  // A user that compares an entry on a late path compares each copy and lets entry_second
+  // pick the one-bit result, to keep the wide select of the good copy off that path.
+  always_comb begin
+    for (int c = 0; c < NCOPY; c++) begin
+      for (int k = 0; k < N; k++) entry_copy[c][k] = copy_q[c][k].prefix;
+    end
+  end
+
+  assign entry_second = use_second;
+  assign entry_valid  = valid_q;
+  assign entry_lost   = lost_q | both_bad;
 
 endmodule

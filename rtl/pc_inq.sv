@@ -35,6 +35,8 @@ module pc_inq
   logic [NSAQ-1:0] lookup_match;
   logic [NSAQ-1:0] saq_valid;
   prefix_t [NSAQ-1:0] saq_prefix;
+  prefix_t [1:0][NSAQ-1:0] saq_copy;
+  logic [NSAQ-1:0] saq_second;
   logic [NSAQ-1:0] saq_lost;
   logic lost_before;
   logic repair_valid;
@@ -211,7 +213,8 @@ module pc_inq
       .cam_free_valid(saq_free_valid),
       .cam_free_index(saq_free_index),
       .cam_valid     (saq_valid),
-      .cam_entry     (saq_prefix),
+      .cam_copy      (saq_copy),
+      .cam_second    (saq_second),
       .cam_fault     (saq_lost),
       .saq_out       (saq_out),
       .blocked       (saq_blocked),
@@ -245,6 +248,8 @@ module pc_inq
       /* verilator lint_on PINCONNECTEMPTY */
       .entry_valid (saq_valid),
       .entry       (saq_prefix),
+      .entry_copy  (saq_copy),
+      .entry_second(saq_second),
       .entry_lost  (saq_lost),
       .repair_valid(repair_valid),
       .repair_index(repair_index),

@@ -43,15 +43,16 @@ module pc_inq_iso
     input logic                  drop_all,        // buffer flush, every packet leaves
 
     // CAM
-    output logic               cam_set_valid,
-    output logic    [  IW-1:0] cam_set_index,
-    output prefix_t            cam_set_prefix,
-    output logic               cam_free_valid,
-    output logic    [  IW-1:0] cam_free_index,
-    input  logic    [NSAQ-1:0] cam_valid,
-    input  prefix_t [NSAQ-1:0] cam_entry,
-    input  logic    [NSAQ-1:0] cam_fault,
-    output port_t   [NSAQ-1:0] saq_out,
+    output logic cam_set_valid,
+    output logic [IW-1:0] cam_set_index,
+    output prefix_t cam_set_prefix,
+    output logic cam_free_valid,
+    output logic [IW-1:0] cam_free_index,
+    input logic [NSAQ-1:0] cam_valid,
+    input prefix_t [1:0][NSAQ-1:0] cam_copy,  // both copies of each entry, parity unchecked
+    input logic [NSAQ-1:0] cam_second,  // the first copy fails its parity
+    input logic [NSAQ-1:0] cam_fault,
+    output port_t [NSAQ-1:0] saq_out,
 
     // ENTRY STATE
     output logic [NSAQ-1:0] blocked,
@@ -77,6 +78,13 @@ module pc_inq_iso
   logic notify_alloc;
   logic [NSAQ-1:0] notify_equal;  // entry holds the notified prefix, usable or not
   logic [NSAQ-1:0] notify_shorter;  // entry prefix is a proper prefix of the notified one
+
+  // Compares of each CAM copy
+  logic [1:0][NSAQ-1:0] copy_equal;  // copy holds the notified prefix
+  logic [1:0][NSAQ-1:0] copy_shorter;
+  logic [1:0][NSAQ-1:0] copy_commit_turn;  // copy holds the one turn of the committing queue
+  logic [1:0][NSAQ-1:0] copy_detect_turn;  // copy holds the one turn of the pending detection
+  logic [1:0][NSAQ-1:0] copy_detect_equal;
 
   // Detection
   logic detect_exact;  // a usable entry holds the prefix of the committing queue
@@ -184,14 +192,35 @@ module pc_inq_iso
   assign notify_masked.len = notify_prefix.len;
   assign notify_masked.prefix = notify_prefix.prefix & prefix_mask(notify_prefix.len);
 
+  // COPY COMPARES
+  // Each copy is compared on its own and the parity of the first copy only picks the one-bit
+  // result, so no wide select of the good copy sits ahead of a compare on the allocation,
+  // detection and release paths.
+  function automatic logic one_turn(input prefix_t entry, input port_t port);
+    return entry.len == turns_t'(1) && entry.prefix[TURN_W-1:0] == port;
+  endfunction
+
+  always_comb begin
+    for (int c = 0; c < 2; c++) begin
+      for (int k = 0; k < NSAQ; k++) begin
+        copy_equal[c][k] = cam_copy[c][k] == notify_masked;
+        copy_shorter[c][k] = cam_copy[c][k].len < notify_masked.len &&
+            prefix_match(notify_masked.prefix, cam_copy[c][k]);
+        copy_commit_turn[c][k] = one_turn(cam_copy[c][k], enq_q[PORT_W-1:0]);
+        copy_detect_turn[c][k] = one_turn(cam_copy[c][k], detect_port);
+        copy_detect_equal[c][k] = cam_copy[c][k].len == turns_t'(1)
+            && cam_copy[c][k].prefix == route_t'(detect_port);
+      end
+    end
+  end
+
   always_comb begin
     notify_hit = 1'b0;
     for (int k = 0; k < NSAQ; k++) begin
-      notify_exact[k] = notify_valid && notify_len_ok && usable[k] && cam_entry[k] == notify_masked;
+      notify_equal[k] = copy_equal[cam_second[k]][k];
+      notify_exact[k] = notify_valid && notify_len_ok && usable[k] && notify_equal[k];
       notify_hit |= notify_exact[k];
-      notify_equal[k] = cam_entry[k] == notify_masked;
-      notify_shorter[k] = cam_entry[k].len < notify_masked.len &&
-          prefix_match(notify_masked.prefix, cam_entry[k]);
+      notify_shorter[k] = copy_shorter[cam_second[k]][k];
     end
   end
 
@@ -204,12 +233,7 @@ module pc_inq_iso
   // queue directly, so the entries, which wait for the parity of the copies, drive no select.
   always_comb begin
     detect_exact = 1'b0;
-    for (int k = 0; k < NSAQ; k++) begin
-      if (usable[k] && cam_entry[k].len == turns_t'(1)
-          && cam_entry[k].prefix[TURN_W-1:0] == enq_q[PORT_W-1:0]) begin
-        detect_exact = 1'b1;
-      end
-    end
+    for (int k = 0; k < NSAQ; k++) detect_exact |= usable[k] && copy_commit_turn[cam_second[k]][k];
   end
 
   assign detect_raise = enq_valid && enq_q < iq_t'(NDQ) && iso_en
@@ -247,15 +271,9 @@ module pc_inq_iso
     alloc_from_notify = notify_alloc;
     alloc_detect_port = detect_port;
     detect_held = 1'b0;
-    for (int k = 0; k < NSAQ; k++) begin
-      detect_held |= usable[k] && cam_entry[k].len == turns_t'(1)
-          && cam_entry[k].prefix[TURN_W-1:0] == detect_port;
-    end
+    for (int k = 0; k < NSAQ; k++) detect_held |= usable[k] && copy_detect_turn[cam_second[k]][k];
     alloc_want = notify_alloc || (detect_found && iso_en && !detect_held);
-    for (int k = 0; k < NSAQ; k++) begin
-      detect_equal[k] = cam_entry[k].len == turns_t'(1)
-          && cam_entry[k].prefix == route_t'(detect_port);
-    end
+    for (int k = 0; k < NSAQ; k++) detect_equal[k] = copy_detect_equal[cam_second[k]][k];
   end
 
   assign alloc_next = alloc_want;
@@ -278,7 +296,7 @@ module pc_inq_iso
     req_notify_shorter <= notify_shorter;
     req_detect_equal <= detect_equal;
     req_usable <= usable;
-    for (int k = 0; k < NSAQ; k++) req_len[k] <= cam_entry[k].len;
+    for (int k = 0; k < NSAQ; k++) req_len[k] <= cam_copy[cam_second[k]][k].len;
     last_set_index  <= cam_set_index;
     last_set_prefix <= cam_set_prefix;
   end

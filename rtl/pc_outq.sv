@@ -216,6 +216,11 @@ module pc_outq
       .lookup_index(cam_lookup_index),
       .entry_valid (cam_valid),
       .entry       (cam_entry),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // The copies are compared only in the input queues.
+      .entry_copy  (),
+      .entry_second(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .entry_lost  (cam_lost),
       .lookup_match(cam_lookup_match),
       .repair_valid(cam_repair_valid),
