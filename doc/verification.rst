@@ -321,21 +321,20 @@ sees (``room.cam_valid``, ``room.cam_entry`` and the heads on ``req``).
 Allowances
 ~~~~~~~~~~
 
-These allowances remain, each because the specification gives no figure for the step or for
-the timing of the observation outputs:
+These allowances remain. Each follows a figure of the specification, or stands because the
+specification gives no figure for the step or for the timing of the observation outputs:
 
 - A grant of a SAQ is allowed when its Xoff flag rose in the cycle of the pick itself, a margin
   of one cycle for the flag's report.
-- While a port is held in soft reset the whole switch is not checked, and for 130 cycles after
-  the reset ends, the time by which its output buffer must be ready again (specification, Port
-  soft reset). The reset flushes the port without reporting each packet, and the model does
-  not follow the other ports through it.
+- While a port is held in soft reset its own events are not checked, nor in the one cycle
+  after, in which its output queues are still in reset. The reset flushes the port without
+  reporting each packet. The other ports stay checked throughout.
 - A drop names no source, and packets from different sources can share a route and a flow
   sequence at one queue. Among such copies the model takes one that may be dropped.
-- Between a changed prefix and the lost flag, at most 24 cycles, a commit may go to the entry
-  or past it. The specification gives the 16-cycle scrub but no figure from the failed check to
-  the flag, so 8 cycles of margin are added. From the cycle in which the lost flag shows, no
-  commit or grant may use the entry.
+- Between a changed prefix and the lost flag, at most 17 cycles, a commit may go to the entry
+  or past it. This is the 16-cycle scrub and the cycle of the flag that the specification
+  gives (Errors). From the cycle in which the lost flag shows, no commit or grant may use the
+  entry.
 - An input buffer flush writes off the transfers of its input still running at its first
   drop, and also one whose last beat was reported in the cycle before, because the first drop
   may show in the cycle after the flush.
@@ -705,11 +704,19 @@ Fabric rows
        copy of an input CAM entry in use is flipped. Endnode 0 then holds an XOFF so that
        output 0 allocates a SAQ, and one copy of that output entry is flipped. Last, both
        copies of an input entry in use are flipped.
-     - One copy: ``CAM_PARITY`` captured and counted, the copy rewritten, no NAK and no
-       discard on the port. Both copies: ``CAM_LOST`` captured, the entry freed after it
-       drains, the port commits packets again. Every packet delivered once and in order.
-     - 16 headers refused while the entry was lost, the entry freed 525 cycles after the flip
-       (b4d50e9)
+     - One copy: ``CAM_PARITY`` captured and counted, and as soon as it is read both copies
+       hold the old entry and the SAQ is still in use, no NAK and no discard on the port. Both
+       copies: ``CAM_LOST`` captured, the entry freed after it drains, the port commits packets
+       again. Every packet delivered once and in order.
+     - One copy checked 12 cycles after the flip, 3 headers refused while the entry was lost,
+       the entry freed 316 cycles after the flip (7540c77)
+   * - ``fabric-cam-parity-s7``
+     - As ``fabric-cam-parity`` with seed 7, where the SAQ of the flipped input entry drains
+       and is released 119 cycles after the flip, inside the 200 cycles over which the errors
+       are collected
+     - As ``fabric-cam-parity``. The repair is checked when ``CAM_PARITY`` is read, because a
+       check at the end of the window would see a SAQ released by the rules.
+     - pass (7540c77)
    * - ``fabric-xoff-cam-full``
      - ``single``, seed 1. Endnode 0 holds XOFFs for four prefixes that no packet to it
        matches, which fill the CAM of output 0, while endnodes 1 to 3 send to it at 25%. Then
@@ -722,6 +729,15 @@ Fabric rows
        Every entry released at the end.
      - No START to endnode 0 in 1,000 cycles of its hold, 27 in the 500 after its XON, every
        START of output 0 stopped for 600 cycles by the ninth XOFF (b4d50e9)
+   * - ``fabric-xoff-ovf-match``
+     - ``single``, seed 1. Output 0 allocates four SAQs for prefixes that no packet matches,
+       then the XOFF for 0/1 enters the overflow table. The XON for 1/1 frees one CAM entry
+       and a second XOFF for 0/1 follows, then its XON.
+     - No START to endnode 0 while the overflow entry holds. The second XOFF takes the free
+       entry in Xoff and frees the overflow entry in its decision cycle, as the queue model
+       sees it. Packets to endnode 0 held while 0/1 is in Xoff and released by its XON, every
+       entry released at the end.
+     - 0 STARTs in 500 cycles of each hold, 26 in the 500 after the XON
    * - ``fabric-null-after-header``
      - As ``fabric-null-header-fabric`` on ``single``, to endnode 2
      - As ``fabric-null-header-fabric``
@@ -845,6 +861,19 @@ Unit rows
        the fault, in four rounds
      - ``AUDIT_LOST`` with the planted cell
      - pass
+   * - ``unit-cbuf-ptr-dbe-twice``
+     - The cell-buffer testbench on seed 14, where a double error planted in the link entry of
+       a dequeued first cell is found by the scrub in the cycle in which the reader starts the
+       packet and reads the same entry
+     - ``PTR_DBE`` from the scrub, and the second ``PTR_DBE`` of the reader accepted only in the
+       flush cycle, as the specification (Cell buffer checks) allows
+     - pass
+   * - ``unit-cbuf-ptr-sbe-rewritten``
+     - The cell-buffer testbench on seed 60, where a second single flip lands in a link entry
+       between the scrub's read and its write-back
+     - The flip is overwritten and not reported, and the entry holds a valid codeword once the
+       write-back is done. The testbench reads the scrub's state to see the window.
+     - pass
    * - ``unit-inq``, ``unit-inq-s2``, ``unit-inq-s4``
      - ``pc_inq`` on seeds 1, 2 and 4: the CAM alone and its repair from the checked source,
        latency, streaming, credits, fences, then the isolation tests (allocation, nested
@@ -855,7 +884,7 @@ Unit rows
        enable toggled
      - Every header response, head, beat and event against the testbench model, flow order at
        every grant, the SAQ bound (peak 40 cells), the XON before every release
-     - 1,675,380, 1,712,769 and 1,745,983 checks (RTL of 2704cf1)
+     - 1,679,153, 1,716,476 and 1,723,270 checks (42efc66)
    * - ``unit-outq``, ``unit-outq-s2``
      - ``pc_outq`` on seeds 1 and 2: idle latency, random traffic with backpressure, room limits,
        bad packets and cancels, then directed tests (cancels, nested markers, repeated
@@ -864,7 +893,7 @@ Unit rows
        be used, flush, grants around a release, an XOFF while a header is offered)
      - Every packet, free, change flag and notification against the testbench model, every
        free announced a cycle ahead, the hold of an offered header
-     - 79,277 and 79,847 checks (RTL of 2704cf1)
+     - 76,480 and 77,310 checks (98c5a0a)
    * - ``unit-outq-release-xoff``
      - An empty output SAQ for flow F's prefix gets its XON, and an XOFF for the same prefix
        follows one to six cycles later, one round per gap. Each round ends with an XON.
@@ -898,6 +927,23 @@ Unit rows
        four-state simulation (``make sim4-outq``)
      - The checks of the two-state run, where an unknown overflow hit fails them
      - 35 checks (0329237)
+   * - ``unit-outq-ovf-move``
+     - With the CAM full an XOFF enters the overflow table, one CAM entry is then freed and
+       the next XOFF for that prefix follows
+     - The XOFF takes the free entry in Xoff and frees the overflow entry in the same cycle,
+       is not reported as refused, and the entry ages from that XOFF
+     - pass
+   * - ``unit-outq-ovf-restart``
+     - With the CAM full, an XOFF for a prefix held in the overflow table
+     - Only the age of the overflow entry restarts, and the entry ages out one period later
+     - pass
+   * - ``unit-outq-ovf-release``
+     - An XON frees a CAM entry by its release while an XOFF for a prefix in the overflow
+       table follows zero to a few cycles later
+     - The XOFF takes the entry only if it was free at the start of the deciding cycle,
+       otherwise it restarts the age of its overflow entry. The checker ``a_ovf_apart`` holds
+       throughout.
+     - pass
    * - ``unit-link``, ``unit-link-s2``, ``unit-link-s4``
      - Two link ends (``pc_lrx`` and ``pc_ltx`` each) joined through PHY models, with
        ``pc_fc`` in the loop for the later phases, on seeds 1, 2 and 4: CRC package values, END sequences, header CRC, framing NAKs, unknown types,

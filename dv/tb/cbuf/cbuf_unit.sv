@@ -1464,8 +1464,10 @@ module cbuf_unit
     check_flush_event(flush_event_is(ERR_AUDIT_LOST, lost), "lost cell");
     repeat (4) step_cycle();
 
-    // Cell link naming a free cell, found when the discard follows it
+    // Cell link naming a free cell, found when the discard follows it. The packet must be
+    // whole, so that the link of its first cell is followed.
     faults_before = faults;
+    abort_rate = 0;
     enqueue_hold = 1'b0;
     only_queue = 0;
     fixed_len = MAX_PLEN;
