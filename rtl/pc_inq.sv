@@ -21,6 +21,7 @@ module pc_inq
 
   logic soft_rst;
   logic soft_rst_before;
+  logic soft_rst_next;
   logic flush;
   logic flush_before;
   logic [NPORT-1:0] fence_before;
@@ -149,6 +150,7 @@ module pc_inq
   end
 
   assign flush = !rst_n || soft_rst;
+  assign soft_rst_next = rst_n && cfg.port_rst_next[PORT];
 
   // The heads and the header responses see a port reset or a fence from the cycle after it is
   // set, so that no input of the unit reaches one of its outputs. The allocator grants nothing
@@ -433,6 +435,7 @@ module pc_inq
       .clk            (clk),
       .rst_n          (rst_n),
       .soft_rst       (soft_rst),
+      .soft_rst_next  (soft_rst_next),
       .buf_flush      (buf_flush),
       .push_valid     (grant_take && !req.grant_discard),
       .push_cell      (deq_cell),

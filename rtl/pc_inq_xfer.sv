@@ -13,6 +13,7 @@ module pc_inq_xfer
     input logic clk,
     input logic rst_n,
     input logic soft_rst,
+    input logic soft_rst_next,  // loaded into soft_rst at this edge
     input logic buf_flush,  // the buffer drops every packet, granted ones end bad
 
     // GRANTS
@@ -64,6 +65,12 @@ module pc_inq_xfer
 );
 
   localparam int OWED_W = CNT_W + 1;
+  localparam int HEADER_W = $bits(header_t);
+  localparam int PART_W = BEAT_SELECT_W;
+  localparam int HEADER_PARTS = HEADER_W / PART_W;
+  localparam int ROW_PARTS = ROW_W / PART_W;
+  localparam int HEADER_COPIES = HEADER_PARTS + 1;  // the last one drives the narrow outputs
+  localparam int ROW_COPIES = ROW_PARTS + 1;
 
   logic flush;
   logic [CELL_W-1:0] entry_cell[DEPTH];
@@ -88,11 +95,9 @@ module pc_inq_xfer
   logic header_beat;
   logic normal_valid;
   logic normal_base;  // a beat to offer, before any reset
-  logic close_form;  // the beat offered is a closing eop and bad beat
   logic normal_handshake;
   logic eop_handshake;
   logic head_null;
-  logic null_close;
   logic close_pending;
   logic close_handshake;
   logic [CNT_W-1:0] cancelled;
@@ -103,6 +108,11 @@ module pc_inq_xfer
   logic [DROP_PTR_W-1:0] drop_write;
   logic [DROP_PTR_W-1:0] drop_read;
   logic [DROP_CNT_W-1:0] drop_count;
+  logic running_next;
+  logic close_pending_next;
+  logic head_null_next;
+  (* keep *) logic [HEADER_COPIES-1:0] send_header;  // a header beat, copy per part of the row
+  (* keep *) logic [ROW_COPIES-1:0] send_row;  // a row beat, copy per part of the row
 
   function automatic logic [PTR_W-1:0] next_ptr(input logic [PTR_W-1:0] ptr);
     return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + PTR_W'(1);
@@ -212,12 +222,14 @@ module pc_inq_xfer
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (flush) head_null <= 1'b0;
-    else if (push_valid && push_ptr == head_ptr_next) head_null <= 1'b0;
-    else if (buf_flush) head_null <= 1'b1;
-    else head_null <= entry_null[head_ptr_next];
+  always_comb begin
+    if (flush) head_null_next = 1'b0;
+    else if (push_valid && push_ptr == head_ptr_next) head_null_next = 1'b0;
+    else if (buf_flush) head_null_next = 1'b1;
+    else head_null_next = entry_null[head_ptr_next];
   end
+
+  always_ff @(posedge clk) head_null <= head_null_next;
 
   // BEATS
   assign header_beat = !running && (pending != '0);
@@ -225,7 +237,6 @@ module pc_inq_xfer
   assign normal_valid = !flush && !close_pending && normal_base;
   assign normal_handshake = normal_valid && beat_ready;
   assign eop_handshake = normal_handshake && running && (head_null || rd_last);
-  assign null_close = running && head_null;
   assign rd_ready = !flush && !close_pending && running && !head_null && beat_ready;
   // The freed count leaves out the port reset, which clears every count that takes it.
   assign xfer_ending = (running && !close_pending && normal_base && rd_last && !head_null)
@@ -233,13 +244,17 @@ module pc_inq_xfer
   assign xfer_freed = beat_ready ? xfer_ending : '0;
   assign xfer_freed_q = entry_q[head_ptr];
 
-  always_ff @(posedge clk) begin
+  always_comb begin
     if (flush) begin
-      running <= 1'b0;
+      running_next = 1'b0;
     end else if (normal_handshake) begin
-      running <= !eop_handshake;
+      running_next = !eop_handshake;
+    end else begin
+      running_next = running;
     end
   end
+
+  always_ff @(posedge clk) running <= running_next;
 
   always_ff @(posedge clk) begin
     if (normal_handshake && !running) running_dest <= head_dest;
@@ -251,37 +266,49 @@ module pc_inq_xfer
   assign closing = close_pending || (soft_rst && running);
   assign close_handshake = closing && beat_ready;
 
-  always_ff @(posedge clk) begin
+  always_comb begin
     if (!rst_n) begin
-      close_pending <= 1'b0;
+      close_pending_next = 1'b0;
     end else begin
-      close_pending <= closing && !beat_ready;
+      close_pending_next = closing && !beat_ready;
     end
   end
 
-  // The port reset of this cycle still selects the beat. The crossbar keeps only a transfer
-  // that has started before the reset cycle, so the input must close it, and start none, in
-  // that very cycle.
-  assign close_form = close_pending || null_close || (soft_rst && running);
+  always_ff @(posedge clk) close_pending <= close_pending_next;
+
+  // BEAT SELECTS
+  // The beat is chosen by registers of its own, loaded from the next state, because the outputs
+  // leave behind the clock tree and have no time for a decode of the state. Each copy drives
+  // one part of the row, and synthesis must keep them apart. The port reset of the next cycle
+  // is taken in too: the crossbar keeps only a transfer that has started before the reset
+  // cycle, so the input must close it, and start none, in that very cycle.
+  always_ff @(posedge clk) begin
+    send_header <= {HEADER_COPIES{!running_next && !close_pending_next}};
+    send_row <= {ROW_COPIES{running_next && !close_pending_next && !head_null_next
+        && !soft_rst_next}};
+  end
 
   always_comb begin
     beat_valid = close_pending || (soft_rst ? running : (rst_n && normal_base));
     beat_port  = running_dest;
-    beat_data  = rd_row;
-    beat_wmask = rd_wmask;
+    for (int part = 0; part < ROW_PARTS; part++) begin
+      beat_data[part*PART_W+:PART_W] = send_row[part] ? rd_row[part*PART_W+:PART_W] : '0;
+    end
+    for (int part = 0; part < HEADER_PARTS; part++) begin
+      if (send_header[part]) beat_data[part*PART_W+:PART_W] = head_hdr[part*PART_W+:PART_W];
+    end
+    beat_wmask = ROW_WORDS'(1);
     beat_sop   = 1'b0;
-    beat_eop   = rd_last;
-    beat_bad   = rd_bad;
-    beat_crc   = rd_crc;
-    if (close_form) begin
-      beat_data  = '0;
-      beat_wmask = ROW_WORDS'(1);
-      beat_eop   = 1'b1;
-      beat_bad   = 1'b1;
-      beat_crc   = '0;
-    end else if (!running) begin
+    beat_eop   = 1'b1;
+    beat_bad   = 1'b1;
+    beat_crc   = '0;
+    if (send_row[ROW_PARTS]) begin
+      beat_wmask = rd_wmask;
+      beat_eop   = rd_last;
+      beat_bad   = rd_bad;
+      beat_crc   = rd_crc;
+    end else if (send_header[HEADER_PARTS]) begin
       beat_port  = head_dest;
-      beat_data  = ROW_W'(head_hdr);
       beat_wmask = '0;
       beat_sop   = 1'b1;
       beat_eop   = 1'b0;

@@ -7,6 +7,7 @@ package pc_pkg;
   localparam int WORD_W = 64;
   localparam int ROW_W = 128;
   localparam int ROW_WORDS = 2;
+  localparam int BEAT_SELECT_W = 32;  // beat bits behind one select register of an input
   localparam int CELL_WORDS = 4;  // 32 B of payload
   localparam int CELL_ROWS = 2;
   localparam int MAX_PKT_CELLS = 8;

@@ -59,7 +59,12 @@ module pc_inq_chk
     input logic [SAQ_W-1:0] saq_set_index,
     input prefix_t saq_set_prefix,
     input logic saq_free_valid,
-    input logic [SAQ_W-1:0] saq_free_index
+    input logic [SAQ_W-1:0] saq_free_index,
+    input logic xfer_running,
+    input logic xfer_close_pending,
+    input logic xfer_head_null,
+    input logic [$bits(header_t)/BEAT_SELECT_W:0] send_header,
+    input logic [ROW_W/BEAT_SELECT_W:0] send_row
 );
 
   localparam int ORDER_DEPTH = XFER_PEND + 1;
@@ -305,6 +310,15 @@ module pc_inq_chk
   assert property (@(posedge clk) disable iff (flush)
       avail_cells <= unused_cells);
 
+  // BEAT SELECT COPIES
+  a_send_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send_header == {$bits(send_header){!xfer_running && !xfer_close_pending}});
+  a_send_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send_row == {$bits(send_row){xfer_running && !xfer_close_pending && !xfer_head_null
+      && !soft_rst}});
+
 endmodule
 
 bind pc_inq pc_inq_chk u_pc_inq_chk (
@@ -365,5 +379,10 @@ bind pc_inq pc_inq_chk u_pc_inq_chk (
     .saq_set_index (saq_set_index),
     .saq_set_prefix(saq_set_prefix),
     .saq_free_valid(saq_free_valid),
-    .saq_free_index(saq_free_index)
+    .saq_free_index(saq_free_index),
+    .xfer_running  (u_xfer.running),
+    .xfer_close_pending(u_xfer.close_pending),
+    .xfer_head_null(u_xfer.head_null),
+    .send_header   (u_xfer.send_header),
+    .send_row      (u_xfer.send_row)
 );
