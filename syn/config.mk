@@ -48,10 +48,10 @@ export SETUP_SLACK_MARGIN = 0.0
 export TNS_END_PERCENT = 100
 
 # The input queues' cell-link macro feeds the chain check's tag read through the link decoder,
-# a path that repair to a margin of zero left just short at the slow corner after routing.
-# Their repair aims 0.1 ns above zero.
+# a path that repair to a margin of 0.1 ns still left 0.012 ns short at the slow corner after
+# routing. Their repair aims 0.2 ns above zero, as for the input cell buffer alone.
 ifeq ($(DESIGN_NAME),pc_inq)
-export SETUP_SLACK_MARGIN = 0.1
+export SETUP_SLACK_MARGIN = 0.2
 endif
 
 export NUM_CORES ?= 4
