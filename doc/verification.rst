@@ -486,6 +486,12 @@ Fabric rows
      - Throughput to the other destinations falls by more than 10% during the window, which
        shows that the isolated run needs its SAQs
      - 81.8% of before (a85648b)
+   * - ``fabric-hotspot-s5``
+     - As ``fabric-hotspot`` with seed 5
+     - As ``fabric-hotspot``
+     - known, fails: every SAQ in use at the last hot-spot delivery is free 156 cycles later,
+       but the background traffic at 70% allocates 12 new SAQs between 55 and 1,452 cycles
+       after it, so no sample within 1,000 cycles finds every SAQ free
    * - ``fabric-xoff-round-trip-queued``
      - ``leaf4spine2``, seed 1, switch 0 with ``REFRESH`` at 80 and ``CREDIT_WINDOW`` at 16.
        At the leaf 0 input that carries flows to all four endnodes of leaf 0, endnodes 0 to 2
@@ -684,6 +690,12 @@ Fabric rows
      - ``PTR_DBE`` 100 cycles after the flip, headers taken again 296 cycles after the error,
        the leaked cell found 408 cycles after the rewrite, ``AUDIT_LINK`` 468 cycles after the
        rewrite, no loss elsewhere (9c9670e)
+   * - ``fabric-pointer-error-link-loss``
+     - As ``fabric-pointer-error`` with seed 8, where the packet read through the rewritten
+       link ends its transfer three cycles before the first drop of the flush
+     - As ``fabric-pointer-error``. The model writes the packet off by ``AUDIT_LINK``, not by
+       the flush.
+     - pass
    * - ``fabric-hol-timeout``
      - ``single``, port 5, seed 1. Uniform traffic with ``HOL_TIMEOUT`` at 2,000 cycles. The
        endnode on port 5 stops returning credit for good.
@@ -874,6 +886,11 @@ Unit rows
      - The flip is overwritten and not reported, and the entry holds a valid codeword once the
        write-back is done. The testbench reads the scrub's state to see the window.
      - pass
+   * - ``unit-cbuf-audit-short-packet``
+     - The cell-buffer testbench on seed 104, where the packet chosen for the planted link to
+       a free cell used to be aborted after its first cell
+     - As ``unit-cbuf``. The audit case now writes its packet whole.
+     - pass
    * - ``unit-inq``, ``unit-inq-s2``, ``unit-inq-s4``
      - ``pc_inq`` on seeds 1, 2 and 4: the CAM alone and its repair from the checked source,
        latency, streaming, credits, fences, then the isolation tests (allocation, nested
@@ -921,6 +938,11 @@ Unit rows
      - The first round owes nothing, so the SAQ is released with the bus held and no event
        appears when it opens. The second sends one XOFF naming the grant's input and one XON
        before the release.
+     - pass
+   * - ``unit-outq-notify-grant-free``
+     - The output-queue testbench on seed 16, where a random grant into a SAQ meets the free
+       of an older packet of that SAQ
+     - As ``unit-outq``, with the thresholds compared after the free of the grant's cycle
      - pass
    * - ``unit-outq-ovf-4state``
      - The back-to-back overflow case (``ovf_back_to_back``) of the output-queue testbench in
