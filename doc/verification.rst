@@ -1349,11 +1349,28 @@ runs the switch that way. ``make sim4-NAME`` runs a unit testbench in four-state
 from unknown values, and ``make sim4-switch`` the whole-switch testbench on the RTL. A run fails
 on a check of the testbench or on an assertion that sees an unknown value.
 
-- ``unit-outq-ovf-4state`` runs in every ``make test``.
-- ``make sim4-link`` passes with 340,025 checks on the transmitter checker of ``1565f51``,
-  which compares the ACK flags only when an ACK is read, because they follow a body that is
-  unknown until the first control word.
-- The other unit testbenches have not been run in four-state simulation on this tree.
+``unit-outq-ovf-4state`` runs in every ``make test``. Every unit testbench passed in
+four-state simulation with seed 1 on ``abf3c6a``, and again after the later changes of its unit
+where the table names a second commit. A probe of seeds 2 to 7 of every unit in four-state
+simulation on ``abf3c6a`` failed two runs, output-queue seed 3 and flow-control seed 6, which
+are the cases of ``unit-outq-notify-grant-free`` and ``unit-fc-credit-at-retrain``.
+
+===============  =========  ================  ====
+Target           Checks     Commit            Time
+===============  =========  ================  ====
+``sim4-inq``     1,699,385  abf3c6a, 77fec0e  9 s
+``sim4-cbuf``    36         abf3c6a, 23421d9  18 s
+``sim4-outq``    82,786     abf3c6a, 98c5a0a  4 s
+``sim4-link``    339,738    abf3c6a           7 s
+``sim4-fc``      1,921,405  abf3c6a           2 s
+``sim4-csr``     150,117    abf3c6a           1 s
+``sim4-alloc``   56 tests   abf3c6a           7 s
+``sim4-xbar``    6 tests    abf3c6a           1 s
+``sim4-notify``  6 tests    abf3c6a           0 s
+===============  =========  ================  ====
+
+The transmitter checker compares the ACK flags only when an ACK is read, because they follow a
+body that is unknown until the first control word.
 
 The gate-level runs of the unit netlists and of the switch netlist, and the units that cannot
 run on a netlist, are described in the implementation notes (Gate-level simulation).
