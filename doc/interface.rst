@@ -586,7 +586,8 @@ Sender:
 - L is taken from every CREDIT and every ACK with the credit field valid,
   forward only. A limit behind L is ignored and reported as ``CREDIT``. The
   received limit is registered first, so the room shows it two cycles after
-  the receiver decoded the word.
+  the receiver decoded the word. A limit decoded in the last cycle of the up
+  state, as a retrain is asked for or the PHY drops, still counts.
 - Before every replay, and once per refresh period while it waits for credits
   for its next packet, the sender sends CHARGE with C. CHARGE needs no
   credits.
@@ -613,7 +614,9 @@ Receiver:
   ``REFRESH`` cycles have passed since the last credit limit went out, within
   the rate limit. It carries L as it stands in the cycle the transmitter
   takes it, and flow control keeps that value as the last L sent. A CREDIT
-  is owed again whenever L differs from it.
+  is owed again whenever L differs from it. The refresh period ends when flow
+  control asks for the CREDIT, and cycles in which the transmitter holds it
+  back come on top.
 
 These rules keep L - R no larger than A, so the cells that the receiver has
 promised always fit. A START beyond L can only come from a faulty sender. It

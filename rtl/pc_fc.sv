@@ -252,6 +252,8 @@ module pc_fc
   // A received limit is registered first and applied in the next cycle. The word that brings
   // the link up is staged like any other and lands after the counters restart. The room is a
   // register, and it shows a START's charge in the cycle after the transmitter reports it.
+  // A limit received while up is applied even when the link has left the up state in the
+  // staging cycle, because a retrain keeps the counters and the limit would be lost.
   logic  credit_staged;
   cred_t credit_value;
   cred_t credit_gap;  // staged limit less the charge before the staging cycle
@@ -284,7 +286,7 @@ module pc_fc
     staged_cells <= (link.charge_valid && !up_restart) ? link.charge_cells : '0;
   end
 
-  assign credit_take = credit_staged && state == LINK_UP;
+  assign credit_take = credit_staged;
   assign credit_raise = credit_take && ahead(credit_value, tx_limit);
   assign tx_limit_base = up_restart ? '0 : tx_limit;
   assign tx_limit_next = credit_raise ? credit_value : tx_limit_base;

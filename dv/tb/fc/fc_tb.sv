@@ -152,6 +152,8 @@ module fc_tb;
   cred_t last_credit_sent[NSIDE];
   int last_credit_cycle[NSIDE];
   int max_credit_interval[NSIDE];
+  int max_offer_interval[NSIDE];  // last CREDIT taken to the next one first requested
+  int credit_held[NSIDE];  // cycles the requested CREDIT has waited for the transmitter
   int credit_words[NSIDE];
   int packets[NSIDE];
   int restarts[NSIDE];
@@ -254,6 +256,8 @@ module fc_tb;
       last_credit_sent[s] = '0;
       last_credit_cycle[s] = 0;
       max_credit_interval[s] = 0;
+      max_offer_interval[s] = 0;
+      credit_held[s] = 0;
       credit_words[s] = 0;
       packets[s] = 0;
       restarts[s] = 0;
@@ -618,6 +622,10 @@ module fc_tb;
           if (f.cw_type == CW_CREDIT) begin
             if (last_credit_cycle[s] != 0 && cycle - last_credit_cycle[s] > max_credit_interval[s])
               max_credit_interval[s] = cycle - last_credit_cycle[s];
+            if (last_credit_cycle[s] != 0 &&
+                cycle - last_credit_cycle[s] - credit_held[s] > max_offer_interval[s])
+              max_offer_interval[s] = cycle - last_credit_cycle[s] - credit_held[s];
+            credit_held[s] = 0;
             check(!ahead(last_credit_sent[s], f.body[15:0]) || restarts[s] > 0, $sformatf(
                   "side %0d CREDIT moved back", s));
             check(!ahead(f.body[15:0], rx_model[s] + cred_t'(credit_window)), $sformatf(
@@ -672,6 +680,7 @@ module fc_tb;
             packets[s]++;
           end
         end
+        if (cw_req[s] && cw_type_q[s] == CW_CREDIT && !cw_ack_d[s]) credit_held[s]++;
       end
 
       // deliveries, one word a cycle each way
@@ -1026,14 +1035,19 @@ module fc_tb;
     idle(600);
     for (int s = 0; s < NSIDE; s++) begin
       max_credit_interval[s] = 0;
+      max_offer_interval[s] = 0;
       last_credit_cycle[s]   = 0;
     end
     idle(2000);
+
+    // The period ends when the CREDIT is requested, because the transmitter model holds words
+    // back at random.
     for (int s = 0; s < NSIDE; s++) begin
       check(
           max_credit_interval[s] >= DEF_REFRESH_CYCLES - 8 &&
-                max_credit_interval[s] <= DEF_REFRESH_CYCLES + 8,
-          $sformatf("side %0d idle CREDIT interval %0d", s, max_credit_interval[s]));
+                max_offer_interval[s] <= DEF_REFRESH_CYCLES + 8,
+          $sformatf("side %0d idle CREDIT interval %0d, requested after %0d", s,
+                    max_credit_interval[s], max_offer_interval[s]));
     end
     check_idle_limit();
     free_pct = 10;
@@ -1212,13 +1226,14 @@ module fc_tb;
     idle(600);
     for (int s = 0; s < NSIDE; s++) begin
       max_credit_interval[s] = 0;
+      max_offer_interval[s] = 0;
       last_credit_cycle[s]   = 0;
     end
     idle(1000);
     for (int s = 0; s < NSIDE; s++) begin
-      check(max_credit_interval[s] >= CTRL_MIN_GAP && max_credit_interval[s] <= CTRL_MIN_GAP + 8,
-            $sformatf("side %0d CREDIT interval %0d with a refresh period of 4", s,
-                      max_credit_interval[s]));
+      check(max_credit_interval[s] >= CTRL_MIN_GAP && max_offer_interval[s] <= CTRL_MIN_GAP + 8,
+            $sformatf("side %0d CREDIT interval %0d, requested after %0d, refresh period 4", s,
+                      max_credit_interval[s], max_offer_interval[s]));
     end
     refresh_cycles = 16'(DEF_REFRESH_CYCLES);
     free_pct = 10;
