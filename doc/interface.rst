@@ -614,9 +614,9 @@ Receiver:
   ``REFRESH`` cycles have passed since the last credit limit went out, within
   the rate limit. It carries L as it stands in the cycle the transmitter
   takes it, and flow control keeps that value as the last L sent. A CREDIT
-  is owed again whenever L differs from it. The refresh period ends when flow
-  control asks for the CREDIT, and cycles in which the transmitter holds it
-  back come on top.
+  is owed again whenever L differs from it. Cycles in which the transmitter
+  holds a requested CREDIT back, behind NAK or ACK, come on top of the
+  refresh period.
 
 These rules keep L - R no larger than A, so the cells that the receiver has
 promised always fit. A START beyond L can only come from a faulty sender. It

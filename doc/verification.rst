@@ -961,6 +961,16 @@ Unit rows
      - Rooms, limits and words against the testbench's credit model. After the restart on a
        CREDIT the charge is zero and the transmit room equals the model's limit.
      - pass
+   * - ``unit-fc-credit-at-retrain``
+     - As ``unit-fc`` on seed 33, where a CREDIT reaches side 1 in the cycle in which side 1
+       asks for a retrain
+     - The limit counts, and the transmit room after the resume equals the model's
+     - pass
+   * - ``unit-fc-credit-interval``
+     - As ``unit-fc`` on seed 14, where the transmitter model holds a refresh CREDIT back for
+       several cycles while the refresh period is 4
+     - No more than 24 cycles pass from a CREDIT taken to the request for the next one
+     - pass
    * - ``unit-csr``, ``unit-csr-s2``
      - ``pc_csr`` with ``pc_ras`` on seeds 1 and 2: reset values, reads and writes, bus errors,
        counters (a carry through every nibble, a strobed write meeting a carry), capture,
