@@ -275,7 +275,10 @@ For every switch the model keeps:
        is fenced or in reset, once its head timer has run out, or when a flush of its input
        buffer or a failed chain check there may lose it, and it is then written off.
    * - Input buffer flush
-     - The drops name only the queue and take its oldest packets.
+     - Every packet queued at the input leaves at the first drop, because the flush drops them
+       all in one cycle, so markers may clear and SAQs be freed from the next cycle. The drops
+       that follow are reported one per cycle, name only the queue and take its oldest flushed
+       packets, and every flushed packet must be reported.
    * - Credit word, START
      - A switch never lowers the limit it advertises, and a START's charge plus its cells never
        passes the last limit that the switch received.
@@ -336,9 +339,9 @@ the timing of the observation outputs:
   or past it. The specification gives the 16-cycle scrub but no figure from the failed check to
   the flag, so 8 cycles of margin are added. From the cycle in which the lost flag shows, no
   commit or grant may use the entry.
-- An input buffer flush writes off the transfers of its input still running at its first
-  drop, and also one whose last beat was reported in the cycle before, because the first drop
-  may show in the cycle after the flush.
+- An input buffer flush writes off the packets queued at its input and the transfers of its
+  input still running at its first drop, and also one whose last beat was reported in the
+  cycle before, because the first drop may show in the cycle after the flush.
 - ``AUDIT_LINK`` of an input buffer shows at the error output of the input queues two cycles
   after the failed check, and the model writes off the oldest transfer of that input still
   running then, which is the packet being read. The event does not say whether the reader was

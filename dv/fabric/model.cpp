@@ -349,6 +349,13 @@ void Model::finish(uint64_t cycle) {
   finished_ = true;
   bool granted = false;
   for (int sw = 0; sw < int(switches.size()); sw++) {
+    for (int p = 0; p < kPorts; p++) {
+      const PortQueues& q = switches[sw].port[p];
+      size_t left = 0;
+      for (const auto& f : q.flushed) left += f.size();
+      if (left && q.flush_drop_at + 1 < cycle)
+        mismatch(cycle, "switch %d input %d: %zu packets of its last buffer flush were never dropped", sw, p, left);
+    }
     QueueCounts total;
     for (const auto& q : switches[sw].port) {
       const QueueCounts& c = q.count;
@@ -574,6 +581,7 @@ void Model::obs_config(int sw, const SwitchConfig& config) {
       queue.clear();
     }
     for (auto& d : q.detect) d = false;
+    for (auto& f : q.flushed) f.clear();
     q.internal.clear();
 
     // Grants from the reset input whose last beat had not left are either cancelled,
@@ -1152,29 +1160,43 @@ void Model::obs_drop(int sw, int port, int side, int queue, uint32_t route, int 
     }
   }
 
-  // A buffer flush at an input loses the headers, so its drops name only the queue, oldest
-  // packet first, with route and flow sequence 0.
-  if (it == fifo.end() && input && route == 0 && fseq == 0 && !fifo.empty()) {
-    CopyRef c = fifo.front();
-    q.count.flush_drops++;
+  // A buffer flush at an input drops every queued packet in one cycle, and its first drop
+  // shows in the cycle after it. The drops that follow name only the queue, oldest packet
+  // first, with route and flow sequence 0, so the whole buffer is written off at the first.
+  bool flush_drop = input && route == 0 && fseq == 0;
+  bool walking = q.flush_drop_at != UINT64_MAX && q.flush_drop_at + 1 >= now;
+  if (flush_drop && !walking && it == fifo.end() && !fifo.empty()) {
+    for (int k = 0; k < kInQueues; k++) {
+      if (!q.flushed[k].empty() && !quiet(s, port))
+        mismatch(now, "switch %d input %d queue %d: %zu packets of the last buffer flush were never dropped", sw, port,
+                 k, q.flushed[k].size());
+      q.flushed[k].clear();
+      for (auto& c : q.in_q[k]) {
+        c->in_gone = true;
+        write_off(s, *c);
+        q.flushed[k].push_back(c);
+      }
+      q.in_q[k].clear();
+    }
+    q.flushes++;
 
     // Transfers still running at the flush end with a bad trailer, so they may be lost
     // downstream. They may also arrive.
-    if (q.flush_drop_at == UINT64_MAX || q.flush_drop_at + 1 < now) {
-      q.flushes++;
-      auto cut = [&](const PortQueues::Transfer& t) {
-        if (!t.copy) return;
-        t.copy->cut = true;
-        q.flush_lost++;
-        if (t.copy->id != UINT64_MAX) excuse(t.copy->id, now);
-      };
-      for (const auto& t : q.transfers) cut(t);
-      for (const auto& t : q.finished)
-        if (t.cycle + kFlushSeen >= now) cut(t);
-    }
+    auto cut = [&](const PortQueues::Transfer& t) {
+      if (!t.copy) return;
+      t.copy->cut = true;
+      q.flush_lost++;
+      if (t.copy->id != UINT64_MAX) excuse(t.copy->id, now);
+    };
+    for (const auto& t : q.transfers) cut(t);
+    for (const auto& t : q.finished)
+      if (t.cycle + kFlushSeen >= now) cut(t);
+    walking = true;
+  }
+  if (flush_drop && walking && !q.flushed[queue % kInQueues].empty()) {
+    q.count.flush_drops++;
     q.flush_drop_at = now;
-    write_off(s, *c);
-    in_dequeue(q, queue);
+    q.flushed[queue % kInQueues].pop_front();
     return;
   }
   if (it == fifo.end()) {

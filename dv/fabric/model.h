@@ -239,6 +239,7 @@ struct PortQueues {
   std::deque<Transfer> finished;   // the last few whose last beat has left
   uint64_t next_head[kInQueues] = {};  // cycle after the last grant of each input queue, its next head's first offer
   uint64_t flush_drop_at = UINT64_MAX;  // last drop of an input buffer flush
+  std::deque<CopyRef> flushed[kInQueues];  // dropped by a flush and not yet reported
   uint64_t flushes = 0;
   uint64_t flush_lost = 0;  // transfers that a flush may have cut
   uint64_t chain_cut = 0;   // reads ended bad by a failed chain check

@@ -696,6 +696,26 @@ uint64_t flush_stream(uint64_t xfer_cycle) {
   return s.mismatches() + s.m.lost;
 }
 
+// Input 0 holds two packets in DQ[5] ahead of the marker of SAQ 0 and two in the
+// SAQ when its buffer is flushed. The first of the four drops shows in cycle 40,
+// and the SAQ is unblocked in unblock_cycle and freed in cycle 43.
+uint64_t flush_marker_stream(uint64_t unblock_cycle, int drops) {
+  Stream s;
+  s.at(10).commit(0, 5, 0x5, 32, 14);
+  s.at(12).commit(0, 5, 0x5, 4, 0, 2);
+  s.at(14).entry(0, kSideIn, 0, true, 0x5, 1, true, false, 16);
+  s.at(15).commit(0, 8, 0x2D, 4);
+  s.at(16).commit(0, 8, 0x2D, 4, 1, 2);
+  for (int i = 0; i < 4; i++) {
+    s.at(40 + i);
+    if (40 + uint64_t(i) == unblock_cycle) s.m.obs_flag(0, 0, kSideIn, 0, kFlagBlocked, 0);
+    if (i == 3) s.entry(0, kSideIn, 0, false, 0x5, 1, false, false);
+    if (i < drops) s.m.obs_drop(0, 0, kSideIn, i < 2 ? 5 : 8, 0, 0);
+  }
+  s.m.finish(100);
+  return s.mismatches();
+}
+
 // Packet a is granted from input 0 in cycle 20 and its last beat leaves the
 // input in cycle 30. The buffer's chain check fails and its AUDIT_LINK shows in
 // event_cycle, the flush drops packet b in cycle 40 and the output then drops a.
@@ -952,6 +972,14 @@ void test_lost_and_drops(Checks& checks) {
     checks.check(running == 0 && edge == 0 && before == 1,
                  "queue model: a flush writes off what it drops and the transfers still running at its first drop or "
                  "ending in the cycle before, and no transfer that ended earlier");
+  }
+  {
+    uint64_t after = flush_marker_stream(41, 4);
+    uint64_t before = flush_marker_stream(40, 4);
+    uint64_t short_walk = flush_marker_stream(41, 3);
+    checks.check(after == 0 && before == 1 && short_walk == 1,
+                 "queue model: a flush drops every queued packet at its first drop, so a marker may clear and its "
+                 "SAQ be freed before the rest are reported, and a flushed packet never reported is flagged");
   }
   {
     uint64_t running = audit_link_stream(25);
