@@ -275,7 +275,10 @@ For every switch the model keeps:
        is fenced or in reset, once its head timer has run out, or when a flush of its input
        buffer or a failed chain check there may lose it, and it is then written off.
    * - Input buffer flush
-     - The drops name only the queue and take its oldest packets.
+     - Every packet queued at the input leaves at the first drop, because the flush drops them
+       all in one cycle, so markers may clear and SAQs be freed from the next cycle. The drops
+       that follow are reported one per cycle, name only the queue and take its oldest flushed
+       packets, and every flushed packet must be reported.
    * - Credit word, START
      - A switch never lowers the limit it advertises, and a START's charge plus its cells never
        passes the last limit that the switch received.
@@ -335,9 +338,9 @@ specification gives no figure for the step or for the timing of the observation 
   or past it. This is the 16-cycle scrub and the cycle of the flag that the specification
   gives (Errors). From the cycle in which the lost flag shows, no commit or grant may use the
   entry.
-- An input buffer flush writes off the transfers of its input still running at its first
-  drop, and also one whose last beat was reported in the cycle before, because the first drop
-  may show in the cycle after the flush.
+- An input buffer flush writes off the packets queued at its input and the transfers of its
+  input still running at its first drop, and also one whose last beat was reported in the
+  cycle before, because the first drop may show in the cycle after the flush.
 - ``AUDIT_LINK`` of an input buffer shows at the error output of the input queues two cycles
   after the failed check, and the model writes off the oldest transfer of that input still
   running then, which is the packet being read. The event does not say whether the reader was
@@ -695,6 +698,13 @@ Fabric rows
        link ends its transfer three cycles before the first drop of the flush
      - As ``fabric-pointer-error``. The model writes the packet off by ``AUDIT_LINK``, not by
        the flush.
+     - pass
+   * - ``fabric-pointer-error-flush-release``
+     - As ``fabric-pointer-error`` on port 4 with seed 5, where the flush after ``AUDIT_LINK``
+       empties a SAQ whose marker waits behind two packets of a DQ
+     - As ``fabric-pointer-error``. The SAQ is unblocked and released while the flush drops are
+       still reported one per cycle, and the model writes off every queued packet of the input
+       at the first drop.
      - pass
    * - ``fabric-hol-timeout``
      - ``single``, port 5, seed 1. Uniform traffic with ``HOL_TIMEOUT`` at 2,000 cycles. The
