@@ -198,17 +198,53 @@ module pc_outq_slots
   end
 
   // ROOM AND LOOKAHEAD
+  // The cells and words of the slots still waiting for their header are counted from the
+  // next state of the slots and registered, so that the room arithmetic of the pick starts
+  // from flops rather than from the slot state.
+  localparam int WAIT_CELLS_W = $clog2(NSLOT * MAX_PKT_CELLS + 1);
+
+  logic [WAIT_CELLS_W-1:0] waiting_cells;
+  logic [ROOM_W-1:0] waiting_words;
+  logic [WAIT_CELLS_W-1:0] waiting_cells_next;
+  logic [ROOM_W-1:0] waiting_words_next;
+
   always_comb begin
-    pending_cells = (out_valid && out_sop) ? cred_t'(out_cells) : '0;
-    pending_words = (out_valid && out_sop) ? ROOM_W'(words_left) + ROOM_W'(1) : '0;
-    words_ahead   = ROOM_W'(words_left);
+    waiting_cells_next = '0;
+    waiting_words_next = '0;
     for (int s = 0; s < NSLOT; s++) begin
-      if (slot_waiting[s] && !slot_gone[s]) begin
-        pending_cells = pending_cells + cred_t'(cells_of(slot[s].hdr.len));
-        pending_words = pending_words + ROOM_W'(slot[s].hdr.len) + ROOM_W'(1);
-        words_ahead   = words_ahead + ROOM_W'(slot[s].hdr.len) + ROOM_W'(1);
+      logic waits;
+      plen_t len;
+      if (deq_valid && (slot_write == 1'(s))) begin
+        waits = !header_from_deq && !sel_discard;
+        len = deq_hdr.len;
+      end else begin
+        waits = slot_valid[s] && !slot_done[s] && !slot_hdr_sent[s] && !slot_gone[s]
+            && !((header_from_slot || sink_load || slot_expire) && (head_slot == 1'(s)));
+        len = slot[s].hdr.len;
+      end
+      if (waits) begin
+        waiting_cells_next = waiting_cells_next + WAIT_CELLS_W'(cells_of(len));
+        waiting_words_next = waiting_words_next + ROOM_W'(len) + ROOM_W'(1);
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stream_rst) begin
+      waiting_cells <= '0;
+      waiting_words <= '0;
+    end else begin
+      waiting_cells <= waiting_cells_next;
+      waiting_words <= waiting_words_next;
+    end
+  end
+
+  always_comb begin
+    pending_cells = (out_valid && out_sop) ? cred_t'(out_cells) + cred_t'(waiting_cells)
+        : cred_t'(waiting_cells);
+    pending_words = (out_valid && out_sop) ? ROOM_W'(words_left) + ROOM_W'(1) + waiting_words
+        : waiting_words;
+    words_ahead = ROOM_W'(words_left) + waiting_words;
   end
 
   // QUEUE HEADS IN A SLOT

@@ -74,13 +74,15 @@ module pc_outq_stream
   logic [RECORD_W-1:0] cur_record;
   logic cur_open;  // header loaded, last word not yet taken
   logic word_taken;
+  logic last_word_q;  // words_left is one
+  logic words_zero_q;  // words_left is zero
 
   assign out_free = !out_valid || pkt_ready;
-  assign row_done = word_index || (words_left == plen_t'(1));
-  assign payload_load = (words_left != '0) && !sinking && (rd_valid || padding) && out_free
+  assign row_done = word_index || last_word_q;
+  assign payload_load = !words_zero_q && !sinking && (rd_valid || padding) && out_free
       && !flush_now;
-  assign sink_word = sinking && (words_left != '0) && rd_valid && !flush_now;
-  assign sink_end = sink_word && (words_left == plen_t'(1));
+  assign sink_word = sinking && !words_zero_q && rd_valid && !flush_now;
+  assign sink_end = sink_word && last_word_q;
   // A row offered in the flush cycle is taken and thrown away, so that no handshake is left
   // open across the flush.
   assign rd_ready = (((payload_load && !padding) || sink_word) && row_done)
@@ -93,9 +95,13 @@ module pc_outq_stream
       out_eop <= 1'b0;
       out_bad <= 1'b0;
       words_left <= '0;
+      last_word_q <= 1'b0;
+      words_zero_q <= 1'b1;
       word_index <= 1'b0;
     end else if (fault_flush && sinking) begin
       words_left <= '0;
+      last_word_q <= 1'b0;
+      words_zero_q <= 1'b1;
       if (pkt_ready) out_valid <= 1'b0;
     end else if (header_load) begin
       out_valid <= 1'b1;
@@ -103,20 +109,28 @@ module pc_outq_stream
       out_eop <= 1'b0;
       out_bad <= 1'b0;
       words_left <= load_hdr.len;
+      last_word_q <= load_hdr.len == plen_t'(1);
+      words_zero_q <= load_hdr.len == '0;
       word_index <= 1'b0;
     end else if (sink_load) begin
       words_left <= entry_len;
+      last_word_q <= entry_len == plen_t'(1);
+      words_zero_q <= entry_len == '0;
       word_index <= 1'b0;
       if (pkt_ready) out_valid <= 1'b0;
     end else if (payload_load) begin
       out_valid <= 1'b1;
       out_sop <= 1'b0;
-      out_eop <= (words_left == plen_t'(1));
-      out_bad <= (words_left == plen_t'(1)) && (rd_bad || padding);
+      out_eop <= last_word_q;
+      out_bad <= last_word_q && (rd_bad || padding);
       words_left <= words_left - plen_t'(1);
+      last_word_q <= words_left == plen_t'(2);
+      words_zero_q <= last_word_q;
       word_index <= !row_done;
     end else if (sink_word) begin
       words_left <= words_left - plen_t'(1);
+      last_word_q <= words_left == plen_t'(2);
+      words_zero_q <= last_word_q;
       word_index <= !row_done;
       if (pkt_ready) out_valid <= 1'b0;
     end else if (pkt_ready) begin
@@ -154,8 +168,8 @@ module pc_outq_stream
 
   always_ff @(posedge clk) begin
     if (unit_rst) padding <= 1'b0;
-    else if (fault_flush && (words_left != '0) && !sinking) padding <= 1'b1;
-    else if (payload_load && (words_left == plen_t'(1))) padding <= 1'b0;
+    else if (fault_flush && !words_zero_q && !sinking) padding <= 1'b1;
+    else if (payload_load && last_word_q) padding <= 1'b0;
   end
 
   // TRANSMITTER PORT
@@ -185,13 +199,13 @@ module pc_outq_stream
 
   always_ff @(posedge clk) begin
     if (unit_rst) out_condemned <= 1'b0;
-    else if (fault_flush && ((out_valid && !(word_taken && out_eop)) || (words_left != '0)))
+    else if (fault_flush && ((out_valid && !(word_taken && out_eop)) || !words_zero_q))
       out_condemned <= 1'b1;
     else if (word_taken && out_eop) out_condemned <= 1'b0;
   end
 
   // LOST IN A FLUSH
-  assign cur_lost = port_reset ? (cur_open || sinking) : ((words_left != '0) && !padding);
+  assign cur_lost = port_reset ? (cur_open || sinking) : (!words_zero_q && !padding);
   assign lost_q = sinking ? sink_q : cur_q;
   assign lost_record = sinking ? sink_record : cur_record;
 

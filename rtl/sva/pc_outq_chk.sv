@@ -3,7 +3,9 @@ module pc_outq_chk
   import pc_pkg::*;
 #(
     localparam int GRANT_CNT_W = 4,
-    localparam int FLAG_CNT_W  = 7
+    localparam int FLAG_CNT_W  = 7,
+    localparam int NSLOT       = 2,  // start slots of pc_outq
+    localparam int ROOM_W      = REPLAY_W + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -56,6 +58,12 @@ module pc_outq_chk
     input logic rd_ready,
     input logic rd_last,
     input plen_t words_left,
+    input logic last_word,
+    input logic words_zero,
+    input logic [NSLOT-1:0] slot_waits,  // header still to load, not dropped
+    input plen_t [NSLOT-1:0] slot_len,
+    input logic [$clog2(NSLOT * MAX_PKT_CELLS + 1)-1:0] waiting_cells,
+    input logic [ROOM_W-1:0] waiting_words,
 
     // TRANSMITTER
     input logic pkt_valid,
@@ -141,6 +149,30 @@ module pc_outq_chk
   assert property (!port_reset && rd_valid && rd_ready && words_left == plen_t'(1) |-> rd_last);
   a_last_row_early :
   assert property (!port_reset && rd_valid && rd_ready && rd_last |-> words_left == plen_t'(1));
+
+  // REGISTERED FLAGS AND COUNTS
+  cred_t slot_cells;
+  logic [ROOM_W-1:0] slot_words;
+
+  always_comb begin
+    slot_cells = '0;
+    slot_words = '0;
+    for (int s = 0; s < NSLOT; s++) begin
+      if (slot_waits[s]) begin
+        slot_cells = slot_cells + cred_t'(cells_of(slot_len[s]));
+        slot_words = slot_words + ROOM_W'(slot_len[s]) + ROOM_W'(1);
+      end
+    end
+  end
+
+  a_last_word_flag :
+  assert property (last_word == (words_left == plen_t'(1)));
+  a_words_zero_flag :
+  assert property (words_zero == (words_left == '0));
+  a_waiting_cells :
+  assert property (cred_t'(waiting_cells) == slot_cells);
+  a_waiting_words :
+  assert property (waiting_words == slot_words);
 
   // WORD STREAM
   logic  open;
@@ -278,6 +310,12 @@ bind pc_outq pc_outq_chk u_pc_outq_chk (
     .rd_ready        (rd_ready),
     .rd_last         (u_store.rd_last),
     .words_left      (words_left),
+    .last_word       (u_stream.last_word_q),
+    .words_zero      (u_stream.words_zero_q),
+    .slot_waits      (u_dequeue.u_slots.slot_waiting & ~u_dequeue.u_slots.slot_gone),
+    .slot_len        ({u_dequeue.u_slots.slot[1].hdr.len, u_dequeue.u_slots.slot[0].hdr.len}),
+    .waiting_cells   (u_dequeue.u_slots.waiting_cells),
+    .waiting_words   (u_dequeue.u_slots.waiting_words),
     .pkt_valid       (pkt.valid),
     .pkt_ready       (pkt.ready),
     .pkt_data        (pkt.data),
