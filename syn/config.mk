@@ -54,6 +54,12 @@ ifeq ($(DESIGN_NAME),pc_inq)
 export SETUP_SLACK_MARGIN = 0.2
 endif
 
+# Repair to a margin of zero left the output queues 0.060 ns short at the slow corner after
+# routing, from the input beat.eop into the flag rows of their cell buffer.
+ifeq ($(DESIGN_NAME),pc_outq)
+export SETUP_SLACK_MARGIN = 0.2
+endif
+
 export NUM_CORES ?= 4
 
 # CELL BUFFERS
