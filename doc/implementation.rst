@@ -352,18 +352,15 @@ Layout results
 ============  ========  ======  ========  ======  ==========  =========  ==========  =========  =====  =====
 Block            Cells  Macros   Die mm2  Util %  Setup slow  Hold slow  Setup fast  Hold fast    DRC  Equal
 ============  ========  ======  ========  ======  ==========  =========  ==========  =========  =====  =====
-pc_lrx           3,042       0     0.120      51       1.909      0.594       2.469      0.187      0    yes
-pc_ltx          24,759       3     1.425      47       1.360      0.638       2.229      0.117      0    yes
-pc_fc            3,918       0     0.139      52       0.897      0.618       2.031      0.184      0    yes
-pc_inq          89,319      13     5.887      45       0.032      0.615       1.473      0.128      0    yes
-pc_outq        103,445      13     5.748      46       0.386      0.569       1.823      0.136      0    yes
-pc_cbuf_in      80,003      13     4.018      64       0.102      0.496       1.209      0.162      0    yes
-pc_cbuf_out     37,290      13     2.676      61       0.533      0.508       1.551      0.164      0    yes
-pc_alloc        60,863       0     1.526      51       0.085      0.698       1.366      0.160      0    yes
-pc_xbar         25,823       0     0.845      41       0.434      0.663       1.824      0.171      0    yes
-pc_notify        2,881       0     0.098      55       2.045      0.583       2.522      0.189      0    yes
-pc_ras          17,398       0     0.515      59       0.621      0.620       1.913      0.181      0    yes
-pc_csr          26,061       0     0.853      50       0.994      0.707       2.053      0.172      0    yes
+pc_lrx           2,999       0     0.120      51       1.908      0.607       2.468      0.188      0    yes
+pc_fc            3,899       0     0.138      52       0.954      0.561       2.134      0.174      0    yes
+pc_cbuf_in      83,946      13     4.064      64       0.020      0.526       1.385      0.149      0    yes
+pc_cbuf_out     44,720      13     2.850      62       0.496      0.607       1.528      0.157      0    yes
+pc_alloc        61,396       0     1.526      51       0.149      0.567       1.393      0.161      0    yes
+pc_xbar         25,601       0     0.850      40       0.451      0.767       1.831      0.192      0    yes
+pc_notify        2,933       0     0.097      56       2.021      0.581       2.513      0.205      0    yes
+pc_ras          17,403       0     0.514      59       0.481      0.617       1.868      0.186      0    yes
+pc_csr          26,362       0     0.853      50       0.655      0.727       1.927      0.167      0    yes
 ============  ========  ======  ========  ======  ==========  =========  ==========  =========  =====  =====
 
 Each row is the last layout of its block, written by ``make layout-table`` from its own run.
