@@ -3,10 +3,10 @@ Implementation
 
 The switch is built for IHP SG13G2 at 96 MHz with one clock. Synthesis maps the RTL onto the
 SG13G2 standard cells at the slow corner (1.08 V, 125 C), with the slow Liberty and LEF of the
-SRAM macros in the same run. The whole switch holds about 1.2 million cells, far above the
+SRAM macros in the same run. The whole switch holds about 1.4 million cells, far above the
 40,000 at which we lay out unit by unit, so every unit and both cell buffers are laid out
 alone with the budgets that their ports have inside the switch, and the whole switch is
-synthesized and timed (``make synth``). Layout runs the stock OpenROAD-flow-scripts and times
+synthesized and timed (``make synth``). The switch has no layout of its own. Layout runs the stock OpenROAD-flow-scripts and times
 every block at the slow corner and at the fast one (1.32 V, -40 C for the cells and -55 C for
 the macros). The tools that run each step, and their versions, are listed under ``tools/``.
 
@@ -133,10 +133,14 @@ where the shared one failed, and each is there for this reason:
        where the vias of two neighbouring pins collide. Repair and the clock tree raise the
        utilization to 41%.
    * - ``pc_inq``
-     - setup margin 0.1 ns
+     - setup margin 0.2 ns
      - Repair to zero left the path from the cell-link macro through the link decoder into
        the chain check's tag read register 0.036 ns short at the slow corner after routing
-       (``2200b7d``).
+       (``2200b7d``), and repair to 0.1 ns left it 0.012 ns short (``77fec0e``).
+   * - ``pc_outq``
+     - setup margin 0.2 ns
+     - Repair to zero left the path from the input ``beat.eop`` into the flag rows of the cell
+       buffer 0.060 ns short at the slow corner after routing (``e426cd2``).
    * - ``pc_cbuf_in``
      - core utilization 55%, clock sink clusters of up to 30 registers within 150 um, setup
        margin 0.2 ns
@@ -153,9 +157,9 @@ where the shared one failed, and each is there for this reason:
    * - ``pc_switch``
      - placer timing and routability passes off, no repair after global routing, no
        optimization pass after legalization
-     - The placer's passes time and route the whole netlist at every step. Without them
-       placement stays within the memory of a shared machine, and the run still ran short of
-       free memory during the optimization pass while the layout held 5.4 GB.
+     - Kept from the one flat layout of the whole switch (Whole switch below). The placer's
+       passes time and route the whole netlist at every step, and without them placement
+       stays within the memory of a shared machine.
 
 Flow
 ----
@@ -167,8 +171,8 @@ Flow
   ``make synth-BLOCK`` does the same for one unit and ``make synth-units`` for every unit.
   ``pc_cbuf`` is built twice, as ``pc_cbuf_in`` (256 cells, 12 queues) and ``pc_cbuf_out``
   (128 cells, 5 queues).
-- ``make pnr`` takes each block of ``PNR_BLOCKS`` (every unit, both cell buffers and the whole
-  switch) through synthesis, placement and routing. It then proves the synthesized netlist
+- ``make pnr`` takes each block of ``PNR_BLOCKS`` (every unit and both cell buffers) through
+  synthesis, placement and routing. It then proves the synthesized netlist
   equal to the RTL for every run that starts with a reset, and the routed netlist equal to the
   synthesized one register by register. It fails on a synthesis estimate that misses the
   clock, a router DRC violation, an unrouted net, a negative setup or hold slack at either
@@ -417,83 +421,40 @@ and were fixed in the RTL:
 Whole switch
 ~~~~~~~~~~~~
 
-We laid out the whole switch flat once, on ``b7e89b7``. ``make synth NPROC=3`` gave 1,208,037
-cells with 167,766 registers and 232 macros on 38.44 mm2 and missed by 0.86 ns in the layout
-estimate, in 11 minutes and 3.9 GB. ``make layout-pc_switch NPROC=3`` then laid that netlist
-out with the settings of ``pc_switch`` above on a die 9.84 mm on a side (96.8 mm2), which
-macros and cells fill to 42%. The flow's logs give the wall time and peak memory of each
-stage, and a sample of the memory every 30 s gives it at each stop.
-
-===================================  ============  ==================
-Stage                                Wall time     Peak memory
-===================================  ============  ==================
-Netlist read                         18 s          1.6 GB
-Floorplan, with its timing repair    1 min 37 s    4.0 GB
-Macro placement                      7 min 58 s    3.6 GB
-Tap cells                            5 s           1.5 GB
-Power grid                           31 s          2.3 GB
-Global placement without pins        1 min 58 s    1.9 GB
-Pin placement                        12 s          1.6 GB
-Global placement                     14 min 37 s   5.5 GB
-Repair after placement               6 min 14 s    5.8 GB
-Detailed placement (second run)      3 min 25 s    5.4 GB
-Clock tree synthesis (second run)    stopped       4.4 GB at the stop
-===================================  ============  ==================
-
-We stop a layout when the free memory of the shared machine falls below 2 GB. The first run
-was stopped 39 minutes in, during the optimization pass after legalization, with 1.7 GB free
-while the layout held 5.4 GB, so that pass is now skipped (``a4524e2``). The second run
-resumed from the placement after repair. Detailed placement ended with no placement violation,
-and clock tree synthesis was stopped two minutes in, again with 1.7 GB free. The other jobs
-held 17 and 18 GB at the two stops. The repair after placement inserted 110,798 buffers and
-resized 34,250 cells.
-
-After detailed placement, with ideal clocks and before setup repair, the worst setup slack at
-the slow corner is -13.75 ns and 76,249 endpoints fail. The worst path starts at ``rst_n``,
-whose buffer tree takes 5.9 ns to cross the die after its 1.04 ns input delay, and runs
-through 16.7 ns of unsized logic to ``g_port[1].u_inq.u_cbuf.u_tag.rd_data[0]``. A reset tree
-of 5.9 ns leaves the logic behind ``rst_n`` less than a third of the period in a flat layout.
-
-The clock tree, routing, the corner timing and both proofs of the whole switch have not run.
-Finishing the flat layout needs the machine with no other large job, or a layout of the switch
-from its units' layouts as blocks.
+The switch is laid out unit by unit, each unit alone with the budgets of its ports in the
+switch, and has no layout of its own. One flat layout of the whole switch on ``b7e89b7`` was
+stopped twice in clock tree synthesis when the shared machine ran short of free memory, while
+the layout held at most 5.8 GB. After detailed placement its reset tree took 5.9 ns to cross
+the die, which leaves the logic behind ``rst_n`` less than a third of the period in a flat
+layout.
 
 PDK DRC
 ~~~~~~~
 
-The flow puts no fill shapes into a block, so the density minimums are left to the chip.
+``make drc-BLOCK`` runs the PDK's own deck on the GDS of a layout. The flow puts no fill shapes
+into a block, so the density minimums are left to the chip's fill. Both runs are of the
+layouts of ``abf3c6a`` in the table above.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 28 12 46
+   :widths: 14 28 58
 
    * - Block
      - Make target
-     - Commit
      - Result
    * - ``pc_fc``
      - ``make drc-pc_fc NPROC=2``
-     - ``c2a2169``
-     - The whole deck (density, 36 rule tables and the remaining rules) in 50 minutes. Only
-       the global density minimums fail, each once: Activ below 35% (AFil.g), Metal1 to
-       Metal5 below 35% (M1.j to M5.j), TopMetal1 and TopMetal2 below 25% (TM1.c, TM2.c).
+     - The whole deck in 10.9 minutes. Only the eight global density minimums fail, one each:
+       Activ 25.5% of 35% (AFil.g), Metal1 to Metal5 22.9, 6.2, 5.9, 3.5 and 1.8% of 35%
+       (M1.j to M5.j), TopMetal1 and TopMetal2 10.4 and 10.5% of 25% (TM1.c, TM2.c). Every
+       rule table and the remaining rules are clean.
    * - ``pc_cbuf_out``
-     - ``make drc-pc_cbuf_out NPROC=2``, whole deck and with ``DRC_ARGS`` set to rule
-       tables
-     - ``1642d43``
-     - 12 of 37 rule tables finished with no finding: ``pin``, ``offgrid``, ``forbidden``,
-       ``vian``, ``lbe``, ``mim``, ``copperpillar``, ``via1``, ``metal1``, ``metaln``,
-       ``cont`` and ``activ``. The other tables, the density check and the remaining rules
-       were stopped unfinished, and the last two write their findings only at their end.
-   * - ``pc_ltx``
-     - ``make drc-pc_ltx NPROC=1``
-     - ``c2a2169``
-     - Stopped after 36 minutes with nothing reported yet, because the tables run in one pass
-       that writes its findings only at its end.
-
-On the loaded machine each table part took up to 7 minutes to load the GDS and derive its
-layers. On ``pc_fc`` the remaining rules alone took 46 minutes on one thread, on about a
-twentieth of the die area of ``pc_cbuf_out``.
+     - ``make drc-pc_cbuf_out NPROC=2``, and with ``DRC_ARGS`` set to rule tables
+     - All 37 rule tables are clean (82 minutes). The density check gives 72 findings: the
+       eight global minimums and the 800 um window coverage of Metal1 to Metal5 (M1Fil.h 1,
+       M2Fil.h to M5Fil.h 16, 15, 16 and 16), which the chip's fill covers. The remaining
+       rules did not finish in two runs of about an hour each, and write nothing until they
+       end.
 
 Equivalence
 -----------
