@@ -31,8 +31,12 @@ rtl/pc_cbuf_queue.sv
 rtl/pc_cbuf_read.sv
 rtl/pc_cbuf.sv
 rtl/pc_lrx.sv
+rtl/pc_ltx_skid.sv
+rtl/pc_ltx_ack.sv
 rtl/pc_ltx_rbuf.sv
 rtl/pc_ltx_replay.sv
+rtl/pc_ltx_out.sv
+rtl/pc_ltx_room.sv
 rtl/pc_ltx.sv
 rtl/pc_fc.sv
 rtl/pc_marker.sv

@@ -13,8 +13,12 @@ rtl/pc_fifo.sv
 rtl/pc_secded_enc.sv
 rtl/pc_secded_dec.sv
 rtl/pc_ram_2p.sv
+rtl/pc_ltx_skid.sv
+rtl/pc_ltx_ack.sv
 rtl/pc_ltx_rbuf.sv
 rtl/pc_ltx_replay.sv
+rtl/pc_ltx_out.sv
+rtl/pc_ltx_room.sv
 rtl/pc_lrx.sv
 rtl/pc_ltx.sv
 rtl/pc_fc.sv
