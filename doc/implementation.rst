@@ -509,27 +509,32 @@ an unknown value pass.
 Units
 ~~~~~
 
-Every run used seed 1.
+Every run used seed 1, and the RTL of each unit is that of this tree. Time is that of the whole
+make call, syntheses included.
 
-===========  ===========  ======  =========  ============  =================================================  ==================
-Unit         Testbench    PORT    Commit     RTL of run    Result                                             RTL of this tree
-===========  ===========  ======  =========  ============  =================================================  ==================
-pc_fc        fc           0, 1    c2a2169    1e7c8b6       1,898,222 checks passed                            older
-pc_lrx       link         2, 5    b7e89b7    b7e89b7       340,025 checks passed                              older
-pc_ltx       link         2, 5    e337e4a    1e7c8b6       344,751 checks passed, with replay-buffer flips    older
-pc_alloc     alloc                c2a2169    1e7c8b6       56 tests passed                                    older
-pc_xbar      xbar                 c2a2169    1e7c8b6       6 tests passed                                     older
-pc_notify    notify               3d3d2e4    3d3d2e4       6 tests passed                                     same
-pc_ras       csr                  c2a2169    1e7c8b6       149,125 checks passed                              same
-pc_csr       csr                  c2a2169    1e7c8b6       149,125 checks passed                              older
-===========  ===========  ======  =========  ============  =================================================  ==================
+=========  =========  ====  =======  ===============================================  ======
+Unit       Testbench  PORT  Commit   Result                                           Time
+=========  =========  ====  =======  ===============================================  ======
+pc_fc      fc         0, 1  40dc21c  1,921,405 checks passed                          4 s
+pc_lrx     link       2, 5  4358bc9  339,738 checks passed                            11 min
+pc_ltx     link       2, 5  d1363e7  339,738 checks passed, with replay-buffer flips  27 min
+pc_alloc   alloc            4358bc9  56 tests passed                                  36 s
+pc_xbar    xbar             4358bc9  6 tests passed                                   8 s
+pc_notify  notify           4358bc9  6 tests passed                                   2 s
+pc_ras     csr              4358bc9  150,117 checks passed                            12 s
+pc_csr     csr              4358bc9  150,117 checks passed                            18 s
+=========  =========  ====  =======  ===============================================  ======
 
-The link testbench has no shorter gate-level mode. It ran for 2 hours and 13 minutes on the two
-``pc_ltx`` netlists at a load of about 30, and ``make gls-pc_lrx`` took 27 minutes with both
-syntheses at a load of 12 to 21.
+The link testbench has no shorter gate-level mode, so the two transmitter netlists take the
+longest.
 
-``pc_cbuf``, ``pc_inq`` and ``pc_outq`` have no run on a netlist, because their testbenches
-read or force nets inside the unit that a netlist does not keep under their names:
+The unit testbenches of ``pc_cbuf``, ``pc_inq`` and ``pc_outq`` do not run on a netlist,
+because they read or force nets inside the unit that a netlist does not keep under their
+names. These units run at gate level inside the switch netlist (``make gls-switch`` below).
+The counts below were taken on an earlier tree. Since then the cell-buffer testbench also
+reads the data scrub's ``accepted``, the queue's ``pkts_above`` and ``pkts_below`` and the
+link scrub's state, and the input-queue testbench reads the head and drop count under
+``u_dequeue``.
 
 - The cell-buffer testbench reads 18 signals inside the buffer, reads the SRAM model arrays
   under their RTL paths and forces ``free_valid`` and ``free_count``. In the input-size
