@@ -154,12 +154,19 @@ module pc_outq_notify
   end
 
   // REQUEST REGISTER
+  // A waiting XOFF is dropped with the owed ones when its SAQ leaves internal Xoff, unless the
+  // bus takes it in that cycle. Sent later, it could name an input that sent nothing after the
+  // SAQ entered internal Xoff again.
+  logic req_dropped;
+
+  assign req_dropped = req_valid && !req_xon && leave[req_index];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       req_valid <= 1'b0;
     end else if (pick) begin
       req_valid <= 1'b1;
-    end else if (req_ready) begin
+    end else if (req_ready || req_dropped) begin
       req_valid <= 1'b0;
     end
   end
