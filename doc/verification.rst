@@ -893,6 +893,13 @@ Unit rows
        appears when it opens. The second sends one XOFF naming the grant's input and one XON
        before the release.
      - pass
+   * - ``unit-outq-notify-stale-xoff``
+     - The output-queue testbench with seed 19. In its isolation phase an XOFF naming input 1
+       waits for the bus when a free takes its SAQ to ``OUT_XON``, and a grant from input 2
+       takes the SAQ back into internal Xoff before the bus is ready again.
+     - Every internal XOFF names an input that sent into the SAQ since it last entered internal
+       Xoff, so the waiting XOFF is dropped and input 2 alone is named.
+     - pass
    * - ``unit-outq-ovf-4state``
      - The back-to-back overflow case (``ovf_back_to_back``) of the output-queue testbench in
        four-state simulation (``make sim4-outq``)
