@@ -930,9 +930,9 @@ Output SAQ, towards the inputs of this switch:
 - When it falls to ``OUT_XON`` cells or fewer, it leaves internal Xoff, the
   owed XOFFs are dropped and one internal XON is owed. If it enters internal
   Xoff again before the XON is sent, the XON is dropped.
-- An XOFF that is waiting for the bus counts as owed until the bus takes it,
-  so it is dropped when its SAQ leaves internal Xoff, unless the bus takes it
-  in that cycle.
+- An event waiting for the bus is owed until the bus takes it. A waiting
+  XOFF is therefore dropped when its SAQ leaves internal Xoff, and a waiting
+  XON when it enters again, unless the bus takes it in that cycle.
 - The cell count of an output SAQ is its cells granted and not yet freed.
 
 Internal notification bus

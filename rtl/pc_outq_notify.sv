@@ -154,12 +154,12 @@ module pc_outq_notify
   end
 
   // REQUEST REGISTER
-  // A waiting XOFF is dropped with the owed ones when its SAQ leaves internal Xoff, unless the
-  // bus takes it in that cycle. Sent later, it could name an input that sent nothing after the
-  // SAQ entered internal Xoff again.
+  // A waiting XOFF is dropped with the owed ones when its SAQ leaves internal Xoff, and a
+  // waiting XON when it enters again, unless the bus takes it in that cycle. Sent later, the
+  // XOFF could name an input that sent nothing after the SAQ entered internal Xoff again.
   logic req_dropped;
 
-  assign req_dropped = req_valid && !req_xon && leave[req_index];
+  assign req_dropped = req_valid && (req_xon ? enter[req_index] : leave[req_index]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
