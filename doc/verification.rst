@@ -953,6 +953,12 @@ Unit rows
      - The output-queue testbench on seed 16, where a random grant into a SAQ meets the free
        of an older packet of that SAQ
      - As ``unit-outq``, with the thresholds compared after the free of the grant's cycle
+   * - ``unit-outq-notify-stale-xoff``
+     - The output-queue testbench with seed 19. In its isolation phase an XOFF naming input 1
+       waits for the bus when a free takes its SAQ to ``OUT_XON``, and a grant from input 2
+       takes the SAQ back into internal Xoff before the bus is ready again.
+     - Every internal XOFF names an input that sent into the SAQ since it last entered internal
+       Xoff, so the waiting XOFF is dropped and input 2 alone is named.
      - pass
    * - ``unit-outq-ovf-4state``
      - The back-to-back overflow case (``ovf_back_to_back``) of the output-queue testbench in
