@@ -953,6 +953,7 @@ Unit rows
      - The output-queue testbench on seed 16, where a random grant into a SAQ meets the free
        of an older packet of that SAQ
      - As ``unit-outq``, with the thresholds compared after the free of the grant's cycle
+     - pass
    * - ``unit-outq-notify-stale-xoff``
      - The output-queue testbench with seed 19. In its isolation phase an XOFF naming input 1
        waits for the bus when a free takes its SAQ to ``OUT_XON``, and a grant from input 2
