@@ -374,31 +374,27 @@ cells. Utilization is that of the core, macros included. Slacks are in ns at the
 routed netlist was proved equal to the synthesized one and that to the RTL.
 
 Every block meets the clock at both corners, with every net routed and no router violation.
-The table below gives the make target and commit of each row. Wall time is that of the whole
-make call and memory that of the largest single process, on a machine shared at a load of 20
-to 30. A blank cell was not recorded.
+The table below gives the make target and commit of each row. The RTL of every block is that
+of this tree, apart from a package constant that the blocks of ``abf3c6a`` do not use. Wall
+time is that of the whole make call and memory that of the largest single process, on a
+machine shared at a load of 7 to 21.
 
-=============  ===================================  =========  ========  =========  =================================================
-Block          Make target                          Commit     Wall min  Memory GB  RTL of this tree
-=============  ===================================  =========  ========  =========  =================================================
-pc_lrx         ``make pnr-pc_lrx NPROC=2``          b7e89b7         3.2       0.41  older (framing fixes)
-pc_ltx         ``make pnr-pc_ltx NPROC=2``          437d9bf    about 8              older (``pc_ltx_replay`` split)
-pc_fc          ``make pnr-pc_fc NPROC=2``           b7e89b7         2.9       0.41  same
-pc_inq         ``make pnr-pc_inq NPROC=2``          8734f9e          22        1.3  older (CAM repair from the checked source, cell
-                                                                                    buffer tag SECDED and head flops, split)
-pc_outq        ``make pnr-pc_outq NPROC=2``         437d9bf    about 25             older (overflow table a cycle ahead, CAM repair,
-                                                                                    cell buffer, split)
-pc_cbuf_in     ``make pnr-pc_cbuf_in NPROC=2``      15d4570        28.3             same
-pc_cbuf_out    ``make layout-pc_cbuf_out NPROC=2``  7f25cbe        14.7       0.71  older (tag SECDED, head flops)
-pc_alloc       ``make pnr-pc_alloc NPROC=2``        b7e89b7        13.6       0.76  same
-pc_xbar        ``make pnr-pc_xbar NPROC=2``         c2a2169                         older (grant of an input reset the cycle before)
-pc_notify      ``make pnr-pc_notify NPROC=2``       b7e89b7         3.3       0.41  same
-pc_ras         ``make pnr-pc_ras NPROC=2``          b6cfd88                         same
-pc_csr         ``make pnr-pc_csr NPROC=2``          b6cfd88                         older (next port reset, RAS count read)
-=============  ===================================  =========  ========  =========  =================================================
-
-The ``pc_cbuf_out`` row is the layout of its ``syn/config.mk`` settings, on the netlist of
-``make pnr-pc_cbuf_out NPROC=2`` of ``b7e89b7``.
+===========  ================================  =======  =========  =========
+Block        Make target                       Commit    Wall min  Memory GB
+===========  ================================  =======  =========  =========
+pc_lrx       ``make pnr-pc_lrx NPROC=2``       abf3c6a        1.2       0.41
+pc_ltx       ``make pnr-pc_ltx NPROC=2``       d1363e7        1.8       0.62
+pc_fc        ``make pnr-pc_fc NPROC=2``        389f7d7        0.7  0.41
+pc_inq       ``make pnr-pc_inq NPROC=3``       a101163        6.5       1.97
+pc_outq      ``make pnr-pc_outq NPROC=2``      2599363  @@OQMIN@@  @@OQMEM@@
+pc_cbuf_in   ``make pnr-pc_cbuf_in NPROC=2``   abf3c6a        4.9       1.27
+pc_cbuf_out  ``make pnr-pc_cbuf_out NPROC=2``  abf3c6a        3.1       0.74
+pc_alloc     ``make pnr-pc_alloc NPROC=2``     abf3c6a        5.3       0.76
+pc_xbar      ``make pnr-pc_xbar NPROC=2``      abf3c6a        2.8       0.58
+pc_notify    ``make pnr-pc_notify NPROC=2``    abf3c6a        0.7       0.41
+pc_ras       ``make pnr-pc_ras NPROC=2``       abf3c6a        0.9       0.49
+pc_csr       ``make pnr-pc_csr NPROC=2``       abf3c6a        3.4       0.56
+===========  ================================  =======  =========  =========
 
 A unit laid out alone reaches its flops through a clock tree of 1.5 to 2.4 ns at the slow
 corner, while its registered outputs are timed from an ideal edge. A registered output must
@@ -462,28 +458,26 @@ Equivalence
 ``make pnr-BLOCK`` proves the synthesized netlist equal to the RTL, for every run that starts
 with a reset, and the routed netlist equal to the synthesized one register by register.
 ``make equiv-BLOCK`` runs both on the last layout of a block. Each row below is the layout of
-the same block in Layout results, whose RTL column applies here too.
+the same block in Layout results.
 
-=============  ===================================  =========  ====================  ====================
-Block          Make target                          Commit     RTL to synthesized    Synthesized to routed
-=============  ===================================  =========  ====================  ====================
-pc_lrx         ``make pnr-pc_lrx NPROC=2``          b7e89b7    equal                 equal
-pc_ltx         ``make pnr-pc_ltx NPROC=2``          437d9bf    equal                 equal
-pc_fc          ``make pnr-pc_fc NPROC=2``           b7e89b7    equal                 equal
-pc_inq         ``make pnr-pc_inq NPROC=2``          8734f9e    equal                 equal
-pc_outq        ``make pnr-pc_outq NPROC=2``         437d9bf    equal                 equal
-pc_cbuf_in     ``make pnr-pc_cbuf_in NPROC=2``      15d4570    equal                 equal
-pc_cbuf_out    ``make layout-pc_cbuf_out NPROC=2``  7f25cbe    equal                 equal
-pc_alloc       ``make pnr-pc_alloc NPROC=2``        b7e89b7    equal                 equal
-pc_xbar        ``make pnr-pc_xbar NPROC=2``         c2a2169    equal                 equal
-pc_notify      ``make pnr-pc_notify NPROC=2``       b7e89b7    equal                 equal
-pc_ras         ``make pnr-pc_ras NPROC=2``          b6cfd88    equal                 equal
-pc_csr         ``make pnr-pc_csr NPROC=2``          b6cfd88    equal                 equal
-pc_switch                                                      not run               not run
-=============  ===================================  =========  ====================  ====================
+===========  ================================  =======  ==================  =====================
+Block        Make target                       Commit   RTL to synthesized  Synthesized to routed
+===========  ================================  =======  ==================  =====================
+pc_lrx       ``make pnr-pc_lrx NPROC=2``       abf3c6a  equal               equal
+pc_ltx       ``make pnr-pc_ltx NPROC=2``       d1363e7  equal               equal
+pc_fc        ``make pnr-pc_fc NPROC=2``        389f7d7  equal               equal
+pc_inq       ``make pnr-pc_inq NPROC=3``       a101163  equal               equal
+pc_outq      ``make pnr-pc_outq NPROC=2``      2599363  equal               equal
+pc_cbuf_in   ``make pnr-pc_cbuf_in NPROC=2``   abf3c6a  equal               equal
+pc_cbuf_out  ``make pnr-pc_cbuf_out NPROC=2``  abf3c6a  equal               equal
+pc_alloc     ``make pnr-pc_alloc NPROC=2``     abf3c6a  equal               equal
+pc_xbar      ``make pnr-pc_xbar NPROC=2``      abf3c6a  equal               equal
+pc_notify    ``make pnr-pc_notify NPROC=2``    abf3c6a  equal               equal
+pc_ras       ``make pnr-pc_ras NPROC=2``       abf3c6a  equal               equal
+pc_csr       ``make pnr-pc_csr NPROC=2``       abf3c6a  equal               equal
+===========  ================================  =======  ==================  =====================
 
-The proof of the whole switch against its RTL must go unit by unit at its size, and the switch
-has no routed netlist yet.
+The switch has no layout of its own, so it has no proof of a routed netlist.
 
 Gate-level simulation
 ---------------------

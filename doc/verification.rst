@@ -1900,41 +1900,40 @@ the two can differ by a cycle.
 Coverage result
 ~~~~~~~~~~~~~~~
 
-``make coverage NPROC=3`` ran on ``b7e89b7``, with ``fabric-hotspot-noiso`` run again alone on
-the same coverage build after it ran past the then 30-minute run limit. The report over every
-row passes. Every unit is at 90% or more of its lines and branches, after the four exclusions,
-and all 35 cover points are hit. The build took 4,344 s and the runs 2,465 s at a load of 18 to
-33.
+``make coverage NPROC=4`` ran on ``441da20`` in 26 minutes at a load of 10 to 13, and every row
+of the test list passed on the coverage build. Every unit is at 90% or more of its lines and
+branches, after the four exclusions, and all 35 cover points are hit. The later commits of
+this tree split the transmitter file, shorten the CAM compares of the input queues, register
+the beat selects of the input transfer, the stream flags and slot sums of the output queues,
+drop a waiting internal notification that its SAQ no longer owes and take a staged credit
+limit in the last cycle before a retrain. Coverage has not run since.
 
-==========  =========================  =========================
-Unit        Lines                      Branches
-==========  =========================  =========================
-pc_alloc    177 of 177 (100.0%)        34 of 34 (100.0%)
-pc_cam      56 of 56 (100.0%)          22 of 22 (100.0%)
-pc_cbuf     548 of 555 (98.7%)         237 of 240 (98.8%)
-common      167 of 172 (97.1%)         73 of 78 (93.6%)
-pc_csr      234 of 234 (100.0%)        46 of 46 (100.0%)
-pc_fc       249 of 249 (100.0%)        87 of 88 (98.9%)
-pc_inq      610 of 610 (100.0%)        223 of 224 (99.6%)
-pc_lrx      213 of 223 (95.5%)         47 of 52 (90.4%)
-pc_ltx      248 of 249 (99.6%)         123 of 128 (96.1%)
-pc_notify   34 of 34 (100.0%)          14 of 14 (100.0%)
-pc_outq     618 of 644 (96.0%)         250 of 266 (94.0%)
-pc_ras      57 of 63 (90.5%)           22 of 22 (100.0%)
-pc_xbar     125 of 125 (100.0%)        46 of 46 (100.0%)
-Total       3,336 of 3,391 (98.4%)     1,224 of 1,260 (97.1%)
-==========  =========================  =========================
+=========  ======================  ======================
+Unit       Lines                   Branches
+=========  ======================  ======================
+common     160 of 160 (100.0%)     60 of 60 (100.0%)
+pc_alloc   177 of 177 (100.0%)     34 of 34 (100.0%)
+pc_cam     76 of 76 (100.0%)       26 of 26 (100.0%)
+pc_cbuf    632 of 639 (98.9%)      259 of 262 (98.9%)
+pc_csr     239 of 239 (100.0%)     50 of 50 (100.0%)
+pc_fc      249 of 249 (100.0%)     87 of 88 (98.9%)
+pc_inq     752 of 752 (100.0%)     281 of 282 (99.6%)
+pc_lrx     228 of 228 (100.0%)     50 of 50 (100.0%)
+pc_ltx     330 of 332 (99.4%)      140 of 148 (94.6%)
+pc_notify  34 of 34 (100.0%)       14 of 14 (100.0%)
+pc_outq    677 of 701 (96.6%)      270 of 286 (94.4%)
+pc_ras     57 of 63 (90.5%)        22 of 22 (100.0%)
+pc_xbar    125 of 125 (100.0%)     46 of 46 (100.0%)
+Total      3,736 of 3,775 (99.0%)  1,339 of 1,368 (97.9%)
+=========  ======================  ======================
 
-The run predates the latest RTL and tests of this tree. The receiver framing rows now drive the
-five ``pc_lrx`` branches that it missed (52 of 52 on the link testbench alone), but
-``make coverage`` has not run since. What the run did not reach:
+What the run did not reach:
 
-- ``pc_lrx``: five branches and the lines of an END in the idle state, which come from a START
-  while the previous packet is in its header cycle, a START ahead of the expected sequence with
-  no NAK pending, a duplicate START that also closes an open packet, and an END or END_NULL with
-  no packet open or straight after a START.
 - ``pc_outq``: most of the sinking path of its output stream (the rows of a packet dropped by
-  the head-of-queue timeout, which are read and thrown away, and a fault flush while sinking),
-  14 lines and 8 branches of ``pc_outq_stream`` and 8 lines of ``pc_outq_purge``.
-- ``common``: most of ``pc_ram_flip``, the fault-injection function of the RAM wrapper.
-- ``pc_ras``: the arms of ``is_kind`` after its first return, the miscount above.
+  the head-of-queue timeout after it started, which are read and thrown away, and a fault
+  flush while sinking), 14 lines and 8 branches of ``pc_outq_stream`` and 8 lines of
+  ``pc_outq_purge``.
+- ``pc_ltx``: 2 lines and 8 branches of ``pc_ltx.sv``.
+- ``pc_cbuf``: 7 lines of ``pc_cbuf.sv``.
+- ``pc_ras``: the arms of ``is_kind`` after its first return.
+
