@@ -357,7 +357,10 @@ Layout results
 Block            Cells  Macros   Die mm2  Util %  Setup slow  Hold slow  Setup fast  Hold fast    DRC  Equal
 ============  ========  ======  ========  ======  ==========  =========  ==========  =========  =====  =====
 pc_lrx           2,999       0     0.120      51       1.908      0.607       2.468      0.188      0    yes
-pc_fc            3,899       0     0.138      52       0.954      0.561       2.134      0.174      0    yes
+pc_ltx          25,870       3     1.457      47       1.384      0.616       2.233      0.123      0    yes
+pc_fc            3,899       0     0.139      52       0.813      0.585       2.039      0.194      0    yes
+pc_inq         105,995      13     6.445      45       0.207      0.488       1.451      0.107      0    yes
+pc_outq        114,191      13     6.044      46       0.249      0.478       1.802      0.078      0    yes
 pc_cbuf_in      83,946      13     4.064      64       0.020      0.526       1.385      0.149      0    yes
 pc_cbuf_out     44,720      13     2.850      62       0.496      0.607       1.528      0.157      0    yes
 pc_alloc        61,396       0     1.526      51       0.149      0.567       1.393      0.161      0    yes
@@ -377,16 +380,16 @@ Every block meets the clock at both corners, with every net routed and no router
 The table below gives the make target and commit of each row. The RTL of every block is that
 of this tree, apart from a package constant that the blocks of ``abf3c6a`` do not use. Wall
 time is that of the whole make call and memory that of the largest single process, on a
-machine shared at a load of 7 to 21.
+machine shared at a load of 7 to 21. The ``pc_outq`` run was niced beside two CI runs.
 
 ===========  ================================  =======  =========  =========
 Block        Make target                       Commit    Wall min  Memory GB
 ===========  ================================  =======  =========  =========
 pc_lrx       ``make pnr-pc_lrx NPROC=2``       abf3c6a        1.2       0.41
 pc_ltx       ``make pnr-pc_ltx NPROC=2``       d1363e7        1.8       0.62
-pc_fc        ``make pnr-pc_fc NPROC=2``        389f7d7        0.7  0.41
+pc_fc        ``make pnr-pc_fc NPROC=2``        389f7d7        0.7       0.41
 pc_inq       ``make pnr-pc_inq NPROC=3``       a101163        6.5       1.97
-pc_outq      ``make pnr-pc_outq NPROC=2``      2599363  @@OQMIN@@  @@OQMEM@@
+pc_outq      ``make pnr-pc_outq NPROC=2``      2599363       16.8       1.81
 pc_cbuf_in   ``make pnr-pc_cbuf_in NPROC=2``   abf3c6a        4.9       1.27
 pc_cbuf_out  ``make pnr-pc_cbuf_out NPROC=2``  abf3c6a        3.1       0.74
 pc_alloc     ``make pnr-pc_alloc NPROC=2``     abf3c6a        5.3       0.76
