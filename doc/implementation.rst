@@ -401,7 +401,7 @@ pc_csr       ``make pnr-pc_csr NPROC=2``       abf3c6a        3.4       0.56
 
 A unit laid out alone reaches its flops through a clock tree of 1.5 to 2.4 ns at the slow
 corner, while its registered outputs are timed from an ideal edge. A registered output must
-therefore come from a flop with little logic behind it. Three layouts failed on this alone
+therefore come from a flop with little logic behind it. Four layouts failed on this alone
 and were fixed in the RTL:
 
 - ``pc_outq`` missed by 0.068 ns on ``room.ready`` (``d05db9f``), which three gates formed from
@@ -410,6 +410,11 @@ and were fixed in the RTL:
 - ``pc_inq`` missed by 0.456 ns (``1513b72``) on ``bufstat.xoff_prefix``,
   ``req.head_eligible``, the beat outputs and ``pkt.hdr_accept``. These now come from flops
   loaded with their next values.
+- ``pc_inq`` missed by 0.105 ns (``4358bc9``) on ``beat.data``, whose row, header and zero
+  select fanned ``u_xfer.running`` out to every data bit. The beat outputs are now selected by
+  registered copies of the header and row selects (``send_header``, ``send_row``), each driving
+  about 32 bits and loaded from the same next state as the flops they copy, and the checker
+  compares every copy with its original (``a_send_header``, ``a_send_row``).
 - ``pc_cbuf_in`` missed by 0.202 ns with its layout settings on ``head_hdr``, ``head_cell``
   and ``head_valid``, which a two-way slot multiplexer drove. The head outputs are now flops
   of their own, loaded with what the head slot will hold after the clock. A first version
