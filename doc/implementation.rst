@@ -337,18 +337,25 @@ Whole switch
      - Slack
      - Commit
      - Run
-   * - ``make synth NPROC=3``
-     - 1,246,755
-     - 170,522
-     - 38.96
+   * - ``make synth NPROC=2``
+     - 1,378,926
+     - 200,804
+     - 41.39
      - 232
-     - -1.13
-     - RTL of ``2704cf1``
-     - 30 minutes, 4.1 GB at most, on a machine at a load of 35 to 40
+     - -0.47
+     - ``2599363``
+     - 2.9 minutes, niced beside two CI runs
+   * - ``make synth NPROC=3``
+     - 1,376,399
+     - 200,668
+     - 41.34
+     - 232
+     - -0.25
+     - ``e426cd2``
+     - 3.3 minutes, 4.3 GB at most
 
-The RTL of this tree differs from that run in the cell buffers (tag SECDED and head flops),
-the receiver's framing and the split of the transmitter and queue files. The paths that hold
-the switch are in Timing closure.
+The second row is the best estimate of the whole switch so far. The paths that hold the switch
+are in Timing closure.
 
 Layout results
 --------------
@@ -632,73 +639,68 @@ Timing closure
 --------------
 
 Every unit meets 96 MHz alone with the budgets it has in the switch, and every unit layout
-meets both corners. The whole switch misses by 1.13 ns in the synthesis estimate (RTL of
-``2704cf1``), so ``make synth`` and ``make pnr`` fail. We keep the clock and fix the paths in the
-RTL.
+meets both corners. The whole switch misses in the synthesis estimate, by 0.47 ns on
+``2599363`` and by 0.25 ns at best (``e426cd2``), so ``make synth`` fails. We keep the clock,
+add no timing exception and shorten the paths in the RTL.
 
 The switch misses on paths that lie inside units which meet alone, for two reasons:
 
 - Once the clock is out of reach for the whole netlist, synthesis aims at what it can reach
   and stops repairing paths at some distance from the worst, so a path that synthesis closes
-  in the unit is left longer in the switch.
+  in the unit is left longer in the switch. A wide select that the unit netlist buffers in
+  two levels became a chain of six or seven inverters in the switch.
 - The timing of the whole netlist has longer wires and less repair than the estimate that
-  fails ``make synth``, so its endpoint figures are worse (-2.33 ns at the worst endpoint
-  against the estimate of -1.13 ns on ``2704cf1``).
+  fails ``make synth``, so its endpoint figures are worse than the estimate.
 
-Only the worst paths are therefore a finding, and each has to get a shorter form in the RTL.
-These are the ten worst endpoints of the timing of the whole netlist of ``2704cf1``:
+Two rounds of shorter RTL forms were made on the worst paths, and a third took the output
+queue's pair. Each moved the worst endpoints to another unit rather than closing the switch:
 
-==  ============================================  ===================================================  =======
-#   Startpoint                                    Endpoint                                             Slack
-==  ============================================  ===================================================  =======
-1   ``g_port[5].u_inq.u_cbuf.u_queue.q_pkts[2]``  ``g_port[5].u_inq.u_cbuf.u_queue.u_scrub.entry[7]``  -2.33
-2   ``g_port[5].u_inq.u_cbuf.u_queue.q_pkts[2]``  ``g_port[5].u_inq.u_cbuf.u_queue.u_scrub.entry[6]``  -2.29
-3   ``g_port[5].u_inq.u_cbuf.u_queue.q_pkts[2]``  ``g_port[5].u_inq.u_cbuf.u_queue.u_scrub.entry[4]``  -2.24
-4   ``g_port[5].u_inq.u_cbuf.u_queue.q_pkts[2]``  ``g_port[5].u_inq.u_cbuf.u_queue.u_scrub.entry[2]``  -2.22
-5   ``g_port[6].u_ltx.u_skid.read_ptr``           ``g_port[6].u_ltx.held_cells[15]``                   -2.21
-6   ``g_port[5].u_inq.u_cbuf.u_queue.q_pkts[2]``  ``g_port[5].u_inq.u_cbuf.u_queue.u_scrub.entry[5]``  -2.20
-7   ``g_port[5].u_inq.u_cbuf.u_queue.q_pkts[2]``  ``g_port[5].u_inq.u_cbuf.u_queue.u_scrub.entry[3]``  -2.16
-8   ``g_port[7].u_inq.u_cbuf.u_queue.q_pkts[2]``  ``g_port[7].u_inq.u_cbuf.u_queue.u_scrub.entry[4]``  -2.11
-9   ``g_port[5].u_inq.u_cbuf.u_queue.q_pkts[2]``  ``g_port[5].u_inq.u_cbuf.u_queue.u_scrub.entry[1]``  -2.09
-10  ``g_port[6].u_ltx.u_skid.read_ptr``           ``g_port[6].u_ltx.held_cells[14]``                   -2.07
-==  ============================================  ===================================================  =======
+===========  ==========================================================  ========  ==============
+Commit       Change                                                      Estimate  Worst endpoint
+===========  ==========================================================  ========  ==============
+``42f470a``  before the rounds                                           -1.00     -2.12
+``abf3c6a``  allocation compares registered, CAM repair one-hot, cell    -0.58     -1.68
+             buffer scrubs and counts from flops, transmitter held
+             counts
+``4358bc9``  isolation compares on each CAM copy, the parity picking     -1.22     -2.25
+             the one-bit result
+``e426cd2``  output stream flags and start-slot sums from flops          -0.25     -1.48
+``2599363``  a waiting internal notification dropped when its SAQ no     -0.47     -1.56
+             longer owes it
+===========  ==========================================================  ========  ==============
+
+The last change adds no logic on the worst paths, so we read the 0.22 ns that it costs as the
+spread of synthesis between runs of the whole switch, which also moves paths in units that no
+change touched. These are the ten worst endpoints of the timing of the whole netlist of ``2599363``
+(``make synth NPROC=2``, 1,378,926 cells, 200,804 registers, 41.39 mm2):
+
+==  ====================================================  ========================================  =====
+#   Startpoint                                            Endpoint                                  Slack
+==  ====================================================  ========================================  =====
+1   ``g_port[4].u_outq.u_dequeue.u_slots.slot_valid[0]``  ``g_port[4].u_outq.u_free.flush[26]``     -1.56
+2   ``g_port[4].u_outq.u_dequeue.u_slots.slot_valid[0]``  ``g_port[4].u_outq.u_free.flush[8]``      -1.56
+3   ``g_port[4].u_outq.u_dequeue.u_slots.slot_valid[0]``  ``g_port[4].u_outq.u_free.flush[7]``      -1.30
+4   ``g_port[4].u_outq.u_dequeue.u_slots.slot_valid[0]``  ``g_port[4].u_outq.u_free.flush[25]``     -1.28
+5   ``g_port[4].u_outq.u_dequeue.u_slots.slot_valid[0]``  ``g_port[4].u_outq.u_free.flush[17]``     -1.23
+6   ``g_port[5].u_outq.u_dequeue.u_slots.slot_old``       ``g_port[5].u_outq.u_free.flush[8]``      -1.13
+7   ``g_port[4].u_outq.u_dequeue.u_slots.slot_valid[0]``  ``g_port[4].u_outq.u_free.flush[35]``     -1.11
+8   ``g_port[2].u_outq.u_saq.u_iso.ovf_copy_q[35]``       ``g_port[2].u_outq.u_saq.u_iso.held[2]``  -1.11
+9   ``g_port[2].u_outq.u_saq.u_iso.ovf_copy_q[35]``       ``g_port[2].u_outq.u_saq.u_iso.held[0]``  -1.10
+10  ``g_port[2].u_outq.u_saq.u_iso.ovf_copy_q[35]``       ``g_port[2].u_outq.u_saq.u_iso.held[4]``  -1.06
+==  ====================================================  ========================================  =====
 
 Each miss, with its reason:
 
-.. list-table::
-   :header-rows: 1
-   :widths: 28 12 60
+- The flush count of an output queue (``u_free.flush``) is formed for every outcome of the
+  stream and sink frees and the cancel in one cycle. Its start is now the start slots'
+  ``slot_valid`` and ``slot_old``, through the discarded packet's length and its cell count
+  into the flush adders. ``pc_outq`` meets alone by 0.17 ns.
+- The overflow table of an output queue decides the held flags of its queues from the copies
+  of an entry through their parity (``ovf_copy_q`` to ``u_iso.held``).
+- Both would need the count or the hit registered a cycle ahead, which moves a cycle at the
+  output queue's ports, and the specification's tables would have to change with it. We did
+  not make that change.
 
-   * - Path
-     - Slack
-     - Reason
-   * - Queue scrub of an input cell buffer (``q_pkts`` to ``u_scrub.entry``)
-     - -2.33
-     - Inside ``pc_cbuf_in``, which meets alone by 0.006 ns. The packet count of a queue
-       decides whether an enqueue writes a cell link, and a link write to the entry under
-       the scrub holds the scrub there. The same path led on ``437d9bf`` (-2.24).
-   * - Held-cell count of a transmitter (``u_skid.read_ptr`` to ``held_cells``)
-     - -2.21
-     - Inside ``pc_ltx``. When a START goes out, the held-cell count takes off the cells of
-       the header at the head of the skid buffer, which its read pointer selects.
-   * - Flush count of an output queue
-     - -2.04
-     - Inside ``pc_outq``, whose flush counts are formed for both outcomes of the
-       transmitter's handshake.
-   * - CAM compares of an input queue into its shorter-prefix request (``u_cam.copy_q`` to
-       ``u_iso.req_shorter``)
-     - -2.04
-     - Inside ``pc_inq``. The request of an allocation compares the CAM copies with the new
-       prefix. It led the switch on ``437d9bf`` (-2.35).
-   * - Registered source copy of the input CAM repair (``u_cam.source_q``)
-     - -2.02
-     - Inside ``pc_inq``. The copy sits behind the parity check and the choice of entry, like
-       the one of the overflow table.
-
-The whole switch has not been synthesized on this tree, so the effect of the later cell-buffer,
-receiver and split changes on these paths is not measured.
-
-Several units meet in synthesis by less than the run-to-run spread of about 0.1 ns:
-``pc_csr`` by 0.003 ns, ``pc_ltx`` by 0.004 ns, ``pc_cbuf_in`` by 0.006 ns and ``pc_alloc`` by
-0.007 ns. Their layouts meet, the closest being ``pc_alloc`` with 0.085 ns at the slow corner.
-A change to one of these units can tip it over, so its synthesis and layout must be run again.
+Several units meet in synthesis by less than the run-to-run spread of about 0.1 ns
+(Synthesis results). Their layouts meet. A change to one of these units can tip it over, so
+its synthesis and layout must be run again.
