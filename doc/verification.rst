@@ -24,16 +24,17 @@ from an independent model in a testbench, never from the design.
 - Four-state runs of the unit testbenches and gate-level runs of the netlists check that
   nothing depends on initial values.
 
-============================  =====================  ========================================================  =======
+============================  =====================  ========================================================  =================
 Check                         Make target            Last result                                               Commit
-============================  =====================  ========================================================  =======
-Unit and fabric tests         ``make test``          69 passed, 2 known failing                                a85648b
-Formal proofs                 ``make formal``        7 of 7 pass                                               a85648b
-Mutants                       ``make mutants``       105 killed, 20 proved equivalent, 2 waived, 0 survived    a85648b
-Line and branch coverage      ``make coverage``      98.4% of lines, 97.1% of branches, 35 of 35 cover points  b7e89b7
+============================  =====================  ========================================================  =================
+Unit and fabric tests         ``make test``          86 passed, 1 known failing                                2599363
+Formal proofs                 ``make formal``        7 of 7 pass                                               2599363
+Mutants                       ``make mutants``       105 killed, 20 proved equivalent, 2 waived, 0 survived    2599363
+Line and branch coverage      ``make coverage``      99.0% of lines, 97.9% of branches, 35 of 35 cover points  441da20
+Four-state unit runs          ``make sim4-NAME``     9 of 9 pass                                               abf3c6a and later
 Protocol models               ``make model``         no error, every rule switched off fails                   9c9670e
-Link errors, 200,000 packets  ``make linkerr-200k``  none lost, 97.9% of the error-free goodput                b7e89b7
-============================  =====================  ========================================================  =======
+Link errors, 200,000 packets  ``make linkerr-200k``  none lost, 98.8% of the error-free goodput                abf3c6a
+============================  =====================  ========================================================  =================
 
 Fabric harness
 --------------
@@ -461,7 +462,7 @@ header, payload and END words against one word per cycle. Besides the checks of 
 fabric row makes the common checks of Invariants. A row with status ``known`` is a listed known
 issue and may fail.
 
-Every row but the two ``known`` rows passed in the CI run of ``a85648b``. The Result column
+Every row but the ``known`` row passed in the CI run of ``2599363``. The Result column
 gives the figures that a row prints, with the commit of the run that recorded them. A row
 whose figures were not recorded gives none.
 
@@ -1101,19 +1102,11 @@ Link errors at full length
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make linkerr-200k`` runs ``linkerr`` on ``leaf4spine2`` with seed 4 and 200,000 packets,
-outside the test list. On ``b7e89b7`` its two parts ran in parallel as separate processes
-(``--reference only`` and ``--reference off``) on a machine at a load of about 22, and both
-passed with no mismatch.
-
-===========  =====================================================  =================================  =========
-Part         Packets                                                Goodput (payload words per cycle)  Wall time
-===========  =====================================================  =================================  =========
-Error free   200,000 delivered, none lost                           11.641                             6,006 s
-Link errors  200,000 delivered, none lost, duplicated or reordered  11.391, 97.9% of error free        6,030 s
-===========  =====================================================  =================================  =========
-
-With link errors the PHYs damaged 1,998 words and dropped 6,711 control words, the endnodes saw
-778 replays and 204 END_NULL, and no assertion fired.
+outside the test list. On ``abf3c6a`` it ran as one process on one core in 34.6 minutes and
+passed with no mismatch: 200,000 packets delivered with none lost, duplicated or reordered, and
+a goodput of 11.503 payload words per cycle against 11.641 for the error-free run of the same
+seed, packets and load (98.8%). The PHYs damaged 1,943 words and dropped 6,372 control words,
+the endnodes saw 808 replays and 207 END_NULL, and no assertion fired.
 
 Requirements and corner cases
 -----------------------------
@@ -1547,11 +1540,11 @@ output-queue testbench is compiled at ``-O0``, because its initial process is on
 Result
 ~~~~~~
 
-The mutant step of the CI run of ``a85648b`` on six cores ended with::
+The mutant step of the CI run of ``2599363`` on six cores ended with::
 
    mutants: 105 killed, 20 proved equivalent, 2 waived, 0 survived (127 rows)
 
-It took 1,077 s beside the test step. The run of ``9232454`` gave the same count in 901 s.
+It took 634 s beside the test step.
 
 Rows not killed by the first test of their unit got these dispositions.
 
