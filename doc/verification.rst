@@ -1427,7 +1427,10 @@ The table holds 127 rows, 58 on control lines and 69 on data lines. The first th
 M42, with gaps) were drawn across the units before seeds were recorded, and seeds 101 to 134
 brought every unit to at least five rows and every part of the transmitter, cell buffer and
 queue units to five. M27 repeats the line and fault of M24, because that draw picked the line
-twice, and stays in the table.
+twice, and stays in the table. The later split of the transmitter and queue files moved rows
+with their lines: the transmitter's draw now sits four rows in ``pc_ltx`` and one (M69) in
+``pc_ltx_out``, and the new files ``pc_ltx_skid``, ``pc_ltx_ack``, ``pc_ltx_room``,
+``pc_outq_saq`` and ``pc_outq_dequeue`` have no rows of their own.
 
 .. list-table::
    :header-rows: 1
