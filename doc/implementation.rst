@@ -195,132 +195,87 @@ Synthesis results
 -----------------
 
 Slack is the synthesis estimate of the layout at the slow corner, in ns, and a negative figure
-is a miss. Area holds the macros. Each row is the last run of its block. The column RTL of this
-tree says whether the block's RTL has changed since the commit of its row, and how.
+is a miss. Area holds the macros.
 
 Units
 ~~~~~
 
+Every row is ``make synth-units NPROC=2`` on ``2599363``, which synthesized the twelve blocks
+in 56 s, beside two CI runs.
+
 .. list-table::
    :header-rows: 1
-   :widths: 11 9 9 9 8 30 9 15
+   :widths: 12 10 10 9 59
 
    * - Block
      - Cells
      - Registers
      - Slack
-     - Commit
      - Latest path
-     - Make target
-     - RTL of this tree
    * - ``pc_lrx``
-     - 2,095
-     - 398
-     - +1.87
-     - ``5ce1bcc``
-     - ``expected_seq[7]`` to ``ctl.ack_seq[7]``
-     - ``synth-pc_lrx``
-     - older (framing fixes of ``c82c778``)
+     - 2,097
+     - 399
+     - +1.88
+     - ``expected_seq[1]`` to ``ctl.ack_seq[1]``
    * - ``pc_ltx``
-     - 17,379
-     - 3,718
-     - +0.07
-     - ``38c56dc``
-     - ``link.link_up`` to ``u_crc_table.memory[7][7]``
-     - ``synth-pc_ltx``
-     - older (replay decision split into ``pc_ltx_replay``, ``636eb3a``)
+     - 18,265
+     - 3,775
+     - +0.05
+     - ``link.tx_room[1]`` to ``u_out.tx_data_o[61]``
    * - ``pc_fc``
-     - 2,750
+     - 2,785
      - 515
-     - +0.09
-     - ``88448e2``
-     - ``cfg.credit_window[1]`` to ``adv_limit[5]``
-     - ``synth-pc_fc``
-     - same
+     - +0.16
+     - ``cfg.credit_window[0]`` to ``adv_limit[15]``
    * - ``pc_inq``
-     - 67,987
-     -
-     - +0.02
-     - ``2704cf1``
-     -
-     - ``synth-pc_inq``
-     - older (tag SECDED and head flops of its cell buffer, ``pc_inq_room`` split)
+     - 79,948
+     - 12,045
+     - +0.16
+     - ``rst_n`` to ``beat.valid``
    * - ``pc_outq``
-     - 79,627
-     -
-     - +0.15
-     - ``2704cf1``
-     -
-     - ``synth-pc_outq``
-     - older (tag SECDED and head flops of its cell buffer, ``pc_outq_store`` split)
+     - 84,964
+     - 12,957
+     - +0.07
+     - header macro of the cell buffer to ``u_store.u_cbuf.err[9]``
    * - ``pc_cbuf_in``
-     - 53,500
-     - 8,922
-     - +0.006
-     - ``15d4570``
-     - ``enq_valid`` through the bypass into the head copy ``u_queue.head_hdr[370]``
-     - ``synth-pc_cbuf_in``
-     - same
+     - 54,633
+     - 9,182
+     - +0.08
+     - cell-link macro to ``u_tag.rd_data[6]``
    * - ``pc_cbuf_out``
-     - 28,416
-     - 4,619
+     - 29,214
+     - 4,762
      - +0.02
-     - ``15d4570``
-     - ``enq_valid`` into the free-list read pointer
-     - ``synth-pc_cbuf_out``
-     - same
+     - cell-link macro to ``u_read.chain_owned``
    * - ``pc_alloc``
-     - 45,041
+     - 45,005
      - 3,208
-     - +0.007
-     - ``835e87f``
-     - ``g_output[1].u_output.grant_src_onehot[6]`` to ``room[1].grant_valid``
-     - ``synth-pc_alloc``
-     - same
+     - +0.004
+     - ``g_output[3].u_output.grant_src_onehot[7]`` to ``room[3].grant_cells[1]``
    * - ``pc_xbar``
-     - 16,604
+     - 16,619
      - 1,896
-     - +0.01
-     - ``3d3d2e4``
-     - ``order_read[14]`` to ``beat_in[7].ready``
-     - ``synth-pc_xbar``
-     - same
+     - +0.05
+     - ``order_read[7]`` to ``beat_in[3].ready``
    * - ``pc_notify``
-     - 1,795
+     - 1,783
      - 367
-     - +0.83
-     - ``3d3d2e4``
-     - ``req[6].valid`` to ``bcast_xon``
-     - ``synth-pc_notify``
-     - same
+     - +0.28
+     - ``req[0].valid`` to ``bcast_prefix[30]``
    * - ``pc_ras``
-     - 10,360
+     - 10,344
      - 2,284
      - +0.02
-     - ``7200bfd``
-     - ``event_q[34]`` to ``ras.err_pulse``
-     - ``synth-pc_ras``
-     - same
+     - ``event_q[104]`` to ``ras.err_pulse``
    * - ``pc_csr``
      - 19,627
-     -
+     - 3,401
      - +0.003
-     - ``2704cf1``
-     - ``write_addr_q`` to ``cfg.port_rst_next``
-     - ``synth-pc_csr``
-     - same
+     - ``write_addr_q[5]`` to ``cfg.port_rst_next[2]``
 
-Every row was run with ``NPROC=2``. A blank cell was not recorded for that run. Every unit
-meets 96 MHz alone with the budgets it has in the switch. Synthesis trades area for slack
-until a unit just meets the clock, so the slack of a unit that meets says little beyond that,
-and it moves by about 0.1 ns from run to run on paths that no change touched.
-
-After the split of its replay decision into ``pc_ltx_replay`` (``636eb3a``), ``pc_ltx`` met the
-clock by 0.004 ns. The commit of that run was not recorded, nor its cells and path.
-
-The ``pc_outq`` run of ``2704cf1`` leaves the overflow table's worst endpoint at -0.10 ns in the
-timing of the unit's whole netlist (-0.41 ns on ``ae48bd7``), from a copy through its parity
-check and the repair choice into the registered good copy (``u_iso.ovf_source_q``).
+Every unit meets 96 MHz alone with the budgets it has in the switch. Synthesis trades area for
+slack until a unit just meets the clock, so the slack of a unit that meets says little beyond
+that, and it moves by about 0.1 ns from run to run on paths that no change touched.
 
 Whole switch
 ~~~~~~~~~~~~
