@@ -561,34 +561,30 @@ on ``tx_data_o``. With the ``own_resume`` flop of port 0 holding its own value i
 wrapped netlist, the wrapper reports the register, the testbench the unknown word and the port
 monitor an INIT with a bad CRC, and link 0 never comes up.
 
-===============  =======  ====  =======  =======  =======  ======  ==============================
-Target           Design   Seed  Commit   Packets  Idle     Port    Result
-                                                  latency  checks
-===============  =======  ====  =======  =======  =======  ======  ==============================
-``sim4-switch``  RTL      1     4e8b492  456      17       2,736   pass, 2.7 minutes, 1.4 GB
-``gls-switch``   netlist  1     4e8b492  456      17       2,736   pass, 3.8 minutes, 2.7 GB
-``sim4-switch``  RTL      2     d67939f  1,056    17       6,336   pass, 3.9 minutes, 1.5 GB
-``gls-switch``   netlist  2     d67939f  1,056    17       6,336   pass, 6.0 minutes, 3.0 GB
-``gls-switch``   netlist  3     4f31d80  3,056    17       18,336  pass, 8.2 minutes, 2.9 GB
-===============  =======  ====  =======  =======  =======  ======  ==============================
+==============  =======  ====  =======  =======  ============  ===========  =========================
+Target          Design   Seed  Commit   Packets  Idle latency  Port checks  Result
+==============  =======  ====  =======  =======  ============  ===========  =========================
+``gls-switch``  netlist  1     2599363  456      17            2,736        pass, 4.2 minutes, 4.2 GB
+``gls-switch``  netlist  1     abf3c6a  456      17            2,736        pass, 7.4 minutes
+``gls-switch``  netlist  2     abf3c6a  456      16            2,736        pass, 1.7 minutes
+``gls-switch``  netlist  3     abf3c6a  456      17            2,736        pass, 1.7 minutes
+==============  =======  ====  =======  =======  ============  ===========  =========================
 
-Every run has the RTL of ``b7e89b7``, which this tree has changed in most units, and the
-netlist of synthesis, not a routed one. The testbench of ``d67939f`` and ``4f31d80`` read
-``ID`` only once the links were up, and ``4e8b492`` moved the read to the first cycle after
-reset. Packets counts the 56 single packets and those of uniform traffic. Idle latency is the
-worst of the 56, in cycles. Port checks are six per packet (output port, route, delivered once,
-destination, contents and order), and the testbench adds eight of its own. The harness's
-idle-latency scenario measures up to the first payload word, a cycle after the header, and so
-reports 18 cycles for the same switch. Under uniform traffic the header latency was 31.1
-cycles on average and 123 at worst with seed 1, 35.7 and 135 with seed 2 (equal on both
-designs), and 35.6 and 174 with seed 3.
+Each run is of the netlist of synthesis on the RTL of its commit, with the switch laid out
+unit by unit and no routed netlist of its own. The runs of ``abf3c6a`` after seed 1 reused its
+netlist, so their time is the simulation alone. Packets counts the 56 single packets and those
+of uniform traffic. Idle latency is the worst of the 56, in cycles. Port checks are six per
+packet (output port, route, delivered once, destination, contents and order), and the
+testbench adds eight of its own. The harness's idle-latency scenario measures up to the first
+payload word, a cycle after the header, and so reports 18 cycles for the same switch. Under
+uniform traffic the header latency was 31.1 cycles on average and 123 at worst with seed 1.
+In every run all links were up 45 cycles after reset and no endnode replayed.
 
-The synthesis of ``make gls-switch`` (``NPROC=2``) gave 1,208,037 cells and 167,766 registers,
-42,863 of them with a synchronous set or clear, in 16 minutes and 3.8 GB. The wrapper takes two
-minutes to write, because the netlist file holds 177 MB. Once the simulator stopped after
-bring-up and went on in a much slower mode, growing to 7.1 GB until the machine ran out of
-memory. The same command passed on every other run, so a netlist run should not share the
-machine with another large job, and a rerun is the remedy.
+The synthesis of ``make gls-switch`` gives the same cell and register counts as ``make synth``
+on the same commit. Once, on an older tree, the simulator stopped after
+bring-up and went on in a much slower mode until the machine ran out of memory, while the same
+command passed on every other run, so a netlist run should not share the machine with another
+large job.
 
 Timing closure
 --------------
