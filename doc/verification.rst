@@ -1933,3 +1933,10 @@ What the run did not reach:
 - ``pc_cbuf``: 7 lines of ``pc_cbuf.sv``.
 - ``pc_ras``: the arms of ``is_kind`` after its first return.
 
+The sink path matters beyond its count. A fault planted in a copy in the stream's last-word
+flag on that path passed every output-queue test and the fabric head-timeout and port-reset
+rows, while the same fault on the payload path fails ``a_last_word_flag`` in ``unit-outq``.
+The output-queue testbench also accepts an XOFF after its SAQ leaves internal Xoff, and an
+XON after it enters again, without checking that the bus took the event in that very cycle,
+because its model sees the enter and leave a cycle before the design.
+
