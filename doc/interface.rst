@@ -428,7 +428,8 @@ Link bring-up and retrain
 
 A port's link is down while ``phy_link_up_i`` is low or the port is in
 reset. A down link sends IDLE and ignores every received word. When the link
-goes down, the receiver closes any open packet with its trailer marked bad.
+goes down, the receiver closes any open packet with its trailer marked bad,
+stops discarding and drops a NAK that it owes.
 A packet that the transmitter was sending is still taken from the output
 queues into the replay buffer.
 

@@ -52,6 +52,8 @@ module pc_fc
     else phy_up <= phy_link_up_i;
   end
 
+  assign link.phy_up = phy_up;
+
   // True when a is ahead of b on the wrapping counter circle.
   function automatic logic ahead(input cred_t a, input cred_t b);
     cred_t diff;
@@ -192,6 +194,8 @@ module pc_fc
     if (srst) phy_retrain_o <= 1'b0;
     else phy_retrain_o <= phy_up && (retrain_start || state == LINK_RETRAIN);
   end
+
+  assign link.retrain = phy_retrain_o;
 
   // INIT SCHEDULE
   // The body of a pending INIT is built when it is taken, so an INIT that waits while the

@@ -8,6 +8,8 @@ interface pc_fclink_if;
   logic resume;  // pulse, retrain with resume, unacknowledged packets are replayed
   logic retrain_req;  // from the transmitter, too many replays without progress
   logic restart_req;  // from the transmitter, the next bring-up must be without resume
+  logic phy_up;  // phy_link_up_i registered, in step with the receiver's input register
+  logic retrain;  // phy_retrain_o, received words are ignored
 
   // TRANSMIT CREDITS
   cred_t tx_room;  // cells the transmitter may still start, limit minus charge
@@ -25,6 +27,8 @@ interface pc_fclink_if;
       output link_up,
       output seq_restart,
       output resume,
+      output phy_up,
+      output retrain,
       input retrain_req,
       input restart_req,
       output tx_room,
@@ -53,12 +57,14 @@ interface pc_fclink_if;
       output cw_ready
   );
 
-  modport lrx(input link_up, input seq_restart);
+  modport lrx(input link_up, input seq_restart, input phy_up, input retrain);
 
   modport mon(
       input link_up,
       input seq_restart,
       input resume,
+      input phy_up,
+      input retrain,
       input retrain_req,
       input restart_req,
       input tx_room,

@@ -64,9 +64,18 @@ module pc_lrx
   logic [CRC32_W-1:0] word_crc_part;  // the word's share of the payload CRC-32
   header_t word_fwd_hdr;
 
+  logic word_up;  // phy_link_up_i was high in the word's cycle on rx_data_i
+
   always_ff @(posedge clk) begin
     if (srst) word_valid <= 1'b0;
     else word_valid <= in_valid;
+  end
+
+  // Flow control registers phy_link_up_i at the edge that fills the input register, so its flop
+  // is the link state of the word in in_data and travels with it from here.
+  always_ff @(posedge clk) begin
+    if (srst) word_up <= 1'b0;
+    else word_up <= link.phy_up;
   end
 
   always_ff @(posedge clk) begin
@@ -85,6 +94,7 @@ module pc_lrx
   lseq_t word_seq;
   lseq_t seq_delta;
   logic cw_good;
+  logic word_live;  // the word counts
   logic type_known;
   logic is_data;
   logic is_start;
@@ -100,6 +110,7 @@ module pc_lrx
   assign word_body = word_data[CW_BODY_W-1:0];
   assign word_seq = word_body[BODY_SEQ_LSB+:LSEQ_W];
   assign type_known = (word_type <= CW_CHARGE);
+  assign word_live = word_valid && word_up && !link.retrain;
   assign cw_good = word_valid && word_ctrl && word_crc_ok && type_known;
   assign is_data = word_valid && !word_ctrl;
   assign is_start = cw_good && (word_type == CW_START);
@@ -167,9 +178,9 @@ module pc_lrx
     end
 
     // Control words that fail their checks are dropped
-    if (word_valid && word_ctrl && !word_crc_ok) begin
+    if (word_live && word_ctrl && !word_crc_ok) begin
       err_code = ERR_CW_CRC;
-    end else if (word_valid && word_ctrl && !type_known) begin
+    end else if (word_live && word_ctrl && !type_known) begin
       err_code = ERR_CW_TYPE;
     end
 
@@ -301,6 +312,9 @@ module pc_lrx
         end_bad  = 1'b1;
       end
     end
+
+    // Discarding lasts until a START with sequence E, whatever else arrives
+    if (packet_ok && !open_pkt && (owe_nak || nak_mode)) state_next = RX_SKIP;
   end
 
   always_ff @(posedge clk) begin
@@ -339,9 +353,11 @@ module pc_lrx
   logic nak_busy;  // the NAK owed is for a refusal by the isolation queue bound
   logic [TIMER_W-1:0] nak_timer;
   logic nak_again;
+  logic nak_renew;
 
   // The NAK is owed again when the expected START does not follow in time
   assign nak_again = nak_mode && !nak_req && nak_timer >= cfg.ack_timeout;
+  assign nak_renew = nak_again && !leave_nak;
 
   always_ff @(posedge clk) begin
     if (srst || link.seq_restart) begin
@@ -353,21 +369,27 @@ module pc_lrx
     end else begin
       // An ACK owed beside a NAK is dropped, because the NAK carries the same E. The sent report
       // is a cycle late, so it clears only a request whose value is unchanged.
-      if ((owe_nak || nak_again) && !leave_nak || nak_req) ack_req <= 1'b0;
+      if (owe_nak || nak_renew || nak_req) ack_req <= 1'b0;
       else if (owe_ack) ack_req <= 1'b1;
       else if (ctl.ack_sent && ctl.sent_seq == expected_seq) ack_req <= 1'b0;
 
-      if (leave_nak) begin
+      // A START with sequence E ends the discarding, but a NAK owed by the same word or still
+      // waiting for its gap goes out. A link that goes down drops both, because the bring-up
+      // with resume replays from U anyway.
+      if (!link.link_up) begin
         nak_mode <= 1'b0;
         nak_req  <= 1'b0;
       end else if (owe_nak) begin
-        nak_mode <= 1'b1;
+        nak_mode <= !leave_nak;
         nak_req  <= 1'b1;
         nak_busy <= refused && pkt.hdr_resp_valid && pkt.hdr_busy;
-      end else if (ctl.nak_sent && ctl.sent_seq == expected_seq && ctl.sent_busy == nak_busy) begin
-        nak_req <= 1'b0;
-      end else if (nak_again) begin
-        nak_req <= 1'b1;
+      end else begin
+        if (leave_nak) nak_mode <= 1'b0;
+        if (ctl.nak_sent && ctl.sent_seq == expected_seq && ctl.sent_busy == nak_busy) begin
+          nak_req <= 1'b0;
+        end else if (nak_renew) begin
+          nak_req <= 1'b1;
+        end
       end
 
       if (!nak_mode || nak_req || owe_nak) nak_timer <= '0;
@@ -409,7 +431,7 @@ module pc_lrx
   // DECODED CONTROL WORDS
   always_ff @(posedge clk) begin
     if (srst) ctl.cw_valid <= 1'b0;
-    else ctl.cw_valid <= is_pass;
+    else ctl.cw_valid <= is_pass && word_live;
   end
 
   always_ff @(posedge clk) begin

@@ -15,9 +15,15 @@ module pc_lrx_chk
     input logic start_valid,
     input lseq_t ack_seq,
     input logic seq_restart,
+    input logic link_up,
     input logic ack_req,
     input logic nak_req,
+    input logic nak_busy,
+    input logic nak_sent,
+    input lseq_t sent_seq,
+    input logic sent_busy,
     input logic nak_mode,
+    input logic in_skip,
     input logic discard_pair,
     input logic discard_carry,
     input logic in_payload,
@@ -72,8 +78,12 @@ module pc_lrx_chk
   ) + LSEQ_W'(1) || (ack_seq == '0 && $past(
       seq_restart
   )));
-  a_nak_in_mode :
-  assert property (nak_req |-> nak_mode);
+  // A NAK owed stays owed until it is sent, also past the START that ends the discarding
+  a_nak_kept :
+  assert property (nak_req && link_up && !seq_restart &&
+      !(nak_sent && sent_seq == ack_seq && sent_busy == nak_busy) |=> nak_req);
+  a_discard_skips :
+  assert property (nak_mode |-> in_skip);
   a_nak_drops_ack :
   assert property (nak_req |-> !ack_req);
 
@@ -97,9 +107,15 @@ bind pc_lrx pc_lrx_chk u_pc_lrx_chk (
     .start_valid   (ctl.start_valid),
     .ack_seq       (ctl.ack_seq),
     .seq_restart   (link.seq_restart),
+    .link_up       (link.link_up),
     .ack_req       (ctl.ack_req),
     .nak_req       (ctl.nak_req),
+    .nak_busy      (ctl.nak_busy),
+    .nak_sent      (ctl.nak_sent),
+    .sent_seq      (ctl.sent_seq),
+    .sent_busy     (ctl.sent_busy),
     .nak_mode      (nak_mode),
+    .in_skip       (state == RX_SKIP),
     .discard_pair  (discard_pair),
     .discard_carry (discard_carry),
     .in_payload    (state == RX_PAY),

@@ -486,6 +486,8 @@ module link_tb;
     assign fcl[s].link_up = use_real_fc ? fcr.link_up : link_up_v[s];
     assign fcl[s].seq_restart = use_real_fc ? fcr.seq_restart : restart_v[s];
     assign fcl[s].resume = use_real_fc ? fcr.resume : resume_v[s];
+    assign fcl[s].phy_up = use_real_fc ? fcr.phy_up : link_up_v[s];
+    assign fcl[s].retrain = use_real_fc ? fcr.retrain : 1'b0;
     assign fcl[s].tx_room = use_real_fc ? fcr.tx_room : m_tx_room;
     assign fcl[s].tx_charge = use_real_fc ? fcr.tx_charge : m_tx_charge;
     assign fcl[s].cw_req = use_real_fc ? fcr.cw_req : m_cw_req;
