@@ -2241,6 +2241,396 @@ module link_tb;
     clean_after(name);
   endtask
 
+  // RECEIVER DISCARDING AND LINK STATE CASES
+  // Words are put on rx_data_i of one side directly, in the last stage of its channel, at the
+  // falling edge. A word put there in cycle c is on rx_data_i in cycle c, and phy_link_up_i set
+  // in the same half cycle is sampled at the same edge.
+  int inject_charge;  // charge of the next injected START, kept ahead of the received count
+  bit nak_log_on;
+  int nak_log_cycle[$];  // NAKs on tx_data_o of side B
+  int nak_log_seq[$];
+
+  always @(posedge clk) begin
+    if (nak_log_on && tx_ctrl[1] && tx_data[1][47:44] == CW_NAK) begin
+      nak_log_cycle.push_back(cycle);
+      nak_log_seq.push_back(int'(tx_data[1][BODY_SEQ_LSB+:LSEQ_W]));
+    end
+  end
+
+  task automatic put_word(int side, logic [WORD_W:0] word);
+    if (side == 0) begin
+      g_side[0].line_data[LATENCY-1]  <= word[WORD_W-1:0];
+      g_side[0].line_ctrl[LATENCY-1]  <= word[WORD_W];
+      g_side[0].line_valid[LATENCY-1] <= 1'b1;
+    end else begin
+      g_side[1].line_data[LATENCY-1]  <= word[WORD_W-1:0];
+      g_side[1].line_ctrl[LATENCY-1]  <= word[WORD_W];
+      g_side[1].line_valid[LATENCY-1] <= 1'b1;
+    end
+  endtask
+
+  // Returns the cycle in which the word is on rx_data_i
+  task automatic send_word(int side, logic [WORD_W:0] word, output int at);
+    @(negedge clk);
+    put_word(side, word);
+    at = cycle;
+  endtask
+
+  function automatic logic [WORD_W:0] ctrl_word(logic [3:0] kind, logic [CW_BODY_W-1:0] body);
+    return {1'b1, make_ctrl(kind, body)};
+  endfunction
+
+  function automatic logic [WORD_W:0] start_word(int seq);
+    logic [CW_BODY_W-1:0] body;
+    body = (CW_BODY_W'(seq) << BODY_SEQ_LSB) | (CW_BODY_W'(inject_charge) << BODY_CHARGE_LSB);
+    inject_charge += 8;
+    return ctrl_word(CW_START, body);
+  endfunction
+
+  function automatic logic [WORD_W:0] end_word(logic [3:0] kind, int seq, logic [31:0] crc);
+    return ctrl_word(kind, (CW_BODY_W'(seq) << BODY_SEQ_LSB) | CW_BODY_W'(crc));
+  endfunction
+
+  function automatic logic [WORD_W:0] data_word();
+    return {1'b0, $urandom(), $urandom()};
+  endfunction
+
+  function automatic logic [WORD_W:0] bad_crc_word();
+    logic [WORD_W:0] word;
+    word = ctrl_word(CW_ACK, '0);
+    word[50] ^= 1'b1;
+    return word;
+  endfunction
+
+  function automatic logic [WORD_W:0] init_word(bit reply, bit resume);
+    return ctrl_word(
+        CW_INIT, (CW_BODY_W'(reply) << BODY_REPLY_BIT) | (CW_BODY_W'(resume) << BODY_RESUME_BIT));
+  endfunction
+
+  // Side B's receiver with E = 0 and side A sending no packets
+  task automatic receiver_start();
+    directed_start();
+    inject_charge = 0;
+    nak_log_cycle.delete();
+    nak_log_seq.delete();
+    nak_log_on = 1'b1;
+  endtask
+
+  task automatic check_naks(string name, int want, int first_bound, int seq);
+    check(nak_log_cycle.size() == want, $sformatf(
+          "%s: %0d NAKs, expected %0d", name, nak_log_cycle.size(), want));
+    if (nak_log_cycle.size() > 0) begin
+      check(nak_log_cycle[0] <= first_bound, $sformatf(
+            "%s: first NAK at %0d, bound %0d", name, nak_log_cycle[0], first_bound));
+      foreach (nak_log_seq[i])
+      check(nak_log_seq[i] == seq, $sformatf(
+            "%s: NAK carries %0d, expected %0d", name, nak_log_seq[i], seq));
+    end
+  endtask
+
+  // START 0 and a second START 0 in place of the header. The second is a framing error and
+  // opens the packet again, and its NAK must still go within 4 cycles.
+  task automatic test_nak_start_twice();
+    int at;
+    int framing_before;
+    receiver_start();
+    framing_before = err_count[1][0][ERR_FRAMING];
+    send_word(1, start_word(0), at);
+    send_word(1, start_word(0), at);
+    repeat (100) @(posedge clk);
+    check_naks("start twice", 1, at + NAK_DECODE, 0);
+    check(err_count[1][0][ERR_FRAMING] - framing_before == 1, "start twice: framing not reported");
+  endtask
+
+  // Packet 0 is nullified and its END_NULL lost, so the START 0 of the next packet arrives
+  // inside it. That START closes the packet bad, owes a NAK and opens the next one.
+  task automatic test_nak_lost_null();
+    int at;
+    int bad_before;
+    int framing_before;
+    int events_before;
+    receiver_start();
+    bad_before = bad_seen[0];
+    framing_before = err_count[1][0][ERR_FRAMING];
+    events_before = lrx_events(1);
+    send_word(1, start_word(0), at);
+    send_word(1, header_of_length(1), at);
+    send_word(1, data_word(), at);
+    repeat (3) @(posedge clk);
+    send_word(1, start_word(0), at);
+    repeat (100) @(posedge clk);
+    check_naks("lost END_NULL", 1, at + NAK_DECODE, 0);
+    check(err_count[1][0][ERR_FRAMING] - framing_before == 1 && lrx_events(1) - events_before == 1,
+          $sformatf(
+          "lost END_NULL: %0d receiver events, expected one", lrx_events(1) - events_before));
+    check(bad_seen[0] - bad_before == 1, "lost END_NULL: packet not closed bad");
+  endtask
+
+  // A header CRC error owes a NAK. Within its gap, START 0, a header of length 2 and an END owe
+  // a second NAK, which waits for the gap while START 0 opens the packet again.
+  task automatic test_nak_gap_start();
+    int hdr_at;
+    int end_at;
+    int at;
+    logic [WORD_W:0] header;
+    receiver_start();
+    header = header_of_length(2);
+    header[40] ^= 1'b1;
+    send_word(1, start_word(0), at);
+    send_word(1, header, hdr_at);
+    send_word(1, start_word(0), at);
+    send_word(1, header_of_length(2), at);
+    send_word(1, end_word(CW_END, 0, '0), end_at);
+    send_word(1, start_word(0), at);
+    repeat (100) @(posedge clk);
+    check_naks("NAK in gap", 2, hdr_at + NAK_DECODE, 0);
+    if (nak_log_cycle.size() == 2) begin
+      int bound;
+      bound = end_at + NAK_DECODE;
+      if (nak_log_cycle[0] + CTRL_MIN_GAP > bound) bound = nak_log_cycle[0] + CTRL_MIN_GAP;
+      check(nak_log_cycle[1] <= bound, $sformatf(
+            "NAK in gap: second NAK at %0d, bound %0d", nak_log_cycle[1], bound));
+    end
+  endtask
+
+  // An error and the END of its packet, then one stray data word, END or END_NULL 1 to 24
+  // cycles later. The receiver is still discarding, so the stray word is dropped.
+  typedef enum {
+    CASE_HDR_CRC,
+    CASE_PAY_CRC,
+    CASE_START_AHEAD,
+    CASE_SHORT
+  } discard_case_e;
+
+  task automatic test_discard_stray(discard_case_e kind, string name);
+    err_e code;
+    code = kind == CASE_HDR_CRC ? ERR_HDR_CRC : kind == CASE_PAY_CRC ? ERR_PAY_CRC :
+        kind == CASE_START_AHEAD ? ERR_SEQ_GAP : ERR_FRAMING;
+    receiver_start();
+    for (int stray = 0; stray < 3; stray++) begin
+      for (int delay = 1; delay <= 24; delay++) begin
+        int at;
+        int end_at;
+        int events_before;
+        int code_before;
+        logic [WORD_W:0] header;
+        logic [WORD_W:0] payload;
+        logic [63:0] words[$];
+        logic [WORD_W:0] stray_word;
+        logic [31:0] end_crc;
+        int end_seq;
+        string step;
+        step = $sformatf("%s, stray %0d after %0d", name, stray, delay);
+        bounce(1'b1);
+        repeat (LATENCY + 10) @(posedge clk);
+        nak_log_cycle.delete();
+        nak_log_seq.delete();
+        events_before = lrx_events(1);
+        code_before = err_count[1][0][code];
+        header = header_of_length(kind == CASE_SHORT ? 2 : 1);
+        if (kind == CASE_HDR_CRC) header[40] ^= 1'b1;
+        payload = data_word();
+        words   = '{payload[63:0]};
+
+        send_word(1, start_word(kind == CASE_START_AHEAD ? 1 : 0), at);
+        send_word(1, header, at);
+        if (kind != CASE_HDR_CRC) send_word(1, payload, at);
+        end_seq = kind == CASE_START_AHEAD ? 1 : 0;
+        end_crc = kind == CASE_PAY_CRC ? ref_crc32_words(words) ^ 32'h1 : 32'h0;
+        stray_word = end_word(stray == 1 ? CW_END : CW_END_NULL, 0, '0);
+        if (stray == 0) stray_word = data_word();
+        send_word(1, end_word(CW_END, end_seq, end_crc), end_at);
+        repeat (delay - 1) @(negedge clk);
+        send_word(1, stray_word, at);
+        repeat (60) @(posedge clk);
+
+        check(err_count[1][0][code] - code_before == 1 && lrx_events(1) - events_before == 1,
+              $sformatf("%s: %0d receiver events, expected one", step, lrx_events(1) - events_before
+              ));
+        check_naks(step, 1, end_at + NAK_DECODE, 0);
+      end
+    end
+  endtask
+
+  // A START ahead owes a NAK and starts the discarding. The link goes down and comes up with
+  // resume, the partner sending nothing. The bring-up ends the discarding, so no NAK follows,
+  // and a later START ahead is a new SEQ_GAP with its own NAK.
+  task automatic test_discard_resume();
+    int downs[3] = '{10, 35, 60};
+    foreach (downs[i]) begin
+      int at;
+      int gap_before;
+      int resume_before;
+      string step;
+      step = $sformatf("discard resume, down %0d", downs[i]);
+      real_fc_start();
+      nak_log_cycle.delete();
+      nak_log_seq.delete();
+      nak_log_on = 1'b1;
+      inject_charge = 0;
+      gap_before = err_count[1][0][ERR_SEQ_GAP];
+      resume_before = resume_pulses[1];
+      send_word(1, start_word(1), at);
+      repeat (30) @(posedge clk);
+      check_naks({step, " before"}, 1, at + NAK_DECODE, 0);
+
+      @(negedge clk);
+      phy_up = '{1'b0, 1'b0};
+      repeat (downs[i]) @(negedge clk);
+      phy_up = '{1'b1, 1'b1};
+      while (!(fcl[0].link_up && fcl[1].link_up) && cycle - at < 2000) @(posedge clk);
+      repeat (2) @(posedge clk);
+      check(resume_pulses[1] == resume_before + 1, $sformatf("%s: no resume", step));
+      nak_log_cycle.delete();
+      nak_log_seq.delete();
+      repeat (2 * int'(cfg.ack_timeout) + 100) @(posedge clk);
+      check_naks({step, " after"}, 0, 0, 0);
+
+      send_word(1, start_word(1), at);
+      repeat (30) @(posedge clk);
+      check_naks({step, " new gap"}, 1, at + NAK_DECODE, 0);
+      check(err_count[1][0][ERR_SEQ_GAP] - gap_before == 2, $sformatf(
+            "%s: %0d SEQ_GAP events, expected two", step, err_count[1][0][ERR_SEQ_GAP] - gap_before
+            ));
+    end
+  endtask
+
+  // INIT (reply 0) or a control word with a bad CRC-16 on rx_data_i of side B at cycle
+  // offset -2, -1 or 0 from the first cycle with phy_link_up_i high. Only the word at 0 counts,
+  // so only then does an INIT with reply 1 follow soon, or a CW_CRC event.
+  task automatic test_init_before_up();
+    for (int kind = 0; kind < 2; kind++) begin
+      for (int offset = -2; offset <= 0; offset++) begin
+        int replies;
+        int events_before;
+        bit counts;
+        string step;
+        step   = $sformatf("%s at %0d from the rise", kind == 0 ? "INIT" : "bad CRC", offset);
+        counts = offset == 0;
+        real_fc_start();
+        @(negedge clk);
+        phy_up = '{1'b0, 1'b0};
+        repeat (40) @(negedge clk);
+        events_before = lrx_events(1);
+        for (int c = -2; c <= 0; c++) begin
+          if (c == offset) put_word(1, kind == 0 ? init_word(1'b0, 1'b0) : bad_crc_word());
+          if (c == 0) phy_up[1] = 1'b1;
+          if (c < 0) @(negedge clk);
+        end
+
+        replies = 0;
+        repeat (40) begin
+          @(posedge clk);
+          if (tx_ctrl[1] && tx_data[1][47:44] == CW_INIT && tx_data[1][BODY_REPLY_BIT]) replies++;
+        end
+        if (kind == 0)
+          check((replies > 0) == counts, $sformatf(
+                "%s: %0d INITs with reply 1 in 40 cycles, the word %s",
+                step,
+                replies,
+                counts ? "counts" : "is ignored"
+                ));
+        else
+          check(lrx_events(1) - events_before == int'(counts), $sformatf(
+                "%s: %0d receiver events", step, lrx_events(1) - events_before));
+      end
+    end
+  endtask
+
+  // phy_link_up_i of both sides falls at F. A control word with a bad CRC-16 at F - 1 counts
+  // and is reported. At F and for 20 cycles after, neither a bad CRC-16 nor a type of 11 to
+  // 15 is reported.
+  task automatic test_noise_after_drop();
+    real_fc_start();
+    for (int offset = -1; offset <= 20; offset++) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        int at;
+        int events_before;
+        string step;
+        if (offset <= 0 && kind == 1) continue;
+        step = $sformatf("%s at %0d from the fall", kind == 0 ? "bad CRC" : "unknown type", offset);
+        events_before = lrx_events(1);
+        for (int c = -1; c <= offset || c <= 0; c++) begin
+          @(negedge clk);
+          if (c == 0) phy_up = '{1'b0, 1'b0};
+          if (c == offset)
+            put_word(1, kind == 0 ? bad_crc_word() : ctrl_word(4'(11 + offset % 5), '0));
+        end
+        repeat (20) @(posedge clk);
+        check(lrx_events(1) - events_before == int'(offset < 0), $sformatf(
+              "%s: %0d receiver events", step, lrx_events(1) - events_before));
+
+        @(negedge clk);
+        phy_up = '{1'b1, 1'b1};
+        at = cycle;
+        while (!(fcl[0].link_up && fcl[1].link_up) && cycle - at < 2000) @(posedge clk);
+        check(fcl[0].link_up && fcl[1].link_up, $sformatf("%s: link not up again", step));
+        repeat (50) @(posedge clk);
+      end
+    end
+  endtask
+
+  // Side A sends packets 0 to 2 and hears nothing back, so it replays them until it asks for a
+  // retrain (phy_retrain_o rises at R). Its PHY keeps the link up for ten cycles after R. An
+  // ACK carrying 2 on rx_data_i at R + offset retires packets 0 and 1 only when it counts
+  // (offset -3 or earlier), which shows in the first START of the replay after the resume.
+  // Returns R less the cycle at which the traffic starts.
+  task automatic retrain_run(bit inject, int offset, output int rise, output int first_seq);
+    int start;
+    int resume_before;
+    int limit;
+    real_fc_start();
+    fixed_len = 2;
+    lift_on_retrain = 1'b1;
+    blackout[0] = 1'b1;
+    @(negedge clk);
+    start = cycle;
+    packets_left[0] = 3;
+    rise = -1;
+    first_seq = -1;
+    resume_before = resume_pulses[0];
+    while (rise < 0 && cycle - start < 20_000) begin
+      if (inject && cycle - start == offset)
+        put_word(0, ctrl_word(CW_ACK, CW_BODY_W'(2) << BODY_SEQ_LSB));
+      if (phy_retrain[0] === 1'b1) rise = cycle - start;
+      @(negedge clk);
+    end
+    for (int c = 1; c <= 10; c++) begin
+      if (inject && cycle - start == offset)
+        put_word(0, ctrl_word(CW_ACK, CW_BODY_W'(2) << BODY_SEQ_LSB));
+      phy_up[0] = 1'b1;
+      @(negedge clk);
+    end
+    phy_up[0] = 1'b0;
+
+    limit = cycle + 3000;
+    while (resume_pulses[0] == resume_before && cycle < limit) @(posedge clk);
+    while (first_seq < 0 && cycle < limit) begin
+      @(posedge clk);
+      if (tx_ctrl[0] && tx_data[0][47:44] == CW_START) first_seq = int'(tx_data[0][43:36]);
+    end
+    wait_drain("retrain run", 10_000);
+  endtask
+
+  task automatic test_ack_after_retrain();
+    int offsets[10] = '{-3, -2, 1, 2, 3, 4, 5, 6, 7, 8};
+    int probe_rise;
+    int rise;
+    int first_seq;
+    retrain_run(1'b0, 0, probe_rise, first_seq);
+    check(probe_rise > 0, "ACK at retrain: no retrain request");
+    check(first_seq == 0, $sformatf("ACK at retrain: replay without ACK from %0d", first_seq));
+    foreach (offsets[i]) begin
+      string step;
+      step = $sformatf("ACK at %0d from the retrain request", offsets[i]);
+      retrain_run(1'b1, probe_rise + offsets[i], rise, first_seq);
+      check(rise == probe_rise, $sformatf(
+            "%s: request moved from %0d to %0d", step, probe_rise, rise));
+      check(first_seq == (offsets[i] < -2 ? 2 : 0), $sformatf(
+            "%s: replay starts at %0d", step, first_seq));
+    end
+  endtask
+
   // LINE RATE
   // Both directions at full load with credits to spare. Every link cycle must carry a packet
   // word or a control word, and the payload words per cycle must reach the figure that the
@@ -2547,6 +2937,17 @@ module link_tb;
         "end_null_outside": test_end_outside(1'b1);
         "end_in_header": test_end_in_header(1'b0);
         "end_null_in_header": test_end_in_header(1'b1);
+        "nak_start_twice": test_nak_start_twice();
+        "nak_lost_null": test_nak_lost_null();
+        "nak_gap_start": test_nak_gap_start();
+        "discard_hdr_crc": test_discard_stray(CASE_HDR_CRC, "header CRC");
+        "discard_pay_crc": test_discard_stray(CASE_PAY_CRC, "payload CRC");
+        "discard_start_ahead": test_discard_stray(CASE_START_AHEAD, "START ahead");
+        "discard_short": test_discard_stray(CASE_SHORT, "short packet");
+        "discard_resume": test_discard_resume();
+        "init_before_up": test_init_before_up();
+        "noise_after_drop": test_noise_after_drop();
+        "ack_after_retrain": test_ack_after_retrain();
         default: fail($sformatf("no test named %s", only));
       endcase
       report(only);
