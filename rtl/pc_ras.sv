@@ -117,8 +117,9 @@ module pc_ras
       end else begin
         ras.err_count[p] <= sum[COUNT_W] ? COUNT_MAX : sum[COUNT_W-1:0];
 
-        // The register block latches the fence, so the request drops once it shows there.
-        ras.fence_req[p] <= fence_set || (ras.fence_req[p] && !cfg.port_fence[p]);
+        // The request lasts one cycle. The register block ORs it into a software write, so a
+        // longer request would also win over a write of 0 in a later cycle.
+        ras.fence_req[p] <= fence_set;
       end
     end
 

@@ -16,7 +16,10 @@ module pc_csr_chk
     input logic [31:0] irq_enable,
     input logic [31:0] irq_event,
     input logic [NPORT-1:0] fence_req,
-    input logic [NPORT-1:0] port_fence
+    input logic [NPORT-1:0] port_fence,
+    input logic [31:0] irq_clear,
+    input logic [NPORT-1:0] ctrl_write,  // PORT_CTRL write with byte 0 strobed
+    input logic fence_data
 );
 
   default clocking cb @(posedge clk);
@@ -46,10 +49,19 @@ module pc_csr_chk
   a_event_wins :
   assert property (irq_event != '0 |=> (irq_status & $past(irq_event)) == $past(irq_event));
 
+  logic [31:0] clear_only;
+
+  assign clear_only = irq_clear & ~irq_event;
+
+  a_clear_without_event :
+  assert property (clear_only != '0 |=> (irq_status & $past(clear_only)) == '0);
+
   // FENCE
   for (genvar p = 0; p < NPORT; p++) begin : g_port
     a_fence_latched :
     assert property (fence_req[p] |=> port_fence[p]);
+    a_fence_cleared :
+    assert property (ctrl_write[p] && !fence_data && !fence_req[p] |=> !port_fence[p]);
   end
 
 endmodule
@@ -69,5 +81,8 @@ bind pc_csr pc_csr_chk u_pc_csr_chk (
     .irq_enable(irq_enable),
     .irq_event (irq_event),
     .fence_req (ras.fence_req),
-    .port_fence(port_fence)
+    .port_fence(port_fence),
+    .irq_clear (irq_clear),
+    .ctrl_write(port_ctrl_write & {NPORT{write_strobe_q[0]}}),
+    .fence_data(write_data_q[1])
 );

@@ -1,7 +1,10 @@
 // Capture, count and fence checks for pc_ras.
 module pc_ras_chk
   import pc_pkg::*;
-(
+#(
+    parameter int NERR = 42,
+    parameter int PORT_UNITS = 5
+) (
     input logic clk,
     input logic rst_n,
     input logic cap_valid,
@@ -14,8 +17,8 @@ module pc_ras_chk
     input logic err_pulse,
     input logic [NPORT-1:0][15:0] err_count,
     input logic [NPORT-1:0] err_count_clear,
+    input err_event_t [NERR-1:0] event_q,
     input logic [NPORT-1:0] fence_req,
-    input logic [NPORT-1:0] port_fence,
     input logic [NPORT-1:0][4:0][15:0] event_count,
     input logic [NPORT-1:0][4:0] event_count_clear
 );
@@ -37,11 +40,23 @@ module pc_ras_chk
   assert property ((!cap_valid || cap_clear) && !err_pulse |=> !cap_valid);
 
   // COUNTS AND FENCES
+  logic [NPORT-1:0] retrain_fail;
+
+  always_comb begin
+    retrain_fail = '0;
+    for (int i = 0; i < NPORT * PORT_UNITS; i++) begin
+      if (event_q[i].valid && event_q[i].code == ERR_RETRAIN_FAIL) begin
+        retrain_fail[i/PORT_UNITS] = 1'b1;
+      end
+    end
+  end
+
   for (genvar p = 0; p < NPORT; p++) begin : g_port
     a_count_no_loss :
     assert property (!err_count_clear[p] |=> err_count[p] >= $past(err_count[p]));
-    a_fence_held :
-    assert property (fence_req[p] && !port_fence[p] |=> fence_req[p]);
+    // One cycle per failed retrain, so that a later write of 0 clears the fence
+    a_fence_request :
+    assert property ($past(rst_n) |-> fence_req[p] == $past(retrain_fail[p]));
 
     for (genvar k = 0; k < 5; k++) begin : g_kind
       a_event_count_no_loss :
@@ -52,7 +67,10 @@ module pc_ras_chk
 
 endmodule
 
-bind pc_ras pc_ras_chk u_pc_ras_chk (
+bind pc_ras pc_ras_chk #(
+    .NERR      (NERR),
+    .PORT_UNITS(PORT_UNITS)
+) u_pc_ras_chk (
     .clk              (clk),
     .rst_n            (rst_n),
     .cap_valid        (ras.cap_valid),
@@ -65,8 +83,8 @@ bind pc_ras pc_ras_chk u_pc_ras_chk (
     .err_pulse        (ras.err_pulse),
     .err_count        (ras.err_count),
     .err_count_clear  (ras.err_count_clear),
+    .event_q          (event_q),
     .fence_req        (ras.fence_req),
-    .port_fence       (cfg.port_fence),
     .event_count      (ras.event_count),
     .event_count_clear(ras.event_count_clear)
 );

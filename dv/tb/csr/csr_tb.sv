@@ -426,7 +426,7 @@ module csr_tb;
         m_ras[p][r] = (ras_clear[p][r] ? 0 : m_ras[p][r]) + n;
         if (m_ras[p][r] > ERRORS_MAX) m_ras[p][r] = ERRORS_MAX;
       end
-      m_fence_req[p] = fence_set || (m_fence_req[p] && !m_port_fence[p]);
+      m_fence_req[p] = fence_set;
     end
     m_port_fence = fence_next;
     for (int i = 0; i < NERR; i++) m_err_q[i] = err_drive[i];
@@ -1146,6 +1146,107 @@ module csr_tb;
     write_reg(A_HOL_TIMEOUT, 32'(DEF_HOL_TIMEOUT));
   endtask
 
+  // FENCE SWEEP
+  // A software write that clears the fence of a port, or its FENCE interrupt bit, is swept edge
+  // by edge across a fence from the RAS block. A write that takes effect at the edge that sets
+  // the fence loses to it, and a write at any later edge clears the bit.
+  task automatic fence_trial(input bit irq_write, input int delay, output int offset);
+    int port;
+    int fence_edge;
+    int ctrl_edge;
+    int write_edge;
+    bit fenced;
+    bit expected;
+    string name;
+    logic [11:0] addr;
+    logic [31:0] data;
+
+    port = $urandom_range(NPORT - 1);
+    name = irq_write ? "IRQ_STATUS.FENCE" : "PORT_CTRL.FENCE";
+    addr = irq_write ? A_IRQ_STATUS : a_port_ctrl(port);
+    data = irq_write ? 32'h100 << port : 32'h0;
+    write_reg(A_IRQ_ENABLE, 32'h100 << port);
+    fence_edge = -1;
+    ctrl_edge  = -1;
+    write_edge = -1;
+
+    // The setup cycle of the write starts at the fifth falling edge, and the error event at
+    // falling edge 1 + delay.
+    fork
+      begin
+        idle(4);
+        apb(1'b1, addr, data, 4'hF, rdata, error);
+      end
+      begin
+        idle(1 + delay);
+        err_drive[port*5+1] = make_event(ERR_RETRAIN_FAIL, UNIT_LTX, 0, 0);
+        @(negedge clk);
+        clear_events();
+      end
+      begin
+        repeat (delay + 12) begin
+          @(negedge clk);
+          if (psel && penable && pready) write_edge = cycle + 1;
+          if (irq && fence_edge < 0) fence_edge = cycle;
+          if (cfg.port_fence[port] && ctrl_edge < 0) ctrl_edge = cycle;
+        end
+      end
+    join
+    offset = write_edge - fence_edge;
+
+    // outcome
+    check(fence_edge >= 0 && write_edge >= 0, $sformatf(
+          "fence sweep port %0d delay %0d: fence edge %0d, write edge %0d",
+          port,
+          delay,
+          fence_edge,
+          write_edge
+          ));
+    check(ctrl_edge == fence_edge, $sformatf(
+          "PORT_CTRL.FENCE of port %0d set at edge %0d, IRQ_STATUS.FENCE at %0d",
+          port,
+          ctrl_edge,
+          fence_edge
+          ));
+    expected = offset <= 0;
+    if (irq_write) begin
+      read_reg(A_IRQ_STATUS, rdata);
+      fenced = rdata[8+port];
+    end else begin
+      read_reg(a_port_ctrl(port), rdata);
+      fenced = rdata[1];
+    end
+    check(fenced == expected, $sformatf(
+          "%s write %0d edges after the fence of port %0d leaves %0b, expected %0b",
+          name,
+          offset,
+          port,
+          fenced,
+          expected
+          ));
+
+    // back to idle
+    write_reg(a_port_ctrl(port), 32'h0);
+    write_reg(A_IRQ_STATUS, 32'hFFFF_FFFF);
+    apb(1'b1, A_ERR_CAP, 32'h1, 4'h1, rdata, error);
+    write_reg(a_count(port, 8), 32'h0);
+  endtask
+
+  task automatic test_fence_sweep();
+    bit [1:0][4:0] covered;
+    int offset;
+
+    covered = '0;
+    for (int kind = 0; kind < 2; kind++) begin
+      for (int delay = 0; delay < 10; delay++) begin
+        fence_trial(kind[0], delay, offset);
+        if (offset >= -2 && offset <= 2) covered[kind][offset+2] = 1'b1;
+      end
+    end
+    check(covered == '1, $sformatf("fence sweep covers edges -2 to 2, %b", covered));
+    write_reg(A_IRQ_ENABLE, 32'h0);
+  endtask
+
   task automatic test_port_reset();
     write_reg(a_count(2, 0), 32'h55);
     write_reg(a_port_ctrl(2), 32'h1);
@@ -1243,6 +1344,7 @@ module csr_tb;
   endtask
 
   initial begin
+    string only;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     $display("csr_tb seed %0d", seed);
@@ -1253,12 +1355,25 @@ module csr_tb;
     end
 
     reset_dut(4);
+
+    // One directed test alone
+    if ($value$plusargs("test=%s", only)) begin
+      case (only)
+        "fence_sweep": test_fence_sweep();
+        default: check(1'b0, {"unknown test ", only});
+      endcase
+      $display("%0d passed, %0d failed", passed, failed);
+      if (failed != 0) $fatal(1, "csr_tb failed");
+      $finish;
+    end
+
     test_reset_values();
     test_rw();
     test_errors_on_bus();
     test_counters();
     test_capture();
     test_interrupts();
+    test_fence_sweep();
     test_port_reset();
     test_iso_status();
     test_ras_capture();
