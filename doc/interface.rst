@@ -267,7 +267,7 @@ Framing
 
 A packet on the link is START, the header, exactly ``length`` payload words
 and END or END_NULL. Any other control word (IDLE, ACK, NAK, CREDIT, XOFF,
-XON, INIT, CHARGE) may appear between two words of a packet, so flow
+XON, INIT) may appear between two words of a packet, so flow
 control does not wait for a packet to end. The transmitter sends IDLE
 inside a packet when a cut-through packet runs dry.
 
@@ -403,8 +403,10 @@ sequence U of the oldest unacknowledged packet.
   the charge at that moment.
 - A NAK that arrives during a replay starts the replay again from its
   sequence.
-- If packets are unacknowledged and no ACK has advanced U for
-  ``ACK_TIMEOUT`` cycles, the transmitter replays from U. The timer restarts
+- When the ACK timer reaches ``ACK_TIMEOUT`` cycles, the transmitter
+  replays from U. The timer runs while a packet whose END has gone out is
+  unacknowledged and no replay waits to start. A replay starts after the
+  packet in progress has ended, and the timer restarts
   when U advances and when a replay starts.
 - After ``RETRAIN_LIMIT`` replays in a row without U advancing, the
   transmitter asks for a retrain. Replays started by a NAK with the busy bit
@@ -433,12 +435,16 @@ A packet that the transmitter was sending is still taken from the output
 queues into the replay buffer.
 
 The port registers ``phy_link_up_i`` before it uses it, so the link state
-follows the PHY one cycle late. A bring-up begins in the cycle after
+follows the PHY one cycle late. A word counts only if ``phy_link_up_i`` is
+high in the cycle in which it is on ``rx_data_i``. A bring-up begins in the
+cycle after
 ``phy_link_up_i`` is first high while the link is down, and an INIT received
 in that cycle already counts. The port
-sends INIT at once, and again whenever 64 cycles have passed since its last
-INIT. The reply bit of an INIT says whether the port has heard an INIT from
-the partner in this bring-up, and the first INIT heard is answered at once.
+then sends INIT, and again whenever 64 cycles have passed since its last INIT. The
+first INIT is on ``tx_data_o`` 4 cycles after the first cycle with ``rst_n``
+(or ``phy_link_up_i``) high. The reply bit of an INIT says whether the port
+has heard an INIT from the partner in this bring-up, and the first INIT
+heard is answered 6 cycles after it was on ``rx_data_i``.
 The link comes up when the port has sent INIT with reply 1 and then receives
 INIT with reply 1 or any of ACK, NAK, CREDIT, XOFF, XON and CHARGE. The
 second case covers a lost INIT, because a partner that is up sends CREDIT as
@@ -474,7 +480,8 @@ comes up again with or without resume by the same rules.
 
 A retrain is asked for by raising ``phy_retrain_o``, which stays high until
 two cycles after ``phy_link_up_i`` falls. While it is high the link is not up, and the port
-sends IDLE and ignores every received word. Each retrain request is reported
+sends IDLE and ignores every received word. Words on ``rx_data_i`` from two
+cycles before ``phy_retrain_o`` rises are ignored. Each retrain request is reported
 as ``RETRAIN``, and so is a fall of ``phy_link_up_i`` while the link is up.
 
 A port counts its own retrain requests. The count restarts when an ACK or NAK
@@ -804,8 +811,10 @@ and the next XOFF for the prefix (at the latest its refresh) takes the
 entry. An XOFF that moves a prefix from the overflow table into the CAM is
 not reported as ``ALLOC_REFUSED``. Its new entry starts in Xoff and ages
 from that XOFF, as after any XOFF, and the age of the overflow entry is not
-carried over. Without a free entry, an XOFF that matches an overflow entry
-only restarts its age.
+carried over. An XOFF that gets no CAM entry and whose prefix is in neither
+the CAM nor the overflow table is reported as ``ALLOC_REFUSED``, also while
+``ISO_EN`` is clear. One whose prefix is already in the overflow table only
+restarts its age and is not reported.
 
 An entry made from a notification (internal or link XOFF) starts in Xoff. A
 detection entry starts in Xon. An input allocation also needs its 40-cell
@@ -1113,7 +1122,8 @@ syndrome. The register block captures the first one and counts them per port
    * - ``FRAMING``
      - Open packet closed with a bad trailer. NAK.
    * - ``SEQ_GAP``
-     - START ahead of E discarded, NAK unless already discarding.
+     - START ahead of E discarded and NAKed. While discarding, a START ahead
+       is dropped with no event.
    * - ``SEQ_DUP``
      - START behind E discarded, ACK owed again.
    * - ``DATA_SBE``, ``DESC_SBE``, ``PTR_SBE``, ``REPLAY_SBE``
@@ -1182,7 +1192,9 @@ syndrome. The register block captures the first one and counts them per port
    * - ``RETRAIN_FAIL``
      - Port fenced.
    * - ``CREDIT``
-     - Packet refused, discarded and NAKed. Only a faulty sender causes it.
+     - Reported by flow control for a limit behind L and for a START behind R
+       or beyond L, and by the input queues for a packet refused because the
+       input buffer cannot hold it. Only a faulty sender causes it.
    * - ``BOUND``
      - A queue count passed its bound. The design never allows it, so this
        reports a design or RAM fault.
@@ -1252,7 +1264,7 @@ The traffic counters of the register block count these events:
      - Packets ended on the link with END or END_NULL, replays included,
        with their payload bytes
    * - ``TX_REPLAYS``
-     - Replays started, by NAK or by ACK timeout
+     - Replays started, by NAK, by ACK timeout or by a resume
    * - ``IN_DROPS``
      - Packets discarded at an input queue head (fenced port, head-of-queue
        timeout, a bad trailer known before the grant, a grant with the
@@ -1442,7 +1454,7 @@ are not changed. The other ports are affected only where they meet port p:
 - The output queues of port p enter the reset a cycle after the other units
   of the port and leave it a cycle after them. A packet whose last word the
   transmitter took in the first cycle of the reset is lost with the
-  transmitter's state and is reported as dropped with the others.
+  transmitter's state.
 - Every input clears the Xoff flag of its SAQs whose turn 0 is p.
 
 The queue heads of input p are shown to the allocator until the end of the
@@ -1471,7 +1483,8 @@ While ``PORT_CTRL.FENCE`` of port p is set:
 - Every input clears the Xoff flag of its SAQs whose turn 0 is p.
 
 Transfers that were running when the fence was set complete. Every discard
-is counted and reported as ``FENCED_DROP``. When the fence is cleared,
+is counted and reported as ``FENCED_DROP``. A packet that a fenced receiver
+refuses is counted in ``RX_DISCARDS`` and raises no event. When the fence is cleared,
 normal operation resumes in the next cycle without a link restart.
 
 The input queues take a fence, of their own port or of an output, from the

@@ -15,8 +15,8 @@ Bus behaviour
   cycle. Byte
   lanes whose ``pstrb`` bit is low are left unchanged, and a write with no
   strobe bit set changes nothing.
-- A read returns the register as it stood at the edge that ends the first
-  access cycle. A later change is seen by the next read.
+- A read returns the value that the register held just before the edge
+  that ends the first access cycle. A later change is seen by the next read.
 - ``pslverr`` is asserted with ``pready`` for a transfer to an address that
   is not in the map, and for a write to a read-only register. Such a write has
   no effect, and such a read returns zero.
@@ -104,7 +104,9 @@ Notes on the values:
   the largest packets never get credit.
 - A ``REFRESH`` of 0 turns the periodic refresh off, which leaves a lost
   CREDIT or XON to the next change of state. CREDIT words keep their
-  16-cycle gap whatever the period.
+  16-cycle gap whatever the period. ``REFRESH`` must be 0 or at least 16.
+- ``ACK_TIMEOUT`` must be at least 64, the ACK round trip at the 14-cycle
+  PHY bound. Smaller values, 0 included, replay packets that were not lost.
 - A ``RETRAIN_LIMIT`` of 0 turns off both the retrain request and the
   failed-link fence.
 - A ``HOL_TIMEOUT`` of 0 turns the head-of-queue timeout off.
@@ -154,9 +156,9 @@ layout:
 ====== ================ ======================================================
 Bits   Field            Set when
 ====== ================ ======================================================
-0      ``ERR_CAPTURED`` The first-error capture takes an error
+0      ``ERR_CAPTURED`` One cycle after the first-error capture (``ERR_CAP``) takes an error
 1      ``ERROR``        Any unit reports an error event
-15:8   ``FENCE``        The RAS block fences port p (bit 8 + p)
+15:8   ``FENCE``        The RAS block fences port p (bit 8 + p), at the edge that sets ``PORT_CTRL.FENCE``
 23:16  ``LINK_DOWN``    The link of port p leaves the up state (bit 16 + p)
 ====== ================ ======================================================
 
@@ -190,7 +192,9 @@ ERR_INFO 15:0  RO     ``ADDR``, unit-specific address (RAM address, sequence, co
 ERR_INFO 23:16 RO     ``SYNDROME``, SECDED syndrome or unit-specific detail
 ======== ===== ====== ================================================================
 
-All fields other than ``VALID`` read as zero while ``VALID`` is 0. An error
+All fields other than ``VALID`` read as zero while ``VALID`` is 0. For codes
+whose address and syndrome the Errors section does not give, ``ERR_INFO`` is
+free. An error
 that arrives in the cycle in which a write clears the capture is captured, so
 ``VALID`` stays 1 with the new error and ``ERR_CAPTURED`` is set again.
 
@@ -238,7 +242,7 @@ Offset Name             Access Counts
 0x10   ``RX_DISCARDS``  RW     Packets discarded by the receiver
 0x14   ``IN_DROPS``     RW     Packets dropped by the input queues
 0x18   ``OUT_DROPS``    RW     Packets dropped by the output queues
-0x1C   ``TX_REPLAYS``   RW     Replays started by the transmitter
+0x1C   ``TX_REPLAYS``   RW     Replays started, by NAK, by ACK timeout or by a resume
 0x20   ``ERRORS``       WC     Error events of the port's five units, bits 15:0
 0x24   ``ISO_STATUS``   RO     Isolation queues in use, see below
 ====== ================ ====== =========================================================
