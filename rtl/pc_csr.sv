@@ -165,7 +165,7 @@ module pc_csr
       end
     end else if (port_ctrl_page) begin
       read_value[0] = port_rst[ctrl_port];
-      read_value[1] = port_fence[ctrl_port] || ras.fence_req[ctrl_port];
+      read_value[1] = port_fence[ctrl_port];
     end else begin
       case (addr)
         ADDR_ID: begin

@@ -14,7 +14,7 @@ interface pc_ras_if;
   logic [NPORT-1:0][15:0] err_count;  // saturating
   logic [NPORT-1:0] err_count_clear;  // from the register block
   logic err_pulse;  // any error event this cycle
-  logic [NPORT-1:0] fence_req;  // fence set by an error, cleared by software
+  logic [NPORT-1:0] fence_req;  // one cycle per failed retrain
   logic [NPORT-1:0][RAS_COUNTS-1:0][15:0] event_count;  // saturating, by RAS event kind
   logic [NPORT-1:0][RAS_COUNTS-1:0] event_count_clear;  // from the register block
 

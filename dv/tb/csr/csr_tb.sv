@@ -235,7 +235,7 @@ module csr_tb;
     end
     if (a >= 12'h080) begin
       p = (a - 12'h080) / 4;
-      return {30'b0, m_port_fence[p] || m_fence_req[p], m_port_rst[p]};
+      return {30'b0, m_port_fence[p], m_port_rst[p]};
     end
     if (rw_index(a) >= 0) return m_rw[rw_index(a)];
     case (a)
@@ -1232,14 +1232,67 @@ module csr_tb;
     write_reg(a_count(port, 8), 32'h0);
   endtask
 
+  // A read of PORT_CTRL swept across the same fence returns the bit as it stood before the
+  // edge that ends its first access cycle.
+  task automatic fence_read_trial(input int delay, output int offset);
+    int port;
+    int fence_edge;
+    int read_edge;
+    logic [31:0] value;
+
+    port = $urandom_range(NPORT - 1);
+    write_reg(A_IRQ_ENABLE, 32'h100 << port);
+    fence_edge = -1;
+    read_edge  = -1;
+    fork
+      begin
+        idle(4);
+        apb(1'b0, a_port_ctrl(port), 32'h0, 4'h0, value, error);
+      end
+      begin
+        idle(1 + delay);
+        err_drive[port*5+1] = make_event(ERR_RETRAIN_FAIL, UNIT_LTX, 0, 0);
+        @(negedge clk);
+        clear_events();
+      end
+      begin
+        repeat (delay + 12) begin
+          @(negedge clk);
+          if (psel && penable && !pready) read_edge = cycle + 1;
+          if (irq && fence_edge < 0) fence_edge = cycle;
+        end
+      end
+    join
+    offset = read_edge - fence_edge;
+    check(fence_edge >= 0 && read_edge >= 0, $sformatf(
+          "fence read sweep port %0d delay %0d: fence edge %0d, read edge %0d",
+          port,
+          delay,
+          fence_edge,
+          read_edge
+          ));
+    check(value[1] == (offset >= 1), $sformatf(
+          "PORT_CTRL.FENCE read ending %0d edges after the fence of port %0d gave %0b",
+          offset,
+          port,
+          value[1]
+          ));
+
+    write_reg(a_port_ctrl(port), 32'h0);
+    write_reg(A_IRQ_STATUS, 32'hFFFF_FFFF);
+    apb(1'b1, A_ERR_CAP, 32'h1, 4'h1, rdata, error);
+    write_reg(a_count(port, 8), 32'h0);
+  endtask
+
   task automatic test_fence_sweep();
-    bit [1:0][4:0] covered;
+    bit [2:0][4:0] covered;
     int offset;
 
     covered = '0;
-    for (int kind = 0; kind < 2; kind++) begin
+    for (int kind = 0; kind < 3; kind++) begin
       for (int delay = 0; delay < 10; delay++) begin
-        fence_trial(kind[0], delay, offset);
+        if (kind == 2) fence_read_trial(delay, offset);
+        else fence_trial(kind[0], delay, offset);
         if (offset >= -2 && offset <= 2) covered[kind][offset+2] = 1'b1;
       end
     end
