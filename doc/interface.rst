@@ -409,7 +409,9 @@ sequence U of the oldest unacknowledged packet.
 - After ``RETRAIN_LIMIT`` replays in a row without U advancing, the
   transmitter asks for a retrain. Replays started by a NAK with the busy bit
   set are not counted, unless an ACK timeout or a NAK without the busy bit
-  also asked for the same replay.
+  also asked for the same replay. The replay that a resume starts is not
+  counted either, so a retrain always gets one replay on the link. The count
+  restarts when U advances and when the link goes down.
 
 Nullification
 ~~~~~~~~~~~~~
@@ -430,7 +432,8 @@ A port's link is down while ``phy_link_up_i`` is low or the port is in
 reset. A down link sends IDLE and ignores every received word. When the link
 goes down, the receiver closes any open packet with its trailer marked bad.
 A packet that the transmitter was sending is still taken from the output
-queues into the replay buffer.
+queues into the replay buffer, and none of its remaining words is sent, even
+when the link comes up again before the packet has been taken whole.
 
 The port registers ``phy_link_up_i`` before it uses it, so the link state
 follows the PHY one cycle late. A bring-up begins in the cycle after
@@ -463,9 +466,10 @@ own flag and the partner's flag are both 1.
   restart at 0 on both sides, and the replay buffer is emptied. Packets may
   be lost, but none is duplicated.
 - Up with resume (a retrain): both sides keep sequences and credit counters.
-  The transmitter replays from U, starting with CHARGE, and the receiver
-  sends CREDIT with its current limit. The receiver starts waiting for a
-  START with sequence E.
+  The transmitter takes the rest of any packet that the drop cut off and
+  then replays from U once, starting with CHARGE, and the receiver sends
+  CREDIT with its current limit. The receiver starts waiting for a START with
+  sequence E.
 
 A port that is up ignores INIT with reply 1. INIT with reply 0 means the
 partner has begun a new bring-up, so the port leaves the up state and begins

@@ -164,6 +164,8 @@ module pc_ltx
   logic start_new;
   logic in_packet;
   logic take;
+  logic cut_off;  // the link went down during the packet in progress
+  logic quiet;  // packet words are taken without being sent
   logic end_go;
   logic end_good;
   logic end_null;
@@ -180,12 +182,18 @@ module pc_ltx
   assign start_new = (tx_state == TX_IDLE) && start_open && slot_free && !rp_busy && !rb_broken &&
       sk_valid && head_sop && !link.charge_valid && (cred_t'(head_cells) <= link.tx_room);
 
-  // While the link is down the packet in progress keeps filling the replay
-  // buffer without being sent, so a resumed link can replay it whole.
+  // Once the link has gone down, the rest of the packet in progress fills the replay buffer
+  // without being sent, even after the link is back, so a resumed link replays it whole.
+  always_ff @(posedge clk) begin
+    if (srst || tx_state == TX_IDLE) cut_off <= 1'b0;
+    else if (!on_line) cut_off <= 1'b1;
+  end
+
+  assign quiet = !on_line || cut_off;
   assign in_packet = tx_state inside {TX_HDR, TX_PAY, TX_DRAIN};
-  assign take = sk_valid && in_packet && (slot_free || !on_line);
+  assign take = sk_valid && in_packet && (slot_free || quiet);
   assign sk_pop = take;
-  assign end_go = (tx_state == TX_END) && (slot_free || !on_line);
+  assign end_go = (tx_state == TX_END) && (slot_free || quiet);
   assign end_good = end_go && !pkt_bad;
   assign end_null = end_go && pkt_bad;
 
@@ -446,8 +454,8 @@ module pc_ltx
       .cw_head_type  (cw_head_type),
       .cw_head_body  (cw_head_body),
       .tx_idle       (tx_state == TX_IDLE),
-      .tx_words      (tx_state inside {TX_HDR, TX_PAY}),
-      .tx_end        (tx_state == TX_END),
+      .tx_words      (tx_state inside {TX_HDR, TX_PAY} && !cut_off),
+      .tx_end        (tx_state == TX_END && !cut_off),
       .sk_valid      (sk_valid),
       .sk_data       (sk_data),
       .head_sop      (head_sop),
@@ -516,7 +524,7 @@ module pc_ltx
       stat.tx_replay <= 1'b0;
       err.ev.valid <= 1'b0;
     end else begin
-      stat.tx_pkt <= (end_go && on_line) || rp_send_end;
+      stat.tx_pkt <= (end_go && !quiet) || rp_send_end;
       stat.tx_replay <= rp_start;
       err.ev.valid <= rb_err_dbe || rb_err_sbe || ack_timeout || nak_apply;
     end

@@ -82,6 +82,9 @@ module pc_ltx_replay
   logic timer_reached;  // ack_timer is at or past the timeout
   logic ack_timeout_live;
   logic [ATTEMPT_W-1:0] attempts;
+  logic resume_due;
+  logic rp_resumed;  // the pending replay is the one of a resume
+  logic rp_counted;  // a replay starts that counts towards the retrain limit
   logic rp_abort;
   logic rp_last;
   logic rb_dbe_stop;
@@ -95,13 +98,17 @@ module pc_ltx_replay
   assign ack_timeout = on_line && ack_timeout_live;
   assign timer_clear = progress || !on_line || rp_start || rp_pending || !unacked || ack_timeout;
   assign ack_timer_step = ack_timer + TIMER_W'(1);
-  assign replay_due = (nak_apply && (!ack_at_next || !tx_idle)) ||
-      ack_timeout || (resume && unacked);
+
+  // A packet cut off by the link drop is still being taken at a resume. It is replayed with
+  // the others once it has ended, so the resume asks for a replay while it is in progress.
+  assign resume_due = resume && (unacked || !tx_idle);
+  assign replay_due = (nak_apply && (!ack_at_next || !tx_idle)) || ack_timeout || resume_due;
   assign replay_due_live = (nak_apply && (!ack_at_next || !tx_idle)) ||
-      ack_timeout_live || (resume && unacked);
-  assign other_due = ack_timeout || (resume && unacked) || (nak_apply && !ack_busy_q);
+      ack_timeout_live || resume_due;
+  assign other_due = ack_timeout || resume_due || (nak_apply && !ack_busy_q);
   assign rp_start = (rp_state == RP_OFF) && rp_pending && on_line && tx_idle &&
       unacked && !ack_valid_q && !rb_broken;
+  assign rp_counted = rp_start && !rp_busy_only && !rp_resumed;
 
   always_ff @(posedge clk) begin
     if (srst || seq_restart) begin
@@ -111,9 +118,18 @@ module pc_ltx_replay
       attempts <= '0;
       retrain_req <= 1'b0;
       rp_busy_only <= 1'b0;
+      rp_resumed <= 1'b0;
     end else begin
-      if (replay_due || (rp_abort && unacked)) rp_pending <= 1'b1;
+      // A replay cut off by the link drop is left to the resume, which asks for a new one in
+      // the first cycle up. Kept pending, it would start in that cycle and the resume would
+      // start a second.
+      if (!on_line) rp_pending <= 1'b0;
+      else if (replay_due || (rp_abort && unacked)) rp_pending <= 1'b1;
       else if (rp_start || (rp_state == RP_OFF && tx_idle && !unacked)) rp_pending <= 1'b0;
+
+      if (!on_line) rp_resumed <= 1'b0;
+      else if (resume_due) rp_resumed <= 1'b1;
+      else if (rp_start || !rp_pending) rp_resumed <= 1'b0;
 
       if (timer_clear) begin
         ack_timer <= '0;
@@ -128,13 +144,14 @@ module pc_ltx_replay
       if (other_due) rp_busy_only <= 1'b0;
       else if (replay_due) rp_busy_only <= !rp_pending || rp_busy_only;
 
+      // The replay of a resume carries on the replays before the link drop and is not
+      // counted, so a retrain always gets a replay on the line.
       if (progress || !on_line) attempts <= '0;
-      else if (rp_start && !rp_busy_only && attempts != '1) attempts <= attempts + ATTEMPT_W'(1);
+      else if (rp_counted && attempts != '1) attempts <= attempts + ATTEMPT_W'(1);
 
       if (!on_line) retrain_req <= 1'b0;
       else if (rb_dbe_stop) retrain_req <= 1'b1;
-      else if (rp_start && !rp_busy_only && retrain_limit != '0
-          && attempts + ATTEMPT_W'(1) >= retrain_limit)
+      else if (rp_counted && retrain_limit != '0 && attempts + ATTEMPT_W'(1) >= retrain_limit)
         retrain_req <= 1'b1;
     end
   end

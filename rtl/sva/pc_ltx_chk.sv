@@ -6,6 +6,11 @@ module pc_ltx_chk
 ) (
     input logic clk,
     input logic srst,
+    input cw_type_e tx_type,  // type field of the word on tx_data_o
+    input logic tx_ctrl,
+    input logic on_line,
+    input logic replay_begin,  // the replay sequencer leaves RP_OFF
+    input logic replay_pending,
     input logic start_new,
     input pkt_cells_t cells,
     input logic replay_start,
@@ -185,6 +190,36 @@ module pc_ltx_chk
   a_crc_table_written :
   assert property (!(crc_lookup && crc_table_write && crc_slots_equal));
 
+  // ONE REPLAY PER REQUEST
+  // No reason for a replay may arrive in the cycle a replay starts, where it would start a
+  // second one from the same sequence.
+  a_replay_once :
+  assert property (replay_begin |=> !replay_pending);
+
+  // FRAMING ON THE LINE
+  // A word chosen while the link is down closes the packet on the line, as at the receiver
+  logic line_up;  // the word on tx_data_o was chosen on a live link
+  logic line_open;
+
+  always_ff @(posedge clk) begin
+    if (srst) begin
+      line_up   <= 1'b0;
+      line_open <= 1'b0;
+    end else begin
+      line_up <= on_line;
+      if (!line_up) line_open <= 1'b0;
+      else if (tx_ctrl && tx_type == CW_START) line_open <= 1'b1;
+      else if (tx_ctrl && tx_type inside {CW_END, CW_END_NULL}) line_open <= 1'b0;
+    end
+  end
+
+  a_data_in_packet :
+  assert property (line_up && !tx_ctrl |-> line_open);
+  a_end_in_packet :
+  assert property (line_up && tx_ctrl && tx_type inside {CW_END, CW_END_NULL} |-> line_open);
+  a_start_outside_packet :
+  assert property (line_up && tx_ctrl && tx_type == CW_START |-> !line_open);
+
   // ONE PACKET WORD PER SLOT
   a_one_packet_word :
   assert property ($onehot0(packet_events));
@@ -196,6 +231,11 @@ endmodule
 bind pc_ltx pc_ltx_chk u_pc_ltx_chk (
     .clk(clk),
     .srst(srst),
+    .tx_type(cw_type_e'(tx_data_o[CW_BODY_W+:CW_TYPE_W])),
+    .tx_ctrl(tx_ctrl_o),
+    .on_line(on_line),
+    .replay_begin(rp_start),
+    .replay_pending(rp_pending),
     .start_new(start_new),
     .cells(head_cells),
     .replay_start(rp_send_start),
@@ -224,8 +264,8 @@ bind pc_ltx pc_ltx_chk u_pc_ltx_chk (
     .packet_events({
       start_new,
       rp_send_start,
-      take && on_line && tx_state != TX_DRAIN,
-      end_go && on_line,
+      take && !quiet && tx_state != TX_DRAIN,
+      end_go && !quiet,
       u_out.send_charge,
       rb_pop,
       rp_send_end

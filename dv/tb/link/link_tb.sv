@@ -1884,6 +1884,186 @@ module link_tb;
           "flow control busy NAK: %0d of 12 packets delivered", delivered[0] - delivered_before));
   endtask
 
+  // TRANSMITTER ACROSS A RETRAIN OR LINK DROP
+  // Side A's words as side B's receiver frames them. A word chosen while the link was down
+  // closes the packet on the line, and a data word, END or END_NULL outside a packet is stray.
+  bit drop_line_up;  // the word on side A's wire was chosen on a live link
+  bit drop_line_open;
+  bit drop_charged;  // CHARGE sent since the link came up
+  bit drop_started;  // START sent since the link came up
+  bit drop_first_charged;  // the first START since the link came up followed a CHARGE
+  int drop_stray;
+  int drop_starts;
+
+  always @(posedge clk) begin
+    logic [3:0] word_type;
+    word_type = tx_data[0][47:44];
+    if (!rst_n) begin
+      drop_line_up   = 1'b0;
+      drop_line_open = 1'b0;
+      drop_charged   = 1'b0;
+      drop_started   = 1'b0;
+    end else if (!drop_line_up) begin
+      drop_line_open = 1'b0;
+      drop_charged   = 1'b0;
+      drop_started   = 1'b0;
+    end else if (!tx_ctrl[0]) begin
+      if (!drop_line_open) drop_stray++;
+    end else if (word_type == CW_START) begin
+      drop_starts++;
+      drop_line_open = 1'b1;
+      if (!drop_started) drop_first_charged = drop_charged;
+      drop_started = 1'b1;
+    end else if (word_type inside {CW_END, CW_END_NULL}) begin
+      if (!drop_line_open) drop_stray++;
+      drop_line_open = 1'b0;
+    end else if (word_type == CW_CHARGE) begin
+      drop_charged = 1'b1;
+    end
+    drop_line_up = rst_n && fcl[0].link_up;
+  end
+
+  // One 4-word packet goes into a dead channel, so the ACK timeout replays it until side A asks
+  // for a retrain. The blackout ends with the request, and the link comes up with resume.
+  // Expected: the request after exactly RETRAIN_LIMIT replays, then exactly one replay, which
+  // is delivered, and no further retrain.
+  task automatic test_retrain_limit(int limit);
+    string name;
+    int replay_before;
+    int retrain_before;
+    int resume_before;
+    int lost_before;
+    int delivered_before;
+    int start;
+    name = $sformatf("retrain limit %0d", limit);
+    real_fc_start();
+    cfg.retrain_limit = 4'(limit);
+    fixed_len = 4;
+    replay_before = replays[0];
+    retrain_before = phy_retrains;
+    resume_before = resume_pulses[0];
+    lost_before = lost[0];
+    delivered_before = delivered[0];
+    lift_on_retrain = 1'b1;
+    blackout = '{1'b1, 1'b1};
+    packets_left[0] = 1;
+    start = cycle;
+    while (phy_retrains == retrain_before && cycle - start < 20_000) @(posedge clk);
+    check(phy_retrains == retrain_before + 1, $sformatf("%s: no retrain request", name));
+    repeat (2) @(posedge clk);
+    check(replays[0] - replay_before == limit, $sformatf(
+          "%s: retrain requested after %0d replays", name, replays[0] - replay_before));
+    replay_before = replays[0];
+    start = cycle;
+    while (bouncing && cycle - start < 5000) @(posedge clk);
+    check(resume_pulses[0] == resume_before + 1, $sformatf(
+          "%s: the link did not come up with resume", name));
+    wait_drain(name, 10_000);
+    check(replays[0] - replay_before == 1, $sformatf(
+          "%s: %0d replays after the resume, expected one", name, replays[0] - replay_before));
+    check(phy_retrains == retrain_before + 1, $sformatf(
+          "%s: %0d more retrains after the resume", name, phy_retrains - retrain_before - 1));
+    check(delivered[0] - delivered_before == 1 && lost[0] == lost_before, $sformatf(
+          "%s: %0d delivered and %0d lost of one", name, delivered[0] - delivered_before,
+          lost[0] - lost_before));
+    cfg.retrain_limit = 4'(DEF_RETRAIN_LIMIT);
+  endtask
+
+  // A 32-word packet trickles in from the output queue, and its link goes away some cycles
+  // after its START went out. The kinds of drop are: 0, both PHYs down and up with resume;
+  // 1, side B's PHY alone, so side A sees INIT with reply 0 and comes up with resume; 2, a port
+  // reset of side B, so side A sees INIT with resume 0 and reply 0 and comes up without resume.
+  // Expected: none of the rest of the packet goes out after the link is back, and with resume
+  // the replay starts with CHARGE, exactly once, and delivers the packet.
+  typedef enum {
+    DROP_PHY,
+    DROP_PEER_INIT,
+    DROP_PEER_RESET
+  } drop_kind_e;
+
+  task automatic cut_packet(drop_kind_e kind, int offset, int down);
+    string name;
+    int stray_before;
+    int framing_before;
+    int replay_before;
+    int delivered_before;
+    int lost_before;
+    int restart_before;
+    int resume_before;
+    int start;
+    name = $sformatf("cut %s after %0d for %0d", kind.name(), offset, down);
+    stray_before = drop_stray;
+    framing_before = err_count[1][0][ERR_FRAMING];
+    replay_before = replays[0];
+    delivered_before = delivered[0];
+    lost_before = lost[0];
+    restart_before = restart_pulses[0];
+    resume_before = resume_pulses[0];
+    fixed_len = MAX_PLEN;
+    gap_pct = 90;
+    packets_left[0] = 1;
+    start = drop_starts;
+    while (drop_starts == start && cycle < WATCHDOG) @(posedge clk);
+    repeat (offset) @(posedge clk);
+
+    bouncing = 1'b1;
+    case (kind)
+      DROP_PHY: phy_up = '{1'b0, 1'b0};
+      DROP_PEER_INIT: phy_up[1] = 1'b0;
+      default: begin
+        cfg.port_rst[PORT_B] <= 1'b1;
+        model_rst[1] <= 1'b1;
+      end
+    endcase
+    repeat (down) @(posedge clk);
+    phy_up = '{1'b1, 1'b1};
+    cfg.port_rst <= '0;
+    model_rst <= '{1'b0, 1'b0};
+    start = cycle;
+    @(posedge clk);
+    while (!(fcl[0].link_up && fcl[1].link_up) && cycle - start < 2000) @(posedge clk);
+    bouncing = 1'b0;
+    check(!outq_idle[0], $sformatf("%s: the packet was taken whole before the link came back",
+                                   name));
+    gap_pct = 0;
+
+    // The cut packet is lost at a restart, and the next delivery retires it
+    if (kind == DROP_PEER_RESET) packets_left[0] = 1;
+    wait_drain(name, 10_000);
+
+    check(drop_stray == stray_before, $sformatf(
+          "%s: %0d words sent outside a packet", name, drop_stray - stray_before));
+    check(err_count[1][0][ERR_FRAMING] == framing_before, $sformatf(
+          "%s: %0d framing errors at side B", name, err_count[1][0][ERR_FRAMING] - framing_before));
+    if (kind == DROP_PEER_RESET) begin
+      check(restart_pulses[0] == restart_before + 1, $sformatf(
+            "%s: the link did not come up without resume", name));
+      check(delivered[0] - delivered_before == 1 && lost[0] - lost_before == 1, $sformatf(
+            "%s: %0d delivered and %0d lost, expected the next packet and the cut one", name,
+            delivered[0] - delivered_before, lost[0] - lost_before));
+    end else begin
+      check(resume_pulses[0] == resume_before + 1, $sformatf(
+            "%s: the link did not come up with resume", name));
+      check(drop_first_charged, $sformatf("%s: the replay did not start with CHARGE", name));
+      check(replays[0] - replay_before == 1, $sformatf(
+            "%s: %0d replays after the resume, expected one", name, replays[0] - replay_before));
+      check(delivered[0] - delivered_before == 1 && lost[0] == lost_before, $sformatf(
+            "%s: %0d delivered and %0d lost of one", name, delivered[0] - delivered_before,
+            lost[0] - lost_before));
+    end
+  endtask
+
+  localparam int CUT_OFFSETS[4] = '{1, 7, 18, 30};  // cycles from the START on the wire
+  localparam int CUT_DOWNS[4] = '{3, 30, 12, 6};
+
+  task automatic test_cut_packet(drop_kind_e kind);
+    real_fc_start();
+    foreach (CUT_OFFSETS[i]) begin
+      cut_packet(kind, CUT_OFFSETS[i], CUT_DOWNS[i]);
+      report($sformatf("cut %0d", i));
+    end
+  endtask
+
   // The control flag of a header word is flipped on the line. The header carries its own
   // CRC-16 over the same 48 bits as a control word, so the receiver must not take it as one
   // (here an XOFF). Expected: the packet is discarded and NAKed, then delivered once.
@@ -2538,6 +2718,12 @@ module link_tb;
     // One receiver framing case alone
     if ($value$plusargs("test=%s", only)) begin
       case (only)
+        "retrain_limit_1": test_retrain_limit(1);
+        "retrain_limit_2": test_retrain_limit(2);
+        "retrain_limit_3": test_retrain_limit(3);
+        "cut_phy_drop": test_cut_packet(DROP_PHY);
+        "cut_peer_init": test_cut_packet(DROP_PEER_INIT);
+        "cut_peer_reset": test_cut_packet(DROP_PEER_RESET);
         "start_in_header": test_start_in_header();
         "start_ahead": test_start_ahead();
         "start_dup_open": test_start_dup_open();
