@@ -203,7 +203,7 @@ Word Fabric::word_from(const LinkEnd& end, bool up) {
   return up ? w : Word{};
 }
 
-void Fabric::word_to(const LinkEnd& end, const Word& w) {
+void Fabric::word_to(const LinkEnd& end, const Word& w, bool counts) {
   if (end.node) {
     nodes[end.index]->receive(w, cycle);
     return;
@@ -211,6 +211,7 @@ void Fabric::word_to(const LinkEnd& end, const Word& w) {
   Switch& s = switches[end.index];
   if (end.index == options.trace_switch && end.port == options.trace_port) trace(cycle, end.index, end.port, "gets", w);
   s.rx[end.port] = w;
+  if (!counts) return;
   PortMonitor& mon = s.monitor[end.port];
   uint64_t restarts = mon.restarts;
   mon.observe_rx(w, cycle);
@@ -311,16 +312,25 @@ void Fabric::step() {
     for (const LinkEnd* end : {&link.a, &link.b}) {
       request |= end->node ? nodes[end->index]->retrain_request() : switches[end->index].retrain[end->port];
     }
+    // A port leaves the up state as it raises phy_retrain_o, which may come
+    // before its PHY drops the link.
+    bool retraining[2] = {};
+    for (int k = 0; k < 2; k++) {
+      const LinkEnd& end = k ? link.b : link.a;
+      if (end.node || !switches[end.index].retrain[end.port]) continue;
+      retraining[k] = true;
+      PortMonitor& mon = switches[end.index].monitor[end.port];
+      if (mon.up()) mon.link_down(false, cycle);
+    }
+    if (!request) link.requested = 0;
     if (!link.up) {
+      link.requested = 0;
       if (--link.down <= 0) link.up = true;
-    } else if (request) {
-      link.up = false;
+    } else if (request && link.requested++ >= link.retrain_delay) {
+      link.requested = 0;
       link.down = kRetrainCycles;
       link.retrains++;
-      link.ab.flush();
-      link.ba.flush();
-      for (const LinkEnd* end : {&link.a, &link.b})
-        if (!end->node) switches[end->index].monitor[end->port].link_down(false);
+      phy_down(link);
     }
     Word from_a = word_from(link.a, link.up);
     Word from_b = word_from(link.b, link.up);
@@ -330,9 +340,10 @@ void Fabric::step() {
       to_a = Word{};
       to_b = Word{};
     }
-    word_to(link.b, to_b);
-    word_to(link.a, to_a);
+    word_to(link.b, to_b, link.up && !retraining[1]);
+    word_to(link.a, to_a, link.up && !retraining[0]);
   }
+  if (on_links) on_links();
 
   // SWITCHES
   context_->time(cycle);
@@ -446,6 +457,31 @@ void Fabric::set_reset(int sw, bool on) {
     for (auto& mon : s.monitor) mon.link_down(true);
     s.header_latency.clear();
   }
+}
+
+// PHY DROPS
+
+void Fabric::phy_down(PhyLink& link) {
+  link.up = false;
+  link.ab.flush();
+  link.ba.flush();
+  for (const LinkEnd* end : {&link.a, &link.b})
+    if (!end->node) switches[end->index].monitor[end->port].link_down(false, cycle);
+}
+
+// The count starts at the next step, which decrements it before its words.
+void Fabric::take_phy_down(PhyLink& link, int cycles) {
+  link.down = cycles + 1;
+  link.requested = 0;
+  phy_down(link);
+}
+
+PhyLink& Fabric::link_of(int sw, int port) {
+  for (auto& link : links) {
+    if (!link.a.node && link.a.index == sw && link.a.port == port) return link;
+    if (!link.b.node && link.b.index == sw && link.b.port == port) return link;
+  }
+  return links.front();
 }
 
 bool Fabric::all_links_up() const {

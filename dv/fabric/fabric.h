@@ -49,6 +49,8 @@ struct PhyLink {
   bool up = true;
   int down = 0;
   uint64_t retrains = 0;
+  int retrain_delay = 0;  // cycles the PHY stays up after a retrain request
+  int requested = 0;      // cycles a retrain request has been seen with the PHY up
 };
 
 struct Apb {
@@ -84,6 +86,8 @@ class Fabric {
   void queue_apb(int sw, bool write, uint32_t addr, uint32_t data);
   void set_reset(int sw, bool on);
   bool all_links_up() const;
+  PhyLink& link_of(int sw, int port);
+  void take_phy_down(PhyLink& link, int cycles);  // from the next cycle on
   bool flip_ram_bit(int sw, const std::string& instance, int address, int bit);
 
   // ISOLATION STATUS
@@ -105,6 +109,9 @@ class Fabric {
   bool assertion_stop = false;
   bool mismatch_stop = false;
   std::function<void()> on_step;  // after every cycle, also those spent in APB accesses and samples
+  // After the PHYs and before the switches are clocked. A word written into a
+  // switch's rx here bypasses its port monitor, as a word that must not count.
+  std::function<void()> on_links;
   Options options;
   Model model;
   std::vector<std::unique_ptr<Endnode>> nodes;
@@ -136,7 +143,8 @@ class Fabric {
   void generate();
   void latency(int sw);
   Word word_from(const LinkEnd& end, bool up);
-  void word_to(const LinkEnd& end, const Word& w);
+  void word_to(const LinkEnd& end, const Word& w, bool counts);
+  void phy_down(PhyLink& link);
   void clock_switch(int sw);
 
   VerilatedContext* context_;

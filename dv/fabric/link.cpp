@@ -338,6 +338,8 @@ void Endnode::resume_session(uint64_t cycle) {
   charge_owed_ = !unacked_.empty();
   credit_owed_ = true;
   rx.abort();
+  rx.nak_wait = false;
+  rx.nak_owed = false;
   up_cycle_ = cycle;
   last_progress_ = cycle;
 }
@@ -585,7 +587,7 @@ Word Endnode::transmit(uint64_t cycle) {
   }
   bool credit_allowed = cycle - last_credit_ >= kCtrlMinGap;
   bool credit_due = credit_owed_ || limit != sent_limit_ || cycle - last_credit_ >= uint64_t(config_.refresh);
-  if (rx.ack_owed && cycle - last_ack_ >= kCtrlMinGap) {
+  if (rx.ack_owed && !hold_acks && cycle - last_ack_ >= kCtrlMinGap) {
     rx.ack_owed = false;
     last_ack_ = cycle;
     count.acks_sent++;
@@ -692,6 +694,7 @@ void PortMonitor::link_control(int type, uint64_t body, uint64_t cycle) {
       rx.abort();
       sent_reply_ = false;
       down_at_ = cycle;
+      tx_state_ = 0;
     }
     if (!heard_) heard_at_ = cycle;
     heard_ = true;
@@ -742,7 +745,14 @@ void PortMonitor::come_up(uint64_t cycle) {
   been_up_ = true;
   rx.up = true;
   rx.abort();
-  if (resume) return;
+
+  // Up with resume the receiver waits for the START with sequence E, so
+  // discarding ends and no NAK is owed.
+  if (resume) {
+    rx.nak_wait = false;
+    rx.nak_owed = false;
+    return;
+  }
   restarts++;
   rx.restart();
   received_ = 0;
@@ -753,14 +763,22 @@ void PortMonitor::come_up(uint64_t cycle) {
   if (on_restart) on_restart(cycle);
 }
 
-void PortMonitor::link_down(bool reset) {
+void PortMonitor::link_down(bool reset, uint64_t cycle) {
   up_ = false;
+  if (cycle > down_at_) down_at_ = cycle;
   if (reset) been_up_ = false;
   heard_ = false;
   sent_reply_ = false;
   rx.up = false;
   rx.abort();
   tx_state_ = 0;
+}
+
+// The word that a reset finds in the output flop still goes out, so framing
+// restarts when the hold changes and is not checked while it lasts.
+void PortMonitor::hold(bool on) {
+  if (on != held_) tx_state_ = 0;
+  held_ = on;
 }
 
 void PortMonitor::observe_rx(const Word& w, uint64_t cycle) {
@@ -801,13 +819,19 @@ void PortMonitor::observe_tx(const Word& w, uint64_t cycle) {
     if (type != kIdle && !settled) return;
   }
 
+  // FRAMING
+  bool framing = on_violation && !held_;
   if (!w.ctrl) {
-    if (tx_state_ == 1) {
+    if (tx_state_ == 0) {
+      if (framing) on_violation("the switch sent a data word outside a packet", cycle);
+    } else if (tx_state_ == 1) {
       tx_header_ = w.data;
+      tx_length_ = header_len(w.data);
       if (!header_crc_ok(w.data) && on_violation) on_violation("the switch sent a header with a bad CRC-16", cycle);
       tx_state_ = 2;
     } else if (tx_state_ == 2) {
       tx_payload_words++;
+      tx_words_ = 1;
       tx_state_ = 3;
       if (tx_replay_) return;
       uint32_t route = header_route(tx_header_);
@@ -826,6 +850,8 @@ void PortMonitor::observe_tx(const Word& w, uint64_t cycle) {
       if (on_tx_packet) on_tx_packet(payload_id(w.data), tx_header_, cycle);
     } else if (tx_state_ == 3) {
       tx_payload_words++;
+      if (++tx_words_ > tx_length_ && framing)
+        on_violation("the switch sent more payload words than the packet's length", cycle);
     }
     return;
   }
@@ -843,6 +869,7 @@ void PortMonitor::observe_tx(const Word& w, uint64_t cycle) {
   }
   switch (ctrl_type(w.data)) {
     case kStart: {
+      if (tx_state_ != 0 && framing) on_violation("the switch sent START inside a packet", cycle);
       uint8_t seq = body_seq(body);
       int d = seq_diff(seq, next_new_seq_);
       tx_replay_ = d >= 128;
@@ -864,6 +891,13 @@ void PortMonitor::observe_tx(const Word& w, uint64_t cycle) {
 
     case kEnd:
     case kEndNull:
+      // A packet that fails while its payload is read may end early, with END_NULL.
+      if (tx_state_ == 0 && framing)
+        on_violation(ctrl_type(w.data) == kEnd ? "the switch sent END outside a packet"
+                                               : "the switch sent END_NULL outside a packet",
+                     cycle);
+      if (ctrl_type(w.data) == kEnd && tx_state_ != 0 && (tx_state_ < 3 || tx_words_ < tx_length_) && framing)
+        on_violation("the switch sent END before the packet's last payload word", cycle);
       tx_ends++;
       if (!tx_replay_) new_end_ = cycle;
       if (ctrl_type(w.data) == kEndNull && !tx_replay_ && tx_state_ != 0) next_new_seq_--;

@@ -152,7 +152,14 @@ class Endnode {
   // scenarios that need an exact word sequence on the link.
   void send_control(int type, uint64_t body) { scripted_.push_back(ctrl_word(type, body)); }
 
+  // A new bring-up with the PHY up, as after a restart of the partner's link
+  // logic that kept its session.
+  void restart_bring_up(uint64_t cycle) { begin_bring_up(cycle); }
+  uint8_t next_seq() const { return tx_seq_; }
+  uint16_t charge() const { return charge_; }
+
   bool freeze_credit = false;  // stop raising the advertised limit
+  bool hold_acks = false;      // owed ACKs wait, NAKs still go
   std::function<void(int node, const RxPacket&, uint64_t cycle)> on_delivery;
 
   const int id;
@@ -250,8 +257,8 @@ class PortMonitor {
   PortMonitor();
   void observe_rx(const Word& w, uint64_t cycle);
   void observe_tx(const Word& w, uint64_t cycle);
-  void link_down(bool reset);
-  void hold(bool on) { held_ = on; }  // the port ignores its receive link while in reset
+  void link_down(bool reset, uint64_t cycle = 0);
+  void hold(bool on);  // the port ignores its receive link while in reset
   bool up() const { return up_; }
 
   // events
@@ -296,6 +303,8 @@ class PortMonitor {
   bool limit_valid_ = false;
   uint8_t next_new_seq_ = 0;
   int tx_state_ = 0;  // 0 outside, 1 header next, 2 first payload word next, 3 in payload
+  int tx_length_ = 0;
+  int tx_words_ = 0;  // payload words of the current packet
   bool tx_replay_ = false;
   bool replay_since_new_ = false;
   uint64_t new_end_ = 0;   // END of the last new packet

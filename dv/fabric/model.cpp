@@ -318,10 +318,13 @@ void Model::excuse(uint64_t id, uint64_t) {
   if (id < packets_.size()) packets_[id].excused = true;
 }
 
+// A packet cut through to the port is not in flight until its END arrives.
 void Model::excuse_port(int sw, int port, uint64_t cycle) {
   for (const auto& [id, f] : switches[sw].inflight) {
     if (f.in == port || f.out == port) excuse(id, cycle);
   }
+  uint64_t last = switches[sw].port[port].last_sent;
+  if (last != UINT64_MAX) excuse(last, cycle);
 }
 
 void Model::reset_switch(int sw, uint64_t cycle) {
@@ -1422,6 +1425,7 @@ void Model::out_dequeue(int sw, int out, const CopyRef& c, bool departed) {
 void Model::tx_packet(int sw, int port, uint64_t id, uint64_t header, uint64_t header_cycle) {
   SwitchModel& s = switches[sw];
   PortQueues& q = s.port[port];
+  q.last_sent = id;
   uint32_t route = header_route(header);
   int fseq = header_fseq(header);
   CopyRef found;

@@ -208,6 +208,7 @@ struct PortQueues {
   std::deque<XoffWord> xoff_decode;
   std::deque<XoffWord> xoff_takes;
   bool was_reset = false;  // owed internal XONs of a port reset may still keep free entries
+  uint64_t last_sent = UINT64_MAX;  // header sent last on the link, its packet may still be arriving
   uint16_t sent_limit = 0;
   bool sent_limit_valid = false;
   uint16_t heard_limit = 0;
