@@ -898,7 +898,8 @@ void usage() {
          "[--cycles N] [--load F] [--iso on|off] [--trace SWITCH:PORT] [--reference on|off|only]\n"
          "scenarios: idle-latency uniform backpressure reset random-init apb hotspot linkerr port-reset sram line-rate\n"
          "  pointer-error hol-timeout hol-timeout-xoff cam-parity one-queue\n  shared-route-drop saq-threshold xoff-cam-full "
-         "xoff-ovf-match nested-prefix release-race null-after-header\n  port-reset-markers xoff-age fence xoff-round-trip\n  xoff-round-trip-queued\n");
+         "xoff-ovf-match nested-prefix release-race null-after-header\n  port-reset-markers xoff-age fence xoff-round-trip\n  xoff-round-trip-queued\n"
+         "  retrain-limit down-init down-error retrain-ack cut-resume cut-restart resume-discard\n");
 }
 
 }  // namespace pc
@@ -1014,6 +1015,20 @@ int main(int argc, char** argv) {
       xoff_round_trip(f, checks, o);
     else if (o.scenario == "xoff-round-trip-queued")
       xoff_round_trip_queued(f, checks, o);
+    else if (o.scenario == "retrain-limit")
+      retrain_limit(f, checks, o);
+    else if (o.scenario == "down-init")
+      down_init(f, checks, o);
+    else if (o.scenario == "down-error")
+      down_error(f, checks, o);
+    else if (o.scenario == "retrain-ack")
+      retrain_ack(f, checks, o);
+    else if (o.scenario == "cut-resume")
+      cut_resume(f, checks, o);
+    else if (o.scenario == "cut-restart")
+      cut_restart(f, checks, o);
+    else if (o.scenario == "resume-discard")
+      resume_discard(f, checks, o);
     else {
       usage();
       return 2;

@@ -40,4 +40,13 @@ void fence(Fabric& f, Checks& checks, const Options& o);
 void xoff_round_trip(Fabric& f, Checks& checks, const Options& o);
 void xoff_round_trip_queued(Fabric& f, Checks& checks, const Options& o);
 
+// LINK DROPS AND RETRAINS
+void retrain_limit(Fabric& f, Checks& checks, const Options& o);
+void down_init(Fabric& f, Checks& checks, const Options& o);
+void down_error(Fabric& f, Checks& checks, const Options& o);
+void retrain_ack(Fabric& f, Checks& checks, const Options& o);
+void cut_resume(Fabric& f, Checks& checks, const Options& o);
+void cut_restart(Fabric& f, Checks& checks, const Options& o);
+void resume_discard(Fabric& f, Checks& checks, const Options& o);
+
 }  // namespace pc
