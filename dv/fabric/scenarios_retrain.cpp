@@ -1,6 +1,9 @@
+#include <verilated.h>
+
 #include <cstdint>
 #include <cstdio>
 #include <functional>
+#include <memory>
 #include <random>
 #include <string>
 #include <vector>
@@ -115,6 +118,58 @@ bool single_only(Fabric& f, Checks& checks) {
 bool link_back(Fabric& f, int port, uint64_t cycles) {
   const int node = f.switches[0].peer[port].index;
   return f.run(cycles, [&] { return f.switches[0].monitor[port].up() && f.nodes[node]->link_up(); });
+}
+
+// One retrain with the ACKs withheld on a fabric of its own, from reset. The
+// ACK for the outstanding packets is placed at a given cycle, 0 for none.
+struct EarlyAck {
+  bool asked = false;
+  uint64_t rise = 0;
+  bool placed = false;
+  int first = -1;   // sequence of the first START
+  int replay = -1;  // sequence of the first START once the PHY is back
+  bool charge_first = false;
+  bool clean = false;  // no model mismatch and no assertion
+};
+
+EarlyAck early_ack(Checks& checks, const Options& o, uint64_t at) {
+  std::unique_ptr<VerilatedContext> context(context_of(o, 0));
+  EarlyAck result;
+  {
+    Fabric f(o, context.get(), 0, 0);
+    const int port = o.port & 7;
+    if (!bring_up(f, checks, 16)) return result;
+    const int node = f.switches[0].peer[port].index;
+    const int src = (node + 1) % f.node_count;
+    PhyLink& link = f.link_of(0, port);
+    link.retrain_delay = 12;
+    f.apb_write(0, PC_SW_ACK_TIMEOUT, kAckTimeout);
+    PortTrace trace;
+    watch(f, port, trace, [&] {
+      if (f.cycle != at) return;
+      f.switches[0].rx[port] = ctrl_word(kAck, ack_body(f.nodes[node]->rx.expected, false, 0));
+      result.placed = link.up;
+    });
+    f.nodes[node]->hold_acks = true;
+    for (int k = 0; k < 3; k++) f.nodes[src]->enqueue(f.model.create(src, node, 2 + 2 * k, f.cycle));
+    result.asked = f.run(6000, [&] { return !trace.retrain_rises.empty(); });
+    bool up = result.asked && link_back(f, port, 3000);
+    f.run(200, nullptr);
+    f.nodes[node]->hold_acks = false;
+    bool done = up && f.run(6000, [&] { return f.model.pending() == 0; });
+    f.on_links = nullptr;
+    f.model.finish(f.cycle);
+    if (result.asked) result.rise = trace.retrain_rises.front();
+    const PortWord* first = first_tx(trace, 0, kStart);
+    const uint64_t back = trace.phy_rises.empty() ? 0 : trace.phy_rises.back();
+    const PortWord* replay = back ? first_tx(trace, back, kStart) : nullptr;
+    const PortWord* charge = back ? first_tx(trace, back, kCharge) : nullptr;
+    if (first) result.first = body_seq(first->body);
+    if (replay) result.replay = body_seq(replay->body);
+    result.charge_first = charge && replay && charge->cycle < replay->cycle;
+    result.clean = done && f.model.mismatches == 0 && f.model.lost == 0 && context->errorCount() == 0;
+  }
+  return result;
 }
 
 }  // namespace
@@ -368,11 +423,38 @@ void down_error(Fabric& f, Checks& checks, const Options& o) {
 // The endnode on the port withholds its ACKs, so the port replays on ACK timeout
 // and asks for a retrain. The PHY keeps the link up for 12 cycles after the
 // request, and an ACK for every outstanding packet is on rx_data_i 1 to 8
-// cycles after phy_retrain_o rose. It does not count, so the resume replays
-// from the first outstanding packet. The first round places no ACK and shows
-// the replay that every round must match.
+// cycles after phy_retrain_o rose, or one or two cycles before it. It does not
+// count, so the resume replays from the first outstanding packet. The first
+// round places no ACK and shows the replay that every round must match.
 void retrain_ack(Fabric& f, Checks& checks, const Options& o) {
-  if (!bring_up(f, checks, 16) || !single_only(f, checks)) return;
+  if (!single_only(f, checks)) return;
+
+  // ACK BEFORE THE REQUEST
+  // A run from reset finds the cycle in which phy_retrain_o rises. Two more runs
+  // from reset, identical up to that cycle, place the ACK two cycles and one
+  // cycle before it. Each fabric sets the monitors' model, so it is set back.
+  EarlyAck learn = early_ack(checks, o, 0);
+  set_monitor_model(&f.model);
+  printf("Retrain from reset: asked at %llu, first START %d, first START after the PHY is back %d\n",
+         (unsigned long long)learn.rise, learn.first, learn.replay);
+  checks.check(learn.asked && learn.clean && learn.replay == learn.first && learn.charge_first,
+               "with no ACK, the resume replays from sequence %d, starting with CHARGE (%d)", learn.first,
+               learn.replay);
+  for (int lead = 2; lead >= 1 && learn.asked; lead--) {
+    EarlyAck early = early_ack(checks, o, learn.rise - uint64_t(lead));
+    set_monitor_model(&f.model);
+    printf("ACK %d cycles before phy_retrain_o rose at %llu: first START after the PHY is back %d\n", lead,
+           (unsigned long long)early.rise, early.replay);
+    checks.check(early.placed && early.rise == learn.rise,
+                 "the ACK was on rx_data_i %d cycles before phy_retrain_o rose, in the same cycle as without it", lead);
+    checks.check(early.replay == learn.first && early.charge_first && early.clean,
+                 "an ACK %d cycles before phy_retrain_o rose does not count, so the resume replays from sequence %d "
+                 "(%d)",
+                 lead, learn.first, early.replay);
+  }
+
+  // ACK WHILE THE REQUEST IS HIGH
+  if (!bring_up(f, checks, 16)) return;
   const int port = o.port & 7;
   const int node = f.switches[0].peer[port].index;
   const int src = (node + 1) % f.node_count;
