@@ -68,10 +68,11 @@ fault_options = $(if $(shell grep -x -e '-f $(FAULT_F)' $(1)),--vpi $(FAULT_VLT)
 # dv/tb/NAME/tb.f lists the sources of testbench NAME_tb, checkers included. The data-flow
 # optimizer is off in these builds. Its temporaries are numbered across the whole model, so a
 # one-line mutant renumbers them, changes the model header and compiles every file again.
-$(BUILD)/tb/%/sim: dv/tb/%/tb.f $(shell cat $(RTL_F) $(SVA_F) $(SIM_F)) $(wildcard dv/tb/*/*.sv) $(FAULT_SRC)
+# Every testbench shares the main loop of dv/tb/main.cpp, which seeds the initial state.
+$(BUILD)/tb/%/sim: dv/tb/%/tb.f $(shell cat $(RTL_F) $(SVA_F) $(SIM_F)) $(wildcard dv/tb/*/*.sv) dv/tb/main.cpp $(FAULT_SRC)
 	mkdir -p $(@D)
-	$(VERILATOR_SIM) $(call fault_options,dv/tb/$*/tb.f) -fno-dfg --main --timing -Mdir $(@D)/obj \
-		-f $(SIM_F) -f dv/tb/$*/tb.f \
+	$(VERILATOR_SIM) $(call fault_options,dv/tb/$*/tb.f) -fno-dfg --timing -Mdir $(@D)/obj \
+		-CFLAGS -DPC_TB_TOP=V$*_tb dv/tb/main.cpp -f $(SIM_F) -f dv/tb/$*/tb.f \
 		--top-module $*_tb -o ../sim >$(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 	$(call CXX_MAKE,$(@D)/obj,V$*_tb) >>$(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
