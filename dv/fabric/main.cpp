@@ -36,12 +36,15 @@ struct CoverageWriter {
   }
 };
 
-VerilatedContext* context_of(const Options& o, int rand_reset) {
+// Every flop without a reset starts from a random value drawn from --seed, so a failing run
+// reruns exactly. The switches of a fabric differ, because each model has its own name.
+VerilatedContext* context_of(const Options& o) {
   auto* context = new VerilatedContext;
   context->fatalOnError(false);
   context->errorLimit(1 << 30);
-  context->randReset(rand_reset);
+  context->randReset(2);
   context->randSeed(int(o.seed & 0x7FFFFFFF));
+  printf("initial state random, seed %d\n", context->randSeed());
   return context;
 }
 
@@ -824,7 +827,7 @@ struct Goodput {
 };
 
 Goodput linkerr_run(const Options& o, Checks& checks, double corrupt, double drop, uint64_t packets, bool full_report) {
-  std::unique_ptr<VerilatedContext> context(context_of(o, 0));
+  std::unique_ptr<VerilatedContext> context(context_of(o));
   Fabric f(o, context.get(), corrupt, drop);
   CoverageWriter coverage{context.get()};
   Goodput g;
@@ -955,8 +958,7 @@ int main(int argc, char** argv) {
     return checks.failed ? 1 : 0;
   }
 
-  bool random_state = o.scenario == "random-init";
-  std::unique_ptr<VerilatedContext> context(context_of(o, random_state ? 2 : 0));
+  std::unique_ptr<VerilatedContext> context(context_of(o));
   {
     Fabric f(o, context.get(), 0, 0);
     CoverageWriter coverage{context.get()};

@@ -14,7 +14,7 @@ bool drain(Fabric& f, uint64_t cycles);
 void set_sources(Fabric& f, double load);
 void stop_sources(Fabric& f);
 uint64_t default_packets(const Options& o, uint64_t single, uint64_t fabric);
-VerilatedContext* context_of(const Options& o, int rand_reset);
+VerilatedContext* context_of(const Options& o);
 
 // REPORT
 int saqs_in_use(uint32_t status);
