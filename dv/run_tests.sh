@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # A list line is: NAME STATUS TARGET COMMAND..., STATUS is "pass" (must pass) or "known" (a listed
 # known issue), TARGET the make target that builds what COMMAND runs. Tests start in list order,
-# JOBS at a time, and a test that runs past TEST_TIMEOUT seconds fails.
+# JOBS at a time, and a test that runs past TEST_TIMEOUT seconds fails. A two-state simulation
+# (a unit testbench or the harness) also fails unless it started from seeded random state.
 set -u
 list=$1
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -15,13 +16,19 @@ mkdir -p "$log_dir"
 python3 "$root/dv/mutants/run.py" --digest >"$log_dir/tree" || exit 1
 
 run_one() {
-  local name=$1 status=$2 command=$3 start=$SECONDS result=PASS
-  timeout "$limit" bash -c "$command" >"$log_dir/$name.log" 2>&1
+  local name=$1 status=$2 target=$3 command=$4 start=$SECONDS result=PASS
+  local log=$log_dir/$name.log
+  timeout "$limit" bash -c "$command" >"$log" 2>&1
   case $? in
     0) ;;
     124) result=TIMEOUT ;;
     *) result=FAIL ;;
   esac
+  if [[ $result == PASS && ($target == build/tb/* || $target == obj/pc_fabric) ]] &&
+    { ! grep -q '^initial state random, seed ' "$log" || grep -q '^initial state fixed' "$log"; }; then
+    echo "not started from seeded random state" >>"$log"
+    result=FAIL
+  fi
   printf '%s\t%s\t%s\t%d\n' "$name" "$status" "$result" $((SECONDS - start)) >"$log_dir/$name.result"
   printf '%-36s %-6s %-7s %4ds\n' "$name" "$status" "$result" $((SECONDS - start))
 }
@@ -36,7 +43,7 @@ while read -r name status target command; do
     wait -n
     running=$((running - 1))
   fi
-  run_one "$name" "$status" "$command" &
+  run_one "$name" "$status" "$target" "$command" &
   running=$((running + 1))
 done <"$list"
 wait
