@@ -1,5 +1,6 @@
 #include <verilated.h>
 
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -11,6 +12,10 @@
 
 #if VM_COVERAGE
 #include <verilated_cov.h>
+#endif
+#if VM_VPI
+#include <verilated_vpi.h>
+extern "C" void (*vlog_startup_routines[])() VL_ATTR_WEAK;
 #endif
 
 int main(int argc, char** argv) {
@@ -31,14 +36,39 @@ int main(int argc, char** argv) {
     std::printf("initial state fixed (%d)\n", context->randReset());
 
   const std::unique_ptr<PC_TB_TOP> top{new PC_TB_TOP{context.get(), ""}};
+#if VM_VPI
+  if (vlog_startup_routines)
+    for (auto routine = &vlog_startup_routines[0]; *routine; routine++) (*routine)();
+  VerilatedVpi::callCbs(cbStartOfSimulation);
+#endif
+
+  // MAIN LOOP
   while (!context->gotFinish()) {
+#if VM_VPI
+    VerilatedVpi::callTimedCbs();
+    VerilatedVpi::callCbs(cbNextSimTime);
+    VerilatedVpi::callCbs(cbAtStartOfSimTime);
+#endif
     top->eval();
+#if VM_VPI
+    VerilatedVpi::callValueCbs();
+    VerilatedVpi::callCbs(cbAtEndOfSimTime);
+    VerilatedVpi::callCbs(cbReadWriteSynch);
+    VerilatedVpi::callCbs(cbReadOnlySynch);
+#endif
     if (!top->eventsPending()) break;
+#if VM_VPI
+    context->time(std::min(top->nextTimeSlot(), VerilatedVpi::cbNextDeadline()));
+#else
     context->time(top->nextTimeSlot());
+#endif
   }
   top->final();
 #if VM_COVERAGE
   context->coveragep()->write();
+#endif
+#if VM_VPI
+  VerilatedVpi::callCbs(cbEndOfSimulation);
 #endif
   context->statsPrintSummary();
   return 0;
