@@ -606,8 +606,7 @@ Fabric rows
        nothing duplicated
      - INIT answered with reply 1 six cycles after the reset (b4d50e9)
    * - ``fabric-random-init``
-     - As ``fabric-reset-single`` with seed 3, every flop and memory starting from random
-       values and a two-cycle reset
+     - As ``fabric-reset-single`` with seed 3 and a two-cycle reset
      - As ``fabric-reset-single``
      - pass
    * - ``fabric-apb``
@@ -1364,16 +1363,27 @@ variant fails.
 Four-state and gate-level runs
 ------------------------------
 
-The two-state simulator starts every flop from a seeded random value, and ``fabric-random-init``
-runs the switch that way. ``make sim4-NAME`` runs a unit testbench in four-state simulation
-from unknown values, and ``make sim4-switch`` the whole-switch testbench on the RTL. A run fails
-on a check of the testbench or on an assertion that sees an unknown value.
+Every two-state run, of a unit testbench or of the harness, starts every flop and memory word
+that has no reset from a random value drawn from the run's own seed (``+seed``, 1 when absent,
+or ``--seed``). A failing row therefore reruns from the same state. The test runner fails a
+unit or harness row whose log does not report such a start. ``make sim4-NAME`` runs a unit
+testbench in four-state simulation from unknown values, and ``make sim4-switch`` the
+whole-switch testbench on the RTL. A run fails on a check of the testbench or on an assertion
+that sees an unknown value.
 
-``unit-outq-ovf-4state`` runs in every ``make test``. Every unit testbench passed in
+``unit-outq-ovf-4state`` runs in every ``make test`` and is the one row that starts from
+unknown values rather than random ones. Every unit testbench passed in
 four-state simulation with seed 1 on ``abf3c6a``, and again after the later changes of its unit
 where the table names a second commit. A probe of seeds 2 to 7 of every unit in four-state
 simulation on ``abf3c6a`` failed two runs, output-queue seed 3 and flow-control seed 6, which
 are the cases of ``unit-outq-notify-grant-free`` and ``unit-fc-credit-at-retrain``.
+
+On ``39826a8`` every row of ``make test`` passed from random state except the known
+``fabric-hotspot-s5``, which misses its target as before, and no figure of the test plan
+changed. Seeds 3 and 5 to 20 of every unit testbench passed from random state as well, and so
+did 49 harness runs on seeds that the list does not use: ``random-init`` on seeds 1, 2 and 4
+to 9, eleven ``single`` scenarios on seeds 2 to 4, and ``port-reset``, ``pointer-error``,
+``hol-timeout`` and the ``leaf4spine2`` reset on seeds 2 and 3.
 
 ===============  =========  ================  ====
 Target           Checks     Commit            Time
