@@ -874,13 +874,15 @@ are still in the buffer. Both thresholds are compared with the count at the
 start of the cycle, and the commit adds the packet's cells to it. A SAQ that
 falls to ``IN_XON`` in the cycle in which a commit brings it to ``IN_XOFF``
 stays in link Xoff and owes no XON. A SAQ that reaches ``IN_XOFF`` again
-while its XON is still owed drops the owed XON and stays in link Xoff.
+while its XON is still owed drops the owed XON and stays in link Xoff, and
+its next XOFF keeps the gap.
 
 The 16-cycle gap of a SAQ is counted from the cycle in which flow control
-took its last XOFF. A resend that falls inside the gap is kept and goes out
-when the gap ends, and the first XOFF after entering link Xoff does not wait
-for the gap. The input asks flow control for one word at a time: an owed
-XON before an owed XOFF, and the lowest SAQ first. The request
+took its last XOFF, also while the SAQ is out of link Xoff. A resend that
+falls inside the gap is kept and goes out when the gap ends, and the first
+XOFF after entering link Xoff does not wait for the gap. The input asks
+flow control for one word at a time: an owed XON before an owed XOFF, and
+the lowest SAQ first. The request
 (``xoff_req``) stays up until flow control takes it, and the word it names
 may change while it waits. Flow control raises ``xoff_ack`` from a flop in
 the cycle after it sees the request, and takes the word shown in that

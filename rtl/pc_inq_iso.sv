@@ -137,6 +137,7 @@ module pc_inq_iso
   logic [NSAQ-1:0] xoff_owed;
   logic [NSAQ-1:0] xon_owed;
   logic [NSAQ-1:0] enter_xoff;
+  logic [NSAQ-1:0] xon_held;  // XON owed and not taken in this cycle
   logic [NSAQ-1:0] leave_xoff;
   logic [NSAQ-1:0] resend;  // without the refresh tick
   logic [NSAQ-1:0] tick_resend;
@@ -446,11 +447,13 @@ module pc_inq_iso
 
   // LINK XOFF
   // Resent XOFFs keep a gap of CTRL_MIN_GAP cycles per entry. Entering Xoff opens the gap at
-  // once, because the first XOFF is part of the round-trip budget.
+  // once, because the first XOFF is part of the round-trip budget. An entry that comes back
+  // while its XON is still owed never left Xoff upstream, so its gap runs on.
   always_comb begin
     for (int k = 0; k < NSAQ; k++) begin
       enter_xoff[k] = commit_hit[k] && !link_xoff[k]
           && (saq_cells[k] + cell_cnt_t'(enq_cells)) >= xoff_cells;
+      xon_held[k] = xon_owed[k] && !(xoff_ack && send_xon && send_index == IW'(k));
       leave_xoff[k] = link_xoff[k] && !commit_hit[k] && saq_cells[k] <= xon_cells;
       resend[k] = link_xoff[k] && !leave_xoff[k]
           && (commit_hit[k] || (bound_refused && bound_index == IW'(k)));
@@ -474,21 +477,24 @@ module pc_inq_iso
       if (enter_xoff[k]) begin
         link_xoff_next[k] = 1'b1;
         xoff_owed_next[k] = 1'b1;
-        xon_owed_next[k] = 1'b0;
-        gap_next[k] = GAP_W'(CTRL_MIN_GAP);
-      end else begin
-        if (resend[k]) xoff_owed_next[k] = 1'b1;
-        if (xoff_ack && !send_xon && send_index == IW'(k)) begin
-          gap_next[k] = '0;
-        end else if (!gap_open[k]) begin
-          gap_next[k] = gap_count[k] + GAP_W'(1);
-        end
+        xon_owed_next[k]  = 1'b0;
+      end else if (resend[k]) begin
+        xoff_owed_next[k] = 1'b1;
       end
+
+      // The gap also runs out of Xoff, and an XOFF taken as the entry leaves restarts it.
+      if (enter_xoff[k] && !xon_held[k]) begin
+        gap_next[k] = GAP_W'(CTRL_MIN_GAP);
+      end else if (xoff_ack && !send_xon && send_index == IW'(k)) begin
+        gap_next[k] = '0;
+      end else if (!gap_open[k]) begin
+        gap_next[k] = gap_count[k] + GAP_W'(1);
+      end
+
       if (leave_xoff[k]) begin
         link_xoff_next[k] = 1'b0;
         xoff_owed_next[k] = 1'b0;
-        xon_owed_next[k] = 1'b1;
-        gap_next[k] = gap_count[k];
+        xon_owed_next[k]  = 1'b1;
       end
       if (flush) begin
         link_xoff_next[k] = 1'b0;

@@ -157,6 +157,8 @@ module inq_tb;
   prefix_t refusals[$];
   bit refused_now;  // a refusal in the last cycle, lost if a port reset follows at once
   bit last_word_xoff[longint];  // per prefix, the last word sent upstream was XOFF
+  int xoff_taken_at[longint];  // per prefix, cycle of the last XOFF that flow control took
+  bit xon_taken[longint];  // per prefix, an XON was taken since that XOFF
 
   // Start of cycle
   int s_qcells[NIQ];
@@ -975,6 +977,8 @@ module inq_tb;
     for (int o = 0; o < NPORT; o++) m_detect[o] = 0;
     m_refresh = 0;
     last_word_xoff.delete();
+    xoff_taken_at.delete();
+    xon_taken.delete();
   endtask
 
   function automatic int sum_cells(input packet_t list[$], input iq_t queue, input bit all);
@@ -1065,7 +1069,23 @@ module inq_tb;
             ));
     end
     if (bufstat.xoff_req === 1'b1 && $urandom_range(0, 99) < ack_percent) begin
+      longint key;
       bufstat.xoff_ack = 1'b1;
+
+      // XOFF gap of the word taken, whatever the model owes
+      key = longint'(bufstat.xoff_prefix);
+      if (bufstat.xoff_xon === 1'b1) begin
+        xon_taken[key] = 1;
+      end else begin
+        if (xoff_taken_at.exists(key) && !xon_taken[key]) begin
+          check(cycle - xoff_taken_at[key] >= CTRL_MIN_GAP, $sformatf(
+                "XOFF for %h/%0d %0d cycles after the last one, with no XON between",
+                bufstat.xoff_prefix.prefix, bufstat.xoff_prefix.len, cycle - xoff_taken_at[key]));
+        end
+        xoff_taken_at[key] = cycle;
+        xon_taken[key] = 0;
+      end
+
       if (owed) begin
         e_ack = 1;
         e_ack_xon = xon;
@@ -1289,11 +1309,13 @@ module inq_tb;
       bit leave;
       bit resend;
       bit gap_open;
+      bit xon_held;
       enter = commit_hit[k] && !m_link_xoff[k]
           && s_saq_cells[k] + e_commit_cells >= int'(cfg.xoff_cells);
       leave = m_link_xoff[k] && !commit_hit[k] && s_saq_cells[k] <= int'(cfg.xon_cells);
       resend = m_link_xoff[k] && !leave && (tick || commit_hit[k] || (e_bound && e_bound_k == k));
       gap_open = m_gap[k] >= CTRL_MIN_GAP;
+      xon_held = m_xon_owed[k] && !(e_ack && e_ack_xon && e_ack_k == k);
       if (e_ack && e_ack_k == k) begin
         if (e_ack_xon) m_xon_owed[k] = 0;
         else m_xoff_owed[k] = 0;
@@ -1302,16 +1324,18 @@ module inq_tb;
         m_link_xoff[k] = 1;
         m_xoff_owed[k] = 1;
         m_xon_owed[k] = 0;
-        m_gap[k] = CTRL_MIN_GAP;
       end else if (leave) begin
         m_link_xoff[k] = 0;
         m_xoff_owed[k] = 0;
         m_xon_owed[k]  = 1;
-      end else begin
-        if (resend) m_xoff_owed[k] = 1;
-        if (e_ack && !e_ack_xon && e_ack_k == k) m_gap[k] = 0;
-        else if (!gap_open) m_gap[k]++;
+      end else if (resend) begin
+        m_xoff_owed[k] = 1;
       end
+
+      // A SAQ that comes back while its XON is owed never left link Xoff upstream.
+      if (enter && !xon_held) m_gap[k] = CTRL_MIN_GAP;
+      else if (e_ack && !e_ack_xon && e_ack_k == k) m_gap[k] = 0;
+      else if (!gap_open) m_gap[k]++;
     end
     m_refresh = tick ? 0 : m_refresh + 1;
 
@@ -3091,14 +3115,15 @@ module inq_tb;
   endtask
 
   // RANDOM ISOLATION TRAFFIC
-  task automatic iso_random_test(input int cycles, input int xoff, input int xon);
+  task automatic iso_random_test(input int cycles, input int xoff, input int xon,
+                                 input int ack = 60);
     iso_start("before random isolation");
     cfg_xoff_cells = cell_cnt_t'(xoff);
     cfg_xon_cells = cell_cnt_t'(xon);
     cfg_refresh_cycles = 16'd96;
     iso_traffic = 1;
     notify_percent = 3;
-    ack_percent = 60;
+    ack_percent = ack;
     rx_enable = 1;
     grant_enable = 1;
     grant_percent = 35;
@@ -3135,6 +3160,65 @@ module inq_tb;
     load_percent = 60;
     iso_end("random isolation");
     cfg_iso_en = 1'b0;
+  endtask
+
+  // DIRECTED: BACK AT IN_XOFF WITH THE XON OWED
+  // IN_XON is one cell below IN_XOFF. The SAQ enters link Xoff, its XOFF is taken, one packet
+  // leaves and the XON is held back, and the next packet takes the SAQ to IN_XOFF again a few
+  // cycles later. The SAQ never left link Xoff upstream, so its next XOFF waits for the gap.
+  task automatic xoff_reentry_test();
+    prefix_t entry;
+    int k;
+    int xoff_before;
+    int xon_before;
+    int grants_before;
+    int taken_at;
+    iso_start("before xoff reentry");
+    cfg_xoff_cells = cell_cnt_t'(9);
+    cfg_xon_cells = cell_cnt_t'(8);
+    entry = make_prefix(2, turns(4, 1, 0));
+    notify_now(entry, 0, port_t'(PORT));
+    notify_now(entry, 1, port_t'(PORT));
+    k = entry_of(entry);
+    check(k >= 0 && !m_blocked[k], "entry ready for the reentry test");
+
+    // one cell, then eight to IN_XOFF
+    ack_percent = 0;
+    send(turns(4, 1, 0), 1);
+    send(turns(4, 1, 1), 32);
+    check(m_link_xoff[k] && m_xoff_owed[k], "link Xoff at IN_XOFF");
+    xoff_before = xoff_words;
+    xon_before = xon_words;
+    ack_percent = 100;
+    while (xoff_words == xoff_before) step();
+    taken_at = cycle;
+    ack_percent = 0;
+
+    // the one-cell packet leaves, the XON waits
+    grants_before = grants;
+    grant_enable = 1;
+    grant_percent = 100;
+    while (grants == grants_before) step();
+    grant_enable = 0;
+    while (!m_xon_owed[k]) step();
+    send(turns(4, 1, 2), 1);
+    check(m_link_xoff[k] && !m_xon_owed[k] && m_xoff_owed[k], $sformatf(
+          "back in link Xoff with the XON dropped, %0d cycles after the XOFF", cycle - taken_at));
+    check(cycle - taken_at < CTRL_MIN_GAP, "reentry inside the gap");
+    ack_percent = 100;
+    run(2 * CTRL_MIN_GAP);
+    check(xoff_words == xoff_before + 2 && xon_words == xon_before, $sformatf(
+          "%0d XOFF and %0d XON words after the reentry, expected 2 and 0",
+          xoff_words - xoff_before, xon_words - xon_before));
+    iso_end("xoff reentry");
+    cfg_iso_en = 1'b0;
+  endtask
+
+  // RANDOM: SAQS FLAPPING AROUND THEIR THRESHOLDS
+  // With IN_XON one cell below IN_XOFF a SAQ often comes back to IN_XOFF while its XON is
+  // still owed, and its XOFF must then keep the gap.
+  task automatic xoff_flap_test();
+    for (int xoff = 2; xoff <= 8; xoff++) iso_random_test(4000, xoff, xoff - 1, 10);
   endtask
 
   // CAM UNIT TEST
@@ -3370,6 +3454,8 @@ module inq_tb;
   end
 
   // MAIN
+  string only;
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     trace = $test$plusargs("trace");
@@ -3383,6 +3469,20 @@ module inq_tb;
     repeat (5) @(posedge clk);
     #1;
     rst_n = 1'b1;
+    if ($value$plusargs("test=%s", only)) begin
+      stepping = 1;
+      run(600);
+      drain("warm-up");
+      if (only == "xoff_reentry") begin
+        xoff_reentry_test();
+        xoff_flap_test();
+      end
+      else fail($sformatf("unknown test %s", only));
+      $display("isolation: %0d XOFF and %0d XON words", xoff_words, xon_words);
+      $display("%0d passed, %0d failed", passed, failed);
+      if (failed != 0) $fatal(1, "inq_tb failed");
+      $finish;
+    end
     cam_test(3000);
     cam_repair_source_test(1);
     cam_repair_source_test(2);
