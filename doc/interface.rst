@@ -1193,7 +1193,8 @@ syndrome. The register block captures the first one and counts them per port
    * - ``FENCED_DROP``
      - A packet for a fenced output was discarded at its queue head, by the
        fence rule or by a grant that the allocator made with the discard
-       flag. At an input the address is the queue number.
+       flag. The address is the queue number. An output numbers its normal
+       queue 0 and SAQ 0 to 3 as 1 to 4.
 
 The CAM parity of every entry is checked on each lookup and by a background
 scrub that visits every entry at least once per 16 cycles. An input entry
@@ -1230,9 +1231,13 @@ discarded. A head that times out in the buffer is discarded like a known-bad
 head. A head that times out after its dequeue is dropped there, and if its
 payload read has begun the rows are read and thrown away. Either way its
 cells go back to the allocator's count and its queue's dequeue count
-advances.
+advances. Discards at an output that fall in the same cycle are counted and
+reported one per cycle, in the cycles that follow.
 
-Every event is counted in the ``ERRORS`` count of its port. The
+Every event is counted in the ``ERRORS`` count of its port. An output
+reports its ``HOL_TIMEOUT`` and ``FENCED_DROP`` events beside its other
+events, so it can report two in one cycle, and then the other event is
+captured. The
 ``HOL_TIMEOUT``, ``CAM_PARITY``, ``CAM_LOST`` and ``FLUSH_DROP`` events and the
 five audit codes are also counted per port in the RAS counts (see Registers).
 

@@ -14,7 +14,8 @@ module pc_outq
     pc_notify_if.src notify,
     pc_stat_if.outq stat,
     pc_obs_if.outq obs,
-    pc_err_if.src err
+    pc_err_if.src err,
+    pc_err_if.src drop_err  // timeout and fence discards
 );
 
   localparam int CELL_W = $clog2(OUT_CELLS);
@@ -271,6 +272,7 @@ module pc_outq
   oq_t entry_q;
   logic discard_start;
   logic discard_hol;
+  logic discard_fenced;
   oq_t discard_q;
   logic [RECORD_W-1:0] discard_record;
   header_t load_hdr;
@@ -315,6 +317,7 @@ module pc_outq
       .rd_len          (rd_len),
       .rd_discard      (rd_discard),
       .discard_hol     (discard_hol),
+      .discard_fenced  (discard_fenced),
       .discard_q       (discard_q),
       .discard_record  (discard_record),
       .words_left      (words_left),
@@ -434,10 +437,10 @@ module pc_outq
   // DROP REPORTS
   logic report_valid;
   logic report_counted;
+  logic report_hol;
+  logic report_fenced;
   oq_t report_q;
   logic [RECORD_W-1:0] report_record;
-  logic hol_valid;
-  oq_t hol_q;
 
   pc_outq_purge #(
       .NSLOT(NSLOT)
@@ -454,6 +457,7 @@ module pc_outq
       .absorb_record ({beat_hdr.route, beat_hdr.fseq}),
       .discard_start (discard_start),
       .discard_hol   (discard_hol),
+      .discard_fenced(discard_fenced),
       .discard_q     (discard_q),
       .discard_record(discard_record),
       .sink_end      (sink_end),
@@ -476,10 +480,10 @@ module pc_outq
       .purge_q       (purge_q),
       .drop_valid    (drop_valid),
       .drop_q        (drop_q),
-      .hol_valid     (hol_valid),
-      .hol_q         (hol_q),
       .report_valid  (report_valid),
       .report_counted(report_counted),
+      .report_hol    (report_hol),
+      .report_fenced (report_fenced),
       .report_q      (report_q),
       .report_record (report_record)
   );
@@ -514,10 +518,18 @@ module pc_outq
       .ovf_lost        (ovf_lost),
       .refused_valid   (overflow_refused),
       .refused_addr    (refused_addr),
-      .hol_valid       (hol_valid),
-      .hol_q           (hol_q),
       .flush_valid     (fault_flush),
       .ev              (err.ev)
   );
+
+  // Discard events have a channel of their own and go out with their count, so none waits
+  // behind another event of the port.
+  always_comb begin
+    drop_err.ev = '0;
+    if (report_hol) drop_err.ev = error_event(UNIT_OUTQ, ERR_HOL_TIMEOUT, ERR_ADDR_W'(report_q));
+    if (report_fenced) begin
+      drop_err.ev = error_event(UNIT_OUTQ, ERR_FENCED_DROP, ERR_ADDR_W'(report_q));
+    end
+  end
 
 endmodule

@@ -39,6 +39,7 @@ module pc_outq_dequeue
     output plen_t rd_len,
     output logic rd_discard,
     output logic discard_hol,
+    output logic discard_fenced,
     output oq_t discard_q,
     output logic [RECORD_W-1:0] discard_record,
 
@@ -67,6 +68,7 @@ module pc_outq_dequeue
   header_t deq_hdr;
   logic sel_discard;
   logic sel_hol;
+  logic sel_fenced;
   cred_t pending_cells;
   logic [ROOM_W-1:0] pending_words;
   logic [ROOM_W-1:0] words_ahead;
@@ -105,7 +107,8 @@ module pc_outq_dequeue
       .deq_q         (deq_q),
       .deq_hdr       (deq_hdr),
       .sel_discard   (sel_discard),
-      .sel_hol       (sel_hol)
+      .sel_hol       (sel_hol),
+      .sel_fenced    (sel_fenced)
   );
 
   // START SLOTS
@@ -121,6 +124,7 @@ module pc_outq_dequeue
       .deq_hdr         (deq_hdr),
       .sel_discard     (sel_discard),
       .sel_hol         (sel_hol),
+      .sel_fenced      (sel_fenced),
       .slot_free       (slot_free),
       .slot_held       (held[NOQ+:NSLOT]),
       .hol_expired     (hol_expired),
@@ -133,6 +137,7 @@ module pc_outq_dequeue
       .rd_len          (rd_len),
       .rd_discard      (rd_discard),
       .discard_hol     (discard_hol),
+      .discard_fenced  (discard_fenced),
       .discard_q       (discard_q),
       .discard_record  (discard_record),
       .words_left      (words_left),

@@ -18,8 +18,6 @@ module pc_outq_err
     input logic [NOVF-1:0] ovf_lost,
     input logic refused_valid,
     input logic [ERR_ADDR_W-1:0] refused_addr,
-    input logic hol_valid,
-    input oq_t hol_q,
     input logic flush_valid,
     output err_event_t ev
 );
@@ -29,8 +27,7 @@ module pc_outq_err
   localparam int OVF_GONE_BASE = CAM_LOST_BASE + NSAQ;
   localparam int CAM_REPAIR_BASE = OVF_GONE_BASE + NOVF;
   localparam int OVF_REPAIR_BASE = CAM_REPAIR_BASE + NSAQ;
-  localparam int HOL_BASE = OVF_REPAIR_BASE + NOVF;
-  localparam int REFUSED_BIT = HOL_BASE + NOQ;
+  localparam int REFUSED_BIT = OVF_REPAIR_BASE + NOVF;
   localparam int SOURCES = REFUSED_BIT + 1;
 
   logic [SOURCES-1:0] raise;
@@ -45,7 +42,6 @@ module pc_outq_err
     raise[OVF_GONE_BASE+:NOVF] = ovf_lost;
     if (cam_repair_valid) raise[CAM_REPAIR_BASE+int'(cam_repair_index)] = 1'b1;
     if (ovf_repair_valid) raise[OVF_REPAIR_BASE+int'(ovf_repair_index)] = 1'b1;
-    if (hol_valid && int'(hol_q) < NOQ) raise[HOL_BASE+int'(hol_q)] = 1'b1;
     raise[REFUSED_BIT] = refused_valid;
   end
 
@@ -58,9 +54,6 @@ module pc_outq_err
     for (int i = 0; i < NOVF; i++) begin
       entry[OVF_GONE_BASE+i]   = error_event(UNIT_OUTQ, ERR_CAM_LOST, ERR_ADDR_W'(OVF_ADDR + i));
       entry[OVF_REPAIR_BASE+i] = error_event(UNIT_OUTQ, ERR_CAM_PARITY, ERR_ADDR_W'(OVF_ADDR + i));
-    end
-    for (int q = 0; q < NOQ; q++) begin
-      entry[HOL_BASE+q] = error_event(UNIT_OUTQ, ERR_HOL_TIMEOUT, ERR_ADDR_W'(q));
     end
     entry[REFUSED_BIT] = error_event(UNIT_OUTQ, ERR_ALLOC_REFUSED, refused_held);
   end

@@ -42,7 +42,8 @@ module pc_outq_pick
     output oq_t deq_q,
     output header_t deq_hdr,
     output logic sel_discard,
-    output logic sel_hol
+    output logic sel_hol,
+    output logic sel_fenced
 );
 
   localparam int LOOKAHEAD_WORDS = 4;
@@ -194,6 +195,7 @@ module pc_outq_pick
       sel_q <= pick_q;
       sel_discard <= |(discard_ok & pick_onehot);
       sel_hol <= |(hol_discard & pick_onehot & ~(head_bad & ~blocked)) && !fenced;
+      sel_fenced <= |(discard_ok & pick_onehot) && fenced;
     end
   end
 

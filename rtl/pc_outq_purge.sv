@@ -2,8 +2,10 @@
 module pc_outq_purge
   import pc_pkg::*;
 #(
-    parameter  int NSLOT    = 2,
-    localparam int RECORD_W = ROUTE_W + FSEQ_W  // route, then flow sequence
+    parameter  int NSLOT        = 2,
+    localparam int RECORD_W     = ROUTE_W + FSEQ_W,         // route, then flow sequence
+    localparam int REPORT_DEPTH = 4,
+    localparam int QUEUED_W     = $clog2(REPORT_DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,6 +23,7 @@ module pc_outq_purge
     // DISCARDS
     input logic discard_start,
     input logic discard_hol,
+    input logic discard_fenced,
     input oq_t discard_q,
     input logic [RECORD_W-1:0] discard_record,
     input logic sink_end,
@@ -47,10 +50,10 @@ module pc_outq_purge
     // RESULTS
     output logic drop_valid,  // a purged or absorbed packet leaves its queue's count
     output oq_t drop_q,
-    output logic hol_valid,
-    output oq_t hol_q,
-    output logic report_valid,  // registered
+    output logic report_valid,  // one report per cycle, from flops
     output logic report_counted,
+    output logic report_hol,
+    output logic report_fenced,
     output oq_t report_q,
     output logic [RECORD_W-1:0] report_record
 );
@@ -75,6 +78,7 @@ module pc_outq_purge
   logic purge_any;
   logic purge_take;
   logic [RECORD_W-1:0] purge_record;
+  logic [QUEUED_W-1:0] queued;  // reports waiting, the first one shown
 
   // The record is chosen with the queue rather than indexed by it, because the queue number
   // has room for more queues than there are.
@@ -92,7 +96,7 @@ module pc_outq_purge
   assign flush_start = flush_now && !flush_seen;
   assign lost_pick = !lost_slot[0];
   assign purge_any = lost_cur || lost_end || (lost_slot != '0) || (record_left != '0);
-  assign purge_take = purging && !absorb && !flush_start;
+  assign purge_take = purging && !absorb && !flush_start && (queued == '0);
   assign purging_next = flush_now || (purging && purge_any);
   assign purge_pop   = purge_take && !lost_cur && !lost_end && (lost_slot == '0)
       && (record_left != '0);
@@ -149,64 +153,103 @@ module pc_outq_purge
   assign drop_q = absorb_counted ? absorb_q : purge_q;
 
   // REPORTS
-  // An arrival cannot wait, so it takes the report of its cycle and the purge waits.
-  logic next_valid;
-  logic next_counted;
-  oq_t next_q;
-  logic [RECORD_W-1:0] next_record;
+  // An arrival taken and thrown away, a discard and the end of a sunk packet can meet in one
+  // cycle. Each is queued and reported in a cycle of its own, and the purge waits while any
+  // report waits. A queue head leaves at most every second cycle, so the queue drains.
+  localparam int SOURCES = 4;  // absorb, discard, sink, purge
+  localparam int NEED_W = $clog2(REPORT_DEPTH + SOURCES);
+
+  typedef struct packed {
+    logic counted;
+    logic hol;
+    logic fenced;
+    oq_t q;
+    logic [RECORD_W-1:0] record;
+  } report_t;
+
+  report_t [REPORT_DEPTH-1:0] queue;  // entry 0 is reported
+  logic [SOURCES-1:0] new_valid;
+  report_t [SOURCES-1:0] new_report;
+  report_t purge_report;
+  report_t [REPORT_DEPTH-1:0] queue_next;
+  logic [NEED_W-1:0] report_need;  // entries after this cycle, never past REPORT_DEPTH
 
   always_comb begin
-    next_valid = 1'b1;
-    next_counted = 1'b1;
-    next_q = discard_q;
-    next_record = discard_record;
-    if (absorb) begin
-      next_valid = absorb_header;
-      next_counted = absorb_counted;
-      next_q = absorb_q;
-      next_record = absorb_record;
-    end else if (discard_start) begin
-      next_q = discard_q;
-    end else if (sink_end) begin
-      next_q = sink_q;
-      next_record = sink_record;
-    end else if (purge_take && lost_cur) begin
-      next_counted = purge_fault;
-      next_q = lost_cur_q;
-      next_record = lost_cur_record;
-    end else if (purge_take && lost_end) begin
-      next_counted = purge_fault;
-      next_q = lost_end_q;
-      next_record = lost_end_record;
-    end else if (purge_take && (lost_slot != '0)) begin
-      next_counted = purge_fault;
-      next_q = lost_slot_q[lost_pick];
-      next_record = lost_slot_record[lost_pick];
-    end else if (purge_pop) begin
-      next_counted = purge_fault;
-      next_q = purge_q;
-      next_record = purge_record;
-    end else begin
-      next_valid = 1'b0;
+    purge_report = '{
+        counted: purge_fault,
+        hol: 1'b0,
+        fenced: 1'b0,
+        q: purge_q,
+        record: purge_record
+    };
+    if (lost_cur) begin
+      purge_report.q = lost_cur_q;
+      purge_report.record = lost_cur_record;
+    end else if (lost_end) begin
+      purge_report.q = lost_end_q;
+      purge_report.record = lost_end_record;
+    end else if (lost_slot != '0) begin
+      purge_report.q = lost_slot_q[lost_pick];
+      purge_report.record = lost_slot_record[lost_pick];
     end
   end
 
-  assign hol_valid = (discard_start && discard_hol) || sink_end;
-  assign hol_q = discard_start ? discard_q : sink_q;
+  always_comb begin
+    new_valid[0] = absorb && absorb_header;
+    new_report[0] = '{
+        counted: absorb_counted,
+        hol: 1'b0,
+        fenced: 1'b0,
+        q: absorb_q,
+        record: absorb_record
+    };
+    new_valid[1] = discard_start;
+    new_report[1] = '{
+        counted: 1'b1,
+        hol: discard_hol,
+        fenced: discard_fenced,
+        q: discard_q,
+        record: discard_record
+    };
+    new_valid[2] = sink_end;
+    new_report[2] = '{counted: 1'b1, hol: 1'b1, fenced: 1'b0, q: sink_q, record: sink_record};
+    new_valid[3] = purge_take && purge_any;
+    new_report[3] = purge_report;
+  end
+
+  // Shift out the reported entry and append the new ones in source order.
+  always_comb begin
+    for (int i = 0; i < REPORT_DEPTH - 1; i++) queue_next[i] = queue[i+1];
+    queue_next[REPORT_DEPTH-1] = queue[REPORT_DEPTH-1];
+    report_need = (queued == '0) ? '0 : NEED_W'(queued) - NEED_W'(1);
+    for (int n = 0; n < SOURCES; n++) begin
+      if (new_valid[n]) begin
+        for (int i = 0; i < REPORT_DEPTH; i++) begin
+          if (report_need == NEED_W'(i)) queue_next[i] = new_report[n];
+        end
+        report_need = report_need + NEED_W'(1);
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      report_valid   <= 1'b0;
-      report_counted <= 1'b0;
+      queued <= '0;
     end else begin
-      report_valid   <= next_valid;
-      report_counted <= next_valid && next_counted;
+      queued <= (report_need > NEED_W'(REPORT_DEPTH)) ? QUEUED_W'(REPORT_DEPTH)
+          : QUEUED_W'(report_need);
     end
   end
 
   always_ff @(posedge clk) begin
-    report_q <= next_q;
-    report_record <= next_record;
+    queue <= queue_next;
   end
+
+  assign report_valid = queued != '0;
+  assign report_counted = report_valid && queue[0].counted;
+  assign report_hol = report_valid && queue[0].hol;
+  assign report_fenced = report_valid && queue[0].fenced;
+  assign report_q = queue[0].q;
+  assign report_record = queue[0].record;
 
 endmodule

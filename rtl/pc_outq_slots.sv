@@ -18,6 +18,7 @@ module pc_outq_slots
     input header_t deq_hdr,
     input logic sel_discard,
     input logic sel_hol,
+    input logic sel_fenced,
     output logic slot_free,
 
     // HOLD AND TIMEOUT
@@ -34,6 +35,7 @@ module pc_outq_slots
     output plen_t rd_len,
     output logic rd_discard,
     output logic discard_hol,
+    output logic discard_fenced,
     output oq_t discard_q,
     output logic [RECORD_W-1:0] discard_record,
 
@@ -78,6 +80,7 @@ module pc_outq_slots
   logic [NSLOT-1:0] slot_discard;
   logic [NSLOT-1:0] slot_drop;  // timed out after the dequeue
   logic [NSLOT-1:0] slot_hol;
+  logic [NSLOT-1:0] slot_fenced;  // discarded because the port was fenced
   logic [NSLOT-1:0] slot_started;
   logic [NSLOT-1:0] slot_hdr_sent;
   logic [NSLOT-1:0] slot_gone;
@@ -128,6 +131,7 @@ module pc_outq_slots
   assign rd_len = start_entry.hdr.len;
   assign rd_discard = rd_start && slot_gone[start_slot];
   assign discard_hol = slot_hol[start_slot];
+  assign discard_fenced = slot_fenced[start_slot];
   assign discard_q = start_entry.q;
   assign discard_record = {start_entry.hdr.route, start_entry.hdr.fseq};
 
@@ -175,6 +179,7 @@ module pc_outq_slots
         slot_discard[s] <= sel_discard;
         slot_drop[s] <= 1'b0;
         slot_hol[s] <= sel_hol;
+        slot_fenced[s] <= sel_fenced;
         slot_started[s] <= 1'b0;
         slot_hdr_sent[s] <= header_from_deq;
       end else begin

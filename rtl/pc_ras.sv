@@ -13,6 +13,8 @@ module pc_ras
 
   localparam int PORT_UNITS = 5;  // lrx, ltx, fc, inq, outq
   localparam int PORT_SOURCES = NPORT * PORT_UNITS;
+  localparam int OUTQ_UNIT = 4;
+  localparam int DROP_BASE = PORT_SOURCES + 2;  // discard events of each output, if present
   localparam int COUNT_W = 16;
   localparam int INC_W = 3;
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
@@ -50,7 +52,19 @@ module pc_ras
     end
   end
 
+  // DISCARD EVENTS OF THE OUTPUTS
+  err_event_t [NPORT-1:0] drop_q;
+
+  for (genvar p = 0; p < NPORT; p++) begin : g_drop
+    if (DROP_BASE + p < NERR) begin : g_used
+      assign drop_q[p] = event_q[DROP_BASE+p];
+    end else begin : g_none
+      assign drop_q[p] = '0;
+    end
+  end
+
   // FIRST EVENT BY SOURCE NUMBER
+  // A discard event of an output ranks just behind the other event of its output queues.
   logic any_event;
   err_event_t first_event;
   port_t first_port;
@@ -58,7 +72,11 @@ module pc_ras
   always_comb begin
     first_event = '0;
     first_port  = '0;
-    for (int i = NERR - 1; i >= 0; i--) begin
+    for (int i = DROP_BASE - 1; i >= 0; i--) begin
+      if (i < PORT_SOURCES && i % PORT_UNITS == OUTQ_UNIT && drop_q[i/PORT_UNITS].valid) begin
+        first_event = drop_q[i/PORT_UNITS];
+        first_port  = port_t'(i / PORT_UNITS);
+      end
       if (event_q[i].valid) begin
         first_event = event_q[i];
         first_port  = (i < PORT_SOURCES) ? port_t'(i / PORT_UNITS) : '0;
@@ -106,6 +124,7 @@ module pc_ras
           end
         end
       end
+      if (drop_q[p].valid) increment = increment + INC_W'(1);
     end
 
     assign sum = (ras.err_count_clear[p] ? '0 : {1'b0, ras.err_count[p]}) + (COUNT_W + 1)'(increment);
@@ -133,6 +152,9 @@ module pc_ras
           if (event_q[p*PORT_UNITS+u].valid && is_kind(event_q[p*PORT_UNITS+u].code, k)) begin
             kind_increment = kind_increment + INC_W'(1);
           end
+        end
+        if (drop_q[p].valid && is_kind(drop_q[p].code, k)) begin
+          kind_increment = kind_increment + INC_W'(1);
         end
       end
 

@@ -29,6 +29,7 @@ module pc_switch
 );
 
   localparam int NERR = NPORT * 5 + 2;  // five per port, then allocator and crossbar
+  localparam int NRAS = NERR + NPORT;  // then the discard events of each output
 
   pc_cfg_if cfg ();
   pc_ras_if ras ();
@@ -43,6 +44,8 @@ module pc_switch
   pc_stat_if stat[NPORT] ();
   pc_obs_if obs[NPORT] ();
   pc_err_if err[NERR] ();
+  pc_err_if drop_err[NPORT] ();
+  pc_err_if ras_err[NRAS] ();
 
   // PORTS
   for (genvar p = 0; p < NPORT; p++) begin : g_port
@@ -118,17 +121,18 @@ module pc_switch
     pc_outq #(
         .PORT(p)
     ) u_outq (
-        .clk   (clk),
-        .rst_n (rst_n),
-        .cfg   (cfg),
-        .beat  (beat_out[p]),
-        .room  (room[p]),
-        .pkt   (txpkt),
-        .ctl   (linkctl),
-        .notify(notify_req[p]),
-        .stat  (stat[p]),
-        .obs   (obs[p]),
-        .err   (err[p*5+4])
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .cfg     (cfg),
+        .beat    (beat_out[p]),
+        .room    (room[p]),
+        .pkt     (txpkt),
+        .ctl     (linkctl),
+        .notify  (notify_req[p]),
+        .stat    (stat[p]),
+        .obs     (obs[p]),
+        .err     (err[p*5+4]),
+        .drop_err(drop_err[p])
     );
   end
 
@@ -161,13 +165,22 @@ module pc_switch
       .bcast(notify_bcast)
   );
 
+  // ERROR EVENTS
+  for (genvar i = 0; i < NERR; i++) begin : g_err
+    assign ras_err[i].ev = err[i].ev;
+  end
+
+  for (genvar p = 0; p < NPORT; p++) begin : g_drop_err
+    assign ras_err[NERR+p].ev = drop_err[p].ev;
+  end
+
   pc_ras #(
-      .NERR(NERR)
+      .NERR(NRAS)
   ) u_ras (
       .clk  (clk),
       .rst_n(rst_n),
       .cfg  (cfg),
-      .err  (err),
+      .err  (ras_err),
       .ras  (ras)
   );
 

@@ -2,10 +2,11 @@
 module pc_outq_chk
   import pc_pkg::*;
 #(
-    localparam int GRANT_CNT_W = 4,
-    localparam int FLAG_CNT_W  = 7,
-    localparam int NSLOT       = 2,  // start slots of pc_outq
-    localparam int ROOM_W      = REPLAY_W + 1
+    localparam int GRANT_CNT_W  = 4,
+    localparam int FLAG_CNT_W   = 7,
+    localparam int NSLOT        = 2,            // start slots of pc_outq
+    localparam int REPORT_DEPTH = 4,            // drop reports pc_outq_purge can hold
+    localparam int ROOM_W       = REPLAY_W + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,9 +19,7 @@ module pc_outq_chk
     input logic lost_now,  // a valid CAM entry is lost
     input logic [15:0] hol_timeout,
     input logic [NOQ-1:0] hol_expired,
-    input logic absorb_header,
-    input logic discard_start,
-    input logic sink_end,
+    input logic [2:0] report_need,  // drop reports waiting after this cycle
 
     // CROSSBAR AND GRANTS
     input logic beat_valid,
@@ -233,8 +232,9 @@ module pc_outq_chk
   assert property (fault_flush || purging || lost_any |-> !room_ready);
   a_purge_no_enqueue :
   assert property (purging |-> !enq_valid);
-  a_one_report :
-  assert property ($onehot0({absorb_header, discard_start, sink_end}));
+  // Drops that meet in one cycle are queued, and none may find the queue full.
+  a_report_room :
+  assert property (report_need <= 3'(REPORT_DEPTH));
   a_timeout_off :
   assert property (hol_timeout == '0 |=> hol_expired == '0);
 
@@ -274,9 +274,7 @@ bind pc_outq pc_outq_chk u_pc_outq_chk (
     .lost_now        ((cam_valid & cam_lost) != '0),
     .hol_timeout     (cfg.hol_timeout),
     .hol_expired     (hol_expired),
-    .absorb_header   (absorb && header_beat),
-    .discard_start   (discard_start),
-    .sink_end        (sink_end),
+    .report_need     (u_purge.report_need),
     .beat_valid      (beat.valid),
     .beat_sop        (beat.sop),
     .beat_eop        (beat.eop),

@@ -16,6 +16,7 @@ module pc_outq_purge_flush
     input logic [RECORD_W-1:0] absorb_record,
     input logic discard_start,
     input logic discard_hol,
+    input logic discard_fenced,
     input oq_t discard_q,
     input logic [RECORD_W-1:0] discard_record,
     input logic sink_end,
@@ -38,10 +39,10 @@ module pc_outq_purge_flush
     output oq_t purge_q,
     output logic drop_valid,
     output oq_t drop_q,
-    output logic hol_valid,
-    output oq_t hol_q,
     output logic report_valid,
     output logic report_counted,
+    output logic report_hol,
+    output logic report_fenced,
     output oq_t report_q,
     output logic [RECORD_W-1:0] report_record
 );
@@ -79,6 +80,7 @@ module pc_outq_purge_flush
       .absorb_record(absorb_record),
       .discard_start(discard_start),
       .discard_hol(discard_hol),
+      .discard_fenced(discard_fenced),
       .discard_q(discard_q),
       .discard_record(discard_record),
       .sink_end(sink_end),
@@ -101,10 +103,10 @@ module pc_outq_purge_flush
       .purge_q(purge_q),
       .drop_valid(drop_valid),
       .drop_q(drop_q),
-      .hol_valid(hol_valid),
-      .hol_q(hol_q),
       .report_valid(report_valid),
       .report_counted(report_counted),
+      .report_hol(report_hol),
+      .report_fenced(report_fenced),
       .report_q(report_q),
       .report_record(report_record)
   );

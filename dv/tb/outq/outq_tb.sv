@@ -47,22 +47,24 @@ module outq_tb;
   pc_notify_if notify ();
   pc_stat_if stat ();
   pc_err_if err ();
+  pc_err_if drop_err ();
   pc_obs_if obs ();
 
   pc_outq #(
       .PORT(PORT)
   ) dut (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .cfg   (cfg),
-      .beat  (beat),
-      .room  (room),
-      .pkt   (pkt),
-      .ctl   (ctl),
-      .notify(notify),
-      .stat  (stat),
-      .obs   (obs),
-      .err   (err)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .cfg     (cfg),
+      .beat    (beat),
+      .room    (room),
+      .pkt     (pkt),
+      .ctl     (ctl),
+      .notify  (notify),
+      .stat    (stat),
+      .obs     (obs),
+      .err     (err),
+      .drop_err(drop_err)
   );
 
   always #5 clk = ~clk;
@@ -118,6 +120,7 @@ module outq_tb;
   bit hold_grants = 1'b0;  // the allocator makes no grant to a port in reset
   int only_flow = -1;
   int cancel_rate = 0;
+  bit all_may_drop = 1'b0;  // a timeout may take any packet
   bit xbar_hold = 1'b0;  // the crossbar starts no new packet
   int beat_wait_lo = 3;
   int beat_wait_hi = 6;
@@ -254,7 +257,7 @@ module outq_tb;
     p.cancel = cancel;
     p.crc = $urandom;
     foreach (p.words[w]) p.words[w] = {$urandom, $urandom};
-    p.may_drop = bad || cancel;
+    p.may_drop = bad || cancel || all_may_drop;
     p.flushed = 1'b0;
     p.faulted = 1'b0;
     p.started = 1'b0;
@@ -609,6 +612,9 @@ module outq_tb;
   int err_count[32];
   int err_last_addr[32];
   bit expect_ras = 1'b0;  // a directed test checks the events it causes
+  bit expect_fence = 1'b0;  // fenced drops are expected
+  int fence_report_q[$];  // queues named by drop reports while fenced
+  int fence_event_q[$];  // queues named by fenced drop events
 
   always @(posedge clk) begin
     if (rst_n && obs.out_drop) begin
@@ -631,12 +637,30 @@ module outq_tb;
         reported[seq] = 1'b1;
         report_cycle[seq] = cycle;
       end
+      if (expect_fence) fence_report_q.push_back(int'(obs.out_drop_q));
     end
     if (rst_n && err.ev.valid) begin
       err_count[int'(err.ev.code)]++;
       err_last_addr[int'(err.ev.code)] = int'(err.ev.addr);
     end
+    if (rst_n && drop_err.ev.valid) begin
+      check(drop_err.ev.unit == UNIT_OUTQ, "discard event from another unit");
+      err_count[int'(drop_err.ev.code)]++;
+      err_last_addr[int'(drop_err.ev.code)] = int'(drop_err.ev.addr);
+      if (drop_err.ev.code == ERR_FENCED_DROP) fence_event_q.push_back(int'(drop_err.ev.addr));
+    end
   end
+
+  // Fenced drop events name the queues of the drop reports, in any order.
+  task automatic fence_events_match(input string phase);
+    fence_report_q.sort();
+    fence_event_q.sort();
+    check(fence_report_q == fence_event_q, $sformatf(
+          "%s: %0d fenced drop events for %0d drop reports", phase, fence_event_q.size(),
+          fence_report_q.size()));
+    fence_report_q.delete();
+    fence_event_q.delete();
+  endtask
 
   // COVERAGE COUNTS
   int saq_grants = 0;
@@ -739,6 +763,15 @@ module outq_tb;
         other_errors++;
         $display("cycle %0d: error event %s from unit %0d, address %h", cycle, err.ev.code.name(),
                  err.ev.unit, err.ev.addr);
+      end
+    end
+    if (rst_n && drop_err.ev.valid) begin
+      if (expect_ras && drop_err.ev.code == ERR_HOL_TIMEOUT) begin
+      end else if (expect_fence && drop_err.ev.code == ERR_FENCED_DROP) begin
+      end else begin
+        other_errors++;
+        $display("cycle %0d: discard event %s, address %h", cycle, drop_err.ev.code.name(),
+                 drop_err.ev.addr);
       end
     end
     if (rst_n && notify.valid && notify.ready) begin
@@ -2757,6 +2790,113 @@ module outq_tb;
     clear_tables("overflow entry against a release");
   endtask
 
+  // DIRECTED: FENCED DISCARDS
+  // Packets queued when the port is fenced are discarded, and each is counted and reported as
+  // a fenced drop that names its queue. Both flows are held by link Xoffs, so none has started.
+  task automatic test_fence_drop();
+    localparam int PACKETS = 6;
+    prefix_t prefix_f;
+    prefix_t prefix_g;
+    int obs_before;
+    int drops_before;
+    int fenced_before;
+    int seen;
+    $display("cycle %0d: fenced discards", cycle);
+    prefix_f = make_prefix(flow_route[FLOW_F], 1);
+    prefix_g = make_prefix(flow_route[FLOW_G], 1);
+    xoff(prefix_f);
+    xoff(prefix_g);
+    wait_cycles(10);
+    check(entry_of(prefix_f) >= 0 && entry_of(prefix_g) >= 0,
+          "no isolation queues for the fence test");
+    for (int n = 0; n < PACKETS; n++) begin
+      grant_now(n % 2 == 0 ? FLOW_G : FLOW_F, $urandom_range(32, 1), n);
+      packets[last_grant].may_drop = 1'b1;
+    end
+    wait_cycles(100);
+    obs_before = obs_drops;
+    drops_before = drop_events;
+    fenced_before = err_count[ERR_FENCED_DROP];
+    expect_fence = 1'b1;
+    cfg.port_fence[PORT] <= 1'b1;
+    wait_cycles(100);
+    seen = obs_drops - obs_before;
+    check(seen == PACKETS, $sformatf("%0d of %0d packets dropped at the fence", seen, PACKETS));
+    check(drop_events - drops_before == seen, $sformatf(
+          "%0d counted drops for %0d drop reports", drop_events - drops_before, seen));
+    check(err_count[ERR_FENCED_DROP] - fenced_before == seen, $sformatf(
+          "%0d fenced drop events for %0d drop reports", err_count[ERR_FENCED_DROP] - fenced_before,
+          seen));
+    cfg.port_fence[PORT] <= 1'b0;
+    expect_fence = 1'b0;
+    fence_events_match("fenced discards");
+    xon(prefix_f);
+    xon(prefix_g);
+    drain("fenced discards");
+  endtask
+
+  // RANDOM: TWO DROPS IN ONE CYCLE
+  // A head-of-queue timeout of 3 cycles, short and long packets at a high rate, a partner that
+  // frees one cell every 4 to 10 cycles of a buffer of 8 to 24 cells, and link Xoffs every few
+  // cycles. A head discarded in the buffer now and then meets the end of a timed-out packet
+  // whose rows are thrown away, and each must be counted and reported as a timeout.
+  int drop_pairs = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.discard_start && dut.sink_end) drop_pairs++;
+  end
+
+  task automatic test_drop_pair();
+    int obs_before;
+    int drops_before;
+    int hol_before;
+    int pairs_before;
+    $display("cycle %0d: two drops in one cycle", cycle);
+    expect_ras = 1'b1;
+    all_may_drop = 1'b1;
+    bad_rate = 0;
+    cancel_rate = 0;
+    grant_rate = 80;
+    ready_rate = 100;
+    cfg.hol_timeout <= 16'd3;
+    wait_cycles(5);
+    obs_before = obs_drops;
+    drops_before = drop_events;
+    hol_before = err_count[ERR_HOL_TIMEOUT];
+    pairs_before = drop_pairs;
+    granting = 1'b1;
+    for (int round = 0; round < 1500; round++) begin
+      int f;
+      max_len = ($urandom_range(1) == 0) ? 1 : 32;
+      credit_cap = $urandom_range(24, 8);
+      credit_rate = $urandom_range(25, 10);
+      ready_rate = $urandom_range(100, 20);
+      f = $urandom_range(NFLOW - 1);
+      if ($urandom_range(99) < 50) xoff(make_prefix(flow_route[f], 1));
+      else all_xon();
+      wait_cycles($urandom_range(40, 5));
+    end
+    all_xon();
+    drain("two drops in one cycle");
+    $display("two drops in one cycle: %0d drops, %0d cycles with a discard and a sink end",
+             obs_drops - obs_before, drop_pairs - pairs_before);
+    check(drop_pairs > pairs_before, "no discard met the end of a sunk packet");
+    check(drop_events - drops_before == obs_drops - obs_before, $sformatf(
+          "%0d counted drops for %0d drop reports", drop_events - drops_before,
+          obs_drops - obs_before));
+    check(err_count[ERR_HOL_TIMEOUT] - hol_before == obs_drops - obs_before, $sformatf(
+          "%0d timeout events for %0d drop reports", err_count[ERR_HOL_TIMEOUT] - hol_before,
+          obs_drops - obs_before));
+    cfg.hol_timeout <= 16'(DEF_HOL_TIMEOUT);
+    credit_cap = (1 << CRED_W) - 1;
+    credit_rate = 30;
+    ready_rate = 80;
+    all_may_drop = 1'b0;
+    max_len = 32;
+    wait_cycles(5);
+    expect_ras = 1'b0;
+  endtask
+
   task automatic finish();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "outq_tb failed");
@@ -2828,6 +2968,8 @@ module outq_tb;
         "ovf_move": test_ovf_move();
         "ovf_restart_full": test_ovf_restart_full();
         "ovf_move_release": test_ovf_move_release();
+        "fence_drop": test_fence_drop();
+        "drop_pair": test_drop_pair();
         "ovf_repair_source": begin
           test_ovf_repair_source(1);
           test_ovf_repair_source(2);
@@ -2965,11 +3107,14 @@ module outq_tb;
     wait_cycles(400);
     hold_grants = 1'b1;
     @(posedge clk);
+    expect_fence = 1'b1;
     cfg.port_fence[PORT] <= 1'b1;
     foreach (packets[s]) packets[s].may_drop = 1'b1;
     wait_cycles(300);
     check(dut.head_valid == '0, "fenced output still holds packets");
     cfg.port_fence[PORT] <= 1'b0;
+    expect_fence = 1'b0;
+    fence_events_match("fence");
     hold_grants = 1'b0;
     drain("fence");
 
