@@ -478,19 +478,21 @@ module pc_inq_iso
         link_xoff_next[k] = 1'b1;
         xoff_owed_next[k] = 1'b1;
         xon_owed_next[k]  = 1'b0;
-      end else if (resend[k]) begin
-        xoff_owed_next[k] = 1'b1;
+        if (!xon_held[k]) begin
+          gap_next[k] = GAP_W'(CTRL_MIN_GAP);
+        end else if (!gap_open[k]) begin
+          gap_next[k] = gap_count[k] + GAP_W'(1);
+        end
+      end else begin
+        if (resend[k]) xoff_owed_next[k] = 1'b1;
+        if (xoff_ack && !send_xon && send_index == IW'(k)) begin
+          gap_next[k] = '0;
+        end else if (!gap_open[k]) begin
+          gap_next[k] = gap_count[k] + GAP_W'(1);
+        end
       end
 
       // The gap also runs out of Xoff, and an XOFF taken as the entry leaves restarts it.
-      if (enter_xoff[k] && !xon_held[k]) begin
-        gap_next[k] = GAP_W'(CTRL_MIN_GAP);
-      end else if (xoff_ack && !send_xon && send_index == IW'(k)) begin
-        gap_next[k] = '0;
-      end else if (!gap_open[k]) begin
-        gap_next[k] = gap_count[k] + GAP_W'(1);
-      end
-
       if (leave_xoff[k]) begin
         link_xoff_next[k] = 1'b0;
         xoff_owed_next[k] = 1'b0;
