@@ -888,13 +888,15 @@ are still in the buffer. Both thresholds are compared with the count at the
 start of the cycle, and the commit adds the packet's cells to it. A SAQ that
 falls to ``IN_XON`` in the cycle in which a commit brings it to ``IN_XOFF``
 stays in link Xoff and owes no XON. A SAQ that reaches ``IN_XOFF`` again
-while its XON is still owed drops the owed XON and stays in link Xoff.
+while its XON is still owed drops the owed XON and stays in link Xoff, and
+its next XOFF keeps the gap.
 
 The 16-cycle gap of a SAQ is counted from the cycle in which flow control
-took its last XOFF. A resend that falls inside the gap is kept and goes out
-when the gap ends, and the first XOFF after entering link Xoff does not wait
-for the gap. The input asks flow control for one word at a time: an owed
-XON before an owed XOFF, and the lowest SAQ first. The request
+took its last XOFF, also while the SAQ is out of link Xoff. A resend that
+falls inside the gap is kept and goes out when the gap ends, and the first
+XOFF after entering link Xoff does not wait for the gap. The input asks
+flow control for one word at a time: an owed XON before an owed XOFF, and
+the lowest SAQ first. The request
 (``xoff_req``) stays up until flow control takes it, and the word it names
 may change while it waits. Flow control raises ``xoff_ack`` from a flop in
 the cycle after it sees the request, and takes the word shown in that
@@ -1208,7 +1210,8 @@ syndrome. The register block captures the first one and counts them per port
    * - ``FENCED_DROP``
      - A packet for a fenced output was discarded at its queue head, by the
        fence rule or by a grant that the allocator made with the discard
-       flag. At an input the address is the queue number.
+       flag. The address is the queue number. An output numbers its normal
+       queue 0 and SAQ 0 to 3 as 1 to 4.
 
 The CAM parity of every entry is checked on each lookup and by a background
 scrub that visits every entry at least once per 16 cycles. An input entry
@@ -1245,9 +1248,13 @@ discarded. A head that times out in the buffer is discarded like a known-bad
 head. A head that times out after its dequeue is dropped there, and if its
 payload read has begun the rows are read and thrown away. Either way its
 cells go back to the allocator's count and its queue's dequeue count
-advances.
+advances. Discards at an output that fall in the same cycle are counted and
+reported one per cycle, in the cycles that follow.
 
-Every event is counted in the ``ERRORS`` count of its port. The
+Every event is counted in the ``ERRORS`` count of its port. An output
+reports its ``HOL_TIMEOUT`` and ``FENCED_DROP`` events beside its other
+events, so it can report two in one cycle, and then the other event is
+captured. The
 ``HOL_TIMEOUT``, ``CAM_PARITY``, ``CAM_LOST`` and ``FLUSH_DROP`` events and the
 five audit codes are also counted per port in the RAS counts (see Registers).
 
