@@ -28,15 +28,16 @@ Registered output of a unit                max 7.29 ns (70%)
 Top-level port, at the switch or a unit    max 3.44 ns (33%), in and out
 Same-cycle port with share s               max (100 - s)% of the period
 ``obs`` ports of the queue units           max 0 ns
-``rst_n``                                  max 1.04 ns
+``rst_n``, at the switch and every unit    max 3.44 ns (33%), at ``pc_cbuf`` 3.13 ns (30%)
 Every port                                 min 0.2 ns
 Input drive                                ``sg13g2_buf_4``
 Output load                                0.02 pF
 =========================================  ==================================================
 
-There are no timing exceptions. ``rst_n`` comes from the chip's reset synchronizer beside the
-switch and must then reach every control flop through its buffer tree, so it is given a
-tenth of the period. The ``obs`` ports of ``pc_inq`` and ``pc_outq`` feed only the monitors of
+There are no timing exceptions. ``rst_n`` is a top-level port like the others, because every
+unit registers it before any logic and drives its own reset tree from that flop. The cell
+buffers take the registered reset of their queue unit, so their ``rst_n`` is a registered
+input. The ``obs`` ports of ``pc_inq`` and ``pc_outq`` feed only the monitors of
 the testbenches and are left unconnected in the switch, so a unit may use the whole period to
 reach them.
 

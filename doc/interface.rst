@@ -36,7 +36,8 @@ flop before any logic, and every output is driven from a flop.
    * - ``rst_n``
      - in
      - 1
-     - Synchronous reset, active low, resets the whole switch
+     - Synchronous reset, active low, resets the whole switch a cycle
+       later (see Chip reset)
    * - ``rx_data_i[p]``
      - in
      - 8 x 64
@@ -1396,8 +1397,8 @@ cases over six packets each.
 
 Reset and every flush write the null codeword into every cell-link and
 packet-link entry and each cell's index into the free list, one cell per
-cycle, so a buffer is ready C cycles after ``rst_n`` rises or its flush
-ends. Random power-up contents of the RAMs have no effect. A flush loses
+cycle, so a buffer is ready C + 1 cycles after ``rst_n`` rises or C cycles
+after its flush ends. Random power-up contents of the RAMs have no effect. A flush loses
 every packet in that buffer and no other. A packet whose payload is being
 read ends with a bad trailer.
 
@@ -1407,18 +1408,21 @@ Reset and fencing
 Chip reset
 ~~~~~~~~~~
 
-While ``rst_n`` is low every control state is reset. The transmitters send
-IDLE, ``phy_retrain_o`` and ``irq_o`` are low and the register block reads
-its reset values. No APB access may start while ``rst_n`` is low. In the
-first cycle after ``rst_n`` rises:
+Every unit registers ``rst_n`` before any logic, so the switch acts on it a
+cycle late. ``rst_n`` has no minimum width. From the second clock edge after
+``rst_n`` falls to the second edge after it rises, every control state holds
+its reset value. The transmitters then send IDLE, ``phy_retrain_o`` and
+``irq_o`` are low and the register block reads its reset values. No APB
+access may start while ``rst_n`` is low or in the first cycle after it
+rises. In the second cycle after ``rst_n`` rises:
 
 - An APB access completes normally and sees the reset values.
 - Each port whose ``phy_link_up_i`` is high starts the INIT exchange, and a
   received INIT is taken and answered.
 - The input buffers may still be building their free lists. The limit that a
   port advertises stays 0 until its input buffer is ready, and its first
-  nonzero limit goes out at most 512 cycles after reset, so no packet can
-  arrive before then.
+  nonzero limit goes out at most 513 cycles after ``rst_n`` rises, so no
+  packet can arrive before then.
 
 Port soft reset
 ~~~~~~~~~~~~~~~
@@ -1733,7 +1737,9 @@ Signals between units are registered by default. The sending unit drives
 such a signal from a register, or through a little logic behind its
 registers, and the receiving unit may use the rest of the period. Every
 top-level input goes into a register before any logic, and every top-level
-output comes from a register.
+output comes from a register. ``rst_n`` is registered in every unit, and
+``pc_cbuf`` takes the registered reset of its queue unit, so its ``rst_n`` is
+a registered port.
 
 .. list-table::
    :header-rows: 1

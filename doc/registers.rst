@@ -3,8 +3,9 @@ register is one aligned 32-bit word, and ``paddr[1:0]`` are ignored. The APB
 inputs are registered before any decode, so the slave inserts exactly one
 wait state: a transfer takes its setup cycle and two access cycles, and
 ``pready`` is high in the second access cycle only. ``pready``,
-``prdata`` and ``pslverr`` come from flops. ``pready`` is low while
-``rst_n`` is low, so no transfer completes in reset. A transfer whose setup
+``prdata`` and ``pslverr`` come from flops. ``pready`` is low while the
+register block is in reset (see Chip reset), so no transfer completes in
+reset. A transfer whose setup
 cycle fell in reset completes in the second cycle after its first access
 cycle out of reset.
 

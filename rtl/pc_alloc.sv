@@ -11,6 +11,13 @@ module pc_alloc
     pc_err_if.src err
 );
 
+  // CHIP RESET
+  // Every reset of the unit comes from this flop, so the unit leaves reset a cycle after rst_n
+  // rises.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
   // FLAT VIEW OF THE INTERFACES
   logic [NPORT-1:0][NIQ-1:0] head_valid;
   logic [NPORT-1:0][NIQ-1:0] head_eligible;
@@ -69,7 +76,7 @@ module pc_alloc
   oq_t   [NPORT-1:0] conn_oq;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) conn_valid <= '0;
+    if (!rst_n_q) conn_valid <= '0;
     else conn_valid <= output_grant_valid;
   end
 
@@ -120,7 +127,7 @@ module pc_alloc
   assign output_refusing = output_stale & ~port_fenced_last;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_q) begin
       port_blocked_last   <= '1;
       port_fenced_last    <= '0;
       output_blocked_last <= '1;
@@ -149,7 +156,7 @@ module pc_alloc
   // Each input keeps its own copy of the held grant, formed from the output arbiters' winners,
   // so the grant to the input queues starts at a flop instead of an OR of the outputs.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_q) begin
       input_held <= '0;
     end else begin
       for (int i = 0; i < NPORT; i++) begin
@@ -169,7 +176,7 @@ module pc_alloc
 
     pc_alloc_input u_input (
         .clk               (clk),
-        .rst_n             (rst_n),
+        .rst_n             (rst_n_q),
         .head_valid        (head_valid[i]),
         .head_eligible     (head_eligible[i]),
         .head_out          (head_out[i]),
@@ -207,7 +214,7 @@ module pc_alloc
         .PORT(o)
     ) u_output (
         .clk              (clk),
-        .rst_n            (rst_n),
+        .rst_n            (rst_n_q),
         .request_valid    (request_valid),
         .request_out      (request_out),
         .request_route    (request_route),

@@ -26,6 +26,13 @@ module pc_csr
     pc_stat_if.csr stat[NPORT]
 );
 
+  // CHIP RESET
+  // Every reset of the unit comes from this flop, so the unit leaves reset a cycle after rst_n
+  // rises.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
   // ADDRESS MAP
   localparam logic [11:0] ADDR_ID = 12'h000;
   localparam logic [11:0] ADDR_VERSION = 12'h004;
@@ -82,7 +89,7 @@ module pc_csr
   logic [11:0] addr;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) psel_q <= 1'b0;
+    if (!rst_n_q) psel_q <= 1'b0;
     else psel_q <= psel_i;
   end
 
@@ -218,7 +225,7 @@ module pc_csr
   logic error_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_q) begin
       read_data_q <= '0;
       error_q <= 1'b0;
       pready_q <= 1'b0;
@@ -251,7 +258,7 @@ module pc_csr
   assign transfer_write = start && pwrite_q && mapped && !read_only;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_q) begin
       global_hit_q <= 1'b0;
     end else begin
       global_hit_q <= transfer_write && !counter_page && !ras_count_page;
@@ -312,7 +319,7 @@ module pc_csr
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_q) begin
       count_bytes_q <= '0;
       errors_hit_q <= '0;
       ras_count_hit_q <= '0;
@@ -342,7 +349,7 @@ module pc_csr
 
   // CONFIGURATION
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_q) begin
       iso_en <= 1'b1;
       in_xoff <= cell_cnt_t'(DEF_XOFF_CELLS);
       in_xon <= cell_cnt_t'(DEF_XON_CELLS);
@@ -390,7 +397,7 @@ module pc_csr
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_q) begin
       port_rst   <= '0;
       port_fence <= '0;
     end else begin
@@ -446,7 +453,7 @@ module pc_csr
   ) & IRQ_MASK : irq_enable;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_q) begin
       irq_status  <= '0;
       link_up_q   <= '0;
       cap_valid_q <= 1'b0;
@@ -469,7 +476,7 @@ module pc_csr
 
     pc_csr_port u_count (
         .clk        (clk),
-        .rst_n      (rst_n),
+        .rst_n      (rst_n_q),
         .rx_pkt     (stat[p].rx_pkt),
         .rx_len     (stat[p].rx_len),
         .rx_discard (stat[p].rx_discard),

@@ -15,6 +15,13 @@ module pc_fc
     pc_err_if.src err
 );
 
+  // CHIP RESET
+  // Every reset of the unit comes from this flop, so the unit leaves reset a cycle after rst_n
+  // rises.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
   localparam int INIT_RESEND_CYCLES = 64;
   localparam int INIT_TIMER_W = $clog2(INIT_RESEND_CYCLES);
   localparam int GAP_W = $clog2(CTRL_MIN_GAP + 1);
@@ -40,7 +47,7 @@ module pc_fc
 
   logic srst;
 
-  assign srst = !rst_n || cfg.port_rst[PORT];
+  assign srst = !rst_n_q || cfg.port_rst[PORT];
 
   // PHY STATE
   // The PHY's link state is registered before any use, so a bring-up or a drop reaches the
@@ -509,7 +516,7 @@ module pc_fc
       .DEPTH(XQ_DEPTH)
   ) u_xoff_queue (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (rst_n_q),
       .clear    (cfg.port_rst[PORT]),
       .push     (xq_push),
       .push_data({bufstat.xoff_xon, bufstat.xoff_prefix}),

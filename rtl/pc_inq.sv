@@ -17,6 +17,13 @@ module pc_inq
     pc_err_if.src err
 );
 
+  // CHIP RESET
+  // Every reset of the unit, its cell buffer included, comes from this flop, so the unit
+  // leaves reset a cycle after rst_n rises.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
   localparam int CELL_W = IN_CELL_W;
 
   logic soft_rst;
@@ -140,7 +147,7 @@ module pc_inq
   // block, so that the reset reaches the beat outputs from a flop. The crossbar takes the
   // beats of the reset cycle itself, and a port-to-port path would not fit the unit budgets.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_q) begin
       soft_rst <= 1'b0;
       soft_rst_before <= 1'b0;
     end else begin
@@ -149,15 +156,15 @@ module pc_inq
     end
   end
 
-  assign flush = !rst_n || soft_rst;
-  assign soft_rst_next = rst_n && cfg.port_rst_next[PORT];
+  assign flush = !rst_n_q || soft_rst;
+  assign soft_rst_next = rst_n_q && cfg.port_rst_next[PORT];
 
   // The heads and the header responses see a port reset or a fence from the cycle after it is
   // set, so that no input of the unit reaches one of its outputs. The allocator grants nothing
   // to a port in reset or fenced in that cycle or the next, and the receiver is in reset too.
   always_ff @(posedge clk) begin
     flush_before <= flush;
-    if (!rst_n) fence_before <= '0;
+    if (!rst_n_q) fence_before <= '0;
     else fence_before <= cfg.port_fence;
   end
 
@@ -222,7 +229,7 @@ module pc_inq
       .N(NSAQ)
   ) u_cam (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (rst_n_q),
       .clear       (cam_clear),
       .set_valid   (saq_set_valid),
       .set_index   (saq_set_index),
@@ -267,7 +274,7 @@ module pc_inq
   // cannot be trusted until that entry has drained and been freed.
   pc_inq_lookup u_lookup (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (rst_n_q),
       .flush         (flush),
       .hdr_valid     (pkt.hdr_valid),
       .hdr           (pkt.hdr),
@@ -328,7 +335,7 @@ module pc_inq
       .UNIT (UNIT_INQ)
   ) u_cbuf (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (rst_n_q),
       .srst          (buf_srst),
       .ready         (buf_ready),
       .enq_valid     (enq_valid),
@@ -374,7 +381,7 @@ module pc_inq
       .PORT(PORT)
   ) u_dequeue (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (rst_n_q),
       .flush          (flush),
       .flush_before   (flush_before),
       .soft_rst       (soft_rst),
@@ -433,7 +440,7 @@ module pc_inq
       .CELL_W(CELL_W)
   ) u_xfer (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (rst_n_q),
       .soft_rst       (soft_rst),
       .soft_rst_next  (soft_rst_next),
       .buf_flush      (buf_flush),

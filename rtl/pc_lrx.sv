@@ -19,6 +19,13 @@ module pc_lrx
 
   import pc_crc_pkg::*;
 
+  // CHIP RESET
+  // Every reset of the unit comes from this flop, so the unit leaves reset a cycle after rst_n
+  // rises.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
   localparam int COUNT_W = PLEN_W + 1;
   localparam int TIMER_W = 16;
 
@@ -30,7 +37,7 @@ module pc_lrx
   } rx_state_e;
 
   logic srst;
-  assign srst = !rst_n || cfg.port_rst[PORT];
+  assign srst = !rst_n_q || cfg.port_rst[PORT];
 
   // INPUT REGISTER
   logic in_valid;

@@ -18,6 +18,13 @@ module pc_ltx
 
   import pc_crc_pkg::*;
 
+  // CHIP RESET
+  // Every reset of the unit comes from this flop, so the unit leaves reset a cycle after rst_n
+  // rises.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
   // CHECK FIELD OF A CONTROL WORD
   localparam int CHECKED_W = CW_TYPE_W + CW_BODY_W;
 
@@ -40,7 +47,7 @@ module pc_ltx
   } tx_state_e;
 
   logic srst;
-  assign srst = !rst_n || cfg.port_rst[PORT];
+  assign srst = !rst_n_q || cfg.port_rst[PORT];
 
   logic on_line;
   logic start_open;  // neither START nor CHARGE goes out in the cycle the sequences restart

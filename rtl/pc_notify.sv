@@ -9,6 +9,13 @@ module pc_notify
     pc_notify_if.bcast bcast
 );
 
+  // CHIP RESET
+  // Every reset of the unit comes from this flop, so the unit leaves reset a cycle after rst_n
+  // rises.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
   // REQUEST HOLD
   // Each output hands its request over on a registered ready. A request that loses the
   // arbitration waits in a one-entry hold, which covers the full rate of one output, because
@@ -34,7 +41,7 @@ module pc_notify
     assign req[o].ready = ready[o];
 
     always_ff @(posedge clk) begin
-      if (!rst_n) begin
+      if (!rst_n_q) begin
         hold_valid[o] <= 1'b0;
         ready[o] <= 1'b0;
       end else begin
@@ -63,7 +70,7 @@ module pc_notify
       .N(NPORT)
   ) u_arb (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (rst_n_q),
       .request    (request),
       .advance    (1'b1),
       .grant_valid(winner_valid),
@@ -95,7 +102,7 @@ module pc_notify
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_q) begin
       bcast_valid <= 1'b0;
     end else begin
       bcast_valid <= winner_valid;

@@ -17,6 +17,13 @@ module pc_outq
     pc_err_if.src err
 );
 
+  // CHIP RESET
+  // Every reset of the unit, its cell buffer included, comes from this flop, so the unit
+  // leaves reset a cycle after rst_n rises.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
   localparam int CELL_W = $clog2(OUT_CELLS);
   localparam int IW = $clog2(NSAQ);
   localparam int NSLOT = 2;  // packets dequeued and not yet started
@@ -31,11 +38,11 @@ module pc_outq
   // withdraws its grants against the registered flag. A grant in the flag's first cycle then
   // lands before the reset, like any other grant made ahead of it.
   always_ff @(posedge clk) begin
-    if (!rst_n) port_reset <= 1'b0;
+    if (!rst_n_q) port_reset <= 1'b0;
     else port_reset <= cfg.port_rst[PORT];
   end
 
-  assign unit_rst = !rst_n || port_reset;
+  assign unit_rst = !rst_n_q || port_reset;
   assign fenced   = cfg.port_fence[PORT];
 
   // BUFFER FAULT
@@ -111,7 +118,7 @@ module pc_outq
       .ORDER_W(ORDER_W)
   ) u_store (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (rst_n_q),
       .unit_rst        (unit_rst),
       .stream_rst      (stream_rst),
       .port_reset      (port_reset),
@@ -198,7 +205,7 @@ module pc_outq
       .COUNT_W(ORDER_W)
   ) u_saq (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (rst_n_q),
       .unit_rst        (unit_rst),
       .port_reset      (port_reset),
       .iso_en          (cfg.iso_en),
@@ -407,7 +414,7 @@ module pc_outq
 
   pc_outq_free u_free (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (rst_n_q),
       .flush_now    (flush_now),
       .grant_valid  (room.grant_valid),
       .grant_q      (room.grant_q),
@@ -443,7 +450,7 @@ module pc_outq
       .NSLOT(NSLOT)
   ) u_purge (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (rst_n_q),
       .flush_now     (flush_now),
       .fault_flush   (fault_flush),
       .port_reset    (port_reset),
@@ -503,7 +510,7 @@ module pc_outq
   // ERRORS
   pc_outq_err u_err (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (rst_n_q),
       .cbuf_err        (cbuf_err),
       .cam_repair_valid(cam_repair_valid),
       .cam_repair_index(cam_repair_index),

@@ -11,6 +11,13 @@ module pc_ras
     pc_ras_if.ras ras
 );
 
+  // CHIP RESET
+  // Every reset of the unit comes from this flop, so the unit leaves reset a cycle after rst_n
+  // rises.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
   localparam int PORT_UNITS = 5;  // lrx, ltx, fc, inq, outq
   localparam int PORT_SOURCES = NPORT * PORT_UNITS;
   localparam int COUNT_W = 16;
@@ -42,7 +49,7 @@ module pc_ras
 
   for (genvar i = 0; i < NERR; i++) begin : g_source
     always_ff @(posedge clk) begin
-      if (!rst_n) begin
+      if (!rst_n_q) begin
         event_q[i] <= '0;
       end else begin
         event_q[i] <= err[i].ev;
@@ -70,7 +77,7 @@ module pc_ras
 
   // CAPTURE
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_q) begin
       ras.cap_valid <= 1'b0;
       ras.cap_code <= ERR_NONE;
       ras.cap_unit <= UNIT_LRX;
@@ -111,7 +118,7 @@ module pc_ras
     assign sum = (ras.err_count_clear[p] ? '0 : {1'b0, ras.err_count[p]}) + (COUNT_W + 1)'(increment);
 
     always_ff @(posedge clk) begin
-      if (!rst_n) begin
+      if (!rst_n_q) begin
         ras.err_count[p] <= '0;
         ras.fence_req[p] <= 1'b0;
       end else begin
@@ -140,7 +147,7 @@ module pc_ras
           (COUNT_W + 1)'(kind_increment);
 
       always_ff @(posedge clk) begin
-        if (!rst_n) begin
+        if (!rst_n_q) begin
           ras.event_count[p][k] <= '0;
         end else begin
           ras.event_count[p][k] <= kind_sum[COUNT_W] ? COUNT_MAX : kind_sum[COUNT_W-1:0];

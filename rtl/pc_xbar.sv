@@ -11,6 +11,13 @@ module pc_xbar
     pc_err_if.src err
 );
 
+  // CHIP RESET
+  // Every reset of the unit comes from this flop, so the unit leaves reset a cycle after rst_n
+  // rises.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
   localparam int SLOT_W = $clog2(XBAR_PEND);
   localparam int COUNT_W = $clog2(XBAR_PEND + 1);
 
@@ -97,7 +104,7 @@ module pc_xbar
   logic [NPORT-1:0] grant_dropped;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) reset_seen <= '0;
+    if (!rst_n_q) reset_seen <= '0;
     else reset_seen <= cfg.port_rst;
   end
 
@@ -119,7 +126,7 @@ module pc_xbar
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_q) begin
       order_read <= '0;
       order_write <= '0;
       order_count <= '0;
@@ -225,7 +232,7 @@ module pc_xbar
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_q) begin
       read_slot <= '0;
       write_slot <= '0;
       slot_count <= '0;
@@ -271,7 +278,7 @@ module pc_xbar
   oq_t [NPORT-1:0] out_oq;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_q) begin
       out_valid <= '0;
     end else begin
       out_valid <= move | head_abort;

@@ -39,9 +39,12 @@ set_port_budget [concat [get_ports -quiet *_i] [get_ports -quiet *_o]] 67
 # so the unit may use the whole period to reach them.
 set_port_budget [get_ports -quiet obs.*] 100
 
-# The reset comes from the chip's reset synchronizer beside the switch and must leave most
-# of the period to the buffer tree behind it.
-set_input_delay -clock clk -max [expr {$clk_period * 0.10}] [get_ports rst_n]
+# RESET
+# Every unit registers rst_n before any logic, so it is a top-level port. The cell buffer
+# takes the registered reset of its queue unit and keeps the registered budget.
+if { ![string match pc_cbuf* $::env(DESIGN_NAME)] } {
+  set_port_budget [get_ports rst_n] 67
+}
 
 # SAME-CYCLE PORTS
 # The flow runs a copy of this file from its results, so the list is found through DESIGN_DIR

@@ -223,7 +223,7 @@ endmodule
 
 bind pc_alloc pc_alloc_chk u_pc_alloc_chk (
     .clk                (clk),
-    .rst_n              (rst_n),
+    .rst_n              (rst_n_q),
     .head_valid         (head_valid),
     .head_eligible      (head_eligible),
     .head_out           (head_out),

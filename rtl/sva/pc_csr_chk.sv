@@ -56,7 +56,7 @@ endmodule
 
 bind pc_csr pc_csr_chk u_pc_csr_chk (
     .clk       (clk),
-    .rst_n     (rst_n),
+    .rst_n     (rst_n_q),
     .psel_i    (psel_i),
     .penable_i (penable_i),
     .pwrite_i  (pwrite_i),

@@ -323,7 +323,7 @@ endmodule
 
 bind pc_inq pc_inq_chk u_pc_inq_chk (
     .clk           (clk),
-    .rst_n         (rst_n),
+    .rst_n         (rst_n_q),
     .soft_rst      (soft_rst),
     .port_rst      (cfg.port_rst[PORT]),
     .fence_before  (fence_before),

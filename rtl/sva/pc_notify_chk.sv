@@ -37,7 +37,7 @@ endmodule
 
 bind pc_notify pc_notify_chk u_pc_notify_chk (
     .clk        (clk),
-    .rst_n      (rst_n),
+    .rst_n      (rst_n_q),
     .request    (request),
     .taken      (taken),
     .hold_valid (hold_valid),

@@ -264,7 +264,7 @@ endmodule
 
 bind pc_outq pc_outq_chk u_pc_outq_chk (
     .clk             (clk),
-    .rst_n           (rst_n),
+    .rst_n           (rst_n_q),
     .port_reset      (port_reset),
     .flush_now       (flush_now),
     .fault_flush     (fault_flush),

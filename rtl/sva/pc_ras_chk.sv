@@ -54,7 +54,7 @@ endmodule
 
 bind pc_ras pc_ras_chk u_pc_ras_chk (
     .clk              (clk),
-    .rst_n            (rst_n),
+    .rst_n            (rst_n_q),
     .cap_valid        (ras.cap_valid),
     .cap_clear        (ras.cap_clear),
     .cap_code         (ras.cap_code),

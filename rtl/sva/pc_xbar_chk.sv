@@ -120,7 +120,7 @@ endmodule
 
 bind pc_xbar pc_xbar_chk u_pc_xbar_chk (
     .clk        (clk),
-    .rst_n      (rst_n),
+    .rst_n      (rst_n_q),
     .grant_valid(conn.grant_valid),
     .grant_src  (conn.grant_src),
     .done       (conn.done),

@@ -598,10 +598,11 @@ module csr_tb;
     clear_events();
     idle(cycles);
     rst_n = 1'b1;
+    idle(1);
   endtask
 
   task automatic test_reset_values();
-    // first access in the cycle after reset, then every register
+    // first access in the first cycle out of reset, then every register
     read_reg(A_ID, rdata);
     check(rdata == 32'h5043_5357, "ID value");
     read_reg(A_VERSION, rdata);
@@ -1266,7 +1267,8 @@ module csr_tb;
     test_hol_timeout();
     test_random(3000);
 
-    // reset in mid-traffic, then an access in the first cycle after it
+    // Reset in mid-traffic, then an access in the first cycle out of reset. The register block
+    // sees rst_n a cycle late, so the transfer in progress is held for that cycle.
     fork
       test_random(200);
       begin
@@ -1275,12 +1277,14 @@ module csr_tb;
       end
     join_any
     disable fork;
+    @(negedge clk);
     psel = 1'b0;
     penable = 1'b0;
     clear_events();
     link_drive = '0;
-    idle(3);
+    idle(2);
     rst_n = 1'b1;
+    idle(1);
     test_reset_values();
     test_random(1000);
     test_ras_count_gap();

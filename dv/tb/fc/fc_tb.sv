@@ -9,7 +9,8 @@ module fc_tb;
   localparam int WATCHDOG_CYCLES = 600000;
   localparam int INIT_RESEND = 64;
   localparam int BUILD_CYCLES = 256;  // free list built one cell a cycle
-  localparam int FIRST_CREDIT_CYCLES = 512;
+  localparam int FIRST_CREDIT_CYCLES = 512;  // after a port reset
+  localparam int FIRST_CREDIT_CHIP_CYCLES = 513;  // after rst_n rises
 
   typedef struct {
     int due;
@@ -22,12 +23,15 @@ module fc_tb;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic unit_rst_n = 1'b0;  // rst_n as the units see it, a cycle late
   int   seed = 1;
   int   cycle = 0;
   int   passed = 0;
   int   failed = 0;
 
   always #5 clk = ~clk;
+
+  always @(posedge clk) unit_rst_n <= rst_n;
 
   task automatic check(input bit ok, input string what);
     if (ok) begin
@@ -208,7 +212,7 @@ module fc_tb;
 
   always @(posedge clk) begin
     p_window = credit_window;
-    p_port_rst = port_rst;
+    p_port_rst = unit_rst_n ? port_rst : '1;
   end
 
   // Bring-up model, stepped with the inputs that each DUT samples at a clock edge.
@@ -511,10 +515,17 @@ module fc_tb;
   endtask
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (unit_rst_n) begin
       for (int s = 0; s < NSIDE; s++) model_step(s);
+    end else begin
+      for (int s = 0; s < NSIDE; s++) begin
+        m_state[s]   = M_DOWN;
+        m_been_up[s] = 1'b0;
+        m_restart[s] = 1'b0;
+        m_resume[s]  = 1'b0;
+      end
     end
-    for (int s = 0; s < NSIDE; s++) phy_seen[s] = rst_n && !port_rst[s] && phy_up[s];
+    for (int s = 0; s < NSIDE; s++) phy_seen[s] = unit_rst_n && !port_rst[s] && phy_up[s];
   end
 
   // Transmitter, link and receive buffer of both sides, one cycle at a time.
@@ -529,7 +540,7 @@ module fc_tb;
   end
 
   always @(negedge clk) begin
-    if (rst_n) begin
+    if (unit_rst_n) begin
       for (int s = 0; s < NSIDE; s++) promise_step(s);
       for (int s = 0; s < NSIDE; s++) begin
         int peer;
@@ -779,7 +790,7 @@ module fc_tb;
       for (int s = 0; s < NSIDE; s++) begin
         avail_d[s] = '0;
         building[s] = BUILD_CYCLES;
-        reset_end[s] = cycle + 1;
+        reset_end[s] = cycle;
         first_credit[s] = -1;
         acked_valid[s] = 1'b0;
         rx_valid[s] = 1'b0;
@@ -830,12 +841,12 @@ module fc_tb;
     idle(FIRST_CREDIT_CYCLES);
     check(tx_room[0] == 16'(DEF_CREDIT_WINDOW) && tx_room[1] == 16'(DEF_CREDIT_WINDOW), $sformatf(
           "first CREDIT gives the window, %0d %0d", tx_room[0], tx_room[1]));
-    check_first_credit("chip reset");
+    check_first_credit("chip reset", FIRST_CREDIT_CHIP_CYCLES);
   endtask
 
-  task automatic check_first_credit(input string what);
+  task automatic check_first_credit(input string what, input int limit);
     for (int s = 0; s < NSIDE; s++) begin
-      check(first_credit[s] >= 0 && first_credit[s] - reset_end[s] <= FIRST_CREDIT_CYCLES,
+      check(first_credit[s] >= 0 && first_credit[s] - reset_end[s] <= limit,
             $sformatf(
             "%s: side %0d first nonzero CREDIT %0d cycles after reset",
             what,
@@ -1147,7 +1158,7 @@ module fc_tb;
     check(restarts[0] > restarts_before, "peer reset restarts this side too");
     check(tx_charge[0] == model_charge[0] && tx_charge[1] == 0, "charges restart at zero");
     idle(FIRST_CREDIT_CYCLES);
-    check_first_credit("soft reset");
+    check_first_credit("soft reset", FIRST_CREDIT_CYCLES);
     room_check = 1'b1;
   endtask
 

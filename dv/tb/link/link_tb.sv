@@ -12,6 +12,7 @@ module link_tb;
 
   logic clk = 1'b0;
   logic rst_n;
+  logic unit_rst_n = 1'b0;  // rst_n as the units see it, a cycle late
   int   cycle;
   int   seed;
   int   trace_from;
@@ -22,6 +23,8 @@ module link_tb;
   int   failed;
 
   always #5 clk = ~clk;
+
+  always @(posedge clk) unit_rst_n <= rst_n;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -439,7 +442,7 @@ module link_tb;
       end
       line_data[0]  <= word[WORD_W-1:0];
       line_ctrl[0]  <= word[WORD_W];
-      line_valid[0] <= keep && rst_n;
+      line_valid[0] <= keep && unit_rst_n;
     end
 
     assign rx_data[s] = line_data[LATENCY-1];
@@ -521,11 +524,11 @@ module link_tb;
     );
 
     always @(posedge clk) begin
-      if (rst_n && use_real_fc && err_fc.ev.valid) err_count[s][2][err_fc.ev.code]++;
+      if (unit_rst_n && use_real_fc && err_fc.ev.valid) err_count[s][2][err_fc.ev.code]++;
     end
 
     always @(posedge clk) begin
-      if (!rst_n) begin
+      if (!unit_rst_n) begin
         charge = '0;
         limit = '0;
         rx_count = '0;
@@ -633,7 +636,7 @@ module link_tb;
 
     // XOFF and XON must arrive in order, and in a clean run all of them
     always @(posedge clk) begin
-      if (rst_n && lc[s].cw_valid && lc[s].cw_type inside {CW_XOFF, CW_XON}) begin
+      if (unit_rst_n && lc[s].cw_valid && lc[s].cw_type inside {CW_XOFF, CW_XON}) begin
         logic [43:0] seen;
         bit found;
         seen  = {lc[s].cw_type, lc[s].cw_body[39:0]};
@@ -674,7 +677,7 @@ module link_tb;
     endfunction
 
     always @(posedge clk) begin
-      if (!rst_n || model_rst[s]) begin
+      if (!unit_rst_n || model_rst[s]) begin
         current = null;
         upcoming = null;
         upcoming_fit = 1'b0;
@@ -761,7 +764,7 @@ module link_tb;
     int oldest_seq;
 
     always @(posedge clk) begin
-      if (!rst_n || fcl[s].seq_restart) begin
+      if (!unit_rst_n || fcl[s].seq_restart) begin
         taken_cells = '0;
         taken_words.delete();
         oldest_seq = 0;
@@ -782,7 +785,7 @@ module link_tb;
     end
 
     always @(negedge clk) begin
-      if (rst_n && room_watch && !use_real_fc && fcl[s].link_up) begin
+      if (unit_rst_n && room_watch && !use_real_fc && fcl[s].link_up) begin
         int words;
         words = 0;
         foreach (taken_words[i]) words += taken_words[i];
@@ -800,7 +803,7 @@ module link_tb;
     logic rx_history_data[3];
 
     always @(posedge clk) begin
-      if (rst_n && rxp[s].hdr_valid) begin
+      if (unit_rst_n && rxp[s].hdr_valid) begin
         check(rx_history_data[2] && rx_history[2][29:0] == rxp[s].route_in, $sformatf(
               "side %0d: header not 3 cycles after rx_data_i", s));
       end
@@ -876,7 +879,7 @@ module link_tb;
     endfunction
 
     always @(posedge clk) begin
-      if (!rst_n || model_rst[s]) begin
+      if (!unit_rst_n || model_rst[s]) begin
         sink_state   = SINK_IDLE;
         occupancy[s] = 0;
         release_cycle.delete();
@@ -972,7 +975,7 @@ module link_tb;
     int header_charge;
 
     always @(posedge clk) begin
-      if (!rst_n || fcl[0].seq_restart || fcl[1].seq_restart) begin
+      if (!unit_rst_n || fcl[0].seq_restart || fcl[1].seq_restart) begin
         last_ack_value[s] = 0;
         last_credit_value[s] = 0;
         good_ends[s] = 0;
@@ -1002,7 +1005,7 @@ module link_tb;
     end
 
     always @(posedge clk) begin
-      if (!rst_n) begin
+      if (!unit_rst_n) begin
         last_ack   = -100;
         last_nak   = -100;
         last_nak_cycle[s] = -100;
@@ -1146,7 +1149,7 @@ module link_tb;
       @(posedge clk);
       restart_v <= '{1'b0, 1'b0};
       resume_v  <= '{1'b0, 1'b0};
-      if (rst_n && !use_real_fc &&
+      if (unit_rst_n && !use_real_fc &&
           (bounce_req || (link_up_v[0] && (fcl[0].retrain_req || fcl[1].retrain_req)))) begin
         bit restart;
         restart = bounce_req && bounce_restart;
@@ -1194,7 +1197,7 @@ module link_tb;
     phy_retrains = 0;
     forever begin
       @(posedge clk);
-      if (rst_n && use_real_fc && (phy_retrain[0] === 1'b1 || phy_retrain[1] === 1'b1)) begin
+      if (unit_rst_n && use_real_fc && (phy_retrain[0] === 1'b1 || phy_retrain[1] === 1'b1)) begin
         phy_retrains++;
         if (lift_on_retrain) blackout = '{1'b0, 1'b0};
         bouncing = 1'b1;

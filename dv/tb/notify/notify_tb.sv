@@ -13,12 +13,15 @@ module notify_tb;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic unit_rst_n = 1'b0;  // rst_n as the units see it, a cycle late
   int seed = 1;
   int cycle = 0;
   int passed = 0;
   int failed = 0;
 
   always #5 clk = ~clk;
+
+  always @(posedge clk) unit_rst_n <= rst_n;
 
   // DUT
   logic [NPORT-1:0] req_valid;
@@ -88,7 +91,7 @@ module notify_tb;
   always @(negedge clk) begin
     #1;
     for (int o = 0; o < NPORT; o++) begin
-      req_valid[o] = rst_n && owed[o].size() != 0;
+      req_valid[o] = unit_rst_n && owed[o].size() != 0;
       req_event[o] = owed[o].size() != 0 ? owed[o][0] : event_t'({$urandom(), $urandom()});
     end
   end
@@ -125,7 +128,7 @@ module notify_tb;
 
   always @(posedge clk) begin
     cycle++;
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       // The first reset edge may still show the event taken just before it.
       reset_cycles++;
       check(!bcast.valid || reset_cycles == 1 || cycle <= 2, "broadcast during reset");
@@ -232,8 +235,8 @@ module notify_tb;
 
     // source updates after the handshake
     for (int o = 0; o < NPORT; o++) begin
-      if (rst_n && req_ready[o] && req_valid[o]) void'(owed[o].pop_front());
-      if (!rst_n) owed[o].delete();
+      if (unit_rst_n && req_ready[o] && req_valid[o]) void'(owed[o].pop_front());
+      if (!unit_rst_n) owed[o].delete();
       else if (sources_on && owed[o].size() < QUEUE_MAX) begin
         if (hold_all || $urandom_range(0, 99) < busy_pct) owed[o].push_back(random_event(o));
       end
@@ -300,7 +303,8 @@ module notify_tb;
     step_result($sformatf("random requests at %0d%%", load));
   endtask
 
-  // Reset under traffic, then requests in the first cycle after it
+  // Reset under traffic, then requests in the first cycle after it, which is the second cycle
+  // after rst_n rises.
   task automatic test_reset_mid_traffic();
     busy_pct = 60;
     sources_on = 1'b1;
@@ -309,8 +313,9 @@ module notify_tb;
     rst_n = 1'b0;
     sources_on = 1'b0;
     idle(3);
-    for (int o = 0; o < NPORT; o += 3) owed[o].push_back(random_event(o));
     rst_n = 1'b1;
+    idle(1);
+    for (int o = 0; o < NPORT; o += 3) owed[o].push_back(random_event(o));
     drain();
     step_result("reset under traffic, requests in the first cycle after");
   endtask
