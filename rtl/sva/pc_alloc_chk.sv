@@ -48,9 +48,15 @@ module pc_alloc_chk
   prefix_t [NPORT-1:0][NSAQ-1:0] cam_entry_last;
 
   always_ff @(posedge clk) begin
-    blocked_last <= port_blocked;
-    fence_last <= port_fence;
-    cam_valid_last <= cam_valid;
+    if (!rst_n) begin
+      blocked_last   <= '1;
+      fence_last     <= '0;
+      cam_valid_last <= '0;
+    end else begin
+      blocked_last   <= port_blocked;
+      fence_last     <= port_fence;
+      cam_valid_last <= cam_valid;
+    end
     cam_entry_last <= cam_entry;
   end
 

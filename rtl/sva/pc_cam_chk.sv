@@ -55,6 +55,9 @@ module pc_cam_chk
   endclocking
   default disable iff (!rst_n);
 
+  // A reset may last one cycle, and disable iff is tested only when a consequent is evaluated,
+  // so an antecedent that a later cycle completes samples the reset itself.
+
   // LOOKUP
   a_match :
   assert property (lookup_match == match);
@@ -69,7 +72,7 @@ module pc_cam_chk
 
   // WRITES
   a_set :
-  assert property (set_valid && !clear |=> entry_valid[$past(
+  assert property (rst_n && set_valid && !clear |=> entry_valid[$past(
       set_index
   )] && !entry_lost[$past(
       set_index

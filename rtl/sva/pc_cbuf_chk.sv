@@ -174,9 +174,10 @@ module pc_cbuf_chk
   // READ HANDSHAKE
   // A row is still offered in the flush cycle and gone after it. The disable condition is
   // evaluated on current values, and by the time an attempt that started in the flush cycle
-  // is evaluated a one-cycle flush has already ended, so the antecedent excludes that cycle.
+  // is evaluated a one-cycle flush or reset has already ended, so the antecedent excludes
+  // those cycles.
   a_row_held :
-  assert property (rd_valid && !rd_ready && !srst |=> rd_valid && $stable(
+  assert property (rst_n && rd_valid && !rd_ready && !srst |=> rd_valid && $stable(
       rd_row
   ) && $stable(
       rd_wmask
@@ -184,7 +185,7 @@ module pc_cbuf_chk
       rd_last
   ));
   a_trailer_held :
-  assert property (rd_valid && rd_last && !rd_ready && !srst |=> $stable(
+  assert property (rst_n && rd_valid && rd_last && !rd_ready && !srst |=> $stable(
       rd_bad
   ) && $stable(
       rd_crc

@@ -23,6 +23,9 @@ module pc_csr_chk
   endclocking
   default disable iff (!rst_n);
 
+  // A reset may last one cycle, and disable iff is tested only when a consequent is evaluated,
+  // so an antecedent that a later cycle completes samples the reset itself.
+
   // APB
   // One wait state, because the APB inputs are registered
   a_one_wait :
@@ -44,12 +47,16 @@ module pc_csr_chk
   a_irq_level :
   assert property (irq_o == |(irq_status & irq_enable));
   a_event_wins :
-  assert property (irq_event != '0 |=> (irq_status & $past(irq_event)) == $past(irq_event));
+  assert property (rst_n && irq_event != '0 |=> (irq_status & $past(
+      irq_event
+  )) == $past(
+      irq_event
+  ));
 
   // FENCE
   for (genvar p = 0; p < NPORT; p++) begin : g_port
     a_fence_latched :
-    assert property (fence_req[p] |=> port_fence[p]);
+    assert property (rst_n && fence_req[p] |=> port_fence[p]);
   end
 
 endmodule

@@ -30,6 +30,9 @@ module pc_fc_chk
   endclocking
   default disable iff (srst);
 
+  // A reset may last one cycle, and disable iff is tested only when a consequent is evaluated,
+  // so an antecedent that a later cycle completes samples the reset itself.
+
   logic cw_taken;
 
   assign cw_taken = cw_req && cw_ready;
@@ -66,7 +69,7 @@ module pc_fc_chk
   a_xoff_ack :
   assert property (xoff_ack |-> xoff_req);
   a_xoff_req_held :
-  assert property (xoff_req && !xoff_ack |=> xoff_req);
+  assert property (!srst && xoff_req && !xoff_ack |=> xoff_req);
   a_xoff_ack_gap :
   assert property (xoff_ack |=> !xoff_ack);
 
@@ -81,6 +84,8 @@ module pc_fc_chk
   assert property (tx_room == ((room_gap != '0 && !room_gap[CRED_W-1]) ? room_gap : '0));
 
   // LIMITS NEVER MOVE BACK
+  // A reset may last one cycle, so the first cycle after it is not compared with the cycle
+  // before, which held the values from before the reset.
   cred_t tx_step;
   cred_t adv_step;
 
@@ -88,9 +93,9 @@ module pc_fc_chk
   assign adv_step = adv_limit - $past(adv_limit);
 
   a_tx_limit_forward :
-  assert property (!$past(up_restart) |-> !tx_step[CRED_W-1]);
+  assert property (!$past(srst) && !$past(up_restart) |-> !tx_step[CRED_W-1]);
   a_adv_limit_forward :
-  assert property (!$past(up_restart) |-> !adv_step[CRED_W-1]);
+  assert property (!$past(srst) && !$past(up_restart) |-> !adv_step[CRED_W-1]);
 
   // PROMISED CELLS
   // The figure is taken from a received count that is never ahead of the current one, so it
@@ -104,7 +109,8 @@ module pc_fc_chk
   a_promised_cleared :
   assert property (seq_restart |-> promised_cells == '0);
   a_promised_covers :
-  assert property (!up_restart && promise_positive && promise_gap < cred_t'(2 ** CELL_CNT_W) |=>
+  assert property (!srst && !up_restart && promise_positive
+      && promise_gap < cred_t'(2 ** CELL_CNT_W) |=>
       promised_cells >= cell_cnt_t'($past(
       promise_gap
   )));

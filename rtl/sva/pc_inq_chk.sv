@@ -161,6 +161,9 @@ module pc_inq_chk
   default clocking cb @(posedge clk);
   endclocking
 
+  // A reset may last one cycle, and disable iff is tested only when a consequent is evaluated,
+  // so an antecedent that a later cycle completes samples the reset itself.
+
   // HEADER COMMIT
   a_resp_follows_header :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
@@ -171,8 +174,8 @@ module pc_inq_chk
   a_accept_with_resp :
   assert property (@(posedge clk) disable iff (!rst_n) hdr_accept |-> hdr_resp_valid);
   a_commit_counts :
-  assert property (@(posedge clk) disable iff (flush) enq_valid && !(deq_valid && deq_q == enq_q)
-      |=> soft_rst || q_pkts[$past(
+  assert property (@(posedge clk) disable iff (flush) !flush && enq_valid
+      && !(deq_valid && deq_q == enq_q) |=> soft_rst || q_pkts[$past(
       enq_q
   )] == $past(
       enq_q_pkts
@@ -241,8 +244,8 @@ module pc_inq_chk
   a_payload_form :
   assert property (@(posedge clk) disable iff (flush) beat_valid && !beat_sop |-> beat_wmask != '0);
   a_beat_held :
-  assert property (@(posedge clk) disable iff (flush) beat_valid && !beat_ready && !buf_flush
-      |=> soft_rst || (beat_valid && $stable(
+  assert property (@(posedge clk) disable iff (flush) !flush && beat_valid && !beat_ready
+      && !buf_flush |=> soft_rst || (beat_valid && $stable(
       beat_data
   ) && $stable(
       beat_sop

@@ -31,6 +31,9 @@ module pc_lrx_chk
   endclocking
   default disable iff (srst);
 
+  // A reset may last one cycle, and disable iff is tested only when a consequent is evaluated,
+  // so an antecedent that a later cycle completes samples the reset itself.
+
   // Track the packet that inq accepted and that has not ended yet
   logic open;
 
@@ -46,7 +49,7 @@ module pc_lrx_chk
   a_start_with_hdr :
   assert property (start_valid == hdr_valid);
   a_resp_follows :
-  assert property (hdr_valid |=> hdr_resp_valid);
+  assert property (!srst && hdr_valid |=> hdr_resp_valid);
   a_no_stray_resp :
   assert property (hdr_resp_valid |-> $past(hdr_valid));
   a_hdr_after_end :
@@ -64,8 +67,12 @@ module pc_lrx_chk
   assert property (hdr_valid |-> hdr.len != '0 && hdr.len <= PLEN_W'(MAX_PLEN));
 
   // SEQUENCE
+  // A reset may last one cycle, so the first cycle after it is not compared with the cycle
+  // before.
   a_seq_step :
-  assert property (ack_seq == $past(
+  assert property (!$past(
+      srst
+  ) |-> ack_seq == $past(
       ack_seq
   ) || ack_seq == $past(
       ack_seq

@@ -15,6 +15,9 @@ module pc_notify_chk
   endclocking
   default disable iff (!rst_n);
 
+  // A reset may last one cycle, and disable iff is tested only when a consequent is evaluated,
+  // so an antecedent that a later cycle completes samples the reset itself.
+
   // ARBITRATION
   a_one_winner :
   assert property ($onehot0(taken));
@@ -23,14 +26,14 @@ module pc_notify_chk
   a_no_idle_winner :
   assert property (request != '0 |-> taken != '0);
   a_broadcast :
-  assert property (taken != '0 |=> bcast_valid);
+  assert property (rst_n && taken != '0 |=> bcast_valid);
 
   // HOLDS
   for (genvar o = 0; o < NPORT; o++) begin : g_out
     a_ready_when_empty :
     assert property ($past(rst_n) |-> ready[o] == !hold_valid[o]);
     a_hold_kept :
-    assert property (hold_valid[o] && !taken[o] |=> hold_valid[o]);
+    assert property (rst_n && hold_valid[o] && !taken[o] |=> hold_valid[o]);
   end
 
 endmodule

@@ -91,6 +91,9 @@ module pc_outq_chk
   endclocking
   default disable iff (!rst_n);
 
+  // A reset may last one cycle, and disable iff is tested only when a consequent is evaluated,
+  // so an antecedent that a later cycle completes samples the reset itself.
+
   plen_t pkt_len;
   assign pkt_len = pkt_data[ROUTE_W+:PLEN_W];
 
@@ -194,7 +197,8 @@ module pc_outq_chk
   end
 
   a_pkt_hold :
-  assert property (!port_reset && pkt_valid && !pkt_ready |=> port_reset || (pkt_valid && $stable(
+  assert property (rst_n && !port_reset && pkt_valid && !pkt_ready
+      |=> port_reset || (pkt_valid && $stable(
       pkt_data
   ) && $stable(
       pkt_sop

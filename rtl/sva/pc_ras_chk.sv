@@ -24,28 +24,31 @@ module pc_ras_chk
   endclocking
   default disable iff (!rst_n);
 
+  // A reset may last one cycle, and disable iff is tested only when a consequent is evaluated,
+  // so an antecedent that a later cycle completes samples the reset itself.
+
   // FIRST-ERROR CAPTURE
   logic [$bits(err_e)+$bits(unit_e)+PORT_W+ERR_ADDR_W+ERR_SYND_W-1:0] capture;
 
   assign capture = {cap_code, cap_unit, cap_port, cap_addr, cap_syndrome};
 
   a_capture_held :
-  assert property (cap_valid && !cap_clear |=> cap_valid && $stable(capture));
+  assert property (rst_n && cap_valid && !cap_clear |=> cap_valid && $stable(capture));
   a_capture_taken :
-  assert property ((!cap_valid || cap_clear) && err_pulse |=> cap_valid);
+  assert property (rst_n && (!cap_valid || cap_clear) && err_pulse |=> cap_valid);
   a_capture_cleared :
   assert property ((!cap_valid || cap_clear) && !err_pulse |=> !cap_valid);
 
   // COUNTS AND FENCES
   for (genvar p = 0; p < NPORT; p++) begin : g_port
     a_count_no_loss :
-    assert property (!err_count_clear[p] |=> err_count[p] >= $past(err_count[p]));
+    assert property (rst_n && !err_count_clear[p] |=> err_count[p] >= $past(err_count[p]));
     a_fence_held :
-    assert property (fence_req[p] && !port_fence[p] |=> fence_req[p]);
+    assert property (rst_n && fence_req[p] && !port_fence[p] |=> fence_req[p]);
 
     for (genvar k = 0; k < 5; k++) begin : g_kind
       a_event_count_no_loss :
-      assert property (!event_count_clear[p][k] |=>
+      assert property (rst_n && !event_count_clear[p][k] |=>
           event_count[p][k] >= $past(event_count[p][k]));
     end
   end

@@ -31,6 +31,9 @@ module pc_xbar_chk
   endclocking
   default disable iff (!rst_n);
 
+  // A reset may last one cycle, and disable iff is tested only when a consequent is evaluated,
+  // so an antecedent that a later cycle completes samples the reset itself.
+
   // SHADOW STATE PER OUTPUT
   logic [NPORT-1:0] in_packet;
   port_t [NPORT-1:0] packet_src;
@@ -109,7 +112,7 @@ module pc_xbar_chk
     a_ready_port :
     assert property (in_valid[i] && in_ready[i] |-> in_port[i] == order_head[i]);
     a_beat_arrives :
-    assert property (in_valid[i] && in_ready[i] |=> out_valid[$past(
+    assert property (rst_n && in_valid[i] && in_ready[i] |=> out_valid[$past(
         in_port[i]
     )] && out_port[$past(
         in_port[i]

@@ -1162,6 +1162,41 @@ module fc_tb;
     room_check = 1'b1;
   endtask
 
+  // A chip reset of one cycle under traffic. Both ports come up without resume, and an INIT
+  // is answered in the first cycle that the units are out of reset.
+  task automatic test_reset_pulse();
+    int restarts_before[NSIDE];
+    int resumes_before[NSIDE];
+    send_pct = 60;
+    idle(500);
+    restarts_before = restarts;
+    resumes_before = resumes;
+    room_check = 1'b0;
+    check(link_up == 2'b11, "links up before a one-cycle chip reset");
+    rst_n = 1'b0;
+    @(negedge clk);
+    check(link_up == 2'b11, "the units enter reset a cycle after rst_n falls");
+    rst_n = 1'b1;
+    send_pct = 0;
+    @(negedge clk);
+    check(link_up == 2'b00, "links down after a one-cycle chip reset");
+    wait_up("INIT after a one-cycle chip reset");
+    idle(2);
+    for (int s = 0; s < NSIDE; s++) begin
+      check(restarts[s] == restarts_before[s] + 1 && resumes[s] == resumes_before[s], $sformatf(
+            "side %0d after a one-cycle chip reset: %0d restarts, %0d resumes",
+            s,
+            restarts[s] - restarts_before[s],
+            resumes[s] - resumes_before[s]
+            ));
+    end
+    check(tx_charge[0] == model_charge[0] && tx_charge[1] == model_charge[1],
+          "charges restart after a one-cycle chip reset");
+    idle(FIRST_CREDIT_CHIP_CYCLES);
+    check_first_credit("one-cycle chip reset", FIRST_CREDIT_CHIP_CYCLES);
+    room_check = 1'b1;
+  endtask
+
   task automatic test_lossy();
     drop_pct   = 5;
     room_check = 1'b0;
@@ -1433,6 +1468,8 @@ module fc_tb;
     room_check = 1'b1;
   endtask
 
+  string only;  // name of one test run alone
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
@@ -1452,6 +1489,20 @@ module fc_tb;
 
     test_init();
     test_traffic(3000, "traffic after INIT");
+    if ($value$plusargs("test=%s", only)) begin
+      case (only)
+        "reset_pulse": begin
+          test_reset_pulse();
+          test_traffic(2000, "traffic after a one-cycle chip reset");
+          test_reset_pulse();
+          test_traffic(2000, "traffic after a second one-cycle chip reset");
+        end
+        default: check(1'b0, $sformatf("no test named %s", only));
+      endcase
+      $display("%0d passed, %0d failed", passed, failed);
+      if (failed != 0) $fatal(1, "fc_tb failed");
+      $finish;
+    end
     test_full_buffer();
     test_refresh();
     test_xoff();

@@ -1887,6 +1887,40 @@ module link_tb;
           "flow control busy NAK: %0d of 12 packets delivered", delivered[0] - delivered_before));
   endtask
 
+  // A chip reset of one cycle under traffic, with the ports' own flow control. Both sides come
+  // up again without resume, packets sent before the reset may be lost, and none is delivered
+  // twice or out of order.
+  task automatic test_reset_pulse();
+    int restart_before[2];
+    int delivered_before[2];
+    int start;
+    real_fc_start();
+    bad_pct = 0;
+    gap_pct = 10;
+    packets_left = '{400, 400};
+    repeat (1500) @(posedge clk);
+    check(delivered[0] > 0 && delivered[1] > 0, "reset pulse: no traffic before the reset");
+    restart_before = restart_pulses;
+    delivered_before = delivered;
+    loss_ok_below = '{next_id[0], next_id[1]};
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    start = cycle;
+    while (!(fcl[0].link_up && fcl[1].link_up) && cycle - start < 2000) @(posedge clk);
+    check(fcl[0].link_up && fcl[1].link_up, "reset pulse: INIT exchange did not bring the link up");
+    wait_drain("reset pulse", 200_000);
+    for (int s = 0; s < 2; s++) begin
+      check(restart_pulses[s] == restart_before[s] + 1, $sformatf(
+            "reset pulse: side %0d came up %0d times without resume", s,
+            restart_pulses[s] - restart_before[s]));
+      check(delivered[s] - delivered_before[s] > 100, $sformatf(
+            "reset pulse: side %0d delivered %0d packets after the reset", s,
+            delivered[s] - delivered_before[s]));
+    end
+  endtask
+
   // The control flag of a header word is flipped on the line. The header carries its own
   // CRC-16 over the same 48 bits as a control word, so the receiver must not take it as one
   // (here an XOFF). Expected: the packet is discarded and NAKed, then delivered once.
@@ -2548,6 +2582,7 @@ module link_tb;
         "end_null_outside": test_end_outside(1'b1);
         "end_in_header": test_end_in_header(1'b0);
         "end_null_in_header": test_end_in_header(1'b1);
+        "reset_pulse": test_reset_pulse();
         default: fail($sformatf("no test named %s", only));
       endcase
       report(only);
