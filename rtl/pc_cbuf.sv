@@ -67,10 +67,11 @@ module pc_cbuf
   logic read_ready;
 
   // Nothing is taken while the flush is asserted or the free list rebuilds. The ready outputs
-  // leave the flush out, so they come from registers alone, and the caller must not commit or
-  // start a read in a flush cycle.
+  // leave the reset and the flush out, so they come from registers alone. A commit or read
+  // start in a reset cycle is lost with the reset, and the caller must not make one in a flush
+  // cycle.
   assign reset_n = rst_n && !srst;
-  assign ready = list_ready && rst_n;
+  assign ready = list_ready;
   assign rd_start_ready = read_ready && ready;
 
   // FREE LIST
