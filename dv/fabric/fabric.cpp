@@ -296,8 +296,8 @@ void Fabric::clock_switch(int sw) {
 
   // OUTPUTS
   for (int p = 0; p < kPorts; p++) {
-    s.tx[p] = Word{get_word(top->tx_data_o, p), bool((top->tx_ctrl_o >> p) & 1), true, false};
-    s.retrain[p] = (top->phy_retrain_o >> p) & 1;
+    s.tx[p] = Word{get_word(top->tx_data_o, p), bool((top->tx_ctrl_o >> p) & 1), cycle != 0, false};
+    s.retrain[p] = cycle != 0 && ((top->phy_retrain_o >> p) & 1);
   }
 }
 
@@ -335,8 +335,13 @@ void Fabric::step() {
   }
 
   // SWITCHES
+  // Every unit registers rst_n, so the first edge after power-up still acts on the unit's own
+  // power-up reset flop and its random state. Its assertions and outputs are not checked.
+  bool power_up = cycle == 0;
   context_->time(cycle);
+  if (power_up) context_->assertOn(false);
   for (int sw = 0; sw < switch_count; sw++) clock_switch(sw);
+  if (power_up) context_->assertOn(true);
   model.tick();
   if (!first_assertion && context_->errorCount()) {
     first_assertion = cycle;

@@ -367,8 +367,9 @@ void reset_under_traffic(Fabric& f, Checks& checks, const Options& o, int reset_
   int victim = o.topo == "single" ? 0 : 4;
   f.run(4000, nullptr);
 
-  // Hold the reset until a word is about to reach the switch, so that the
-  // first cycle after reset carries an APB read and a word on the links.
+  // Hold the reset until a word is two cycles from the switch, so that the
+  // first cycle out of reset, the second after rst_n rises, carries an APB
+  // read and a word on the links.
   // Endnodes restart their links so that an INIT, which the port must take and
   // answer, reaches every port. Between switches the neighbours stop sending
   // once their credits run out, so only one START can be had, which the port
@@ -383,15 +384,16 @@ void reset_under_traffic(Fabric& f, Checks& checks, const Options& o, int reset_
   for (int i = 0; i < 2000; i++) {
     arriving = 0;
     for (int p = 0; p < kPorts; p++) {
-      const Word& w = toward_switch(f, victim, p).peek();
+      const Word& w = toward_switch(f, victim, p).ahead(1);
       if (w.valid && w.ctrl && ctrl_type(w.data) == (endnodes ? kInit : kStart)) arriving |= 1u << p;
     }
     if (endnodes ? arriving == 0xFF : arriving != 0) break;
     f.step();
   }
+  f.set_reset(victim, false);
+  f.step();
   f.queue_apb(victim, false, PC_SW_ID, 0);
   uint64_t first = f.cycle;
-  f.set_reset(victim, false);
   if (endnodes) {
     int answered = init_answered(f, victim, 0xFF, 16);
     checks.check(arriving == 0xFF && answered >= 0,
