@@ -1398,9 +1398,9 @@ cases over six packets each.
 Reset and every flush write the null codeword into every cell-link and
 packet-link entry and each cell's index into the free list, one cell per
 cycle, so a buffer is ready C + 1 cycles after ``rst_n`` rises or C cycles
-after its flush ends. Random power-up contents of the RAMs have no effect. A flush loses
-every packet in that buffer and no other. A packet whose payload is being
-read ends with a bad trailer.
+after its flush ends. Random power-up contents of the RAMs have no effect.
+A flush loses every packet in that buffer and no other. A packet whose
+payload is being read ends with a bad trailer.
 
 Reset and fencing
 -----------------

@@ -5,9 +5,8 @@ wait state: a transfer takes its setup cycle and two access cycles, and
 ``pready`` is high in the second access cycle only. ``pready``,
 ``prdata`` and ``pslverr`` come from flops. ``pready`` is low while the
 register block is in reset (see Chip reset), so no transfer completes in
-reset. A transfer whose setup
-cycle fell in reset completes in the second cycle after its first access
-cycle out of reset.
+reset. A transfer whose setup cycle fell in reset completes in the second
+cycle after its first access cycle out of reset.
 
 Bus behaviour
 ~~~~~~~~~~~~~
