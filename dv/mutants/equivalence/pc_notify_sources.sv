@@ -21,10 +21,17 @@ module pc_notify_sources
 
   // REQUEST REGISTERS
   // Each is cleared by the chip reset, set by a pick while empty and cleared by a take, as in
-  // the output queues. The request fields are left free.
+  // the output queues. The request fields are left free. The output queues register rst_n as
+  // the merge does, so both leave reset in the same cycle. The proof asserts rst_n in its first
+  // cycle only, before which the reset flops hold power-up values, so the request registers
+  // are also cleared in that cycle.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
   for (genvar o = 0; o < NPORT; o++) begin : g_source
     always_ff @(posedge clk) begin
-      if (!rst_n) begin
+      if (!rst_n || !rst_n_q) begin
         request_valid[o] <= 1'b0;
       end else if (pick[o] && !request_valid[o]) begin
         request_valid[o] <= 1'b1;
