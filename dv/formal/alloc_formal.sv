@@ -96,8 +96,18 @@ module alloc_formal
 
   always_ff @(posedge clk) started <= 1'b1;
 
+  // The unit registers rst_n, so the models below take the reset a cycle late, and rst_n is
+  // held for two cycles until the unit's own reset flop has a known value.
+  logic settled = 1'b0;
+  logic unit_rst_n;
+
+  always_ff @(posedge clk) begin
+    settled <= started;
+    unit_rst_n <= rst_n;
+  end
+
   always_comb begin
-    if (!started) assume (!rst_n);
+    if (!settled) assume (!rst_n);
   end
 
   // SHADOW COUNTS
@@ -106,7 +116,7 @@ module alloc_formal
   logic [NPORT-1:0][PEND_W-1:0] input_pending;  // granted, transfer not done
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       admitted <= '0;
       output_pending <= '0;
       input_pending <= '0;
@@ -153,7 +163,7 @@ module alloc_formal
     last_cam_change <= cam_change;
     last_port_rst   <= port_rst;
     last_port_fence <= port_fence;
-    last_rst_n      <= rst_n;
+    last_rst_n      <= unit_rst_n;
     for (int p = 0; p < INPUTS; p++) begin
       for (int q = 0; q < QUEUES; q++) begin
         last_head_valid[p][q] <= head_valid[p][q];
@@ -176,7 +186,7 @@ module alloc_formal
       end
       if (p >= OUTPUTS) assume (!free_valid[p] && !done[p] && !cam_change[p]);
       if (p >= INPUTS) assume (!xfer_done[p]);
-      if (rst_n) begin
+      if (unit_rst_n) begin
         assume (!xfer_done[p] || input_pending[p] != '0);
         assume (!done[p] || output_pending[p] != '0);
         assume (!free_valid[p] || (free_q[p] < oq_t'(NOQ)
@@ -188,7 +198,7 @@ module alloc_formal
     end
     for (int p = 0; p < INPUTS; p++) begin
       for (int q = 0; q < QUEUES; q++) begin
-        if (started && rst_n && last_rst_n && !last_port_rst[p]
+        if (started && unit_rst_n && last_rst_n && !last_port_rst[p]
             && last_head_valid[p][q] && last_head_held[p][q]
             && !(last_grant[p] && last_grant_q[p] == iq_t'(q))) begin
           assume (head_valid[p][q] && head_out[p][q] == last_head_out[p][q]
@@ -347,28 +357,28 @@ module alloc_formal
   end
 
   a_onehot :
-  assert property (@(posedge clk) !started || !rst_n || onehot_kept == '1);
+  assert property (@(posedge clk) !started || !unit_rst_n || onehot_kept == '1);
   a_counts_match :
-  assert property (@(posedge clk) !started || !rst_n || counts_match == '1);
+  assert property (@(posedge clk) !started || !unit_rst_n || counts_match == '1);
   a_held_within :
-  assert property (@(posedge clk) !started || !rst_n || held_within == '1);
+  assert property (@(posedge clk) !started || !unit_rst_n || held_within == '1);
   a_allowance :
-  assert property (@(posedge clk) !started || !rst_n || allowance_kept == '1);
+  assert property (@(posedge clk) !started || !unit_rst_n || allowance_kept == '1);
   a_output_pending :
-  assert property (@(posedge clk) !started || !rst_n || output_pending_kept == '1);
+  assert property (@(posedge clk) !started || !unit_rst_n || output_pending_kept == '1);
   a_input_pending :
-  assert property (@(posedge clk) !started || !rst_n || input_pending_kept == '1);
+  assert property (@(posedge clk) !started || !unit_rst_n || input_pending_kept == '1);
   a_one_per_input :
-  assert property (@(posedge clk) !started || !rst_n || one_per_input == '1);
+  assert property (@(posedge clk) !started || !unit_rst_n || one_per_input == '1);
   a_unblocked :
-  assert property (@(posedge clk) !started || !rst_n || grant_unblocked == '1);
+  assert property (@(posedge clk) !started || !unit_rst_n || grant_unblocked == '1);
   a_told :
-  assert property (@(posedge clk) !started || !rst_n || grant_told == '1);
+  assert property (@(posedge clk) !started || !unit_rst_n || grant_told == '1);
   a_head :
-  assert property (@(posedge clk) !started || !rst_n || grant_head == '1);
+  assert property (@(posedge clk) !started || !unit_rst_n || grant_head == '1);
   a_queue :
-  assert property (@(posedge clk) !started || !rst_n || grant_queue == '1);
+  assert property (@(posedge clk) !started || !unit_rst_n || grant_queue == '1);
   a_discard :
-  assert property (@(posedge clk) !started || !rst_n || discard_fenced == '1);
+  assert property (@(posedge clk) !started || !unit_rst_n || discard_fenced == '1);
 
 endmodule

@@ -84,8 +84,18 @@ module xbar_formal
 
   always_ff @(posedge clk) started <= 1'b1;
 
+  // The unit registers rst_n, so the models below take the reset a cycle late, and rst_n is
+  // held for two cycles until the unit's own reset flop has a known value.
+  logic settled = 1'b0;
+  logic unit_rst_n;
+
+  always_ff @(posedge clk) begin
+    settled <= started;
+    unit_rst_n <= rst_n;
+  end
+
   always_comb begin
-    if (!started) assume (!rst_n);
+    if (!settled) assume (!rst_n);
   end
 
   // INPUT MODELS
@@ -97,7 +107,7 @@ module xbar_formal
   logic [NPORT-1:0] reset_before;  // two cycles ago
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       reset_last   <= '0;
       reset_before <= '0;
     end else begin
@@ -136,7 +146,7 @@ module xbar_formal
     for (int i = 0; i < NPORT; i++) begin
       logic [COUNT_W-1:0] count;
       count = queue_count[i];
-      if (!rst_n) begin
+      if (!unit_rst_n) begin
         count = '0;
         next_tag[i] <= '0;
         sent[i] <= '0;
@@ -197,7 +207,7 @@ module xbar_formal
     always_ff @(posedge clk) begin
       logic [COUNT_W-1:0] count;
       count = open_count[o];
-      if (!rst_n) begin
+      if (!unit_rst_n) begin
         count = '0;
         expected_beat[o] <= '0;
         in_packet[o] <= 1'b0;
@@ -285,18 +295,18 @@ module xbar_formal
   end
 
   a_beat_granted :
-  assert property (@(posedge clk) !started || !rst_n || beat_granted == '1);
+  assert property (@(posedge clk) !started || !unit_rst_n || beat_granted == '1);
   a_no_interleave :
-  assert property (@(posedge clk) !started || !rst_n || no_interleave == '1);
+  assert property (@(posedge clk) !started || !unit_rst_n || no_interleave == '1);
   a_in_order :
-  assert property (@(posedge clk) !started || !rst_n || in_order == '1);
+  assert property (@(posedge clk) !started || !unit_rst_n || in_order == '1);
   a_abort_after_reset :
-  assert property (@(posedge clk) !started || !rst_n || abort_after_reset == '1);
+  assert property (@(posedge clk) !started || !unit_rst_n || abort_after_reset == '1);
   a_done_once :
-  assert property (@(posedge clk) !started || !rst_n || done_once == '1);
+  assert property (@(posedge clk) !started || !unit_rst_n || done_once == '1);
   a_beat_owner :
-  assert property (@(posedge clk) !started || !rst_n || beat_owner == '1);
+  assert property (@(posedge clk) !started || !unit_rst_n || beat_owner == '1);
   a_owner_ready :
-  assert property (@(posedge clk) !started || !rst_n || owner_ready == '1);
+  assert property (@(posedge clk) !started || !unit_rst_n || owner_ready == '1);
 
 endmodule

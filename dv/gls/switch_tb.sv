@@ -159,7 +159,8 @@ module switch_tb;
   endtask
 
   // BRING-UP
-  // The ID register is read with its setup phase in the first cycle after reset.
+  // The ID register is read with its setup phase in the first cycle out of reset, which is the
+  // second cycle after rst_n rises because every unit registers rst_n.
   task automatic bring_up();
     int released;
     int id_address;
@@ -174,6 +175,7 @@ module switch_tb;
     released = cycle;
     partner_reset(1'b0);
     partner_id_register(id_address, id_value);
+    @(negedge clk);
     apb_read(12'(id_address), data, error);
     check(!error && data == id_value, $sformatf("ID register %h in the first cycle after reset", data));
     while (partner_links_up() == 0 && cycle - released < BRING_UP_LIMIT) run(1);
