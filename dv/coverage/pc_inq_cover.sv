@@ -98,5 +98,5 @@ bind pc_inq_head pc_inq_head_cover u_cover (
 
 bind pc_inq pc_inq_reset_cover u_reset_cover (
     .clk          (clk),
-    .reset_markers(rst_n && |cfg.port_rst && |u_iso.blocked)
+    .reset_markers(rst_n_q && |cfg.port_rst && |u_iso.blocked)
 );
