@@ -26,6 +26,9 @@ module pc_csr_chk
   endclocking
   default disable iff (!rst_n);
 
+  // A reset may last one cycle, and disable iff is tested only when a consequent is evaluated,
+  // so an antecedent that a later cycle completes samples the reset itself.
+
   // APB
   // One wait state, because the APB inputs are registered
   a_one_wait :
@@ -47,28 +50,32 @@ module pc_csr_chk
   a_irq_level :
   assert property (irq_o == |(irq_status & irq_enable));
   a_event_wins :
-  assert property (irq_event != '0 |=> (irq_status & $past(irq_event)) == $past(irq_event));
+  assert property (rst_n && irq_event != '0 |=> (irq_status & $past(
+      irq_event
+  )) == $past(
+      irq_event
+  ));
 
   logic [31:0] clear_only;
 
   assign clear_only = irq_clear & ~irq_event;
 
   a_clear_without_event :
-  assert property (clear_only != '0 |=> (irq_status & $past(clear_only)) == '0);
+  assert property (rst_n && clear_only != '0 |=> (irq_status & $past(clear_only)) == '0);
 
   // FENCE
   for (genvar p = 0; p < NPORT; p++) begin : g_port
     a_fence_latched :
-    assert property (fence_req[p] |=> port_fence[p]);
+    assert property (rst_n && fence_req[p] |=> port_fence[p]);
     a_fence_cleared :
-    assert property (ctrl_write[p] && !fence_data && !fence_req[p] |=> !port_fence[p]);
+    assert property (rst_n && ctrl_write[p] && !fence_data && !fence_req[p] |=> !port_fence[p]);
   end
 
 endmodule
 
 bind pc_csr pc_csr_chk u_pc_csr_chk (
     .clk       (clk),
-    .rst_n     (rst_n),
+    .rst_n     (rst_n_q),
     .psel_i    (psel_i),
     .penable_i (penable_i),
     .pwrite_i  (pwrite_i),

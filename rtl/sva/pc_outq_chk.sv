@@ -90,6 +90,9 @@ module pc_outq_chk
   endclocking
   default disable iff (!rst_n);
 
+  // A reset may last one cycle, and disable iff is tested only when a consequent is evaluated,
+  // so an antecedent that a later cycle completes samples the reset itself.
+
   plen_t pkt_len;
   assign pkt_len = pkt_data[ROUTE_W+:PLEN_W];
 
@@ -193,7 +196,8 @@ module pc_outq_chk
   end
 
   a_pkt_hold :
-  assert property (!port_reset && pkt_valid && !pkt_ready |=> port_reset || (pkt_valid && $stable(
+  assert property (rst_n && !port_reset && pkt_valid && !pkt_ready
+      |=> port_reset || (pkt_valid && $stable(
       pkt_data
   ) && $stable(
       pkt_sop
@@ -264,7 +268,7 @@ endmodule
 
 bind pc_outq pc_outq_chk u_pc_outq_chk (
     .clk             (clk),
-    .rst_n           (rst_n),
+    .rst_n           (rst_n_q),
     .port_reset      (port_reset),
     .flush_now       (flush_now),
     .fault_flush     (fault_flush),

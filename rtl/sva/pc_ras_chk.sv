@@ -27,15 +27,18 @@ module pc_ras_chk
   endclocking
   default disable iff (!rst_n);
 
+  // A reset may last one cycle, and disable iff is tested only when a consequent is evaluated,
+  // so an antecedent that a later cycle completes samples the reset itself.
+
   // FIRST-ERROR CAPTURE
   logic [$bits(err_e)+$bits(unit_e)+PORT_W+ERR_ADDR_W+ERR_SYND_W-1:0] capture;
 
   assign capture = {cap_code, cap_unit, cap_port, cap_addr, cap_syndrome};
 
   a_capture_held :
-  assert property (cap_valid && !cap_clear |=> cap_valid && $stable(capture));
+  assert property (rst_n && cap_valid && !cap_clear |=> cap_valid && $stable(capture));
   a_capture_taken :
-  assert property ((!cap_valid || cap_clear) && err_pulse |=> cap_valid);
+  assert property (rst_n && (!cap_valid || cap_clear) && err_pulse |=> cap_valid);
   a_capture_cleared :
   assert property ((!cap_valid || cap_clear) && !err_pulse |=> !cap_valid);
 
@@ -53,14 +56,14 @@ module pc_ras_chk
 
   for (genvar p = 0; p < NPORT; p++) begin : g_port
     a_count_no_loss :
-    assert property (!err_count_clear[p] |=> err_count[p] >= $past(err_count[p]));
+    assert property (rst_n && !err_count_clear[p] |=> err_count[p] >= $past(err_count[p]));
     // One cycle per failed retrain, so that a later write of 0 clears the fence
     a_fence_request :
     assert property ($past(rst_n) |-> fence_req[p] == $past(retrain_fail[p]));
 
     for (genvar k = 0; k < 5; k++) begin : g_kind
       a_event_count_no_loss :
-      assert property (!event_count_clear[p][k] |=>
+      assert property (rst_n && !event_count_clear[p][k] |=>
           event_count[p][k] >= $past(event_count[p][k]));
     end
   end
@@ -72,7 +75,7 @@ bind pc_ras pc_ras_chk #(
     .PORT_UNITS(PORT_UNITS)
 ) u_pc_ras_chk (
     .clk              (clk),
-    .rst_n            (rst_n),
+    .rst_n            (rst_n_q),
     .cap_valid        (ras.cap_valid),
     .cap_clear        (ras.cap_clear),
     .cap_code         (ras.cap_code),
