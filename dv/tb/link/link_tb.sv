@@ -2066,6 +2066,9 @@ module link_tb;
     foreach (CUT_OFFSETS[i]) begin
       cut_packet(kind, CUT_OFFSETS[i], CUT_DOWNS[i]);
       report($sformatf("cut %0d", i));
+    end
+  endtask
+
   // A chip reset of one cycle under traffic, with the ports' own flow control. Both sides come
   // up again without resume, packets sent before the reset may be lost, and none is delivered
   // twice or out of order.
