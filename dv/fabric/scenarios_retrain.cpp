@@ -133,7 +133,7 @@ struct EarlyAck {
 };
 
 EarlyAck early_ack(Checks& checks, const Options& o, uint64_t at) {
-  std::unique_ptr<VerilatedContext> context(context_of(o, 0));
+  std::unique_ptr<VerilatedContext> context(context_of(o));
   EarlyAck result;
   {
     Fabric f(o, context.get(), 0, 0);

@@ -43,7 +43,11 @@ int main(int argc, char** argv) {
 #endif
 
   // MAIN LOOP
+  // Every unit registers rst_n, so the first clock edge after power-up, at time 5 in every
+  // testbench, still acts on the unit's own random reset flop. Its assertions are not checked.
+  constexpr uint64_t kFirstEdge = 5;
   while (!context->gotFinish()) {
+    context->assertOn(context->time() > kFirstEdge);
 #if VM_VPI
     VerilatedVpi::callTimedCbs();
     VerilatedVpi::callCbs(cbNextSimTime);

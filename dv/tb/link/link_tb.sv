@@ -3115,6 +3115,46 @@ module link_tb;
     end
   endtask
 
+  // FIRST INIT
+  // The first INIT of a bring-up is on tx_data_o 5 cycles after the first cycle with rst_n high
+  // when the PHY is up already, and 4 cycles after the first cycle with phy_link_up_i high.
+  task automatic first_init_after(bit by_reset, int expected);
+    int rise;
+    int seen;
+    bit reply;
+    @(negedge clk);
+    rst_n = 1'b0;
+    use_real_fc = 1'b1;
+    phy_up = '{by_reset, by_reset};
+    repeat (10) @(negedge clk);
+    rst_n = 1'b1;
+    if (!by_reset) begin
+      repeat (20) @(negedge clk);
+      phy_up = '{1'b1, 1'b1};
+    end
+    rise = cycle;
+    seen = -1;
+    repeat (12) begin
+      @(posedge clk);
+      #1;
+      if (seen < 0 && tx_ctrl[0] && tx_data[0][47:44] == CW_INIT) begin
+        seen  = cycle - rise;
+        reply = tx_data[0][BODY_REPLY_BIT];
+      end
+    end
+    check(seen == expected && !reply, $sformatf(
+          "first INIT %0d cycles after the first cycle with %s high, expected %0d with reply 0",
+          seen,
+          by_reset ? "rst_n" : "phy_link_up_i",
+          expected
+          ));
+  endtask
+
+  task automatic test_first_init();
+    first_init_after(1'b1, 5);
+    first_init_after(1'b0, 4);
+  endtask
+
   string only;  // name of one directed test run alone
 
   initial begin
@@ -3172,6 +3212,7 @@ module link_tb;
         "noise_after_drop": test_noise_after_drop();
         "ack_after_retrain": test_ack_after_retrain();
         "reset_pulse": test_reset_pulse();
+        "first_init": test_first_init();
         default: fail($sformatf("no test named %s", only));
       endcase
       report(only);
