@@ -898,7 +898,8 @@ void usage() {
          "[--cycles N] [--load F] [--iso on|off] [--trace SWITCH:PORT] [--reference on|off|only]\n"
          "scenarios: idle-latency uniform backpressure reset random-init apb hotspot linkerr port-reset sram line-rate\n"
          "  pointer-error hol-timeout hol-timeout-xoff cam-parity one-queue\n  shared-route-drop saq-threshold xoff-cam-full "
-         "xoff-ovf-match nested-prefix release-race null-after-header\n  port-reset-markers xoff-age fence xoff-round-trip\n  xoff-round-trip-queued\n");
+         "xoff-ovf-match nested-prefix release-race null-after-header\n  port-reset-markers xoff-age fence xoff-round-trip\n  xoff-round-trip-queued\n"
+         "  xoff-gap out-fence-drop out-hol-report fence-clear-race reset-pulse\n");
 }
 
 }  // namespace pc
@@ -1014,6 +1015,16 @@ int main(int argc, char** argv) {
       xoff_round_trip(f, checks, o);
     else if (o.scenario == "xoff-round-trip-queued")
       xoff_round_trip_queued(f, checks, o);
+    else if (o.scenario == "xoff-gap")
+      xoff_gap(f, checks, o);
+    else if (o.scenario == "out-fence-drop")
+      out_fence_drop(f, checks, o);
+    else if (o.scenario == "out-hol-report")
+      out_hol_report(f, checks, o);
+    else if (o.scenario == "fence-clear-race")
+      fence_clear_race(f, checks, o);
+    else if (o.scenario == "reset-pulse")
+      reset_pulse(f, checks, o);
     else {
       usage();
       return 2;

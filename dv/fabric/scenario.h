@@ -40,4 +40,11 @@ void fence(Fabric& f, Checks& checks, const Options& o);
 void xoff_round_trip(Fabric& f, Checks& checks, const Options& o);
 void xoff_round_trip_queued(Fabric& f, Checks& checks, const Options& o);
 
+// CONTROL, QUEUE AND RESET CASES
+void xoff_gap(Fabric& f, Checks& checks, const Options& o);
+void out_fence_drop(Fabric& f, Checks& checks, const Options& o);
+void out_hol_report(Fabric& f, Checks& checks, const Options& o);
+void fence_clear_race(Fabric& f, Checks& checks, const Options& o);
+void reset_pulse(Fabric& f, Checks& checks, const Options& o);
+
 }  // namespace pc
