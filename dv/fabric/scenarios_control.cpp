@@ -7,6 +7,7 @@
 #include <memory>
 #include <random>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "Vpc_switch.h"
@@ -289,24 +290,25 @@ void out_fence_drop(Fabric& f, Checks& checks, const Options& o) {
 }
 
 // HEAD-OF-QUEUE DISCARDS AT A SLOW OUTPUT
-// HOL_TIMEOUT 3 and RESIDENCY 5. The sink endnode takes one cell per 4 to 10
-// cycles into an 8- to 24-cell buffer, every other endnode sends mostly
-// one-word packets to it at 80% load, and the sink holds XOFFs for random
-// prefixes now and then. Every discard must be counted once in its drop
-// counter and in HOL_TIMEOUTS, and every packet must be delivered or written off.
+// HOL_TIMEOUT 3 and RESIDENCY 5. The sink endnode has an 8- to 24-cell buffer
+// that it empties at one cell per 4 to 10 cycles, and it returns credit only
+// once the buffer is empty, so the output waits for credit in long stretches.
+// Every other endnode sends mostly one-word packets to it at 80% load, and the
+// sink holds and releases XOFFs for a few prefixes now and then. Every discard
+// must be counted once in its drop counter and in HOL_TIMEOUTS, and every
+// packet must be delivered or written off.
 void out_hol_report(Fabric& f, Checks& checks, const Options& o) {
   std::mt19937_64 rng(o.seed * 977 + 3);
   const int sink = o.port & 7;
   const int buffer = 8 + int(rng() % 17);
-  const uint64_t take = 4 + rng() % 7;
   replace_node(f, sink, buffer);
-  SlowSink slow{sink, uint64_t(buffer) * take};
+  SlowSink slow{sink, 1};
   if (!bring_up(f, checks, 16)) return;
   follow_refusals(f);
   f.apb_write(0, PC_SW_HOL_TIMEOUT, 3);
   f.apb_write(0, PC_SW_RESIDENCY, 5);
   clear_counts(f);
-  printf("Sink endnode %d: buffer of %d cells, one cell per %llu cycles\n", sink, buffer, (unsigned long long)take);
+  printf("Sink endnode %d: buffer of %d cells\n", sink, buffer);
 
   // An output drop names only the route, which is the same for every packet
   // here, and the flow sequence. Each source skips its own share of the 12-bit
@@ -322,9 +324,11 @@ void out_hol_report(Fabric& f, Checks& checks, const Options& o) {
   std::vector<int> next_len(kPorts, 1);
   bool sending = true;
   uint64_t next_word = f.cycle + 100 + rng() % 400;
-  bool holding = false;
-  uint32_t held_prefix = 0;
-  int held_len = 1;
+  // Prefixes with turn 0 of 0 match every packet to the sink, whose route is 0
+  // once the switch has taken its turn.
+  constexpr int kPrefixes = 6;
+  const std::pair<uint32_t, int> prefixes[kPrefixes] = {{0, 1}, {0, 2}, {0, 3}, {1, 1}, {010, 2}, {2, 1}};
+  int holding = -1;
   int words = 0;
   f.on_step = [&] {
     slow.step(f);
@@ -335,27 +339,29 @@ void out_hol_report(Fabric& f, Checks& checks, const Options& o) {
       if (tokens[n] < next_len[n] + 3 || f.nodes[n]->queued() > 16) continue;
       tokens[n] -= next_len[n] + 3;
       f.nodes[n]->enqueue(f.model.create(n, sink, next_len[n], f.cycle));
-      next_len[n] = rng() % 8 ? 1 : 1 + int(rng() % kMaxLen);
+      next_len[n] = rng() % 4 ? 1 : 1 + int(rng() % (rng() % 2 ? 8 : kMaxLen));
     }
     if (f.cycle < next_word) return;
-    if (holding) {
-      f.nodes[sink]->release_xoff(held_prefix, held_len);
-      holding = false;
-    } else {
-      // Half the prefixes match every packet to the sink, whose route is 0 once
-      // the switch has taken its turn.
-      held_len = 1 + int(rng() % 3);
-      held_prefix = rng() % 2 ? 0 : uint32_t(rng()) & prefix_mask(held_len);
-      f.nodes[sink]->hold_xoff(held_prefix, held_len);
-      holding = true;
-    }
     words++;
-    next_word = f.cycle + 50 + rng() % 400;
+    if (holding >= 0) {
+      f.nodes[sink]->release_xoff(prefixes[holding].first, prefixes[holding].second);
+      holding = -1;
+      next_word = f.cycle + 100 + rng() % 400;
+      return;
+    }
+    holding = int(rng() % kPrefixes);
+    f.nodes[sink]->hold_xoff(prefixes[holding].first, prefixes[holding].second);
+    next_word = f.cycle + 30 + rng() % 120;
   };
   uint64_t start = f.cycle;
-  f.run(o.cycles ? o.cycles : 6000, nullptr);
+  for (int round = 0; round < 3; round++) {
+    uint64_t take = 4 + rng() % 7;
+    slow.period = take * uint64_t(buffer);
+    printf("Round %d: the sink takes one cell per %llu cycles\n", round, (unsigned long long)take);
+    f.run(o.cycles ? o.cycles : 2000, nullptr);
+  }
   sending = false;
-  if (holding) f.nodes[sink]->release_xoff(held_prefix, held_len);
+  if (holding >= 0) f.nodes[sink]->release_xoff(prefixes[holding].first, prefixes[holding].second);
 
   // A discarded packet counts as pending until a later one of its flow arrives,
   // so the drain waits for the switch and the endnodes to empty instead.
