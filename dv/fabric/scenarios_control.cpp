@@ -290,25 +290,26 @@ void out_fence_drop(Fabric& f, Checks& checks, const Options& o) {
 }
 
 // HEAD-OF-QUEUE DISCARDS AT A SLOW OUTPUT
-// HOL_TIMEOUT 3 and RESIDENCY 5. The sink endnode has an 8- to 24-cell buffer
-// that it empties at one cell per 4 to 10 cycles, and it returns credit only
-// once the buffer is empty, so the output waits for credit in long stretches.
-// Every other endnode sends mostly one-word packets to it at 80% load, and the
-// sink holds and releases XOFFs for a few prefixes now and then. Every discard
-// must be counted once in its drop counter and in HOL_TIMEOUTS, and every
-// packet must be delivered or written off.
+// HOL_TIMEOUT 3 and RESIDENCY 5. The sink endnode raises its credit limit once
+// per 4 to 10 cycles, to the cells received plus a window of 2 to 4 cells, so
+// credit trickles in as from a full buffer that is emptied one cell at a time,
+// and the output often waits for credit with a head in hand. Every other
+// endnode sends mostly one-word packets to it at 80% load, and the sink holds
+// an XOFF for one of a few prefixes now and then. Every discard must be counted
+// once in its drop counter and in HOL_TIMEOUTS, and every packet must be
+// delivered or written off.
 void out_hol_report(Fabric& f, Checks& checks, const Options& o) {
   std::mt19937_64 rng(o.seed * 977 + 3);
   const int sink = o.port & 7;
-  const int buffer = 8 + int(rng() % 17);
-  replace_node(f, sink, buffer);
+  const int window = 2 + int(rng() % 3);
+  replace_node(f, sink, window);
   SlowSink slow{sink, 1};
   if (!bring_up(f, checks, 16)) return;
   follow_refusals(f);
   f.apb_write(0, PC_SW_HOL_TIMEOUT, 3);
   f.apb_write(0, PC_SW_RESIDENCY, 5);
   clear_counts(f);
-  printf("Sink endnode %d: buffer of %d cells\n", sink, buffer);
+  printf("Sink endnode %d: credit window of %d cells\n", sink, window);
 
   // An output drop names only the route, which is the same for every packet
   // here, and the flow sequence. Each source skips its own share of the 12-bit
@@ -339,7 +340,7 @@ void out_hol_report(Fabric& f, Checks& checks, const Options& o) {
       if (tokens[n] < next_len[n] + 3 || f.nodes[n]->queued() > 16) continue;
       tokens[n] -= next_len[n] + 3;
       f.nodes[n]->enqueue(f.model.create(n, sink, next_len[n], f.cycle));
-      next_len[n] = rng() % 4 ? 1 : 1 + int(rng() % (rng() % 2 ? 8 : kMaxLen));
+      next_len[n] = rng() % 4 ? 1 : 1 + int(rng() % (kCellWords * window));
     }
     if (f.cycle < next_word) return;
     words++;
@@ -355,9 +356,8 @@ void out_hol_report(Fabric& f, Checks& checks, const Options& o) {
   };
   uint64_t start = f.cycle;
   for (int round = 0; round < 3; round++) {
-    uint64_t take = 4 + rng() % 7;
-    slow.period = take * uint64_t(buffer);
-    printf("Round %d: the sink takes one cell per %llu cycles\n", round, (unsigned long long)take);
+    slow.period = 4 + rng() % 7;
+    printf("Round %d: the sink raises its limit every %llu cycles\n", round, (unsigned long long)slow.period);
     f.run(o.cycles ? o.cycles : 2000, nullptr);
   }
   sending = false;
