@@ -899,7 +899,7 @@ void usage() {
          "scenarios: idle-latency uniform backpressure reset random-init apb hotspot linkerr port-reset sram line-rate\n"
          "  pointer-error hol-timeout hol-timeout-xoff cam-parity one-queue\n  shared-route-drop saq-threshold xoff-cam-full "
          "xoff-ovf-match nested-prefix release-race null-after-header\n  port-reset-markers xoff-age fence xoff-round-trip\n  xoff-round-trip-queued\n"
-         "  xoff-gap out-fence-drop out-hol-report fence-clear-race reset-pulse\n");
+         "  xoff-gap out-fence-drop out-hol-report fence-clear-race retrain-idle\n  reset-pulse\n");
 }
 
 }  // namespace pc
@@ -1023,6 +1023,8 @@ int main(int argc, char** argv) {
       out_hol_report(f, checks, o);
     else if (o.scenario == "fence-clear-race")
       fence_clear_race(f, checks, o);
+    else if (o.scenario == "retrain-idle")
+      retrain_idle(f, checks, o);
     else if (o.scenario == "reset-pulse")
       reset_pulse(f, checks, o);
     else {

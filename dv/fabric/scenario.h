@@ -45,6 +45,7 @@ void xoff_gap(Fabric& f, Checks& checks, const Options& o);
 void out_fence_drop(Fabric& f, Checks& checks, const Options& o);
 void out_hol_report(Fabric& f, Checks& checks, const Options& o);
 void fence_clear_race(Fabric& f, Checks& checks, const Options& o);
+void retrain_idle(Fabric& f, Checks& checks, const Options& o);
 void reset_pulse(Fabric& f, Checks& checks, const Options& o);
 
 }  // namespace pc

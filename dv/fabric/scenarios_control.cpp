@@ -418,6 +418,7 @@ struct FenceRun {
   bool fenced = false;
   uint32_t control = 0;
   int assertions = 0;
+  uint64_t mismatches = 0;
 };
 
 FenceRun fence_run(const Options& o, Checks& checks, int jitter, int64_t write_at) {
@@ -456,10 +457,26 @@ FenceRun fence_run(const Options& o, Checks& checks, int jitter, int64_t write_a
   f.on_step = nullptr;
   r.control = f.apb_read(0, PC_SW_PORT_CTRL(port));
   r.assertions = context->errorCount();
+  r.mismatches = f.model.mismatches;
   return r;
 }
 
 }  // namespace
+
+// A failed retrain seen at the pins: the port must send only IDLE while
+// phy_retrain_o is high, which the port monitor checks.
+void retrain_idle(Fabric& f, Checks& checks, const Options& o) {
+  (void)f;
+  std::mt19937_64 rng(o.seed * 53 + 1);
+  for (int round = 0; round < 2; round++) {
+    int jitter = int(rng() % 64);
+    FenceRun r = fence_run(o, checks, jitter, -1);
+    checks.check(r.fenced, "the failed retrain fences port %d (start jitter %d)", o.port & 7, jitter);
+    checks.check(r.mismatches == 0, "the port monitor and the model saw no violation around the retrain (%llu)",
+                 (unsigned long long)r.mismatches);
+  }
+  set_monitor_model(&f.model);
+}
 
 void fence_clear_race(Fabric& f, Checks& checks, const Options& o) {
   (void)f;
@@ -515,9 +532,30 @@ void reset_pulse(Fabric& f, Checks& checks, const Options& o) {
   for (int pulse = 0; pulse < 3; pulse++) {
     f.run(500 + rng() % 2000, nullptr);
     uint64_t at = f.cycle;
-    for (int s = 0; s < f.switch_count; s++) f.set_reset(s, true);
+
+    // A switch that registers rst_n acts on it a cycle late and may still make
+    // decisions in the cycle after the pulse. The model is therefore reset only
+    // after that cycle, and the port monitors ignore the pins from the pulse
+    // until two cycles after it.
+    for (int s = 0; s < f.switch_count; s++) {
+      for (auto& monitor : f.switches[s].monitor) {
+        monitor.link_down(true);
+        monitor.hold(true);
+      }
+      f.switches[s].in_reset = true;
+    }
     f.step();
-    for (int s = 0; s < f.switch_count; s++) f.set_reset(s, false);
+    for (int s = 0; s < f.switch_count; s++) f.switches[s].in_reset = false;
+    f.step();
+    for (int s = 0; s < f.switch_count; s++) {
+      f.set_reset(s, true);
+      f.set_reset(s, false);
+      for (auto& monitor : f.switches[s].monitor) monitor.hold(true);
+    }
+    f.step();
+    f.step();
+    for (int s = 0; s < f.switch_count; s++)
+      for (auto& monitor : f.switches[s].monitor) monitor.hold(false);
     bool up = f.run(4000, [&] { return f.all_links_up(); });
     printf("Reset pulse %d at cycle %llu, links up again at %llu\n", pulse, (unsigned long long)at,
            (unsigned long long)f.cycle);
