@@ -904,7 +904,8 @@ void usage() {
          "scenarios: idle-latency uniform backpressure reset random-init apb hotspot linkerr port-reset sram line-rate\n"
          "  pointer-error hol-timeout hol-timeout-xoff cam-parity one-queue\n  shared-route-drop saq-threshold xoff-cam-full "
          "xoff-ovf-match nested-prefix release-race null-after-header\n  port-reset-markers xoff-age fence xoff-round-trip\n  xoff-round-trip-queued\n"
-         "  retrain-limit down-init down-error retrain-ack cut-resume cut-restart resume-discard\n");
+         "  retrain-limit down-init down-error retrain-ack cut-resume cut-restart resume-discard\n"
+         "  xoff-gap out-fence-drop out-hol-report fence-clear-race retrain-idle\n  reset-pulse\n");
 }
 
 }  // namespace pc
@@ -1033,6 +1034,18 @@ int main(int argc, char** argv) {
       cut_restart(f, checks, o);
     else if (o.scenario == "resume-discard")
       resume_discard(f, checks, o);
+    else if (o.scenario == "xoff-gap")
+      xoff_gap(f, checks, o);
+    else if (o.scenario == "out-fence-drop")
+      out_fence_drop(f, checks, o);
+    else if (o.scenario == "out-hol-report")
+      out_hol_report(f, checks, o);
+    else if (o.scenario == "fence-clear-race")
+      fence_clear_race(f, checks, o);
+    else if (o.scenario == "retrain-idle")
+      retrain_idle(f, checks, o);
+    else if (o.scenario == "reset-pulse")
+      reset_pulse(f, checks, o);
     else {
       usage();
       return 2;
