@@ -833,6 +833,9 @@ module inq_tb;
   int seen_flush_events = 0;
   int expected_lost_events = 0;
   int seen_lost_events = 0;
+  int seen_drop_events[NIQ];  // HOL_TIMEOUT and FENCED_DROP by queue
+  bit buf_events_on = 0;  // forced buffer events may be seen
+  int seen_buf_events = 0;
 
   task automatic check_misc();
     if (done_now) check(req.xfer_done === 1'b1, "xfer_done in the cycle after the eop beat");
@@ -851,8 +854,10 @@ module inq_tb;
       if (err.ev.code == ERR_CREDIT && err.ev.unit == UNIT_INQ) seen_credit_errors++;
       else if (err.ev.code == ERR_CAM_PARITY && err.ev.unit == UNIT_INQ) seen_parity_errors++;
       else if (err.ev.code == ERR_CAM_LOST && err.ev.unit == UNIT_INQ) seen_lost_events++;
-      else if (err.ev.code == ERR_HOL_TIMEOUT && err.ev.unit == UNIT_INQ) seen_timeout_events++;
-      else if (err.ev.code == ERR_FENCED_DROP && err.ev.unit == UNIT_INQ) seen_fence_events++;
+      else if (err.ev.code == ERR_HOL_TIMEOUT && err.ev.unit == UNIT_INQ) drop_event(err.ev);
+      else if (err.ev.code == ERR_FENCED_DROP && err.ev.unit == UNIT_INQ) drop_event(err.ev);
+      else if (err.ev.code == ERR_DATA_SBE && err.ev.unit == UNIT_INQ && buf_events_on)
+        seen_buf_events++;
       else if (err.ev.code == ERR_FLUSH_DROP && err.ev.unit == UNIT_INQ) seen_flush_events++;
       else if (err.ev.code == ERR_ALLOC_REFUSED && err.ev.unit == UNIT_INQ) begin
         seen_refusals++;
@@ -873,6 +878,13 @@ module inq_tb;
       end else
         fail($sformatf("unexpected error event code %0d unit %0d", err.ev.code, err.ev.unit));
     end
+  endtask
+
+  task automatic drop_event(input err_event_t ev);
+    if (ev.code == ERR_HOL_TIMEOUT) seen_timeout_events++;
+    else seen_fence_events++;
+    if (int'(ev.addr) < NIQ) seen_drop_events[int'(ev.addr)]++;
+    else fail($sformatf("%s event for queue %0d", ev.code.name(), ev.addr));
   endtask
 
   // A drop names its queue, and the model checks that the head may go: a grant to a fenced
@@ -1409,6 +1421,12 @@ module inq_tb;
     else if (fault_forced) release dut.u_cbuf.fault;
     fault_forced = fault_now;
     fault_now = 0;
+    if (buf_event_now) begin
+      force dut.buf_err = buf_event;
+      buf_event_cycles++;
+    end
+    else if (buf_event_forced) release dut.buf_err;
+    buf_event_forced = buf_event_now;
     bufstat.promised_cells = cell_cnt_t'(promised);
     #1;
     snapshot();
@@ -1512,6 +1530,10 @@ module inq_tb;
   int promised = 0;
   bit fault_now = 0;
   bit fault_forced = 0;
+  bit buf_event_now = 0;  // the buffer reports an event in every cycle
+  bit buf_event_forced = 0;
+  err_event_t buf_event;
+  int buf_event_cycles = 0;
 
   // The CAM writes its copies in always_ff, so a flip is forced and released at once. The
   // copies then keep the flipped value until the CAM writes them again.
@@ -3445,6 +3467,88 @@ module inq_tb;
     cam_clear = 1'b0;
   endtask
 
+  // DIRECTED: DISCARD EVENTS WHILE THE BUFFER REPORTS
+  // The buffer reports a corrected error in every cycle while queue 2 times out head after
+  // head and the heads of queue 4 go to a fenced output. Buffer events go out first, so the
+  // discard events wait behind them, and every discard must still give one event.
+  localparam int DROP_EVENT_PKTS = 4;
+
+  task automatic drop_events_test();
+    int timeout_before;
+    int fence_before;
+    int expected_timeout_before;
+    int expected_fence_before;
+    int queue2_before;
+    int queue4_before;
+    int waited;
+    drain("before drop events");
+    rx_enable = 0;
+    grant_enable = 0;
+    abort_percent = 0;
+    bad_percent = 0;
+    word_percent = 100;
+    ready_percent = 100;
+    cfg_hol_timeout = 16'd4;
+    want_fence[4] = 1'b1;
+    timeout_before = seen_timeout_events;
+    fence_before = seen_fence_events;
+    expected_timeout_before = expected_timeout_events;
+    expected_fence_before = expected_fence_events;
+    queue2_before = seen_drop_events[2];
+    queue4_before = seen_drop_events[4];
+    buf_event = error_event(UNIT_INQ, ERR_DATA_SBE, '0);
+    buf_events_on = 1;
+    seen_buf_events = 0;
+    buf_event_cycles = 0;
+    buf_event_now = 1;
+    run(2);
+
+    for (int n = 0; n < DROP_EVENT_PKTS; n++) begin
+      send(turns(2, 1, 0), $urandom_range(1, MAX_PLEN));
+      send(turns(4, 1, 0), $urandom_range(1, MAX_PLEN));
+    end
+    waited = 0;
+    while ((queues[2].size() > 0 || queues[4].size() > 0 || discard_wait.size() > 0)
+           && waited < 1000) begin
+      step();
+      waited++;
+    end
+    run(4);
+    buf_event_now = 0;
+    run(20);
+    buf_events_on = 0;
+    want_fence[4] = 1'b0;
+    cfg_hol_timeout = 16'(DEF_HOL_TIMEOUT);
+
+    check(queues[2].size() == 0 && queues[4].size() == 0, "drop events: every head discarded");
+    check(seen_buf_events >= buf_event_cycles, $sformatf(
+          "drop events: %0d buffer events for %0d cycles", seen_buf_events, buf_event_cycles));
+    check(expected_timeout_events - expected_timeout_before == DROP_EVENT_PKTS
+              && expected_fence_events - expected_fence_before == DROP_EVENT_PKTS,
+          "drop events: model saw every head time out or meet the fence");
+    check(seen_timeout_events - timeout_before == DROP_EVENT_PKTS
+              && seen_drop_events[2] - queue2_before == DROP_EVENT_PKTS, $sformatf(
+          "drop events: %0d HOL_TIMEOUT events for %0d timed-out heads",
+          seen_timeout_events - timeout_before, DROP_EVENT_PKTS));
+    check(seen_fence_events - fence_before == DROP_EVENT_PKTS
+              && seen_drop_events[4] - queue4_before == DROP_EVENT_PKTS, $sformatf(
+          "drop events: %0d FENCED_DROP events for %0d fenced heads",
+          seen_fence_events - fence_before, DROP_EVENT_PKTS));
+
+    grant_enable = 1;
+    abort_percent = 5;
+    bad_percent = 5;
+    word_percent = 80;
+    ready_percent = 70;
+    rx_enable = 1;
+    run(2000);
+    drain("after drop events");
+    check(expected_timeout_events == seen_timeout_events, $sformatf(
+          "timeout events %0d expected %0d", seen_timeout_events, expected_timeout_events));
+    check(expected_fence_events == seen_fence_events, $sformatf(
+          "fenced drop events %0d expected %0d", seen_fence_events, expected_fence_events));
+  endtask
+
   // WATCHDOG
   initial begin
     repeat (WATCHDOG_CYCLES) @(posedge clk);
@@ -3477,6 +3581,7 @@ module inq_tb;
         xoff_reentry_test();
         xoff_flap_test();
       end
+      else if (only == "drop_events") drop_events_test();
       else fail($sformatf("unknown test %s", only));
       $display("isolation: %0d XOFF and %0d XON words", xoff_words, xon_words);
       $display("%0d passed, %0d failed", passed, failed);
