@@ -1251,8 +1251,8 @@ cells go back to the allocator's count and its queue's dequeue count
 advances. Discards at an output that fall in the same cycle are counted and
 reported one per cycle, in the cycles that follow.
 
-Every event is counted in the ``ERRORS`` count of its port. An output
-reports its ``HOL_TIMEOUT`` and ``FENCED_DROP`` events beside its other
+Every event is counted in the ``ERRORS`` count of its port. An input or an
+output reports its ``HOL_TIMEOUT`` and ``FENCED_DROP`` events beside its other
 events, so it can report two in one cycle, and then the other event is
 captured. The
 ``HOL_TIMEOUT``, ``CAM_PARITY``, ``CAM_LOST`` and ``FLUSH_DROP`` events and the

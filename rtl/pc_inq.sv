@@ -14,7 +14,8 @@ module pc_inq
     pc_notify_if.sink notify,
     pc_stat_if.inq stat,
     pc_obs_if.inq obs,
-    pc_err_if.src err
+    pc_err_if.src err,
+    pc_err_if.src drop_err  // timeout and fence discards
 );
 
   localparam int CELL_W = IN_CELL_W;
@@ -564,7 +565,8 @@ module pc_inq
       .credit_cells  (enq_cells),
       .alloc_refused (alloc_refused),
       .refused_prefix(refused_prefix),
-      .ev            (err.ev)
+      .ev            (err.ev),
+      .drop_ev       (drop_err.ev)
   );
 
 endmodule

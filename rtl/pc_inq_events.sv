@@ -1,4 +1,4 @@
-// Error events of the input queues, one per cycle, buffer events first.
+// Error events of the input queues, buffer events first, and discard events beside them.
 module pc_inq_events
   import pc_pkg::*;
 (
@@ -20,14 +20,13 @@ module pc_inq_events
     input logic                   alloc_refused,
     input prefix_t                refused_prefix,
 
-    output err_event_t ev
+    output err_event_t ev,
+    output err_event_t drop_ev  // timeout and fence discards
 );
 
   localparam int LOST_BASE = 0;
   localparam int REPAIR_BASE = LOST_BASE + NSAQ;
-  localparam int TIMEOUT_BASE = REPAIR_BASE + NSAQ;
-  localparam int FENCE_BASE = TIMEOUT_BASE + NIQ;
-  localparam int FLUSH_BIT = FENCE_BASE + NIQ;
+  localparam int FLUSH_BIT = REPAIR_BASE + NSAQ;
   localparam int CREDIT_BIT = FLUSH_BIT + 1;
   localparam int REFUSED_BIT = CREDIT_BIT + 1;
   localparam int SOURCES = REFUSED_BIT + 1;
@@ -45,8 +44,6 @@ module pc_inq_events
     raise = '0;
     if (lost_valid) raise[LOST_BASE+int'(lost_index)] = 1'b1;
     if (repair_valid) raise[REPAIR_BASE+int'(repair_index)] = 1'b1;
-    if (timeout_valid && int'(drop_q) < NIQ) raise[TIMEOUT_BASE+int'(drop_q)] = 1'b1;
-    if (fence_valid && int'(drop_q) < NIQ) raise[FENCE_BASE+int'(drop_q)] = 1'b1;
     raise[FLUSH_BIT]   = flush_valid;
     raise[CREDIT_BIT]  = credit_error;
     raise[REFUSED_BIT] = alloc_refused;
@@ -56,10 +53,6 @@ module pc_inq_events
     for (int k = 0; k < NSAQ; k++) begin
       entry[LOST_BASE+k]   = error_event(UNIT_INQ, ERR_CAM_LOST, ERR_ADDR_W'(k));
       entry[REPAIR_BASE+k] = error_event(UNIT_INQ, ERR_CAM_PARITY, ERR_ADDR_W'(k));
-    end
-    for (int q = 0; q < NIQ; q++) begin
-      entry[TIMEOUT_BASE+q] = error_event(UNIT_INQ, ERR_HOL_TIMEOUT, ERR_ADDR_W'(q));
-      entry[FENCE_BASE+q]   = error_event(UNIT_INQ, ERR_FENCED_DROP, ERR_ADDR_W'(q));
     end
     entry[FLUSH_BIT] = error_event(UNIT_INQ, ERR_FLUSH_DROP, '0);
     entry[CREDIT_BIT] = error_event(UNIT_INQ, ERR_CREDIT, credit_addr_q);
@@ -82,6 +75,21 @@ module pc_inq_events
       .sent   (sent),
       .ev     (ev)
   );
+
+  // DISCARD EVENTS
+  // The reader takes one discard at a time and holds it for a cycle or more, so each discard
+  // goes out from this flop in the next cycle, whatever the buffer reports.
+  always_ff @(posedge clk) begin
+    if (flush) begin
+      drop_ev <= '0;
+    end else if (timeout_valid) begin
+      drop_ev <= error_event(UNIT_INQ, ERR_HOL_TIMEOUT, ERR_ADDR_W'(drop_q));
+    end else if (fence_valid) begin
+      drop_ev <= error_event(UNIT_INQ, ERR_FENCED_DROP, ERR_ADDR_W'(drop_q));
+    end else begin
+      drop_ev <= '0;
+    end
+  end
 
   // The first credit error and refused prefix of a run are the ones reported.
   always_ff @(posedge clk) begin

@@ -13,10 +13,12 @@ module pc_ras
 
   localparam int PORT_UNITS = 5;  // lrx, ltx, fc, inq, outq
   localparam int PORT_SOURCES = NPORT * PORT_UNITS;
+  localparam int INQ_UNIT = 3;
   localparam int OUTQ_UNIT = 4;
   localparam int DROP_BASE = PORT_SOURCES + 2;  // discard events of each output, if present
+  localparam int IN_DROP_BASE = DROP_BASE + NPORT;  // then of each input, if present
   localparam int COUNT_W = 16;
-  localparam int INC_W = 3;
+  localparam int INC_W = 3;  // seven events of a port at most
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
   localparam int RAS_COUNTS = 5;
 
@@ -52,8 +54,9 @@ module pc_ras
     end
   end
 
-  // DISCARD EVENTS OF THE OUTPUTS
+  // DISCARD EVENTS OF THE OUTPUTS AND INPUTS
   err_event_t [NPORT-1:0] drop_q;
+  err_event_t [NPORT-1:0] in_drop_q;
 
   for (genvar p = 0; p < NPORT; p++) begin : g_drop
     if (DROP_BASE + p < NERR) begin : g_used
@@ -61,10 +64,15 @@ module pc_ras
     end else begin : g_none
       assign drop_q[p] = '0;
     end
+    if (IN_DROP_BASE + p < NERR) begin : g_in_used
+      assign in_drop_q[p] = event_q[IN_DROP_BASE+p];
+    end else begin : g_in_none
+      assign in_drop_q[p] = '0;
+    end
   end
 
   // FIRST EVENT BY SOURCE NUMBER
-  // A discard event of an output ranks just behind the other event of its output queues.
+  // A discard event ranks just behind the other event of its own input or output queues.
   logic any_event;
   err_event_t first_event;
   port_t first_port;
@@ -75,6 +83,10 @@ module pc_ras
     for (int i = DROP_BASE - 1; i >= 0; i--) begin
       if (i < PORT_SOURCES && i % PORT_UNITS == OUTQ_UNIT && drop_q[i/PORT_UNITS].valid) begin
         first_event = drop_q[i/PORT_UNITS];
+        first_port  = port_t'(i / PORT_UNITS);
+      end
+      if (i < PORT_SOURCES && i % PORT_UNITS == INQ_UNIT && in_drop_q[i/PORT_UNITS].valid) begin
+        first_event = in_drop_q[i/PORT_UNITS];
         first_port  = port_t'(i / PORT_UNITS);
       end
       if (event_q[i].valid) begin
@@ -125,6 +137,7 @@ module pc_ras
         end
       end
       if (drop_q[p].valid) increment = increment + INC_W'(1);
+      if (in_drop_q[p].valid) increment = increment + INC_W'(1);
     end
 
     assign sum = (ras.err_count_clear[p] ? '0 : {1'b0, ras.err_count[p]}) + (COUNT_W + 1)'(increment);
@@ -155,6 +168,9 @@ module pc_ras
           end
         end
         if (drop_q[p].valid && is_kind(drop_q[p].code, k)) begin
+          kind_increment = kind_increment + INC_W'(1);
+        end
+        if (in_drop_q[p].valid && is_kind(in_drop_q[p].code, k)) begin
           kind_increment = kind_increment + INC_W'(1);
         end
       end

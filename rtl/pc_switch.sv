@@ -29,7 +29,7 @@ module pc_switch
 );
 
   localparam int NERR = NPORT * 5 + 2;  // five per port, then allocator and crossbar
-  localparam int NRAS = NERR + NPORT;  // then the discard events of each output
+  localparam int NRAS = NERR + 2 * NPORT;  // then the discard events of each output and input
 
   pc_cfg_if cfg ();
   pc_ras_if ras ();
@@ -45,6 +45,7 @@ module pc_switch
   pc_obs_if obs[NPORT] ();
   pc_err_if err[NERR] ();
   pc_err_if drop_err[NPORT] ();
+  pc_err_if in_drop_err[NPORT] ();
   pc_err_if ras_err[NRAS] ();
 
   // PORTS
@@ -105,17 +106,18 @@ module pc_switch
     pc_inq #(
         .PORT(p)
     ) u_inq (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .cfg    (cfg),
-        .pkt    (rxpkt),
-        .req    (req[p]),
-        .beat   (beat_in[p]),
-        .bufstat(bufstat),
-        .notify (notify_bcast),
-        .stat   (stat[p]),
-        .obs    (obs[p]),
-        .err    (err[p*5+3])
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .cfg     (cfg),
+        .pkt     (rxpkt),
+        .req     (req[p]),
+        .beat    (beat_in[p]),
+        .bufstat (bufstat),
+        .notify  (notify_bcast),
+        .stat    (stat[p]),
+        .obs     (obs[p]),
+        .err     (err[p*5+3]),
+        .drop_err(in_drop_err[p])
     );
 
     pc_outq #(
@@ -172,6 +174,7 @@ module pc_switch
 
   for (genvar p = 0; p < NPORT; p++) begin : g_drop_err
     assign ras_err[NERR+p].ev = drop_err[p].ev;
+    assign ras_err[NERR+NPORT+p].ev = in_drop_err[p].ev;
   end
 
   pc_ras #(

@@ -28,6 +28,9 @@ module pc_inq_chk
     input iq_t grant_q,
     input logic grant_discard,
     input logic discard_deq,
+    input logic discard_timeout,
+    input logic discard_fenced,
+    input err_event_t drop_ev,
     input logic buf_flush,
     input logic [2:0] drop_count,
     input logic [NSAQ-1:0] lookup_hold,
@@ -210,6 +213,26 @@ module pc_inq_chk
   a_drop_room :
   assert property (@(posedge clk) disable iff (flush) discard_deq || (grant_valid && grant_discard)
       |-> drop_count < 3'(XFER_PEND));
+
+  // DISCARD EVENTS
+  logic drop_timeout;
+  logic drop_fenced;
+
+  assign drop_timeout = discard_deq && discard_timeout;
+  assign drop_fenced  = (discard_deq && discard_fenced) || (grant_valid && grant_discard);
+
+  a_one_discard :
+  assert property (@(posedge clk) disable iff (flush) !(discard_deq && grant_valid));
+  a_timeout_event :
+  assert property (@(posedge clk) disable iff (flush) drop_timeout
+      |=> drop_ev == error_event(UNIT_INQ, ERR_HOL_TIMEOUT, ERR_ADDR_W'($past(deq_q))));
+  a_fenced_event :
+  assert property (@(posedge clk) disable iff (flush) drop_fenced && !drop_timeout
+      |=> drop_ev == error_event(UNIT_INQ, ERR_FENCED_DROP, ERR_ADDR_W'($past(deq_q))));
+  a_drop_event_cause :
+  assert property (@(posedge clk) disable iff (flush) !drop_timeout && !drop_fenced
+      |=> !drop_ev.valid);
+
   a_flush_without_requests :
   assert property (@(posedge clk) disable iff (flush) buf_flush
       |-> head_busy == '0 && !grant_valid);
@@ -348,6 +371,9 @@ bind pc_inq pc_inq_chk u_pc_inq_chk (
     .grant_q       (req.grant_q),
     .grant_discard (req.grant_discard),
     .discard_deq   (discard_deq),
+    .discard_timeout(discard_timeout),
+    .discard_fenced(discard_fenced),
+    .drop_ev       (drop_err.ev),
     .buf_flush     (buf_flush),
     .drop_count    (u_xfer.drop_count),
     .lookup_hold   (lookup_hold),

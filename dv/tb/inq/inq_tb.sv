@@ -42,21 +42,23 @@ module inq_tb;
   pc_stat_if stat ();
   pc_obs_if obs ();
   pc_err_if err ();
+  pc_err_if drop_err ();
 
   pc_inq #(
       .PORT(PORT)
   ) dut (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .cfg    (cfg),
-      .pkt    (pkt),
-      .req    (req),
-      .beat   (beat),
-      .bufstat(bufstat),
-      .notify (notify),
-      .stat   (stat),
-      .obs    (obs),
-      .err    (err)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .cfg     (cfg),
+      .pkt     (pkt),
+      .req     (req),
+      .beat    (beat),
+      .bufstat (bufstat),
+      .notify  (notify),
+      .stat    (stat),
+      .obs     (obs),
+      .err     (err),
+      .drop_err(drop_err)
   );
 
   always #5 clk = ~clk;
@@ -849,6 +851,15 @@ module inq_tb;
     if (stat.in_drop === 1'b1) stat_drops++;
     if (obs.in_drop === 1'b1) check_drop();
     check_frees();
+    if (drop_err.ev.valid === 1'b1) begin
+      if (trace) $display("[%0d] discard event %s", cycle, drop_err.ev.code.name());
+      if (drop_err.ev.unit == UNIT_INQ
+          && drop_err.ev.code inside {ERR_HOL_TIMEOUT, ERR_FENCED_DROP})
+        drop_event(drop_err.ev);
+      else
+        fail($sformatf(
+             "unexpected discard event code %0d unit %0d", drop_err.ev.code, drop_err.ev.unit));
+    end
     if (err.ev.valid === 1'b1) begin
       if (trace) $display("[%0d] error event %s", cycle, err.ev.code.name());
       if (err.ev.code == ERR_CREDIT && err.ev.unit == UNIT_INQ) seen_credit_errors++;
