@@ -27,6 +27,8 @@ SYNTH_TOP_pc_cbuf_in := pc_cbuf
 SYNTH_TOP_pc_cbuf_out := pc_cbuf
 SYNTH_PARAMETERS_pc_cbuf_in := CELLS=256 NQ=12 UNIT=3
 SYNTH_PARAMETERS_pc_cbuf_out := CELLS=128 NQ=5 UNIT=4
+# The RAS block as the switch instantiates it, with the discard channels of every input and output
+SYNTH_PARAMETERS_pc_ras := NERR=58
 
 synth_top = $(or $(SYNTH_TOP_$(1)),$(1))
 synth_dir = $(BUILD)/syn/$(1)
