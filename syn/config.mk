@@ -38,6 +38,13 @@ export CORE_UTILIZATION = 30
 export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
 endif
 
+# The allocator's pins on neighbouring tracks left 1,826 router violations after a
+# netlist change moved its pins, all at the die edge as for the crossbar. Its die, sized for
+# its cells, has room for its pins two tracks apart.
+ifeq ($(DESIGN_NAME),pc_alloc)
+export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
+endif
+
 # Fill cells only, because the decap cells break rule M1.b of the DRC deck.
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
 
