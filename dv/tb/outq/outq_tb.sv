@@ -3102,7 +3102,9 @@ module outq_tb;
     cancel_rate = 0;
     run_directed();
 
-    // Fence: queued packets are discarded and counted
+    // Fence: queued packets are discarded and counted. No bad packet is granted before it, so
+    // that no known-bad head, which raises no event, is discarded as the fence takes effect.
+    bad_rate = 0;
     granting = 1'b1;
     wait_cycles(400);
     hold_grants = 1'b1;
