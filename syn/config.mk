@@ -38,10 +38,11 @@ export CORE_UTILIZATION = 30
 export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
 endif
 
-# The allocator's pins on neighbouring tracks left 1,826 router violations after a
-# netlist change moved its pins, all at the die edge as for the crossbar. Its die, sized for
-# its cells, has room for its pins two tracks apart.
+# The allocator's 5,614 pins on neighbouring tracks left 1,826 router violations, all at the
+# die edge as for the crossbar. Two tracks apart they need a perimeter of 5,390 um, which a
+# core at 40% utilization does not give, so its core is sized for the pins.
 ifeq ($(DESIGN_NAME),pc_alloc)
+export CORE_UTILIZATION = 32
 export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
 endif
 
