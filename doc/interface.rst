@@ -446,8 +446,9 @@ cycle after
 ``phy_link_up_i`` is first high while the link is down, and an INIT received
 in that cycle already counts. The port
 then sends INIT, and again whenever 64 cycles have passed since its last INIT. The
-first INIT is on ``tx_data_o`` 4 cycles after the first cycle with ``rst_n``
-(or ``phy_link_up_i``) high. The reply bit of an INIT says whether the port
+first INIT is on ``tx_data_o`` 4 cycles after the first cycle with
+``phy_link_up_i`` high, or 5 cycles after the first cycle with ``rst_n`` high
+when ``phy_link_up_i`` is high already. The reply bit of an INIT says whether the port
 has heard an INIT from the partner in this bring-up, and the first INIT
 heard is answered 6 cycles after it was on ``rx_data_i``.
 The link comes up when the port has sent INIT with reply 1 and then receives
