@@ -4,8 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and
 reported the faults they could show. A second review of the revised plan
-found six more (D1 to D6), and a review of the timing rule found the T
-cases. The cases listed as M come from the protocol
+found six more (D1 to D6), a review of the timing rule found the T
+cases, and a review of the register on ``rst_n`` at the top of every unit
+found the RS cases. The cases listed as M come from the protocol
 models.
 Every case below has been fixed in the plan and in the interface
 specification. The last column names the protocol model runs and the tests
@@ -363,6 +364,38 @@ took the words after a skipped duplicate START as framing errors.
      - Failing case and rule
      - Stimulus
      - Expected outcome
+   * - RS1
+     - The PHY is up and ``rst_n`` rises, or ``PORT_CTRL.RESET`` is cleared.
+       The rule "4 cycles after the first cycle with ``phy_link_up_i``
+       high" puts the first INIT a cycle or more before the units, which
+       still ignore the PHY, can send it.
+     - spec gap
+     - The port ignores ``phy_link_up_i`` while ``rst_n`` is low, in the
+       first cycle after it rises and while ``PORT_CTRL.RESET`` is set. The
+       first INIT follows 4 cycles after the first cycle in which the PHY
+       is up and not ignored.
+     - ``unit-link-first-init`` (from ``rst_n`` and from
+       ``phy_link_up_i``). The port soft reset case is not run.
+   * - RS2
+     - An APB transfer is pending across a chip reset. "Completes in the
+       second cycle after its first access cycle out of reset" reads as one
+       cycle later than the register block, which takes the transfer as new
+       when it leaves reset.
+     - spec gap
+     - Such a transfer completes with ``pready`` in the fourth cycle after
+       ``rst_n`` rises, like one whose setup cycle is the second.
+     - No test drives a transfer across a chip reset.
+   * - RS3
+     - The partner stays in reset, or the PHY stays down, for 600 cycles
+       after ``rst_n`` rises. No credit limit can go out within the 513
+       cycles that Chip reset states, and a partner that missed a one-cycle
+       reset still sends on its old limit.
+     - spec gap
+     - The first nonzero limit goes out within 513 cycles or with the
+       CREDIT sent when the link comes up, if that is later, and words sent
+       on the old limit are ignored until the link is up.
+     - ``fabric-reset-pulse`` (a one-cycle reset under traffic from
+       partners that stay up). The late PHY is not run.
    * - M1
      - The header and payload of a discarded duplicate are data outside a
        packet, so every duplicate raises a framing error, a NAK and a

@@ -446,9 +446,11 @@ cycle after
 ``phy_link_up_i`` is first high while the link is down, and an INIT received
 in that cycle already counts. The port
 then sends INIT, and again whenever 64 cycles have passed since its last INIT. The
-first INIT is on ``tx_data_o`` 4 cycles after the first cycle with
-``phy_link_up_i`` high, or 5 cycles after the first cycle with ``rst_n`` high
-when ``phy_link_up_i`` is high already. The reply bit of an INIT says whether the port
+port ignores ``phy_link_up_i`` while ``rst_n`` is low and in the first cycle
+after it rises, and while ``PORT_CTRL.RESET`` is set. The first INIT is on
+``tx_data_o`` 4 cycles after the first cycle in which ``phy_link_up_i`` is
+high and not ignored, so never earlier than 5 cycles after the first cycle
+with ``rst_n`` high. The reply bit of an INIT says whether the port
 has heard an INIT from the partner in this bring-up, and the first INIT
 heard is answered 6 cycles after it was on ``rx_data_i``.
 The link comes up when the port has sent INIT with reply 1 and then receives
@@ -1441,13 +1443,16 @@ its reset value. The transmitters then send IDLE, ``phy_retrain_o`` and
 access may start while ``rst_n`` is low or in the first cycle after it
 rises. In the second cycle after ``rst_n`` rises:
 
-- An APB access completes normally and sees the reset values.
-- Each port whose ``phy_link_up_i`` is high starts the INIT exchange, and a
-  received INIT is taken and answered.
+- An APB access may start, and it sees the reset values.
+- ``phy_link_up_i`` and the words on ``rx_data_i`` count from this cycle on,
+  so a port whose PHY is up starts the INIT exchange, and a received INIT is
+  taken and answered.
 - The input buffers may still be building their free lists. The limit that a
   port advertises stays 0 until its input buffer is ready, and its first
-  nonzero limit goes out at most 513 cycles after ``rst_n`` rises, so no
-  packet can arrive before then.
+  nonzero limit goes out at most 513 cycles after ``rst_n`` rises, or with
+  the CREDIT sent when the link comes up if that is later. No packet is
+  accepted before then, and the words that the partner sent on its old limit
+  are ignored until the link is up.
 
 Port soft reset
 ~~~~~~~~~~~~~~~

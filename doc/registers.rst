@@ -5,8 +5,10 @@ wait state: a transfer takes its setup cycle and two access cycles, and
 ``pready`` is high in the second access cycle only. ``pready``,
 ``prdata`` and ``pslverr`` come from flops. ``pready`` is low while the
 register block is in reset (see Chip reset), so no transfer completes in
-reset. A transfer whose setup cycle fell in reset completes in the second
-cycle after its first access cycle out of reset.
+reset. A transfer still pending when the register block leaves reset
+completes with ``pready`` in the fourth cycle after ``rst_n`` rises, like one
+whose setup cycle is the second cycle after ``rst_n`` rises, and a write then
+takes effect after the reset.
 
 Bus behaviour
 ~~~~~~~~~~~~~
