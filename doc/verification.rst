@@ -70,7 +70,9 @@ A link is two delay lines of 8 cycles, counted from ``tx_data_o`` to the partner
 random bit of a word at a set rate and drop a control word (``rx_valid_i`` low) at a set rate,
 and it marks the words it damaged, so a receiver can tell a link error from a design error. A
 retrain request from either end takes ``phy_link_up_i`` low at both ends for 48 cycles and
-empties both delay lines. A chip or port reset does not take the PHY down.
+empties both delay lines. A scenario can keep the link up for a set number of cycles after the
+request, take a PHY down for a set time, and place words on a switch's ``rx_data_i`` that the
+port monitor does not see. A chip or port reset does not take the PHY down.
 
 Endnode
 ~~~~~~~
@@ -106,14 +108,20 @@ Port monitor
 
 Every switch port has a monitor at its pins. It runs the endnode's receiver on what the port
 receives and follows the port's link state from the INIT words in both directions, so it
-knows which packets the port accepted. While a chip or port reset holds the port, it ignores
-what the port receives. On what the port sends it checks that:
+knows which packets the port accepted. It leaves the up state in the cycle in which
+``phy_retrain_o`` rises, and takes no received word while ``phy_retrain_o`` is high or
+``phy_link_up_i`` is low. While a chip or port reset holds the port, it ignores what the port
+receives. On what the port sends it checks that:
 
 - every control word and header has a good CRC-16, and unused body bits are zero,
 - the INIT reply bit says whether the partner's INIT has been heard, and the resume flag
   whether the link has been up since the port's last reset,
 - only INIT and IDLE go out while the link is not up, allowing 5 cycles for the receiver decode
-  and the output flop after the port leaves the up state,
+  and the output flop after the port leaves the up state or its PHY drops,
+- packets are framed, with no data word, END or END_NULL outside a packet, no START inside one,
+  no payload word past the header's length and no END before it. END_NULL may end a packet
+  early, as after an output buffer flush. Framing is not checked while a reset holds the port,
+  because the word in the output flop at the reset still goes out,
 - link sequence numbers of new packets have no gap (a replay or the reuse after END_NULL is
   allowed),
 - no NAK without the busy bit names a packet that arrived intact more than 8 cycles earlier,
@@ -462,9 +470,10 @@ header, payload and END words against one word per cycle. Besides the checks of 
 fabric row makes the common checks of Invariants. A row with status ``known`` is a listed known
 issue and may fail.
 
-Every row but the ``known`` row passed in the CI run of ``2599363``. The Result column
-gives the figures that a row prints, with the commit of the run that recorded them. A row
-whose figures were not recorded gives none.
+The CI run of ``2599363`` passed every row that the list held at that commit except
+``fabric-hotspot-s5``. The Result column gives the figures that a row prints, with the commit
+of the run that recorded them. A row whose figures were not recorded gives its status in the
+list.
 
 Fabric rows
 ~~~~~~~~~~~
@@ -493,9 +502,7 @@ Fabric rows
    * - ``fabric-hotspot-s5``
      - As ``fabric-hotspot`` with seed 5
      - As ``fabric-hotspot``
-     - known, fails: every SAQ in use at the last hot-spot delivery is free 156 cycles later,
-       but the background traffic at 70% allocates 12 new SAQs between 55 and 1,452 cycles
-       after it, so no sample within 1,000 cycles finds every SAQ free
+     - known, fails (see below)
    * - ``fabric-xoff-round-trip-queued``
      - ``leaf4spine2``, seed 1, switch 0 with ``REFRESH`` at 80 and ``CREDIT_WINDOW`` at 16.
        At the leaf 0 input that carries flows to all four endnodes of leaf 0, endnodes 0 to 2
@@ -575,9 +582,9 @@ Fabric rows
      - All delivered, register counters equal the monitors' counts
      - 3,000 delivered, counters exact (b4d50e9)
    * - ``fabric-reset-fabric``
-     - ``leaf4spine2``, seed 4. Uniform traffic and a chip reset of spine 4, held until a
-       START reaches the spine in the first cycle after it. An APB read of ``ID`` starts in the
-       same cycle.
+     - ``leaf4spine2``, seed 4. Uniform traffic and a chip reset of spine 4, released so that
+       a START reaches the spine in its first cycle out of reset, the second cycle after
+       ``rst_n`` rises. An APB read of ``ID`` starts in the same cycle.
      - The read returns the ID, links come up, nothing duplicated. The model checks the switch
        from the first cycle after the reset.
      - pass
@@ -601,7 +608,8 @@ Fabric rows
    * - ``fabric-reset-single``
      - ``single``, seed 1. Uniform traffic and a chip reset of the switch. Every endnode
        restarts its link during the reset, so that an INIT reaches every port in the first
-       cycle after it, and an APB read of ``ID`` starts in that cycle.
+       cycle out of reset, the second cycle after ``rst_n`` rises, and an APB read of ``ID``
+       starts in that cycle.
      - The read returns the ID, every port answers its INIT with reply 1, links come up,
        nothing duplicated
      - INIT answered with reply 1 six cycles after the reset (b4d50e9)
@@ -793,6 +801,121 @@ Fabric rows
        other packet delivered
      - 8 STARTs during the fence, 8 NAKs, ``RX_DISCARDS`` 8, packets taken again 76 cycles
        after the clear (9c9670e)
+   * - ``fabric-retrain-limit``
+     - ``single``, port 3, seed 1, with the 14-cycle PHY on the port. Six rounds each send one
+       packet to the endnode on the port, with ``RETRAIN_LIMIT`` at 2 and 1 in turn. Every copy
+       is damaged on the wire until the port asks for a retrain. From then on the link is clean
+       and software clears the fence whenever it is set.
+     - In every round the port asks for exactly one retrain and the endnode for none, the
+       replay of the resume delivers the packet and the link stays up for 3,000 cycles after
+       it. With ``RETRAIN_LIMIT`` at 1 the request fails and fences the port, with 2 no fence is
+       set.
+     - pass
+   * - ``fabric-down-init``
+     - ``single``, port 3, seed 1. In eight rounds the PHY of the port drops for 30 to 60
+       cycles, and an INIT with reply 0 is placed on ``rx_data_i`` one or two cycles before
+       ``phy_link_up_i`` rises.
+     - The stray INIT does not count. The port's first INIT goes out 4 cycles after the rise
+       with reply 0, its first INIT with reply 1 goes out 6 cycles after the endnode's first
+       INIT arrives, and the link comes up with no retrain request.
+     - pass
+   * - ``fabric-down-error``
+     - ``single``, port 3, seed 1. In ten rounds the PHY of the port drops, and 1 to 20 cycles
+       later a control word with a bad CRC-16 or with a type of 11 to 15 is placed on
+       ``rx_data_i``.
+     - The fall is the port's one event. ``ERRORS`` counts one and ``ERR_CAP`` holds
+       ``RETRAIN``. The link comes back and the traffic is delivered.
+     - pass
+   * - ``fabric-retrain-ack``
+     - ``single``, port 3, seed 1, ``ACK_TIMEOUT`` at 150. The endnode withholds its ACKs, so
+       the port replays on the ACK timeout and asks for a retrain, and the PHY stays up for 12
+       cycles after ``phy_retrain_o`` rises. In six rounds an ACK for every outstanding packet
+       is placed on ``rx_data_i`` 1 to 8 cycles after the rise (none in the first round). A run
+       from reset on a fabric of its own finds the cycle of the rise, and two more identical
+       runs place the ACK two cycles and one cycle before it.
+     - The ACK does not count. The request rises in the same cycle as without it, the resume
+       replays from the first outstanding packet and starts with CHARGE, each round makes one
+       retrain request, and every packet is delivered once.
+     - pass
+   * - ``fabric-cut-resume``
+     - ``single``, port 3, seed 1, with a 2-cycle PHY on the port, so the link is back before
+       the packet has been taken whole. In 16 rounds a 32-word packet to the endnode on the
+       port is cut 1 to 30 cycles after its START is on ``tx_data_o``, in turn by a PHY drop of
+       3 to 30 cycles and by an INIT with reply 0 from the endnode, which keeps its session.
+     - The link comes up with resume and no word of the cut packet goes out of frame after the
+       cut. The replay starts with CHARGE and delivers the packet once. The endnode sees no
+       framing error and no retrain is asked for.
+     - pass
+   * - ``fabric-cut-restart``
+     - As ``fabric-cut-resume``, with the endnode restarting its link from scratch at the cut
+     - No word of the cut packet goes out of frame after the cut, and the packet is delivered
+       once or written off by the restart. The endnode sees no framing error.
+     - pass
+   * - ``fabric-resume-discard``
+     - ``single``, port 3, seed 1, ``ACK_TIMEOUT`` at 150. In five rounds the endnode sends a
+       START ahead of E, then the PHY drops for 10 to 60 cycles and the link comes up with
+       resume, with no packet from the endnode. A second START ahead follows.
+     - The first START ahead is reported as ``SEQ_GAP`` and NAKed within 4 cycles. No NAK goes
+       out for three ``ACK_TIMEOUT`` periods after the resume. The second START ahead is NAKed
+       within 4 cycles and is the port's one event, ``SEQ_GAP``. The next packet of the
+       endnode is delivered.
+     - pass
+   * - ``fabric-xoff-gap``
+     - ``single``, port 5, seed 1. One endnode sends to the endnode on port 5 at full load and
+       hears the switch 1 to 14 cycles after it sends. The sink takes its credit once per 14 to
+       20 cycles with a window of one or two cells. Four rounds of 5,000 cycles each set
+       ``IN_XON`` one cell below an ``IN_XOFF`` of 2 to 8, so the SAQ for the sink's output
+       moves in and out of link Xoff.
+     - The SAQ leaves link Xoff at least 20 times. Two XOFFs for one prefix with no XON
+       between them are at least 13 cycles apart on ``tx_data_o``, the 16-cycle gap less three
+       cycles for the NAK, ACK and credit limit that may go ahead of the first. Every packet is
+       delivered.
+     - pass
+   * - ``fabric-out-fence-drop``
+     - ``single``, port 5, seed 1. In 24 trials one packet of 13 or 32 words crosses the idle
+       switch to output 5, which is fenced 8 to 13 cycles after its START reached the input,
+       often while the packet is in the output queues. The fence is cleared 200 cycles later.
+       Then 500 packets of uniform traffic.
+     - ``PORT_CTRL.FENCE`` reads back every write. The fence catches the packet in the output
+       queues in some trials. Each packet is delivered or discarded once, and each discard is
+       counted once in ``OUT_DROPS`` or ``IN_DROPS`` and in ``ERRORS``, and captured as
+       ``FENCED_DROP`` with the unit and port that made it. A delivered packet raises no event.
+     - pass
+   * - ``fabric-out-hol-report``
+     - ``single``, port 5, seed 2. ``HOL_TIMEOUT`` at 3 and ``RESIDENCY`` at 5. The sink on
+       port 5 has a window of 2 to 4 cells and raises its limit once per 4 to 10 cycles. Every
+       other endnode sends it mostly 1-word packets at 80% load, in three rounds of 2,000
+       cycles, and the sink now and then holds an XOFF for one of six prefixes. Each source
+       keeps its flow sequences apart from the others.
+     - Heads are discarded at output 5. At every port ``HOL_TIMEOUTS`` equals its drops
+       (``OUT_DROPS`` at port 5, ``IN_DROPS`` at the others) and ``ERRORS`` is at least as
+       large. ``IN_DROPS`` and ``OUT_DROPS`` together count every packet that the model wrote
+       off, and every other packet is delivered.
+     - pass
+   * - ``fabric-fence-clear-race``
+     - ``single``, port 5, seed 1. ``RETRAIN_LIMIT`` at 1, ``ACK_TIMEOUT`` at 60 and every ACK
+       and NAK to the port damaged on the wire, so the first retrain request fails and the RAS
+       block fences the port. For each of two start delays a probe run finds the edge at which
+       ``IRQ_STATUS.FENCE`` is set, and seven more runs from reset write 0 to
+       ``PORT_CTRL.FENCE`` so that the write takes effect from three edges before to three
+       edges after it.
+     - ``PORT_CTRL.FENCE`` reads 1 after the fence. A write at or before the fence edge leaves
+       the bit 1, a later one clears it. The sweep includes the fence edge and the edge after
+       it, and no assertion fires in any run.
+     - pass
+   * - ``fabric-retrain-idle``
+     - The probe runs of ``fabric-fence-clear-race``, with no write
+     - The failed retrain fences the port, and the port monitor and the model find no
+       violation around it. The port must send only IDLE while ``phy_retrain_o`` is high.
+     - known, fails (see below)
+   * - ``fabric-reset-pulse``
+     - ``single``, seed 1. Uniform traffic, and ``rst_n`` low for exactly one cycle, three
+       times at random points. The port monitors ignore the pins from the pulse until two
+       cycles after it, and the model is reset after the cycle that follows the pulse, because
+       the switch acts on ``rst_n`` a cycle late.
+     - Every link comes up again after each pulse, no checker fires, and the 1,500 packets
+       created after the pulses are delivered.
+     - pass
    * - ``fabric-selftest``
      - The self test (Self test)
      - Every stream and link run as listed there
@@ -809,6 +932,15 @@ or XON of another prefix on the same ``tx_data_o``, at least three cycles after 
 (the commit of P0 plus one) and before the XOFF. The run prints each of these words with its
 cycle from the START of P0. ``REFRESH`` is 80 because at 40 the resent XOFFs of one tick reached
 the spine while P0 was crossing it and held P0 back by up to six cycles.
+
+Two fabric rows are known to fail:
+
+- ``fabric-hotspot-s5``. Every SAQ in use at the last hot-spot delivery is free 156 cycles
+  later, but the background traffic at 70% allocates 12 new SAQs between 55 and 1,452 cycles
+  after it, so no sample within 1,000 cycles finds every SAQ free.
+- ``fabric-retrain-idle``. The port monitor or the model reports a violation in the runs
+  around the failed retrain. The fence that the failure raises is checked on the same runs by
+  ``fabric-fence-clear-race``, which passes.
 
 Unit rows
 ~~~~~~~~~
@@ -910,8 +1042,27 @@ Unit rows
        head timeout, bad trailers, rate, flush) and random isolation traffic with isolation
        enable toggled
      - Every header response, head, beat and event against the testbench model, flow order at
-       every grant, the SAQ bound (peak 40 cells), the XON before every release
+       every grant, the SAQ bound (peak 40 cells), the XON before every release, and every
+       XOFF taken at least 16 cycles after the last one for its prefix unless an XON came
+       between
      - 1,679,153, 1,716,476 and 1,723,270 checks (42efc66)
+   * - ``unit-inq-xoff-reentry``
+     - The input-queue testbench on seed 1 with ``IN_XON`` one cell below ``IN_XOFF``. A SAQ
+       enters link Xoff and its XOFF is taken, one packet leaves while the XON is held back,
+       and the next packet takes the SAQ back to ``IN_XOFF`` inside the 16-cycle gap. Random
+       isolation traffic follows with ``IN_XOFF`` at 2 to 8 and ``IN_XON`` one below, so SAQs
+       move in and out of link Xoff.
+     - The SAQ is back in link Xoff with its XON dropped, and two XOFFs and no XON go out, the
+       second after the gap. The testbench's own checks run throughout.
+     - pass
+   * - ``unit-inq-drop-events``
+     - The input-queue testbench on seed 1. The buffer reports ``DATA_SBE`` in every cycle while
+       four heads of queue 2 time out one after another (``HOL_TIMEOUT`` at 4) and four heads
+       of queue 4 go to a fenced output. Random traffic follows.
+     - Every head is discarded, every buffer event goes out, and each discard gives exactly one
+       ``HOL_TIMEOUT`` or ``FENCED_DROP`` event naming its queue. At the end the timeout and
+       fenced drop events equal the model's.
+     - pass
    * - ``unit-outq``, ``unit-outq-s2``
      - ``pc_outq`` on seeds 1 and 2: idle latency, random traffic with backpressure, room limits,
        bad packets and cancels, then directed tests (cancels, nested markers, repeated
@@ -919,7 +1070,8 @@ Unit rows
        head timeouts, CAM repair and loss, overflow parity and repair, a free entry that cannot
        be used, flush, grants around a release, an XOFF while a header is offered)
      - Every packet, free, change flag and notification against the testbench model, every
-       free announced a cycle ahead, the hold of an offered header
+       free announced a cycle ahead, the hold of an offered header, and one ``FENCED_DROP``
+       event for every drop report of the fence phase
      - 76,480 and 77,310 checks (98c5a0a)
    * - ``unit-outq-release-xoff``
      - An empty output SAQ for flow F's prefix gets its XON, and an XOFF for the same prefix
@@ -983,6 +1135,19 @@ Unit rows
        otherwise it restarts the age of its overflow entry. The checker ``a_ovf_apart`` holds
        throughout.
      - pass
+   * - ``unit-outq-fence-drop``
+     - Six packets of two flows wait in output SAQs held by link XOFFs, so none has started,
+       and the port is then fenced
+     - All six are dropped at the fence, each drop report is counted, and each gives one
+       ``FENCED_DROP`` event naming its queue
+     - pass
+   * - ``unit-outq-drop-pair``
+     - ``HOL_TIMEOUT`` at 3, 1- and 32-word packets at a high rate, a partner that frees one
+       cell every 4 to 10 cycles of a buffer of 8 to 24 cells, and link XOFFs every 5 to 40
+       cycles, for 1,500 rounds
+     - A head discarded in the buffer meets the end of a timed-out packet whose rows are thrown
+       away in some cycle. Every drop report is counted and gives one ``HOL_TIMEOUT`` event.
+     - pass
    * - ``unit-link``, ``unit-link-s2``, ``unit-link-s4``
      - Two link ends (``pc_lrx`` and ``pc_ltx`` each) joined through PHY models, with
        ``pc_fc`` in the loop for the later phases, on seeds 1, 2 and 4: CRC package values, END sequences, header CRC, framing NAKs, unknown types,
@@ -1022,10 +1187,11 @@ Unit rows
      - pass
    * - ``unit-link-null-outside``
      - As ``unit-link-end-outside`` for a nullified packet 3, whose END_NULL arrives with no
-       packet open
-     - One ``FRAMING`` and a NAK that starts no replay, because it carries the sender's next
-       sequence. Two more packets are sent under sequences 3 and 4 and delivered once.
-     - known, fails (see below)
+       packet open. Two more packets follow under the reused sequences 3 and 4.
+     - One ``FRAMING``. The packets that the sender holds under the reused sequences when the
+       NAK reaches it are replayed once, starting with CHARGE, and each copy is one
+       ``SEQ_DUP`` and one discard. Both packets are delivered once.
+     - pass
    * - ``unit-link-end-in-header``
      - The header and payload of packet 3 are cut, so its END arrives while the receiver waits
        for a header
@@ -1034,8 +1200,114 @@ Unit rows
      - pass
    * - ``unit-link-null-in-header``
      - As ``unit-link-end-in-header`` for a nullified packet 3
-     - As ``unit-link-null-outside``, with one discard for the START
-     - known, fails (see below)
+     - As ``unit-link-null-outside``, with one more discard for the START
+     - pass
+   * - ``unit-link-nak-start-twice``
+     - START 0, then a second START 0 in place of the header
+     - One ``FRAMING`` and exactly one NAK carrying 0, at most 4 cycles after the second START
+     - pass
+   * - ``unit-link-nak-lost-null``
+     - START 0, a header of length 1 and one payload word, then START 0 again three cycles
+       later, as when the END_NULL of a nullified packet is lost
+     - The packet is closed bad, one ``FRAMING`` and no other receiver event, exactly one NAK
+       carrying 0, at most 4 cycles after the second START
+     - pass
+   * - ``unit-link-nak-gap-start``
+     - START 0 with a header CRC error, then START 0, a header of length 2 and an END inside the
+       NAK's 16-cycle gap, then START 0
+     - Two NAKs carrying 0. The first is at most 4 cycles after the bad header, and the second
+       at most 4 cycles after the END or 16 cycles after the first NAK, whichever is later.
+     - pass
+   * - ``unit-link-discard-hdr-crc``
+     - A packet with a header CRC error and its END, then one stray data word, END or END_NULL
+       1 to 24 cycles after the END, each of the 72 steps after a link restart
+     - One ``HDR_CRC`` and no other receiver event, exactly one NAK carrying 0, at most 4 cycles
+       after the END. The stray word is dropped.
+     - pass
+   * - ``unit-link-discard-pay-crc``
+     - As ``unit-link-discard-hdr-crc`` with a payload CRC error in the END
+     - As ``unit-link-discard-hdr-crc``, with one ``PAY_CRC``
+     - pass
+   * - ``unit-link-discard-ahead``
+     - As ``unit-link-discard-hdr-crc`` with a packet whose START is 1 ahead of E
+     - As ``unit-link-discard-hdr-crc``, with one ``SEQ_GAP``
+     - pass
+   * - ``unit-link-discard-short``
+     - As ``unit-link-discard-hdr-crc`` with a header of length 2 and one payload word
+     - As ``unit-link-discard-hdr-crc``, with one ``FRAMING``
+     - pass
+   * - ``unit-link-discard-resume``
+     - With ``pc_fc`` in the loop, a START 1 ahead of E, then both PHYs down for 10, 35 or 60
+       cycles and the link up with resume while the partner sends nothing, then a second START
+       ahead
+     - One NAK within 4 cycles before the drop, no NAK for two ``ACK_TIMEOUT`` periods and 100
+       cycles after the resume, then a second ``SEQ_GAP`` and one NAK within 4 cycles
+     - pass
+   * - ``unit-link-init-before-up``
+     - After a 40-cycle PHY drop, an INIT with reply 0 or a control word with a bad CRC-16 on
+       ``rx_data_i`` two cycles before, one cycle before or in the first cycle with
+       ``phy_link_up_i`` high
+     - Only the word of the first cycle up counts. An INIT with reply 1 follows within 40
+       cycles only then, and the bad CRC-16 is reported only then.
+     - pass
+   * - ``unit-link-noise-after-drop``
+     - ``phy_link_up_i`` of both sides falls in cycle F. A control word with a bad CRC-16 in
+       cycle F - 1, and a bad CRC-16 or a type of 11 to 15 in each cycle from F to F + 20.
+     - Only the word of cycle F - 1 is reported, and the link comes up again after each step
+     - pass
+   * - ``unit-link-ack-after-retrain``
+     - One side sends packets 0 to 2 and hears nothing back, so it replays them until it asks
+       for a retrain. Its PHY keeps the link up for ten cycles after ``phy_retrain_o`` rises. A
+       probe run finds the rise, and each later run puts an ACK carrying 2 on ``rx_data_i``
+       3 or 2 cycles before it or 1 to 8 cycles after it.
+     - The request rises in the same cycle in every run. The ACK 3 cycles before the rise
+       counts, so the replay after the resume starts at sequence 2, and every later ACK is
+       ignored, so the replay starts at 0.
+     - pass
+   * - ``unit-link-retrain-limit-1``
+     - ``RETRAIN_LIMIT`` at 1 with ``pc_fc`` in the loop. Every word of one 4-word packet and
+       its replies is dropped on the line until the retrain request.
+     - One retrain request after exactly 1 replay, the link up with resume, exactly one replay
+       after the resume and no further retrain, the packet delivered once with none lost
+     - pass
+   * - ``unit-link-retrain-limit-2``
+     - As ``unit-link-retrain-limit-1`` with ``RETRAIN_LIMIT`` at 2
+     - As ``unit-link-retrain-limit-1``, the request after exactly 2 replays
+     - pass
+   * - ``unit-link-retrain-limit-3``
+     - As ``unit-link-retrain-limit-1`` with ``RETRAIN_LIMIT`` at 3
+     - As ``unit-link-retrain-limit-1``, the request after exactly 3 replays
+     - pass
+   * - ``unit-link-cut-phy-drop``
+     - With ``pc_fc`` in the loop, a 32-word packet trickles in from the output queue, and both
+       PHYs drop 1, 7, 18 and 30 cycles after its START is on the wire, for 3, 30, 12 and 6
+       cycles, before the packet has been taken whole
+     - The link comes up with resume, no word goes out of frame and the far receiver reports
+       no ``FRAMING``. The replay starts with CHARGE, runs once and delivers the packet once.
+     - pass
+   * - ``unit-link-cut-peer-init``
+     - As ``unit-link-cut-phy-drop`` with the far PHY alone dropping, so the near side sees
+       INIT with reply 0
+     - As ``unit-link-cut-phy-drop``
+     - pass
+   * - ``unit-link-cut-peer-reset``
+     - As ``unit-link-cut-phy-drop`` with a port reset of the far side, so the near side sees
+       INIT with resume 0 and reply 0
+     - No word goes out of frame and the far receiver reports no ``FRAMING``. The link comes
+       up without resume, the cut packet is lost and the next one delivered.
+     - pass
+   * - ``unit-link-reset-pulse``
+     - With ``pc_fc`` in the loop, ``rst_n`` low for exactly one cycle under traffic in both
+       directions
+     - Both sides come up once without resume and deliver more than 100 packets each after the
+       reset. Packets sent before it may be lost, and none is delivered twice or out of order.
+     - pass
+   * - ``unit-link-first-init``
+     - A chip reset with the PHY up, and one with ``phy_link_up_i`` rising 20 cycles after
+       ``rst_n``
+     - The first INIT has reply 0 and goes out 5 cycles after the first cycle with ``rst_n``
+       high, and 4 cycles after the first cycle with ``phy_link_up_i`` high
+     - pass
    * - ``unit-fc``, ``unit-fc-s2``
      - ``pc_fc`` of two sides on seeds 1 and 2: INIT, traffic, a full buffer, refresh, XOFF,
        retrains and failed retrains, soft reset, lost INITs, a partner restart, ACK and credit
@@ -1056,18 +1328,35 @@ Unit rows
        several cycles while the refresh period is 4
      - No more than 24 cycles pass from a CREDIT taken to the request for the next one
      - pass
+   * - ``unit-fc-reset-pulse``
+     - ``pc_fc`` of two sides at 60% traffic, and ``rst_n`` low for exactly one cycle, twice,
+       each followed by 2,000 cycles of traffic
+     - Both links are still up one clock edge after ``rst_n`` falls and down after the next.
+       They come up again with INIT, each side restarts once without resume, the charges restart,
+       and the first nonzero CREDIT goes out in time (513 cycles after ``rst_n`` rises).
+     - pass
    * - ``unit-csr``, ``unit-csr-s2``
      - ``pc_csr`` with ``pc_ras`` on seeds 1 and 2: reset values, reads and writes, bus errors,
        counters (a carry through every nibble, a strobed write meeting a carry), capture,
        interrupts, port reset, ``ISO_STATUS``, RAS capture and counts, head timeouts, random
-       accesses, a chip reset in mid-traffic with an access in the first cycle after it
+       accesses, a chip reset in mid-traffic with an access in the first cycle out of reset
      - Every register against the register map of the specification
      - 150,253 checks each (RTL of 2704cf1)
+   * - ``unit-csr-fence-sweep``
+     - A ``RETRAIN_FAIL`` event on a random port makes the RAS block fence it. A write of 0 to
+       ``PORT_CTRL.FENCE``, a write of 1 to ``IRQ_STATUS.FENCE`` and a read of ``PORT_CTRL``
+       are each swept across the fence at ten delays.
+     - ``PORT_CTRL.FENCE`` and ``IRQ_STATUS.FENCE`` are set at the same edge. A write that
+       takes effect at or before the fence edge leaves the bit set, and a later one clears it.
+       A read returns the bit as it stood before the edge that ends its first access cycle.
+       The sweep covers every edge from two before the fence to two after it.
+     - pass
    * - ``unit-notify``, ``unit-notify-s2``
      - ``pc_notify`` on seeds 1 and 2: eight request sources, each holding its owed events in
        order and its oldest on the bus until taken (``valid`` and the registered ``ready`` both
        high). All eight at once, single requests with idle gaps, random load at 20%, 40% and
-       70%, and a chip reset under traffic with requests in the first cycle after it.
+       70%, and a chip reset under traffic with requests in the first cycle out of reset, the
+       second cycle after ``rst_n`` rises.
      - ``ready`` low exactly while the output's one-entry hold is full, one event broadcast
        whenever a request is held or arrives, the winner the first output after the last
        winner among held and arriving requests (so none is passed over eight times), and its
@@ -1082,14 +1371,14 @@ reached ``rx_data_i``, that the first ACK after the fault carries the E of a del
 the headers and bad trailers shown to the input queues and the packets delivered with none lost
 and no ACK timeout, and that eight more packets then pass with no error, NAK or replay.
 
-``unit-link-null-outside`` and ``unit-link-null-in-header`` fail. The receiver reports one
-``FRAMING`` and sends the NAK carrying 3 in time, and in the in-header case counts the START as
-one discard. The testbench sends the next two packets as soon as the NAK has left, so the NAK
-reaches the sender about 24 cycles later, when it has already sent packets 3 and 4. The sender
-replays both and the receiver skips them as duplicates, which gives one replay, two
-``SEQ_DUP`` events and two more discards that the cases do not expect. The same happens on any
-link whose sender has traffic waiting, because the nullified packet leaves the replay buffer at
-once.
+After an END_NULL the sender reuses the sequence of the nullified packet at once, so the
+packets sent under sequence 3 and on before the NAK arrives are delivered first, and their
+copies in the replay arrive as duplicates.
+
+The receiver discarding and link state rows, from ``unit-link-nak-start-twice`` to
+``unit-link-ack-after-retrain``, put their words on ``rx_data_i`` directly in the last stage
+of the channel, so that each word lands in a known cycle relative to ``phy_link_up_i`` and
+``phy_retrain_o``.
 
 The common cycle body of the cell-buffer testbench flushes in the fault cycle, a cycle before
 the specification's parent does. The audit events that the free list sends a cycle after a
@@ -1156,9 +1445,12 @@ The invariants of the requirements are checked in every fabric row (Invariants):
 in-order delivery per flow by the reference model, cells conserved by the buffer checker in
 every cycle, and no isolation queue beyond its bound by the queue checkers and the SAQ count
 check of the queue model. The resets of the requirements run alone in mid-traffic, with an
-access in the first cycle after each: the chip reset in ``fabric-reset-single``,
+access in the first cycle out of each: the chip reset in ``fabric-reset-single``,
 ``fabric-reset-fabric`` and ``fabric-random-init``, the port reset in ``fabric-port-reset``, and
-the register block's own reset in ``unit-csr``.
+the register block's own reset in ``unit-csr``. Every unit registers ``rst_n``, so the switch
+leaves a chip reset in the second cycle after ``rst_n`` rises. ``fabric-reset-pulse``,
+``unit-link-reset-pulse`` and ``unit-fc-reset-pulse`` hold ``rst_n`` low for exactly one cycle
+under traffic.
 
 Review cases
 ~~~~~~~~~~~~
@@ -1199,7 +1491,7 @@ The cases of the design review are covered by these tests. A fabric scenario is 
        as a discard.
    * - Receiver framing (START or END out of place)
      - the seven ``unit-link-start-*``, ``unit-link-end-*`` and ``unit-link-null-*`` rows
-     - Two of them fail (Unit rows).
+     - The two END_NULL rows expect the replay of the packets sent under the reused sequence.
    * - R1 commit at lookup
      - ``unit-inq``, ``port.m`` (M4, M5)
      -
@@ -1365,10 +1657,12 @@ Four-state and gate-level runs
 
 Every two-state run, of a unit testbench or of the harness, starts every flop and memory word
 that has no reset from a random value drawn from the run's own seed (``+seed``, 1 when absent,
-or ``--seed``). A failing row therefore reruns from the same state. The test runner fails a
-unit or harness row whose log does not report such a start. ``make sim4-NAME`` runs a unit
-testbench in four-state simulation from unknown values, and ``make sim4-switch`` the
-whole-switch testbench on the RTL. A run fails on a check of the testbench or on an assertion
+or ``--seed``). A failing row therefore reruns from the same state. Every unit registers
+``rst_n``, so the first clock edge after power-up acts on each unit's own reset flop at its
+random start value, and the assertions and outputs of that edge are not checked. The test
+runner fails a unit or harness row whose log does not report such a start. ``make sim4-NAME``
+runs a unit testbench in four-state simulation from unknown values, and ``make sim4-switch``
+the whole-switch testbench on the RTL. A run fails on a check of the testbench or on an assertion
 that sees an unknown value.
 
 ``unit-outq-ovf-4state`` runs in every ``make test`` and is the one row that starts from
