@@ -895,7 +895,9 @@ its next XOFF keeps the gap.
 The 16-cycle gap of a SAQ is counted from the cycle in which flow control
 took its last XOFF, also while the SAQ is out of link Xoff. A resend that
 falls inside the gap is kept and goes out when the gap ends, and the first
-XOFF after entering link Xoff does not wait for the gap. The input asks
+XOFF after entering link Xoff does not wait for the gap. An owed XON also
+waits for the end of its SAQ's gap, so that an XOFF that replaces it while
+the request is up can go at once. The input asks
 flow control for one word at a time: an owed XON before an owed XOFF, and
 the lowest SAQ first. The request
 (``xoff_req``) stays up until flow control takes it, and the word it names

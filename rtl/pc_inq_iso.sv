@@ -519,7 +519,9 @@ module pc_inq_iso
   end
 
   // The word to send is chosen from the next state and registered, so the request and its
-  // prefix leave the unit from flops. An XON goes first, lowest entry first.
+  // prefix leave the unit from flops. An XON goes first, lowest entry first. An XON also waits
+  // for the gap, because its entry can come back to IN_XOFF while the request names it, and the
+  // XOFF that takes its place must be free to go before the request is acknowledged.
   typedef struct packed {
     logic found;
     logic xon;
@@ -554,8 +556,8 @@ module pc_inq_iso
 
   always_comb begin
     for (int k = 0; k < NSAQ; k++) gap_full_next[k] = gap_next[k] == GAP_W'(CTRL_MIN_GAP);
-    word_plain = pick_word(xoff_owed_next & gap_full_next, xon_owed_next);
-    word_ticked = pick_word(xoff_owed_ticked & gap_full_next, xon_owed_next);
+    word_plain = pick_word(xoff_owed_next & gap_full_next, xon_owed_next & gap_full_next);
+    word_ticked = pick_word(xoff_owed_ticked & gap_full_next, xon_owed_next & gap_full_next);
     word_next = refresh_tick ? word_ticked : word_plain;
     send_found_next = word_next.found;
     send_xon_next = word_next.xon;

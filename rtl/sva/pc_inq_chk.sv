@@ -60,6 +60,8 @@ module pc_inq_chk
     input prefix_t saq_set_prefix,
     input logic saq_free_valid,
     input logic [SAQ_W-1:0] saq_free_index,
+    input logic xoff_req,
+    input logic xoff_ack,
     input logic xfer_running,
     input logic xfer_close_pending,
     input logic xfer_head_null,
@@ -288,6 +290,10 @@ module pc_inq_chk
   a_free_entry_empty :
   assert property (@(posedge clk) disable iff (flush) (~saq_valid & ~saq_empty) == '0);
 
+  // UPSTREAM XOFF AND XON
+  a_xoff_req_held :
+  assert property (@(posedge clk) disable iff (flush) xoff_req && !xoff_ack |=> xoff_req);
+
   // CELLS
   logic [NSAQ-1:0] saq_count_match;
   logic [NSAQ-1:0] reserve_match;
@@ -383,6 +389,8 @@ bind pc_inq pc_inq_chk u_pc_inq_chk (
     .saq_set_prefix(saq_set_prefix),
     .saq_free_valid(saq_free_valid),
     .saq_free_index(saq_free_index),
+    .xoff_req      (bufstat.xoff_req),
+    .xoff_ack      (bufstat.xoff_ack),
     .xfer_running  (u_xfer.running),
     .xfer_close_pending(u_xfer.close_pending),
     .xfer_head_null(u_xfer.head_null),

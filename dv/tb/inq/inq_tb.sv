@@ -107,6 +107,9 @@ module inq_tb;
   bit iso_checks = 0;  // avail_cells compared exactly with the model
   int notify_percent = 0;
   int ack_percent = 70;
+  bit ack_next = 0;  // flow control raises xoff_ack in the next cycle
+  bit req_last = 0;  // xoff_req was up and not acknowledged in the last cycle
+  int reentries_requested = 0;  // back at IN_XOFF while the request names its XON
   bit order_fault_expected = 0;
   bit draining = 0;
   logic cfg_iso_en = 1'b0;  // applied at the start of the next cycle, like the register block
@@ -1027,12 +1030,12 @@ module inq_tb;
     return 0;
   endfunction
 
-  // Upstream word owed at the start of the cycle: XON first, then XOFF past its gap, lowest first.
+  // Upstream word owed at the start of the cycle: XON, then XOFF, each past its gap, lowest first.
   function automatic bit owed_word(output bit xon, output int index);
     xon   = 0;
     index = 0;
     for (int k = 0; k < NSAQ; k++) begin
-      if (m_xon_owed[k]) begin
+      if (m_xon_owed[k] && m_gap[k] >= CTRL_MIN_GAP) begin
         xon   = 1;
         index = k;
         return 1;
@@ -1047,15 +1050,22 @@ module inq_tb;
     return 0;
   endfunction
 
-  // Plays flow control taking the XOFF and XON requests.
+  // Plays flow control taking the XOFF and XON requests. The acknowledge comes from a flop
+  // that sees the request one cycle earlier and is never up two cycles running, and the word
+  // shown in the cycle of the acknowledge is taken. A draw below ack_percent stands for the
+  // cycles in which flow control has room for the word.
   task automatic drive_ack();
     bit xon;
     int index;
     bit owed;
-    bufstat.xoff_ack = 1'b0;
+    bufstat.xoff_ack = ack_next;
     owed = owed_word(xon, index);
     check(bufstat.xoff_req === owed, $sformatf("xoff_req %b, model owes %b", bufstat.xoff_req, owed
           ));
+    check(!req_last || bufstat.xoff_req === 1'b1, "xoff_req withdrawn before its acknowledge");
+    check(!ack_next || bufstat.xoff_req === 1'b1, "xoff_ack with no request up");
+    req_last = bufstat.xoff_req === 1'b1 && !ack_next;
+    ack_next = bufstat.xoff_req === 1'b1 && !ack_next && $urandom_range(0, 99) < ack_percent;
     if (owed) begin
       check(bufstat.xoff_xon === xon && bufstat.xoff_prefix === m_prefix[index], $sformatf(
             "upstream word xon %b prefix %h/%0d, expected xon %b for SAQ %0d %h/%0d",
@@ -1068,9 +1078,8 @@ module inq_tb;
             m_prefix[index].len
             ));
     end
-    if (bufstat.xoff_req === 1'b1 && $urandom_range(0, 99) < ack_percent) begin
+    if (bufstat.xoff_req === 1'b1 && bufstat.xoff_ack === 1'b1) begin
       longint key;
-      bufstat.xoff_ack = 1'b1;
 
       // XOFF gap of the word taken, whatever the model owes
       key = longint'(bufstat.xoff_prefix);
@@ -1320,6 +1329,10 @@ module inq_tb;
         if (e_ack_xon) m_xon_owed[k] = 0;
         else m_xoff_owed[k] = 0;
       end
+      if (enter && xon_held && bufstat.xoff_req === 1'b1 && bufstat.xoff_xon === 1'b1
+          && bufstat.xoff_prefix === m_prefix[k]) begin
+        reentries_requested++;
+      end
       if (enter) begin
         m_link_xoff[k] = 1;
         m_xoff_owed[k] = 1;
@@ -1433,6 +1446,8 @@ module inq_tb;
       check_iso();
     end else begin
       bufstat.xoff_ack = 1'b0;
+      ack_next = 0;
+      req_last = 0;
     end
     #1;
     check_beat();
@@ -3221,6 +3236,39 @@ module inq_tb;
     for (int xoff = 2; xoff <= 8; xoff++) iso_random_test(4000, xoff, xoff - 1, 10);
   endtask
 
+  // RANDOM: FLAPPING WITH LATE ACKNOWLEDGES
+  // One SAQ takes one-cell packets and is granted at random, so it flaps around IN_XOFF with
+  // IN_XON one cell below. Flow control takes a word in one cycle of four, so the SAQ often
+  // comes back to IN_XOFF while its XON waits under the request, which must stay up until it
+  // is taken.
+  task automatic xoff_flap_late_test();
+    prefix_t entry;
+    int returns_before;
+    iso_start("before late flapping");
+    entry = make_prefix(2, turns(4, 1, 0));
+    returns_before = reentries_requested;
+    for (int xoff = 2; xoff <= 8; xoff++) begin
+      cfg_xoff_cells = cell_cnt_t'(xoff);
+      cfg_xon_cells  = cell_cnt_t'(xoff - 1);
+      ack_percent    = 25;
+      grant_enable   = 1;
+      for (int n = 0; n < 300; n++) begin
+        if (entry_of(entry) < 0) begin
+          notify_now(entry, 0, port_t'(PORT));
+          notify_now(entry, 1, port_t'(PORT));
+        end
+        grant_percent = $urandom_range(5, 30);
+        send(turns(4, 1, $urandom_range(0, 7)), $urandom_range(0, 3) == 0 ? 8 : 4);
+        run($urandom_range(0, 6));
+      end
+    end
+    grant_percent = 50;
+    check(reentries_requested - returns_before > 0, $sformatf(
+          "%0d returns to IN_XOFF with the XON under the request", reentries_requested - returns_before));
+    iso_end("late flapping");
+    cfg_iso_en = 1'b0;
+  endtask
+
   // CAM UNIT TEST
   task automatic flip_unit_cam(input int copy, input int k, input int bit_index);
     unit_copies = u_cam.copy_q;
@@ -3476,6 +3524,8 @@ module inq_tb;
       if (only == "xoff_reentry") begin
         xoff_reentry_test();
         xoff_flap_test();
+      end else if (only == "xoff_flap_late") begin
+        xoff_flap_late_test();
       end
       else fail($sformatf("unknown test %s", only));
       $display("isolation: %0d XOFF and %0d XON words", xoff_words, xon_words);
