@@ -409,8 +409,9 @@ sequence U of the oldest unacknowledged packet.
   unacknowledged and no replay waits to start. A replay starts after the
   packet in progress has ended, and the timer restarts
   when U advances and when a replay starts.
-- After ``RETRAIN_LIMIT`` replays in a row without U advancing, the
-  transmitter asks for a retrain. Replays started by a NAK with the busy bit
+- The transmitter counts replays in a row without U advancing. The replay
+  that brings the count to ``RETRAIN_LIMIT`` asks for a retrain instead, and
+  none of its words is sent. Replays started by a NAK with the busy bit
   set are not counted, unless an ACK timeout or a NAK without the busy bit
   also asked for the same replay. The replay that a resume starts is not
   counted either, so a retrain always gets one replay on the link. The count

@@ -51,9 +51,26 @@ module pc_ltx
 
   logic on_line;
   logic start_open;  // neither START nor CHARGE goes out in the cycle the sequences restart
+  logic retrain_req;
+  logic retrain_seen;  // a retrain was asked for and flow control has not sent INIT since
+  logic retrain_hold;
 
-  assign on_line = link.link_up;
+  // The word chosen with the retrain request high is on the line with phy_retrain_o, so the
+  // link counts as down here from that cycle on.
+  assign on_line = link.link_up && !retrain_req;
   assign start_open = on_line && !link.seq_restart;
+
+  // RETRAIN HOLD
+  // Flow control asks for INIT again only after the PHY has dropped and phy_retrain_o has
+  // fallen. Until then only IDLE goes out, and a flow-control word in the skid is dropped like
+  // a word lost with the link.
+  always_ff @(posedge clk) begin
+    if (srst) retrain_seen <= 1'b0;
+    else if (retrain_req) retrain_seen <= 1'b1;
+    else if (link.link_up || (link.cw_req && link.cw_type == CW_INIT)) retrain_seen <= 1'b0;
+  end
+
+  assign retrain_hold = retrain_req || retrain_seen;
 
   tx_state_e tx_state;
   lseq_t next_seq;  // sequence of the packet in progress or the next one
@@ -333,7 +350,6 @@ module pc_ltx
   logic rp_start;
   logic rp_send_start;
   logic rp_send_end;
-  logic retrain_req;
   logic rp_slot;
   logic [REPLAY_W-1:0] rb_rd_addr;
   plen_t rp_len;
@@ -447,6 +463,7 @@ module pc_ltx
       .tx_data_o     (tx_data_o),
       .tx_ctrl_o     (tx_ctrl_o),
       .on_line       (on_line),
+      .retrain_hold  (retrain_hold),
       .start_open    (start_open),
       .seq_restart   (link.seq_restart),
       .charge_valid  (link.charge_valid),

@@ -12,6 +12,7 @@ module pc_ltx_out
 
     // LINK AND CREDITS
     input logic on_line,
+    input logic retrain_hold,  // phy_retrain_o is high in the next cycle, or may be
     input logic start_open,
     input logic seq_restart,
     input logic charge_valid,
@@ -227,7 +228,7 @@ module pc_ltx_out
   // OUTPUT REGISTER
   // Below NAK and ACK a flow-control word goes whenever one waits
   always_ff @(posedge clk) begin
-    if (srst) begin
+    if (srst || retrain_hold) begin
       tx_ctrl_o <= 1'b1;
       tx_data_o <= IDLE_WORD;
     end else if (send_nak) begin

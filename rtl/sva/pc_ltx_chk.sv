@@ -9,6 +9,7 @@ module pc_ltx_chk
     input cw_type_e tx_type,  // type field of the word on tx_data_o
     input logic tx_ctrl,
     input logic on_line,
+    input logic retrain_hold,  // the retrain request, or a retrain not yet followed by INIT
     input logic replay_begin,  // the replay sequencer leaves RP_OFF
     input logic replay_pending,
     input logic start_new,
@@ -220,6 +221,10 @@ module pc_ltx_chk
   a_start_outside_packet :
   assert property (line_up && tx_ctrl && tx_type == CW_START |-> !line_open);
 
+  // IDLE WHILE RETRAINING
+  a_retrain_idle :
+  assert property (retrain_hold |=> tx_ctrl && tx_type == CW_IDLE);
+
   // ONE PACKET WORD PER SLOT
   a_one_packet_word :
   assert property ($onehot0(packet_events));
@@ -234,6 +239,7 @@ bind pc_ltx pc_ltx_chk u_pc_ltx_chk (
     .tx_type(cw_type_e'(tx_data_o[CW_BODY_W+:CW_TYPE_W])),
     .tx_ctrl(tx_ctrl_o),
     .on_line(on_line),
+    .retrain_hold(retrain_req || retrain_seen),
     .replay_begin(rp_start),
     .replay_pending(rp_pending),
     .start_new(start_new),

@@ -1194,6 +1194,21 @@ module link_tb;
     if (use_real_fc && fcl[1].seq_restart) loss_ok_below[1] = next_id[1];
   end
 
+  // Words sent with phy_retrain_o high
+  int retrain_words[2];
+
+  always @(posedge clk) begin
+    for (int s = 0; s < 2; s++) begin
+      logic idle;
+      idle = tx_ctrl[s] && tx_data[s] == make_ctrl(CW_IDLE, '0);
+      if (unit_rst_n && phy_retrain[s] === 1'b1 && !idle) begin
+        retrain_words[s]++;
+        $display("%0d side %0d: word %h, ctrl %0d, with phy_retrain_o high", cycle, s, tx_data[s],
+                 tx_ctrl[s]);
+      end
+    end
+  end
+
   initial begin
     phy_up = '{1'b0, 1'b0};
     phy_retrains = 0;
@@ -1972,6 +1987,63 @@ module link_tb;
           "%s: %0d delivered and %0d lost of one", name, delivered[0] - delivered_before,
           lost[0] - lost_before));
     cfg.retrain_limit = 4'(DEF_RETRAIN_LIMIT);
+  endtask
+
+  // The same dead channel, with the replays started by the ACK timeout or by NAKs that side A
+  // hears from the tester until it asks for a retrain. Expected: IDLE on side A's tx_data_o in
+  // every cycle in which its phy_retrain_o is high, the request after exactly RETRAIN_LIMIT
+  // replays, then one replay after the resume that delivers the packet.
+  task automatic test_retrain_idle(int limit, bit by_nak);
+    string name;
+    int replay_before;
+    int retrain_before;
+    int resume_before;
+    int words_before;
+    int delivered_before;
+    int start;
+    string cause;
+    cause = by_nak ? "NAK" : "ACK timeout";
+    name  = $sformatf("retrain idle, limit %0d, %s", limit, cause);
+    real_fc_start();
+    cfg.retrain_limit = 4'(limit);
+    cfg.ack_timeout = by_nak ? 16'hffff : 16'd400;
+    fixed_len = 4;
+    replay_before = replays[0];
+    retrain_before = phy_retrains;
+    resume_before = resume_pulses[0];
+    words_before = retrain_words[0];
+    delivered_before = delivered[0];
+    lift_on_retrain = 1'b1;
+    blackout = '{1'b1, 1'b1};
+    @(negedge clk);
+    packets_left[0] = 1;
+    start = cycle;
+    while (phy_retrains == retrain_before && cycle - start < 20_000) begin
+      if (by_nak && cycle - start >= 100 && (cycle - start) % 50 == 0)
+        put_word(0, ctrl_word(CW_NAK, '0));
+      @(negedge clk);
+    end
+    check(phy_retrains == retrain_before + 1, $sformatf("%s: no retrain request", name));
+    repeat (2) @(posedge clk);
+    check(replays[0] - replay_before == limit, $sformatf(
+          "%s: retrain requested after %0d replays", name, replays[0] - replay_before));
+    replay_before = replays[0];
+    start = cycle;
+    while (bouncing && cycle - start < 5000) @(posedge clk);
+    check(resume_pulses[0] == resume_before + 1, $sformatf(
+          "%s: the link did not come up with resume", name));
+    wait_drain(name, 10_000);
+    check(replays[0] - replay_before == 1, $sformatf(
+          "%s: %0d replays after the resume, expected one", name, replays[0] - replay_before));
+    check(delivered[0] - delivered_before == 1, $sformatf(
+          "%s: %0d delivered of one", name, delivered[0] - delivered_before));
+    check(retrain_words[0] == words_before, $sformatf(
+          "%s: %0d words other than IDLE with phy_retrain_o high",
+          name,
+          retrain_words[0] - words_before
+          ));
+    cfg.retrain_limit = 4'(DEF_RETRAIN_LIMIT);
+    cfg.ack_timeout   = 16'd400;
   endtask
 
   // A 32-word packet trickles in from the output queue, and its link goes away some cycles
@@ -3190,6 +3262,10 @@ module link_tb;
         "retrain_limit_1": test_retrain_limit(1);
         "retrain_limit_2": test_retrain_limit(2);
         "retrain_limit_3": test_retrain_limit(3);
+        "retrain_idle_timeout_1": test_retrain_idle(1, 1'b0);
+        "retrain_idle_timeout_2": test_retrain_idle(2, 1'b0);
+        "retrain_idle_nak_1": test_retrain_idle(1, 1'b1);
+        "retrain_idle_nak_2": test_retrain_idle(2, 1'b1);
         "cut_phy_drop": test_cut_packet(DROP_PHY);
         "cut_peer_init": test_cut_packet(DROP_PEER_INIT);
         "cut_peer_reset": test_cut_packet(DROP_PEER_RESET);
