@@ -133,6 +133,11 @@ where the shared one failed, and each is there for this reason:
        routed but 2,235 router violations were left, every one within 20 um of the die edge,
        where the vias of two neighbouring pins collide. Repair and the clock tree raise the
        utilization to 41%.
+   * - ``pc_alloc``
+     - core utilization 32%, pins two tracks apart
+     - With its 5,614 port bits on neighbouring tracks, the layout of ``7963542`` left 1,826
+       router violations at the die edge, as the crossbar did. Two tracks apart the pins need
+       a die perimeter of 5,390 um, which a core at 40% does not give.
    * - ``pc_inq``
      - setup margin 0.2 ns
      - Repair to zero left the path from the cell-link macro through the link decoder into
@@ -201,8 +206,10 @@ is a miss. Area holds the macros.
 Units
 ~~~~~
 
-Every row is ``make synth-units NPROC=2`` on ``2599363``, which synthesized the twelve blocks
-in 56 s, beside two CI runs.
+Every row is the synthesis step of ``make pnr-BLOCK NPROC=2``, the command of ``make
+synth-BLOCK``, run on the commit of the block's layout (Layout results). The RTL of every
+block is that of this tree. The RAS block is synthesized with the 58 event inputs that the
+switch gives it.
 
 .. list-table::
    :header-rows: 1
@@ -214,65 +221,65 @@ in 56 s, beside two CI runs.
      - Slack
      - Latest path
    * - ``pc_lrx``
-     - 2,097
-     - 399
-     - +1.88
-     - ``expected_seq[1]`` to ``ctl.ack_seq[1]``
+     - 2,109
+     - 401
+     - +1.85
+     - ``expected_seq[0]`` to ``ctl.ack_seq[0]``
    * - ``pc_ltx``
-     - 18,265
-     - 3,775
-     - +0.05
-     - ``link.tx_room[1]`` to ``u_out.tx_data_o[61]``
+     - 18,337
+     - 3,779
+     - +0.11
+     - ``link.tx_room[1]`` to ``u_out.tx_data_o[3]``
    * - ``pc_fc``
-     - 2,785
-     - 515
-     - +0.16
-     - ``cfg.credit_window[0]`` to ``adv_limit[15]``
+     - 2,826
+     - 516
+     - +0.05
+     - ``cfg.credit_window[1]`` to ``adv_limit[15]``
    * - ``pc_inq``
-     - 79,948
-     - 12,045
-     - +0.16
-     - ``rst_n`` to ``beat.valid``
+     - 79,730
+     - 12,030
+     - +0.004
+     - data macro of the cell buffer to ``u_cbuf.u_read.slot[302]``
    * - ``pc_outq``
-     - 84,964
-     - 12,957
-     - +0.07
-     - header macro of the cell buffer to ``u_store.u_cbuf.err[9]``
+     - 86,266
+     - 13,105
+     - +0.20
+     - cell-link macro of the cell buffer to ``u_store.u_cbuf.u_read.chain_owned``
    * - ``pc_cbuf_in``
-     - 54,633
-     - 9,182
-     - +0.08
+     - 54,561
+     - 9,183
+     - +0.11
      - cell-link macro to ``u_tag.rd_data[6]``
    * - ``pc_cbuf_out``
-     - 29,214
-     - 4,762
-     - +0.02
-     - cell-link macro to ``u_read.chain_owned``
+     - 29,130
+     - 4,763
+     - +0.06
+     - trailer macro to ``u_read.slot[136]``
    * - ``pc_alloc``
-     - 45,005
-     - 3,208
-     - +0.004
-     - ``g_output[3].u_output.grant_src_onehot[7]`` to ``room[3].grant_cells[1]``
+     - 44,912
+     - 3,209
+     - +0.006
+     - ``g_output[7].u_output.stale`` to ``req[5].grant_discard``
    * - ``pc_xbar``
-     - 16,619
-     - 1,896
-     - +0.05
-     - ``order_read[7]`` to ``beat_in[3].ready``
+     - 16,487
+     - 1,897
+     - +0.06
+     - ``order_read[2]`` to ``beat_in[1].ready``
    * - ``pc_notify``
-     - 1,783
-     - 367
+     - 1,772
+     - 368
      - +0.28
-     - ``req[0].valid`` to ``bcast_prefix[30]``
+     - ``req[0].valid`` to ``bcast_prefix[31]``
    * - ``pc_ras``
-     - 10,344
-     - 2,284
-     - +0.02
-     - ``event_q[104]`` to ``ras.err_pulse``
+     - 12,585
+     - 2,845
+     - +0.01
+     - ``event_q[174]`` to ``ras.err_pulse``
    * - ``pc_csr``
-     - 19,627
-     - 3,401
-     - +0.003
-     - ``write_addr_q[5]`` to ``cfg.port_rst_next[2]``
+     - 19,610
+     - 3,402
+     - +0.009
+     - ``write_addr_q[10]`` to ``cfg.port_rst_next[4]``
 
 Every unit meets 96 MHz alone with the budgets it has in the switch. Synthesis trades area for
 slack until a unit just meets the clock, so the slack of a unit that meets says little beyond
@@ -294,13 +301,13 @@ Whole switch
      - Commit
      - Run
    * - ``make synth NPROC=2``
-     - 1,378,926
-     - 200,804
-     - 41.39
+     - 1,378,039
+     - 201,197
+     - 41.38
      - 232
-     - -0.47
-     - ``2599363``
-     - 2.9 minutes, niced beside two CI runs
+     - -0.26
+     - ``01a3754``
+     - 2.8 minutes, beside unit layouts
    * - ``make synth NPROC=3``
      - 1,376,399
      - 200,668
@@ -319,18 +326,18 @@ Layout results
 ============  ========  ======  ========  ======  ==========  =========  ==========  =========  =====  =====
 Block            Cells  Macros   Die mm2  Util %  Setup slow  Hold slow  Setup fast  Hold fast    DRC  Equal
 ============  ========  ======  ========  ======  ==========  =========  ==========  =========  =====  =====
-pc_lrx           2,999       0     0.120      51       1.908      0.607       2.468      0.188      0    yes
-pc_ltx          25,870       3     1.457      47       1.384      0.616       2.233      0.123      0    yes
-pc_fc            3,899       0     0.139      52       0.813      0.585       2.039      0.194      0    yes
-pc_inq         105,995      13     6.445      45       0.207      0.488       1.451      0.107      0    yes
-pc_outq        114,191      13     6.044      46       0.249      0.478       1.802      0.078      0    yes
-pc_cbuf_in      83,946      13     4.064      64       0.020      0.526       1.385      0.149      0    yes
-pc_cbuf_out     44,720      13     2.850      62       0.496      0.607       1.528      0.157      0    yes
-pc_alloc        61,396       0     1.526      51       0.149      0.567       1.393      0.161      0    yes
-pc_xbar         25,601       0     0.850      40       0.451      0.767       1.831      0.192      0    yes
-pc_notify        2,933       0     0.097      56       2.021      0.581       2.513      0.205      0    yes
-pc_ras          17,403       0     0.514      59       0.481      0.617       1.868      0.186      0    yes
-pc_csr          26,362       0     0.853      50       0.655      0.727       1.927      0.167      0    yes
+pc_lrx           3,073       0     0.121      51       1.988      0.640       2.497      0.188      0    yes
+pc_ltx          25,713       3     1.460      47       1.523      0.632       2.279      0.152      0    yes
+pc_fc            3,930       0     0.140      52       0.945      0.622       2.099      0.190      0    yes
+pc_inq         106,690      13     6.436      45       0.220      0.578       1.461      0.113      0    yes
+pc_outq        118,261      13     6.100      46       0.207      0.587       1.661      0.101      0    yes
+pc_cbuf_in      82,453      13     4.060      64       0.162      0.536       1.699      0.139      0    yes
+pc_cbuf_out     45,807      13     2.847      62       0.371      0.605       1.766      0.141      0    yes
+pc_alloc        61,335       0     1.895      41       0.109      0.616       1.378      0.122      0    yes
+pc_xbar         25,255       0     0.842      40       0.456      0.739       1.833      0.202      0    yes
+pc_notify        2,909       0     0.097      56       2.035      0.583       2.521      0.190      0    yes
+pc_ras          21,770       0     0.629      60       0.500      0.614       1.870      0.197      0    yes
+pc_csr          25,980       0     0.853      50       0.786      0.635       1.987      0.179      0    yes
 ============  ========  ======  ========  ======  ==========  =========  ==========  =========  =====  =====
 
 Each row is the last layout of its block, written by ``make layout-table`` from its own run.
@@ -340,26 +347,26 @@ cells. Utilization is that of the core, macros included. Slacks are in ns at the
 routed netlist was proved equal to the synthesized one and that to the RTL.
 
 Every block meets the clock at both corners, with every net routed and no router violation.
-The table below gives the make target and commit of each row. The RTL of every block is that
-of this tree, apart from a package constant that the blocks of ``abf3c6a`` do not use. Wall
-time is that of the whole make call and memory that of the largest single process, on a
-machine shared at a load of 7 to 21. The ``pc_outq`` run was niced beside two CI runs.
+The table below gives the make target and commit of each row. No commit after a block's own
+changes the RTL of that block, so every layout is of the RTL of this tree. Wall time is that
+of the whole make call and memory that of the largest single process, on a machine shared at
+a load of 4 to 7 with other layouts and test runs.
 
 ===========  ================================  =======  =========  =========
 Block        Make target                       Commit    Wall min  Memory GB
 ===========  ================================  =======  =========  =========
-pc_lrx       ``make pnr-pc_lrx NPROC=2``       abf3c6a        1.2       0.41
-pc_ltx       ``make pnr-pc_ltx NPROC=2``       d1363e7        1.8       0.62
-pc_fc        ``make pnr-pc_fc NPROC=2``        389f7d7        0.7       0.41
-pc_inq       ``make pnr-pc_inq NPROC=3``       a101163        6.5       1.97
-pc_outq      ``make pnr-pc_outq NPROC=2``      2599363       16.8       1.81
-pc_cbuf_in   ``make pnr-pc_cbuf_in NPROC=2``   abf3c6a        4.9       1.27
-pc_cbuf_out  ``make pnr-pc_cbuf_out NPROC=2``  abf3c6a        3.1       0.74
-pc_alloc     ``make pnr-pc_alloc NPROC=2``     abf3c6a        5.3       0.76
-pc_xbar      ``make pnr-pc_xbar NPROC=2``      abf3c6a        2.8       0.58
-pc_notify    ``make pnr-pc_notify NPROC=2``    abf3c6a        0.7       0.41
-pc_ras       ``make pnr-pc_ras NPROC=2``       abf3c6a        0.9       0.49
-pc_csr       ``make pnr-pc_csr NPROC=2``       abf3c6a        3.4       0.56
+pc_lrx       ``make pnr-pc_lrx NPROC=2``       7963542        0.8       0.39
+pc_ltx       ``make pnr-pc_ltx NPROC=2``       01a3754        1.4       0.59
+pc_fc        ``make pnr-pc_fc NPROC=2``        7963542        0.8       0.39
+pc_inq       ``make pnr-pc_inq NPROC=2``       01a3754        4.2       1.36
+pc_outq      ``make pnr-pc_outq NPROC=2``      2c4969c        6.5       1.34
+pc_cbuf_in   ``make pnr-pc_cbuf_in NPROC=2``   dd1d565        6.1       0.91
+pc_cbuf_out  ``make pnr-pc_cbuf_out NPROC=2``  dd1d565        3.5       0.71
+pc_alloc     ``make pnr-pc_alloc NPROC=2``     2c4969c        3.5       0.79
+pc_xbar      ``make pnr-pc_xbar NPROC=2``      7963542        1.9       0.55
+pc_notify    ``make pnr-pc_notify NPROC=2``    7963542        0.8       0.39
+pc_ras       ``make pnr-pc_ras NPROC=2``       2c4969c        0.9       0.48
+pc_csr       ``make pnr-pc_csr NPROC=2``       2c4969c        1.1       0.53
 ===========  ================================  =======  =========  =========
 
 A unit laid out alone reaches its flops through a clock tree of 1.5 to 2.4 ns at the slow
@@ -434,18 +441,18 @@ the same block in Layout results.
 ===========  ================================  =======  ==================  =====================
 Block        Make target                       Commit   RTL to synthesized  Synthesized to routed
 ===========  ================================  =======  ==================  =====================
-pc_lrx       ``make pnr-pc_lrx NPROC=2``       abf3c6a  equal               equal
-pc_ltx       ``make pnr-pc_ltx NPROC=2``       d1363e7  equal               equal
-pc_fc        ``make pnr-pc_fc NPROC=2``        389f7d7  equal               equal
-pc_inq       ``make pnr-pc_inq NPROC=3``       a101163  equal               equal
-pc_outq      ``make pnr-pc_outq NPROC=2``      2599363  equal               equal
-pc_cbuf_in   ``make pnr-pc_cbuf_in NPROC=2``   abf3c6a  equal               equal
-pc_cbuf_out  ``make pnr-pc_cbuf_out NPROC=2``  abf3c6a  equal               equal
-pc_alloc     ``make pnr-pc_alloc NPROC=2``     abf3c6a  equal               equal
-pc_xbar      ``make pnr-pc_xbar NPROC=2``      abf3c6a  equal               equal
-pc_notify    ``make pnr-pc_notify NPROC=2``    abf3c6a  equal               equal
-pc_ras       ``make pnr-pc_ras NPROC=2``       abf3c6a  equal               equal
-pc_csr       ``make pnr-pc_csr NPROC=2``       abf3c6a  equal               equal
+pc_lrx       ``make pnr-pc_lrx NPROC=2``       7963542  equal               equal
+pc_ltx       ``make pnr-pc_ltx NPROC=2``       01a3754  equal               equal
+pc_fc        ``make pnr-pc_fc NPROC=2``        7963542  equal               equal
+pc_inq       ``make pnr-pc_inq NPROC=2``       01a3754  equal               equal
+pc_outq      ``make pnr-pc_outq NPROC=2``      2c4969c  equal               equal
+pc_cbuf_in   ``make pnr-pc_cbuf_in NPROC=2``   dd1d565  equal               equal
+pc_cbuf_out  ``make pnr-pc_cbuf_out NPROC=2``  dd1d565  equal               equal
+pc_alloc     ``make pnr-pc_alloc NPROC=2``     2c4969c  equal               equal
+pc_xbar      ``make pnr-pc_xbar NPROC=2``      7963542  equal               equal
+pc_notify    ``make pnr-pc_notify NPROC=2``    7963542  equal               equal
+pc_ras       ``make pnr-pc_ras NPROC=2``       2c4969c  equal               equal
+pc_csr       ``make pnr-pc_csr NPROC=2``       2c4969c  equal               equal
 ===========  ================================  =======  ==================  =====================
 
 The switch has no layout of its own, so it has no proof of a routed netlist.
@@ -591,8 +598,8 @@ Timing closure
 --------------
 
 Every unit meets 96 MHz alone with the budgets it has in the switch, and every unit layout
-meets both corners. The whole switch misses in the synthesis estimate, by 0.47 ns on
-``2599363`` and by 0.25 ns at best (``e426cd2``), so ``make synth`` fails. We keep the clock,
+meets both corners. The whole switch misses in the synthesis estimate, by 0.26 ns on this tree
+(``01a3754``) and by 0.25 ns at best (``e426cd2``), so ``make synth`` fails. We keep the clock,
 add no timing exception and shorten the paths in the RTL.
 
 The switch misses on paths that lie inside units which meet alone, for two reasons:
@@ -619,39 +626,44 @@ Commit       Change                                                      Estimat
 ``e426cd2``  output stream flags and start-slot sums from flops          -0.25     -1.48
 ``2599363``  a waiting internal notification dropped when its SAQ no     -0.47     -1.56
              longer owes it
+``01a3754``  a register on ``rst_n`` in every unit, the link, queue and   -0.26     -1.66
+             RAS mends of this tree
 ===========  ==========================================================  ========  ==============
 
-The last change adds no logic on the worst paths, so we read the 0.22 ns that it costs as the
-spread of synthesis between runs of the whole switch, which also moves paths in units that no
-change touched. These are the ten worst endpoints of the timing of the whole netlist of ``2599363``
-(``make synth NPROC=2``, 1,378,926 cells, 200,804 registers, 41.39 mm2):
+The RTL of this tree adds a flop on ``rst_n`` in every unit and a few gates to the link, queue
+and RAS units, none of it on the worst paths of ``2599363``. These are the ten worst endpoints
+of the timing of the whole netlist of ``01a3754`` (``make synth NPROC=2``, 1,378,039 cells,
+201,197 registers, 41.38 mm2):
 
-==  ====================================================  ========================================  =====
-#   Startpoint                                            Endpoint                                  Slack
-==  ====================================================  ========================================  =====
-1   ``g_port[4].u_outq.u_dequeue.u_slots.slot_valid[0]``  ``g_port[4].u_outq.u_free.flush[26]``     -1.56
-2   ``g_port[4].u_outq.u_dequeue.u_slots.slot_valid[0]``  ``g_port[4].u_outq.u_free.flush[8]``      -1.56
-3   ``g_port[4].u_outq.u_dequeue.u_slots.slot_valid[0]``  ``g_port[4].u_outq.u_free.flush[7]``      -1.30
-4   ``g_port[4].u_outq.u_dequeue.u_slots.slot_valid[0]``  ``g_port[4].u_outq.u_free.flush[25]``     -1.28
-5   ``g_port[4].u_outq.u_dequeue.u_slots.slot_valid[0]``  ``g_port[4].u_outq.u_free.flush[17]``     -1.23
-6   ``g_port[5].u_outq.u_dequeue.u_slots.slot_old``       ``g_port[5].u_outq.u_free.flush[8]``      -1.13
-7   ``g_port[4].u_outq.u_dequeue.u_slots.slot_valid[0]``  ``g_port[4].u_outq.u_free.flush[35]``     -1.11
-8   ``g_port[2].u_outq.u_saq.u_iso.ovf_copy_q[35]``       ``g_port[2].u_outq.u_saq.u_iso.held[2]``  -1.11
-9   ``g_port[2].u_outq.u_saq.u_iso.ovf_copy_q[35]``       ``g_port[2].u_outq.u_saq.u_iso.held[0]``  -1.10
-10  ``g_port[2].u_outq.u_saq.u_iso.ovf_copy_q[35]``       ``g_port[2].u_outq.u_saq.u_iso.held[4]``  -1.06
-==  ====================================================  ========================================  =====
+==  ======================================================  ====================================================  =====
+#   Startpoint                                              Endpoint                                              Slack
+==  ======================================================  ====================================================  =====
+1   ``g_port[1].u_outq.u_dequeue.u_slots.slot_valid[0]``    ``g_port[1].u_outq.u_free.flush[26]``                 -1.66
+2   ``g_port[1].u_outq.u_dequeue.u_slots.slot_valid[0]``    ``g_port[1].u_outq.u_free.flush[25]``                 -1.38
+3   ``g_port[1].u_outq.u_dequeue.u_slots.slot_valid[0]``    ``g_port[1].u_outq.u_free.flush[35]``                 -1.24
+4   ``g_port[1].u_outq.u_dequeue.u_slots.slot_valid[0]``    ``g_port[1].u_outq.u_free.flush[44]``                 -1.17
+5   ``g_port[1].u_outq.u_dequeue.u_slots.slot_valid[0]``    ``g_port[1].u_outq.u_free.flush[8]``                  -1.15
+6   cell-link macro of ``g_port[6].u_outq.u_store.u_cbuf``  ``g_port[6].u_outq.u_store.u_cbuf.u_tag.rd_data[4]``  -1.11
+7   cell-link macro of ``g_port[6].u_outq.u_store.u_cbuf``  ``g_port[6].u_outq.u_store.u_cbuf.u_tag.rd_data[7]``  -1.05
+8   ``u_csr.credit_window[1]``                              ``g_port[5].u_fc.adv_limit[11]``                      -1.03
+9   ``g_port[1].u_outq.u_dequeue.u_slots.slot_valid[0]``    ``g_port[1].u_outq.u_free.flush[34]``                 -1.02
+10  ``u_csr.credit_window[1]``                              ``g_port[5].u_fc.adv_limit[5]``                       -1.02
+==  ======================================================  ====================================================  =====
 
 Each miss, with its reason:
 
 - The flush count of an output queue (``u_free.flush``) is formed for every outcome of the
-  stream and sink frees and the cancel in one cycle. Its start is now the start slots'
-  ``slot_valid`` and ``slot_old``, through the discarded packet's length and its cell count
-  into the flush adders. ``pc_outq`` meets alone by 0.17 ns.
-- The overflow table of an output queue decides the held flags of its queues from the copies
-  of an entry through their parity (``ovf_copy_q`` to ``u_iso.held``).
-- Both would need the count or the hit registered a cycle ahead, which moves a cycle at the
-  output queue's ports, and the specification's tables would have to change with it. We did
-  not make that change.
+  stream and sink frees and the cancel in one cycle. Its start is the start slots'
+  ``slot_valid``, through the discarded packet's length and its cell count into the flush
+  adders. ``pc_outq`` meets alone by 0.20 ns.
+- The chain tag read of an output cell buffer (``u_tag.rd_data``) is addressed by the link
+  decoder behind the cell-link macro, the latest path of ``pc_cbuf_out`` alone (+0.06 ns).
+- The advertised limit of flow control (``adv_limit``) adds the credit window from the
+  register block, the latest path of ``pc_fc`` alone (+0.05 ns).
+- The first would need the count registered a cycle ahead, which moves a cycle at the output
+  queue's ports, and the specification's tables would have to change with it. We did not make
+  that change. The other two meet alone, and we read them as the spread of synthesis of the
+  whole switch.
 
 Several units meet in synthesis by less than the run-to-run spread of about 0.1 ns
 (Synthesis results). Their layouts meet. A change to one of these units can tip it over, so

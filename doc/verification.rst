@@ -907,7 +907,7 @@ Fabric rows
      - The probe runs of ``fabric-fence-clear-race``, with no write
      - The failed retrain fences the port, and the port monitor and the model find no
        violation around it. The port must send only IDLE while ``phy_retrain_o`` is high.
-     - known, fails (see below)
+     - pass
    * - ``fabric-reset-pulse``
      - ``single``, seed 1. Uniform traffic, and ``rst_n`` low for exactly one cycle, three
        times at random points. The port monitors ignore the pins from the pulse until two
@@ -933,14 +933,9 @@ or XON of another prefix on the same ``tx_data_o``, at least three cycles after 
 cycle from the START of P0. ``REFRESH`` is 80 because at 40 the resent XOFFs of one tick reached
 the spine while P0 was crossing it and held P0 back by up to six cycles.
 
-Two fabric rows are known to fail:
-
-- ``fabric-hotspot-s5``. Every SAQ in use at the last hot-spot delivery is free 156 cycles
-  later, but the background traffic at 70% allocates 12 new SAQs between 55 and 1,452 cycles
-  after it, so no sample within 1,000 cycles finds every SAQ free.
-- ``fabric-retrain-idle``. The port monitor or the model reports a violation in the runs
-  around the failed retrain. The fence that the failure raises is checked on the same runs by
-  ``fabric-fence-clear-race``, which passes.
+One fabric row is known to fail, ``fabric-hotspot-s5``. Every SAQ in use at the last hot-spot
+delivery is free 156 cycles later, but the background traffic at 70% allocates 12 new SAQs
+between 55 and 1,452 cycles after it, so no sample within 1,000 cycles finds every SAQ free.
 
 Unit rows
 ~~~~~~~~~
@@ -1054,6 +1049,15 @@ Unit rows
        move in and out of link Xoff.
      - The SAQ is back in link Xoff with its XON dropped, and two XOFFs and no XON go out, the
        second after the gap. The testbench's own checks run throughout.
+     - pass
+   * - ``unit-inq-xoff-flap-late``
+     - The input-queue testbench on seed 1. One SAQ flaps around ``IN_XOFF`` with ``IN_XON`` one
+       cell lower, for ``IN_XOFF`` of 2 to 8, while the flow-control model acknowledges a
+       request from a flop one cycle after it sees it, never in two cycles running, in a
+       quarter of the cycles.
+     - An XOFF or XON request stays up and unchanged until it is acknowledged, no acknowledge
+       comes without a request, two XOFFs of the SAQ with no XON between are 16 cycles apart,
+       and the SAQ returns to ``IN_XOFF`` while its XON is under the request.
      - pass
    * - ``unit-inq-drop-events``
      - The input-queue testbench on seed 1. The buffer reports ``DATA_SBE`` in every cycle while
@@ -1295,6 +1299,13 @@ Unit rows
        INIT with resume 0 and reply 0
      - No word goes out of frame and the far receiver reports no ``FRAMING``. The link comes
        up without resume, the cut packet is lost and the next one delivered.
+     - pass
+   * - ``unit-link-retrain-idle-timeout-1``, ``unit-link-retrain-idle-timeout-2``,
+       ``unit-link-retrain-idle-nak-1``, ``unit-link-retrain-idle-nak-2``
+     - With ``pc_fc`` in the loop, ``RETRAIN_LIMIT`` 1 and 2, the replays caused by ACK timeouts
+       (ACKs withheld) or by NAKs injected at side A, until the port asks for a retrain
+     - No word but IDLE goes out while ``phy_retrain_o`` is high, the request comes after
+       ``RETRAIN_LIMIT`` replays, and the resume replays once and delivers the packet
      - pass
    * - ``unit-link-reset-pulse``
      - With ``pc_fc`` in the loop, ``rst_n`` low for exactly one cycle under traffic in both
