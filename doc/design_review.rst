@@ -346,24 +346,6 @@ of ``make test`` that cover each case.
        the last ACK and credit limit on each wire against the packets ended
        and the received count. It passed on the design as it stood, where
        the done pulse came in the same cycle.
-
-Model counterexamples
----------------------
-
-Each protocol model has constants that turn off one design rule, and each
-such run must fail. The traces below are the shortest the models found. They
-are written as tests so that the testbenches check the same cases on the
-RTL. M1 was found against the first version of the receiver rules, which
-took the words after a skipped duplicate START as framing errors.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 5 30 35 30
-
-   * - #
-     - Failing case and rule
-     - Stimulus
-     - Expected outcome
    * - RS1
      - The PHY is up and ``rst_n`` rises, or ``PORT_CTRL.RESET`` is cleared.
        The rule "4 cycles after the first cycle with ``phy_link_up_i``
@@ -396,6 +378,24 @@ took the words after a skipped duplicate START as framing errors.
        on the old limit are ignored until the link is up.
      - ``fabric-reset-pulse`` (a one-cycle reset under traffic from
        partners that stay up). The late PHY is not run.
+
+Model counterexamples
+---------------------
+
+Each protocol model has constants that turn off one design rule, and each
+such run must fail. The traces below are the shortest the models found. They
+are written as tests so that the testbenches check the same cases on the
+RTL. M1 was found against the first version of the receiver rules, which
+took the words after a skipped duplicate START as framing errors.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 35 30
+
+   * - #
+     - Failing case and rule
+     - Stimulus
+     - Expected outcome
    * - M1
      - The header and payload of a discarded duplicate are data outside a
        packet, so every duplicate raises a framing error, a NAK and a
