@@ -540,7 +540,8 @@ synthesized netlist (``make gls-switch``). Endnode n sits on port n, so the rout
 is its destination as one turn. A run has three steps:
 
 - Reset for 16 cycles, after which every link must come up within 4,000 cycles. An APB read
-  of ``ID`` whose setup phase is the first cycle after reset must return its value.
+  of ``ID`` whose setup phase is the first cycle out of reset, the second after ``rst_n``
+  rises, must return its value.
 - Idle latency. One packet for each of the 56 ordered pairs of ports, sent alone with 64 idle
   cycles after its delivery. Every third packet has one payload word, every third 32 and the
   rest a drawn length. The cycle of the header word on ``tx_data_o`` less its cycle on
@@ -572,6 +573,7 @@ monitor an INIT with a bad CRC, and link 0 never comes up.
 ==============  =======  ====  =======  =======  ============  ===========  =========================
 Target          Design   Seed  Commit   Packets  Idle latency  Port checks  Result
 ==============  =======  ====  =======  =======  ============  ===========  =========================
+``gls-switch``  netlist  1     01a3754  456      17            2,736        pass, 6.4 minutes
 ``gls-switch``  netlist  1     2599363  456      17            2,736        pass, 4.2 minutes, 4.2 GB
 ``gls-switch``  netlist  1     abf3c6a  456      17            2,736        pass, 7.4 minutes
 ``gls-switch``  netlist  2     abf3c6a  456      16            2,736        pass, 1.7 minutes
@@ -586,7 +588,8 @@ packet (output port, route, delivered once, destination, contents and order), an
 testbench adds eight of its own. The harness's idle-latency scenario measures up to the first
 payload word, a cycle after the header, and so reports 18 cycles for the same switch. Under
 uniform traffic the header latency was 31.1 cycles on average and 123 at worst with seed 1.
-In every run all links were up 45 cycles after reset and no endnode replayed.
+In every run no endnode replayed. On ``01a3754`` every unit registers ``rst_n``, so the first
+APB read starts a cycle later than on the older commits.
 
 The synthesis of ``make gls-switch`` gives the same cell and register counts as ``make synth``
 on the same commit. Once, on an older tree, the simulator stopped after
