@@ -482,19 +482,19 @@ Units
 ~~~~~
 
 Every run used seed 1, and the RTL of each unit is that of this tree. Time is that of the whole
-make call, syntheses included.
+make call, syntheses included, on a machine shared with layouts and CI runs.
 
 =========  =========  ====  =======  ===============================================  ======
 Unit       Testbench  PORT  Commit   Result                                           Time
 =========  =========  ====  =======  ===============================================  ======
-pc_fc      fc         0, 1  40dc21c  1,921,405 checks passed                          4 s
-pc_lrx     link       2, 5  4358bc9  339,738 checks passed                            11 min
-pc_ltx     link       2, 5  d1363e7  339,738 checks passed, with replay-buffer flips  27 min
-pc_alloc   alloc            4358bc9  56 tests passed                                  36 s
-pc_xbar    xbar             4358bc9  6 tests passed                                   8 s
-pc_notify  notify           4358bc9  6 tests passed                                   2 s
-pc_ras     csr              4358bc9  150,117 checks passed                            12 s
-pc_csr     csr              4358bc9  150,117 checks passed                            18 s
+pc_fc      fc         0, 1  99209d5  1,927,371 checks passed                          3 s
+pc_lrx     link       2, 5  2c4969c  338,975 checks passed                            4.7 min
+pc_ltx     link       2, 5  99209d5  340,908 checks passed, with replay-buffer flips  26 min
+pc_alloc   alloc            2c4969c  56 tests passed                                  18 s
+pc_xbar    xbar             2c4969c  6 tests passed                                   9 s
+pc_notify  notify           2c4969c  6 tests passed                                   2 s
+pc_ras     csr              2c4969c  153,853 checks passed                            5 s
+pc_csr     csr              2c4969c  153,853 checks passed                            10 s
 =========  =========  ====  =======  ===============================================  ======
 
 The link testbench has no shorter gate-level mode, so the two transmitter netlists take the

@@ -101,12 +101,11 @@ beside the test step at the lowest priority. Its time on a clean clone with an e
 
 | Cores | lint | elab | build | test | formal | mutants | Total | Result | Commit |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| 6 (`taskset -c 2-7`) | 69 | 2 | 200 | 632 | 672 | 634 | 943 (16 min) | passed | 2599363 |
-| 2 (`taskset -c 0,1`) | 76 | 1 | 605 | 560 | 99 | 1,025 | 2,366 (39 min) | passed | 2599363 |
+| 8 | 49 | 1 | 199 | 480 | 485 | 484 | 734 (12 min) | passed | 01a3754 |
 
-Times are in seconds. The limits are 30 minutes on 8 cores and 100 minutes on 2. The two runs
-shared the machine with each other and with niced layout and synthesis runs, so both are upper
-bounds. The commits after 2599363 change only the documents and `VERSION`.
+Times are in seconds. The limits are 30 minutes on 8 cores and 100 minutes on 2. The run
+shared the machine with a second CI run pinned to two cores and with gate-level runs, so its
+time is an upper bound. The commits after 01a3754 change only the documents.
 
 The switch is laid out unit by unit: `make pnr` takes every unit and both cell buffers alone
 through synthesis, layout and the equivalence proofs, from one config (`syn/config.mk`) and
@@ -119,21 +118,21 @@ step, and their versions, are listed in `tools/README.rst`.
 
 | Check | Make target | In CI | Last result | Commit |
 | --- | --- | --- | --- | --- |
-| Lint | `make lint` | yes | passes | 2599363 |
-| Elaboration | `make elab` | yes | passes | 2599363 |
-| Unit and fabric tests | `make test` | yes | 86 passed, 1 known failing (`fabric-hotspot-s5`) | 2599363 |
-| Formal proofs | `make formal` | yes | 7 of 7 (six unbounded, the crossbar bounded at depth 8) | 2599363 |
-| Mutants (deliberate test bugs) | `make mutants` | yes | 127 rows: 105 killed, 20 proved equivalent by a tool, 2 waived, 0 survived | 2599363 |
+| Lint | `make lint` | yes | passes | 01a3754 |
+| Elaboration | `make elab` | yes | passes | 01a3754 |
+| Unit and fabric tests | `make test` | yes | 129 passed, 1 known failing (`fabric-hotspot-s5`), every two-state row from seeded random state | 01a3754 |
+| Formal proofs | `make formal` | yes | 7 of 7 (six unbounded, the crossbar bounded at depth 8) | 01a3754 |
+| Mutants (deliberate test bugs) | `make mutants` | yes | 127 rows: 105 killed, 20 proved equivalent by a tool, 2 waived, 0 survived | 01a3754 |
 | Line and branch coverage | `make coverage` | no | 99.0% of lines, 97.9% of branches, every unit at 90% or more, 35 of 35 cover points, in 26 minutes with `NPROC=4` | 441da20 |
-| Four-state run of every unit testbench | `make sim4-NAME` | no | 9 of 9 pass with seed 1 | abf3c6a, and later unit changes (verification notes) |
-| Link errors, 200,000 packets | `make linkerr-200k` | no | every packet delivered once, no mismatch, 98.8% of the error-free goodput, 35 minutes | abf3c6a |
+| Four-state run of every unit testbench | `make sim4-NAME` | no | 9 of 9 pass with seed 1, not run on this tree | abf3c6a, and later unit changes (verification notes) |
+| Link errors, 200,000 packets | `make linkerr-200k` | no | every packet delivered once, no mismatch, 98.8% of the error-free goodput, 35 minutes, not run on this tree | abf3c6a |
 | Protocol models | `make model` | no | no error, each rule switched off fails | 9c9670e |
-| Synthesis of every unit | `make synth-units` | no | 12 of 12 meet 96 MHz | 2599363 |
-| Synthesis of the whole switch | `make synth` | no | fails, 96 MHz missed by 0.47 ns at the slow corner (0.25 ns at best, on e426cd2) | 2599363 |
-| Layout of every unit | `make pnr-BLOCK` | no | 12 of 12 meet both corners, every net routed, no router DRC, proved equal | per block, implementation notes |
-| PDK DRC | `make drc-BLOCK` | no | `pc_fc` only the density minimums left to the chip's fill, `pc_cbuf_out` and `pc_ltx` 37 of 37 rule tables clean and their remaining rules unfinished after an hour | abf3c6a, d1363e7 |
-| Unit netlists from X | `make gls-UNIT` | no | 8 of 8 pass (`pc_fc`, `pc_lrx`, `pc_ltx`, `pc_alloc`, `pc_xbar`, `pc_notify`, `pc_ras`, `pc_csr`) | per unit, implementation notes |
-| Switch netlist from X | `make gls-switch` | no | passes with seed 1, no unknown output after reset (seeds 1 to 3 on abf3c6a) | 2599363 |
+| Synthesis of every unit | `make synth-BLOCK` (the first step of `make pnr-BLOCK`) | no | 12 of 12 meet 96 MHz | per block, dd1d565 to 01a3754 |
+| Synthesis of the whole switch | `make synth` | no | fails, 96 MHz missed by 0.26 ns at the slow corner (0.25 ns at best, on e426cd2) | 01a3754 |
+| Layout of every unit | `make pnr-BLOCK` | no | 12 of 12 meet both corners, every net routed, no router DRC, proved equal | per block, dd1d565 to 01a3754 (implementation notes) |
+| PDK DRC | `make drc-BLOCK` | no | not run on the layouts of this tree. On older layouts `pc_fc` only the density minimums left to the chip's fill, `pc_cbuf_out` and `pc_ltx` 37 of 37 rule tables clean and their remaining rules unfinished after an hour | abf3c6a, d1363e7 |
+| Unit netlists from X | `make gls-UNIT` | no | 8 of 8 pass (`pc_fc`, `pc_lrx`, `pc_ltx`, `pc_alloc`, `pc_xbar`, `pc_notify`, `pc_ras`, `pc_csr`) | per unit, 2c4969c and 99209d5 (implementation notes) |
+| Switch netlist from X | `make gls-switch` | no | passes with seed 1, no unknown output after reset (seeds 1 to 3 on abf3c6a) | 01a3754 |
 
 The implementation notes give the figure and commit of every synthesis, layout, DRC,
 equivalence and gate-level run, and the verification notes the result of every test row,
@@ -142,27 +141,27 @@ proof and mutant.
 ## Measured results
 
 Each figure names the make target that measured it. Figures of `make test` are from the CI
-run of 2599363.
+run of 01a3754.
 
 | Item | Target | Measured | Measured by |
 | --- | --- | --- | --- |
 | Idle switch, header in to header out | at most 24 cycles | 18 cycles at worst, single and leaf4spine2 | `make test` (`fabric-idle-single`, `fabric-idle-fabric`) |
-| Hot spot, throughput to the other destinations during the window | within 10% of before | 98.6% of before | `make test` (`fabric-hotspot`) |
+| Hot spot, throughput to the other destinations during the window | within 10% of before | 98.4% of before | `make test` (`fabric-hotspot`) |
 | Hot spot with isolation off | shows that the scenario needs isolation | 81.8% of before | `make test` (`fabric-hotspot-noiso`) |
-| Hot spot, every SAQ free after the last hot-spot delivery | within 1,000 cycles | 34 cycles with seed 11, missed with seed 5 (known issues) | `make test` (`fabric-hotspot`, `fabric-hotspot-s5`) |
-| Link errors, same seed, packets and load as the error-free run | none lost, duplicated or reordered, goodput at least 90% | none lost, 99.2% (single) and 99.1% (leaf4spine2) | `make test` (`fabric-linkerr-single`, `fabric-linkerr-fabric`) |
+| Hot spot, every SAQ free after the last hot-spot delivery | within 1,000 cycles | 71 cycles with seed 11, missed with seed 5 (known issues) | `make test` (`fabric-hotspot`, `fabric-hotspot-s5`) |
+| Link errors, same seed, packets and load as the error-free run | none lost, duplicated or reordered, goodput at least 90% | none lost, 98.8% (single) and 99.0% (leaf4spine2) | `make test` (`fabric-linkerr-single`, `fabric-linkerr-fabric`) |
 | Link errors, 200,000 packets | as above | 200,000 delivered, none lost, no mismatch, 98.8% | `make linkerr-200k` on abf3c6a |
 | Line rate, 1-word packets, every output | 0.219 payload words per cycle (1.34 Gb/s) | 0.219 at the lowest output | `make test` (`fabric-line-rate`) |
 | Line rate, 32-word packets | 0.800 words per cycle (4.92 Gb/s) | 0.865 (5.31 Gb/s) | `make test` (`fabric-line-rate`) |
-| Line rate, 1 to 32 words | 0.731 and 0.739 words per cycle for the two mixes | 0.763 and 0.768 | `make test` (`fabric-line-rate`) |
+| Line rate, 1 to 32 words | 0.739 and 0.735 words per cycle for the mixes of the two permutations | 0.768 and 0.763 | `make test` (`fabric-line-rate`) |
 | One input queue of 1-word packets into an empty output | one grant per 2 cycles | 0.500 packets per cycle | `make test` (`fabric-one-queue`) |
-| Pointer error in an input buffer | port recovers within 320 cycles, other ports lose nothing | headers taken again 292 cycles after the error, a leaked cell found after 408 cycles, a rewritten link found as `AUDIT_LINK` after 508 cycles, no loss elsewhere | `make test` (`fabric-pointer-error`) |
+| Pointer error in an input buffer | port recovers within 320 cycles, other ports lose nothing | headers taken again 291 cycles after the error, a leaked cell found after 408 cycles, a rewritten link found as `AUDIT_LINK` 72 cycles after it was written, no loss elsewhere | `make test` (`fabric-pointer-error`) |
 | Fenced port | every arriving packet refused with a NAK without the busy bit and counted | 8 STARTs, 8 NAKs, `RX_DISCARDS` 8 | `make test` (`fabric-fence`) |
-| XOFF round trip | within 64 cycles | 36 cycles at a leaf input fed by a spine, 39 with the XOFF behind the XOFFs of the three other SAQs of its input, with the harness's 8-cycle PHY (the specification's table gives 52 at 8 cycles and 64 at its 14-cycle PHY bound) | `make test` (`fabric-xoff-round-trip`, `fabric-xoff-round-trip-queued`) |
-| Clock, every unit alone at the slow corner | 96 MHz | 12 of 12 meet 96 MHz | `make synth-units` on 2599363 |
+| XOFF round trip | within 64 cycles | 37 cycles at a leaf input fed by a spine, 39 with the XOFF behind the XOFFs of the three other SAQs of its input, with the harness's 8-cycle PHY (the specification's table gives 52 at 8 cycles and 64 at its 14-cycle PHY bound) | `make test` (`fabric-xoff-round-trip`, `fabric-xoff-round-trip-queued`) |
+| Clock, every unit alone at the slow corner | 96 MHz | 12 of 12 meet 96 MHz | `make synth-BLOCK` within `make pnr-BLOCK` (implementation notes) |
 | Clock, every unit laid out alone, both corners | 96 MHz, hold met | 12 of 12 meet | `make pnr-BLOCK` (implementation notes) |
-| Clock, whole switch at the slow corner | 96 MHz | missed by 0.47 ns (by 0.25 ns at best, `make synth` on e426cd2) | `make synth` on 2599363 |
-| Switch netlist from X | no unknown output, every packet once and in order | 456 packets with seed 1, each once and in order, 17 cycles header to header when idle | `make gls-switch` on 2599363 |
+| Clock, whole switch at the slow corner | 96 MHz | missed by 0.26 ns (by 0.25 ns at best, `make synth` on e426cd2) | `make synth` on 01a3754 |
+| Switch netlist from X | no unknown output, every packet once and in order | 456 packets with seed 1, each once and in order, 17 cycles header to header when idle | `make gls-switch` on 01a3754 |
 
 The line-rate targets are the link rate less START, header and END per packet and one ACK and
 one CREDIT per 16 cycles (the specification, Line rate).
@@ -175,25 +174,28 @@ its reason. None is a known loss, corruption or duplication of data or a hang.
 Timing and layout:
 
 - The whole switch misses 96 MHz at the slow corner in the synthesis estimate of `make synth`,
-  by 0.47 ns on this tree and by 0.25 ns at best (on e426cd2). Every unit meets the
+  by 0.26 ns on this tree and by 0.25 ns at best (on e426cd2). Every unit meets the
   clock alone with the budgets it has in the switch, and every worst path of the whole netlist
   lies inside a unit that meets alone, where synthesis of the whole switch leaves a wide
   select less well buffered. Three rounds of shorter RTL forms moved the worst paths from unit
-  to unit. The worst now run into the flush counts and the overflow table of the output
-  queues, and closing them would move a cycle at the output queue's ports (the
-  implementation notes, Timing closure, list the ten worst endpoints). The switch has no
-  layout of its own, because it is laid out unit by unit.
+  to unit. The worst now run into the flush counts of the output queues, the chain tag read of
+  the output cell buffers and the advertised limit of flow control, and closing the first
+  would move a cycle at the output queue's ports (the implementation notes, Timing closure,
+  list the ten worst endpoints). The switch has no layout of its own, because it is laid out
+  unit by unit.
 - Several units meet 96 MHz in synthesis by less than the 0.1 ns that a figure moves from run
   to run, and `pc_inq` and `pc_outq` meet in layout only with a setup repair margin of their
   own (`syn/config.mk`).
 - A unit laid out alone reaches its flops through a clock tree of 1.5 to 2.4 ns at the slow
   corner while its registered outputs are timed from an ideal edge, so they must come from
   flops with little logic behind them.
-- The PDK's DRC found only the eight density minimums on `pc_fc`, which are left to the
-  chip's fill. On `pc_cbuf_out` and `pc_ltx`, blocks with macros, all 37 rule tables are
-  clean, the density check gives the global minimums and the 800 um window coverage of the
-  metals, and the remaining rules did not finish in about an hour. The other blocks have no
-  DRC run.
+- The PDK's DRC has not been run on the layouts of this tree. On the layouts of abf3c6a and
+  d1363e7 it found only the eight density minimums on `pc_fc`, which are left to the chip's
+  fill, and on `pc_cbuf_out` and `pc_ltx`, blocks with macros, all 37 rule tables were clean,
+  the density check gave the global minimums and the 800 um window coverage of the metals,
+  and the remaining rules did not finish in about an hour. The other blocks have no DRC run.
+- The RAS block is laid out with the 58 event inputs of the switch, and its netlist runs
+  under the register testbench (`make gls-pc_ras`) at the 42 inputs that the testbench drives.
 
 Gate-level and four-state simulation:
 
@@ -212,7 +214,16 @@ Tests:
   to 1,452 cycles after it, so no sample within 1,000 cycles finds every SAQ free, as the
   target asks. Seed 11 (`fabric-hotspot`) meets it.
 - Coverage ran on 441da20. The later commits (the transmitter split, the timing forms of the
-  input and output queues, the notification and credit fixes) have not had a coverage run.
+  input and output queues, the notification and credit fixes, the register on `rst_n`, and
+  the link, queue and RAS mends of this tree) have not had a coverage run. Nor have the
+  four-state runs of the unit testbenches (`make sim4-NAME`) other than
+  `unit-outq-ovf-4state`, the 200,000-packet link-error run or the protocol models.
+- `fabric-out-hol-report` drives the case of two discards at one output in one cycle, but it
+  also passed on the output queues before their mend, since in one switch every packet to an
+  output carries the same route. `unit-outq-drop-pair` fails on that RTL and passes now.
+- No test drives an APB transfer that is pending across a chip reset, a port soft reset
+  released with the PHY up, or a PHY that comes up long after a chip reset (design review
+  RS1 to RS3).
 - `fabric-hotspot`, `fabric-hotspot-s5` and `fabric-hotspot-noiso` take 2.5 to 3.5 minutes on
   a core of their own and about 10 minutes beside the formal and mutant steps of a 6-core CI
   run, and have run past 15 minutes on a loaded machine, so `TEST_TIMEOUT` is 1,800 s.
@@ -235,6 +246,10 @@ Reference model:
   discarding, because the event does not say so.
 - A packet lost in a transfer during a flush of empty input queues would be reported as lost
   rather than flushed, because no observation output shows such a flush. No scenario does it.
+- The port monitors of the harness take the words on `rx_data_i` up to the cycle in which
+  `phy_retrain_o` rises, while the port ignores them from two cycles before. An END or XOFF
+  in those two cycles would give a false mismatch. `fabric-retrain-ack` places its early
+  words past the monitor.
 
 Mutants:
 
@@ -247,6 +262,19 @@ Mutants:
 - M130 is killed only in four-state simulation (`unit-outq-ovf-4state`).
 
 Design behaviour:
+
+- Every unit acts on `rst_n` a cycle late, because each registers it before any logic. The
+  first cycle of the first-cycle rules of Chip reset is the second after `rst_n` rises.
+- An event source that is already waiting in a unit's event picker is merged with a new event
+  of the same source, so a `CAM_PARITY` of one entry repeated while the first waits behind
+  other events is counted once in `ERRORS`. Discard events (`HOL_TIMEOUT`, `FENCED_DROP`)
+  have channels of their own and are never merged. This was found by reading the RTL and has
+  no test.
+- Flow control applies the CREDIT, CHARGE and INIT words three cycles after they are on
+  `rx_data_i`, judged by its own link state then, so such a word counts only if
+  `phy_link_up_i` is high in its own cycle and the next.
+- An owed XON of an input SAQ waits for the 16-cycle gap after the SAQ's last XOFF, which
+  can delay its release by as much.
 
 - XOFF round trip: the specification's table fits the 64 cycles of the budget only with a PHY
   delay of at most 14 cycles each way (the harness uses 8, which gives 52). A NAK, ACK and
