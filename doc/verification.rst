@@ -27,9 +27,9 @@ from an independent model in a testbench, never from the design.
 ============================  =====================  ========================================================  =================
 Check                         Make target            Last result                                               Commit
 ============================  =====================  ========================================================  =================
-Unit and fabric tests         ``make test``          86 passed, 1 known failing                                2599363
-Formal proofs                 ``make formal``        7 of 7 pass                                               2599363
-Mutants                       ``make mutants``       105 killed, 20 proved equivalent, 2 waived, 0 survived    2599363
+Unit and fabric tests         ``make test``          129 passed, 1 known failing                               01a3754
+Formal proofs                 ``make formal``        7 of 7 pass                                               01a3754
+Mutants                       ``make mutants``       105 killed, 20 proved equivalent, 2 waived, 0 survived    01a3754
 Line and branch coverage      ``make coverage``      99.0% of lines, 97.9% of branches, 35 of 35 cover points  441da20
 Four-state unit runs          ``make sim4-NAME``     9 of 9 pass                                               abf3c6a and later
 Protocol models               ``make model``         no error, every rule switched off fails                   9c9670e
@@ -470,8 +470,7 @@ header, payload and END words against one word per cycle. Besides the checks of 
 fabric row makes the common checks of Invariants. A row with status ``known`` is a listed known
 issue and may fail.
 
-The CI run of ``2599363`` passed every row that the list held at that commit except
-``fabric-hotspot-s5``. The Result column gives the figures that a row prints, with the commit
+The CI run of ``01a3754`` passed every row of the list except ``fabric-hotspot-s5``. The Result column gives the figures that a row prints, with the commit
 of the run that recorded them. A row whose figures were not recorded gives its status in the
 list.
 
@@ -1858,11 +1857,11 @@ output-queue testbench is compiled at ``-O0``, because its initial process is on
 Result
 ~~~~~~
 
-The mutant step of the CI run of ``2599363`` on six cores ended with::
+The mutant step of the CI run of ``01a3754`` on eight cores ended with::
 
    mutants: 105 killed, 20 proved equivalent, 2 waived, 0 survived (127 rows)
 
-It took 634 s beside the test step.
+It took 484 s beside the test step.
 
 Rows not killed by the first test of their unit got these dispositions.
 
