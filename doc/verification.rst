@@ -31,7 +31,7 @@ Unit and fabric tests         ``make test``          129 passed, 1 known failing
 Formal proofs                 ``make formal``        7 of 7 pass                                               01a3754
 Mutants                       ``make mutants``       105 killed, 20 proved equivalent, 2 waived, 0 survived    01a3754
 Line and branch coverage      ``make coverage``      99.0% of lines, 97.9% of branches, 35 of 35 cover points  441da20
-Four-state unit runs          ``make sim4-NAME``     9 of 9 pass                                               abf3c6a and later
+Four-state unit runs          ``make sim4-NAME``     9 of 9 pass                                               e060b55
 Protocol models               ``make model``         no error, every rule switched off fails                   9c9670e
 Link errors, 200,000 packets  ``make linkerr-200k``  none lost, 98.8% of the error-free goodput                abf3c6a
 ============================  =====================  ========================================================  =================
@@ -1676,32 +1676,33 @@ the whole-switch testbench on the RTL. A run fails on a check of the testbench o
 that sees an unknown value.
 
 ``unit-outq-ovf-4state`` runs in every ``make test`` and is the one row that starts from
-unknown values rather than random ones. Every unit testbench passed in
-four-state simulation with seed 1 on ``abf3c6a``, and again after the later changes of its unit
-where the table names a second commit. A probe of seeds 2 to 7 of every unit in four-state
-simulation on ``abf3c6a`` failed two runs, output-queue seed 3 and flow-control seed 6, which
-are the cases of ``unit-outq-notify-grant-free`` and ``unit-fc-credit-at-retrain``.
+unknown values rather than random ones. Every unit testbench passed in four-state simulation
+with seed 1 on ``e060b55``, whose RTL is that of this tree. A probe of seeds 2 to 7 of every
+unit in four-state simulation on ``abf3c6a`` failed two runs, output-queue seed 3 and
+flow-control seed 6, which are the cases of ``unit-outq-notify-grant-free`` and
+``unit-fc-credit-at-retrain``.
 
 On ``39826a8`` every row of ``make test`` passed from random state except the known
 ``fabric-hotspot-s5``, which misses its target as before, and no figure of the test plan
 changed. Seeds 3 and 5 to 20 of every unit testbench passed from random state as well, and so
 did 49 harness runs on seeds that the list does not use: ``random-init`` on seeds 1, 2 and 4
 to 9, eleven ``single`` scenarios on seeds 2 to 4, and ``port-reset``, ``pointer-error``,
-``hol-timeout`` and the ``leaf4spine2`` reset on seeds 2 and 3.
+``hol-timeout`` and the ``leaf4spine2`` reset on seeds 2 and 3. The CI run of ``01a3754``
+passed every row from random state except ``fabric-hotspot-s5``.
 
-===============  =========  ================  ====
-Target           Checks     Commit            Time
-===============  =========  ================  ====
-``sim4-inq``     1,699,385  abf3c6a, 77fec0e  9 s
-``sim4-cbuf``    36         abf3c6a, 23421d9  18 s
-``sim4-outq``    82,786     abf3c6a, 98c5a0a  4 s
-``sim4-link``    339,738    abf3c6a           7 s
-``sim4-fc``      1,921,405  abf3c6a           2 s
-``sim4-csr``     150,117    abf3c6a           1 s
-``sim4-alloc``   56 tests   abf3c6a           7 s
-``sim4-xbar``    6 tests    abf3c6a           1 s
-``sim4-notify``  6 tests    abf3c6a           0 s
-===============  =========  ================  ====
+===============  =========  =======  ====
+Target           Checks     Commit   Time
+===============  =========  =======  ====
+``sim4-inq``     1,964,769  e060b55  2 s
+``sim4-cbuf``    36 tests   e060b55  11 s
+``sim4-outq``    83,365     e060b55  2 s
+``sim4-link``    340,908    e060b55  5 s
+``sim4-fc``      1,927,371  e060b55  1 s
+``sim4-csr``     153,853    e060b55  1 s
+``sim4-alloc``   56 tests   e060b55  3 s
+``sim4-xbar``    6 tests    e060b55  1 s
+``sim4-notify``  6 tests    e060b55  0 s
+===============  =========  =======  ====
 
 The transmitter checker compares the ACK flags only when an ACK is read, because they follow a
 body that is unknown until the first control word.

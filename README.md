@@ -124,7 +124,7 @@ step, and their versions, are listed in `tools/README.rst`.
 | Formal proofs | `make formal` | yes | 7 of 7 (six unbounded, the crossbar bounded at depth 8) | 01a3754 |
 | Mutants (deliberate test bugs) | `make mutants` | yes | 127 rows: 105 killed, 20 proved equivalent by a tool, 2 waived, 0 survived | 01a3754 |
 | Line and branch coverage | `make coverage` | no | 99.0% of lines, 97.9% of branches, every unit at 90% or more, 35 of 35 cover points, in 26 minutes with `NPROC=4` | 441da20 |
-| Four-state run of every unit testbench | `make sim4-NAME` | no | 9 of 9 pass with seed 1, not run on this tree | abf3c6a, and later unit changes (verification notes) |
+| Four-state run of every unit testbench | `make sim4-NAME` | no | 9 of 9 pass with seed 1 | e060b55 |
 | Link errors, 200,000 packets | `make linkerr-200k` | no | every packet delivered once, no mismatch, 98.8% of the error-free goodput, 35 minutes, not run on this tree | abf3c6a |
 | Protocol models | `make model` | no | no error, each rule switched off fails | 9c9670e |
 | Synthesis of every unit | `make synth-BLOCK` (the first step of `make pnr-BLOCK`) | no | 12 of 12 meet 96 MHz | per block, dd1d565 to 01a3754 |
@@ -216,8 +216,7 @@ Tests:
 - Coverage ran on 441da20. The later commits (the transmitter split, the timing forms of the
   input and output queues, the notification and credit fixes, the register on `rst_n`, and
   the link, queue and RAS mends of this tree) have not had a coverage run. Nor have the
-  four-state runs of the unit testbenches (`make sim4-NAME`) other than
-  `unit-outq-ovf-4state`, the 200,000-packet link-error run or the protocol models.
+  200,000-packet link-error run or the protocol models.
 - `fabric-out-hol-report` drives the case of two discards at one output in one cycle, but it
   also passed on the output queues before their mend, since in one switch every packet to an
   output carries the same route. `unit-outq-drop-pair` fails on that RTL and passes now.
