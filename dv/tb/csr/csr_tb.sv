@@ -1151,6 +1151,14 @@ module csr_tb;
   // A software write that clears the fence of a port, or its FENCE interrupt bit, is swept edge
   // by edge across a fence from the RAS block. A write that takes effect at the edge that sets
   // the fence loses to it, and a write at any later edge clears the bit.
+  // Fence, interrupt, capture and error count of the port back to idle after a trial
+  task automatic fence_idle(input int port);
+    write_reg(a_port_ctrl(port), 32'h0);
+    write_reg(A_IRQ_STATUS, 32'hFFFF_FFFF);
+    apb(1'b1, A_ERR_CAP, 32'h1, 4'h1, rdata, error);
+    write_reg(a_count(port, 8), 32'h0);
+  endtask
+
   task automatic fence_trial(input bit irq_write, input int delay, output int offset);
     int port;
     int fence_edge;
@@ -1226,11 +1234,7 @@ module csr_tb;
           expected
           ));
 
-    // back to idle
-    write_reg(a_port_ctrl(port), 32'h0);
-    write_reg(A_IRQ_STATUS, 32'hFFFF_FFFF);
-    apb(1'b1, A_ERR_CAP, 32'h1, 4'h1, rdata, error);
-    write_reg(a_count(port, 8), 32'h0);
+    fence_idle(port);
   endtask
 
   // A read of PORT_CTRL swept across the same fence returns the bit as it stood before the
@@ -1278,11 +1282,7 @@ module csr_tb;
           port,
           value[1]
           ));
-
-    write_reg(a_port_ctrl(port), 32'h0);
-    write_reg(A_IRQ_STATUS, 32'hFFFF_FFFF);
-    apb(1'b1, A_ERR_CAP, 32'h1, 4'h1, rdata, error);
-    write_reg(a_count(port, 8), 32'h0);
+    fence_idle(port);
   endtask
 
   task automatic test_fence_sweep();
