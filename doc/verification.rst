@@ -2211,41 +2211,37 @@ the two can differ by a cycle.
 Coverage result
 ~~~~~~~~~~~~~~~
 
-``make coverage NPROC=4`` ran on ``441da20`` in 26 minutes at a load of 10 to 13, and every row
-of the test list passed on the coverage build. Every unit is at 90% or more of its lines and
-branches, after the four exclusions, and all 35 cover points are hit. The later commits of
-this tree split the transmitter file, shorten the CAM compares of the input queues, register
-the beat selects of the input transfer, the stream flags and slot sums of the output queues,
-drop a waiting internal notification that its SAQ no longer owes and take a staged credit
-limit in the last cycle before a retrain. Coverage has not run since.
+``make coverage NPROC=5`` ran on ``8f1ee1a`` in 10 minutes, pinned to six cores beside a CI
+run, and every row of the test list passed on the coverage build but the known
+``fabric-hotspot-s5``. Every unit is at 90% or more of its lines and branches, after the four
+exclusions, and all 35 cover points are hit.
 
 =========  ======================  ======================
 Unit       Lines                   Branches
 =========  ======================  ======================
 common     160 of 160 (100.0%)     60 of 60 (100.0%)
-pc_alloc   177 of 177 (100.0%)     34 of 34 (100.0%)
-pc_cam     76 of 76 (100.0%)       26 of 26 (100.0%)
-pc_cbuf    632 of 639 (98.9%)      259 of 262 (98.9%)
-pc_csr     239 of 239 (100.0%)     50 of 50 (100.0%)
-pc_fc      249 of 249 (100.0%)     87 of 88 (98.9%)
-pc_inq     752 of 752 (100.0%)     281 of 282 (99.6%)
-pc_lrx     228 of 228 (100.0%)     50 of 50 (100.0%)
-pc_ltx     330 of 332 (99.4%)      140 of 148 (94.6%)
-pc_notify  34 of 34 (100.0%)       14 of 14 (100.0%)
-pc_outq    677 of 701 (96.6%)      270 of 286 (94.4%)
-pc_ras     57 of 63 (90.5%)        22 of 22 (100.0%)
-pc_xbar    125 of 125 (100.0%)     46 of 46 (100.0%)
-Total      3,736 of 3,775 (99.0%)  1,339 of 1,368 (97.9%)
+pc_alloc   178 of 178 (100.0%)     34 of 34 (100.0%)
+pc_cam     79 of 79 (100.0%)       26 of 26 (100.0%)
+pc_cbuf    632 of 639 (98.9%)      261 of 262 (99.6%)
+pc_csr     240 of 240 (100.0%)     50 of 50 (100.0%)
+pc_fc      250 of 250 (100.0%)     88 of 88 (100.0%)
+pc_inq     775 of 775 (100.0%)     279 of 280 (99.6%)
+pc_lrx     235 of 235 (100.0%)     56 of 56 (100.0%)
+pc_ltx     345 of 345 (100.0%)     151 of 154 (98.1%)
+pc_notify  35 of 35 (100.0%)       14 of 14 (100.0%)
+pc_outq    746 of 746 (100.0%)     296 of 300 (98.7%)
+pc_ras     70 of 76 (92.1%)        34 of 34 (100.0%)
+pc_xbar    126 of 126 (100.0%)     46 of 46 (100.0%)
+Total      3,871 of 3,884 (99.7%)  1,395 of 1,404 (99.4%)
 =========  ======================  ======================
 
 What the run did not reach:
 
-- ``pc_outq``: most of the sinking path of its output stream (the rows of a packet dropped by
-  the head-of-queue timeout after it started, which are read and thrown away, and a fault
-  flush while sinking), 14 lines and 8 branches of ``pc_outq_stream`` and 8 lines of
-  ``pc_outq_purge``.
-- ``pc_ltx``: 2 lines and 8 branches of ``pc_ltx.sv``.
-- ``pc_cbuf``: 7 lines of ``pc_cbuf.sv``.
+- ``pc_cbuf``: 7 lines and 1 branch of ``pc_cbuf.sv``.
+- ``pc_ltx``: 3 branches of ``pc_ltx_room``.
+- ``pc_outq``: one branch each of ``pc_outq_hol``, ``pc_outq_notify``, ``pc_outq_pick`` and
+  ``pc_outq_stream``.
+- ``pc_inq``: one branch of ``pc_inq_head``.
 - ``pc_ras``: the arms of ``is_kind`` after its first return.
 
 The sink path matters beyond its count. A fault planted in a copy in the stream's last-word

@@ -123,7 +123,7 @@ step, and their versions, are listed in `tools/README.rst`.
 | Unit and fabric tests | `make test` | yes | 129 passed, 1 known failing (`fabric-hotspot-s5`), every two-state row from seeded random state | 01a3754 |
 | Formal proofs | `make formal` | yes | 7 of 7 (six unbounded, the crossbar bounded at depth 8) | 01a3754 |
 | Mutants (deliberate test bugs) | `make mutants` | yes | 127 rows: 105 killed, 20 proved equivalent by a tool, 2 waived, 0 survived | 01a3754 |
-| Line and branch coverage | `make coverage` | no | 99.0% of lines, 97.9% of branches, every unit at 90% or more, 35 of 35 cover points, in 26 minutes with `NPROC=4` | 441da20 |
+| Line and branch coverage | `make coverage` | no | 99.7% of lines, 99.4% of branches, every unit at 90% or more, 35 of 35 cover points, in 10 minutes with `NPROC=5` | 8f1ee1a |
 | Four-state run of every unit testbench | `make sim4-NAME` | no | 9 of 9 pass with seed 1 | e060b55 |
 | Link errors, 200,000 packets | `make linkerr-200k` | no | every packet delivered once, no mismatch, 98.8% of the error-free goodput, 35 minutes, not run on this tree | abf3c6a |
 | Protocol models | `make model` | no | no error, each rule switched off fails | 9c9670e |
@@ -213,10 +213,8 @@ Tests:
   free 156 cycles later, but the background traffic at 70% of link rate allocates new SAQs up
   to 1,452 cycles after it, so no sample within 1,000 cycles finds every SAQ free, as the
   target asks. Seed 11 (`fabric-hotspot`) meets it.
-- Coverage ran on 441da20. The later commits (the transmitter split, the timing forms of the
-  input and output queues, the notification and credit fixes, the register on `rst_n`, and
-  the link, queue and RAS mends of this tree) have not had a coverage run. Nor have the
-  200,000-packet link-error run or the protocol models.
+- The 200,000-packet link-error run and the protocol models have not run on this tree (their
+  last runs were on abf3c6a and 9c9670e).
 - `fabric-out-hol-report` drives the case of two discards at one output in one cycle, but it
   also passed on the output queues before their mend, since in one switch every packet to an
   output carries the same route. `unit-outq-drop-pair` fails on that RTL and passes now.
