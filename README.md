@@ -105,7 +105,8 @@ beside the test step at the lowest priority. Its time on a clean clone with an e
 
 Times are in seconds. The limits are 30 minutes on 8 cores and 100 minutes on 2. The run
 shared the machine with a second CI run pinned to two cores and with gate-level runs, so its
-time is an upper bound. The commits after 01a3754 change only the documents.
+time is an upper bound. The commits after 01a3754 change only the documents and one task of
+the register testbench, whose rows pass on 8f1ee1a.
 
 The switch is laid out unit by unit: `make pnr` takes every unit and both cell buffers alone
 through synthesis, layout and the equivalence proofs, from one config (`syn/config.mk`) and
