@@ -102,10 +102,11 @@ beside the test step at the lowest priority. Its time on a clean clone with an e
 | Cores | lint | elab | build | test | formal | mutants | Total | Result | Commit |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | 8 | 49 | 1 | 199 | 480 | 485 | 484 | 734 (12 min) | passed | 01a3754 |
+| 2 (`taskset -c 0,1`) | 72 | 1 | 874 | 492 | 59 | 1,004 | 2,502 (42 min) | passed | 01a3754 |
 
-Times are in seconds. The limits are 30 minutes on 8 cores and 100 minutes on 2. The run
-shared the machine with a second CI run pinned to two cores and with gate-level runs, so its
-time is an upper bound. The commits after 01a3754 change only the documents and one task of
+Times are in seconds. The limits are 30 minutes on 8 cores and 100 minutes on 2. The two runs
+shared the machine with each other and with gate-level and coverage runs, so both are upper
+bounds. The commits after 01a3754 change only the documents and one task of
 the register testbench, whose rows pass on 8f1ee1a.
 
 The switch is laid out unit by unit: `make pnr` takes every unit and both cell buffers alone
