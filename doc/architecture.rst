@@ -170,9 +170,11 @@ Link events (``pc_linkctl_if``, from ``pc_lrx``):
   levels that say a word is owed (NAK first). ``pc_ltx`` pulses ``ack_sent``
   or ``nak_sent`` from a flop in the cycle after the word was chosen, with
   the sequence (``sent_seq``) and busy bit (``sent_busy``) it carried.
-  ``pc_lrx`` drops the request only if those still equal what it owes, so a
-  change made while the report was on its way is not lost. The busy flag of
-  a NAK goes with ``nak_req``.
+  ``pc_lrx`` drops an ACK request only if that sequence is still E, and a NAK
+  request if the busy bit is still the one owed and no new NAK reason came
+  in the report cycle, so a change made while the report was on its way is
+  not lost. A NAK reported with an older E leaves the ACK of the new E owed.
+  The busy flag of a NAK goes with ``nak_req``.
 
 Link state and credits (``pc_fclink_if``, ``pc_fc`` with ``pc_ltx`` and
 ``pc_lrx``):

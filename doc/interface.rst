@@ -359,7 +359,9 @@ packet, skipping a duplicate, or discarding after an error.
 An ACK carrying E acknowledges every packet before E. ACKs are cumulative,
 so several owed ACKs go out as one. A NAK carrying E also acknowledges every
 packet before E and asks the sender to resend from E. When both are owed,
-the NAK goes first and the ACK is dropped.
+the NAK goes first and the ACK is dropped. A good END that moves E while
+the NAK goes out leaves the ACK of the new E owed (see Simultaneous
+requests).
 
 A packet whose trailer is marked bad has been cut through, so it is still
 passed on inside the switch. It is dropped at the first queue head (input or
@@ -529,6 +531,11 @@ on ``tx_data_o`` at most 4 cycles after that word was on ``rx_data_i``
 (three cycles of receiver decode and one of transmitter output), or 16 cycles
 after the previous NAK if that is later. A NAK for a refused header follows
 the answer of the input queues and comes later.
+
+An ACK owed for a received word goes out on ``tx_data_o`` at most 4 cycles
+after that word was on ``rx_data_i``, or 16 cycles after the previous ACK if
+that is later. A NAK on ``tx_data_o`` in that cycle or the cycle before adds
+one cycle. An ACK that is dropped beside an owed NAK goes out as that NAK.
 
 Line rate
 ~~~~~~~~~
@@ -1718,12 +1725,21 @@ state at its start together with the bypasses named here.
    * - ACK and NAK owed
      - The NAK goes, the ACK is dropped (the NAK acknowledges the same
        packets).
-   * - A new ACK or NAK reason in the cycle the owed word goes out, or in the
-       next cycle
-     - The transmitter reports the word a cycle later with the sequence (and
-       the busy bit) it carried. The receiver drops the request only if
-       these still equal what it owes, so one more word is sent within the
-       rate limit otherwise.
+   * - A new ACK or NAK reason in the cycle in which the transmitter chooses
+       the owed word, or in the next cycle. A received word gives its reason
+       in these cycles when it was on ``rx_data_i`` 3 or 2 cycles before the
+       owed word is on ``tx_data_o``.
+     - The transmitter reports the word in the next cycle with the sequence
+       and busy bit it carried. A reason in the choosing cycle is served by
+       the word if the word carried its value. A good END is not served,
+       because the word took E before the END moved it, and neither is a
+       NAK reason with the other busy bit. A reason in the next cycle is
+       never served. Each reason that is not served owes its ACK or NAK
+       again, within the rate limits.
+   * - An owed NAK goes out while a good END moves E
+     - The NAK carries the older E, and the ACK of the new E is owed as
+       above. The report ends the owed NAK whatever E it carried, unless a
+       NAK reason that the NAK did not serve came.
    * - CHARGE or START sets R in the cycle the transmitter takes a CREDIT
      - The CREDIT carries L computed before the change. The next CREDIT
        carries the new L.

@@ -1221,6 +1221,30 @@ Unit rows
      - Two NAKs carrying 0. The first is at most 4 cycles after the bad header, and the second
        at most 4 cycles after the END or 16 cycles after the first NAK, whichever is later.
      - pass
+   * - ``unit-link-nak-e-moves``
+     - With E at 4: START 4 and END 4, seven idle cycles, START 4 and END 4 inside the first
+       NAK's gap, one idle cycle, then packet 4 with four payload words, whose good END is on
+       ``rx_data_i`` 3 cycles before the second NAK goes out. CHARGE and a replay of packet 4
+       follow, as the partner sends them after the first NAK.
+     - Exactly two NAKs, both carrying 4, the first at most 4 cycles after the first END and
+       the second at most 16 cycles after the first. ACK 5 for the good END and again for the
+       duplicate, each within the ACK bound of the rate limits. Two ``FRAMING``, one
+       ``SEQ_DUP``, and packet 4 delivered once.
+     - pass
+   * - ``unit-link-nak-e-moves-random-s1``, ``unit-link-nak-e-moves-random-s5``,
+       ``unit-link-nak-e-moves-random-s17``
+     - 16 trials on each of seeds 1, 5 and 17. A trial puts one receiver error (header CRC,
+       length 0, END in the header, payload CRC, a refused header with or without the busy
+       bit, or a START ahead) and waits for its NAK. A second error of these kinds, less the
+       START ahead, and a good packet of 1 to 8 payload words follow, timed so that the good END
+       moves E from 3 cycles before to 1 cycle after the cycle in which the second NAK is
+       chosen. Half the trials end with a replay of the good packet.
+     - Exactly two NAKs in each trial, each within its bound unless it is for a refusal, with the
+       busy bit of a busy refusal. The first carries E, and the second E + 1 if it goes out 4
+       or more cycles after the good END and E otherwise. Every ACK owed by the good END or the
+       duplicate goes out within the ACK bound of the rate limits, or as the second NAK. The good
+       packet is delivered and nothing is owed at the end.
+     - pass
    * - ``unit-link-discard-hdr-crc``
      - A packet with a header CRC error and its END, then one stray data word, END or END_NULL
        1 to 24 cycles after the END, each of the 72 steps after a link restart

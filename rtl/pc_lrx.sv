@@ -361,10 +361,12 @@ module pc_lrx
   logic [TIMER_W-1:0] nak_timer;
   logic nak_again;
   logic nak_renew;
+  logic nak_done;  // the NAK owed was reported sent with its busy bit
 
   // The NAK is owed again when the expected START does not follow in time
   assign nak_again = nak_mode && !nak_req && nak_timer >= cfg.ack_timeout;
   assign nak_renew = nak_again && !leave_nak;
+  assign nak_done  = nak_req && ctl.nak_sent && ctl.sent_busy == nak_busy;
 
   always_ff @(posedge clk) begin
     if (srst || link.seq_restart) begin
@@ -375,9 +377,10 @@ module pc_lrx
       nak_timer <= '0;
     end else begin
       // An ACK owed beside a NAK is dropped, because the NAK carries the same E. The sent report
-      // is a cycle late, so it clears only a request whose value is unchanged.
-      if (owe_nak || nak_renew || nak_req) ack_req <= 1'b0;
-      else if (owe_ack) ack_req <= 1'b1;
+      // is a cycle late, so E may have moved past the E that the NAK carried, and the ACK is
+      // then owed again. An ACK report clears only a request whose value is unchanged.
+      if (owe_nak || nak_renew || (nak_req && !nak_done)) ack_req <= 1'b0;
+      else if (owe_ack || (nak_done && ctl.sent_seq != expected_seq)) ack_req <= 1'b1;
       else if (ctl.ack_sent && ctl.sent_seq == expected_seq) ack_req <= 1'b0;
 
       // A START with sequence E ends the discarding, but a NAK owed by the same word or still
@@ -392,7 +395,7 @@ module pc_lrx
         nak_busy <= refused && pkt.hdr_resp_valid && pkt.hdr_busy;
       end else begin
         if (leave_nak) nak_mode <= 1'b0;
-        if (ctl.nak_sent && ctl.sent_seq == expected_seq && ctl.sent_busy == nak_busy) begin
+        if (nak_done) begin
           nak_req <= 1'b0;
         end else if (nak_renew) begin
           nak_req <= 1'b1;

@@ -147,8 +147,8 @@ module pc_ltx
   assign slot_free = !send_nak && !send_ack && !send_fc;
   assign cw_pop = send_fc || merge_credit;
 
-  // The receiver clears an owed ACK or NAK only when the value reported here is still the one
-  // it owes, because the report comes a cycle after the word was chosen.
+  // The report comes a cycle after the word was chosen, so the receiver checks the values
+  // reported here against what it owes before it clears a request.
   always_ff @(posedge clk) begin
     if (srst) begin
       ctl.ack_sent <= 1'b0;

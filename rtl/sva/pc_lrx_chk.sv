@@ -23,6 +23,8 @@ module pc_lrx_chk
     input lseq_t sent_seq,
     input logic sent_busy,
     input logic nak_mode,
+    input logic owe_nak,
+    input logic owe_ack,
     input logic in_skip,
     input logic discard_pair,
     input logic discard_carry,
@@ -85,10 +87,19 @@ module pc_lrx_chk
   ) + LSEQ_W'(1) || (ack_seq == '0 && $past(
       seq_restart
   )));
-  // A NAK owed stays owed until it is sent, also past the START that ends the discarding
+  // A NAK owed stays owed until one with its busy bit is sent, also past the START that ends
+  // the discarding, and that NAK clears it whatever E it carried
   a_nak_kept :
-  assert property (nak_req && link_up && !seq_restart &&
-      !(nak_sent && sent_seq == ack_seq && sent_busy == nak_busy) |=> nak_req);
+  assert property (!srst && nak_req && link_up && !seq_restart &&
+      !(nak_sent && sent_busy == nak_busy) |=> nak_req);
+  a_nak_done :
+  assert property (!srst && nak_req && link_up && !seq_restart && nak_sent &&
+      sent_busy == nak_busy && !owe_nak |=> !nak_req);
+  // A NAK that left with an older E, or an ACK reason in the cycle of its report, leaves an
+  // ACK owed
+  a_ack_after_nak :
+  assert property (!srst && nak_req && !seq_restart && nak_sent && sent_busy == nak_busy &&
+      !owe_nak && (sent_seq != ack_seq || owe_ack) |=> ack_req);
   a_discard_skips :
   assert property (nak_mode |-> in_skip);
   a_nak_drops_ack :
@@ -122,6 +133,8 @@ bind pc_lrx pc_lrx_chk u_pc_lrx_chk (
     .sent_seq      (ctl.sent_seq),
     .sent_busy     (ctl.sent_busy),
     .nak_mode      (nak_mode),
+    .owe_nak       (owe_nak),
+    .owe_ack       (owe_ack),
     .in_skip       (state == RX_SKIP),
     .discard_pair  (discard_pair),
     .discard_carry (discard_carry),

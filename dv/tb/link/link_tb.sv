@@ -50,6 +50,8 @@ module link_tb;
   int drop_den;  // 1 word in N dropped, 0 off
   int refuse_pct;
   bit busy_refuse[2];  // every header refused for an isolation queue bound, by receiving side
+  bit refuse_next[2];  // the next header is refused, by receiving side
+  bit refuse_next_busy[2];  // that refusal is for an isolation queue bound
   int bad_pct;
   int gap_pct;
   int packets_left[2];
@@ -948,7 +950,7 @@ module link_tb;
           cells  = (int'(rxp[s].hdr.len) + 3) / 4;
           // The input queues refuse every header of a fenced port, without the busy bit
           accept = (occupancy[s] + cells <= RX_BUF_CELLS) && ($urandom_range(99, 0) >= refuse_pct) &&
-              !busy_refuse[s] && !cfg.port_fence[s == 0 ? PORT_A : PORT_B];
+              !busy_refuse[s] && !refuse_next[s] && !cfg.port_fence[s == 0 ? PORT_A : PORT_B];
           if (accept) begin
             occupancy[s] += cells;
           end else begin
@@ -956,7 +958,9 @@ module link_tb;
           end
           rxp[s].hdr_resp_valid <= 1'b1;
           rxp[s].hdr_accept <= accept;
-          rxp[s].hdr_busy <= !accept && busy_refuse[s];
+          rxp[s].hdr_busy <= !accept && (busy_refuse[s] || refuse_next_busy[s]);
+          refuse_next[s] = 1'b0;
+          refuse_next_busy[s] = 1'b0;
         end
 
 
@@ -1343,6 +1347,8 @@ module link_tb;
     strict = 1'b0;
     clear_faults();
     busy_refuse = '{1'b0, 1'b0};
+    refuse_next = '{1'b0, 1'b0};
+    refuse_next_busy = '{1'b0, 1'b0};
     bounce(1'b1);
     repeat (100) @(posedge clk);
   endtask
@@ -2538,13 +2544,29 @@ module link_tb;
   bit nak_log_on;
   int nak_log_cycle[$];  // NAKs on tx_data_o of side B
   int nak_log_seq[$];
+  int nak_log_busy[$];
+  int ack_log_cycle[$];  // ACKs on tx_data_o of side B
+  int ack_log_seq[$];
 
   always @(posedge clk) begin
     if (nak_log_on && tx_ctrl[1] && tx_data[1][47:44] == CW_NAK) begin
       nak_log_cycle.push_back(cycle);
       nak_log_seq.push_back(int'(tx_data[1][BODY_SEQ_LSB+:LSEQ_W]));
+      nak_log_busy.push_back(int'(tx_data[1][BODY_BUSY_BIT]));
+    end
+    if (nak_log_on && tx_ctrl[1] && tx_data[1][47:44] == CW_ACK) begin
+      ack_log_cycle.push_back(cycle);
+      ack_log_seq.push_back(int'(tx_data[1][BODY_SEQ_LSB+:LSEQ_W]));
     end
   end
+
+  task automatic clear_logs();
+    nak_log_cycle.delete();
+    nak_log_seq.delete();
+    nak_log_busy.delete();
+    ack_log_cycle.delete();
+    ack_log_seq.delete();
+  endtask
 
   task automatic put_word(int side, logic [WORD_W:0] word);
     if (side == 0) begin
@@ -2600,8 +2622,7 @@ module link_tb;
   task automatic receiver_start();
     directed_start();
     inject_charge = 0;
-    nak_log_cycle.delete();
-    nak_log_seq.delete();
+    clear_logs();
     nak_log_on = 1'b1;
   endtask
 
@@ -2682,6 +2703,285 @@ module link_tb;
     end
   endtask
 
+  // NAK CHOSEN AS E MOVES
+  // Good packets put on rx_data_i of side B enter the scoreboard of side A, so the sink checks
+  // them. A word is put in a given cycle, so consecutive calls fill consecutive cycles.
+  task automatic put_at(logic [WORD_W:0] word, int at);
+    @(negedge clk);
+    while (cycle < at) @(negedge clk);
+    check(cycle == at, $sformatf("word meant for cycle %0d put in cycle %0d", at, cycle));
+    put_word(1, word);
+  endtask
+
+  function automatic packet expect_packet(int len);
+    packet made;
+    made = new(next_id[0], len, 1'b0);
+    next_id[0]++;
+    sent_q[0].push_back(made);
+    return made;
+  endfunction
+
+  task automatic put_packet(int seq, packet made, int start_at, output int end_at);
+    put_at(start_word(seq), start_at);
+    put_at({1'b0, made.hdr}, start_at + 1);
+    foreach (made.payload[i]) put_at({1'b0, made.payload[i]}, start_at + 2 + i);
+    end_at = start_at + 2 + made.len();
+    put_at(end_word(CW_END, seq, made.crc), end_at);
+  endtask
+
+  // The partner's replay of a packet that was taken, behind CHARGE
+  task automatic put_replay(int seq, packet made, int charge, int charge_at, output int start_at);
+    int end_at;
+    put_at(ctrl_word(CW_CHARGE, CW_BODY_W'(charge) << BODY_CHARGE_LSB), charge_at);
+    start_at = charge_at + 1;
+    put_packet(seq, made, start_at, end_at);
+  endtask
+
+  // Latest cycle on tx_data_o of side B for an ACK owed by a word on rx_data_i in cycle at
+  function automatic int ack_bound(int at);
+    int bound;
+    bound = at + NAK_DECODE;
+    foreach (ack_log_cycle[i])
+    if (ack_log_cycle[i] < at + NAK_DECODE && ack_log_cycle[i] + CTRL_MIN_GAP > bound)
+      bound = ack_log_cycle[i] + CTRL_MIN_GAP;
+    foreach (nak_log_cycle[i])
+    if (nak_log_cycle[i] == bound - 1 || nak_log_cycle[i] == bound) return bound + 1;
+    return bound;
+  endfunction
+
+  // The ACK owed by a word in cycle at goes out carrying seq within its bound, or as an owed
+  // NAK carrying seq by nak_limit. A word chosen in the cycle the reason is decoded serves it.
+  task automatic check_ack_owed(string name, int at, int seq, int nak_limit);
+    bit served;
+    int bound;
+    served = 1'b0;
+    bound  = ack_bound(at);
+    foreach (ack_log_cycle[i])
+      if (ack_log_cycle[i] >= at + 3 && ack_log_cycle[i] <= bound && ack_log_seq[i] == seq)
+        served = 1'b1;
+    foreach (nak_log_cycle[i])
+      if (nak_log_cycle[i] >= at + 3 && nak_log_cycle[i] <= nak_limit && nak_log_seq[i] == seq)
+        served = 1'b1;
+    check(served, $sformatf(
+          "%s: no ACK or owed NAK carrying %0d for the word at %0d by %0d (ACKs %p at %p)",
+          name,
+          seq,
+          at,
+          bound,
+          ack_log_seq,
+          ack_log_cycle
+          ));
+  endtask
+
+  // With E at 4: START 4 and END 4 (FRAMING, NAK 4), seven idle cycles, START 4 and END 4
+  // (FRAMING, the NAK waits for its gap), one idle cycle, then packet 4 with four payload words,
+  // whose good END moves E in the cycle in which the second NAK is chosen. The partner then
+  // replays packet 4 behind CHARGE, and the duplicate owes ACK 5 again.
+  task automatic test_nak_e_moves();
+    int at;
+    int base;
+    int good_end;
+    int dup_start;
+    int charge;
+    int framing_before;
+    int dup_before;
+    int nak_bound;
+    packet good;
+    receiver_start();
+    for (int seq = 0; seq < 4; seq++) begin
+      good = expect_packet(2);
+      put_packet(seq, good, cycle + 2, at);
+    end
+    repeat (60) @(posedge clk);
+    check(delivered[0] == 4 && !lc[1].nak_req && !lc[1].ack_req,
+          "E moves: packets 0 to 3 not taken cleanly");
+    clear_logs();
+    framing_before = err_count[1][0][ERR_FRAMING];
+    dup_before = err_count[1][0][ERR_SEQ_DUP];
+
+    base = cycle + 2;
+    put_at(start_word(4), base);
+    put_at(end_word(CW_END, 4, '0), base + 1);
+    put_at(start_word(4), base + 9);
+    put_at(end_word(CW_END, 4, '0), base + 10);
+    good   = expect_packet(4);
+    charge = inject_charge;
+    put_packet(4, good, base + 12, good_end);
+    put_replay(4, good, charge, base + 25, dup_start);
+    repeat (100) @(posedge clk);
+
+    check(nak_log_cycle.size() == 2, $sformatf(
+          "E moves: NAKs %p at %p, expected two", nak_log_seq, nak_log_cycle));
+    if (nak_log_cycle.size() >= 2) begin
+      check(nak_log_cycle[0] <= base + 1 + NAK_DECODE && nak_log_seq[0] == 4, $sformatf(
+            "E moves: first NAK carries %0d at %0d", nak_log_seq[0], nak_log_cycle[0]));
+      nak_bound = base + 10 + NAK_DECODE;
+      if (nak_log_cycle[0] + CTRL_MIN_GAP > nak_bound) nak_bound = nak_log_cycle[0] + CTRL_MIN_GAP;
+      check(nak_log_cycle[1] <= nak_bound, $sformatf(
+            "E moves: second NAK at %0d, bound %0d", nak_log_cycle[1], nak_bound));
+      check(nak_log_seq[1] == (nak_log_cycle[1] >= good_end + NAK_DECODE ? 5 : 4), $sformatf(
+            "E moves: second NAK at %0d carries %0d, good END at %0d",
+            nak_log_cycle[1],
+            nak_log_seq[1],
+            good_end
+            ));
+      check_ack_owed("E moves, good END", good_end, 5, nak_log_cycle[1]);
+      check_ack_owed("E moves, duplicate", dup_start, 5, nak_log_cycle[1]);
+    end
+    check(
+        err_count[1][0][ERR_FRAMING] - framing_before == 2 &&
+              err_count[1][0][ERR_SEQ_DUP] - dup_before == 1,
+        "E moves: expected two FRAMING and one SEQ_DUP");
+    check(delivered[0] == 5 && sent_q[0].size() == 0, $sformatf(
+          "E moves: %0d packets delivered, expected 5", delivered[0]));
+    check(!lc[1].nak_req && !lc[1].ack_req, "E moves: ACK or NAK still owed at the end");
+  endtask
+
+  // Two receiver errors, the second after the first NAK went out, so its NAK waits for the
+  // 16-cycle gap. A good packet follows, timed so that its END moves E from 3 cycles before
+  // the cycle in which that NAK is chosen to 1 cycle after it. Half the trials end with a
+  // replay of the good packet, a duplicate.
+  typedef enum {
+    PAIR_HDR_CRC,
+    PAIR_LEN_0,
+    PAIR_END_IN_HDR,
+    PAIR_PAY_CRC,
+    PAIR_REFUSED,
+    PAIR_START_AHEAD
+  } pair_error_e;
+
+  function automatic int error_words(pair_error_e kind);
+    return kind == PAIR_START_AHEAD ? 1 : kind inside {PAIR_PAY_CRC, PAIR_REFUSED} ? 4 : 2;
+  endfunction
+
+  // Returns the cycle of the word that owes the NAK
+  task automatic put_error(pair_error_e kind, int seq, int from, bit busy, output int cause_at);
+    logic [WORD_W:0] header;
+    logic [WORD_W:0] payload;
+    logic [63:0] words[$];
+    if (kind == PAIR_START_AHEAD) begin
+      put_at(start_word((seq + $urandom_range(127, 1)) % 256), from);
+      cause_at = from;
+    end else if (kind inside {PAIR_PAY_CRC, PAIR_REFUSED}) begin
+      payload = data_word();
+      words   = '{payload[63:0]};
+      if (kind == PAIR_REFUSED) begin
+        refuse_next[1] = 1'b1;
+        refuse_next_busy[1] = busy;
+      end
+      put_at(start_word(seq), from);
+      put_at(header_of_length(1), from + 1);
+      put_at(payload, from + 2);
+      put_at(end_word(CW_END, seq, ref_crc32_words(words) ^ 32'h1), from + 3);
+      cause_at = kind == PAIR_PAY_CRC ? from + 3 : from + 1;
+    end else begin
+      header = header_of_length(kind == PAIR_LEN_0 ? 0 : $urandom_range(4, 1));
+      if (kind == PAIR_HDR_CRC) header[40] ^= 1'b1;
+      put_at(start_word(seq), from);
+      put_at(kind == PAIR_END_IN_HDR ? end_word(CW_END, seq, '0) : header, from + 1);
+      cause_at = from + 1;
+    end
+  endtask
+
+  task automatic nak_pair_trial(int trial, int seq);
+    pair_error_e first;
+    pair_error_e second;
+    bit first_busy;
+    bit second_busy;
+    bit replay;
+    int offset;
+    int from;
+    int first_at;
+    int second_at;
+    int good_at;
+    int good_end;
+    int dup_start;
+    int charge;
+    int len_max;
+    int len;
+    int nak_bound;
+    int next_seq;
+    string name;
+    packet good;
+    first = pair_error_e'($urandom_range(5, 0));
+    second = pair_error_e'($urandom_range(4, 0));
+    first_busy = $urandom_range(1, 0);
+    second_busy = $urandom_range(1, 0);
+    replay = $urandom_range(1, 0);
+    offset = int'($urandom_range(4, 0)) - 3;
+    next_seq = (seq + 1) % 256;
+    name = $sformatf("trial %0d (%s, %s, offset %0d)", trial, first.name(), second.name(), offset);
+    clear_logs();
+
+    // FIRST ERROR AND ITS NAK
+    put_error(first, seq, cycle + 2, first_busy, first_at);
+    while (nak_log_cycle.size() == 0 && cycle < first_at + 100) @(negedge clk);
+    if (nak_log_cycle.size() == 0) begin
+      fail($sformatf("%s: no NAK for the first error", name));
+      return;
+    end
+    if (first != PAIR_REFUSED)
+      check(nak_log_cycle[0] <= first_at + NAK_DECODE, $sformatf(
+            "%s: first NAK at %0d, word at %0d", name, nak_log_cycle[0], first_at));
+    check(nak_log_seq[0] == seq && nak_log_busy[0] == (first == PAIR_REFUSED && first_busy),
+          $sformatf("%s: first NAK carries %0d busy %0d", name, nak_log_seq[0], nak_log_busy[0]));
+
+    // SECOND ERROR AND THE GOOD PACKET
+    // The second NAK is chosen in the cycle before nak_log_cycle[0] + 16
+    good_end = nak_log_cycle[0] + CTRL_MIN_GAP - 3 + offset;
+    from = cycle + 1;
+    len_max = good_end - 2 - from - error_words(second);
+    if (len_max > 8) len_max = 8;
+    if (len_max < 1) begin
+      fail($sformatf("%s: no room for the good packet", name));
+      return;
+    end
+    len = $urandom_range(len_max, 1);
+    from += $urandom_range(len_max - len, 0);
+    put_error(second, seq, from, second_busy, second_at);
+    good = expect_packet(len);
+    charge = inject_charge;
+    good_at = good_end - 2 - len;
+    put_packet(seq, good, good_at, good_end);
+    dup_start = -1;
+    if (replay) put_replay(seq, good, charge, good_end + $urandom_range(12, 1), dup_start);
+    repeat (80) @(posedge clk);
+
+    // NAKS OWED BY THE TWO ERRORS
+    check(nak_log_cycle.size() == 2, $sformatf(
+          "%s: NAKs %p at %p, expected two", name, nak_log_seq, nak_log_cycle));
+    if (nak_log_cycle.size() >= 2) begin
+      nak_bound = second_at + NAK_DECODE;
+      if (nak_log_cycle[0] + CTRL_MIN_GAP > nak_bound) nak_bound = nak_log_cycle[0] + CTRL_MIN_GAP;
+      if (second != PAIR_REFUSED)
+        check(nak_log_cycle[1] <= nak_bound, $sformatf(
+              "%s: second NAK at %0d, bound %0d", name, nak_log_cycle[1], nak_bound));
+      check(
+          nak_log_seq[1] == (nak_log_cycle[1] >= good_end + NAK_DECODE ? next_seq : seq) &&
+                nak_log_busy[1] == (second == PAIR_REFUSED && second_busy),
+          $sformatf(
+          "%s: second NAK at %0d carries %0d busy %0d, good END at %0d",
+          name,
+          nak_log_cycle[1],
+          nak_log_seq[1],
+          nak_log_busy[1],
+          good_end
+          ));
+
+      // ACKS OWED BY THE GOOD END AND THE DUPLICATE
+      check_ack_owed(name, good_end, next_seq, nak_log_cycle[1]);
+      if (replay) check_ack_owed({name, ", duplicate"}, dup_start, next_seq, nak_log_cycle[1]);
+    end
+    check(sent_q[0].size() == 0, $sformatf("%s: good packet not delivered", name));
+    check(!lc[1].nak_req && !lc[1].ack_req, $sformatf("%s: ACK or NAK still owed at the end", name
+          ));
+  endtask
+
+  task automatic test_nak_e_moves_random();
+    receiver_start();
+    for (int trial = 0; trial < 16; trial++) nak_pair_trial(trial, trial);
+  endtask
+
   // An error and the END of its packet, then one stray data word, END or END_NULL 1 to 24
   // cycles later. The receiver is still discarding, so the stray word is dropped.
   typedef enum {
@@ -2712,8 +3012,7 @@ module link_tb;
         step = $sformatf("%s, stray %0d after %0d", name, stray, delay);
         bounce(1'b1);
         repeat (LATENCY + 10) @(posedge clk);
-        nak_log_cycle.delete();
-        nak_log_seq.delete();
+        clear_logs();
         events_before = lrx_events(1);
         code_before = err_count[1][0][code];
         header = header_of_length(kind == CASE_SHORT ? 2 : 1);
@@ -2753,8 +3052,7 @@ module link_tb;
       string step;
       step = $sformatf("discard resume, down %0d", downs[i]);
       real_fc_start();
-      nak_log_cycle.delete();
-      nak_log_seq.delete();
+      clear_logs();
       nak_log_on = 1'b1;
       inject_charge = 0;
       gap_before = err_count[1][0][ERR_SEQ_GAP];
@@ -2770,8 +3068,7 @@ module link_tb;
       while (!(fcl[0].link_up && fcl[1].link_up) && cycle - at < 2000) @(posedge clk);
       repeat (2) @(posedge clk);
       check(resume_pulses[1] == resume_before + 1, $sformatf("%s: no resume", step));
-      nak_log_cycle.delete();
-      nak_log_seq.delete();
+      clear_logs();
       repeat (2 * int'(cfg.ack_timeout) + 100) @(posedge clk);
       check_naks({step, " after"}, 0, 0, 0);
 
@@ -3279,6 +3576,8 @@ module link_tb;
         "nak_start_twice": test_nak_start_twice();
         "nak_lost_null": test_nak_lost_null();
         "nak_gap_start": test_nak_gap_start();
+        "nak_e_moves": test_nak_e_moves();
+        "nak_e_moves_random": test_nak_e_moves_random();
         "discard_hdr_crc": test_discard_stray(CASE_HDR_CRC, "header CRC");
         "discard_pay_crc": test_discard_stray(CASE_PAY_CRC, "payload CRC");
         "discard_start_ahead": test_discard_stray(CASE_START_AHEAD, "START ahead");
