@@ -148,9 +148,10 @@ class Endnode {
   void hold_xoff(uint32_t prefix, int len);
   void release_xoff(uint32_t prefix, int len);
 
-  // Control words sent ahead of everything else, one per cycle in order, for
-  // scenarios that need an exact word sequence on the link.
+  // Words sent ahead of everything else, one per cycle in order, for scenarios
+  // that need an exact word sequence on the link.
   void send_control(int type, uint64_t body) { scripted_.push_back(ctrl_word(type, body)); }
+  void send_word(const Word& w) { scripted_.push_back(w); }
 
   // A new bring-up with the PHY up, as after a restart of the partner's link
   // logic that kept its session.
