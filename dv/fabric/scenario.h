@@ -57,4 +57,8 @@ void fence_clear_race(Fabric& f, Checks& checks, const Options& o);
 void retrain_idle(Fabric& f, Checks& checks, const Options& o);
 void reset_pulse(Fabric& f, Checks& checks, const Options& o);
 
+// RECEIVER ACK AND NAK
+void nak_advance(Fabric& f, Checks& checks, const Options& o);
+void nak_advance_random(Fabric& f, Checks& checks, const Options& o);
+
 }  // namespace pc
