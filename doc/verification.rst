@@ -915,6 +915,30 @@ Fabric rows
      - Every link comes up again after each pulse, no checker fires, and the 1,500 packets
        created after the pulses are delivered.
      - pass
+   * - ``fabric-nak-advance``
+     - ``single``, port 5, seed 1, with the PHY of the port at 9 cycles to the switch and 10
+       back. Four packets from the endnode on the port bring E to 4. The endnode then sends
+       START 4 and END 4, seven IDLE words, START 4 and END 4 again, one IDLE word and a
+       4-word packet, so that the good END is on ``rx_data_i`` three cycles before the second
+       NAK leaves on its 16-cycle gap. The first NAK makes the endnode replay the packet, which
+       arrives as a duplicate.
+     - NAK 4 four cycles after the first END and again 16 cycles later, then no NAK for the
+       rest of the run, and ACK 5 within the ACK gap after the good END. Over the whole run the
+       ACKs and NAKs on ``tx_data_o`` are settled against what the port's receiver owes (see
+       below).
+     - pass
+   * - ``fabric-nak-advance-s1`` to ``fabric-nak-advance-s14``, ``fabric-nak-advance-s16``
+     - ``single``, port 5, seeds 1 to 14 and 16, with a 2-cycle PHY on the port. Eight rounds
+       each send a pair of receiver errors and then a good packet of 1 to 4 words, whose END
+       is aimed from seven cycles before to two cycles after the NAK that waits for its gap.
+       The errors are drawn from a CRC-32 error on a real packet, a bad header CRC-16, END or
+       END_NULL before the header, a START ahead of E and, first in a pair only, an END outside
+       a packet. When the pair holds the CRC-32 error, the replay that the first NAK starts is
+       the good packet.
+     - The receiver owes a NAK for each error of every pair, every good END lands where it was
+       laid out, the ACKs and NAKs settle as in ``fabric-nak-advance``, and every packet is
+       delivered once
+     - pass
    * - ``fabric-selftest``
      - The self test (Self test)
      - Every stream and link run as listed there
@@ -931,6 +955,16 @@ or XON of another prefix on the same ``tx_data_o``, at least three cycles after 
 (the commit of P0 plus one) and before the XOFF. The run prints each of these words with its
 cycle from the START of P0. ``REFRESH`` is 80 because at 40 the resent XOFFs of one tick reached
 the spine while P0 was crossing it and held P0 back by up to six cycles.
+
+In the ``fabric-nak-advance`` rows a NAK is owed for every CRC, framing or sequence error that
+the port monitor's receiver finds while the port is not discarding, and an ACK for every good
+END and every duplicate START. A reason on ``rx_data_i`` in cycle a may be carried by the word of
+cycle a + 3 or later (the rule for a reason that meets the owed word), and every ACK and NAK
+must carry E as it stood after the words up to four cycles earlier. A NAK that pays no owed
+error fails the row, and so does a NAK with the busy bit or an owed NAK that has not gone by the
+later of 4 cycles after its error and 16 cycles after the last NAK. An owed ACK must go within
+two cycles of the later of 4 cycles after its reason and 16 cycles after the last ACK, or be
+carried by a NAK, and it may wait for a NAK that is owed.
 
 One fabric row is known to fail, ``fabric-hotspot-s5``. Every SAQ in use at the last hot-spot
 delivery is free 156 cycles later, but the background traffic at 70% allocates 12 new SAQs
