@@ -620,13 +620,16 @@ Receiver:
 - CHARGE that arrives inside a packet closes that packet as a framing error
   (its END was lost).
 - The receiver advertises L = max(L, R + min(``CREDIT_WINDOW``, A')), where
-  A is the number of input buffer cells that hold no data, are not committed
-  to an accepted packet and are not reserved for a SAQ, and A' is the figure
-  that flow control is shown (``avail_cells``). A' equals A, except in the
-  second cycle of an input SAQ allocation (see Allocation), where it is
-  A - 40, or 0 if A is smaller. L never decreases. A and A' are registered,
-  so freed cells raise L one cycle later. The cells of a header leave A and
-  A' in the cycle after the header, the same cycle in which R moves.
+  A is the number of input buffer cells that are in the buffer's free list,
+  are not committed to an accepted packet and are not reserved for a SAQ, and
+  A' is the figure that flow control is shown (``avail_cells``). A' equals A,
+  except in the second cycle of an input SAQ allocation (see Allocation),
+  where it is A - 40, or 0 if A is smaller. L never decreases. A cell that the
+  buffer has read out, or passed over in a discard, is freed a few cycles
+  later, in the cycle in which the buffer returns it to its free list. A and
+  A' are registered, so freed cells raise L one cycle later. The cells of a
+  header leave A and A' in the cycle after the header, the same cycle in which
+  R moves.
 - CREDIT is sent when L moves, when the link comes up, and whenever
   ``REFRESH`` cycles have passed since the last credit limit went out, within
   the rate limit. It carries L as it stands in the cycle the transmitter

@@ -968,7 +968,7 @@ Unit rows
        (C4), the audit with each planted fault, the data scrub under traffic and beside the
        writer, and the chain check and tag cases
      - Every head, row and event against the testbench model, cells conserved, the first row two
-       cycles after ``rd_start``
+       cycles after ``rd_start``, and every released cell named with the queue of its read
      - 36 tests each (15d4570)
    * - ``unit-cbuf-chain``
      - A cell link rewritten to another valid codeword, aimed at a cell of another packet, a

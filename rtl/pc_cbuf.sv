@@ -29,6 +29,8 @@ module pc_cbuf
     output cell_cnt_t [NQ-1:0] q_cells,
     output cell_cnt_t [NQ-1:0] q_pkts,
     output cell_cnt_t free_cells,
+    output logic release_valid,  // a cell joins free_cells at the end of the cycle
+    output logic [QW-1:0] release_q,  // queue named by the read that freed the cell
     // DEQUEUE, the head packet of deq_q leaves its queue
     input logic deq_valid,
     input logic [QW-1:0] deq_q,
@@ -38,6 +40,7 @@ module pc_cbuf
     input logic [CELL_W-1:0] rd_cell,
     input plen_t rd_len,
     input logic rd_discard,  // with rd_start, free the cells without reading
+    input logic [QW-1:0] rd_q,  // with rd_start, returned with each cell of the read
     output logic rd_start_ready,
     output logic rd_valid,
     input logic rd_ready,
@@ -489,6 +492,21 @@ module pc_cbuf
           cell_cnt_t'(pop) - cell_cnt_t'(free_count && !free_valid);
     end
   end
+
+  // RELEASES BY QUEUE
+  // The reader takes a new read only after the last cell of the one before, so the queue of
+  // the read in progress names each cell it frees, and the name follows the cell down the
+  // release line.
+  logic [QW-1:0] read_q;
+  logic [RELEASE_DELAY-1:0][QW-1:0] release_line_q;
+
+  always_ff @(posedge clk) begin
+    if (rd_start && rd_start_ready && !srst) read_q <= rd_q;
+    release_line_q <= {release_line_q[RELEASE_DELAY-2:0], read_q};
+  end
+
+  assign release_valid = release_line[RELEASE_DELAY-1];
+  assign release_q = release_line_q[RELEASE_DELAY-1];
 
   // ERROR EVENTS
   // Events of the reader, the queue fetch and the free list happen once and cannot wait, so

@@ -91,6 +91,8 @@ module pc_inq
   cell_cnt_t [NIQ-1:0] q_cells;
   cell_cnt_t [NIQ-1:0] q_pkts;
   cell_cnt_t free_cells;
+  logic release_valid;
+  iq_t release_q;
   logic deq_valid;
   iq_t deq_q;
   logic [CELL_W-1:0] deq_cell;
@@ -99,6 +101,7 @@ module pc_inq
   logic [CELL_W-1:0] rd_cell;
   plen_t rd_len;
   logic rd_discard;
+  iq_t rd_q;
   logic rd_start_ready;
   logic rd_valid;
   logic rd_ready;
@@ -138,11 +141,6 @@ module pc_inq
   cell_cnt_t reserved_cells;
   cell_cnt_t avail_cells;  // registered, used for every decision
   cell_cnt_t avail_shown;  // registered, what flow control may promise
-  pkt_cells_t xfer_freed;
-  pkt_cells_t xfer_ending;
-  iq_t xfer_freed_q;
-  pkt_cells_t discard_freed;
-  iq_t discard_freed_q;
 
   // The unit keeps its own copy of the port reset, loaded from the next state of the register
   // block, so that the reset reaches the beat outputs from a flop. The crossbar takes the
@@ -352,6 +350,8 @@ module pc_inq
       .q_cells       (q_cells),
       .q_pkts        (q_pkts),
       .free_cells    (free_cells),
+      .release_valid (release_valid),
+      .release_q     (release_q),
       .deq_valid     (deq_valid),
       .deq_q         (deq_q),
       .head_cell     (head_cell),
@@ -359,6 +359,7 @@ module pc_inq
       .rd_cell       (rd_cell),
       .rd_len        (rd_len),
       .rd_discard    (rd_discard),
+      .rd_q          (rd_q),
       .rd_start_ready(rd_start_ready),
       .rd_valid      (rd_valid),
       .rd_ready      (rd_ready),
@@ -440,48 +441,44 @@ module pc_inq
   pc_inq_xfer #(
       .CELL_W(CELL_W)
   ) u_xfer (
-      .clk            (clk),
-      .rst_n          (rst_n_q),
-      .soft_rst       (soft_rst),
-      .soft_rst_next  (soft_rst_next),
-      .buf_flush      (buf_flush),
-      .push_valid     (grant_take && !req.grant_discard),
-      .push_cell      (deq_cell),
-      .push_hdr       (grant_hdr),
-      .push_dest      (grant_dest),
-      .push_q         (req.grant_q),
-      .discard_push   (discard_deq || grant_drop),
-      .discard_cell   (deq_cell),
-      .discard_len    (deq_len),
-      .discard_q      (deq_q),
-      .discard_busy   (discard_busy),
-      .rd_start       (rd_start),
-      .rd_cell        (rd_cell),
-      .rd_len         (rd_len),
-      .rd_discard     (rd_discard),
-      .rd_start_ready (rd_start_ready),
-      .rd_valid       (rd_valid),
-      .rd_ready       (rd_ready),
-      .rd_row         (rd_row),
-      .rd_wmask       (rd_wmask),
-      .rd_last        (rd_last),
-      .rd_bad         (rd_bad),
-      .rd_crc         (rd_crc),
-      .xfer_freed     (xfer_freed),
-      .xfer_ending    (xfer_ending),
-      .xfer_freed_q   (xfer_freed_q),
-      .discard_freed  (discard_freed),
-      .discard_freed_q(discard_freed_q),
-      .beat_valid     (beat.valid),
-      .beat_ready     (beat.ready),
-      .beat_data      (beat.data),
-      .beat_wmask     (beat.wmask),
-      .beat_sop       (beat.sop),
-      .beat_eop       (beat.eop),
-      .beat_bad       (beat.bad),
-      .beat_crc       (beat.crc),
-      .beat_port      (beat.port),
-      .xfer_done      (req.xfer_done)
+      .clk           (clk),
+      .rst_n         (rst_n_q),
+      .soft_rst      (soft_rst),
+      .soft_rst_next (soft_rst_next),
+      .buf_flush     (buf_flush),
+      .push_valid    (grant_take && !req.grant_discard),
+      .push_cell     (deq_cell),
+      .push_hdr      (grant_hdr),
+      .push_dest     (grant_dest),
+      .push_q        (req.grant_q),
+      .discard_push  (discard_deq || grant_drop),
+      .discard_cell  (deq_cell),
+      .discard_len   (deq_len),
+      .discard_q     (deq_q),
+      .discard_busy  (discard_busy),
+      .rd_start      (rd_start),
+      .rd_cell       (rd_cell),
+      .rd_len        (rd_len),
+      .rd_discard    (rd_discard),
+      .rd_q          (rd_q),
+      .rd_start_ready(rd_start_ready),
+      .rd_valid      (rd_valid),
+      .rd_ready      (rd_ready),
+      .rd_row        (rd_row),
+      .rd_wmask      (rd_wmask),
+      .rd_last       (rd_last),
+      .rd_bad        (rd_bad),
+      .rd_crc        (rd_crc),
+      .beat_valid    (beat.valid),
+      .beat_ready    (beat.ready),
+      .beat_data     (beat.data),
+      .beat_wmask    (beat.wmask),
+      .beat_sop      (beat.sop),
+      .beat_eop      (beat.eop),
+      .beat_bad      (beat.bad),
+      .beat_crc      (beat.crc),
+      .beat_port     (beat.port),
+      .xfer_done     (req.xfer_done)
   );
 
   assign beat.oq = '0;
@@ -494,37 +491,32 @@ module pc_inq
   end
 
   pc_inq_room u_room (
-      .clk            (clk),
-      .flush          (flush),
-      .buf_flush      (buf_flush),
-      .buf_ready      (buf_ready),
-      .side_busy      (side_busy),
-      .hdr_valid      (pkt.hdr_valid),
-      .hdr_len        (pkt.hdr.len),
-      .stage_valid    (stage_valid),
-      .enq_valid      (enq_valid),
-      .enq_saq        (enq_saq),
-      .enq_cells      (enq_cells),
-      .deq_valid      (deq_valid),
-      .deq_q          (deq_q),
-      .head_len       (saq_head_len),
-      .saq_pkts       (q_pkts[NIQ-1:NDQ]),
-      .free_cells     (free_cells),
-      .xfer_freed     (xfer_freed),
-      .xfer_ending    (xfer_ending),
-      .xfer_take      (beat.ready),
-      .xfer_freed_q   (xfer_freed_q),
-      .discard_freed  (discard_freed),
-      .discard_freed_q(discard_freed_q),
-      .saq_valid      (saq_valid),
-      .saq_set_valid  (saq_set_valid),
-      .alloc_next     (alloc_next),
-      .saq_cells      (saq_cells),
-      .saq_empty      (saq_empty),
-      .entry_full     (entry_full),
-      .reserved_cells (reserved_cells),
-      .avail_cells    (avail_cells),
-      .avail_shown    (avail_shown)
+      .clk           (clk),
+      .flush         (flush),
+      .buf_flush     (buf_flush),
+      .buf_ready     (buf_ready),
+      .side_busy     (side_busy),
+      .hdr_valid     (pkt.hdr_valid),
+      .hdr_len       (pkt.hdr.len),
+      .stage_valid   (stage_valid),
+      .enq_saq       (enq_saq),
+      .enq_cells     (enq_cells),
+      .deq_valid     (deq_valid),
+      .deq_q         (deq_q),
+      .head_len      (saq_head_len),
+      .saq_pkts      (q_pkts[NIQ-1:NDQ]),
+      .free_cells    (free_cells),
+      .release_valid (release_valid),
+      .release_q     (release_q),
+      .saq_valid     (saq_valid),
+      .saq_set_valid (saq_set_valid),
+      .alloc_next    (alloc_next),
+      .saq_cells     (saq_cells),
+      .saq_empty     (saq_empty),
+      .entry_full    (entry_full),
+      .reserved_cells(reserved_cells),
+      .avail_cells   (avail_cells),
+      .avail_shown   (avail_shown)
   );
 
   assign bufstat.avail_cells = avail_shown;

@@ -10,7 +10,6 @@ module pc_inq_room
     input logic hdr_valid,
     input plen_t hdr_len,
     input logic stage_valid,
-    input logic enq_valid,
     input logic [NSAQ-1:0] enq_saq,  // enq_valid into each SAQ
     input pkt_cells_t enq_cells,
     input logic deq_valid,
@@ -18,12 +17,8 @@ module pc_inq_room
     input plen_t [NSAQ-1:0] head_len,  // head of each SAQ
     input cell_cnt_t [NSAQ-1:0] saq_pkts,
     input cell_cnt_t free_cells,
-    input pkt_cells_t xfer_freed,
-    input pkt_cells_t xfer_ending,  // freed if the crossbar takes the beat
-    input logic xfer_take,  // the crossbar's ready
-    input iq_t xfer_freed_q,
-    input pkt_cells_t discard_freed,
-    input iq_t discard_freed_q,
+    input logic release_valid,  // a cell joins free_cells at the end of the cycle
+    input iq_t release_q,
     input logic [NSAQ-1:0] saq_valid,
     input logic saq_set_valid,
     input logic alloc_next,
@@ -35,36 +30,31 @@ module pc_inq_room
     output cell_cnt_t avail_shown  // registered, what flow control may promise
 );
 
-  cell_cnt_t unused_cells;  // not held by a committed packet
   cell_cnt_t [NSAQ-1:0] granted_cells;  // granted or discarded, not yet freed
   cell_cnt_t [NSAQ-1:0] saq_cells_next;
-  cell_cnt_t [NSAQ-1:0][1:0][1:0] saq_cells_case;  // by commit into the SAQ, then beat taken
-  cell_cnt_t [NSAQ-1:0][1:0][1:0] reserve_case;
+  cell_cnt_t [NSAQ-1:0][1:0] saq_cells_case;  // by commit into the SAQ
+  cell_cnt_t [NSAQ-1:0][1:0] reserve_case;
+  logic [NSAQ-1:0] saq_release;
   cell_cnt_t [NSAQ-1:0] reserve_base;  // reserve of the SAQ if its entry is valid
   cell_cnt_t [NSAQ-1:0] reserve_left;
   cell_cnt_t [NSAQ-1:0] reserve_base_next;
   logic [NSAQ-1:0] reserve_short;  // reserve base below the cells in lookup stage 2
-  cell_cnt_t avail_now;  // room before reserves
-
-  // BUFFER ACCOUNTING
-  // A packet holds all its cells from its commit until its last row is read or it is discarded.
-  always_ff @(posedge clk) begin
-    if (flush || buf_flush) begin
-      unused_cells <= cell_cnt_t'(IN_CELLS);
-    end else begin
-      unused_cells <= unused_cells - (enq_valid ? cell_cnt_t'(enq_cells) : '0)
-          + cell_cnt_t'(xfer_freed) + cell_cnt_t'(discard_freed);
-    end
-  end
 
   // SAQ CELLS
   // A SAQ keeps the cells of its granted packets until they are freed, so its reserve covers
-  // them and they are not counted twice in the available cells. The cells of each head are
-  // formed ahead of the grant, which arrives late.
+  // them and they are not counted twice in the available cells. A cell counts as freed in the
+  // cycle in which it joins the buffer's free count, which the room is taken from. A reserve
+  // refilled any earlier would hold a cell that the free count still lacks, and the room would
+  // fall below the cells already promised upstream.
+  //
+  // The cells of each head are formed ahead of the grant, which arrives late.
   pkt_cells_t [NSAQ-1:0] head_cells;
 
   always_comb begin
-    for (int k = 0; k < NSAQ; k++) head_cells[k] = cells_of(head_len[k]);
+    for (int k = 0; k < NSAQ; k++) begin
+      head_cells[k]  = cells_of(head_len[k]);
+      saq_release[k] = release_valid && release_q == iq_t'(IQ_SAQ_BASE + k);
+    end
   end
 
   // Both outcomes are formed from registers, and the grant, which comes late, only selects.
@@ -74,9 +64,7 @@ module pc_inq_room
 
   always_comb begin
     for (int k = 0; k < NSAQ; k++) begin
-      granted_kept[k] = granted_cells[k]
-          - ((xfer_freed_q == iq_t'(IQ_SAQ_BASE + k)) ? cell_cnt_t'(xfer_freed) : '0)
-          - ((discard_freed_q == iq_t'(IQ_SAQ_BASE + k)) ? cell_cnt_t'(discard_freed) : '0);
+      granted_kept[k] = granted_cells[k] - cell_cnt_t'(saq_release[k]);
       granted_taken[k] = granted_kept[k] + cell_cnt_t'(head_cells[k]);
       saq_deq[k] = deq_valid && deq_q == iq_t'(IQ_SAQ_BASE + k);
     end
@@ -94,8 +82,7 @@ module pc_inq_room
 
   // The SAQ counts and reserves are kept in registers of their own, equal to the queued plus
   // granted cells, so that no adder of the counts sits on the path into the available cells.
-  // A commit into the SAQ and the crossbar's ready come late, so every outcome of the two is
-  // formed and they only select.
+  // A commit into the SAQ comes late, so both outcomes are formed and it only selects.
   function automatic cell_cnt_t reserve_of(input cell_cnt_t cells);
     return (cells < cell_cnt_t'(SAQ_BOUND_CELLS)) ? cell_cnt_t'(SAQ_BOUND_CELLS) - cells : '0;
   endfunction
@@ -103,15 +90,11 @@ module pc_inq_room
   always_comb begin
     for (int k = 0; k < NSAQ; k++) begin
       for (int e = 0; e < 2; e++) begin
-        for (int t = 0; t < 2; t++) begin
-          saq_cells_case[k][e][t] = saq_cells[k] + ((e == 1) ? cell_cnt_t'(enq_cells) : '0)
-              - ((discard_freed_q == iq_t'(IQ_SAQ_BASE + k)) ? cell_cnt_t'(discard_freed) : '0)
-              - ((t == 1 && xfer_freed_q == iq_t'(IQ_SAQ_BASE + k)) ? cell_cnt_t'(xfer_ending)
-              : '0);
-          reserve_case[k][e][t] = reserve_of(saq_cells_case[k][e][t]);
-        end
+        saq_cells_case[k][e] = saq_cells[k] + ((e == 1) ? cell_cnt_t'(enq_cells) : '0)
+            - cell_cnt_t'(saq_release[k]);
+        reserve_case[k][e] = reserve_of(saq_cells_case[k][e]);
       end
-      saq_cells_next[k] = saq_cells_case[k][enq_saq[k]][xfer_take];
+      saq_cells_next[k] = saq_cells_case[k][enq_saq[k]];
     end
   end
 
@@ -120,7 +103,7 @@ module pc_inq_room
       if (flush || buf_flush) begin
         reserve_base_next[k] = cell_cnt_t'(SAQ_BOUND_CELLS);
       end else begin
-        reserve_base_next[k] = reserve_case[k][enq_saq[k]][xfer_take];
+        reserve_base_next[k] = reserve_case[k][enq_saq[k]];
       end
     end
   end
@@ -152,14 +135,12 @@ module pc_inq_room
         && ({1'b0, cells} + (CELL_CNT_W + 1)'(header)) > (CELL_CNT_W + 1)'(SAQ_BOUND_CELLS);
   endfunction
 
-  logic [NSAQ-1:0][1:0][1:0] short_case;
+  logic [NSAQ-1:0][1:0] short_case;
 
   always_comb begin
     for (int k = 0; k < NSAQ; k++) begin
       for (int e = 0; e < 2; e++) begin
-        for (int t = 0; t < 2; t++) begin
-          short_case[k][e][t] = short_of(saq_cells_case[k][e][t], stage_cells_next);
-        end
+        short_case[k][e] = short_of(saq_cells_case[k][e], stage_cells_next);
       end
     end
   end
@@ -169,7 +150,7 @@ module pc_inq_room
       if (flush || buf_flush) begin
         reserve_short[k] <= cell_cnt_t'(SAQ_BOUND_CELLS) < cell_cnt_t'(stage_cells_next);
       end else begin
-        reserve_short[k] <= short_case[k][enq_saq[k]][xfer_take];
+        reserve_short[k] <= short_case[k][enq_saq[k]];
       end
     end
   end
@@ -188,9 +169,6 @@ module pc_inq_room
       reserved_cells = reserved_cells + reserve_left[k];
     end
   end
-
-  // The buffer's own free count also bounds the room, in case it frees cells later than here.
-  assign avail_now = (free_cells < unused_cells) ? free_cells : unused_cells;
 
   // AVAILABLE CELLS REGISTER
   // Flow control raises its received count in the cycle after a header, so the register takes
@@ -225,7 +203,7 @@ module pc_inq_room
   always_comb begin
     stage_held = stage_valid ? room_t'(enq_cells) : '0;
     header_cells = hdr_valid ? room_t'(cells_of(hdr_len)) : '0;
-    room_base = room_t'(avail_now) - stage_held;
+    room_base = room_t'(free_cells) - stage_held;
     for (int k = 0; k < NSAQ; k++) begin
       reserve_held[k] = saq_valid[k] ? room_t'(reserve_base[k]) : '0;
       room_base -= reserve_held[k];

@@ -35,6 +35,7 @@ module pc_inq_xfer
     output logic  [   CELL_W-1:0] rd_cell,
     output plen_t                 rd_len,
     output logic                  rd_discard,
+    output iq_t                   rd_q,
     input  logic                  rd_start_ready,
     input  logic                  rd_valid,
     output logic                  rd_ready,
@@ -43,13 +44,6 @@ module pc_inq_xfer
     input  logic                  rd_last,
     input  logic                  rd_bad,
     input  logic  [  CRC32_W-1:0] rd_crc,
-
-    // FREED CELLS
-    output pkt_cells_t xfer_freed,
-    output pkt_cells_t xfer_ending,     // freed if the crossbar takes the beat
-    output iq_t        xfer_freed_q,
-    output pkt_cells_t discard_freed,
-    output iq_t        discard_freed_q,
 
     // CROSSBAR
     output logic                  beat_valid,
@@ -177,6 +171,7 @@ module pc_inq_xfer
   assign rd_discard = discard_taken;
   assign rd_cell = start_wanted ? entry_cell[start_ptr] : drop_cell[drop_read];
   assign rd_len = start_wanted ? entry_hdr[start_ptr].len : drop_len[drop_read];
+  assign rd_q = start_wanted ? entry_q[start_ptr] : drop_q[drop_read];
 
   // DROPPED HEADS
   always_ff @(posedge clk) begin
@@ -200,11 +195,6 @@ module pc_inq_xfer
   end
 
   assign discard_busy = drop_count != '0;
-  // The freed count leaves out the port reset and the buffer flush, which clear every count
-  // that takes it, so it does not wait for them.
-  assign discard_freed = (drop_count != '0 && started == pending && rd_start_ready) ?
-      cells_of(drop_len[drop_read]) : '0;
-  assign discard_freed_q = drop_q[drop_read];
 
   // HEAD ENTRY
   // The entry at the head pointer is kept in registers, loaded with the pointer, so the beat
@@ -238,11 +228,6 @@ module pc_inq_xfer
   assign normal_handshake = normal_valid && beat_ready;
   assign eop_handshake = normal_handshake && running && (head_null || rd_last);
   assign rd_ready = !flush && !close_pending && running && !head_null && beat_ready;
-  // The freed count leaves out the port reset, which clears every count that takes it.
-  assign xfer_ending = (running && !close_pending && normal_base && rd_last && !head_null)
-      ? cells_of(head_hdr.len) : '0;
-  assign xfer_freed = beat_ready ? xfer_ending : '0;
-  assign xfer_freed_q = entry_q[head_ptr];
 
   always_comb begin
     if (flush) begin

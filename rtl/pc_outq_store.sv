@@ -156,6 +156,11 @@ module pc_outq_store
       .q_cells       (queue_cells),
       .q_pkts        (queue_pkts),
       .free_cells    (buffer_free_cells),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // The allocator's count of this output is returned from the packets that leave it.
+      .release_valid (),
+      .release_q     (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .deq_valid     (deq_valid),
       .deq_q         (deq_q),
       .head_cell     (head_cell),
@@ -163,6 +168,7 @@ module pc_outq_store
       .rd_cell       (rd_cell),
       .rd_len        (rd_len),
       .rd_discard    (rd_discard),
+      .rd_q          ('0),
       .rd_start_ready(rd_start_ready),
       .rd_valid      (rd_valid),
       .rd_ready      (rd_ready),

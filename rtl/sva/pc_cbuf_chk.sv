@@ -123,6 +123,9 @@ module pc_cbuf_chk
   assert property (accounted |-> free_now + queued + int'(in_flight) == CELLS);
   a_list_bound :
   assert property (int'(list_count) <= CELLS);
+  // Each release reaches free_cells, which a rebuild would pass by.
+  a_release_counted :
+  assert property (release_line[2] |-> ready);
 
   // FREE LIST HANDSHAKE
   a_pop_has_cell :

@@ -11,6 +11,7 @@ module pc_inq_chk
     input port_t [NIQ-1:0] queue_out,
     input logic [NIQ-1:0] head_fenced,
     input logic hdr_valid,
+    input plen_t hdr_len,
     input logic hdr_resp_valid,
     input logic hdr_accept,
     input logic enq_valid,
@@ -45,7 +46,12 @@ module pc_inq_chk
     input logic beat_eop,
     input logic beat_bad,
     input port_t beat_port,
-    input cell_cnt_t unused_cells,
+    input logic buf_ready,
+    input logic side_busy,
+    input cell_cnt_t free_cells,
+    input logic release_valid,
+    input iq_t release_q,
+    input cell_cnt_t reserved_cells,
     input cell_cnt_t avail_cells,
     input logic hdr_busy,
     input logic [NSAQ-1:0] saq_valid,
@@ -336,11 +342,52 @@ module pc_inq_chk
   assert property (@(posedge clk) disable iff (flush || buf_flush) reserve_match == '1);
   a_bad_head_held :
   assert property (@(posedge clk) disable iff (flush) (head_bad & head_eligible) == '0);
-  a_used_bound :
-  assert property (@(posedge clk) disable iff (flush) unused_cells <= cell_cnt_t'(IN_CELLS));
-  a_avail_bound :
+
+  // ROOM
+  // Cells leave a queue's count only as the buffer returns them, one a cycle, so the count of
+  // every queue that is dequeued and not yet returned must cover each return.
+  cell_cnt_t [NIQ-1:0] out_cells;
+
+  always_ff @(posedge clk) begin
+    if (flush || buf_flush) begin
+      out_cells <= '0;
+    end else begin
+      for (int q = 0; q < NIQ; q++) begin
+        out_cells[q] <= out_cells[q] +
+            ((deq_valid && deq_q == iq_t'(q)) ? cell_cnt_t'(cells_of(head_hdr[q].len)) : '0) -
+            cell_cnt_t'(release_valid && release_q == iq_t'(q));
+      end
+    end
+  end
+
+  logic [NSAQ-1:0] granted_match;
+
+  always_comb begin
+    for (int k = 0; k < NSAQ; k++) granted_match[k] = granted_cells[k] == out_cells[NDQ+k];
+  end
+
+  a_release_owed :
+  assert property (@(posedge clk) disable iff (flush || buf_flush)
+      release_valid |-> out_cells[release_q] != '0);
+  a_granted_cells :
+  assert property (@(posedge clk) disable iff (flush || buf_flush) granted_match == '1);
+
+  // The room and every reserve are held in the buffer's free count.
+  a_room_held :
   assert property (@(posedge clk) disable iff (flush)
-      avail_cells <= unused_cells);
+      buf_ready |-> int'(avail_cells) + int'(reserved_cells) <= int'(free_cells));
+
+  // Credit rule: the room falls only by the cells of a header and by a new reserve, which
+  // flow control has counted or kept out of its promise, so the cells promised upstream
+  // always fit.
+  int header_cells;
+
+  assign header_cells = hdr_valid ? int'(cells_of(hdr_len)) : 0;
+
+  a_room_spent_only :
+  assert property (@(posedge clk) disable iff (flush) !flush && buf_ready && !side_busy
+      |=> int'(avail_cells) >= int'($past(avail_cells)) - $past(header_cells)
+      - ($past(saq_set_valid) ? SAQ_BOUND_CELLS : 0));
 
   // BEAT SELECT COPIES
   a_send_header :
@@ -363,6 +410,7 @@ bind pc_inq pc_inq_chk u_pc_inq_chk (
     .queue_out     (u_dequeue.queue_out),
     .head_fenced   (u_dequeue.head_fenced),
     .hdr_valid     (pkt.hdr_valid),
+    .hdr_len       (pkt.hdr.len),
     .hdr_resp_valid(pkt.hdr_resp_valid),
     .hdr_accept    (pkt.hdr_accept),
     .enq_valid     (enq_valid),
@@ -397,7 +445,12 @@ bind pc_inq pc_inq_chk u_pc_inq_chk (
     .beat_eop      (beat.eop),
     .beat_bad      (beat.bad),
     .beat_port     (beat.port),
-    .unused_cells  (u_room.unused_cells),
+    .buf_ready     (buf_ready),
+    .side_busy     (side_busy),
+    .free_cells    (free_cells),
+    .release_valid (release_valid),
+    .release_q     (release_q),
+    .reserved_cells(reserved_cells),
     .avail_cells   (avail_cells),
     .hdr_busy      (pkt.hdr_busy),
     .saq_valid     (saq_valid),

@@ -43,6 +43,8 @@ module cbuf_unit
   cell_cnt_t [NQ-1:0] q_cells;
   cell_cnt_t [NQ-1:0] q_pkts;
   cell_cnt_t free_cells;
+  logic release_valid;
+  logic [QW-1:0] release_q;
   logic deq_valid;
   logic [QW-1:0] deq_q;
   logic [CELL_W-1:0] deq_cell;
@@ -51,6 +53,7 @@ module cbuf_unit
   logic [CELL_W-1:0] rd_cell;
   plen_t rd_len;
   logic rd_discard;
+  logic [QW-1:0] rd_q;
   logic rd_start_ready;
   logic rd_valid;
   logic rd_ready;
@@ -85,6 +88,8 @@ module cbuf_unit
       .q_cells(q_cells),
       .q_pkts(q_pkts),
       .free_cells(free_cells),
+      .release_valid(release_valid),
+      .release_q(release_q),
       .deq_valid(deq_valid),
       .deq_q(deq_q),
       .head_cell(head_cell),
@@ -92,6 +97,7 @@ module cbuf_unit
       .rd_cell(rd_cell),
       .rd_len(rd_len),
       .rd_discard(rd_discard),
+      .rd_q(rd_q),
       .rd_start_ready(rd_start_ready),
       .rd_valid(rd_valid),
       .rd_ready(rd_ready),
@@ -106,6 +112,9 @@ module cbuf_unit
   );
 
   assign deq_cell = head_cell[deq_q];
+
+  // Any queue number will do, so a read names the one of its first cell.
+  assign rd_q = QW'(rd_cell);
 
   // CHECKING
   cbuf_model model;
@@ -199,6 +208,40 @@ module cbuf_unit
   int handshake_count;
   int dequeue_cycle[$];
   bit last_handshake_ready_ok;
+
+  // RELEASE QUEUES
+  // Every cell that a read frees joins the free count with the queue named at the start of its
+  // read, in the order of the starts.
+  int release_start_q[$];
+  int release_start_cells[$];
+  int releases_checked;
+
+  always @(posedge clk) begin
+    if (!rst_n || srst) begin
+      release_start_q.delete();
+      release_start_cells.delete();
+    end else begin
+      if (release_valid) begin
+        if (release_start_q.size() == 0) begin
+          check(1'b0, "a cell joins the free count with no read started");
+        end else begin
+          check(int'(release_q) == release_start_q[0], $sformatf(
+                "released cell names queue %0d, its read queue %0d", release_q, release_start_q[0]
+                ));
+          releases_checked++;
+          release_start_cells[0]--;
+          if (release_start_cells[0] == 0) begin
+            void'(release_start_q.pop_front());
+            void'(release_start_cells.pop_front());
+          end
+        end
+      end
+      if (rd_start && rd_start_ready) begin
+        release_start_q.push_back(int'(rd_q));
+        release_start_cells.push_back(int'(cells_of(rd_len)));
+      end
+    end
+  end
 
   // DATA SCRUB ACTIVITY
   // Counted at the clock edge, where inputs and state belong to the same cycle.
@@ -2144,6 +2187,7 @@ module cbuf_unit
     push_logging = 1'b0;
     event_logging = 1'b0;
     leaked_cells = 0;
+    releases_checked = 0;
     discard_queue = -1;
     sweep_limit = 4 * CELLS + 64;
     scrub_limit = 6 * CELLS + 64;
@@ -2184,6 +2228,8 @@ module cbuf_unit
       random_test(RANDOM_CYCLES, 0);
       random_test(RANDOM_CYCLES / 2, 3);
     end
+    $display("  release queues: %0d cells checked [%0d cells, %0d queues]", releases_checked,
+             CELLS, NQ);
     done = 1'b1;
   end
 

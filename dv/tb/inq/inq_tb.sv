@@ -70,6 +70,7 @@ module inq_tb;
   packet_t writing_packet;
   bit writing_active;
   int model_used = 0;
+  int unreleased[NIQ];  // cells dequeued or dropped, not yet returned by the buffer
   int grants = 0;
   int dones = 0;
   bit done_next = 0;  // an eop beat moved in this cycle
@@ -658,6 +659,7 @@ module inq_tb;
       end
     end
     flow_granted[flow] = p.flow_seq;
+    unreleased[q] += p.cells;
     transfers.push_back(queues[q].pop_front());
   endtask
 
@@ -810,10 +812,8 @@ module inq_tb;
       if (handshake) begin
         beats_in_packet++;
         if (beats_in_packet == rows) begin
-          last_free_cycle = cycle;
           done_next = 1;
           in_packet = 0;
-          model_used -= p.cells;
           delivered++;
           if (p.bad) bad_delivered++;
           if (p.queue >= iq_t'(NDQ)) saq_delivered++;
@@ -950,6 +950,7 @@ module inq_tb;
     end
     if (trace) $display("[%0d] drop queue %0d route %h grant %b", cycle, q, p.route_in, by_grant);
     void'(queues[q].pop_front());
+    unreleased[q] += p.cells;
     discard_wait.push_back(p);
     e_deq   = 1;
     e_deq_q = iq_t'(q);
@@ -957,18 +958,32 @@ module inq_tb;
     expected_stat_drops++;
   endtask
 
-  // Cells of a dropped packet stay in use, and in their SAQ, until the buffer frees them.
+  // The cells of a packet that was sent or dropped stay in use, and in their SAQ, until the
+  // buffer returns them, one a cycle, each naming the queue of its packet. The model takes the
+  // cycle of each return from the buffer and checks that its queue has such a cell.
   task automatic check_frees();
     if (dut.u_xfer.discard_taken === 1'b1) begin
-      if (discard_wait.size() == 0) begin
-        fail("discard started with no dropped packet waiting");
+      if (discard_wait.size() == 0) fail("discard started with no dropped packet waiting");
+      else void'(discard_wait.pop_front());
+    end
+    if (dut.u_cbuf.release_valid === 1'b1 && !cfg.port_rst[PORT]) begin
+      int q;
+      q = int'(dut.u_cbuf.release_q);
+      if (q >= NIQ || unreleased[q] == 0) begin
+        fail($sformatf("buffer returns a cell of queue %0d, which has none out", q));
       end else begin
-        model_used -= discard_wait[0].cells;
-        void'(discard_wait.pop_front());
-        last_free_cycle = cycle;
+        unreleased[q]--;
+        model_used--;
       end
     end
   endtask
+
+  function automatic int unreleased_cells();
+    int n;
+    n = 0;
+    for (int q = 0; q < NIQ; q++) n += unreleased[q];
+    return n;
+  endfunction
 
   task automatic update_timers();
     if (obs.in_drop === 1'b1) drop_skip = 6;
@@ -1007,23 +1022,22 @@ module inq_tb;
     xon_taken.delete();
   endtask
 
-  function automatic int sum_cells(input packet_t list[$], input iq_t queue, input bit all);
+  function automatic int sum_cells(input packet_t list[$]);
     int n;
     n = 0;
-    foreach (list[i]) if (!list[i].nulled && (all || list[i].queue == queue)) n += list[i].cells;
+    foreach (list[i]) n += list[i].cells;
     return n;
   endfunction
 
   task automatic snapshot();
     int reserved;
     for (int q = 0; q < NIQ; q++) begin
-      s_qcells[q] = sum_cells(queues[q], iq_t'(q), 1);
+      s_qcells[q] = sum_cells(queues[q]);
       s_qpkts[q]  = queues[q].size();
     end
     reserved = 0;
     for (int k = 0; k < NSAQ; k++) begin
-      s_saq_cells[k] = s_qcells[IQ_SAQ_BASE+k] + sum_cells(transfers, iq_t'(IQ_SAQ_BASE + k), 0) +
-          sum_cells(discard_wait, iq_t'(IQ_SAQ_BASE + k), 0);
+      s_saq_cells[k] = s_qcells[IQ_SAQ_BASE+k] + unreleased[IQ_SAQ_BASE+k];
       if (m_valid[k] && s_saq_cells[k] < SAQ_BOUND_CELLS)
         reserved += SAQ_BOUND_CELLS - s_saq_cells[k];
       if (s_saq_cells[k] > max_saq_cells) max_saq_cells = s_saq_cells[k];
@@ -1180,8 +1194,6 @@ module inq_tb;
 
   // Compares what the port shows of the isolation state at the start of the cycle.
   int avail_skip = 0;  // the model does not time the flush and rebuild
-  localparam int FREE_SETTLE = 13;
-  int last_free_cycle = 0;
   int drop_skip = 0;
 
   task automatic check_iso();
@@ -1191,10 +1203,7 @@ module inq_tb;
           "SAQs in use %b, model %b", stat.in_saq_valid, valid));
     if (side_fenced || dut.buf_ready !== 1'b1) avail_skip = 3;
     else if (avail_skip > 0) avail_skip--;
-    // The buffer returns freed cells to its own free count a few cycles after the queue counts,
-    // and the port shows the smaller figure meanwhile.
-    if (iso_checks && avail_skip == 0 && drop_skip == 0 && cycle - last_free_cycle > FREE_SETTLE)
-    begin
+    if (iso_checks && avail_skip == 0 && drop_skip == 0) begin
       check(int'(bufstat.avail_cells) == shown_of(s_avail), $sformatf(
             "avail %0d, model %0d", bufstat.avail_cells, shown_of(s_avail)));
     end else if (iso_checks && avail_skip == 0) begin
@@ -1595,6 +1604,7 @@ module inq_tb;
     end
     foreach (transfers[i]) transfers[i].nulled = 1;
     discard_wait.delete();
+    for (int q = 0; q < NIQ; q++) unreleased[q] = 0;
     model_used = 0;
     flushes++;
   endtask
@@ -1634,14 +1644,12 @@ module inq_tb;
     draining = 1;
     waited = 0;
     while ((rx_state != RX_IDLE || transfers.size() > 0 || discard_wait.size() > 0
-            || grants != dones + grant_discards || model_packets() > 0 || model_entries() > 0)
-           && waited < DRAIN_CYCLES) begin
+            || grants != dones + grant_discards || model_packets() > 0 || model_entries() > 0
+            || unreleased_cells() > 0) && waited < DRAIN_CYCLES) begin
       step();
       waited++;
     end
     run(8);
-    // A dropped packet frees its cells one per cycle after the model lets it go.
-    while (cycle - last_free_cycle <= FREE_SETTLE + MAX_PKT_CELLS) step();
     draining = 0;
     check(waited < DRAIN_CYCLES && !expect_close, $sformatf(
           "%s drained within %0d cycles", phase, DRAIN_CYCLES));
@@ -1698,7 +1706,10 @@ module inq_tb;
     back_to_back_due = 0;
     transfers.delete();
     discard_wait.delete();
-    for (int q = 0; q < NIQ; q++) queues[q].delete();
+    for (int q = 0; q < NIQ; q++) begin
+      queues[q].delete();
+      unreleased[q] = 0;
+    end
     model_used = 0;
     writing_active = 0;
     rx_state = RX_IDLE;
