@@ -1066,6 +1066,15 @@ Unit rows
        ``HOL_TIMEOUT`` or ``FENCED_DROP`` event naming its queue. At the end the timeout and
        fenced drop events equal the model's.
      - pass
+   * - ``unit-inq-promised-room``
+     - The input-queue testbench on seed 1, ten rounds. A SAQ holds two one-cell packets and
+       the rest of its reserve, and a DQ fills the buffer to one cell that is neither committed
+       nor reserved, so the testbench's flow control promises exactly that cell. The SAQ's
+       first packet is granted and freed while a one-cell header spends the promise, 0 to 9
+       cycles after the grant.
+     - Every header is accepted with no ``CREDIT`` event, and the cells promised never pass the
+       model's free cells.
+     - pass
    * - ``unit-outq``, ``unit-outq-s2``
      - ``pc_outq`` on seeds 1 and 2: idle latency, random traffic with backpressure, room limits,
        bad packets and cancels, then directed tests (cancels, nested markers, repeated

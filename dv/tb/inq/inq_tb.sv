@@ -2223,6 +2223,80 @@ module inq_tb;
     cfg_iso_en = 1'b0;
   endtask
 
+  // DIRECTED: PROMISED CELLS AROUND A SAQ FREE
+  // A SAQ holds two one-cell packets and the rest of its reserve, and DQ 2 fills the buffer
+  // to one cell that is neither committed nor reserved, so flow control promises exactly that
+  // cell. The SAQ's first packet is granted and freed while a one-cell header spends the
+  // promise, at a different offset from the grant in each round.
+  task automatic promised_room_test();
+    prefix_t entry;
+    int k;
+    int grants_before;
+    int accepted_before;
+    int credit_before;
+    int expected_before;
+    int promise;
+    int refused_rounds;
+    refused_rounds = 0;
+    for (int offset = 0; offset < 10; offset++) begin
+      iso_start($sformatf("before promised room, offset %0d", offset));
+      cfg_xoff_cells = 9'd300;
+      ready_percent = 100;
+      entry = make_prefix(2, turns(6, 3, 0));
+      alloc_now(entry);
+      notify_now(entry, 1, port_t'(PORT));
+      k = entry_of(entry);
+      send(turns(6, 3, 1), CELL_WORDS);
+      send(turns(6, 3, 2), CELL_WORDS);
+      for (int n = 0; n < 26; n++) send(turns(2, 0, 0), MAX_PLEN);
+      send(turns(2, 0, 0), 7 * CELL_WORDS);
+      run(4);
+      check(k >= 0 && queues[IQ_SAQ_BASE+k].size() == 2 && int'(bufstat.avail_cells) == 1,
+            $sformatf("SAQ with two packets and one cell left, avail %0d", bufstat.avail_cells));
+      fc_start();
+      run(8);
+      fc_excess = 0;
+
+      // grant the SAQ's first packet alone
+      while (rx_state != RX_IDLE || rx_gap > 0) step();
+      grants_before = grants;
+      grant_mask = '0;
+      grant_mask[IQ_SAQ_BASE+k] = 1'b1;
+      grant_percent = 100;
+      grant_enable = 1;
+      while (grants == grants_before) step();
+      grant_enable = 0;
+
+      run(offset);
+      promise = fc_limit - fc_received;
+      accepted_before = accepted;
+      credit_before = seen_credit_errors;
+      expected_before = expected_credit_errors;
+      header_next(turns(2, 0, 0), CELL_WORDS);
+      step();
+      while (rx_state == RX_RESP) step();
+      run(12);
+      if (accepted == accepted_before) refused_rounds++;
+      $display("[%0d] promised room, offset %0d: %0d promised, %0d accepted, %0d credit events",
+               cycle, offset, promise, accepted - accepted_before, seen_credit_errors - credit_before);
+      check(promise == 1 && accepted == accepted_before + 1, $sformatf(
+            "offset %0d: a header within the credit limit (%0d cells promised) is accepted", offset,
+            promise));
+      check(seen_credit_errors == credit_before && expected_credit_errors == expected_before,
+            $sformatf("offset %0d: no CREDIT event", offset));
+      check(fc_excess == 0, $sformatf(
+            "offset %0d: %0d cycles with up to %0d promised cells that are not free", offset,
+            fc_excess, fc_worst));
+      fc_on = 0;
+      promised = 0;
+      ready_percent = 70;
+      cfg_xoff_cells = cell_cnt_t'(DEF_XOFF_CELLS);
+      iso_end($sformatf("promised room, offset %0d", offset));
+    end
+    $display("[%0d] promised room: %0d of 10 rounds refused", cycle, refused_rounds);
+    cfg_iso_en = 1'b0;
+  endtask
+
   // DIRECTED: CAM COPY REPAIRED
   // One copy of an entry in use is flipped, then the other. Each is repaired from its twin,
   // reported once, and no header is refused.
@@ -3654,6 +3728,7 @@ module inq_tb;
         xoff_flap_late_test();
       end
       else if (only == "drop_events") drop_events_test();
+      else if (only == "promised_room") promised_room_test();
       else fail($sformatf("unknown test %s", only));
       $display("isolation: %0d XOFF and %0d XON words", xoff_words, xon_words);
       $display("%0d passed, %0d failed", passed, failed);
