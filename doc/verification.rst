@@ -1002,7 +1002,7 @@ Unit rows
        (C4), the audit with each planted fault, the data scrub under traffic and beside the
        writer, and the chain check and tag cases
      - Every head, row and event against the testbench model, cells conserved, the first row two
-       cycles after ``rd_start``
+       cycles after ``rd_start``, and every released cell named with the queue of its read
      - 36 tests each (15d4570)
    * - ``unit-cbuf-chain``
      - A cell link rewritten to another valid codeword, aimed at a cell of another packet, a
@@ -1099,6 +1099,15 @@ Unit rows
      - Every head is discarded, every buffer event goes out, and each discard gives exactly one
        ``HOL_TIMEOUT`` or ``FENCED_DROP`` event naming its queue. At the end the timeout and
        fenced drop events equal the model's.
+     - pass
+   * - ``unit-inq-promised-room``
+     - The input-queue testbench on seed 1, ten rounds. A SAQ holds two one-cell packets and
+       the rest of its reserve, and a DQ fills the buffer to one cell that is neither committed
+       nor reserved, so the testbench's flow control promises exactly that cell. The SAQ's
+       first packet is granted and freed while a one-cell header spends the promise, 0 to 9
+       cycles after the grant.
+     - Every header is accepted with no ``CREDIT`` event, and the cells promised never pass the
+       model's free cells.
      - pass
    * - ``unit-outq``, ``unit-outq-s2``
      - ``pc_outq`` on seeds 1 and 2: idle latency, random traffic with backpressure, room limits,
