@@ -1523,7 +1523,11 @@ the queue's head until the cycle of its grant or refusal. An input drops a
 head without a transfer only in the cycle after one in which the head was
 not busy, not dequeued and shown ineligible, as it was in the cycle before,
 and only if the head is still ineligible. The allocator cannot pick the head
-in either cycle, so no grant can name it. If output p is fenced
+in either cycle, so no grant can name it. The drop is reported for the reason
+that the head had in the cycle before the drop. A head dropped in the cycle
+after its fence is cleared therefore still raises ``FENCED_DROP``, and one
+dropped in the cycle after ``HOL_TIMEOUT`` is set to 0 or raised still raises
+``HOL_TIMEOUT``. If output p is fenced
 after the allocator has taken a request for it, the allocator sends the
 grant to the input with the discard flag (``grant_discard``), from the cycle
 after the fence is set. The input drops the packet as a fenced discard,

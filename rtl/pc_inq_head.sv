@@ -20,8 +20,8 @@ module pc_inq_head
     output logic [NIQ-1:0] head_eligible,
     output logic           discard_valid,
     output iq_t            discard_q,
-    output logic           discard_timeout,  // timed out and not fenced
-    output logic           discard_fenced,   // output or own port fenced
+    output logic           discard_timeout,  // timed out and not fenced, in the candidate cycle
+    output logic           discard_fenced,   // output or own port fenced, in the candidate cycle
     output logic           quiet             // no head eligible now or last cycle, none busy
 );
 
@@ -33,6 +33,8 @@ module pc_inq_head
   logic [NIQ-1:0] candidate;
   logic [NIQ-1:0] candidate_before;
   logic [NIQ-1:0] droppable;
+  logic [NIQ-1:0] fenced_before;  // drop reasons of the candidate cycle
+  logic [NIQ-1:0] timeout_before;
 
   // TIMERS
   // A head is timed from its first cycle in the queue, whatever its state, and the timer
@@ -78,6 +80,18 @@ module pc_inq_head
     end
   end
 
+  // The reasons are registered with the candidate, so a drop reports the reason that decided
+  // it even if the fence is cleared or the timeout turned off in the drop cycle.
+  always_ff @(posedge clk) begin
+    if (flush) begin
+      fenced_before  <= '0;
+      timeout_before <= '0;
+    end else begin
+      fenced_before  <= head_fenced;
+      timeout_before <= expired & ~head_fenced;
+    end
+  end
+
   assign quiet = head_eligible == '0 && eligible_before == '0 && head_busy == '0;
 
   // DISCARD SELECTION
@@ -90,8 +104,8 @@ module pc_inq_head
       if (droppable[q]) begin
         discard_valid = discard_free;
         discard_q = iq_t'(q);
-        discard_timeout = expired[q] && !head_fenced[q];
-        discard_fenced = head_fenced[q];
+        discard_timeout = timeout_before[q];
+        discard_fenced = fenced_before[q];
       end
     end
   end
