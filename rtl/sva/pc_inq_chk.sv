@@ -31,6 +31,9 @@ module pc_inq_chk
     input logic discard_timeout,
     input logic discard_fenced,
     input err_event_t drop_ev,
+    input logic [NIQ-1:0] head_expired,
+    input logic in_drop,
+    input logic walk_counted,  // a flushed packet counted in this cycle
     input logic buf_flush,
     input logic [2:0] drop_count,
     input logic [NSAQ-1:0] lookup_hold,
@@ -238,6 +241,36 @@ module pc_inq_chk
   assert property (@(posedge clk) disable iff (flush) !drop_timeout && !drop_fenced
       |=> !drop_ev.valid);
 
+  // DISCARD REASONS
+  // A head is dropped for the reason it had in the cycle before the drop, and every counted
+  // drop but a flushed packet or a known-bad head raises its event.
+  logic [NIQ-1:0] fenced_last;
+  logic [NIQ-1:0] expired_last;
+  logic [NIQ-1:0] bad_last;
+  logic bad_drop_last;
+  logic walk_last;
+
+  always_ff @(posedge clk) begin
+    fenced_last <= head_fenced;
+    expired_last <= head_expired;
+    bad_last <= head_bad;
+    bad_drop_last <= discard_deq && !fenced_last[deq_q] && !expired_last[deq_q];
+    walk_last <= walk_counted;
+  end
+
+  a_discard_has_reason :
+  assert property (@(posedge clk) disable iff (flush) discard_deq
+      |-> fenced_last[deq_q] || expired_last[deq_q] || bad_last[deq_q]);
+  a_discard_fenced_reason :
+  assert property (@(posedge clk) disable iff (flush) discard_deq
+      |-> discard_fenced == fenced_last[deq_q]);
+  a_discard_timeout_reason :
+  assert property (@(posedge clk) disable iff (flush) discard_deq
+      |-> discard_timeout == (expired_last[deq_q] && !fenced_last[deq_q]));
+  a_counted_drop_event :
+  assert property (@(posedge clk) disable iff (flush) in_drop && !walk_last && !bad_drop_last
+      |-> drop_ev.valid);
+
   a_flush_without_requests :
   assert property (@(posedge clk) disable iff (flush) buf_flush
       |-> head_busy == '0 && !grant_valid);
@@ -383,6 +416,9 @@ bind pc_inq pc_inq_chk u_pc_inq_chk (
     .discard_timeout(discard_timeout),
     .discard_fenced(discard_fenced),
     .drop_ev       (drop_err.ev),
+    .head_expired  (u_dequeue.u_head.expired),
+    .in_drop       (stat.in_drop),
+    .walk_counted  (walk_valid && u_dequeue.drop_counted),
     .buf_flush     (buf_flush),
     .drop_count    (u_xfer.drop_count),
     .lookup_hold   (lookup_hold),
