@@ -1066,6 +1066,16 @@ Unit rows
        ``HOL_TIMEOUT`` or ``FENCED_DROP`` event naming its queue. At the end the timeout and
        fenced drop events equal the model's.
      - pass
+   * - ``unit-inq-clear-race``
+     - The input-queue testbench on seed 1, with no grants. One head at a time is held by a
+       fence of its output, a fence of the own port or an expired timeout (``HOL_TIMEOUT`` set
+       to 1 after the packet is written), and the reason is lifted after 1 to 12 cycles, one
+       trial each. Random traffic follows.
+     - Each head is either kept and then delivered, or dropped, counted in ``in_drop`` and
+       reported by one ``FENCED_DROP`` or ``HOL_TIMEOUT`` event naming its queue. For each
+       reason at least one drop falls in the cycle after the reason was lifted, and it still
+       gives the event of that reason.
+     - pass
    * - ``unit-outq``, ``unit-outq-s2``
      - ``pc_outq`` on seeds 1 and 2: idle latency, random traffic with backpressure, room limits,
        bad packets and cancels, then directed tests (cancels, nested markers, repeated

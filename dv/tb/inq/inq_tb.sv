@@ -218,6 +218,7 @@ module inq_tb;
   bit want_rst = 0;
   logic [NPORT-1:0] want_fence = '0;
   logic [NPORT-1:0] fence_last = '0;  // the fences as the heads and the lookup see them
+  logic [15:0] hol_timeout_last = 16'(DEF_HOL_TIMEOUT);  // the timeout as the head timers see it
   int force_header_len = 32;
   bit force_route_valid = 0;
   route_t force_route;
@@ -667,6 +668,12 @@ module inq_tb;
   bit eligible_last[NIQ];
   bit doomed_now[NIQ];
   bit doomed_last[NIQ];
+  bit head_fenced_now[NIQ];  // drop reasons of each head, as this cycle shows them
+  bit head_fenced_last[NIQ];
+  bit head_expired_now[NIQ];
+  bit head_expired_last[NIQ];
+  bit head_bad_now[NIQ];
+  bit head_bad_last[NIQ];
 
   task automatic check_heads();
     for (int q = 0; q < NIQ; q++) begin
@@ -696,7 +703,7 @@ module inq_tb;
         bit fenced;
         bit bad;
         ready = (q < NDQ) || !(m_blocked[q-NDQ] || m_xoff[q-NDQ]);
-        expired = cfg.hol_timeout != 0 && head_timer[q] >= int'(cfg.hol_timeout);
+        expired = hol_timeout_last != 0 && head_timer[q] >= int'(hol_timeout_last);
         fenced = fence_last[queues[q][0].out] || fence_last[PORT];
         bad = known_bad(queues[q][0]);
         // A head doomed in the cycle before may be waiting for its drop, which keeps it
@@ -715,9 +722,12 @@ module inq_tb;
               ));
       end
       eligible_now[q] = req.head_eligible[q] === 1'b1;
-      doomed_now[q] = req.head_valid[q] === 1'b1 && queues[q].size() > 0 && (
-          (cfg.hol_timeout != 0 && head_timer[q] >= int'(cfg.hol_timeout))
-          || fence_last[queues[q][0].out] || fence_last[PORT] || known_bad(queues[q][0]));
+      head_fenced_now[q] = queues[q].size() > 0
+          && (fence_last[queues[q][0].out] || fence_last[PORT]);
+      head_expired_now[q] = hol_timeout_last != 0 && head_timer[q] >= int'(hol_timeout_last);
+      head_bad_now[q] = queues[q].size() > 0 && known_bad(queues[q][0]);
+      doomed_now[q] = req.head_valid[q] === 1'b1 && queues[q].size() > 0
+          && (head_fenced_now[q] || head_expired_now[q] || head_bad_now[q]);
     end
   endtask
 
@@ -902,7 +912,11 @@ module inq_tb;
   endtask
 
   // A drop names its queue, and the model checks that the head may go: a grant to a fenced
-  // output, or a head fenced or timed out with no request and ineligible for two cycles.
+  // output, or a head fenced, timed out or known bad with no request and ineligible for two
+  // cycles. The head is dropped for the reason it had in the cycle before the drop, which
+  // may have gone by the drop cycle (a fence just cleared, a timeout just turned off).
+  int reason_gone_drops = 0;
+
   task automatic check_drop();
     int q;
     packet_t p;
@@ -924,9 +938,12 @@ module inq_tb;
     check(obs.in_drop_route === p.route_in && obs.in_drop_fseq === p.hdr.fseq, $sformatf(
           "dropped route %h expected %h", obs.in_drop_route, p.route_in));
     by_grant = req.grant_valid === 1'b1 && req.grant_discard === 1'b1 && int'(req.grant_q) == q;
-    fenced = fence_last[p.out] || fence_last[PORT];
-    expired = cfg.hol_timeout != 0 && head_timer[q] >= int'(cfg.hol_timeout);
-    bad = known_bad(p);
+    fenced = head_fenced_last[q];
+    expired = head_expired_last[q];
+    bad = head_bad_last[q];
+    if (!by_grant && !head_fenced_now[q] && !head_expired_now[q] && !head_bad_now[q]) begin
+      reason_gone_drops++;
+    end
     if (by_grant) begin
       expected_fence_events++;
     end else begin
@@ -978,6 +995,9 @@ module inq_tb;
       else head_timer[q] = 0;
       eligible_last[q] = eligible_now[q];
       doomed_last[q] = doomed_now[q];
+      head_fenced_last[q] = head_fenced_now[q];
+      head_expired_last[q] = head_expired_now[q];
+      head_bad_last[q] = head_bad_now[q];
     end
   endtask
 
@@ -1434,6 +1454,7 @@ module inq_tb;
     cfg.port_rst_next[PORT] = want_rst;
     fence_last = cfg.port_fence;
     cfg.port_fence = want_fence;
+    hol_timeout_last = cfg.hol_timeout;
     cfg.iso_en = cfg_iso_en;
     cfg.xoff_cells = cfg_xoff_cells;
     cfg.xon_cells = cfg_xon_cells;
@@ -3608,6 +3629,114 @@ module inq_tb;
           "fenced drop events %0d expected %0d", seen_fence_events, expected_fence_events));
   endtask
 
+  // DIRECTED: DROP REASON CHANGED BEFORE THE DROP
+  // Each trial holds one head under a fence of its output, a fence of the own port or an
+  // expired timeout, and lifts that reason after a number of cycles that the trials step
+  // through. One of them lifts it between the cycle that decides the drop and the drop itself.
+  // Every trial must either keep the packet or drop it with the event of its reason. The
+  // timeout stays off while the packet is written, so its head has expired as soon as the
+  // shortest timeout is set.
+  localparam int CLEAR_SWEEP_CYCLES = 12;
+
+  task automatic clear_race_test();
+    string kind_name[3] = '{"output fence", "own fence", "timeout"};
+    drain("before clear race");
+    rx_enable = 0;
+    grant_enable = 0;
+    abort_percent = 0;
+    bad_percent = 0;
+    word_percent = 100;
+    ready_percent = 100;
+    grant_percent = 100;
+    cfg_hol_timeout = 16'd0;
+    for (int kind = 0; kind < 3; kind++) begin
+      int gone_before;
+      int kind_drops;
+      gone_before = reason_gone_drops;
+      kind_drops  = 0;
+      for (int hold = 1; hold <= CLEAR_SWEEP_CYCLES; hold++) begin
+        int o;
+        int drops_before;
+        int stat_before;
+        int fence_before;
+        int timeout_before;
+        int queue_before;
+        int waited;
+        o = (PORT + 1 + hold % (NPORT - 1)) % NPORT;
+        drops_before = drops;
+        stat_before = stat_drops;
+        fence_before = seen_fence_events;
+        timeout_before = seen_timeout_events;
+        queue_before = seen_drop_events[o];
+        send(turns(o, 1, 0), $urandom_range(1, MAX_PLEN));
+        while (queues[o].size() == 0 || req.head_valid[o] !== 1'b1) step();
+        if (kind == 0) want_fence[o] = 1'b1;
+        if (kind == 1) want_fence[PORT] = 1'b1;
+        if (kind == 2) cfg_hol_timeout = 16'd1;
+        run(hold);
+        want_fence = '0;
+        cfg_hol_timeout = 16'd0;
+        run(10);
+
+        check(drops - drops_before == 1 - queues[o].size(), $sformatf(
+              "clear race, %s held %0d cycles: packet dropped or kept", kind_name[kind], hold));
+        check(stat_drops - stat_before == drops - drops_before, $sformatf(
+              "clear race, %s held %0d cycles: %0d drops counted for %0d",
+              kind_name[kind],
+              hold,
+              stat_drops - stat_before,
+              drops - drops_before
+              ));
+        check(
+            seen_fence_events - fence_before == (kind < 2 ? drops - drops_before : 0)
+                  && seen_timeout_events - timeout_before == (kind == 2 ? drops - drops_before : 0)
+                  && seen_drop_events[o] - queue_before == drops - drops_before,
+            $sformatf(
+            "clear race, %s held %0d cycles: %0d drops, %0d FENCED_DROP, %0d HOL_TIMEOUT",
+            kind_name[kind],
+            hold,
+            drops - drops_before,
+            seen_fence_events - fence_before,
+            seen_timeout_events - timeout_before
+            ));
+        kind_drops += drops - drops_before;
+
+        grant_enable = 1;
+        waited = 0;
+        while ((queues[o].size() > 0 || transfers.size() > 0) && waited < 1000) begin
+          step();
+          waited++;
+        end
+        grant_enable = 0;
+        check(queues[o].size() == 0, $sformatf(
+              "clear race, %s held %0d cycles: kept packet delivered", kind_name[kind], hold));
+      end
+      check(reason_gone_drops > gone_before && kind_drops > 0, $sformatf(
+            "clear race, %s: %0d drops, %0d after their reason was lifted",
+            kind_name[kind],
+            kind_drops,
+            reason_gone_drops - gone_before
+            ));
+    end
+
+    cfg_hol_timeout = 16'(DEF_HOL_TIMEOUT);
+    grant_enable = 1;
+    grant_percent = 50;
+    abort_percent = 5;
+    bad_percent = 5;
+    word_percent = 80;
+    ready_percent = 70;
+    rx_enable = 1;
+    run(2000);
+    drain("after clear race");
+    check(expected_timeout_events == seen_timeout_events, $sformatf(
+          "timeout events %0d expected %0d", seen_timeout_events, expected_timeout_events));
+    check(expected_fence_events == seen_fence_events, $sformatf(
+          "fenced drop events %0d expected %0d", seen_fence_events, expected_fence_events));
+    check(expected_stat_drops == stat_drops, $sformatf(
+          "drop counts %0d expected %0d", stat_drops, expected_stat_drops));
+  endtask
+
   // WATCHDOG
   initial begin
     repeat (WATCHDOG_CYCLES) @(posedge clk);
@@ -3643,6 +3772,7 @@ module inq_tb;
         xoff_flap_late_test();
       end
       else if (only == "drop_events") drop_events_test();
+      else if (only == "clear_race") clear_race_test();
       else fail($sformatf("unknown test %s", only));
       $display("isolation: %0d XOFF and %0d XON words", xoff_words, xon_words);
       $display("%0d passed, %0d failed", passed, failed);
