@@ -20,6 +20,12 @@ module pc_outq_chk
     input logic [15:0] hol_timeout,
     input logic [NOQ-1:0] hol_expired,
     input logic [2:0] report_need,  // drop reports waiting after this cycle
+    input logic fenced,
+    input logic [NOQ-1:0] head_bad,
+    input logic [NOQ-1:0] blocked,
+    input logic sel_discard,
+    input logic sel_hol,
+    input logic sel_fenced,
 
     // CROSSBAR AND GRANTS
     input logic beat_valid,
@@ -242,6 +248,27 @@ module pc_outq_chk
   a_timeout_off :
   assert property (hol_timeout == '0 |=> hol_expired == '0);
 
+  // DISCARD REASONS
+  // A discard leaves its queue in the cycle after its pick, with the reason of the pick cycle.
+  // A known-bad head that is not fenced raises no event, whether or not it has timed out.
+  logic fenced_last;
+  logic [NOQ-1:0] expired_last;
+  logic [NOQ-1:0] bad_last;
+
+  always_ff @(posedge clk) begin
+    fenced_last <= fenced;
+    expired_last <= hol_expired;
+    bad_last <= head_bad & ~blocked;
+  end
+
+  a_discard_has_reason :
+  assert property (deq_valid && sel_discard
+      |-> fenced_last || expired_last[deq_q] || bad_last[deq_q]);
+  a_discard_fenced_reason :
+  assert property (deq_valid && sel_discard |-> sel_fenced == fenced_last);
+  a_discard_timeout_reason :
+  assert property (deq_valid && sel_discard |-> sel_hol == (!fenced_last && !bad_last[deq_q]));
+
   // ALLOCATOR
   a_free_cells :
   assert property (free_valid |-> free_cells != '0 && free_cells <= pkt_cells_t'(MAX_PKT_CELLS));
@@ -279,6 +306,12 @@ bind pc_outq pc_outq_chk u_pc_outq_chk (
     .hol_timeout     (cfg.hol_timeout),
     .hol_expired     (hol_expired),
     .report_need     (u_purge.report_need),
+    .fenced          (fenced),
+    .head_bad        (head_bad),
+    .blocked         (blocked),
+    .sel_discard     (u_dequeue.sel_discard),
+    .sel_hol         (u_dequeue.sel_hol),
+    .sel_fenced      (u_dequeue.sel_fenced),
     .beat_valid      (beat.valid),
     .beat_sop        (beat.sop),
     .beat_eop        (beat.eop),
