@@ -1509,13 +1509,21 @@ While ``PORT_CTRL.FENCE`` of port p is set:
 
 Transfers that were running when the fence was set complete. Every discard
 is counted and reported as ``FENCED_DROP``. A packet that a fenced receiver
-refuses is counted in ``RX_DISCARDS`` and raises no event. When the fence is cleared,
-normal operation resumes in the next cycle without a link restart.
+refuses is counted in ``RX_DISCARDS`` and raises no event. Clearing the
+fence needs no link restart.
 
-The input queues take a fence, of their own port or of an output, from the
-cycle after it is set, because their head and header outputs come from
-flops. A header whose response falls in the first fenced cycle of its own
-port is still accepted, and its packet is discarded at its queue head.
+The cycles below are counted from the register. A fence is set in the first
+cycle in which ``PORT_CTRL.FENCE`` holds 1, and it is cleared in cycle C, the
+first cycle in which it holds 0 again. A software write changes the bit at
+the edge that ends the second access cycle of its APB transfer, so either
+cycle is the one after that access cycle. A drop decided before a unit takes
+the clear may still be made and reported after C.
+
+The input queues take a fence, of their own port or of an output, and its
+clear a cycle late, from the cycle after it is set or cleared, because their
+head and header outputs come from flops. A header whose response falls in
+the first fenced cycle of its own port is still accepted, and its packet is
+discarded at its queue head.
 
 A head whose request is in the allocator is never discarded at once. The
 allocator marks a queue busy (``head_busy``) from the cycle after it picks
@@ -1524,17 +1532,38 @@ head without a transfer only in the cycle after one in which the head was
 not busy, not dequeued and shown ineligible, as it was in the cycle before,
 and only if the head is still ineligible. The allocator cannot pick the head
 in either cycle, so no grant can name it. The drop is reported for the reason
-that the head had in the cycle before the drop. A head dropped in the cycle
-after its fence is cleared therefore still raises ``FENCED_DROP``, and one
-dropped in the cycle after ``HOL_TIMEOUT`` is set to 0 or raised still raises
-``HOL_TIMEOUT``. If output p is fenced
-after the allocator has taken a request for it, the allocator sends the
-grant to the input with the discard flag (``grant_discard``), from the cycle
-after the fence is set. The input drops the packet as a fenced discard,
-output p sees no grant, and the packet's cells are taken back out of the
-allowance count of their output queue in the same cycle. A grant into an
-output that was in reset or not ready in the cycle before is withdrawn
-instead, and the packet waits at its head.
+that the head had in the cycle before the drop. A head dropped in cycle C + 1
+therefore still raises ``FENCED_DROP``. This is the last cycle in which an
+input drops a packet for a cleared fence, whether the fence was of its own
+port or of the head's output. A head dropped in the cycle after
+``HOL_TIMEOUT`` is set to 0 or raised still raises ``HOL_TIMEOUT``. If output
+p is fenced after the allocator has taken a request for it, the allocator
+sends the grant to the input with the discard flag (``grant_discard``), from
+the cycle after the fence is set up to cycle C. The input drops the packet as
+a fenced discard, output p sees no grant, and the packet's cells are taken
+back out of the allowance count of their output queue in the same cycle. A
+grant into an output that was in reset or not ready in the cycle before is
+withdrawn instead, and the packet waits at its head.
+
+The output queues of port p read the register itself, so they take a fence
+and its clear with no lag and act on it in exactly the cycles in which
+``PORT_CTRL.FENCE`` holds 1. In those cycles no head is picked to be sent,
+and a head picked to be sent in the cycle before the fence is set is not
+dequeued, so no packet leaves its queue to be sent while the fence holds. A
+packet dequeued before then is still sent. Each head whose packet has fully
+arrived is picked for a fenced discard in turn, and a head that is still
+arriving waits for its end. From cycle C on, heads are picked to be sent
+again and none is picked for the fence.
+
+A head picked for a fenced discard is dropped in the next cycle, even if that
+is cycle C, and still raises ``FENCED_DROP``. Its discard starts in the cycle
+after the drop, or once the buffer's reader is free if it is still reading or
+discarding a packet ahead (see Discard cost). The drop is counted in
+``OUT_DROPS`` and reported in the cycle after its discard starts, one cycle
+later for each drop report that waits ahead of it. At an output with nothing
+ahead, a drop is therefore reported in the third cycle after its pick. A head
+picked in the last fenced cycle is then dropped in cycle C and reported in
+cycle C + 2.
 
 Buffer flush at an input
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1676,6 +1705,14 @@ state at its start together with the bypasses named here.
    * - Output head that can start, and its head-of-queue timeout
      - The start wins. The packet leaves its queue and the timer restarts
        for the next head.
+   * - Known-bad head whose head-of-queue timer has run out, with no fence
+     - At an input the drop raises ``HOL_TIMEOUT``. At an output it raises
+       no event, as for any known-bad head, unless the head waits in an SAQ
+       blocked by its marker. There a known-bad head is kept until the SAQ
+       is unblocked, so the timeout drops it and raises ``HOL_TIMEOUT``.
+       Both sides take the reasons of the cycle before the drop. A fence
+       that applies to the head wins over both, and the drop then raises
+       ``FENCED_DROP``.
    * - Head-of-queue timeout or fence of an input head whose request is in
        the allocator
      - The head stops being eligible and stays until the request resolves.
