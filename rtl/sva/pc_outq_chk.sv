@@ -20,7 +20,7 @@ module pc_outq_chk
     input logic [15:0] hol_timeout,
     input logic [NOQ-1:0] hol_expired,
     input logic [2:0] report_need,  // drop reports waiting after this cycle
-    input logic fenced,
+    input logic fenced,  // PORT_CTRL.FENCE itself
     input logic [NOQ-1:0] head_bad,
     input logic [NOQ-1:0] blocked,
     input logic sel_discard,
@@ -268,6 +268,10 @@ module pc_outq_chk
   assert property (deq_valid && sel_discard |-> sel_fenced == fenced_last);
   a_discard_timeout_reason :
   assert property (deq_valid && sel_discard |-> sel_hol == (!fenced_last && !bad_last[deq_q]));
+  // The fence applies in the cycles in which the register holds it, with no lag, so no packet
+  // leaves its queue to be sent in one of them.
+  a_fenced_no_send :
+  assert property (deq_valid && !sel_discard |-> !fenced);
 
   // ALLOCATOR
   a_free_cells :
@@ -306,7 +310,7 @@ bind pc_outq pc_outq_chk u_pc_outq_chk (
     .hol_timeout     (cfg.hol_timeout),
     .hol_expired     (hol_expired),
     .report_need     (u_purge.report_need),
-    .fenced          (fenced),
+    .fenced          (cfg.port_fence[PORT]),
     .head_bad        (head_bad),
     .blocked         (blocked),
     .sel_discard     (u_dequeue.sel_discard),
