@@ -1074,7 +1074,8 @@ Unit rows
      - Each head is either kept and then delivered, or dropped, counted in ``in_drop`` and
        reported by one ``FENCED_DROP`` or ``HOL_TIMEOUT`` event naming its queue. For each
        reason at least one drop falls in the cycle after the reason was lifted, and it still
-       gives the event of that reason.
+       gives the event of that reason. The model takes a drop's reason from two cycles before
+       it, so a fenced drop any later fails.
      - pass
    * - ``unit-outq``, ``unit-outq-s2``
      - ``pc_outq`` on seeds 1 and 2: idle latency, random traffic with backpressure, room limits,
@@ -1153,6 +1154,17 @@ Unit rows
        and the port is then fenced
      - All six are dropped at the fence, each drop report is counted, and each gives one
        ``FENCED_DROP`` event naming its queue
+     - pass
+   * - ``unit-outq-fence-clear``
+     - One 32-word packet at a time at an idle output. A written head held by the credit room
+       meets fences of 1 to 3 cycles. A written head is let go by the room 0 to 4 cycles before
+       a fence, and a packet granted just before a fence sees it cleared 8 to 32 cycles later,
+       one trial each.
+     - A held head is reported three cycles after the first fenced cycle. The head picked to be
+       sent in the cycle before a fence is dropped, and ``a_fenced_no_send`` holds. In the
+       clear sweep every trial up to some fence length sends the packet and every longer one
+       drops it in the same cycle, the first of them reported two cycles after the clear. Each
+       report is counted and gives ``FENCED_DROP`` in its cycle.
      - pass
    * - ``unit-outq-drop-pair``
      - ``HOL_TIMEOUT`` at 3, 1- and 32-word packets at a high rate, a partner that frees one

@@ -2835,6 +2835,167 @@ module outq_tb;
     drain("fenced discards");
   endtask
 
+  // DIRECTED: FENCE TIMING
+  // The output queues act on the fence in the cycles in which the register holds it. A head
+  // picked for a fenced discard is dropped in the next cycle and, at an idle output, reported
+  // in the third cycle after its pick, so one picked in the last fenced cycle is reported two
+  // cycles after the clear. Cycles are counted as the monitors below see them.
+  localparam int FENCE_PICK_REPORT = 3;  // pick to drop report at an idle output
+  localparam int FENCE_CLEAR_REPORT = 2;  // clear to the report of a pick just before it
+
+  int fence_set_cycle = -1;  // first cycle of the last fence
+  int fence_clear_cycle = -1;  // first cycle after it
+  int grant_cycle = -1;
+  int counted_cycle = -1;
+  int fence_event_cycle = -1;
+  bit fence_was = 1'b0;
+
+  always @(posedge clk) begin
+    if (cfg.port_fence[PORT] && !fence_was) fence_set_cycle = cycle;
+    if (!cfg.port_fence[PORT] && fence_was) fence_clear_cycle = cycle;
+    fence_was = cfg.port_fence[PORT];
+    if (room.grant_valid) grant_cycle = cycle;
+    if (stat.out_drop) counted_cycle = cycle;
+    if (drop_err.ev.valid && drop_err.ev.code == ERR_FENCED_DROP) fence_event_cycle = cycle;
+  end
+
+  task automatic fence_pulse(input int hold);
+    @(posedge clk);
+    cfg.port_fence[PORT] <= 1'b1;
+    repeat (hold) @(posedge clk);
+    cfg.port_fence[PORT] <= 1'b0;
+  endtask
+
+  function automatic void fence_report_check(input int seq, input string trial);
+    check(counted_cycle == report_cycle[seq] && fence_event_cycle == report_cycle[seq], $sformatf(
+          "%s: drop counted in cycle %0d, FENCED_DROP in %0d, report in %0d",
+          trial,
+          counted_cycle,
+          fence_event_cycle,
+          report_cycle[seq]
+          ));
+  endfunction
+
+  task automatic test_fence_clear();
+    localparam int SWEEP_FIRST = 8;
+    localparam int SWEEP_LAST = 32;
+    int kept_last = -1;
+    int dropped_first = -1;
+    int report_after_grant = -1;
+    int lead_sent = 0;
+    int lead_dropped = 0;
+    $display("cycle %0d: fence timing", cycle);
+    gap_rate = 0;
+    beat_wait_lo = 0;
+    beat_wait_hi = 0;
+    credit_rate = 100;
+    ready_rate = 100;
+    expect_fence = 1'b1;
+
+    // Fences of one to three cycles on a written head held by the credit room. The head is
+    // picked in the first fenced cycle whatever the length.
+    credit_cap = 0;
+    for (int hold = 1; hold <= 3; hold++) begin
+      int seq;
+      string trial;
+      trial = $sformatf("fence of %0d cycles on a held head", hold);
+      grant_now(FLOW_H, 32, 1);
+      seq = last_grant;
+      packets[seq].may_drop = 1'b1;
+      wait_cycles(40);
+      fence_pulse(hold);
+      wait_cycles(20);
+      check(reported.exists(seq), {trial, ": not dropped"});
+      if (reported.exists(seq)) begin
+        check(report_cycle[seq] == fence_set_cycle + FENCE_PICK_REPORT, $sformatf(
+              "%s: fenced from cycle %0d, reported in cycle %0d",
+              trial,
+              fence_set_cycle,
+              report_cycle[seq]
+              ));
+        fence_report_check(seq, trial);
+      end
+    end
+    credit_cap = (1 << CRED_W) - 1;
+    wait_cycles(60);
+
+    // A written head is let go by the credit room a few cycles before a long fence, so that one
+    // trial picks it to be sent in the cycle before the fence. That one must be dropped, since
+    // no packet leaves its queue to be sent while the fence holds (a_fenced_no_send).
+    for (int lead = 0; lead <= 4; lead++) begin
+      int seq;
+      credit_cap = 0;
+      grant_now(FLOW_H, 32, 3);
+      seq = last_grant;
+      packets[seq].may_drop = 1'b1;
+      wait_cycles(40);
+      @(posedge clk);
+      credit_cap = (1 << CRED_W) - 1;
+      repeat (lead) @(posedge clk);
+      fence_pulse(10);
+      wait_cycles(60);
+      if (reported.exists(seq)) begin
+        lead_dropped++;
+        fence_report_check(seq, $sformatf("fence %0d cycles after the room", lead));
+      end else begin
+        lead_sent++;
+        check(!packets.exists(seq), $sformatf(
+              "fence %0d cycles after the room: packet neither dropped nor delivered", lead));
+      end
+    end
+    check(lead_dropped > 0 && lead_sent > 0, $sformatf(
+          "room ahead of the fence: %0d packets sent, %0d dropped", lead_sent, lead_dropped));
+
+    // A packet granted just before the fence, whose fence is cleared a cycle later in each trial,
+    // so that the clear passes the cycle in which its written head is picked. The trials up to
+    // that cycle send the packet, and the rest drop it with a report in the same cycle.
+    for (int hold = SWEEP_FIRST; hold <= SWEEP_LAST; hold++) begin
+      int seq;
+      string trial;
+      trial = $sformatf("fence of %0d cycles after the grant", hold);
+      grant_now(FLOW_H, 32, 2);
+      seq = last_grant;
+      packets[seq].may_drop = 1'b1;
+      fence_pulse(hold);
+      wait_cycles(60);
+      if (reported.exists(seq)) begin
+        if (dropped_first < 0) begin
+          dropped_first = hold;
+          report_after_grant = report_cycle[seq] - grant_cycle;
+          check(report_cycle[seq] == fence_clear_cycle + FENCE_CLEAR_REPORT, $sformatf(
+                "%s, the first to drop: cleared in cycle %0d, reported in cycle %0d",
+                trial,
+                fence_clear_cycle,
+                report_cycle[seq]
+                ));
+        end
+        check(report_cycle[seq] - grant_cycle == report_after_grant, $sformatf(
+              "%s: reported %0d cycles after the grant, the first drop %0d",
+              trial,
+              report_cycle[seq] - grant_cycle,
+              report_after_grant
+              ));
+        fence_report_check(seq, trial);
+      end else begin
+        kept_last = hold;
+        check(!packets.exists(seq), {trial, ": packet neither dropped nor delivered"});
+      end
+    end
+    $display("fence timing: sent up to a fence of %0d cycles, dropped from %0d", kept_last,
+             dropped_first);
+    check(kept_last >= SWEEP_FIRST && dropped_first == kept_last + 1,
+          "fence timing: no single fence length parts the sent packets from the dropped ones");
+
+    expect_fence = 1'b0;
+    fence_events_match("fence timing");
+    credit_rate = 30;
+    ready_rate = 80;
+    gap_rate = 20;
+    beat_wait_lo = 3;
+    beat_wait_hi = 6;
+    drain("fence timing");
+  endtask
+
   // RANDOM: TWO DROPS IN ONE CYCLE
   // A head-of-queue timeout of 3 cycles, short and long packets at a high rate, a partner that
   // frees one cell every 4 to 10 cycles of a buffer of 8 to 24 cells, and link Xoffs every few
@@ -2969,6 +3130,7 @@ module outq_tb;
         "ovf_restart_full": test_ovf_restart_full();
         "ovf_move_release": test_ovf_move_release();
         "fence_drop": test_fence_drop();
+        "fence_clear": test_fence_clear();
         "drop_pair": test_drop_pair();
         "ovf_repair_source": begin
           test_ovf_repair_source(1);
