@@ -93,7 +93,9 @@ The endnode implements both sides of the link layer as the specification gives t
 - A 128-word replay buffer with go-back-N on NAK and on ACK timeout, CHARGE before every replay
   and while it waits for credits, and a retrain request after four replays without progress.
 - Credits with the cumulative charge in START, CREDIT words and ACKs with a credit field, each
-  credit limit at most once per 16 cycles.
+  credit limit at most once per 16 cycles. A scenario can slow the endnode's buffer to one cell
+  freed per period, and the limit then runs the window ahead of the cells freed instead of the
+  cells received.
 - XOFF and XON honoured by prefix. A new packet whose route matches a prefix in Xoff is not
   started, and an Xoff entry ages out after three refresh periods. Replays are never held.
 - One injection queue per destination, served round robin.

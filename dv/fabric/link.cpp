@@ -323,6 +323,7 @@ void Endnode::restart_session(uint64_t cycle) {
   xoff_.clear();
   rx.restart();
   received_ = 0;
+  freed_ = 0;
   limit_ = 0;
   sent_limit_ = 0;
   credit_owed_ = true;
@@ -469,9 +470,13 @@ bool Endnode::xoff_holds(uint32_t route, uint64_t cycle) {
   return false;
 }
 
-uint16_t Endnode::advertised_limit() {
+uint16_t Endnode::advertised_limit(uint64_t cycle) {
+  if (drain_period <= 0)
+    freed_ = received_;
+  else if (cycle % uint64_t(drain_period) == 0 && cred_diff(received_, freed_) > 0)
+    freed_++;
   if (!freeze_credit) {
-    uint16_t target = uint16_t(received_ + config_.window);
+    uint16_t target = uint16_t(freed_ + config_.window);
     if (cred_diff(target, limit_) > 0) limit_ = target;
   }
   return limit_;
@@ -570,7 +575,7 @@ Word Endnode::transmit(uint64_t cycle) {
     count.ack_timeouts++;
     go_back(0, cycle, true);
   }
-  uint16_t limit = advertised_limit();
+  uint16_t limit = advertised_limit(cycle);
 
   // CONTROL WORDS
   if (!scripted_.empty()) {

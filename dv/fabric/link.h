@@ -159,6 +159,7 @@ class Endnode {
   uint16_t charge() const { return charge_; }
 
   bool freeze_credit = false;  // stop raising the advertised limit
+  int drain_period = 0;        // free one received cell per period, the window counted from the cells freed
   bool hold_acks = false;      // owed ACKs wait, NAKs still go
   std::function<void(int node, const RxPacket&, uint64_t cycle)> on_delivery;
 
@@ -200,7 +201,7 @@ class Endnode {
   bool xoff_holds(uint32_t route, uint64_t cycle);
   bool start_packet(Word& w, uint64_t cycle);
   Word packet_word();
-  uint16_t advertised_limit();
+  uint16_t advertised_limit(uint64_t cycle);
 
   Model* model_;
   EndnodeConfig config_;
@@ -240,6 +241,7 @@ class Endnode {
 
   // receive credits and control word timing
   uint16_t received_ = 0;
+  uint16_t freed_ = 0;
   uint16_t limit_ = 0;
   uint16_t sent_limit_ = 0;
   bool credit_owed_ = false;
