@@ -917,6 +917,27 @@ Fabric rows
      - Every link comes up again after each pulse, no checker fires, and the 1,500 packets
        created after the pulses are delivered.
      - pass
+   * - ``fabric-credit-room``
+     - ``single``, seed 2. ``IN_XOFF`` at 511, so input SAQs come only from internal XOFFs,
+       ``OUT_XOFF`` at 1 to 4 and ``OUT_XON`` at 0. Every endnode sends at 40% to 90% of the
+       link rate, packets of 1 to 32 words, half of them to two sinks that free one cell every 4
+       to 10 cycles, in three rounds of 1,500 cycles. The DQs for the sinks fill the input
+       buffers. The other six endnodes hold an XOFF for 0/1 for 200 to 1,500 cycles at a time
+       with 50 to 350 cycles between, so the inputs hold SAQs for their outputs, which drain
+       while headers commit. ``ERR_CAP`` is read and cleared throughout.
+     - A port advertises limits set by its free cells while it holds two input SAQs. Every
+       START on ``rx_data_i`` is within the highest limit that its port had sent before it. No
+       NAK goes out without the busy bit, and ``ERR_CAP`` never holds ``CREDIT``. The switch
+       replays nothing, and every endnode replay follows a busy NAK. Busy NAKs of the SAQ bound
+       are expected, because no XOFF goes upstream below 511 cells. ``IRQ_STATUS.ERROR`` is set
+       exactly when ``ERRORS`` counts events, and every packet is delivered after the
+       congestion.
+     - pass
+   * - ``fabric-credit-room-s1``, ``-s3``, ``-s20``, ``-s27``, ``-s42``, ``-s44``, ``-s49``,
+       ``-s53``, ``-s54``, ``-s57``, ``-s58``
+     - As ``fabric-credit-room`` with seeds 1, 3, 20, 27, 42, 44, 49, 53, 54, 57 and 58
+     - As ``fabric-credit-room``
+     - pass
    * - ``fabric-selftest``
      - The self test (Self test)
      - Every stream and link run as listed there

@@ -57,4 +57,7 @@ void fence_clear_race(Fabric& f, Checks& checks, const Options& o);
 void retrain_idle(Fabric& f, Checks& checks, const Options& o);
 void reset_pulse(Fabric& f, Checks& checks, const Options& o);
 
+// CREDIT CASES
+void credit_room(Fabric& f, Checks& checks, const Options& o);
+
 }  // namespace pc
