@@ -60,5 +60,7 @@ void reset_pulse(Fabric& f, Checks& checks, const Options& o);
 // RECEIVER ACK AND NAK
 void nak_advance(Fabric& f, Checks& checks, const Options& o);
 void nak_advance_random(Fabric& f, Checks& checks, const Options& o);
+// CREDIT CASES
+void credit_room(Fabric& f, Checks& checks, const Options& o);
 
 }  // namespace pc
