@@ -74,12 +74,14 @@ export NUM_CORES ?= 4
 # At 40% the input buffer's core is 2.2 mm wide and its clock tree 14 levels deep, up to
 # 2.4 ns late at the slow corner. Every input that reaches a register directly then needs
 # about 2 ns of hold delay, which pushed the enqueue paths past the clock. A smaller core and
-# wider sink clusters shorten the tree.
+# wider sink clusters shorten the tree. With repair aimed 0.2 ns above zero, the hold delay
+# later put on the write row's path into the data macros left it 0.31 ns short at the slow
+# corner, so setup repair aims 0.4 ns above zero.
 ifeq ($(DESIGN_NICKNAME),pc_cbuf_in)
 export CORE_UTILIZATION = 55
 export CTS_CLUSTER_SIZE = 30
 export CTS_CLUSTER_DIAMETER = 150
-export SETUP_SLACK_MARGIN = 0.2
+export SETUP_SLACK_MARGIN = 0.4
 endif
 
 # The output buffer met the clock after global routing and lost 0.48 ns to the detours of
