@@ -19,6 +19,7 @@ VerilatedContext* context_of(const Options& o);
 // REPORT
 int saqs_in_use(uint32_t status);
 void report(Fabric& f, Checks& checks, uint64_t start, uint64_t end, bool counters_exact);
+void clear_counts(Fabric& f);  // ERR_CAP, IRQ_STATUS and the drop, error and timeout counts of switch 0
 
 // SCENARIOS
 void line_rate(Fabric& f, Checks& checks, const Options& o);

@@ -119,6 +119,8 @@ struct XoffGapMonitor {
   }
 };
 
+}  // namespace
+
 void clear_counts(Fabric& f) {
   f.apb_write(0, PC_SW_ERR_CAP, PC_SW_ERR_CAP_VALID);
   f.apb_write(0, PC_SW_IRQ_STATUS, 0xFFFFFFFFu);
@@ -129,8 +131,6 @@ void clear_counts(Fabric& f) {
     f.apb_write(0, PC_SW_HOL_TIMEOUTS(p), 0);
   }
 }
-
-}  // namespace
 
 // XOFF RESEND GAP
 // Input SAQ thresholds one cell apart, a sink that takes its credit once per 14
