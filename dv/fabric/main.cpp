@@ -905,7 +905,8 @@ void usage() {
          "  pointer-error hol-timeout hol-timeout-xoff cam-parity one-queue\n  shared-route-drop saq-threshold xoff-cam-full "
          "xoff-ovf-match nested-prefix release-race null-after-header\n  port-reset-markers xoff-age fence xoff-round-trip\n  xoff-round-trip-queued\n"
          "  retrain-limit down-init down-error retrain-ack cut-resume cut-restart resume-discard\n"
-         "  xoff-gap out-fence-drop out-hol-report fence-clear-race retrain-idle\n  reset-pulse\n");
+         "  xoff-gap out-fence-drop out-hol-report fence-clear-race retrain-idle\n  reset-pulse\n"
+         "  fence-clear-drop out-fence-clear-drop\n");
 }
 
 }  // namespace pc
@@ -1046,6 +1047,10 @@ int main(int argc, char** argv) {
       retrain_idle(f, checks, o);
     else if (o.scenario == "reset-pulse")
       reset_pulse(f, checks, o);
+    else if (o.scenario == "fence-clear-drop")
+      fence_clear_drop(f, checks, o, false);
+    else if (o.scenario == "out-fence-clear-drop")
+      fence_clear_drop(f, checks, o, true);
     else {
       usage();
       return 2;

@@ -58,4 +58,7 @@ void fence_clear_race(Fabric& f, Checks& checks, const Options& o);
 void retrain_idle(Fabric& f, Checks& checks, const Options& o);
 void reset_pulse(Fabric& f, Checks& checks, const Options& o);
 
+// FENCE CLEARED AROUND A DROP
+void fence_clear_drop(Fabric& f, Checks& checks, const Options& o, bool output);
+
 }  // namespace pc
