@@ -859,6 +859,24 @@ Fabric rows
        within 4 cycles and is the port's one event, ``SEQ_GAP``. The next packet of the
        endnode is delivered.
      - pass
+   * - ``fabric-fence-clear-drop``
+     - ``single``, port 5, seed 1. In each trial one 32-word packet from endnode 5 crosses the
+       idle switch, and ``PORT_CTRL.FENCE`` of port 5 is 1 from cycle S + f to S + c - 1, where
+       S is the cycle of its START on ``rx_data_i``. f is 3, 5, 6 and 7, and c runs from 24 to
+       52 for each. Then 500 packets of uniform traffic.
+     - Each write takes effect at its planned edge. Each packet is delivered with no error
+       event, or discarded once, counted in ``IN_DROPS`` and ``ERRORS`` of port 5, captured as
+       ``FENCED_DROP`` of the input queues with its DQ as the address, and shown in
+       ``IRQ_STATUS.ERROR`` and ``irq_o``. The sweep sees both outcomes, and the model checks
+       stay on throughout.
+     - pass
+   * - ``fabric-out-fence-clear-drop``
+     - As ``fabric-fence-clear-drop``, with the packet sent to port 5 from a random other
+       endnode and the fence on port 5 as its output. f is 3, 6, 9 and 12, so the fence meets
+       the packet at its input head, at its grant and in the output queues.
+     - As ``fabric-fence-clear-drop``. A discard at the output is counted in ``OUT_DROPS`` and
+       ``ERRORS`` of port 5 and captured as ``FENCED_DROP`` of the output queues with address 0.
+     - pass
    * - ``fabric-xoff-gap``
      - ``single``, port 5, seed 1. One endnode sends to the endnode on port 5 at full load and
        hears the switch 1 to 14 cycles after it sends. The sink takes its credit once per 14 to
