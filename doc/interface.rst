@@ -359,7 +359,9 @@ packet, skipping a duplicate, or discarding after an error.
 An ACK carrying E acknowledges every packet before E. ACKs are cumulative,
 so several owed ACKs go out as one. A NAK carrying E also acknowledges every
 packet before E and asks the sender to resend from E. When both are owed,
-the NAK goes first and the ACK is dropped.
+the NAK goes first and the ACK is dropped. A good END that moves E while
+the NAK goes out leaves the ACK of the new E owed (see Simultaneous
+requests).
 
 A packet whose trailer is marked bad has been cut through, so it is still
 passed on inside the switch. It is dropped at the first queue head (input or
@@ -530,6 +532,11 @@ on ``tx_data_o`` at most 4 cycles after that word was on ``rx_data_i``
 after the previous NAK if that is later. A NAK for a refused header follows
 the answer of the input queues and comes later.
 
+An ACK owed for a received word goes out on ``tx_data_o`` at most 4 cycles
+after that word was on ``rx_data_i``, or 16 cycles after the previous ACK if
+that is later. A NAK on ``tx_data_o`` in that cycle or the cycle before adds
+one cycle. An ACK that is dropped beside an owed NAK goes out as that NAK.
+
 Line rate
 ~~~~~~~~~
 
@@ -620,13 +627,16 @@ Receiver:
 - CHARGE that arrives inside a packet closes that packet as a framing error
   (its END was lost).
 - The receiver advertises L = max(L, R + min(``CREDIT_WINDOW``, A')), where
-  A is the number of input buffer cells that hold no data, are not committed
-  to an accepted packet and are not reserved for a SAQ, and A' is the figure
-  that flow control is shown (``avail_cells``). A' equals A, except in the
-  second cycle of an input SAQ allocation (see Allocation), where it is
-  A - 40, or 0 if A is smaller. L never decreases. A and A' are registered,
-  so freed cells raise L one cycle later. The cells of a header leave A and
-  A' in the cycle after the header, the same cycle in which R moves.
+  A is the number of input buffer cells that are in the buffer's free list,
+  are not committed to an accepted packet and are not reserved for a SAQ, and
+  A' is the figure that flow control is shown (``avail_cells``). A' equals A,
+  except in the second cycle of an input SAQ allocation (see Allocation),
+  where it is A - 40, or 0 if A is smaller. L never decreases. A cell that the
+  buffer has read out, or passed over in a discard, is freed a few cycles
+  later, in the cycle in which the buffer returns it to its free list. A and
+  A' are registered, so freed cells raise L one cycle later. The cells of a
+  header leave A and A' in the cycle after the header, the same cycle in which
+  R moves.
 - CREDIT is sent when L moves, when the link comes up, and whenever
   ``REFRESH`` cycles have passed since the last credit limit went out, within
   the rate limit. It carries L as it stands in the cycle the transmitter
@@ -1509,13 +1519,21 @@ While ``PORT_CTRL.FENCE`` of port p is set:
 
 Transfers that were running when the fence was set complete. Every discard
 is counted and reported as ``FENCED_DROP``. A packet that a fenced receiver
-refuses is counted in ``RX_DISCARDS`` and raises no event. When the fence is cleared,
-normal operation resumes in the next cycle without a link restart.
+refuses is counted in ``RX_DISCARDS`` and raises no event. Clearing the
+fence needs no link restart.
 
-The input queues take a fence, of their own port or of an output, from the
-cycle after it is set, because their head and header outputs come from
-flops. A header whose response falls in the first fenced cycle of its own
-port is still accepted, and its packet is discarded at its queue head.
+The cycles below are counted from the register. A fence is set in the first
+cycle in which ``PORT_CTRL.FENCE`` holds 1, and it is cleared in cycle C, the
+first cycle in which it holds 0 again. A software write changes the bit at
+the edge that ends the second access cycle of its APB transfer, so either
+cycle is the one after that access cycle. A drop decided before a unit takes
+the clear may still be made and reported after C.
+
+The input queues take a fence, of their own port or of an output, and its
+clear a cycle late, from the cycle after it is set or cleared, because their
+head and header outputs come from flops. A header whose response falls in
+the first fenced cycle of its own port is still accepted, and its packet is
+discarded at its queue head.
 
 A head whose request is in the allocator is never discarded at once. The
 allocator marks a queue busy (``head_busy``) from the cycle after it picks
@@ -1523,14 +1541,39 @@ the queue's head until the cycle of its grant or refusal. An input drops a
 head without a transfer only in the cycle after one in which the head was
 not busy, not dequeued and shown ineligible, as it was in the cycle before,
 and only if the head is still ineligible. The allocator cannot pick the head
-in either cycle, so no grant can name it. If output p is fenced
-after the allocator has taken a request for it, the allocator sends the
-grant to the input with the discard flag (``grant_discard``), from the cycle
-after the fence is set. The input drops the packet as a fenced discard,
-output p sees no grant, and the packet's cells are taken back out of the
-allowance count of their output queue in the same cycle. A grant into an
-output that was in reset or not ready in the cycle before is withdrawn
-instead, and the packet waits at its head.
+in either cycle, so no grant can name it. The drop is reported for the reason
+that the head had in the cycle before the drop. A head dropped in cycle C + 1
+therefore still raises ``FENCED_DROP``. This is the last cycle in which an
+input drops a packet for a cleared fence, whether the fence was of its own
+port or of the head's output. A head dropped in the cycle after
+``HOL_TIMEOUT`` is set to 0 or raised still raises ``HOL_TIMEOUT``. If output
+p is fenced after the allocator has taken a request for it, the allocator
+sends the grant to the input with the discard flag (``grant_discard``), from
+the cycle after the fence is set up to cycle C. The input drops the packet as
+a fenced discard, output p sees no grant, and the packet's cells are taken
+back out of the allowance count of their output queue in the same cycle. A
+grant into an output that was in reset or not ready in the cycle before is
+withdrawn instead, and the packet waits at its head.
+
+The output queues of port p read the register itself, so they take a fence
+and its clear with no lag and act on it in exactly the cycles in which
+``PORT_CTRL.FENCE`` holds 1. In those cycles no head is picked to be sent,
+and a head picked to be sent in the cycle before the fence is set is not
+dequeued, so no packet leaves its queue to be sent while the fence holds. A
+packet dequeued before then is still sent. Each head whose packet has fully
+arrived is picked for a fenced discard in turn, and a head that is still
+arriving waits for its end. From cycle C on, heads are picked to be sent
+again and none is picked for the fence.
+
+A head picked for a fenced discard is dropped in the next cycle, even if that
+is cycle C, and still raises ``FENCED_DROP``. Its discard starts in the cycle
+after the drop, or once the buffer's reader is free if it is still reading or
+discarding a packet ahead (see Discard cost). The drop is counted in
+``OUT_DROPS`` and reported in the cycle after its discard starts, one cycle
+later for each drop report that waits ahead of it. At an output with nothing
+ahead, a drop is therefore reported in the third cycle after its pick. A head
+picked in the last fenced cycle is then dropped in cycle C and reported in
+cycle C + 2.
 
 Buffer flush at an input
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1672,6 +1715,14 @@ state at its start together with the bypasses named here.
    * - Output head that can start, and its head-of-queue timeout
      - The start wins. The packet leaves its queue and the timer restarts
        for the next head.
+   * - Known-bad head whose head-of-queue timer has run out, with no fence
+     - At an input the drop raises ``HOL_TIMEOUT``. At an output it raises
+       no event, as for any known-bad head, unless the head waits in an SAQ
+       blocked by its marker. There a known-bad head is kept until the SAQ
+       is unblocked, so the timeout drops it and raises ``HOL_TIMEOUT``.
+       Both sides take the reasons of the cycle before the drop. A fence
+       that applies to the head wins over both, and the drop then raises
+       ``FENCED_DROP``.
    * - Head-of-queue timeout or fence of an input head whose request is in
        the allocator
      - The head stops being eligible and stays until the request resolves.
@@ -1718,12 +1769,21 @@ state at its start together with the bypasses named here.
    * - ACK and NAK owed
      - The NAK goes, the ACK is dropped (the NAK acknowledges the same
        packets).
-   * - A new ACK or NAK reason in the cycle the owed word goes out, or in the
-       next cycle
-     - The transmitter reports the word a cycle later with the sequence (and
-       the busy bit) it carried. The receiver drops the request only if
-       these still equal what it owes, so one more word is sent within the
-       rate limit otherwise.
+   * - A new ACK or NAK reason in the cycle in which the transmitter chooses
+       the owed word, or in the next cycle. A received word gives its reason
+       in these cycles when it was on ``rx_data_i`` 3 or 2 cycles before the
+       owed word is on ``tx_data_o``.
+     - The transmitter reports the word in the next cycle with the sequence
+       and busy bit it carried. A reason in the choosing cycle is served by
+       the word if the word carried its value. A good END is not served,
+       because the word took E before the END moved it, and neither is a
+       NAK reason with the other busy bit. A reason in the next cycle is
+       never served. Each reason that is not served owes its ACK or NAK
+       again, within the rate limits.
+   * - An owed NAK goes out while a good END moves E
+     - The NAK carries the older E, and the ACK of the new E is owed as
+       above. The report ends the owed NAK whatever E it carried, unless a
+       NAK reason that the NAK did not serve came.
    * - CHARGE or START sets R in the cycle the transmitter takes a CREDIT
      - The CREDIT carries L computed before the change. The next CREDIT
        carries the new L.

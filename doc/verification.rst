@@ -933,6 +933,30 @@ Fabric rows
      - Every link comes up again after each pulse, no checker fires, and the 1,500 packets
        created after the pulses are delivered.
      - pass
+   * - ``fabric-nak-advance``
+     - ``single``, port 5, seed 1, with the PHY of the port at 9 cycles to the switch and 10
+       back. Four packets from the endnode on the port bring E to 4. The endnode then sends
+       START 4 and END 4, seven IDLE words, START 4 and END 4 again, one IDLE word and a
+       4-word packet, so that the good END is on ``rx_data_i`` three cycles before the second
+       NAK leaves on its 16-cycle gap. The first NAK makes the endnode replay the packet, which
+       arrives as a duplicate.
+     - NAK 4 four cycles after the first END and again 16 cycles later, then no NAK for the
+       rest of the run, and ACK 5 within the ACK gap after the good END. Over the whole run the
+       ACKs and NAKs on ``tx_data_o`` are settled against what the port's receiver owes (see
+       below).
+     - pass
+   * - ``fabric-nak-advance-s1`` to ``fabric-nak-advance-s14``, ``fabric-nak-advance-s16``
+     - ``single``, port 5, seeds 1 to 14 and 16, with a 2-cycle PHY on the port. Eight rounds
+       each send a pair of receiver errors and then a good packet of 1 to 4 words, whose END
+       is aimed from seven cycles before to two cycles after the NAK that waits for its gap.
+       The errors are drawn from a CRC-32 error on a real packet, a bad header CRC-16, END or
+       END_NULL before the header, a START ahead of E and, first in a pair only, an END outside
+       a packet. When the pair holds the CRC-32 error, the replay that the first NAK starts is
+       the good packet.
+     - The receiver owes a NAK for each error of every pair, every good END lands where it was
+       laid out, the ACKs and NAKs settle as in ``fabric-nak-advance``, and every packet is
+       delivered once
+     - pass
    * - ``fabric-selftest``
      - The self test (Self test)
      - Every stream and link run as listed there
@@ -949,6 +973,16 @@ or XON of another prefix on the same ``tx_data_o``, at least three cycles after 
 (the commit of P0 plus one) and before the XOFF. The run prints each of these words with its
 cycle from the START of P0. ``REFRESH`` is 80 because at 40 the resent XOFFs of one tick reached
 the spine while P0 was crossing it and held P0 back by up to six cycles.
+
+In the ``fabric-nak-advance`` rows a NAK is owed for every CRC, framing or sequence error that
+the port monitor's receiver finds while the port is not discarding, and an ACK for every good
+END and every duplicate START. A reason on ``rx_data_i`` in cycle a may be carried by the word of
+cycle a + 3 or later (the rule for a reason that meets the owed word), and every ACK and NAK
+must carry E as it stood after the words up to four cycles earlier. A NAK that pays no owed
+error fails the row, and so does a NAK with the busy bit or an owed NAK that has not gone by the
+later of 4 cycles after its error and 16 cycles after the last NAK. An owed ACK must go within
+two cycles of the later of 4 cycles after its reason and 16 cycles after the last ACK, or be
+carried by a NAK, and it may wait for a NAK that is owed.
 
 One fabric row is known to fail, ``fabric-hotspot-s5``. Every SAQ in use at the last hot-spot
 delivery is free 156 cycles later, but the background traffic at 70% allocates 12 new SAQs
@@ -986,7 +1020,7 @@ Unit rows
        (C4), the audit with each planted fault, the data scrub under traffic and beside the
        writer, and the chain check and tag cases
      - Every head, row and event against the testbench model, cells conserved, the first row two
-       cycles after ``rd_start``
+       cycles after ``rd_start``, and every released cell named with the queue of its read
      - 36 tests each (15d4570)
    * - ``unit-cbuf-chain``
      - A cell link rewritten to another valid codeword, aimed at a cell of another packet, a
@@ -1084,6 +1118,26 @@ Unit rows
        ``HOL_TIMEOUT`` or ``FENCED_DROP`` event naming its queue. At the end the timeout and
        fenced drop events equal the model's.
      - pass
+   * - ``unit-inq-promised-room``
+     - The input-queue testbench on seed 1, ten rounds. A SAQ holds two one-cell packets and
+       the rest of its reserve, and a DQ fills the buffer to one cell that is neither committed
+       nor reserved, so the testbench's flow control promises exactly that cell. The SAQ's
+       first packet is granted and freed while a one-cell header spends the promise, 0 to 9
+       cycles after the grant.
+     - Every header is accepted with no ``CREDIT`` event, and the cells promised never pass the
+       model's free cells.
+     - pass
+   * - ``unit-inq-clear-race``
+     - The input-queue testbench on seed 1, with no grants. One head at a time is held by a
+       fence of its output, a fence of the own port or an expired timeout (``HOL_TIMEOUT`` set
+       to 1 after the packet is written), and the reason is lifted after 1 to 12 cycles, one
+       trial each. Random traffic follows.
+     - Each head is either kept and then delivered, or dropped, counted in ``in_drop`` and
+       reported by one ``FENCED_DROP`` or ``HOL_TIMEOUT`` event naming its queue. For each
+       reason at least one drop falls in the cycle after the reason was lifted, and it still
+       gives the event of that reason. The model takes a drop's reason from two cycles before
+       it, so a fenced drop any later fails.
+     - pass
    * - ``unit-outq``, ``unit-outq-s2``
      - ``pc_outq`` on seeds 1 and 2: idle latency, random traffic with backpressure, room limits,
        bad packets and cancels, then directed tests (cancels, nested markers, repeated
@@ -1162,6 +1216,17 @@ Unit rows
      - All six are dropped at the fence, each drop report is counted, and each gives one
        ``FENCED_DROP`` event naming its queue
      - pass
+   * - ``unit-outq-fence-clear``
+     - One 32-word packet at a time at an idle output. A written head held by the credit room
+       meets fences of 1 to 3 cycles. A written head is let go by the room 0 to 4 cycles before
+       a fence, and a packet granted just before a fence sees it cleared 8 to 32 cycles later,
+       one trial each.
+     - A held head is reported three cycles after the first fenced cycle. The head picked to be
+       sent in the cycle before a fence is dropped, and ``a_fenced_no_send`` holds. In the
+       clear sweep every trial up to some fence length sends the packet and every longer one
+       drops it in the same cycle, the first of them reported two cycles after the clear. Each
+       report is counted and gives ``FENCED_DROP`` in its cycle.
+     - pass
    * - ``unit-outq-drop-pair``
      - ``HOL_TIMEOUT`` at 3, 1- and 32-word packets at a high rate, a partner that frees one
        cell every 4 to 10 cycles of a buffer of 8 to 24 cells, and link XOFFs every 5 to 40
@@ -1238,6 +1303,30 @@ Unit rows
        NAK's 16-cycle gap, then START 0
      - Two NAKs carrying 0. The first is at most 4 cycles after the bad header, and the second
        at most 4 cycles after the END or 16 cycles after the first NAK, whichever is later.
+     - pass
+   * - ``unit-link-nak-e-moves``
+     - With E at 4: START 4 and END 4, seven idle cycles, START 4 and END 4 inside the first
+       NAK's gap, one idle cycle, then packet 4 with four payload words, whose good END is on
+       ``rx_data_i`` 3 cycles before the second NAK goes out. CHARGE and a replay of packet 4
+       follow, as the partner sends them after the first NAK.
+     - Exactly two NAKs, both carrying 4, the first at most 4 cycles after the first END and
+       the second at most 16 cycles after the first. ACK 5 for the good END and again for the
+       duplicate, each within the ACK bound of the rate limits. Two ``FRAMING``, one
+       ``SEQ_DUP``, and packet 4 delivered once.
+     - pass
+   * - ``unit-link-nak-e-moves-random-s1``, ``unit-link-nak-e-moves-random-s5``,
+       ``unit-link-nak-e-moves-random-s17``
+     - 16 trials on each of seeds 1, 5 and 17. A trial puts one receiver error (header CRC,
+       length 0, END in the header, payload CRC, a refused header with or without the busy
+       bit, or a START ahead) and waits for its NAK. A second error of these kinds, less the
+       START ahead, and a good packet of 1 to 8 payload words follow, timed so that the good END
+       moves E from 3 cycles before to 1 cycle after the cycle in which the second NAK is
+       chosen. Half the trials end with a replay of the good packet.
+     - Exactly two NAKs in each trial, each within its bound unless it is for a refusal, with the
+       busy bit of a busy refusal. The first carries E, and the second E + 1 if it goes out 4
+       or more cycles after the good END and E otherwise. Every ACK owed by the good END or the
+       duplicate goes out within the ACK bound of the rate limits, or as the second NAK. The good
+       packet is delivered and nothing is owed at the end.
      - pass
    * - ``unit-link-discard-hdr-crc``
      - A packet with a header CRC error and its END, then one stray data word, END or END_NULL

@@ -906,7 +906,7 @@ void usage() {
          "xoff-ovf-match nested-prefix release-race null-after-header\n  port-reset-markers xoff-age fence xoff-round-trip\n  xoff-round-trip-queued\n"
          "  retrain-limit down-init down-error retrain-ack cut-resume cut-restart resume-discard\n"
          "  xoff-gap out-fence-drop out-hol-report fence-clear-race retrain-idle\n  reset-pulse\n"
-         "  fence-clear-drop out-fence-clear-drop\n");
+         "  fence-clear-drop out-fence-clear-drop nak-advance nak-advance-random\n");
 }
 
 }  // namespace pc
@@ -1051,6 +1051,10 @@ int main(int argc, char** argv) {
       fence_clear_drop(f, checks, o, false);
     else if (o.scenario == "out-fence-clear-drop")
       fence_clear_drop(f, checks, o, true);
+    else if (o.scenario == "nak-advance")
+      nak_advance(f, checks, o);
+    else if (o.scenario == "nak-advance-random")
+      nak_advance_random(f, checks, o);
     else {
       usage();
       return 2;

@@ -60,5 +60,8 @@ void reset_pulse(Fabric& f, Checks& checks, const Options& o);
 
 // FENCE CLEARED AROUND A DROP
 void fence_clear_drop(Fabric& f, Checks& checks, const Options& o, bool output);
+// RECEIVER ACK AND NAK
+void nak_advance(Fabric& f, Checks& checks, const Options& o);
+void nak_advance_random(Fabric& f, Checks& checks, const Options& o);
 
 }  // namespace pc

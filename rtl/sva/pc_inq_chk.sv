@@ -11,6 +11,7 @@ module pc_inq_chk
     input port_t [NIQ-1:0] queue_out,
     input logic [NIQ-1:0] head_fenced,
     input logic hdr_valid,
+    input plen_t hdr_len,
     input logic hdr_resp_valid,
     input logic hdr_accept,
     input logic enq_valid,
@@ -31,6 +32,9 @@ module pc_inq_chk
     input logic discard_timeout,
     input logic discard_fenced,
     input err_event_t drop_ev,
+    input logic [NIQ-1:0] head_expired,
+    input logic in_drop,
+    input logic walk_counted,  // a flushed packet counted in this cycle
     input logic buf_flush,
     input logic [2:0] drop_count,
     input logic [NSAQ-1:0] lookup_hold,
@@ -45,7 +49,12 @@ module pc_inq_chk
     input logic beat_eop,
     input logic beat_bad,
     input port_t beat_port,
-    input cell_cnt_t unused_cells,
+    input logic buf_ready,
+    input logic side_busy,
+    input cell_cnt_t free_cells,
+    input logic release_valid,
+    input iq_t release_q,
+    input cell_cnt_t reserved_cells,
     input cell_cnt_t avail_cells,
     input logic hdr_busy,
     input logic [NSAQ-1:0] saq_valid,
@@ -238,6 +247,36 @@ module pc_inq_chk
   assert property (@(posedge clk) disable iff (flush) !drop_timeout && !drop_fenced
       |=> !drop_ev.valid);
 
+  // DISCARD REASONS
+  // A head is dropped for the reason it had in the cycle before the drop, and every counted
+  // drop but a flushed packet or a known-bad head raises its event.
+  logic [NIQ-1:0] fenced_last;
+  logic [NIQ-1:0] expired_last;
+  logic [NIQ-1:0] bad_last;
+  logic bad_drop_last;
+  logic walk_last;
+
+  always_ff @(posedge clk) begin
+    fenced_last <= head_fenced;
+    expired_last <= head_expired;
+    bad_last <= head_bad;
+    bad_drop_last <= discard_deq && !fenced_last[deq_q] && !expired_last[deq_q];
+    walk_last <= walk_counted;
+  end
+
+  a_discard_has_reason :
+  assert property (@(posedge clk) disable iff (flush) discard_deq
+      |-> fenced_last[deq_q] || expired_last[deq_q] || bad_last[deq_q]);
+  a_discard_fenced_reason :
+  assert property (@(posedge clk) disable iff (flush) discard_deq
+      |-> discard_fenced == fenced_last[deq_q]);
+  a_discard_timeout_reason :
+  assert property (@(posedge clk) disable iff (flush) discard_deq
+      |-> discard_timeout == (expired_last[deq_q] && !fenced_last[deq_q]));
+  a_counted_drop_event :
+  assert property (@(posedge clk) disable iff (flush) in_drop && !walk_last && !bad_drop_last
+      |-> drop_ev.valid);
+
   a_flush_without_requests :
   assert property (@(posedge clk) disable iff (flush) buf_flush
       |-> head_busy == '0 && !grant_valid);
@@ -336,11 +375,52 @@ module pc_inq_chk
   assert property (@(posedge clk) disable iff (flush || buf_flush) reserve_match == '1);
   a_bad_head_held :
   assert property (@(posedge clk) disable iff (flush) (head_bad & head_eligible) == '0);
-  a_used_bound :
-  assert property (@(posedge clk) disable iff (flush) unused_cells <= cell_cnt_t'(IN_CELLS));
-  a_avail_bound :
+
+  // ROOM
+  // Cells leave a queue's count only as the buffer returns them, one a cycle, so the count of
+  // every queue that is dequeued and not yet returned must cover each return.
+  cell_cnt_t [NIQ-1:0] out_cells;
+
+  always_ff @(posedge clk) begin
+    if (flush || buf_flush) begin
+      out_cells <= '0;
+    end else begin
+      for (int q = 0; q < NIQ; q++) begin
+        out_cells[q] <= out_cells[q] +
+            ((deq_valid && deq_q == iq_t'(q)) ? cell_cnt_t'(cells_of(head_hdr[q].len)) : '0) -
+            cell_cnt_t'(release_valid && release_q == iq_t'(q));
+      end
+    end
+  end
+
+  logic [NSAQ-1:0] granted_match;
+
+  always_comb begin
+    for (int k = 0; k < NSAQ; k++) granted_match[k] = granted_cells[k] == out_cells[NDQ+k];
+  end
+
+  a_release_owed :
+  assert property (@(posedge clk) disable iff (flush || buf_flush)
+      release_valid |-> out_cells[release_q] != '0);
+  a_granted_cells :
+  assert property (@(posedge clk) disable iff (flush || buf_flush) granted_match == '1);
+
+  // The room and every reserve are held in the buffer's free count.
+  a_room_held :
   assert property (@(posedge clk) disable iff (flush)
-      avail_cells <= unused_cells);
+      buf_ready |-> int'(avail_cells) + int'(reserved_cells) <= int'(free_cells));
+
+  // Credit rule: the room falls only by the cells of a header and by a new reserve, which
+  // flow control has counted or kept out of its promise, so the cells promised upstream
+  // always fit.
+  int header_cells;
+
+  assign header_cells = hdr_valid ? int'(cells_of(hdr_len)) : 0;
+
+  a_room_spent_only :
+  assert property (@(posedge clk) disable iff (flush) !flush && buf_ready && !side_busy
+      |=> int'(avail_cells) >= int'($past(avail_cells)) - $past(header_cells)
+      - ($past(saq_set_valid) ? SAQ_BOUND_CELLS : 0));
 
   // BEAT SELECT COPIES
   a_send_header :
@@ -363,6 +443,7 @@ bind pc_inq pc_inq_chk u_pc_inq_chk (
     .queue_out     (u_dequeue.queue_out),
     .head_fenced   (u_dequeue.head_fenced),
     .hdr_valid     (pkt.hdr_valid),
+    .hdr_len       (pkt.hdr.len),
     .hdr_resp_valid(pkt.hdr_resp_valid),
     .hdr_accept    (pkt.hdr_accept),
     .enq_valid     (enq_valid),
@@ -383,6 +464,9 @@ bind pc_inq pc_inq_chk u_pc_inq_chk (
     .discard_timeout(discard_timeout),
     .discard_fenced(discard_fenced),
     .drop_ev       (drop_err.ev),
+    .head_expired  (u_dequeue.u_head.expired),
+    .in_drop       (stat.in_drop),
+    .walk_counted  (walk_valid && u_dequeue.drop_counted),
     .buf_flush     (buf_flush),
     .drop_count    (u_xfer.drop_count),
     .lookup_hold   (lookup_hold),
@@ -397,7 +481,12 @@ bind pc_inq pc_inq_chk u_pc_inq_chk (
     .beat_eop      (beat.eop),
     .beat_bad      (beat.bad),
     .beat_port     (beat.port),
-    .unused_cells  (u_room.unused_cells),
+    .buf_ready     (buf_ready),
+    .side_busy     (side_busy),
+    .free_cells    (free_cells),
+    .release_valid (release_valid),
+    .release_q     (release_q),
+    .reserved_cells(reserved_cells),
     .avail_cells   (avail_cells),
     .hdr_busy      (pkt.hdr_busy),
     .saq_valid     (saq_valid),
