@@ -236,7 +236,8 @@ For every switch the model keeps:
    * - Input grant
      - The queue holds a packet. A SAQ is valid, not blocked, every packet ahead of its marker
        has gone, and its Xoff flag was clear when the request was picked, the cycle before
-       ``head_busy`` rose. A discard names a fenced, reset or faulty output.
+       ``head_busy`` rose. A discard names a reset or faulty output, or one fenced in the
+       cycle before.
    * - Output grant
      - It pairs with an input grant from ``grant_src``. The queue is the output CAM's longest
        match for the route after this switch's turn, the cells are the packet's, and the queue
@@ -281,8 +282,9 @@ For every switch the model keeps:
    * - Drop
      - The packet is in the queue. A copy whose END was not seen intact (a bad trailer) may be
        dropped. A copy whose END arrived intact may be dropped only while its input or output
-       is fenced or in reset, once its head timer has run out, or when a flush of its input
-       buffer or a failed chain check there may lose it, and it is then written off.
+       is in reset, within the fence timing below, once its head timer has run out, or when a
+       flush of its input buffer or a failed chain check there may lose it, and it is then
+       written off.
    * - Input buffer flush
      - Every packet queued at the input leaves at the first drop, because the flush drops them
        all in one cycle, so markers may clear and SAQs be freed from the next cycle. The drops
@@ -315,15 +317,32 @@ late marker is reported when it clears, or 1,000 cycles after its deadline if it
 then. An early clear shows as a SAQ packet leaving ahead of the packets of its marker, which
 the departure check reports.
 
-Resets, fences and lost entries are judged by the configuration of their own cycle, with no
-settling window. A chip reset excuses everything the switch holds, and a packet of that set may
+Resets and lost entries are judged by the configuration of their own cycle, with no settling
+window. A chip reset excuses everything the switch holds, and a packet of that set may
 still leave only while its words are on the wire, within 16 cycles of the reset (the PHY delay
 bound of 14 cycles, the transmit flop and the decode of its END). The model then checks the
-switch from the first cycle after the reset with an empty mirror. A fence or a port reset
-allows the drops and input Xoff clears of its port while the configuration that the monitor
-sees holds it, and in the cycle in which it ends. A link that comes up without resume excuses
+switch from the first cycle after the reset with an empty mirror. A port reset allows the
+drops and input Xoff clears of its port while the configuration that the monitor sees holds
+it, and in the cycle in which it ends. A link that comes up without resume excuses
 what is in flight through that port and what the endnode held in its replay buffer. An excused
 packet may be lost, but never duplicated or reordered.
+
+A fence is timed as in the specification (Fencing), from the register as the monitor reports
+it in its own cycle. F is the first cycle in which ``PORT_CTRL.FENCE`` holds 1 and C the first
+in which it holds 0 again.
+
+- An input drops a packet for a fence of its own port or of the packet's output from F + 2 to
+  C + 1. The input queues see the register a cycle late and drop for the reason of the cycle
+  before.
+- A grant with the discard flag comes from F + 1 to C.
+- An input Xoff flag whose turn 0 is the fenced port may clear from F + 1 to C + 1, in the
+  first cycle in which the input queues see the fence or in the next.
+- An output reports a fenced drop at least three cycles after its pick. The pick falls from F
+  to C - 1, and not before the cycle in which the packet's last beat left its input.
+- A report after C comes by C + 2, or later only while the reader may still be busy with
+  earlier work. That is up to the previous drop report at the output plus the cells of its
+  discard and one cycle, or up to the cycle after the END on the pins of a packet that was
+  queued at the output before F and sent ahead of the discards.
 
 The model starts checking the input side of a switch at its first commit that matches a header
 received at its pins, so an observation interface that is not driven stays silent and the run
@@ -343,6 +362,14 @@ specification gives no figure for the step or for the timing of the observation 
   reporting each packet. The other ports stay checked throughout.
 - A drop names no source, and packets from different sources can share a route and a flow
   sequence at one queue. Among such copies the model takes one that may be dropped.
+- A packet counts as fully arrived at its output from the cycle in which its last beat left
+  its input, because the specification gives no figure for the crossbar. A fenced pick at the
+  output can only come later.
+- A fenced drop at an output after C may wait for a packet that was queued there before F and
+  is still being sent, and then comes by the cycle after that packet's END on the pins. The
+  dequeue is not visible, so every such packet is taken as read ahead of the discards. The END
+  stands for the reader's last cycle because the specification gives no figure from the read
+  to the pins. The model does not check that one queue's fenced drops are reported head first.
 - Between a changed prefix and the lost flag, at most 17 cycles, a commit may go to the entry
   or past it. This is the 16-cycle scrub and the cycle of the flag that the specification
   gives (Errors). From the cycle in which the lost flag shows, no commit or grant may use the
@@ -433,8 +460,16 @@ that breaks each check of the queue model table. Some streams hold the model to 
 - a flag still set past three refresh periods and an output marker still shown after its bound
   are flagged,
 - a packet held at a chip reset may leave 16 cycles after it and not 17,
-- a fenced drop is allowed in the cycle in which the fence is seen to end and flagged in the
-  next,
+- a fenced input drop is allowed from the second cycle of the fence to the cycle after the
+  clear and flagged a cycle earlier or later. A grant with the discard flag is allowed from
+  the cycle after the set to the clear, and an input Xoff clear for the fenced output from the
+  cycle after the set to the cycle after the clear, and each is flagged a cycle outside,
+- a fenced output drop is flagged two cycles after the first cycle in which it could be picked
+  and allowed three cycles after. At an idle output it is allowed in C + 2 and flagged in
+  C + 3, and a packet whose last beat left its input in C is flagged. Behind a discard of 8
+  cells, or a packet queued before the fence whose END is on the pins after C, the drop is
+  allowed 9 cycles after that discard's report or a cycle after that END, and flagged a cycle
+  later,
 - an output marker whose last packet left before its tag was taken may clear three cycles after
   the entry shows and no later,
 - the XON of a released input SAQ may reach the pins five cycles after the release shows and
@@ -793,11 +828,11 @@ Fabric rows
        port 5 at half rate. That endnode holds an XOFF for 0/1, so input SAQs for its output
        are in Xoff. The port is fenced for 400 cycles, then the fence is cleared, the XOFF let
        go and 1,000 more uniform packets sent.
-     - Packets discarded during the fence, each drop and input Xoff clear judged by the fence
-       of its own cycle, every packet that the endnode starts during the fence refused with a
-       NAK without the busy bit, the port commits again after the clear, ``IN_DROPS`` and
-       ``OUT_DROPS`` of every port add up to the drops on the observation interface, every
-       other packet delivered
+     - Packets discarded during the fence, each drop, discard grant and input Xoff clear judged
+       by the fence timing of the queue model, every packet that the endnode starts during the
+       fence refused with a NAK without the busy bit, the port commits again after the clear,
+       ``IN_DROPS`` and ``OUT_DROPS`` of every port add up to the drops on the observation
+       interface, every other packet delivered
      - 8 STARTs during the fence, 8 NAKs, ``RX_DISCARDS`` 8, packets taken again 76 cycles
        after the clear (9c9670e)
    * - ``fabric-retrain-limit``

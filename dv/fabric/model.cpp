@@ -484,7 +484,16 @@ void HeaderLatency::clear() {
 
 namespace {
 
-constexpr uint64_t kHeldLag = 0;       // cycles after a fence or port reset ends that still show its decisions
+constexpr uint64_t kHeldLag = 0;       // cycles after a port reset ends that still show its decisions
+constexpr size_t kFencesKept = 4;
+
+// The input queues see PORT_CTRL.FENCE a cycle late and drop a head for the reason it
+// had in the cycle before the drop, so a fenced drop at an input in cycle d needs the
+// register set in d - 2. An output head is picked for the fence in a cycle in which the
+// register holds 1, dropped in the next and reported two or more cycles after the drop.
+constexpr uint64_t kInFenceLag = 2;
+constexpr uint64_t kOutPickToReport = 3;
+constexpr uint64_t kDiscardGrantLag = 1;  // the allocator sends the discard flag on the fence of the cycle before
 constexpr uint64_t kOutResetLag = 1;    // the output queues of a port leave its reset a cycle after the other units
 constexpr uint64_t kHeaderWindow = 64;  // headers kept for the commit match
 constexpr uint64_t kCommitDelay = 4;    // header on the receive pins to its commit
@@ -556,9 +565,20 @@ void Model::obs_config(int sw, const SwitchConfig& config) {
       s.quiet_until[p] = now + kOutResetLag;
   }
 
-  // A fence takes effect from the cycle after its write and ends the same way, so the
-  // drops and Xoff clears it allows are checked against the fence of their own cycle.
-  uint32_t ended = (s.config.port_rst | s.config.port_fence) & ~(config.port_rst | config.port_fence);
+  // FENCES
+  // The monitor reports the register in its own cycle, so the cycles kept are the
+  // first with the bit set and C, the first with it clear again.
+  for (int p = 0; p < kPorts; p++) {
+    bool was = (s.config.port_fence >> p) & 1;
+    bool is = (config.port_fence >> p) & 1;
+    auto& fences = s.fences[p];
+    if (is && !was) {
+      fences.push_back({now, UINT64_MAX});
+      if (fences.size() > kFencesKept) fences.pop_front();
+    }
+    if (!is && was && !fences.empty()) fences.back().to = now;
+  }
+  uint32_t ended = s.config.port_rst & ~config.port_rst;
   for (int p = 0; p < kPorts; p++)
     if ((ended >> p) & 1) s.held_until[p] = now + kHeldLag;
   s.iso_was_on = s.config.iso_en;
@@ -614,24 +634,69 @@ void Model::write_off(SwitchModel& s, Copy& c) {
   s.inflight.erase(c.id);
 }
 
-uint32_t Model::held_ports(const SwitchModel& s) const {
-  uint32_t held = s.config.port_rst | s.config.port_fence;
+uint32_t Model::reset_ports(const SwitchModel& s) const {
+  uint32_t held = s.config.port_rst;
   for (int p = 0; p < kPorts; p++)
     if (now <= s.held_until[p] && s.held_until[p]) held |= 1u << p;
   return held;
 }
 
-bool Model::drop_allowed(SwitchModel& s, const Copy& c, int out, const char** why) {
+// Ports in reset, or fenced in this cycle or the one before, for the checks that
+// follow the configuration of their own cycle.
+uint32_t Model::held_ports(const SwitchModel& s) const {
+  uint32_t held = reset_ports(s);
+  for (int p = 0; p < kPorts; p++)
+    if (fenced_at(s, p, 0) || fenced_at(s, p, 1)) held |= 1u << p;
+  return held;
+}
+
+// PORT_CTRL.FENCE of the port as it stood back cycles ago.
+bool Model::fenced_at(const SwitchModel& s, int port, uint64_t back) const {
+  if (back > now) return false;
+  uint64_t cycle = now - back;
+  for (const auto& f : s.fences[port])
+    if (f.from <= cycle && cycle < f.to) return true;
+  return false;
+}
+
+// A head picked for the fence was fully arrived at its pick, which fell in a cycle in
+// which the register held 1, three or more cycles before the report. A report after
+// the clear C waits only for the reader: C + 2 with nothing ahead, the cycle after the
+// previous discard ends (its cells and one cycle), or the cycle after the END of a
+// packet that was queued before the fence and read ahead of the discards.
+bool Model::out_fence_drop(const SwitchModel& s, const Copy& c, int out) const {
+  if (c.arrived == UINT64_MAX || now < kOutPickToReport) return false;
+  const PortQueues& q = s.port[out];
+  for (const auto& f : s.fences[out]) {
+    uint64_t last_pick = std::min(f.to - 1, now - kOutPickToReport);
+    if (std::max(f.from, c.arrived) > last_pick) continue;
+    if (now <= f.to) return true;
+    uint64_t bound = f.to + kOutPickToReport - 1;
+    if (q.out_drop_at) bound = std::max(bound, q.out_drop_at + uint64_t(q.out_drop_cells) + 1);
+    if (q.sending && q.sending->queued_at < f.from) {
+      if (q.send_open) return true;
+      bound = std::max(bound, q.send_end + 1);
+    }
+    if (now <= bound) return true;
+  }
+  return false;
+}
+
+bool Model::drop_allowed(SwitchModel& s, const Copy& c, bool input, int out, const char** why) {
   const SwitchConfig& cfg = s.config;
-  uint32_t held = held_ports(s);
   *why = "";
   if (c.id == UINT64_MAX) return true;  // a copy whose trailer was not seen intact
   if (packets_[c.id].excused) return true;
-  if (((held >> c.in) & 1) || ((held >> out) & 1)) return true;
   if (quiet(s, c.in, out) || c.cut) return true;
+  if (input && (fenced_at(s, c.in, kInFenceLag) || fenced_at(s, out, kInFenceLag))) return true;
+  if (!input && out_fence_drop(s, c, out)) return true;
   bool head = c.head_since != UINT64_MAX;
   if (cfg.hol_timeout && head && now + 2 >= c.head_since + uint64_t(cfg.hol_timeout)) return true;
-  *why = "the packet arrived intact, its ports are neither fenced nor in reset and its head timer has not expired";
+  *why = input ? "the packet arrived intact, its ports are not in reset, neither was fenced two cycles before the drop "
+                 "and its head timer has not expired"
+               : "the packet arrived intact, its ports are not in reset, no fence of the output covers a pick of it "
+                 "three or more cycles before the drop, with the reader's wait after the clear, and its head timer "
+                 "has not expired";
   return false;
 }
 
@@ -867,6 +932,7 @@ bool Model::in_releasable(const SwitchModel& s, const PortQueues& q, int entry) 
 void Model::obs_xfer(int sw, int port) {
   PortQueues& q = switches[sw].port[port];
   if (q.transfers.empty()) return;
+  if (q.transfers.front().copy) q.transfers.front().copy->arrived = now;
   q.finished.push_back(q.transfers.front());
   q.finished.back().cycle = now;
   q.transfers.pop_front();
@@ -973,7 +1039,10 @@ void Model::obs_flag(int sw, int port, int side, int entry, int kind, int value)
         auto last = s.bcast.find(key);
         bool by_xoff = last != s.bcast.end() && last->second.xoff;
         int out = int(e.prefix & 7);
-        bool out_held = (held_ports(s) >> out) & 1;
+        // The flag reads clear from the first cycle in which the input queues see the
+        // fence, a cycle after it is set, and up to C, when they still see it. Its change
+        // shows in that cycle or the next.
+        bool out_held = ((reset_ports(s) >> out) & 1) || fenced_at(s, out, 1) || fenced_at(s, out, kInFenceLag);
         for (const auto& oe : s.port[out].out_entry) out_held |= oe.valid && oe.lost;
         if (value && e.lost) mismatch(now, "%s: Xoff flag set on a lost entry", where);
         if (value && !by_xoff) mismatch(now, "%s: Xoff flag set without an internal XOFF for its prefix", where);
@@ -1157,7 +1226,7 @@ void Model::obs_drop(int sw, int port, int side, int queue, uint32_t route, int 
   const char* why;
   for (auto other = it; it != fifo.end() && other != fifo.end(); ++other) {
     if (!match(*other)) continue;
-    if (drop_allowed(s, **other, input ? (*other)->out : port, &why)) {
+    if (drop_allowed(s, **other, input, input ? (*other)->out : port, &why)) {
       it = other;
       break;
     }
@@ -1214,7 +1283,7 @@ void Model::obs_drop(int sw, int port, int side, int queue, uint32_t route, int 
     return;
   }
   CopyRef c = *it;
-  if (!drop_allowed(s, *c, input ? c->out : port, &why))
+  if (!drop_allowed(s, *c, input, input ? c->out : port, &why))
     mismatch(now, "%s: dropped packet %llu (route %08x, flow sequence %d): %s", where, (unsigned long long)c->id, route,
              fseq, why);
   write_off(s, *c);
@@ -1227,6 +1296,8 @@ void Model::obs_drop(int sw, int port, int side, int queue, uint32_t route, int 
     }
   } else {
     out_dequeue(sw, port, c, false);
+    q.out_drop_at = now;
+    q.out_drop_cells = cells_of(c->len);
   }
 }
 
@@ -1287,10 +1358,10 @@ void Model::obs_grant(int sw, int port, int queue, bool discard, int head_out, u
   if (!discard) q.transfers.back().copy = c;
 
   if (discard) {
-    uint32_t held = held_ports(s);
+    bool fenced = fenced_at(s, c->out, kDiscardGrantLag);
     bool refusing = false;
     for (const auto& e : s.port[c->out].out_entry) refusing |= e.valid && e.lost;
-    if (!((held >> c->out) & 1) && !refusing && !quiet(s, port, c->out))
+    if (!fenced && !refusing && !quiet(s, port, c->out))
       mismatch(now, "%s: head discarded for output %d, which is neither fenced nor refusing grants", where, c->out);
     write_off(s, *c);
     q.discarded.push_back(c);
@@ -1392,6 +1463,7 @@ void Model::out_enqueue(int sw, int out, int queue, int src, int cells, const Co
   trace(sw, out, "grant from input %d into queue %d, %d cells, route %08x", src, queue, cells, c->route);
   c->out_queue = queue;
   c->granted = ++q.grant_order;
+  c->queued_at = now;
   if (queue > 0) q.count.out_saq_grants++;
   q.out_cells[queue] += cells;
   q.out_q[queue].push_back(c);
@@ -1452,6 +1524,8 @@ void Model::tx_packet(int sw, int port, uint64_t id, uint64_t header, uint64_t h
     return;
   }
   q.count.departures++;
+  q.sending = found;
+  q.send_open = true;
   trace(sw, port, "queue %d packet %llu started, header in cycle %llu", found->out_queue, (unsigned long long)id,
         (unsigned long long)header_cycle);
   char where[64];
@@ -1594,6 +1668,11 @@ void Model::link_tx(int sw, int port, const Word& w) {
     case kStart:
       q.tx_after_start = true;
       q.tx_start_charge = body_charge(body);
+      return;
+    case kEnd:
+    case kEndNull:
+      if (q.send_open) q.send_end = now;
+      q.send_open = false;
       return;
     case kAck:
       if (!body_credit_valid(body)) return;

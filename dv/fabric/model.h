@@ -95,6 +95,8 @@ struct Copy {
   uint64_t committed = 0;
   uint64_t head_since = 0;
   uint64_t granted = 0;  // order of the grants into its output
+  uint64_t queued_at = 0;         // cycle of its grant into the output queue
+  uint64_t arrived = UINT64_MAX;  // cycle in which its last beat left the input
   uint64_t id = UINT64_MAX;  // known once its END arrived intact
   bool in_gone = false;      // granted or dropped at the input
   bool out_gone = false;     // started on the link or dropped at the output
@@ -245,6 +247,13 @@ struct PortQueues {
   uint64_t flush_lost = 0;  // transfers that a flush may have cut
   uint64_t chain_cut = 0;   // reads ended bad by a failed chain check
 
+  // output buffer reader, as the pins and the drops show it
+  CopyRef sending;          // packet whose payload the port sends or sent last
+  bool send_open = false;   // its END has not been on the pins yet
+  uint64_t send_end = 0;
+  uint64_t out_drop_at = 0;  // last output drop and the cells of its discard
+  int out_drop_cells = 0;
+
   QueueCounts count;
 };
 
@@ -298,7 +307,12 @@ struct SwitchModel {
   bool iso_was_on = false;
   bool observed = false;             // the monitor has reported a commit
   uint64_t quiet_until[kPorts] = {};  // the port is held in soft reset, or its output queues still are
-  uint64_t held_until[kPorts] = {};  // last cycle whose decisions may still show the port fenced or in reset
+  uint64_t held_until[kPorts] = {};  // last cycle whose decisions may still show the port in reset
+  struct Fence {
+    uint64_t from;  // first cycle in which PORT_CTRL.FENCE holds 1
+    uint64_t to;    // first cycle in which it holds 0 again, C
+  };
+  std::deque<Fence> fences[kPorts];  // the last few, oldest first
   std::map<uint64_t, PortQueues::Heard> bcast;  // last internal XOFF or XON per prefix key
   CornerCounts corners;
   uint64_t lost_entries = 0;  // lost flags that followed a changed prefix
@@ -416,8 +430,11 @@ class Model {
   void close_flow(const Packet& k, uint64_t cycle);
   bool quiet(const SwitchModel& s, int port) const { return now < s.quiet_until[port]; }
   bool quiet(const SwitchModel& s, int port, int other) const { return quiet(s, port) || quiet(s, other); }
+  uint32_t reset_ports(const SwitchModel& s) const;
   uint32_t held_ports(const SwitchModel& s) const;
-  bool drop_allowed(SwitchModel& s, const Copy& c, int out, const char** why);
+  bool fenced_at(const SwitchModel& s, int port, uint64_t back) const;
+  bool out_fence_drop(const SwitchModel& s, const Copy& c, int out) const;
+  bool drop_allowed(SwitchModel& s, const Copy& c, bool input, int out, const char** why);
   void write_off(SwitchModel& s, Copy& c);
   void out_enqueue(int sw, int out, int queue, int src, int cells, const CopyRef& copy);
   void out_dequeue(int sw, int out, const CopyRef& copy, bool departed);

@@ -652,8 +652,8 @@ void port_reset_markers(Fabric& f, Checks& checks, const Options& o) {
 // allocates a SAQ whose internal XOFFs put input SAQs in Xoff, and packets for
 // it wait at the inputs and in its output when the fence is set. The port is
 // fenced for 400 cycles and then cleared, and the XOFF is let go. The model
-// judges every drop and every Xoff clear by the fence of the cycle that decided
-// it, with no window before or after the fence.
+// judges every drop and every Xoff clear by the cycles of the fence as each unit
+// takes it.
 void fence(Fabric& f, Checks& checks, const Options& o) {
   if (!bring_up(f, checks, 16)) return;
   go_live(f);

@@ -286,6 +286,8 @@ void detection_flow(Stream& s, bool unblock = true) {
   if (unblock) s.at(22).m.obs_flag(0, 0, kSideIn, 0, kFlagBlocked, 0);
 }
 
+void internal_entry(Stream& s);
+
 void test_queue_model(Checks& checks) {
   {
     Stream s;
@@ -480,9 +482,9 @@ void test_queue_model(Checks& checks) {
                  "written off");
   }
   {
-    // The fence is set at 6 and seen cleared at 700. A drop shown in the cycle of
-    // the clear was decided under the fence, one shown a cycle later was not.
-    auto drop_after_clear = [](uint64_t at) {
+    // The fence is set at 6 and cleared at 700. The input queues see both a cycle
+    // late and drop for the reason of the cycle before, so 8 to 701 are fenced drops.
+    auto drop_at = [](uint64_t at) {
       Stream s;
       uint64_t a = s.m.create(0, 3, 4, 0);
       s.m.sent(a, 0, 0);
@@ -492,14 +494,142 @@ void test_queue_model(Checks& checks) {
       c.iso_en = true;
       c.port_fence = 1u << 3;
       s.at(6).m.obs_config(0, c);
+      if (at < 700) s.at(at).m.obs_drop(0, 0, kSideIn, 3, 0x3, s.m.packet(a).fseq);
       c.port_fence = 0;
       s.at(700).m.obs_config(0, c);
-      s.at(at).m.obs_drop(0, 0, kSideIn, 3, 0x3, s.m.packet(a).fseq);
+      if (at >= 700) s.at(at).m.obs_drop(0, 0, kSideIn, 3, 0x3, s.m.packet(a).fseq);
       s.m.finish(800);
       return s.mismatches();
     };
-    checks.check(drop_after_clear(700) == 0 && drop_after_clear(701) == 1,
-                 "queue model: a fenced drop is allowed in the cycle the fence ends and flagged in the next");
+    checks.check(drop_at(7) == 1 && drop_at(8) == 0 && drop_at(701) == 0 && drop_at(702) == 1,
+                 "queue model: a fenced input drop is allowed from the second cycle of the fence to the cycle after "
+                 "its clear and flagged a cycle earlier or later");
+  }
+  {
+    // Output 3 is fenced from 30 to 49, so C is 50, and the allocator sends the
+    // discard flag on the fence of the cycle before, from 31 to 50.
+    auto discard_at = [](uint64_t at) {
+      Stream s;
+      uint64_t a = s.m.create(0, 3, 4, 0);
+      s.m.sent(a, 0, 0);
+      s.at(3).m.arrive(0, 0, rx_of(s.m.packet(a), 0), 3);
+      s.at(5).commit(0, 3, 0x3, 4, 0, s.m.packet(a).fseq);
+      SwitchConfig c;
+      c.iso_en = true;
+      for (uint64_t cycle = 29; cycle <= 52; cycle++) {
+        s.at(cycle);
+        if (cycle == 30 || cycle == 50) {
+          c.port_fence = cycle == 30 ? 1u << 3 : 0;
+          s.m.obs_config(0, c);
+        }
+        if (cycle == at) s.m.obs_grant(0, 0, 3, true, 3, 0, 4);
+      }
+      return s.mismatches();
+    };
+    checks.check(discard_at(30) == 1 && discard_at(31) == 0 && discard_at(50) == 0 && discard_at(51) == 1,
+                 "queue model: a grant with the discard flag is allowed from the cycle after the fence is set to C "
+                 "and flagged in the cycle of the set and after C");
+  }
+  {
+    // Input 0 holds SAQ 1 for 0x1A/2 in Xoff, whose turn 0 is output 2. Output 2 is
+    // fenced from 30 to 49, and the input queues see it from 31 to 50.
+    auto xoff_clear_at = [](uint64_t at) {
+      Stream s;
+      internal_entry(s);
+      SwitchConfig c;
+      c.iso_en = true;
+      for (uint64_t cycle = 29; cycle <= 53; cycle++) {
+        s.at(cycle);
+        if (cycle == at) s.m.obs_flag(0, 0, kSideIn, 1, kFlagXoff, 0);
+        if (cycle == 30 || cycle == 50) {
+          c.port_fence = cycle == 30 ? 1u << 2 : 0;
+          s.m.obs_config(0, c);
+        }
+      }
+      return s.mismatches();
+    };
+    checks.check(xoff_clear_at(30) == 1 && xoff_clear_at(31) == 0 && xoff_clear_at(51) == 0 &&
+                     xoff_clear_at(52) == 1,
+                 "queue model: an input Xoff flag for a fenced output may clear from the cycle after the set to the "
+                 "cycle after C and is flagged outside");
+  }
+  {
+    // Packets a and b (32 words) are granted into the normal queue of output 3 in
+    // cycles 20 and 22, and packet d (4 words) ahead of them in cycle 18. Output 3 is
+    // fenced from 30 to 49, C is 50. The last beats leave input 0 in the cycles given,
+    // 0 for never. With sent, d's payload leaves in cycle 28 and its END is on the pins
+    // in cycle 60, so the reader is busy with it until then.
+    struct OutFence {
+      uint64_t xfer_a = 25;
+      uint64_t drop_a = 0;
+      uint64_t xfer_b = 0;
+      uint64_t drop_b = 0;
+      bool sent = false;
+    };
+    auto run = [](const OutFence& o) {
+      Stream s;
+      uint64_t d = s.m.create(0, 3, 4, 0);
+      uint64_t a = s.m.create(0, 3, 32, 0);
+      uint64_t b = s.m.create(0, 3, 32, 0);
+      for (uint64_t id : {d, a, b}) s.m.sent(id, 0, 0);
+      SwitchConfig c;
+      c.iso_en = true;
+      for (uint64_t cycle = 2; cycle <= 100; cycle++) {
+        s.at(cycle);
+        if (cycle == 2) s.m.arrive(0, 0, rx_of(s.m.packet(d), 0), 2);
+        if (cycle == 3) s.m.arrive(0, 0, rx_of(s.m.packet(a), 0), 3);
+        if (cycle == 4) s.m.arrive(0, 0, rx_of(s.m.packet(b), 0), 4);
+        if (cycle == 6) s.commit(0, 3, 0x3, 4, 0, s.m.packet(d).fseq);
+        if (cycle == 7) s.commit(0, 3, 0x3, 32, 1, s.m.packet(a).fseq);
+        if (cycle == 8) s.commit(0, 3, 0x3, 32, 9, s.m.packet(b).fseq);
+        if (cycle == 18) s.grant(0, 3, 3, 0, 1);
+        if (cycle == 19) s.m.obs_xfer(0, 0);
+        if (cycle == 20) s.grant(0, 3, 3, 0, 8);
+        if (cycle == 22) s.grant(0, 3, 3, 0, 8);
+        if (o.sent && cycle == 28) s.m.tx_packet(0, 3, d, rx_of(s.m.packet(d), 1).header);
+        if (o.sent && cycle == 60) s.link_out(3, kEnd, 0);
+        if (cycle == 30 || cycle == 50) {
+          c.port_fence = cycle == 30 ? 1u << 3 : 0;
+          s.m.obs_config(0, c);
+        }
+        if (cycle == o.xfer_a) s.m.obs_xfer(0, 0);
+        if (cycle == o.xfer_b) s.m.obs_xfer(0, 0);
+        if (cycle == o.drop_a) s.m.obs_drop(0, 3, kSideOut, 0, 0, s.m.packet(a).fseq);
+        if (cycle == o.drop_b) s.m.obs_drop(0, 3, kSideOut, 0, 0, s.m.packet(b).fseq);
+      }
+      return s.mismatches();
+    };
+    auto drop_a = [&run](uint64_t xfer, uint64_t at) {
+      OutFence o;
+      o.xfer_a = xfer;
+      o.drop_a = at;
+      return run(o);
+    };
+    checks.check(drop_a(25, 32) == 1 && drop_a(25, 33) == 0 && drop_a(40, 42) == 1 && drop_a(40, 43) == 0,
+                 "queue model: a fenced output drop is reported no earlier than three cycles after the first cycle "
+                 "in which it could be picked, fenced and fully arrived");
+    checks.check(drop_a(25, 52) == 0 && drop_a(25, 53) == 1 && drop_a(49, 52) == 0 && drop_a(50, 52) == 1,
+                 "queue model: at an idle output a fenced drop is reported in C + 2 at the latest, and only for a "
+                 "packet that had fully arrived by C - 1");
+    auto chain = [&run](uint64_t at) {
+      OutFence o;
+      o.drop_a = 52;
+      o.xfer_b = 27;
+      o.drop_b = at;
+      return run(o);
+    };
+    checks.check(chain(61) == 0 && chain(62) == 1,
+                 "queue model: a fenced drop that waits behind a discard of 8 cells is reported at most 9 cycles "
+                 "after it and flagged later");
+    auto behind_send = [&run](uint64_t at) {
+      OutFence o;
+      o.drop_a = at;
+      o.sent = true;
+      return run(o);
+    };
+    checks.check(behind_send(61) == 0 && behind_send(62) == 1,
+                 "queue model: a fenced drop that waits behind a packet queued before the fence is reported at most "
+                 "a cycle after its END on the pins and flagged later");
   }
   {
     // One rule broken per stream, each flagged exactly once.
