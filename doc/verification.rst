@@ -899,19 +899,27 @@ Fabric rows
        idle switch, and ``PORT_CTRL.FENCE`` of port 5 is 1 from cycle S + f to S + c - 1, where
        S is the cycle of its START on ``rx_data_i``. f is 3, 5, 6 and 7, and c runs from 24 to
        52 for each. Then 500 packets of uniform traffic.
-     - Each write takes effect at its planned edge. Each packet is delivered with no error
-       event, or discarded once, counted in ``IN_DROPS`` and ``ERRORS`` of port 5, captured as
-       ``FENCED_DROP`` of the input queues with its DQ as the address, and shown in
-       ``IRQ_STATUS.ERROR`` and ``irq_o``. The sweep sees both outcomes, and the model checks
-       stay on throughout.
-     - pass
+     - Each write takes effect at its planned edge, and the monitor sees the register set in
+       S + f and clear in S + c. Each packet is delivered with no error event, or discarded
+       once, counted in ``IN_DROPS`` and ``ERRORS`` of port 5, captured as ``FENCED_DROP`` of
+       the input queues with its DQ as the address, and shown in ``IRQ_STATUS.ERROR`` and
+       ``irq_o``. Every input drop falls from S + f + 2 to C + 1, and one falls in C + 1. All
+       input drops keep one latency from the END on ``rx_data_i``, and a delivered packet that
+       waited at its input through the fence must be due after C + 1 by that latency. The
+       sweep sees both outcomes, and the model checks stay on throughout.
+     - 6 cycles from the END to the input drop on seeds 1 to 5
    * - ``fabric-out-fence-clear-drop``
      - As ``fabric-fence-clear-drop``, with the packet sent to port 5 from a random other
        endnode and the fence on port 5 as its output. f is 3, 6, 9 and 12, so the fence meets
        the packet at its input head, at its grant and in the output queues.
      - As ``fabric-fence-clear-drop``. A discard at the output is counted in ``OUT_DROPS`` and
        ``ERRORS`` of port 5 and captured as ``FENCED_DROP`` of the output queues with address 0.
-     - pass
+       Every output drop is reported from S + f + 3 to C + 2, and one in C + 2. All output drops
+       keep one latency from the cycle in which the packet's last beat left its input, and a
+       delivered packet that reached the output queues before the fence must be due after
+       C + 2 by that latency.
+     - 6 cycles from the END to the input drop and 4 from the last beat to the output report
+       on seeds 1 to 5
    * - ``fabric-xoff-gap``
      - ``single``, port 5, seed 1. One endnode sends to the endnode on port 5 at full load and
        hears the switch 1 to 14 cycles after it sends. The sink takes its credit once per 14 to
