@@ -19,6 +19,7 @@ VerilatedContext* context_of(const Options& o);
 // REPORT
 int saqs_in_use(uint32_t status);
 void report(Fabric& f, Checks& checks, uint64_t start, uint64_t end, bool counters_exact);
+void clear_counts(Fabric& f);  // ERR_CAP, IRQ_STATUS and the drop, error and timeout counts of switch 0
 
 // SCENARIOS
 void line_rate(Fabric& f, Checks& checks, const Options& o);
@@ -57,6 +58,8 @@ void fence_clear_race(Fabric& f, Checks& checks, const Options& o);
 void retrain_idle(Fabric& f, Checks& checks, const Options& o);
 void reset_pulse(Fabric& f, Checks& checks, const Options& o);
 
+// FENCE CLEARED AROUND A DROP
+void fence_clear_drop(Fabric& f, Checks& checks, const Options& o, bool output);
 // RECEIVER ACK AND NAK
 void nak_advance(Fabric& f, Checks& checks, const Options& o);
 void nak_advance_random(Fabric& f, Checks& checks, const Options& o);
