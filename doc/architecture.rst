@@ -199,8 +199,10 @@ Link state and credits (``pc_fclink_if``, ``pc_fc`` with ``pc_ltx`` and
 
 Buffer state (``pc_bufstat_if``, ``pc_inq`` to ``pc_fc``):
 
-- ``avail_cells`` counts input cells that hold no data, are not committed to
-  a packet and are not reserved for a SAQ. A packet counts as committed from
+- ``avail_cells`` counts input cells that are in the buffer's free list, are
+  not committed to a packet and are not reserved for a SAQ. A cell read out
+  or passed over in a discard counts as free, also in its SAQ's count and
+  reserve, from the cycle in which the buffer returns it to the free list. A packet counts as committed from
   the cycle after its lookup, and ``pc_fc`` moves the received count in that
   same cycle, so that the two are always sampled together. While an
   allocation is in its write cycle the figure is 40 cells lower, and the

@@ -520,7 +520,8 @@ link scrub's state, and the input-queue testbench reads the head and drop count 
   removed nets, ``droppable`` only feeds a cover count, ``blocked`` can be read from
   ``obs.in_blocked`` and ``parent_idle`` is forced for one fault case, but the testbench model
   predicts the unit from the other five, so they would have to be added to the ``obs`` port.
-  That RTL change has not been made.
+  That RTL change has not been made. The testbench now also reads the buffer's returns
+  (``u_cbuf.release_valid``, ``u_cbuf.release_q``), which we have not looked up in a netlist.
 - The output-queue testbench reads and forces 25 paths into the unit.
 - The queue testbenches corrupt one copy of a CAM or overflow entry by writing its flops, and
   a flop of the cell library holds its state in a primitive that a testbench cannot write.
