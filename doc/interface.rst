@@ -1753,6 +1753,13 @@ state at its start together with the bypasses named here.
        refresh) allocates an entry or enters the overflow table again. An
        XOFF that finds a lost overflow entry and a free CAM entry takes the
        CAM entry, as for any overflow entry.
+   * - Commit cycle of a header, and the cycle in which input entry k is
+       found lost
+     - The header is not refused, because its lookup stage 1 came before
+       the loss (see ``CAM_LOST`` in Errors), and it commits on the match of
+       stage 1, which saw the copies as they stood a cycle earlier. If that
+       match gave k, the packet enters k's SAQ and leaves with it as the SAQ
+       drains.
    * - Link XOFF for a prefix in the overflow table, and the release of an
        output entry
      - The XOFF takes the released entry only if the entry was freed before
