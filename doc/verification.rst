@@ -1204,6 +1204,15 @@ Unit rows
        gives the event of that reason. The model takes a drop's reason from two cycles before
        it, so a fenced drop any later fails.
      - pass
+   * - ``unit-inq-lost-commit``
+     - The input-queue testbench on seed 1. An entry holds one packet of its flow, and both
+       copies are flipped so that the loss falls in the commit cycle of the next header of the
+       flow. Then, on a new entry, the loss falls in the first lookup cycle of that header.
+     - In the first case the header is accepted and committed to the lost entry's SAQ in the
+       cycle in which the lost flag first shows, and in the second it is refused busy. Either
+       way the SAQ drains in flow order, the entry is freed, ``CAM_LOST`` is reported once and
+       the next header of the flow goes to its DQ. A refusal one cycle early or late fails.
+     - pass
    * - ``unit-outq``, ``unit-outq-s2``
      - ``pc_outq`` on seeds 1 and 2: idle latency, random traffic with backpressure, room limits,
        bad packets and cancels, then directed tests (cancels, nested markers, repeated
@@ -1739,8 +1748,8 @@ The cases of the design review are covered by these tests. A fabric scenario is 
      - ``unit-cbuf``, ``random-init``
      -
    * - C5 CAM copies and the lost entry
-     - ``unit-inq`` repair and lost-entry tests, ``cam-parity``, ``port.m``
-       (``LOST_REFUSES_HEADERS``)
+     - ``unit-inq`` repair and lost-entry tests, ``unit-inq-lost-commit``, ``cam-parity``,
+       ``port.m`` (``LOST_REFUSES_HEADERS``)
      -
    * - T1 output changes in two phases against grants
      - ``unit-outq`` test ``grant_release``, ``unit-alloc``, formal proof ``alloc``

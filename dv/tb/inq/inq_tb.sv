@@ -258,14 +258,14 @@ module inq_tb;
     return {$urandom(), $urandom()};
   endfunction
 
-  // Longest matching model entry, or the detection queue of turn 0.
-  function automatic iq_t expected_queue(input route_t route);
+  // Longest matching model entry that is not lost, or the detection queue of turn 0.
+  function automatic iq_t match_queue(input route_t route, input bit lost[NSAQ]);
     int best;
     int best_len;
     best = -1;
     best_len = 0;
     for (int k = 0; k < NSAQ; k++) begin
-      if (m_valid[k] && !m_lost[k] && prefix_match(
+      if (m_valid[k] && !lost[k] && prefix_match(
               route, m_prefix[k]
           ) && int'(m_prefix[k].len) > best_len) begin
         best = k;
@@ -274,6 +274,10 @@ module inq_tb;
     end
     if (best >= 0) return iq_t'(IQ_SAQ_BASE + best);
     return iq_t'(route[TURN_W-1:0]);
+  endfunction
+
+  function automatic iq_t expected_queue(input route_t route);
+    return match_queue(route, m_lost);
   endfunction
 
   localparam port_t HOT_OUT[2] = '{3'd1, 3'd5};
@@ -443,14 +447,15 @@ module inq_tb;
     endcase
   endtask
 
-  // Commit stage: the queue comes from the model CAM at the start of this cycle, the room from
-  // the figure shown in the header cycle, and the bound from the SAQ's cells now.
+  // Commit stage: the queue comes from the model CAM at the start of this cycle with the lost
+  // flags of the header cycle, the room from the figure shown in the header cycle, and the
+  // bound from the SAQ's cells now. An entry lost in this cycle still takes the packet.
   task automatic commit_stage();
     int k;
     bit gone;
     bit lost;
     if (!rx_stage_reset) stage_cells_now = rx_packet.cells;
-    rx_packet.queue = expected_queue(rx_packet.route_in);
+    rx_packet.queue = match_queue(rx_packet.route_in, m_lost_last);
     k = int'(rx_packet.queue) - IQ_SAQ_BASE;
     gone = cfg.port_rst[PORT] || rx_stage_reset;
     // The lookup trusts the CAM as the header's first stage saw it.
@@ -2425,6 +2430,90 @@ module inq_tb;
     cfg_iso_en = 1'b0;
   endtask
 
+  // DIRECTED: ENTRY LOST UNDER THE LOOKUP
+  // Both copies of an entry that holds one packet are flipped, once in the commit cycle of a
+  // matching header and once, on a new entry, in its first lookup cycle. The first header is
+  // taken into the lost entry's SAQ and leaves with it in order. The second is refused busy.
+  task automatic lost_commit_test();
+    route_t flow;
+    prefix_t entry;
+    int k;
+    int reorders_before;
+    int saq_before;
+    int lost_before;
+    int drained;
+    iso_start("before lost commit");
+    flow = turns(2, 5, 1);
+    entry = make_prefix(2, flow);
+    reorders_before = reorders;
+
+    for (int in_commit = 1; in_commit >= 0; in_commit--) begin
+      string name;
+      name = in_commit ? "loss in the commit cycle" : "loss in the first lookup cycle";
+      alloc_now(entry);
+      k = entry_of(entry);
+      check(k >= 0, $sformatf("%s: entry allocated", name));
+      if (k < 0) break;
+      send(flow, 4);
+      run(2);
+      check(queues[IQ_SAQ_BASE+k].size() == 1, $sformatf("%s: one packet in the SAQ", name));
+      saq_before = saq_delivered;
+      lost_before = expected_lost_events;
+      flip_entry = k;
+      flip_mask = 3;
+      flip_bit = $urandom_range(0, $bits(prefix_t));
+
+      header_now(flow, 4);
+      if (!in_commit) flip_now = 1;
+      step();
+      check(pkt.hdr_valid === 1'b1 && obs.in_lost[k] === !in_commit, $sformatf(
+            "%s: header in its first lookup cycle, lost flag %b", name, obs.in_lost[k]));
+      if (in_commit) flip_now = 1;
+      step();
+      check(expected_lost_events == lost_before + 1 && obs.in_lost[k] === 1'b1, $sformatf(
+            "%s: entry lost by the commit cycle", name));
+      if (in_commit) begin
+        check(
+            pkt.hdr_accept === 1'b1 && pkt.hdr_busy === 1'b0 && obs.in_commit === 1'b1
+                  && obs.in_commit_q === iq_t'(IQ_SAQ_BASE + k),
+            $sformatf(
+            "%s: header committed to the lost entry's SAQ (queue %0d, accept %b)",
+            name,
+            obs.in_commit_q,
+            pkt.hdr_accept
+            ));
+      end else begin
+        check(pkt.hdr_accept === 1'b0 && pkt.hdr_busy === 1'b1 && obs.in_commit === 1'b0, $sformatf(
+              "%s: header refused busy (accept %b, busy %b)", name, pkt.hdr_accept, pkt.hdr_busy));
+      end
+      while (rx_state != RX_IDLE) step();
+
+      grant_enable  = 1;
+      grant_percent = 100;
+      while ((m_valid[k] || transfers.size() > 0) && cycle < 200000) step();
+      grant_enable = 0;
+      step();
+      drained = saq_delivered - saq_before;
+      check(!m_valid[k] && stat.in_saq_valid[k] === 1'b0 && drained == 1 + in_commit, $sformatf(
+            "%s: SAQ drained with %0d packets and freed", name, drained));
+      send(flow, 4);
+      run(2);
+      check(queues[flow[TURN_W-1:0]].size() == 1, $sformatf(
+            "%s: next header of the flow taken into its DQ after the free", name));
+      grant_enable = 1;
+      while (model_packets() > 0 || transfers.size() > 0) step();
+      grant_enable = 0;
+    end
+    check(reorders == reorders_before, "lost commit: flow order kept");
+    check(seen_lost_events == expected_lost_events, $sformatf(
+          "lost commit: CAM_LOST reported once per loss, %0d seen %0d expected",
+          seen_lost_events,
+          expected_lost_events
+          ));
+    iso_end("lost commit");
+    cfg_iso_en = 1'b0;
+  endtask
+
   // DIRECTED: PORT MODEL CASES
   // Each case is a counterexample of the port protocol model with one rule turned off.
   // Starts a header of the given route in stage 1 in the next step.
@@ -3859,6 +3948,7 @@ module inq_tb;
       else if (only == "drop_events") drop_events_test();
       else if (only == "promised_room") promised_room_test();
       else if (only == "clear_race") clear_race_test();
+      else if (only == "lost_commit") lost_commit_test();
       else fail($sformatf("unknown test %s", only));
       $display("isolation: %0d XOFF and %0d XON words", xoff_words, xon_words);
       $display("%0d passed, %0d failed", passed, failed);
