@@ -1173,9 +1173,10 @@ syndrome. The register block captures the first one and counts them per port
        Xoff flag is cleared. At an input, every header whose lookup stage 1
        falls in or after the first cycle of the loss is refused with a busy
        NAK, and at an output the allocator grants nothing into the output,
-       until the entry's SAQ is empty. An owed XON goes out, then the entry is
-       freed and normal operation resumes. No flow is reordered. Reported once
-       per entry.
+       until the entry is freed. The entry is freed once its SAQ is empty and
+       an owed XON has gone out, and a header whose lookup stage 1 falls in
+       the cycle of the free is the first taken again. No flow is reordered.
+       Reported once per entry.
    * - ``HOL_TIMEOUT``
      - A queue head that has waited ``HOL_TIMEOUT`` cycles without a grant
        (input) or a start on the link (output), Xoff and blocked time
