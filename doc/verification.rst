@@ -234,7 +234,9 @@ For every switch the model keeps:
        header was accepted at the port's pins at most four cycles before the commit, the
        receiver decode and the first lookup cycle of the XOFF round-trip table. An input SAQ
        stays within 40 cells. A DQ that reaches ``IN_XOFF`` raises a detection request. No
-       commit is made while an entry of the port is lost.
+       commit is made while an entry of the port is lost, except in the first cycle in which
+       its lost flag shows. A header committed then was matched in the cycle before, so its
+       queue is taken from the entries of that cycle, in which the lost entry still matched.
    * - Input grant
      - The queue holds a packet. A SAQ is valid, not blocked, every packet ahead of its marker
        has gone, and its Xoff flag was clear when the request was picked, the cycle before
@@ -320,14 +322,14 @@ then. An early clear shows as a SAQ packet leaving ahead of the packets of its m
 the departure check reports.
 
 Resets and lost entries are judged by the configuration of their own cycle, with no settling
-window. A chip reset excuses everything the switch holds, and a packet of that set may
-still leave only while its words are on the wire, within 16 cycles of the reset (the PHY delay
-bound of 14 cycles, the transmit flop and the decode of its END). The model then checks the
-switch from the first cycle after the reset with an empty mirror. A port reset allows the
-drops and input Xoff clears of its port while the configuration that the monitor sees holds
-it, and in the cycle in which it ends. A link that comes up without resume excuses
-what is in flight through that port and what the endnode held in its replay buffer. An excused
-packet may be lost, but never duplicated or reordered.
+window apart from the commit allowance for a lost entry below. A chip reset excuses everything
+the switch holds, and a packet of that set may still leave only while its words are on the
+wire, within 16 cycles of the reset (the PHY delay bound of 14 cycles, the transmit flop and
+the decode of its END). The model then checks the switch from the first cycle after the reset
+with an empty mirror. A port reset allows the drops and input Xoff clears of its port while the
+configuration that the monitor sees holds it, and in the cycle in which it ends. A link that
+comes up without resume excuses what is in flight through that port and what the endnode held
+in its replay buffer. An excused packet may be lost, but never duplicated or reordered.
 
 A fence is timed as in the specification (Fencing), from the register as the monitor reports
 it in its own cycle. F is the first cycle in which ``PORT_CTRL.FENCE`` holds 1 and C the first
@@ -372,10 +374,15 @@ specification gives no figure for the step or for the timing of the observation 
   dequeue is not visible, so every such packet is taken as read ahead of the discards. The END
   stands for the reader's last cycle because the specification gives no figure from the read
   to the pins. The model does not check that one queue's fenced drops are reported head first.
-- Between a changed prefix and the lost flag, at most 17 cycles, a commit may go to the entry
-  or past it. This is the 16-cycle scrub and the cycle of the flag that the specification
-  gives (Errors). From the cycle in which the lost flag shows, no commit or grant may use the
-  entry.
+- Between a changed prefix and the lost flag, at most 17 cycles, the entry still matches by
+  the prefix it was allocated with. This is the 16-cycle scrub and the cycle of the flag that
+  the specification gives (Errors).
+- A header that commits in the first cycle in which the lost flag shows had its first lookup
+  in the cycle before, when the entry still matched (specification, Simultaneous requests).
+  Its queue is therefore checked against the entries of that cycle, and it may join the lost
+  entry's SAQ and drain with it. From the next cycle no commit is made while the entry is lost.
+  Grants have no such allowance, and no grant is made into an output from the cycle in which
+  one of its entries shows lost.
 - An input buffer flush writes off the packets queued at its input and the transfers of its
   input still running at its first drop, and also one whose last beat was reported in the
   cycle before, because the first drop may show in the cycle after the flush.
@@ -477,7 +484,10 @@ that breaks each check of the queue model table. Some streams hold the model to 
 - the XON of a released input SAQ may reach the pins five cycles after the release shows and
   not six, and a commit four cycles after its header is taken passes while five is flagged,
 - an output entry may show five cycles after its link XOFF on the pins but not four, and not
-  once an XON has been decoded after it.
+  once an XON has been decoded after it,
+- a header committed to a lost input entry's SAQ in the first cycle in which the lost flag
+  shows passes and drains with the SAQ, the same header committed to its DQ in that cycle is
+  flagged, and one committed to the SAQ a cycle later is flagged.
 
 A broken stream must raise the model's mismatch count. The link runs of the self test are:
 

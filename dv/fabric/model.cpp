@@ -503,7 +503,7 @@ constexpr uint64_t kCommitDelay = 4;    // header on the receive pins to its com
 // transmit pins within 6 cycles: the word register, skid buffer and output flop,
 // and a NAK, an ACK and a CREDIT handed over before it.
 constexpr uint64_t kXonSlack = 6 - 1;
-constexpr uint64_t kLostSlack = 0;      // a lost flag shown at the start of a cycle already applies to its decisions
+constexpr uint64_t kLostCommitSlack = 1;  // a commit in the first cycle of a lost flag took its match a cycle earlier
 constexpr uint64_t kFlushSeen = 1;  // the first drop of a flush may show in the cycle after the flush
 constexpr size_t kTransfersKept = 16;
 constexpr uint64_t kOutMarkerBound = 1;  // header of the last packet ahead on the pins to the output marker clear
@@ -1125,30 +1125,23 @@ void Model::obs_commit(int sw, int port, int queue, uint32_t route, int fseq, in
   int cells = cells_of(len);
 
   // LOST ENTRIES
-  // Between failed copies and the lost flag the lookup may still take the entry
-  // or already pass it over, so both queues are accepted then.
-  bool settling = false;
+  // A header that commits in the first cycle of an entry's lost flag was matched in
+  // its first lookup cycle, the cycle before, so it is judged on the entries of that
+  // cycle. Every later header is refused while the entry is lost.
+  QueueEntry matched[kSaqs];
   for (int e = 0; e < kSaqs; e++) {
-    const QueueEntry& entry = q.in_entry[e];
-    if (!entry.valid) continue;
-    settling |= entry.garbled || (entry.lost && now < entry.lost_since + kLostSlack);
-    if (entry.lost && now >= entry.lost_since + kLostSlack && !quiet(s, port))
+    matched[e] = q.in_entry[e];
+    if (!matched[e].valid || !matched[e].lost) continue;
+    if (now < matched[e].lost_since + kLostCommitSlack)
+      matched[e].lost = false;
+    else if (!quiet(s, port))
       mismatch(now, "switch %d input %d: route %08x, flow sequence %d committed while entry %d is lost", sw, port,
                route, fseq, e);
   }
 
   // QUEUE CHOICE
-  int k = longest(q.in_entry, route);
+  int k = longest(matched, route);
   int expected = k >= 0 ? kPorts + k : int(route & 7);
-  if (queue != expected && settling) {
-    QueueEntry kept[kSaqs];
-    for (int e = 0; e < kSaqs; e++) {
-      kept[e] = q.in_entry[e];
-      kept[e].lost = false;
-    }
-    int before = longest(kept, route);
-    if (queue == (before >= 0 ? kPorts + before : int(route & 7))) expected = queue;
-  }
   if (queue != expected)
     mismatch(now, "switch %d input %d: route %08x, flow sequence %d committed to queue %d, the CAM gives %s%d", sw,
              port, route, fseq, queue, k >= 0 ? "SAQ " : "DQ ", k >= 0 ? k : int(route & 7));
@@ -1447,7 +1440,7 @@ void Model::out_enqueue(int sw, int out, int queue, int src, int cells, const Co
   if (checked && cells != cells_of(c->len))
     mismatch(now, "%s: grant of %d cells for a packet of %d", where, cells, cells_of(c->len));
   for (int e = 0; e < kSaqs; e++)
-    if (checked && q.out_entry[e].valid && q.out_entry[e].lost && now >= q.out_entry[e].lost_since + kLostSlack)
+    if (checked && q.out_entry[e].valid && q.out_entry[e].lost)
       mismatch(now, "%s: grant from input %d while entry %d is lost", where, src, e);
   int allowance = queue == 0 ? kOutNormalAllowance : kOutSaqAllowance;
   if (checked && q.out_cells[queue] + cells > allowance)

@@ -913,6 +913,28 @@ void test_lost_and_drops(Checks& checks) {
                  "lost, and a lost entry freed before its SAQ drains are flagged");
   }
   {
+    // The lost flag of entry 0 first shows in cycle 36. A header committed then was
+    // matched in cycle 35 and joins the SAQ, which drains with it.
+    Stream s, t, u;
+    lost_input_entry(s, false);
+    s.at(36).commit(0, 8, 0x2D, 4, 2, 3);
+    s.at(40).grant(0, 8, 5, 0, 1);
+    s.at(42).grant(0, 8, 5, 0, 1);
+    s.at(44).grant(0, 8, 5, 0, 1);
+    s.at(50).link_out(0, kXon, xoff_body(0x5, 1));
+    s.at(52).entry(0, kSideIn, 0, false, 0x7, 1, false, false);
+    s.at(80).m.tick();
+    lost_input_entry(t, false);
+    t.at(36).commit(0, 5, 0x2D, 4, 0, 3);
+    lost_input_entry(u, false);
+    u.at(37).commit(0, 8, 0x2D, 4, 2, 3);
+    checks.check(s.mismatches() == 0 && t.mismatches() == 1 && u.mismatches() == 2,
+                 "queue model: a commit in the first cycle of a lost flag goes by the match of the cycle before, into "
+                 "the lost entry's SAQ, and a commit a cycle later is flagged (%llu, %llu, %llu)",
+                 (unsigned long long)s.mismatches(), (unsigned long long)t.mismatches(),
+                 (unsigned long long)u.mismatches());
+  }
+  {
     Stream s, t;
     internal_entry(s);
     s.at(20).m.obs_prefix(0, 0, kSideIn, 1, 0x3, 2);
