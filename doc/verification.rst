@@ -268,7 +268,7 @@ For every switch the model keeps:
        and a CREDIT. At an output, the SAQ is out of internal Xoff and owes no XON.
    * - Lost entry
      - The prefix shown for a valid entry changes only when both copies fail, so the lost flag
-       must follow within 24 cycles. The entry keeps the prefix it was allocated with, stops
+       must follow within 17 cycles. The entry keeps the prefix it was allocated with, stops
        matching, and its Xoff flag may clear without an XON. It is released by the rules above
        once its SAQ has drained.
    * - Marker cleared
