@@ -1194,6 +1194,16 @@ Unit rows
      - A head discarded in the buffer meets the end of a timed-out packet whose rows are thrown
        away in some cycle. Every drop report is counted and gives one ``HOL_TIMEOUT`` event.
      - pass
+   * - ``unit-outq-discard-full``
+     - Every output allowance is full (64 cells in the normal queue and 16 in each of four
+       SAQs, all 128 cells of the buffer), no head can start, and the eight-cell head of the
+       normal queue times out. In each of eleven rounds an eight-cell grant into the normal
+       queue follows the start of the discard by 0 to 10 cycles, or in the first cycle that
+       its allowance allows, with its header beat two cycles after the grant.
+     - Every commit fits the buffer's free count (``a_enqueue_room``), and every packet but
+       the discarded head arrives once, intact and in order
+     - known, fails. The allowance returns a cycle after the discard starts, and the buffer
+       returns the cells 4 to 12 cycles after it, so the commit of round 0 finds no free cell.
    * - ``unit-link``, ``unit-link-s2``, ``unit-link-s4``
      - Two link ends (``pc_lrx`` and ``pc_ltx`` each) joined through PHY models, with
        ``pc_fc`` in the loop for the later phases, on seeds 1, 2 and 4: CRC package values, END sequences, header CRC, framing NAKs, unknown types,

@@ -322,13 +322,18 @@ module outq_tb;
 
   task automatic grant_now(input int f, input int len, input int src, input bit cancel = 1'b0,
                            input int at_free = -1);
-    int seq;
     do
       @(negedge clk);
     while (!ready_prev || reset_prev || cam_change_prev || cam_change_prev2 ||
            pending_grants >= XBAR_PEND ||
            (at_free >= 0 && !(room.free_valid && room.free_q == oq_t'(at_free))));
     if (at_free >= 0) last_free_cells = int'(room.free_cells);
+    grant_here(f, len, src, cancel);
+  endtask
+
+  // Grants in the current cycle, from the falling edge, once the caller knows it may.
+  task automatic grant_here(input int f, input int len, input int src, input bit cancel = 1'b0);
+    int seq;
     lookup_prev = 1'b1;
     seq = book_grant(f, len, src, 1'b0, cancel);
     lookup_prev = 1'b0;
@@ -2897,6 +2902,106 @@ module outq_tb;
     expect_ras = 1'b0;
   endtask
 
+  // DISCARD FROM A FULL BUFFER
+  // Every allowance is full, so the packets hold every cell of the buffer, and the head of the
+  // normal queue times out. An eight-cell grant into the normal queue follows the start of the
+  // discard at each offset, or in the first cycle that its allowance allows, with its header
+  // beat two cycles after the grant, as through the crossbar of the switch. Its commit must fit
+  // the buffer's free count (a_enqueue_room), and every other packet must arrive intact.
+  localparam int FULL_LEN = MAX_PLEN;
+  localparam int FULL_CELLS = (MAX_PLEN + CELL_WORDS - 1) / CELL_WORDS;
+  localparam int TIMEOUT_MARGIN = 20;
+  localparam int LAST_OFFSET = 10;
+
+  int discard_cycle = -1;  // last discard start in the buffer
+
+  always @(posedge clk) begin
+    if (rst_n && dut.discard_start) discard_cycle = cycle;
+  end
+
+  // The normal queue is filled first, so that its head times out well before any SAQ head.
+  task automatic fill_allowances(output int head);
+    oq_t q;
+    for (int n = 0; n < OUT_NQ_ALLOW_CELLS / FULL_CELLS; n++) begin
+      grant_now(FLOW_H + n % 4, FULL_LEN, n % NPORT);
+      if (n == 0) head = last_grant;
+      check(packets[last_grant].queue == 0, "filling packet not in the normal queue");
+    end
+    for (int k = 0; k < NSAQ; k++) begin
+      q = oq_t'(entry_of(make_prefix(flow_route[k], 3)) + 1);
+      for (int n = 0; n < OUT_SAQ_ALLOW_CELLS / FULL_CELLS; n++) begin
+        grant_now(k, FULL_LEN, (k + n) % NPORT);
+        check(packets[last_grant].queue == q, $sformatf(
+              "filling packet of flow %0d in queue %0d", k, packets[last_grant].queue));
+      end
+    end
+    while (xbar_order.size() > 0 || pending_grants > 0) @(posedge clk);
+    wait_cycles(10);
+  endtask
+
+  task automatic test_discard_full();
+    int first = 0;
+    int last = LAST_OFFSET;
+    int only_offset;
+    $display("cycle %0d: grants against a discard from a full buffer", cycle);
+    if ($value$plusargs("offset=%d", only_offset)) begin
+      first = only_offset;
+      last  = only_offset;
+    end
+    expect_ras = 1'b1;
+    for (int offset = first; offset <= last; offset++) begin
+      int head;
+      int start;
+      int granted;
+      int seq;
+      string phase;
+      phase = $sformatf("discard from a full buffer, offset %0d", offset);
+
+      // Full allowances, nothing sent
+      cfg.refresh_cycles <= 16'(20 * REFRESH);
+      credit_cap = 0;
+      fill_cam(3);
+      fill_allowances(head);
+      packets[head].may_drop = 1'b1;
+      for (int q = 0; q < NOQ; q++) begin
+        check(owed[q] == allowance(oq_t'(q)), $sformatf(
+              "%s: queue %0d holds %0d cells before the discard", phase, q, owed[q]));
+      end
+      check(owed_total() == OUT_CELLS, $sformatf("%s: %0d cells granted", phase, owed_total()));
+
+      // The head times out a few cycles from now, and no other head comes near its timeout
+      start = cycle;
+      cfg.hol_timeout <= 16'(cycle - beat_cycle[head] + TIMEOUT_MARGIN);
+      while (discard_cycle < start && cycle - start < 4 * TIMEOUT_MARGIN) @(posedge clk);
+      check(discard_cycle >= start, $sformatf("%s: the head was not discarded", phase));
+
+      // Grant into the returned allowance
+      do
+        @(negedge clk);
+      while (cycle < discard_cycle + offset || owed[0] + FULL_CELLS > allowance(0) ||
+             !ready_prev || cam_change_prev || cam_change_prev2);
+      granted = cycle - discard_cycle;
+      beat_wait_lo = 1;
+      beat_wait_hi = 1;
+      grant_here(FLOW_H + 1, FULL_LEN, 3);
+      seq = last_grant;
+      check(seq >= 0 && packets[seq].queue == 0, $sformatf(
+            "%s: grant not made into the normal queue", phase));
+      while (seq >= 0 && !beat_cycle.exists(seq)) @(posedge clk);
+      beat_wait_lo = 3;
+      beat_wait_hi = 6;
+      $display("%s: grant %0d cycles and header beat %0d cycles after the discard start", phase,
+               granted, beat_cycle[seq] - discard_cycle);
+      wait_cycles(30);
+      check(reported.exists(head), $sformatf("%s: no drop report of the head", phase));
+
+      cfg.hol_timeout <= 16'(DEF_HOL_TIMEOUT);
+      credit_cap = (1 << CRED_W) - 1;
+      clear_tables(phase);
+    end
+    expect_ras = 1'b0;
+  endtask
+
   task automatic finish();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "outq_tb failed");
@@ -2970,6 +3075,7 @@ module outq_tb;
         "ovf_move_release": test_ovf_move_release();
         "fence_drop": test_fence_drop();
         "drop_pair": test_drop_pair();
+        "discard_full": test_discard_full();
         "ovf_repair_source": begin
           test_ovf_repair_source(1);
           test_ovf_repair_source(2);
