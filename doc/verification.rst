@@ -1222,10 +1222,10 @@ Unit rows
        normal queue times out. In each of eleven rounds an eight-cell grant into the normal
        queue follows the start of the discard by 0 to 10 cycles, or in the first cycle that
        its allowance allows, with its header beat two cycles after the grant.
-     - Every commit fits the buffer's free count (``a_enqueue_room``), and every packet but
-       the discarded head arrives once, intact and in order
-     - known, fails. The allowance returns a cycle after the discard starts, and the buffer
-       returns the cells 4 to 12 cycles after it, so the commit of round 0 finds no free cell.
+     - The head's cells are freed one at a time, 5 and 7 to 13 cycles after the discard
+       starts. Every commit fits the buffer's free count (``a_enqueue_room``), and every
+       packet but the discarded head arrives once, intact and in order.
+     - pass
    * - ``unit-link``, ``unit-link-s2``, ``unit-link-s4``
      - Two link ends (``pc_lrx`` and ``pc_ltx`` each) joined through PHY models, with
        ``pc_fc`` in the loop for the later phases, on seeds 1, 2 and 4: CRC package values, END sequences, header CRC, framing NAKs, unknown types,

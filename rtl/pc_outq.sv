@@ -102,6 +102,7 @@ module pc_outq
   logic [CELL_W-1:0] rd_cell;
   plen_t rd_len;
   logic rd_discard;
+  oq_t rd_q;
   logic rd_start_ready;
   logic rd_valid;
   logic rd_ready;
@@ -114,6 +115,8 @@ module pc_outq
   logic [NOQ-1:0] record_left;
   logic purge_pop;
   oq_t purge_q;
+  logic release_valid;
+  oq_t release_q;
 
   pc_outq_store #(
       .ORDER_W(ORDER_W)
@@ -154,12 +157,15 @@ module pc_outq
       .rd_cell         (rd_cell),
       .rd_len          (rd_len),
       .rd_discard      (rd_discard),
+      .rd_q            (rd_q),
       .rd_start_ready  (rd_start_ready),
       .rd_valid        (rd_valid),
       .rd_ready        (rd_ready),
       .rd_row          (rd_row),
       .rd_bad          (rd_bad),
       .rd_crc          (rd_crc),
+      .release_valid   (release_valid),
+      .release_q       (release_q),
       .cbuf_err        (cbuf_err),
       .cbuf_fault      (cbuf_fault),
       .purge_pop       (purge_pop),
@@ -347,6 +353,10 @@ module pc_outq
 
   assign discard_start = rd_discard;
 
+  // A read that is sent names no queue (NOQ), because its cells go back to the allocator with
+  // its last word. The buffer names a discard's queue with each cell it counts free again.
+  assign rd_q = rd_discard ? discard_q : oq_t'(NOQ);
+
   // WORD STREAM
   logic stream_free;
   oq_t cur_q;
@@ -428,9 +438,8 @@ module pc_outq
       .sink_free    (sink_end),
       .sink_q       (sink_q),
       .sink_cells   (sink_cells),
-      .discard_free (discard_start),
-      .discard_q    (discard_q),
-      .discard_cells(cells_of(rd_len)),
+      .release_valid(release_valid),
+      .release_q    (release_q),
       .cancel_free  (cancel_valid),
       .cancel_q     (grant_head_q),
       .cancel_cells (grant_head_cells),

@@ -18,9 +18,8 @@ module pc_outq_free
     input logic sink_free,  // rows of a timed-out packet thrown away
     input oq_t sink_q,
     input pkt_cells_t sink_cells,
-    input logic discard_free,  // discard started in the buffer
-    input oq_t discard_q,
-    input pkt_cells_t discard_cells,
+    input logic release_valid,  // the buffer counts a cell free
+    input oq_t release_q,  // queue of a discard, NOQ for a read that is sent
     input logic cancel_free,  // cancelled grant arrived
     input oq_t cancel_q,
     input pkt_cells_t cancel_cells,
@@ -33,10 +32,16 @@ module pc_outq_free
     output cell_cnt_t [NOQ-1:0] flush
 );
 
+  // DISCARD RETURNS
+  // A discard gives its cells back one at a time, as the buffer counts each of them free.
+  logic discard_free;
+
+  assign discard_free = release_valid && (release_q < oq_t'(NOQ));
+
   // ONE FREE PER CYCLE
-  // The first packet that leaves is freed at once. The others of that cycle, and everything
-  // owed at a flush, go to the flush count, which is returned in frees of up to eight cells
-  // in cycles with nothing else to free.
+  // The first packet or discarded cell that leaves is freed at once. The others of that cycle,
+  // and everything owed at a flush, go to the flush count, which is returned in frees of up to
+  // eight cells in cycles with nothing else to free.
   logic engine_free;
   oq_t engine_q;
   pkt_cells_t engine_cells;
@@ -48,8 +53,8 @@ module pc_outq_free
   cell_cnt_t [NOQ-1:0] owed_next;
 
   assign engine_free = stream_free || sink_free || discard_free;
-  assign engine_q = stream_free ? stream_q : sink_free ? sink_q : discard_q;
-  assign engine_cells = stream_free ? stream_cells : sink_free ? sink_cells : discard_cells;
+  assign engine_q = stream_free ? stream_q : sink_free ? sink_q : release_q;
+  assign engine_cells = stream_free ? stream_cells : sink_free ? sink_cells : pkt_cells_t'(1);
   assign cancel_now = cancel_free && !engine_free;
 
   always_comb begin
@@ -113,8 +118,8 @@ module pc_outq_free
           sink = with_sink == 1;
           cancel = with_cancel == 1;
           engine = stream || sink || discard_free;
-          out_q = stream ? stream_q : sink ? sink_q : discard_q;
-          out_cells = stream ? stream_cells : sink ? sink_cells : discard_cells;
+          out_q = stream ? stream_q : sink ? sink_q : release_q;
+          out_cells = stream ? stream_cells : sink ? sink_cells : pkt_cells_t'(1);
           take = flush_found && !engine && !cancel;
           for (int q = 0; q < NOQ; q++) begin
             cell_cnt_t taken;
@@ -124,8 +129,8 @@ module pc_outq_free
             if (sink && stream && (sink_q == oq_t'(q))) begin
               deferred = deferred + cell_cnt_t'(sink_cells);
             end
-            if (discard_free && (stream || sink) && (discard_q == oq_t'(q))) begin
-              deferred = deferred + cell_cnt_t'(discard_cells);
+            if (discard_free && (stream || sink) && (release_q == oq_t'(q))) begin
+              deferred = deferred + cell_cnt_t'(1);
             end
             if (cancel && engine && (cancel_q == oq_t'(q))) begin
               deferred = deferred + cell_cnt_t'(cancel_cells);

@@ -46,12 +46,15 @@ module pc_outq_store
     input logic [CELL_W-1:0] rd_cell,
     input plen_t rd_len,
     input logic rd_discard,
+    input oq_t rd_q,
     output logic rd_start_ready,
     output logic rd_valid,
     input logic rd_ready,
     output logic [ROW_W-1:0] rd_row,
     output logic rd_bad,
     output logic [CRC32_W-1:0] rd_crc,
+    output logic release_valid,  // a cell of the read named release_q is counted free
+    output oq_t release_q,
     output err_event_t cbuf_err,
     output logic cbuf_fault,
 
@@ -156,11 +159,8 @@ module pc_outq_store
       .q_cells       (queue_cells),
       .q_pkts        (queue_pkts),
       .free_cells    (buffer_free_cells),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // The allocator's count of this output is returned from the packets that leave it.
-      .release_valid (),
-      .release_q     (),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .release_valid (release_valid),
+      .release_q     (release_q),
       .deq_valid     (deq_valid),
       .deq_q         (deq_q),
       .head_cell     (head_cell),
@@ -168,7 +168,7 @@ module pc_outq_store
       .rd_cell       (rd_cell),
       .rd_len        (rd_len),
       .rd_discard    (rd_discard),
-      .rd_q          ('0),
+      .rd_q          (rd_q),
       .rd_start_ready(rd_start_ready),
       .rd_valid      (rd_valid),
       .rd_ready      (rd_ready),

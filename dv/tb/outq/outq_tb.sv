@@ -10,6 +10,7 @@ module outq_tb;
   localparam int OFFER_CYCLES = 4;  // header beat to header offered, at a free link
   localparam int READY_CYCLES = 130;  // buffer rebuild after a port reset
   localparam int NOTE_CYCLES = 200;  // owed internal notification to the bus
+  localparam int DISCARD_RETURN = MAX_PKT_CELLS + 5;  // drop report to the last cell freed
 
   typedef struct {
     header_t hdr;
@@ -1295,6 +1296,7 @@ module outq_tb;
       seqs.push_back(last_grant);
     end
     hol_expect(seqs, TIMEOUT, 0);
+    wait_cycles(DISCARD_RETURN);
     check(owed[0] == 0, $sformatf("timed-out heads still hold %0d cells", owed[0]));
     credit_cap = (1 << CRED_W) - 1;
     cfg.hol_timeout <= 16'(DEF_HOL_TIMEOUT);
@@ -3068,17 +3070,37 @@ module outq_tb;
   // normal queue times out. An eight-cell grant into the normal queue follows the start of the
   // discard at each offset, or in the first cycle that its allowance allows, with its header
   // beat two cycles after the grant, as through the crossbar of the switch. Its commit must fit
-  // the buffer's free count (a_enqueue_room), and every other packet must arrive intact.
+  // the buffer's free count (a_enqueue_room), the head's cells must come back one a cycle on the
+  // schedule of the specification, and every other packet must arrive intact.
   localparam int FULL_LEN = MAX_PLEN;
   localparam int FULL_CELLS = (MAX_PLEN + CELL_WORDS - 1) / CELL_WORDS;
   localparam int TIMEOUT_MARGIN = 20;
   localparam int LAST_OFFSET = 10;
 
   int discard_cycle = -1;  // last discard start in the buffer
+  bit returns_on = 1'b0;
+  int returns[$];  // cycles from the discard start to each cell freed in the normal queue
 
   always @(posedge clk) begin
     if (rst_n && dut.discard_start) discard_cycle = cycle;
+    if (rst_n && returns_on && room.free_valid && room.free_q == '0) begin
+      for (int n = 0; n < int'(room.free_cells); n++) returns.push_back(cycle - discard_cycle);
+    end
   end
+
+  // A discard whose trailer is in the buffer gives cell 0 back 5 cycles after it starts and
+  // cell k, k >= 1, k + 6 cycles after it, one cell a cycle.
+  function automatic bit returns_match(input int cells);
+    if (returns.size() != cells) return 1'b0;
+    foreach (returns[k]) if (returns[k] != ((k == 0) ? 5 : k + 6)) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic string returns_text();
+    string text = "";
+    foreach (returns[k]) text = {text, $sformatf(" +%0d", returns[k])};
+    return text;
+  endfunction
 
   // The normal queue is filled first, so that its head times out well before any SAQ head.
   task automatic fill_allowances(output int head);
@@ -3132,6 +3154,8 @@ module outq_tb;
 
       // The head times out a few cycles from now, and no other head comes near its timeout
       start = cycle;
+      returns.delete();
+      returns_on = 1'b1;
       cfg.hol_timeout <= 16'(cycle - beat_cycle[head] + TIMEOUT_MARGIN);
       while (discard_cycle < start && cycle - start < 4 * TIMEOUT_MARGIN) @(posedge clk);
       check(discard_cycle >= start, $sformatf("%s: the head was not discarded", phase));
@@ -3154,7 +3178,11 @@ module outq_tb;
       $display("%s: grant %0d cycles and header beat %0d cycles after the discard start", phase,
                granted, beat_cycle[seq] - discard_cycle);
       wait_cycles(30);
+      returns_on = 1'b0;
       check(reported.exists(head), $sformatf("%s: no drop report of the head", phase));
+      check(returns_match(FULL_CELLS), $sformatf("%s: cells of the head back at%s", phase,
+                                                  returns_text()));
+      if (offset == first) $display("%s: cells of the head back at%s", phase, returns_text());
 
       cfg.hol_timeout <= 16'(DEF_HOL_TIMEOUT);
       credit_cap = (1 << CRED_W) - 1;
