@@ -1226,6 +1226,15 @@ Unit rows
        starts. Every commit fits the buffer's free count (``a_enqueue_room``), and every
        packet but the discarded head arrives once, intact and in order.
      - pass
+   * - ``unit-outq-sink-slow``
+     - A 32-word packet A and a 31-word packet B in the normal queue, B's rows arriving with
+       85% to 94% of the beat cycles idle. Once B's read has started the link stops, B times
+       out in its start slot, and its rows are read and thrown away as they arrive. Four
+       rounds.
+     - B's last row, of one word, is thrown away two cycles after the reader issues it. B's
+       cells are freed two cycles after that, no earlier than the cycle in which the buffer
+       counts its last cell free. B is reported and A is delivered.
+     - pass
    * - ``unit-link``, ``unit-link-s2``, ``unit-link-s4``
      - Two link ends (``pc_lrx`` and ``pc_ltx`` each) joined through PHY models, with
        ``pc_fc`` in the loop for the later phases, on seeds 1, 2 and 4: CRC package values, END sequences, header CRC, framing NAKs, unknown types,

@@ -435,7 +435,7 @@ module pc_outq
       .stream_free  (stream_free),
       .stream_q     (cur_q),
       .stream_cells (cur_cells),
-      .sink_free    (sink_end),
+      .sink_end     (sink_end),
       .sink_q       (sink_q),
       .sink_cells   (sink_cells),
       .release_valid(release_valid),

@@ -15,7 +15,7 @@ module pc_outq_free
     input logic stream_free,  // last word taken by the transmitter
     input oq_t stream_q,
     input pkt_cells_t stream_cells,
-    input logic sink_free,  // rows of a timed-out packet thrown away
+    input logic sink_end,  // rows of a timed-out packet thrown away
     input oq_t sink_q,
     input pkt_cells_t sink_cells,
     input logic release_valid,  // the buffer counts a cell free
@@ -32,9 +32,27 @@ module pc_outq_free
     output cell_cnt_t [NOQ-1:0] flush
 );
 
-  // DISCARD RETURNS
-  // A discard gives its cells back one at a time, as the buffer counts each of them free.
+  // SINK AND DISCARD RETURNS
+  // The last row of a sunk packet can be thrown away two cycles after the reader issues it, and
+  // the free register would then show it a cycle before the buffer counts the last cell free,
+  // so the sink's free waits a cycle. A discard gives its cells back one at a time, as the
+  // buffer counts each of them.
+  logic sink_free;
+  oq_t sink_free_q;
+  pkt_cells_t sink_free_cells;
   logic discard_free;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) sink_free <= 1'b0;
+    else sink_free <= sink_end;
+  end
+
+  always_ff @(posedge clk) begin
+    if (sink_end) begin
+      sink_free_q <= sink_q;
+      sink_free_cells <= sink_cells;
+    end
+  end
 
   assign discard_free = release_valid && (release_q < oq_t'(NOQ));
 
@@ -53,8 +71,8 @@ module pc_outq_free
   cell_cnt_t [NOQ-1:0] owed_next;
 
   assign engine_free = stream_free || sink_free || discard_free;
-  assign engine_q = stream_free ? stream_q : sink_free ? sink_q : release_q;
-  assign engine_cells = stream_free ? stream_cells : sink_free ? sink_cells : pkt_cells_t'(1);
+  assign engine_q = stream_free ? stream_q : sink_free ? sink_free_q : release_q;
+  assign engine_cells = stream_free ? stream_cells : sink_free ? sink_free_cells : pkt_cells_t'(1);
   assign cancel_now = cancel_free && !engine_free;
 
   always_comb begin
@@ -98,49 +116,45 @@ module pc_outq_free
   end
 
   // NEXT FLUSH COUNTS
-  // The stream's free follows the transmitter's handshake, the sink's free the last row of the
-  // buffer and a cancel the crossbar beat, all late in the cycle, so the counts are formed for
-  // every combination of the three and they only select.
-  cell_cnt_t [1:0][1:0][1:0][NOQ-1:0] flush_next;  // [stream free][sink free][cancel]
+  // The stream's free follows the transmitter's handshake and a cancel the crossbar beat, both
+  // late in the cycle, so the counts are formed for every combination of the two and they only
+  // select.
+  cell_cnt_t [1:0][1:0][NOQ-1:0] flush_next;  // [stream free][cancel]
 
   always_comb begin
     for (int with_stream = 0; with_stream < 2; with_stream++) begin
-      for (int with_sink = 0; with_sink < 2; with_sink++) begin
-        for (int with_cancel = 0; with_cancel < 2; with_cancel++) begin
-          logic stream;
-          logic sink;
-          logic cancel;
-          logic engine;
-          oq_t out_q;
-          pkt_cells_t out_cells;
-          logic take;
-          stream = with_stream == 1;
-          sink = with_sink == 1;
-          cancel = with_cancel == 1;
-          engine = stream || sink || discard_free;
-          out_q = stream ? stream_q : sink ? sink_q : release_q;
-          out_cells = stream ? stream_cells : sink ? sink_cells : pkt_cells_t'(1);
-          take = flush_found && !engine && !cancel;
-          for (int q = 0; q < NOQ; q++) begin
-            cell_cnt_t taken;
-            cell_cnt_t deferred;
-            taken = (take && (flush_q == oq_t'(q))) ? cell_cnt_t'(flush_cells) : '0;
-            deferred = '0;
-            if (sink && stream && (sink_q == oq_t'(q))) begin
-              deferred = deferred + cell_cnt_t'(sink_cells);
-            end
-            if (discard_free && (stream || sink) && (release_q == oq_t'(q))) begin
-              deferred = deferred + cell_cnt_t'(1);
-            end
-            if (cancel && engine && (cancel_q == oq_t'(q))) begin
-              deferred = deferred + cell_cnt_t'(cancel_cells);
-            end
-            if (flush_now) begin
-              flush_next[with_stream][with_sink][with_cancel][q] = owed_kept[q] - taken
-                  - ((engine && (out_q == oq_t'(q))) ? cell_cnt_t'(out_cells) : '0);
-            end else begin
-              flush_next[with_stream][with_sink][with_cancel][q] = flush[q] + deferred - taken;
-            end
+      for (int with_cancel = 0; with_cancel < 2; with_cancel++) begin
+        logic stream;
+        logic cancel;
+        logic engine;
+        oq_t out_q;
+        pkt_cells_t out_cells;
+        logic take;
+        stream = with_stream == 1;
+        cancel = with_cancel == 1;
+        engine = stream || sink_free || discard_free;
+        out_q = stream ? stream_q : sink_free ? sink_free_q : release_q;
+        out_cells = stream ? stream_cells : sink_free ? sink_free_cells : pkt_cells_t'(1);
+        take = flush_found && !engine && !cancel;
+        for (int q = 0; q < NOQ; q++) begin
+          cell_cnt_t taken;
+          cell_cnt_t deferred;
+          taken = (take && (flush_q == oq_t'(q))) ? cell_cnt_t'(flush_cells) : '0;
+          deferred = '0;
+          if (sink_free && stream && (sink_free_q == oq_t'(q))) begin
+            deferred = deferred + cell_cnt_t'(sink_free_cells);
+          end
+          if (discard_free && (stream || sink_free) && (release_q == oq_t'(q))) begin
+            deferred = deferred + cell_cnt_t'(1);
+          end
+          if (cancel && engine && (cancel_q == oq_t'(q))) begin
+            deferred = deferred + cell_cnt_t'(cancel_cells);
+          end
+          if (flush_now) begin
+            flush_next[with_stream][with_cancel][q] = owed_kept[q] - taken
+                - ((engine && (out_q == oq_t'(q))) ? cell_cnt_t'(out_cells) : '0);
+          end else begin
+            flush_next[with_stream][with_cancel][q] = flush[q] + deferred - taken;
           end
         end
       end
@@ -153,7 +167,7 @@ module pc_outq_free
       flush <= '0;
     end else begin
       owed  <= owed_next;
-      flush <= flush_next[stream_free][sink_free][cancel_free];
+      flush <= flush_next[stream_free][cancel_free];
     end
   end
 

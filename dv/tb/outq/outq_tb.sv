@@ -3191,6 +3191,110 @@ module outq_tb;
     expect_ras = 1'b0;
   endtask
 
+  // SINK BEHIND A SLOW ARRIVAL
+  // Packet B follows A in the normal queue, its rows arrive slowly, and its read starts while A
+  // is still being sent. B then times out in its start slot and is read and thrown away as its
+  // rows arrive, so its last row, of one word, reaches an empty read buffer. The sink's free
+  // must come no earlier than the cycle in which the buffer counts B's last cell free.
+  localparam int SINK_LEN = MAX_PLEN - 1;
+  localparam int SINK_CELLS = (SINK_LEN + CELL_WORDS - 1) / CELL_WORDS;
+  localparam int SINK_ROUNDS = 4;
+
+  bit sink_watch = 1'b0;
+  int sink_releases = 0;  // cells counted free by the buffer since A's read started
+  int sink_last_release = -1;  // cycle in which B's last cell is counted free
+  int sink_last_issue = -1;  // cycle in which the reader issues a last row
+  int sink_end_cycle = -1;
+  int sink_row_gap = -1;  // last row issue to its sink
+  int sink_free_cycle = -1;
+  int send_starts = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && sink_watch) begin
+      if (dut.rd_start && !dut.rd_discard) send_starts++;
+      if (dut.u_store.u_cbuf.release_valid && send_starts > 0) begin
+        sink_releases++;
+        if (sink_releases == MAX_PKT_CELLS + SINK_CELLS) sink_last_release = cycle;
+      end
+      if (dut.u_store.u_cbuf.u_read.issue && dut.u_store.u_cbuf.u_read.last_row) begin
+        sink_last_issue = cycle;
+      end
+      if (dut.sink_end) begin
+        sink_end_cycle = cycle;
+        sink_row_gap   = cycle - sink_last_issue;
+      end
+      if (room.free_valid && sink_end_cycle >= 0 && sink_free_cycle < 0) sink_free_cycle = cycle;
+    end
+  end
+
+  task automatic test_sink_slow();
+    int tight = 0;
+    $display("cycle %0d: sink of a packet behind its own slow arrival", cycle);
+    expect_ras = 1'b1;
+    for (int round = 0; round < SINK_ROUNDS; round++) begin
+      int a;
+      int b;
+      int waited;
+      string phase;
+      phase = $sformatf("sink behind a slow arrival, round %0d", round);
+      sink_releases = 0;
+      sink_last_release = -1;
+      sink_last_issue = -1;
+      sink_end_cycle = -1;
+      sink_row_gap = -1;
+      sink_free_cycle = -1;
+      send_starts = 0;
+      ready_rate = 100;
+      gap_rate = 0;
+      sink_watch = 1'b1;
+
+      // A arrives at once and B slowly behind it
+      grant_now(FLOW_H, MAX_PLEN, 1);
+      a = last_grant;
+      grant_now(FLOW_H, SINK_LEN, 2);
+      b = last_grant;
+      packets[b].may_drop = 1'b1;
+      while (!beat_cycle.exists(b)) @(posedge clk);
+      gap_rate = 85 + 3 * round;
+
+      // B's read starts, the link stops, and B times out in its slot
+      waited = 0;
+      while (send_starts < 2 && waited < 400) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(send_starts == 2, $sformatf("%s: the read of B did not start", phase));
+      ltx_on = 1'b0;
+      cfg.hol_timeout <= 16'd4;
+      wait_cycles(12);
+      cfg.hol_timeout <= 16'(DEF_HOL_TIMEOUT);
+      ltx_on = 1'b1;
+
+      waited = 0;
+      while ((sink_free_cycle < 0 || pending_grants > 0) && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      wait_cycles(20);
+      sink_watch = 1'b0;
+      check(reported.exists(b) && !reported.exists(a), $sformatf(
+            "%s: drop reports of A %0d and B %0d", phase, reported.exists(a), reported.exists(b)));
+      check(sink_end_cycle >= 0 && sink_free_cycle >= 0 && sink_last_release >= 0, $sformatf(
+            "%s: B was not sunk (sink %0d, free %0d)", phase, sink_end_cycle, sink_free_cycle));
+      check(sink_free_cycle >= sink_last_release, $sformatf(
+            "%s: B's cells back in cycle %0d, its last cell counted free in cycle %0d", phase,
+            sink_free_cycle, sink_last_release));
+      $display("%s: last row sunk %0d cycles after its issue, free %0d cycles after it", phase,
+               sink_row_gap, sink_free_cycle - sink_end_cycle);
+      if (sink_row_gap == 2) tight++;
+      gap_rate = 20;
+      ready_rate = 80;
+      drain(phase);
+    end
+    check(tight > 0, "no sunk last row reached an empty read buffer");
+    expect_ras = 1'b0;
+  endtask
+
   task automatic finish();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "outq_tb failed");
@@ -3266,6 +3370,7 @@ module outq_tb;
         "fence_clear": test_fence_clear();
         "drop_pair": test_drop_pair();
         "discard_full": test_discard_full();
+        "sink_slow": test_sink_slow();
         "ovf_repair_source": begin
           test_ovf_repair_source(1);
           test_ovf_repair_source(2);
