@@ -1223,8 +1223,9 @@ Unit rows
        queue follows the start of the discard by 0 to 10 cycles, or in the first cycle that
        its allowance allows, with its header beat two cycles after the grant.
      - The head's cells are freed one at a time, 5 and 7 to 13 cycles after the discard
-       starts. Every commit fits the buffer's free count (``a_enqueue_room``), and every
-       packet but the discarded head arrives once, intact and in order.
+       starts. Every commit fits the buffer's free count (``a_enqueue_room``), the allowances
+       never run ahead of it (``a_allowance_behind_buffer``), and every packet but the
+       discarded head arrives once, intact and in order.
      - pass
    * - ``unit-outq-sink-slow``
      - A 32-word packet A and a 31-word packet B in the normal queue, B's rows arriving with
@@ -1233,7 +1234,8 @@ Unit rows
        rounds.
      - B's last row, of one word, is thrown away two cycles after the reader issues it. B's
        cells are freed two cycles after that, no earlier than the cycle in which the buffer
-       counts its last cell free. B is reported and A is delivered.
+       counts its last cell free (``a_allowance_behind_buffer``). B is reported and A is
+       delivered.
      - pass
    * - ``unit-link``, ``unit-link-s2``, ``unit-link-s4``
      - Two link ends (``pc_lrx`` and ``pc_ltx`` each) joined through PHY models, with

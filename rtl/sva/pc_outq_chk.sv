@@ -89,7 +89,12 @@ module pc_outq_chk
     input logic [NOVF-1:0] ovf_lost,
     input prefix_t [NOVF-1:0] ovf_entry,
     input cell_cnt_t [NOQ-1:0] owed,
-    input cell_cnt_t [NOQ-1:0] flush
+    input cell_cnt_t [NOQ-1:0] flush,
+    input cell_cnt_t buffer_free,  // the buffer's free count
+    input logic sink_free_late,  // a sink's free waits for the next cycle
+    input logic stream_open,
+    input logic sinking,
+    input logic [NSLOT-1:0] slot_valid
 );
 
   default clocking cb @(posedge clk);
@@ -295,6 +300,32 @@ module pc_outq_chk
     end
   end
 
+  // ALLOWANCE AGAINST THE BUFFER
+  // The allowances add up to the whole buffer, so a cell must be in the buffer's free count by
+  // the time its allowance goes back, or a commit could find too few free cells. A flush
+  // empties the free count and the rebuild refills it, with the output not ready meanwhile.
+  int   owed_total;
+  logic output_empty;
+
+  always_comb begin
+    owed_total = 0;
+    for (int q = 0; q < NOQ; q++) owed_total = owed_total + int'(owed[q]);
+  end
+
+  a_allowance_behind_buffer :
+  assert property (cbuf_ready && !flush_now |-> owed_total + int'(buffer_free) >= OUT_CELLS);
+
+  // With nothing in the output and no free on its way, only the flush count may still be owed,
+  // and it goes back in the cycles that follow. The allocator keeps its headroom as the
+  // allowance less the same count and any withdrawn grant on its way back (a_counts_match of
+  // its proof), so once the flush count is out the headroom is full again.
+  assign output_empty = cbuf_ready && !flush_now && !purging
+      && buffer_free == cell_cnt_t'(OUT_CELLS) && grant_empty && slot_valid == '0
+      && !stream_open && !sinking && !sink_free_late && !free_valid;
+
+  a_empty_owes_flush :
+  assert property (output_empty |-> owed == flush);
+
 endmodule
 
 bind pc_outq pc_outq_chk u_pc_outq_chk (
@@ -371,5 +402,10 @@ bind pc_outq pc_outq_chk u_pc_outq_chk (
     .ovf_lost        (ovf_lost),
     .ovf_entry       (ovf_entry),
     .owed            (owed),
-    .flush           (flush)
+    .flush           (flush),
+    .buffer_free     (u_store.buffer_free_cells),
+    .sink_free_late  (u_free.sink_free),
+    .stream_open     (u_stream.cur_open),
+    .sinking         (sinking),
+    .slot_valid      (u_dequeue.u_slots.slot_valid)
 );
