@@ -244,7 +244,12 @@ Output queues and the allocator (``pc_room_if``):
   entry is visible. ``pc_alloc`` reads the flag a cycle later, then cancels
   its lookups in flight and grants nothing from them.
 - ``pc_alloc`` counts the cells granted into each output queue and not yet
-  freed, and ``pc_outq`` reports each packet that leaves with ``free_valid``.
+  freed, and ``pc_outq`` gives them back with ``free_valid``. A sent packet's
+  cells go back together after its last word. A discarded packet's cells go
+  back one at a time, as the cell buffer counts each of them free and names
+  its queue (``release_valid``, ``release_q``). The output names that queue
+  with the read start of a discard (``rd_q``), and a read that is sent names
+  no queue.
 
 Output queues to the transmitter (``pc_txpkt_if``):
 

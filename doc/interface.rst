@@ -1121,6 +1121,31 @@ output SAQ therefore never holds more than 16 cells, which is the default
 normal queue together never need more than the 128 cells of the output
 buffer. A packet refused for room waits at its input and nothing is lost.
 
+A cell is freed when the output gives it back to the allocator's count
+with ``room.free_valid``. No cell is freed before the cycle at whose end the
+output buffer counts it in its own free count, so the allocator's count
+never runs ahead of the buffer and every packet that it admits finds its
+cells free at its commit. A buffer flush or a port reset is the exception.
+It frees every cell still counted while the buffer rebuilds its free list,
+and the output takes no grant until the rebuild is done. The output frees
+cells as follows:
+
+- A packet that is sent frees all its cells in the cycle after the
+  transmitter takes its last word.
+- A packet whose rows are read and thrown away after a timeout frees all its
+  cells two cycles after its last word is thrown away.
+- A discarded packet frees its cells one at a time, each in the cycle after
+  the buffer counts it free. When the packet's trailer is in the buffer as
+  its discard starts, cell 0 is freed 5 cycles after the start and cell k,
+  for k of 1 or more, k + 6 cycles after it. The eighth cell of a 32-word
+  packet is therefore freed 13 cycles after the discard starts.
+- A cancelled grant frees its cells in the cycle after its beat.
+
+One free goes out per cycle, taken in the order of this list. The cells of
+the other frees of that cycle wait, and they go out with those of a flush,
+up to eight cells of one queue at a time, in later cycles with no other
+free.
+
 Errors
 ------
 
@@ -1264,9 +1289,9 @@ replay room, and restarts when the head is dequeued to be sent, starts or is
 discarded. A head that times out in the buffer is discarded like a known-bad
 head. A head that times out after its dequeue is dropped there, and if its
 payload read has begun the rows are read and thrown away. Either way its
-cells go back to the allocator's count and its queue's dequeue count
-advances. Discards at an output that fall in the same cycle are counted and
-reported one per cycle, in the cycles that follow.
+cells are freed (see Output SAQ) and its queue's dequeue count advances.
+Discards at an output that fall in the same cycle are counted and reported
+one per cycle, in the cycles that follow.
 
 Every event is counted in the ``ERRORS`` count of its port. An input or an
 output reports its ``HOL_TIMEOUT`` and ``FENCED_DROP`` events beside its other
@@ -1614,8 +1639,9 @@ is flushed in the next cycle. Other ports are not affected.
 - A packet whose payload is still being read ends with zero words and a bad
   trailer, so the transmitter sends ``END_NULL``. It counts as dropped. A
   packet whose last word had already been read is sent normally.
-- The cells of every packet granted before the flush go back to the
-  allocator's count in frees of up to eight cells.
+- Every cell still counted for a packet granted before the flush is freed,
+  up to eight cells of one queue in each cycle with no other free (see
+  Output SAQ).
 - Enqueue and dequeue counts advance for every dropped packet as for a
   discard, so markers are reached and SAQs drain and are released as usual.
   CAM entries, overflow entries, Xoff flags and internal Xoff state are
