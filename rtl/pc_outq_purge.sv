@@ -245,7 +245,16 @@ module pc_outq_purge
     queue <= queue_next;
   end
 
-  assign report_valid = queued != '0;
+  // The reports leave the unit on drop_err and obs, timed from an ideal clock edge against a
+  // late clock tree, so the report flag has a flop of its own instead of a compare on queued.
+  logic reporting;  // queued is not zero
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) reporting <= 1'b0;
+    else reporting <= report_need != '0;
+  end
+
+  assign report_valid = reporting;
   assign report_counted = report_valid && queue[0].counted;
   assign report_hol = report_valid && queue[0].hol;
   assign report_fenced = report_valid && queue[0].fenced;

@@ -69,6 +69,8 @@ module pc_outq_chk
     input plen_t [NSLOT-1:0] slot_len,
     input logic [$clog2(NSLOT * MAX_PKT_CELLS + 1)-1:0] waiting_cells,
     input logic [ROOM_W-1:0] waiting_words,
+    input logic reporting,
+    input logic [$clog2(REPORT_DEPTH + 1)-1:0] reports_queued,
 
     // TRANSMITTER
     input logic pkt_valid,
@@ -186,6 +188,8 @@ module pc_outq_chk
   assert property (cred_t'(waiting_cells) == slot_cells);
   a_waiting_words :
   assert property (waiting_words == slot_words);
+  a_reporting_flag :
+  assert property (reporting == (reports_queued != '0));
 
   // WORD STREAM
   logic  open;
@@ -386,6 +390,8 @@ bind pc_outq pc_outq_chk u_pc_outq_chk (
     .slot_len        ({u_dequeue.u_slots.slot[1].hdr.len, u_dequeue.u_slots.slot[0].hdr.len}),
     .waiting_cells   (u_dequeue.u_slots.waiting_cells),
     .waiting_words   (u_dequeue.u_slots.waiting_words),
+    .reporting       (u_purge.reporting),
+    .reports_queued  (u_purge.queued),
     .pkt_valid       (pkt.valid),
     .pkt_ready       (pkt.ready),
     .pkt_data        (pkt.data),
