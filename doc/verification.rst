@@ -1319,6 +1319,27 @@ Unit rows
      - A head discarded in the buffer meets the end of a timed-out packet whose rows are thrown
        away in some cycle. Every drop report is counted and gives one ``HOL_TIMEOUT`` event.
      - pass
+   * - ``unit-outq-discard-full``
+     - Every output allowance is full (64 cells in the normal queue and 16 in each of four
+       SAQs, all 128 cells of the buffer), no head can start, and the eight-cell head of the
+       normal queue times out. In each of eleven rounds an eight-cell grant into the normal
+       queue follows the start of the discard by 0 to 10 cycles, or in the first cycle that
+       its allowance allows, with its header beat two cycles after the grant.
+     - The head's cells are freed one at a time, 5 and 7 to 13 cycles after the discard
+       starts. Every commit fits the buffer's free count (``a_enqueue_room``), the allowances
+       never run ahead of it (``a_allowance_behind_buffer``), and every packet but the
+       discarded head arrives once, intact and in order.
+     - pass
+   * - ``unit-outq-sink-slow``
+     - A 32-word packet A and a 31-word packet B in the normal queue, B's rows arriving with
+       85% to 94% of the beat cycles idle. Once B's read has started the link stops, B times
+       out in its start slot, and its rows are read and thrown away as they arrive. Four
+       rounds.
+     - B's last row, of one word, is thrown away two cycles after the reader issues it. B's
+       cells are freed two cycles after that, no earlier than the cycle in which the buffer
+       counts its last cell free (``a_allowance_behind_buffer``). B is reported and A is
+       delivered.
+     - pass
    * - ``unit-link``, ``unit-link-s2``, ``unit-link-s4``
      - Two link ends (``pc_lrx`` and ``pc_ltx`` each) joined through PHY models, with
        ``pc_fc`` in the loop for the later phases, on seeds 1, 2 and 4: CRC package values, END sequences, header CRC, framing NAKs, unknown types,

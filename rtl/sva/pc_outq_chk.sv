@@ -69,6 +69,8 @@ module pc_outq_chk
     input plen_t [NSLOT-1:0] slot_len,
     input logic [$clog2(NSLOT * MAX_PKT_CELLS + 1)-1:0] waiting_cells,
     input logic [ROOM_W-1:0] waiting_words,
+    input logic reporting,
+    input logic [$clog2(REPORT_DEPTH + 1)-1:0] reports_queued,
 
     // TRANSMITTER
     input logic pkt_valid,
@@ -89,7 +91,12 @@ module pc_outq_chk
     input logic [NOVF-1:0] ovf_lost,
     input prefix_t [NOVF-1:0] ovf_entry,
     input cell_cnt_t [NOQ-1:0] owed,
-    input cell_cnt_t [NOQ-1:0] flush
+    input cell_cnt_t [NOQ-1:0] flush,
+    input cell_cnt_t buffer_free,  // the buffer's free count
+    input logic sink_free_late,  // a sink's free waits for the next cycle
+    input logic stream_open,
+    input logic sinking,
+    input logic [NSLOT-1:0] slot_valid
 );
 
   default clocking cb @(posedge clk);
@@ -181,6 +188,8 @@ module pc_outq_chk
   assert property (cred_t'(waiting_cells) == slot_cells);
   a_waiting_words :
   assert property (waiting_words == slot_words);
+  a_reporting_flag :
+  assert property (reporting == (reports_queued != '0));
 
   // WORD STREAM
   logic  open;
@@ -295,6 +304,32 @@ module pc_outq_chk
     end
   end
 
+  // ALLOWANCE AGAINST THE BUFFER
+  // The allowances add up to the whole buffer, so a cell must be in the buffer's free count by
+  // the time its allowance goes back, or a commit could find too few free cells. A flush
+  // empties the free count and the rebuild refills it, with the output not ready meanwhile.
+  int   owed_total;
+  logic output_empty;
+
+  always_comb begin
+    owed_total = 0;
+    for (int q = 0; q < NOQ; q++) owed_total = owed_total + int'(owed[q]);
+  end
+
+  a_allowance_behind_buffer :
+  assert property (cbuf_ready && !flush_now |-> owed_total + int'(buffer_free) >= OUT_CELLS);
+
+  // With nothing in the output and no free on its way, only the flush count may still be owed,
+  // and it goes back in the cycles that follow. The allocator keeps its headroom as the
+  // allowance less the same count and any withdrawn grant on its way back (a_counts_match of
+  // its proof), so once the flush count is out the headroom is full again.
+  assign output_empty = cbuf_ready && !flush_now && !purging
+      && buffer_free == cell_cnt_t'(OUT_CELLS) && grant_empty && slot_valid == '0
+      && !stream_open && !sinking && !sink_free_late && !free_valid;
+
+  a_empty_owes_flush :
+  assert property (output_empty |-> owed == flush);
+
 endmodule
 
 bind pc_outq pc_outq_chk u_pc_outq_chk (
@@ -355,6 +390,8 @@ bind pc_outq pc_outq_chk u_pc_outq_chk (
     .slot_len        ({u_dequeue.u_slots.slot[1].hdr.len, u_dequeue.u_slots.slot[0].hdr.len}),
     .waiting_cells   (u_dequeue.u_slots.waiting_cells),
     .waiting_words   (u_dequeue.u_slots.waiting_words),
+    .reporting       (u_purge.reporting),
+    .reports_queued  (u_purge.queued),
     .pkt_valid       (pkt.valid),
     .pkt_ready       (pkt.ready),
     .pkt_data        (pkt.data),
@@ -371,5 +408,10 @@ bind pc_outq pc_outq_chk u_pc_outq_chk (
     .ovf_lost        (ovf_lost),
     .ovf_entry       (ovf_entry),
     .owed            (owed),
-    .flush           (flush)
+    .flush           (flush),
+    .buffer_free     (u_store.buffer_free_cells),
+    .sink_free_late  (u_free.sink_free),
+    .stream_open     (u_stream.cur_open),
+    .sinking         (sinking),
+    .slot_valid      (u_dequeue.u_slots.slot_valid)
 );

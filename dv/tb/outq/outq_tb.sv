@@ -10,6 +10,7 @@ module outq_tb;
   localparam int OFFER_CYCLES = 4;  // header beat to header offered, at a free link
   localparam int READY_CYCLES = 130;  // buffer rebuild after a port reset
   localparam int NOTE_CYCLES = 200;  // owed internal notification to the bus
+  localparam int DISCARD_RETURN = MAX_PKT_CELLS + 5;  // drop report to the last cell freed
 
   typedef struct {
     header_t hdr;
@@ -322,13 +323,18 @@ module outq_tb;
 
   task automatic grant_now(input int f, input int len, input int src, input bit cancel = 1'b0,
                            input int at_free = -1);
-    int seq;
     do
       @(negedge clk);
     while (!ready_prev || reset_prev || cam_change_prev || cam_change_prev2 ||
            pending_grants >= XBAR_PEND ||
            (at_free >= 0 && !(room.free_valid && room.free_q == oq_t'(at_free))));
     if (at_free >= 0) last_free_cells = int'(room.free_cells);
+    grant_here(f, len, src, cancel);
+  endtask
+
+  // Grants in the current cycle, from the falling edge, once the caller knows it may.
+  task automatic grant_here(input int f, input int len, input int src, input bit cancel = 1'b0);
+    int seq;
     lookup_prev = 1'b1;
     seq = book_grant(f, len, src, 1'b0, cancel);
     lookup_prev = 1'b0;
@@ -1290,6 +1296,7 @@ module outq_tb;
       seqs.push_back(last_grant);
     end
     hol_expect(seqs, TIMEOUT, 0);
+    wait_cycles(DISCARD_RETURN);
     check(owed[0] == 0, $sformatf("timed-out heads still hold %0d cells", owed[0]));
     credit_cap = (1 << CRED_W) - 1;
     cfg.hol_timeout <= 16'(DEF_HOL_TIMEOUT);
@@ -3058,6 +3065,236 @@ module outq_tb;
     expect_ras = 1'b0;
   endtask
 
+  // DISCARD FROM A FULL BUFFER
+  // Every allowance is full, so the packets hold every cell of the buffer, and the head of the
+  // normal queue times out. An eight-cell grant into the normal queue follows the start of the
+  // discard at each offset, or in the first cycle that its allowance allows, with its header
+  // beat two cycles after the grant, as through the crossbar of the switch. Its commit must fit
+  // the buffer's free count (a_enqueue_room), the head's cells must come back one a cycle on the
+  // schedule of the specification, and every other packet must arrive intact.
+  localparam int FULL_LEN = MAX_PLEN;
+  localparam int FULL_CELLS = (MAX_PLEN + CELL_WORDS - 1) / CELL_WORDS;
+  localparam int TIMEOUT_MARGIN = 20;
+  localparam int LAST_OFFSET = 10;
+
+  int discard_cycle = -1;  // last discard start in the buffer
+  bit returns_on = 1'b0;
+  int returns[$];  // cycles from the discard start to each cell freed in the normal queue
+
+  always @(posedge clk) begin
+    if (rst_n && dut.discard_start) discard_cycle = cycle;
+    if (rst_n && returns_on && room.free_valid && room.free_q == '0) begin
+      for (int n = 0; n < int'(room.free_cells); n++) returns.push_back(cycle - discard_cycle);
+    end
+  end
+
+  // A discard whose trailer is in the buffer gives cell 0 back 5 cycles after it starts and
+  // cell k, k >= 1, k + 6 cycles after it, one cell a cycle.
+  function automatic bit returns_match(input int cells);
+    if (returns.size() != cells) return 1'b0;
+    foreach (returns[k]) if (returns[k] != ((k == 0) ? 5 : k + 6)) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic string returns_text();
+    string text = "";
+    foreach (returns[k]) text = {text, $sformatf(" +%0d", returns[k])};
+    return text;
+  endfunction
+
+  // The normal queue is filled first, so that its head times out well before any SAQ head.
+  task automatic fill_allowances(output int head);
+    oq_t q;
+    for (int n = 0; n < OUT_NQ_ALLOW_CELLS / FULL_CELLS; n++) begin
+      grant_now(FLOW_H + n % 4, FULL_LEN, n % NPORT);
+      if (n == 0) head = last_grant;
+      check(packets[last_grant].queue == 0, "filling packet not in the normal queue");
+    end
+    for (int k = 0; k < NSAQ; k++) begin
+      q = oq_t'(entry_of(make_prefix(flow_route[k], 3)) + 1);
+      for (int n = 0; n < OUT_SAQ_ALLOW_CELLS / FULL_CELLS; n++) begin
+        grant_now(k, FULL_LEN, (k + n) % NPORT);
+        check(packets[last_grant].queue == q, $sformatf(
+              "filling packet of flow %0d in queue %0d", k, packets[last_grant].queue));
+      end
+    end
+    while (xbar_order.size() > 0 || pending_grants > 0) @(posedge clk);
+    wait_cycles(10);
+  endtask
+
+  task automatic test_discard_full();
+    int first = 0;
+    int last = LAST_OFFSET;
+    int only_offset;
+    $display("cycle %0d: grants against a discard from a full buffer", cycle);
+    if ($value$plusargs("offset=%d", only_offset)) begin
+      first = only_offset;
+      last  = only_offset;
+    end
+    expect_ras = 1'b1;
+    for (int offset = first; offset <= last; offset++) begin
+      int head;
+      int start;
+      int granted;
+      int seq;
+      string phase;
+      phase = $sformatf("discard from a full buffer, offset %0d", offset);
+
+      // Full allowances, nothing sent
+      cfg.refresh_cycles <= 16'(20 * REFRESH);
+      credit_cap = 0;
+      fill_cam(3);
+      fill_allowances(head);
+      packets[head].may_drop = 1'b1;
+      for (int q = 0; q < NOQ; q++) begin
+        check(owed[q] == allowance(oq_t'(q)), $sformatf(
+              "%s: queue %0d holds %0d cells before the discard", phase, q, owed[q]));
+      end
+      check(owed_total() == OUT_CELLS, $sformatf("%s: %0d cells granted", phase, owed_total()));
+
+      // The head times out a few cycles from now, and no other head comes near its timeout
+      start = cycle;
+      returns.delete();
+      returns_on = 1'b1;
+      cfg.hol_timeout <= 16'(cycle - beat_cycle[head] + TIMEOUT_MARGIN);
+      while (discard_cycle < start && cycle - start < 4 * TIMEOUT_MARGIN) @(posedge clk);
+      check(discard_cycle >= start, $sformatf("%s: the head was not discarded", phase));
+
+      // Grant into the returned allowance
+      do
+        @(negedge clk);
+      while (cycle < discard_cycle + offset || owed[0] + FULL_CELLS > allowance(0) ||
+             !ready_prev || cam_change_prev || cam_change_prev2);
+      granted = cycle - discard_cycle;
+      beat_wait_lo = 1;
+      beat_wait_hi = 1;
+      grant_here(FLOW_H + 1, FULL_LEN, 3);
+      seq = last_grant;
+      check(seq >= 0 && packets[seq].queue == 0, $sformatf(
+            "%s: grant not made into the normal queue", phase));
+      while (seq >= 0 && !beat_cycle.exists(seq)) @(posedge clk);
+      beat_wait_lo = 3;
+      beat_wait_hi = 6;
+      $display("%s: grant %0d cycles and header beat %0d cycles after the discard start", phase,
+               granted, beat_cycle[seq] - discard_cycle);
+      wait_cycles(30);
+      returns_on = 1'b0;
+      check(reported.exists(head), $sformatf("%s: no drop report of the head", phase));
+      check(returns_match(FULL_CELLS), $sformatf("%s: cells of the head back at%s", phase,
+                                                  returns_text()));
+      if (offset == first) $display("%s: cells of the head back at%s", phase, returns_text());
+
+      cfg.hol_timeout <= 16'(DEF_HOL_TIMEOUT);
+      credit_cap = (1 << CRED_W) - 1;
+      clear_tables(phase);
+    end
+    expect_ras = 1'b0;
+  endtask
+
+  // SINK BEHIND A SLOW ARRIVAL
+  // Packet B follows A in the normal queue, its rows arrive slowly, and its read starts while A
+  // is still being sent. B then times out in its start slot and is read and thrown away as its
+  // rows arrive, so its last row, of one word, reaches an empty read buffer. The sink's free
+  // must come no earlier than the cycle in which the buffer counts B's last cell free.
+  localparam int SINK_LEN = MAX_PLEN - 1;
+  localparam int SINK_CELLS = (SINK_LEN + CELL_WORDS - 1) / CELL_WORDS;
+  localparam int SINK_ROUNDS = 4;
+
+  bit sink_watch = 1'b0;
+  int sink_releases = 0;  // cells counted free by the buffer since A's read started
+  int sink_last_release = -1;  // cycle in which B's last cell is counted free
+  int sink_last_issue = -1;  // cycle in which the reader issues a last row
+  int sink_end_cycle = -1;
+  int sink_row_gap = -1;  // last row issue to its sink
+  int sink_free_cycle = -1;
+  int send_starts = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && sink_watch) begin
+      if (dut.rd_start && !dut.rd_discard) send_starts++;
+      if (dut.u_store.u_cbuf.release_valid && send_starts > 0) begin
+        sink_releases++;
+        if (sink_releases == MAX_PKT_CELLS + SINK_CELLS) sink_last_release = cycle;
+      end
+      if (dut.u_store.u_cbuf.u_read.issue && dut.u_store.u_cbuf.u_read.last_row) begin
+        sink_last_issue = cycle;
+      end
+      if (dut.sink_end) begin
+        sink_end_cycle = cycle;
+        sink_row_gap   = cycle - sink_last_issue;
+      end
+      if (room.free_valid && sink_end_cycle >= 0 && sink_free_cycle < 0) sink_free_cycle = cycle;
+    end
+  end
+
+  task automatic test_sink_slow();
+    int tight = 0;
+    $display("cycle %0d: sink of a packet behind its own slow arrival", cycle);
+    expect_ras = 1'b1;
+    for (int round = 0; round < SINK_ROUNDS; round++) begin
+      int a;
+      int b;
+      int waited;
+      string phase;
+      phase = $sformatf("sink behind a slow arrival, round %0d", round);
+      sink_releases = 0;
+      sink_last_release = -1;
+      sink_last_issue = -1;
+      sink_end_cycle = -1;
+      sink_row_gap = -1;
+      sink_free_cycle = -1;
+      send_starts = 0;
+      ready_rate = 100;
+      gap_rate = 0;
+      sink_watch = 1'b1;
+
+      // A arrives at once and B slowly behind it
+      grant_now(FLOW_H, MAX_PLEN, 1);
+      a = last_grant;
+      grant_now(FLOW_H, SINK_LEN, 2);
+      b = last_grant;
+      packets[b].may_drop = 1'b1;
+      while (!beat_cycle.exists(b)) @(posedge clk);
+      gap_rate = 85 + 3 * round;
+
+      // B's read starts, the link stops, and B times out in its slot
+      waited = 0;
+      while (send_starts < 2 && waited < 400) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(send_starts == 2, $sformatf("%s: the read of B did not start", phase));
+      ltx_on = 1'b0;
+      cfg.hol_timeout <= 16'd4;
+      wait_cycles(12);
+      cfg.hol_timeout <= 16'(DEF_HOL_TIMEOUT);
+      ltx_on = 1'b1;
+
+      waited = 0;
+      while ((sink_free_cycle < 0 || pending_grants > 0) && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      wait_cycles(20);
+      sink_watch = 1'b0;
+      check(reported.exists(b) && !reported.exists(a), $sformatf(
+            "%s: drop reports of A %0d and B %0d", phase, reported.exists(a), reported.exists(b)));
+      check(sink_end_cycle >= 0 && sink_free_cycle >= 0 && sink_last_release >= 0, $sformatf(
+            "%s: B was not sunk (sink %0d, free %0d)", phase, sink_end_cycle, sink_free_cycle));
+      check(sink_free_cycle >= sink_last_release, $sformatf(
+            "%s: B's cells back in cycle %0d, its last cell counted free in cycle %0d", phase,
+            sink_free_cycle, sink_last_release));
+      $display("%s: last row sunk %0d cycles after its issue, free %0d cycles after it", phase,
+               sink_row_gap, sink_free_cycle - sink_end_cycle);
+      if (sink_row_gap == 2) tight++;
+      gap_rate = 20;
+      ready_rate = 80;
+      drain(phase);
+    end
+    check(tight > 0, "no sunk last row reached an empty read buffer");
+    expect_ras = 1'b0;
+  endtask
+
   task automatic finish();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "outq_tb failed");
@@ -3132,6 +3369,8 @@ module outq_tb;
         "fence_drop": test_fence_drop();
         "fence_clear": test_fence_clear();
         "drop_pair": test_drop_pair();
+        "discard_full": test_discard_full();
+        "sink_slow": test_sink_slow();
         "ovf_repair_source": begin
           test_ovf_repair_source(1);
           test_ovf_repair_source(2);
