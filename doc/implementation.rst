@@ -149,12 +149,15 @@ where the shared one failed, and each is there for this reason:
        buffer 0.060 ns short at the slow corner after routing (``e426cd2``).
    * - ``pc_cbuf_in``
      - core utilization 55%, clock sink clusters of up to 30 registers within 150 um, setup
-       margin 0.2 ns
+       margin 0.4 ns
      - At 40% the core was 2.2 mm wide and the clock tree 14 levels deep, reaching the
        registers up to 2.4 ns after the clock port while the macros got it after about
        0.9 ns. Every input that reaches a register directly then needed about 2 ns of hold
        delay (13,269 hold cells), which pushed the enqueue paths past the clock (-0.411 ns on
-       ``b7e89b7``).
+       ``b7e89b7``). With a setup margin of 0.2 ns the hold delay put on the write row's path
+       through the SECDED encoder into a data macro left it 0.315 ns short at the slow corner
+       (``b27105c``). Margins of 0.4 ns for setup and of 0.1 ns for hold both met (0.248 and
+       0.146 ns), and we kept the first.
    * - ``pc_cbuf_out``
      - core utilization 55%, setup margin 0.4 ns
      - The buffer met the clock after global routing (+0.08 ns) and lost it in detailed
@@ -326,13 +329,13 @@ Layout results
 ============  ========  ======  ========  ======  ==========  =========  ==========  =========  =====  =====
 Block            Cells  Macros   Die mm2  Util %  Setup slow  Hold slow  Setup fast  Hold fast    DRC  Equal
 ============  ========  ======  ========  ======  ==========  =========  ==========  =========  =====  =====
-pc_lrx           3,073       0     0.121      51       1.988      0.640       2.497      0.188      0    yes
+pc_lrx           3,034       0     0.121      51       1.999      0.615       2.505      0.189      0    yes
 pc_ltx          25,713       3     1.460      47       1.523      0.632       2.279      0.152      0    yes
 pc_fc            3,930       0     0.140      52       0.945      0.622       2.099      0.190      0    yes
-pc_inq         106,690      13     6.436      45       0.220      0.578       1.461      0.113      0    yes
-pc_outq        118,261      13     6.100      46       0.207      0.587       1.661      0.101      0    yes
-pc_cbuf_in      82,453      13     4.060      64       0.162      0.536       1.699      0.139      0    yes
-pc_cbuf_out     45,807      13     2.847      62       0.371      0.605       1.766      0.141      0    yes
+pc_inq         104,460      13     6.401      45       0.283      0.389       1.505      0.062      0    yes
+pc_outq        116,700      13     6.088      46       0.058      0.567       1.719      0.118      0    yes
+pc_cbuf_in      80,832      13     4.060      63       0.248      0.624       1.781      0.163      0    yes
+pc_cbuf_out     44,802      13     2.850      62       0.418      0.506       1.853      0.124      0    yes
 pc_alloc        61,335       0     1.895      41       0.109      0.616       1.378      0.122      0    yes
 pc_xbar         25,255       0     0.842      40       0.456      0.739       1.833      0.202      0    yes
 pc_notify        2,909       0     0.097      56       2.035      0.583       2.521      0.190      0    yes
@@ -350,18 +353,20 @@ Every block meets the clock at both corners, with every net routed and no router
 The table below gives the make target and commit of each row. No commit after a block's own
 changes the RTL of that block, so every layout is of the RTL of this tree. Wall time is that
 of the whole make call and memory that of the largest single process, on a machine shared at
-a load of 4 to 7 with other layouts and test runs.
+a load of 4 to 7 with other layouts and test runs. For the six rows of commits f1ebd91 to
+8bff2c1, wall time runs from the first file of the synthesis to the proof, and memory is that
+of the largest layout step.
 
 ===========  ================================  =======  =========  =========
 Block        Make target                       Commit    Wall min  Memory GB
 ===========  ================================  =======  =========  =========
-pc_lrx       ``make pnr-pc_lrx NPROC=2``       7963542        0.8       0.39
-pc_ltx       ``make pnr-pc_ltx NPROC=2``       01a3754        1.4       0.59
+pc_lrx       ``make pnr-pc_lrx NPROC=2``       f1ebd91        1.2       0.41
+pc_ltx       ``make pnr-pc_ltx NPROC=2``       f1ebd91        1.6       0.62
 pc_fc        ``make pnr-pc_fc NPROC=2``        7963542        0.8       0.39
-pc_inq       ``make pnr-pc_inq NPROC=2``       01a3754        4.2       1.36
-pc_outq      ``make pnr-pc_outq NPROC=2``      2c4969c        6.5       1.34
-pc_cbuf_in   ``make pnr-pc_cbuf_in NPROC=2``   dd1d565        6.1       0.91
-pc_cbuf_out  ``make pnr-pc_cbuf_out NPROC=2``  dd1d565        3.5       0.71
+pc_inq       ``make pnr-pc_inq NPROC=2``       3c97dbf       11.4       1.42
+pc_outq      ``make pnr-pc_outq NPROC=2``      8bff2c1        7.1       1.41
+pc_cbuf_in   ``make pnr-pc_cbuf_in NPROC=2``   08a9847        6.8       0.95
+pc_cbuf_out  ``make pnr-pc_cbuf_out NPROC=2``  b27105c        6.8       0.74
 pc_alloc     ``make pnr-pc_alloc NPROC=2``     2c4969c        3.5       0.79
 pc_xbar      ``make pnr-pc_xbar NPROC=2``      7963542        1.9       0.55
 pc_notify    ``make pnr-pc_notify NPROC=2``    7963542        0.8       0.39
@@ -371,12 +376,15 @@ pc_csr       ``make pnr-pc_csr NPROC=2``       2c4969c        1.1       0.53
 
 A unit laid out alone reaches its flops through a clock tree of 1.5 to 2.4 ns at the slow
 corner, while its registered outputs are timed from an ideal edge. A registered output must
-therefore come from a flop with little logic behind it. Four layouts failed on this alone
+therefore come from a flop with little logic behind it. Five layouts failed on this alone
 and were fixed in the RTL:
 
 - ``pc_outq`` missed by 0.068 ns on ``room.ready`` (``d05db9f``), which three gates formed from
   six flops behind a 2.00 ns clock tree. The ready is now one flop and the buffer fault through
   one gate, and the checker compares it with its terms in every cycle (``a_ready_terms``).
+- ``pc_outq`` missed by 0.051 ns on ``drop_err.ev``, whose valid compared the drop report
+  queue's count with zero behind a clock tree 1.96 ns late. The report flag is now a flop of
+  its own, and the checker compares it with the count (``a_reporting_flag``).
 - ``pc_inq`` missed by 0.456 ns (``1513b72``) on ``bufstat.xoff_prefix``,
   ``req.head_eligible``, the beat outputs and ``pkt.hdr_accept``. These now come from flops
   loaded with their next values.
@@ -441,13 +449,13 @@ the same block in Layout results.
 ===========  ================================  =======  ==================  =====================
 Block        Make target                       Commit   RTL to synthesized  Synthesized to routed
 ===========  ================================  =======  ==================  =====================
-pc_lrx       ``make pnr-pc_lrx NPROC=2``       7963542  equal               equal
-pc_ltx       ``make pnr-pc_ltx NPROC=2``       01a3754  equal               equal
+pc_lrx       ``make pnr-pc_lrx NPROC=2``       f1ebd91        1.2       0.41
+pc_ltx       ``make pnr-pc_ltx NPROC=2``       f1ebd91        1.6       0.62
 pc_fc        ``make pnr-pc_fc NPROC=2``        7963542  equal               equal
-pc_inq       ``make pnr-pc_inq NPROC=2``       01a3754  equal               equal
-pc_outq      ``make pnr-pc_outq NPROC=2``      2c4969c  equal               equal
-pc_cbuf_in   ``make pnr-pc_cbuf_in NPROC=2``   dd1d565  equal               equal
-pc_cbuf_out  ``make pnr-pc_cbuf_out NPROC=2``  dd1d565  equal               equal
+pc_inq       ``make pnr-pc_inq NPROC=2``       3c97dbf       11.4       1.42
+pc_outq      ``make pnr-pc_outq NPROC=2``      8bff2c1        7.1       1.41
+pc_cbuf_in   ``make pnr-pc_cbuf_in NPROC=2``   08a9847        6.8       0.95
+pc_cbuf_out  ``make pnr-pc_cbuf_out NPROC=2``  b27105c        6.8       0.74
 pc_alloc     ``make pnr-pc_alloc NPROC=2``     2c4969c  equal               equal
 pc_xbar      ``make pnr-pc_xbar NPROC=2``      7963542  equal               equal
 pc_notify    ``make pnr-pc_notify NPROC=2``    7963542  equal               equal
