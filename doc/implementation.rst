@@ -224,10 +224,10 @@ switch gives it.
      - Slack
      - Latest path
    * - ``pc_lrx``
-     - 2,109
+     - 2,110
      - 401
-     - +1.85
-     - ``expected_seq[0]`` to ``ctl.ack_seq[0]``
+     - +1.89
+     - ``expected_seq[5]`` to ``ctl.ack_seq[5]``
    * - ``pc_ltx``
      - 18,337
      - 3,779
@@ -239,25 +239,25 @@ switch gives it.
      - +0.05
      - ``cfg.credit_window[1]`` to ``adv_limit[15]``
    * - ``pc_inq``
-     - 79,730
-     - 12,030
-     - +0.004
-     - data macro of the cell buffer to ``u_cbuf.u_read.slot[302]``
+     - 77,956
+     - 12,073
+     - +0.03
+     - data macro of the cell buffer to ``u_cbuf.u_read.slot[500]``
    * - ``pc_outq``
-     - 86,266
-     - 13,105
-     - +0.20
-     - cell-link macro of the cell buffer to ``u_store.u_cbuf.u_read.chain_owned``
+     - 86,213
+     - 13,130
+     - +0.04
+     - cell-link macro of the cell buffer to ``u_store.u_cbuf.u_tag.rd_data[5]``
    * - ``pc_cbuf_in``
-     - 54,561
-     - 9,183
-     - +0.11
-     - cell-link macro to ``u_tag.rd_data[6]``
-   * - ``pc_cbuf_out``
-     - 29,130
-     - 4,763
+     - 54,701
+     - 9,199
      - +0.06
-     - trailer macro to ``u_read.slot[136]``
+     - cell-link macro to ``u_tag.rd_data[1]``
+   * - ``pc_cbuf_out``
+     - 29,165
+     - 4,775
+     - +0.04
+     - trailer macro to ``u_read.slot[284]``
    * - ``pc_alloc``
      - 44,912
      - 3,209

@@ -186,12 +186,14 @@ Timing and layout:
   list the ten worst endpoints). The switch has no layout of its own, because it is laid out
   unit by unit.
 - Several units meet 96 MHz in synthesis by less than the 0.1 ns that a figure moves from run
-  to run, and `pc_inq` and `pc_outq` meet in layout only with a setup repair margin of their
-  own (`syn/config.mk`).
+  to run, and `pc_inq`, `pc_outq` and both cell buffers meet in layout only with a setup
+  repair margin of their own (`syn/config.mk`). `pc_outq` meets by 0.058 ns at the slow
+  corner, on the path from the input `ctl.cw_body` into the overflow match register.
 - A unit laid out alone reaches its flops through a clock tree of 1.5 to 2.4 ns at the slow
   corner while its registered outputs are timed from an ideal edge, so they must come from
   flops with little logic behind them.
-- The PDK's DRC has not been run on the layouts of this tree. On the layouts of abf3c6a and
+- The PDK's DRC has not been run on the layouts of this tree, and none of the six blocks laid
+  out again for the receiver, queue and buffer mends has had it. On the layouts of abf3c6a and
   d1363e7 it found only the eight density minimums on `pc_fc`, which are left to the chip's
   fill, and on `pc_cbuf_out` and `pc_ltx`, blocks with macros, all 37 rule tables were clean,
   the density check gave the global minimums and the 800 um window coverage of the metals,
@@ -243,6 +245,15 @@ Reference model:
   specification gives no figure for the timing of the observation outputs.
 - `AUDIT_LINK` writes off the oldest running transfer of its input even when the reader was
   discarding, because the event does not say so.
+- The registers cannot tell a `CREDIT` event from `ALLOC_REFUSED`, which congested traffic
+  raises legitimately, since both count in `ERRORS` and set `IRQ_STATUS.ERROR`, and
+  `ERR_CAP` keeps only the first. `fabric-credit-room` therefore judges a refusal for room by
+  the NAK without the busy bit on the pins.
+- The specification gives no bound for the NAK of a refused header ("comes later"), so the
+  link tests check only the count and busy bit of such NAKs.
+- An allocation in its second stage in the cycle an input entry is found lost takes the lost
+  flags of the cycle before, so the lost entry can become the new entry's marker parent. The
+  lost SAQ drains, so we read it as harmless, but no test drives it.
 - A packet lost in a transfer during a flush of empty input queues would be reported as lost
   rather than flushed, because no observation output shows such a flush. No scenario does it.
 - The port monitors of the harness take the words on `rx_data_i` up to the cycle in which
@@ -274,6 +285,14 @@ Design behaviour:
   `phy_link_up_i` is high in its own cycle and the next.
 - An owed XON of an input SAQ waits for the 16-cycle gap after the SAQ's last XOFF, which
   can delay its release by as much.
+- A cell of an input SAQ counts as freed only when the buffer returns it to its free list, a
+  few cycles after it is read, so an XON and a SAQ release can come that much later.
+- A known-bad head whose head-of-queue timer has also run out raises `HOL_TIMEOUT` at an input
+  and no event at an output (unless it waits behind its SAQ's marker), as the specification
+  states. The two units differ.
+- An output drop for a fence can be reported after the fence is cleared, at an idle output in
+  the second cycle after, and later by the reader's work on a packet ahead. The specification
+  gives the dependency, not a fixed bound.
 
 - XOFF round trip: the specification's table fits the 64 cycles of the budget only with a PHY
   delay of at most 14 cycles each way (the harness uses 8, which gives 52). A NAK, ACK and
