@@ -304,6 +304,14 @@ Whole switch
      - Commit
      - Run
    * - ``make synth NPROC=2``
+     - 1,373,429
+     - 201,645
+     - 41.37
+     - 232
+     - -0.21
+     - ``01ece46``
+     - 5.8 minutes, beside the test list and a CI run
+   * - ``make synth NPROC=2``
      - 1,378,039
      - 201,197
      - 41.38
@@ -320,7 +328,7 @@ Whole switch
      - ``e426cd2``
      - 3.3 minutes, 4.3 GB at most
 
-The second row is the best estimate of the whole switch so far. The paths that hold the switch
+The first row is the best estimate of the whole switch so far. The paths that hold the switch
 are in Timing closure.
 
 Layout results
@@ -496,8 +504,8 @@ make call, syntheses included, on a machine shared with layouts and CI runs.
 Unit       Testbench  PORT  Commit   Result                                           Time
 =========  =========  ====  =======  ===============================================  ======
 pc_fc      fc         0, 1  99209d5  1,927,371 checks passed                          3 s
-pc_lrx     link       2, 5  2c4969c  338,975 checks passed                            4.7 min
-pc_ltx     link       2, 5  99209d5  340,908 checks passed, with replay-buffer flips  26 min
+pc_lrx     link       2, 5  f1ebd91  340,908 checks passed                            7.4 min
+pc_ltx     link       2, 5  f1ebd91  340,908 checks passed, with replay-buffer flips  41 min
 pc_alloc   alloc            2c4969c  56 tests passed                                  18 s
 pc_xbar    xbar             2c4969c  6 tests passed                                   9 s
 pc_notify  notify           2c4969c  6 tests passed                                   2 s
@@ -582,6 +590,7 @@ monitor an INIT with a bad CRC, and link 0 never comes up.
 ==============  =======  ====  =======  =======  ============  ===========  =========================
 Target          Design   Seed  Commit   Packets  Idle latency  Port checks  Result
 ==============  =======  ====  =======  =======  ============  ===========  =========================
+``gls-switch``  netlist  1     01ece46  456      17            2,736        pass, 26 minutes, loaded
 ``gls-switch``  netlist  1     01a3754  456      17            2,736        pass, 6.4 minutes
 ``gls-switch``  netlist  1     2599363  456      17            2,736        pass, 4.2 minutes, 4.2 GB
 ``gls-switch``  netlist  1     abf3c6a  456      17            2,736        pass, 7.4 minutes
@@ -610,8 +619,8 @@ Timing closure
 --------------
 
 Every unit meets 96 MHz alone with the budgets it has in the switch, and every unit layout
-meets both corners. The whole switch misses in the synthesis estimate, by 0.26 ns on this tree
-(``01a3754``) and by 0.25 ns at best (``e426cd2``), so ``make synth`` fails. We keep the clock,
+meets both corners. The whole switch misses in the synthesis estimate, by 0.21 ns on this tree
+(``01ece46``), its best figure so far, so ``make synth`` fails. We keep the clock,
 add no timing exception and shorten the paths in the RTL.
 
 The switch misses on paths that lie inside units which meet alone, for two reasons:
@@ -639,13 +648,18 @@ Commit       Change                                                      Estimat
 ``2599363``  a waiting internal notification dropped when its SAQ no     -0.47     -1.56
              longer owes it
 ``01a3754``  a register on ``rst_n`` in every unit, the link, queue and   -0.26     -1.66
-             RAS mends of this tree
+             RAS mends
+``01ece46``  the receiver's NAK request, drop reasons, input room and     -0.21     -1.37
+             output allowances taken from the buffer's returns
 ===========  ==========================================================  ========  ==============
 
-The RTL of this tree adds a flop on ``rst_n`` in every unit and a few gates to the link, queue
-and RAS units, none of it on the worst paths of ``2599363``. These are the ten worst endpoints
-of the timing of the whole netlist of ``01a3754`` (``make synth NPROC=2``, 1,378,039 cells,
-201,197 registers, 41.38 mm2):
+On ``01ece46`` the twenty worst endpoints that ``make synth`` lists are all bits of
+``g_port[5].u_inq.u_iso.xoff_prefix``, from ``g_port[5].u_inq.u_lookup.enq_cells`` through the
+SAQ reserve check into the allocation, at -1.37 ns at worst. ``pc_inq`` meets alone by
+0.03 ns in synthesis and 0.283 ns in layout. The flush counts of the output queues have left
+the list, because a discard no longer feeds its length into the flush adders. These were the
+ten worst endpoints of the timing of the whole netlist of ``01a3754`` (``make synth NPROC=2``,
+1,378,039 cells, 201,197 registers, 41.38 mm2):
 
 ==  ======================================================  ====================================================  =====
 #   Startpoint                                              Endpoint                                              Slack
@@ -662,7 +676,7 @@ of the timing of the whole netlist of ``01a3754`` (``make synth NPROC=2``, 1,378
 10  ``u_csr.credit_window[1]``                              ``g_port[5].u_fc.adv_limit[5]``                       -1.02
 ==  ======================================================  ====================================================  =====
 
-Each miss, with its reason:
+Each miss of ``01a3754``, with its reason:
 
 - The flush count of an output queue (``u_free.flush``) is formed for every outcome of the
   stream and sink frees and the cancel in one cycle. Its start is the start slots'

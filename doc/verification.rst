@@ -27,10 +27,10 @@ from an independent model in a testbench, never from the design.
 ============================  =====================  ========================================================  =================
 Check                         Make target            Last result                                               Commit
 ============================  =====================  ========================================================  =================
-Unit and fabric tests         ``make test``          129 passed, 1 known failing                               01a3754
-Formal proofs                 ``make formal``        7 of 7 pass                                               01a3754
-Mutants                       ``make mutants``       105 killed, 20 proved equivalent, 2 waived, 0 survived    01a3754
-Line and branch coverage      ``make coverage``      99.0% of lines, 97.9% of branches, 35 of 35 cover points  441da20
+Unit and fabric tests         ``make test``          169 passed, 1 known failing                               c41a2a7
+Formal proofs                 ``make formal``        7 of 7 pass                                               c41a2a7
+Mutants                       ``make mutants``       105 killed, 20 proved equivalent, 2 waived, 0 survived    c41a2a7
+Line and branch coverage      ``make coverage``      99.7% of lines, 99.4% of branches, 35 of 35 cover points  8f1ee1a
 Four-state unit runs          ``make sim4-NAME``     9 of 9 pass                                               e060b55
 Protocol models               ``make model``         no error, every rule switched off fails                   9c9670e
 Link errors, 200,000 packets  ``make linkerr-200k``  none lost, 98.8% of the error-free goodput                abf3c6a
@@ -517,7 +517,7 @@ header, payload and END words against one word per cycle. Besides the checks of 
 fabric row makes the common checks of Invariants. A row with status ``known`` is a listed known
 issue and may fail.
 
-The CI run of ``01a3754`` passed every row of the list except ``fabric-hotspot-s5``. The Result column gives the figures that a row prints, with the commit
+The CI run of ``c41a2a7`` passed every row of the list except ``fabric-hotspot-s5``. The Result column gives the figures that a row prints, with the commit
 of the run that recorded them. A row whose figures were not recorded gives its status in the
 list.
 
@@ -539,12 +539,12 @@ Fabric rows
      - Throughput to the other destinations within 10% of before, every SAQ free within 1,000
        cycles of the last hot-spot delivery. SAQs that the uniform traffic allocates after the
        hot spot count too.
-     - 98.6% of before, every SAQ free 34 cycles after the last hot-spot delivery (a85648b)
+     - 96.6% of before, every SAQ free 46 cycles after the last hot-spot delivery (c41a2a7)
    * - ``fabric-hotspot-noiso``
      - As ``fabric-hotspot``, with ``CTRL.ISO_EN`` cleared in every switch after bring-up
      - Throughput to the other destinations falls by more than 10% during the window, which
        shows that the isolated run needs its SAQs
-     - 81.8% of before (a85648b)
+     - 86.1% of before (c41a2a7)
    * - ``fabric-hotspot-s5``
      - As ``fabric-hotspot`` with seed 5
      - As ``fabric-hotspot``
@@ -1060,9 +1060,10 @@ later of 4 cycles after its error and 16 cycles after the last NAK. An owed ACK 
 two cycles of the later of 4 cycles after its reason and 16 cycles after the last ACK, or be
 carried by a NAK, and it may wait for a NAK that is owed.
 
-One fabric row is known to fail, ``fabric-hotspot-s5``. Every SAQ in use at the last hot-spot
-delivery is free 156 cycles later, but the background traffic at 70% allocates 12 new SAQs
-between 55 and 1,452 cycles after it, so no sample within 1,000 cycles finds every SAQ free.
+One fabric row is known to fail, ``fabric-hotspot-s5``. On ``c41a2a7`` the last SAQ in use at
+the last hot-spot delivery is free 1,004 cycles later, and the background traffic at 70%
+allocates six new SAQs after it, the last released 1,098 cycles after the delivery, so every
+SAQ is free only after 1,134 cycles.
 
 Unit rows
 ~~~~~~~~~
@@ -1900,7 +1901,7 @@ On ``39826a8`` every row of ``make test`` passed from random state except the kn
 changed. Seeds 3 and 5 to 20 of every unit testbench passed from random state as well, and so
 did 49 harness runs on seeds that the list does not use: ``random-init`` on seeds 1, 2 and 4
 to 9, eleven ``single`` scenarios on seeds 2 to 4, and ``port-reset``, ``pointer-error``,
-``hol-timeout`` and the ``leaf4spine2`` reset on seeds 2 and 3. The CI run of ``01a3754``
+``hol-timeout`` and the ``leaf4spine2`` reset on seeds 2 and 3. The CI run of ``c41a2a7``
 passed every row from random state except ``fabric-hotspot-s5``.
 
 ===============  =========  =======  ====
@@ -1916,6 +1917,11 @@ Target           Checks     Commit   Time
 ``sim4-xbar``    6 tests    e060b55  1 s
 ``sim4-notify``  6 tests    e060b55  0 s
 ===============  =========  =======  ====
+
+On ``c41a2a7``, whose receiver, input-queue and output-queue RTL changed since ``e060b55``,
+``sim4-link``, ``sim4-inq`` and ``sim4-outq`` passed again with seed 1 (340,908, 1,976,228 and
+83,670 checks), each make call taking three to four minutes on a loaded machine. The other
+rows are of ``e060b55``.
 
 The transmitter checker compares the ACK flags only when an ACK is read, because they follow a
 body that is unknown until the first control word.
@@ -2071,7 +2077,7 @@ output-queue testbench is compiled at ``-O0``, because its initial process is on
 Result
 ~~~~~~
 
-The mutant step of the CI run of ``01a3754`` on eight cores ended with::
+The mutant step of the CI run of ``c41a2a7`` on eight cores ended with::
 
    mutants: 105 killed, 20 proved equivalent, 2 waived, 0 survived (127 rows)
 
@@ -2423,6 +2429,9 @@ the two can differ by a cycle.
 
 Coverage result
 ~~~~~~~~~~~~~~~
+
+Coverage has not been run since the receiver, input-queue, output-queue and cell-buffer
+mends (``297caaa`` to ``8bff2c1``), so the figures below are of the RTL before them.
 
 ``make coverage NPROC=5`` ran on ``8f1ee1a`` in 10 minutes, pinned to six cores beside a CI
 run, and every row of the test list passed on the coverage build but the known

@@ -101,13 +101,14 @@ beside the test step at the lowest priority. Its time on a clean clone with an e
 
 | Cores | lint | elab | build | test | formal | mutants | Total | Result | Commit |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| 8 | 49 | 1 | 199 | 480 | 485 | 484 | 734 (12 min) | passed | 01a3754 |
+| 8 | 58 | 2 | 261 | 1,100 | 1,113 | 1,105 | 1,434 (24 min) | passed | c41a2a7 |
 | 2 (`taskset -c 0,1`) | 72 | 1 | 874 | 492 | 59 | 1,004 | 2,502 (42 min) | passed | 01a3754 |
 
-Times are in seconds. The limits are 30 minutes on 8 cores and 100 minutes on 2. The two runs
-shared the machine with each other and with gate-level and coverage runs, so both are upper
-bounds. The commits after 01a3754 change only the documents and one task of
-the register testbench, whose rows pass on 8f1ee1a.
+Times are in seconds. The limits are 30 minutes on 8 cores and 100 minutes on 2. The 8-core
+run of c41a2a7 shared the machine with a two-core CI run, a gate-level run of the switch
+netlist and four-state runs, at a load of 10 to 19, so it is an upper bound (01a3754 took 734 s
+alone beside one two-core run). The two-core row is of 01a3754, before the 41 rows that this
+tree adds to the test list. The commits after c41a2a7 change only documents.
 
 The switch is laid out unit by unit: `make pnr` takes every unit and both cell buffers alone
 through synthesis, layout and the equivalence proofs, from one config (`syn/config.mk`) and
@@ -120,21 +121,21 @@ step, and their versions, are listed in `tools/README.rst`.
 
 | Check | Make target | In CI | Last result | Commit |
 | --- | --- | --- | --- | --- |
-| Lint | `make lint` | yes | passes | 01a3754 |
-| Elaboration | `make elab` | yes | passes | 01a3754 |
-| Unit and fabric tests | `make test` | yes | 129 passed, 1 known failing (`fabric-hotspot-s5`), every two-state row from seeded random state | 01a3754 |
-| Formal proofs | `make formal` | yes | 7 of 7 (six unbounded, the crossbar bounded at depth 8) | 01a3754 |
-| Mutants (deliberate test bugs) | `make mutants` | yes | 127 rows: 105 killed, 20 proved equivalent by a tool, 2 waived, 0 survived | 01a3754 |
-| Line and branch coverage | `make coverage` | no | 99.7% of lines, 99.4% of branches, every unit at 90% or more, 35 of 35 cover points, in 10 minutes with `NPROC=5` | 8f1ee1a |
-| Four-state run of every unit testbench | `make sim4-NAME` | no | 9 of 9 pass with seed 1 | e060b55 |
+| Lint | `make lint` | yes | passes | c41a2a7 |
+| Elaboration | `make elab` | yes | passes | c41a2a7 |
+| Unit and fabric tests | `make test` | yes | 169 passed, 1 known failing (`fabric-hotspot-s5`), every two-state row from seeded random state | c41a2a7 |
+| Formal proofs | `make formal` | yes | 7 of 7 (six unbounded, the crossbar bounded at depth 8) | c41a2a7 |
+| Mutants (deliberate test bugs) | `make mutants` | yes | 127 rows: 105 killed, 20 proved equivalent by a tool, 2 waived, 0 survived | c41a2a7 |
+| Line and branch coverage | `make coverage` | no | 99.7% of lines, 99.4% of branches, every unit at 90% or more, 35 of 35 cover points, in 10 minutes with `NPROC=5`, not run since the mends of the receiver, queues and cell buffer | 8f1ee1a |
+| Four-state run of every unit testbench | `make sim4-NAME` | no | 9 of 9 pass with seed 1, of them `sim4-link`, `sim4-inq` and `sim4-outq` again on c41a2a7 | e060b55, c41a2a7 |
 | Link errors, 200,000 packets | `make linkerr-200k` | no | every packet delivered once, no mismatch, 98.8% of the error-free goodput, 35 minutes, not run on this tree | abf3c6a |
 | Protocol models | `make model` | no | no error, each rule switched off fails | 9c9670e |
-| Synthesis of every unit | `make synth-BLOCK` (the first step of `make pnr-BLOCK`) | no | 12 of 12 meet 96 MHz | per block, dd1d565 to 01a3754 |
-| Synthesis of the whole switch | `make synth` | no | fails, 96 MHz missed by 0.26 ns at the slow corner (0.25 ns at best, on e426cd2) | 01a3754 |
-| Layout of every unit | `make pnr-BLOCK` | no | 12 of 12 meet both corners, every net routed, no router DRC, proved equal | per block, dd1d565 to 01a3754 (implementation notes) |
+| Synthesis of every unit | `make synth-BLOCK` (the first step of `make pnr-BLOCK`) | no | 12 of 12 meet 96 MHz | per block, 7963542 to 8bff2c1 |
+| Synthesis of the whole switch | `make synth` | no | fails, 96 MHz missed by 0.21 ns at the slow corner, the best figure so far | 01ece46 |
+| Layout of every unit | `make pnr-BLOCK` | no | 12 of 12 meet both corners, every net routed, no router DRC, proved equal | per block, 7963542 to 8bff2c1 (implementation notes) |
 | PDK DRC | `make drc-BLOCK` | no | not run on the layouts of this tree. On older layouts `pc_fc` only the density minimums left to the chip's fill, `pc_cbuf_out` and `pc_ltx` 37 of 37 rule tables clean and their remaining rules unfinished after an hour | abf3c6a, d1363e7 |
-| Unit netlists from X | `make gls-UNIT` | no | 8 of 8 pass (`pc_fc`, `pc_lrx`, `pc_ltx`, `pc_alloc`, `pc_xbar`, `pc_notify`, `pc_ras`, `pc_csr`) | per unit, 2c4969c and 99209d5 (implementation notes) |
-| Switch netlist from X | `make gls-switch` | no | passes with seed 1, no unknown output after reset (seeds 1 to 3 on abf3c6a) | 01a3754 |
+| Unit netlists from X | `make gls-UNIT` | no | 8 of 8 pass (`pc_fc`, `pc_lrx`, `pc_ltx`, `pc_alloc`, `pc_xbar`, `pc_notify`, `pc_ras`, `pc_csr`) | per unit, 2c4969c, 99209d5 and f1ebd91 (implementation notes) |
+| Switch netlist from X | `make gls-switch` | no | passes with seed 1, no unknown output after reset (seeds 1 to 3 on abf3c6a) | 01ece46 |
 
 The implementation notes give the figure and commit of every synthesis, layout, DRC,
 equivalence and gate-level run, and the verification notes the result of every test row,
@@ -143,15 +144,15 @@ proof and mutant.
 ## Measured results
 
 Each figure names the make target that measured it. Figures of `make test` are from the CI
-run of 01a3754.
+run of c41a2a7.
 
 | Item | Target | Measured | Measured by |
 | --- | --- | --- | --- |
 | Idle switch, header in to header out | at most 24 cycles | 18 cycles at worst, single and leaf4spine2 | `make test` (`fabric-idle-single`, `fabric-idle-fabric`) |
-| Hot spot, throughput to the other destinations during the window | within 10% of before | 98.4% of before | `make test` (`fabric-hotspot`) |
-| Hot spot with isolation off | shows that the scenario needs isolation | 81.8% of before | `make test` (`fabric-hotspot-noiso`) |
-| Hot spot, every SAQ free after the last hot-spot delivery | within 1,000 cycles | 71 cycles with seed 11, missed with seed 5 (known issues) | `make test` (`fabric-hotspot`, `fabric-hotspot-s5`) |
-| Link errors, same seed, packets and load as the error-free run | none lost, duplicated or reordered, goodput at least 90% | none lost, 98.8% (single) and 99.0% (leaf4spine2) | `make test` (`fabric-linkerr-single`, `fabric-linkerr-fabric`) |
+| Hot spot, throughput to the other destinations during the window | within 10% of before | 96.6% of before | `make test` (`fabric-hotspot`) |
+| Hot spot with isolation off | shows that the scenario needs isolation | 86.1% of before | `make test` (`fabric-hotspot-noiso`) |
+| Hot spot, every SAQ free after the last hot-spot delivery | within 1,000 cycles | 46 cycles with seed 11, missed with seed 5 (known issues) | `make test` (`fabric-hotspot`, `fabric-hotspot-s5`) |
+| Link errors, same seed, packets and load as the error-free run | none lost, duplicated or reordered, goodput at least 90% | none lost, 98.8% (single) and 99.4% (leaf4spine2) | `make test` (`fabric-linkerr-single`, `fabric-linkerr-fabric`) |
 | Link errors, 200,000 packets | as above | 200,000 delivered, none lost, no mismatch, 98.8% | `make linkerr-200k` on abf3c6a |
 | Line rate, 1-word packets, every output | 0.219 payload words per cycle (1.34 Gb/s) | 0.219 at the lowest output | `make test` (`fabric-line-rate`) |
 | Line rate, 32-word packets | 0.800 words per cycle (4.92 Gb/s) | 0.865 (5.31 Gb/s) | `make test` (`fabric-line-rate`) |
@@ -162,8 +163,8 @@ run of 01a3754.
 | XOFF round trip | within 64 cycles | 37 cycles at a leaf input fed by a spine, 39 with the XOFF behind the XOFFs of the three other SAQs of its input, with the harness's 8-cycle PHY (the specification's table gives 52 at 8 cycles and 64 at its 14-cycle PHY bound) | `make test` (`fabric-xoff-round-trip`, `fabric-xoff-round-trip-queued`) |
 | Clock, every unit alone at the slow corner | 96 MHz | 12 of 12 meet 96 MHz | `make synth-BLOCK` within `make pnr-BLOCK` (implementation notes) |
 | Clock, every unit laid out alone, both corners | 96 MHz, hold met | 12 of 12 meet | `make pnr-BLOCK` (implementation notes) |
-| Clock, whole switch at the slow corner | 96 MHz | missed by 0.26 ns (by 0.25 ns at best, `make synth` on e426cd2) | `make synth` on 01a3754 |
-| Switch netlist from X | no unknown output, every packet once and in order | 456 packets with seed 1, each once and in order, 17 cycles header to header when idle | `make gls-switch` on 01a3754 |
+| Clock, whole switch at the slow corner | 96 MHz | missed by 0.21 ns, the best figure so far | `make synth` on 01ece46 |
+| Switch netlist from X | no unknown output, every packet once and in order | 456 packets with seed 1, each once and in order, 17 cycles header to header when idle | `make gls-switch` on 01ece46 |
 
 The line-rate targets are the link rate less START, header and END per packet and one ACK and
 one CREDIT per 16 cycles (the specification, Line rate).
@@ -176,15 +177,13 @@ its reason. None is a known loss, corruption or duplication of data or a hang.
 Timing and layout:
 
 - The whole switch misses 96 MHz at the slow corner in the synthesis estimate of `make synth`,
-  by 0.26 ns on this tree and by 0.25 ns at best (on e426cd2). Every unit meets the
-  clock alone with the budgets it has in the switch, and every worst path of the whole netlist
-  lies inside a unit that meets alone, where synthesis of the whole switch leaves a wide
-  select less well buffered. Three rounds of shorter RTL forms moved the worst paths from unit
-  to unit. The worst now run into the flush counts of the output queues, the chain tag read of
-  the output cell buffers and the advertised limit of flow control, and closing the first
-  would move a cycle at the output queue's ports (the implementation notes, Timing closure,
-  list the ten worst endpoints). The switch has no layout of its own, because it is laid out
-  unit by unit.
+  by 0.21 ns on this tree (01ece46), its best figure so far. Every unit meets the clock alone
+  with the budgets it has in the switch, and every worst path of the whole netlist lies inside
+  a unit that meets alone, where synthesis of the whole switch leaves a wide select less well
+  buffered. Three rounds of shorter RTL forms moved the worst paths from unit to unit. The
+  worst now run from the lookup of an input queue through its SAQ reserve check into the
+  allocation's Xoff prefix register (implementation notes, Timing closure). The switch has no
+  layout of its own, because it is laid out unit by unit.
 - Several units meet 96 MHz in synthesis by less than the 0.1 ns that a figure moves from run
   to run, and `pc_inq`, `pc_outq` and both cell buffers meet in layout only with a setup
   repair margin of their own (`syn/config.mk`). `pc_outq` meets by 0.058 ns at the slow
@@ -213,10 +212,10 @@ Gate-level and four-state simulation:
 
 Tests:
 
-- `fabric-hotspot-s5` fails. With seed 5 every SAQ in use at the last hot-spot delivery is
-  free 156 cycles later, but the background traffic at 70% of link rate allocates new SAQs up
-  to 1,452 cycles after it, so no sample within 1,000 cycles finds every SAQ free, as the
-  target asks. Seed 11 (`fabric-hotspot`) meets it.
+- `fabric-hotspot-s5` fails. With seed 5 the last SAQ in use at the last hot-spot delivery is
+  free 1,004 cycles later, and the background traffic at 70% of link rate allocates new SAQs
+  after it, so every SAQ is free only 1,134 cycles after the delivery, where the target asks
+  for 1,000. Seed 11 (`fabric-hotspot`) meets it.
 - The 200,000-packet link-error run and the protocol models have not run on this tree (their
   last runs were on abf3c6a and 9c9670e).
 - `fabric-out-hol-report` drives the case of two discards at one output in one cycle, but it
