@@ -31,7 +31,7 @@ Unit and fabric tests         ``make test``          169 passed, 1 known failing
 Formal proofs                 ``make formal``        7 of 7 pass                                               c41a2a7
 Mutants                       ``make mutants``       105 killed, 20 proved equivalent, 2 waived, 0 survived    c41a2a7
 Line and branch coverage      ``make coverage``      99.7% of lines, 99.4% of branches, 35 of 35 cover points  8f1ee1a
-Four-state unit runs          ``make sim4-NAME``     9 of 9 pass                                               e060b55
+Four-state unit runs          ``make sim4-NAME``     9 of 9 pass                                               c41a2a7
 Protocol models               ``make model``         no error, every rule switched off fails                   9c9670e
 Link errors, 200,000 packets  ``make linkerr-200k``  none lost, 98.8% of the error-free goodput                abf3c6a
 ============================  =====================  ========================================================  =================
@@ -1891,7 +1891,7 @@ that sees an unknown value.
 
 ``unit-outq-ovf-4state`` runs in every ``make test`` and is the one row that starts from
 unknown values rather than random ones. Every unit testbench passed in four-state simulation
-with seed 1 on ``e060b55``, whose RTL is that of this tree. A probe of seeds 2 to 7 of every
+with seed 1 on ``c41a2a7``, whose RTL is that of this tree. A probe of seeds 2 to 7 of every
 unit in four-state simulation on ``abf3c6a`` failed two runs, output-queue seed 3 and
 flow-control seed 6, which are the cases of ``unit-outq-notify-grant-free`` and
 ``unit-fc-credit-at-retrain``.
@@ -1907,21 +1907,18 @@ passed every row from random state except ``fabric-hotspot-s5``.
 ===============  =========  =======  ====
 Target           Checks     Commit   Time
 ===============  =========  =======  ====
-``sim4-inq``     1,964,769  e060b55  2 s
-``sim4-cbuf``    36 tests   e060b55  11 s
-``sim4-outq``    83,365     e060b55  2 s
-``sim4-link``    340,908    e060b55  5 s
-``sim4-fc``      1,927,371  e060b55  1 s
-``sim4-csr``     153,853    e060b55  1 s
-``sim4-alloc``   56 tests   e060b55  3 s
-``sim4-xbar``    6 tests    e060b55  1 s
-``sim4-notify``  6 tests    e060b55  0 s
+``sim4-inq``     1,976,228  c41a2a7  239 s
+``sim4-cbuf``    36 tests   c41a2a7  252 s
+``sim4-outq``    83,670     c41a2a7  110 s
+``sim4-link``    340,908    c41a2a7  209 s
+``sim4-fc``      1,927,371  c41a2a7  13 s
+``sim4-csr``     153,853    c41a2a7  10 s
+``sim4-alloc``   56 tests   c41a2a7  46 s
+``sim4-xbar``    6 tests    c41a2a7  1 s
+``sim4-notify``  6 tests    c41a2a7  0 s
 ===============  =========  =======  ====
 
-On ``c41a2a7``, whose receiver, input-queue and output-queue RTL changed since ``e060b55``,
-``sim4-link``, ``sim4-inq`` and ``sim4-outq`` passed again with seed 1 (340,908, 1,976,228 and
-83,670 checks), each make call taking three to four minutes on a loaded machine. The other
-rows are of ``e060b55``.
+The times of ``c41a2a7`` are of the whole make call, compile included, on a loaded machine.
 
 The transmitter checker compares the ACK flags only when an ACK is read, because they follow a
 body that is unknown until the first control word.
