@@ -102,13 +102,14 @@ beside the test step at the lowest priority. Its time on a clean clone with an e
 | Cores | lint | elab | build | test | formal | mutants | Total | Result | Commit |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | 8 | 58 | 2 | 261 | 1,100 | 1,113 | 1,105 | 1,434 (24 min) | passed | c41a2a7 |
-| 2 (`taskset -c 0,1`) | 72 | 1 | 874 | 492 | 59 | 1,004 | 2,502 (42 min) | passed | 01a3754 |
+| 2 (`taskset -c 0,1`) | 57 | 2 | 806 | 1,150 | 330 | 1,953 | 4,298 (72 min) | passed | 83d1abc |
 
-Times are in seconds. The limits are 30 minutes on 8 cores and 100 minutes on 2. The 8-core
-run of c41a2a7 shared the machine with a two-core CI run, a gate-level run of the switch
-netlist and four-state runs, at a load of 10 to 19, so it is an upper bound (01a3754 took 734 s
-alone beside one two-core run). The two-core row is of 01a3754, before the 41 rows that this
-tree adds to the test list. The commits after c41a2a7 change only documents.
+Times are in seconds. The limits are 30 minutes on 8 cores and 100 minutes on 2. The two runs
+shared the machine with each other, with a gate-level run of the switch netlist, synthesis,
+layouts, test runs and four-state runs, at a load of up to 19, so both are upper bounds
+(01a3754 took 734 s on 8 cores and 2,502 s on 2 beside one other run). The two-core run is of
+83d1abc, whose test list lacks two output-queue rows of this tree and whose output queues
+precede their allowance mend. The commits after c41a2a7 change only documents.
 
 The switch is laid out unit by unit: `make pnr` takes every unit and both cell buffers alone
 through synthesis, layout and the equivalence proofs, from one config (`syn/config.mk`) and
