@@ -20,6 +20,7 @@ VerilatedContext* context_of(const Options& o);
 int saqs_in_use(uint32_t status);
 void report(Fabric& f, Checks& checks, uint64_t start, uint64_t end, bool counters_exact);
 void clear_counts(Fabric& f);  // ERR_CAP, IRQ_STATUS and the drop, error and timeout counts of switch 0
+bool single_only(Fabric& f, Checks& checks);  // fails the run on any topology but single
 
 // SCENARIOS
 void line_rate(Fabric& f, Checks& checks, const Options& o);

@@ -435,10 +435,6 @@ void check_ledger(Checks& checks, const Ledger& l) {
   checks.check(l.busy == 0, "no NAK has the busy bit (%llu)", (unsigned long long)l.busy);
 }
 
-bool single_port(Fabric& f, Checks& checks) {
-  return checks.check(f.node_count == kPorts, "the scenario runs on the single-switch topology");
-}
-
 // Packets from the endnode on the port, so that E starts where the scenario wants it.
 bool warm_up(Fabric& f, int port, int packets) {
   const int node = f.switches[0].peer[port].index;
@@ -459,7 +455,7 @@ void nak_advance(Fabric& f, Checks& checks, const Options& o) {
   PhyLink& link = f.link_of(0, port);
   link.ab.configure(kFromNode, 0, 0, o.seed * 1000 + 1);
   link.ba.configure(kToNode, 0, 0, o.seed * 1000 + 2);
-  if (!bring_up(f, checks, 16) || !single_port(f, checks)) return;
+  if (!bring_up(f, checks, 16) || !single_only(f, checks)) return;
   std::mt19937_64 rng(o.seed);
   Ledger ledger;
   ledger.port = port;
@@ -529,7 +525,7 @@ void nak_advance_random(Fabric& f, Checks& checks, const Options& o) {
   PhyLink& link = f.link_of(0, port);
   link.ab.configure(kShortPhy, 0, 0, o.seed * 1000 + 1);
   link.ba.configure(kShortPhy, 0, 0, o.seed * 1000 + 2);
-  if (!bring_up(f, checks, 16) || !single_port(f, checks)) return;
+  if (!bring_up(f, checks, 16) || !single_only(f, checks)) return;
   std::mt19937_64 rng(o.seed);
   const int rounds = o.packets ? o.packets : 8;
   Ledger ledger;

@@ -110,10 +110,6 @@ void clear_errors(Fabric& f, int port) {
   f.apb_write(0, PC_SW_IRQ_STATUS, 0xFFFFFFFFu);
 }
 
-bool single_only(Fabric& f, Checks& checks) {
-  return checks.check(f.node_count == kPorts, "the scenario runs on the single-switch topology");
-}
-
 // Runs until the port's link is up again at both ends.
 bool link_back(Fabric& f, int port, uint64_t cycles) {
   const int node = f.switches[0].peer[port].index;
@@ -173,6 +169,10 @@ EarlyAck early_ack(Checks& checks, const Options& o, uint64_t at) {
 }
 
 }  // namespace
+
+bool single_only(Fabric& f, Checks& checks) {
+  return checks.check(f.node_count == kPorts, "the scenario runs on the single-switch topology");
+}
 
 // RETRAIN WITH A LOW RETRAIN_LIMIT
 // The port's PHY has the 14-cycle delay bound. Each round sends one packet to
