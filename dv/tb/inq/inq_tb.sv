@@ -3721,6 +3721,23 @@ module inq_tb;
     cam_clear = 1'b0;
   endtask
 
+  // Random traffic after a directed discard test, then the discard events of the whole run
+  // against the model's
+  task automatic random_tail_events(input string phase);
+    grant_enable = 1;
+    abort_percent = 5;
+    bad_percent = 5;
+    word_percent = 80;
+    ready_percent = 70;
+    rx_enable = 1;
+    run(2000);
+    drain(phase);
+    check(expected_timeout_events == seen_timeout_events, $sformatf(
+          "timeout events %0d expected %0d", seen_timeout_events, expected_timeout_events));
+    check(expected_fence_events == seen_fence_events, $sformatf(
+          "fenced drop events %0d expected %0d", seen_fence_events, expected_fence_events));
+  endtask
+
   // DIRECTED: DISCARD EVENTS WHILE THE BUFFER REPORTS
   // The buffer reports a corrected error in every cycle while queue 2 times out head after
   // head and the heads of queue 4 go to a fenced output. Buffer events go out first, so the
@@ -3789,18 +3806,7 @@ module inq_tb;
           "drop events: %0d FENCED_DROP events for %0d fenced heads",
           seen_fence_events - fence_before, DROP_EVENT_PKTS));
 
-    grant_enable = 1;
-    abort_percent = 5;
-    bad_percent = 5;
-    word_percent = 80;
-    ready_percent = 70;
-    rx_enable = 1;
-    run(2000);
-    drain("after drop events");
-    check(expected_timeout_events == seen_timeout_events, $sformatf(
-          "timeout events %0d expected %0d", seen_timeout_events, expected_timeout_events));
-    check(expected_fence_events == seen_fence_events, $sformatf(
-          "fenced drop events %0d expected %0d", seen_fence_events, expected_fence_events));
+    random_tail_events("after drop events");
   endtask
 
   // DIRECTED: DROP REASON CHANGED BEFORE THE DROP
@@ -3894,19 +3900,8 @@ module inq_tb;
     end
 
     cfg_hol_timeout = 16'(DEF_HOL_TIMEOUT);
-    grant_enable = 1;
     grant_percent = 50;
-    abort_percent = 5;
-    bad_percent = 5;
-    word_percent = 80;
-    ready_percent = 70;
-    rx_enable = 1;
-    run(2000);
-    drain("after clear race");
-    check(expected_timeout_events == seen_timeout_events, $sformatf(
-          "timeout events %0d expected %0d", seen_timeout_events, expected_timeout_events));
-    check(expected_fence_events == seen_fence_events, $sformatf(
-          "fenced drop events %0d expected %0d", seen_fence_events, expected_fence_events));
+    random_tail_events("after clear race");
     check(expected_stat_drops == stat_drops, $sformatf(
           "drop counts %0d expected %0d", stat_drops, expected_stat_drops));
   endtask
