@@ -109,7 +109,9 @@ shared the machine with each other, with a gate-level run of the switch netlist,
 layouts, test runs and four-state runs, at a load of up to 19, so both are upper bounds
 (01a3754 took 734 s on 8 cores and 2,502 s on 2 beside one other run). The two-core run is of
 83d1abc, whose test list lacks two output-queue rows of this tree and whose output queues
-precede their allowance mend. The commits after c41a2a7 change only documents.
+precede their allowance mend. The commits after c41a2a7 change documents and, without
+changing behaviour, two pieces of testbench code (one shared topology guard of the harness and
+one test tail of the input-queue testbench), whose rows pass on 9c0de45.
 
 The switch is laid out unit by unit: `make pnr` takes every unit and both cell buffers alone
 through synthesis, layout and the equivalence proofs, from one config (`syn/config.mk`) and
